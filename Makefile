@@ -1,0 +1,40 @@
+# Cheongju-RoE build, lint and test targets
+
+CJ_ROOT := $(abspath .)
+export CJ_ROOT
+BUILD   ?= $(CJ_ROOT)/build
+TOP     := cj_roe_top
+RTL_F   := rtl/cj_roe_top.f
+PYTHON  ?= python3
+JOBS    ?= $(shell nproc)
+
+.PHONY: all lint lint-verilator lint-slang elab test model synth pnr clean
+
+all: lint elab test
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
+
+lint-slang:
+	slang -f $(RTL_F) --top $(TOP) -Wextra -Werror --error-limit=50
+
+elab:
+	mkdir -p $(BUILD)
+	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
+
+test:
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS)
+
+model:
+	$(MAKE) -C model
+
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,235 @@
+Architecture
+============
+
+Cheongju-RoE maps four CPRI links onto two Ethernet ports and back. In the
+mapper direction a link's basic-frame words are split into flows, each flow is
+packed into RoE packets, and the packets leave on a port. In the demapper
+direction packets from either port are sorted by flow, held in a playout
+buffer and woven back into a CPRI word stream with a fixed delay. One instance
+does both directions for all four links.
+
+Everything runs on the core clock ``clk`` (575 MHz target) except the APB
+slave, which runs on ``pclk`` and reaches the core through a request and
+acknowledge bridge. All registers, tables and counters live in the core
+domain.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Modules
+     - Per
+     - Job
+   * - Ingress position tracker
+     - ``cj_trk``
+     - link
+     - follows the position sideband, recovers HFN and BFN, splits beats into
+       control-word and IQ bytes, flags hyperframe starts, captures ``tod``
+   * - Control-word demultiplexer
+     - ``cj_cwd``
+     - link
+     - subchannel map lookup, steers bytes to HDLC receive, VSD and Ctrl_AxC
+   * - HDLC engine
+     - ``cj_hdlc_ing``, ``cj_hdlc_egr``
+     - link
+     - destuffing, CRC-16 check and segmentation toward Ethernet; reassembly,
+       FCS, stuffing and flags toward the framer
+   * - Fast C&M bridge
+     - ``cj_fcm_ing``, ``cj_fcm_egr``
+     - link
+     - CRC-32 append and check, token-bucket policing both ways, egress FIFO
+   * - AxC container mapper
+     - ``cj_axc_gather``, ``cj_axc_scatter``
+     - link
+     - container geometry and stuffing, gather IQ into payloads, scatter back
+   * - RoE packetizer
+     - ``cj_pkt``
+     - link
+     - TX packet buffer and pages, Ethernet and RoE headers, sequence numbers
+       and timestamps
+   * - Egress scheduler
+     - ``cj_sch``
+     - block
+     - 144 flow queues, class order with tokens, guard band, port engines,
+       failover
+   * - Ingress parser and classifier
+     - ``cj_prs``
+     - block
+     - RX FIFOs, CRC-32, header parse, flow lookup, sequence accounting,
+       position recovery, dispatch to links
+   * - Playout buffer
+     - ``cj_pob``
+     - link
+     - 64 KB of per-flow rings indexed by position, window, lap-tagged
+       validity, zero fill
+   * - Egress frame builder
+     - ``cj_bld``
+     - link
+     - egress timeline and delay, sync, HFN and BFN synthesis, control word
+       insertion, framer handshake
+   * - Registers, statistics, interrupts
+     - ``cj_reg``
+     - block
+     - APB bridge, register file, banks and commit, counters, interrupts
+
+``cj_link`` holds one link's units, and ``cj_roe_top`` holds four links, the
+parser, the scheduler and the register unit. Shared leaf modules are
+``cj_ram_sp`` and ``cj_ram_dp`` (RAM wrappers with simulation models),
+``cj_sync`` and ``cj_rst_sync`` (synchronizers), ``cj_crc32_d64`` and
+``cj_crc16_d8``.
+
+Conventions
+-----------
+
+Signals between units carry the prefix of the unit that drives them
+(``trk_``, ``cwd_``, ``hdi_``, ``hdo_``, ``fci_``, ``fco_``, ``axg_``,
+``axs_``, ``pkt_``, ``sch_``, ``prs_``, ``pob_``, ``bld_``, ``reg_``). A
+ready is named after the unit that drives it and the stream it accepts
+(``pkt_axg_ready``). Pipeline registers inside a unit carry a stage suffix
+(``_s1``, ``_s2``).
+
+A data word is 64 bits holding up to eight bytes. Byte ``j`` sits at
+``data[8j+7:8j]`` and a count gives the number of valid bytes, always from
+lane 0 up, unless a per-lane mask is given. A bit sequence is laid out in
+stream order: sequence bit ``i`` is bit ``7 - i%8`` of byte ``i/8``. The IQ
+area of a basic frame, container bits, AxC payloads and playout rings all use
+stream order, so a byte-aligned container maps to payload bytes one to one.
+
+Streams use valid and ready. A stream without a ready never stalls, and its
+receiver is sized for the worst case, with an assertion on its FIFO.
+
+Configuration banks
+-------------------
+
+Each link has two banks of configuration. The scalar words live in
+``cj_reg`` and reach the units as two 1024-bit vectors,
+``reg_lcfg_b0`` and ``reg_lcfg_b1``; word ``i`` of the link window is bits
+``[32i+31:32i]`` and ``cj_regmap.vh`` names every field. Tables live in the
+units that use them, one copy per user, and are written through the table
+bus.
+
+``reg_act_bank`` is the active bank. Software writes the other bank
+(``reg_tbl_bank`` always names it) and commits with an activation hyperframe
+``h`` (``reg_cmt_hf``, the linear hyperframe BFN*150 + HFN). While
+``reg_cmt_busy`` is high a user at or after ``h`` uses the pending bank and a
+user before ``h`` the active one. The comparison is modular: ``(x - h) mod
+614400`` below 307200 means at or after. ``cj_reg`` flips ``reg_act_bank``
+and drops ``reg_cmt_busy`` in the same cycle, once the ingress tracker has
+passed ``h`` and the builder has passed ``h + L``, so no user sees a change.
+
+The bank travels with the data. The tracker chooses the ingress bank at the
+hyperframe start with label ``h`` and tags every output with it; the
+demultiplexer, gather, HDLC receiver and packetizer use the tag. The parser
+and the playout writer choose the bank per packet by its position. The
+builder chooses its bank at egress label ``h`` for AxC and ``h + L`` for VSD
+and Ctrl_AxC, and tags its requests.
+
+Table bus. ``reg_tbl_we`` writes ``reg_tbl_wdata`` to word ``reg_tbl_addr``
+(byte offset in the link window divided by four) of link ``reg_tbl_link``, in
+bank ``reg_tbl_bank``. ``reg_tbl_re`` reads the same word of the pending
+bank. The owner of the word drives its ``*_tbl_rdata`` in exactly the third
+cycle after the strobe and zero in every other cycle, so the read data of all
+owners can be ORed. Owners are ``cj_cwd`` (subchannel map), ``cj_axc_gather``
+(containers and masks), ``cj_pkt`` (flow table) and ``cj_prs`` (received flow
+map). ``cj_bld``, ``cj_axc_scatter``, ``cj_pob`` and ``cj_sch`` keep copies
+of what they need and never drive read data. A table write never collides
+with a lookup, because lookups read the active bank and writes go to the
+other.
+
+Unit interfaces
+---------------
+
+Tracker to demultiplexer (``trk_cw_*``). One output per beat that holds
+control-word bytes. The lanes are those of the beat and ``trk_cw_mask``
+marks the control-word lanes; a beat holds bytes of at most one control word.
+``trk_cw_x`` is the control word number (the X of its basic frame),
+``trk_cw_y`` the Y of the lowest marked lane, and higher marked lanes follow
+in Y order. ``trk_cw_hf`` is the linear hyperframe.
+
+Demultiplexer to tracker (``cwd_sw_*``). For control words of class sync,
+HFN, BFN low and BFN high, the byte at the entry's first Y, with its class
+and hyperframe. The tracker checks HFN and BFN against them and counts a
+mismatch; BFN is taken from these bytes at the first lock and counted
+afterwards.
+
+Tracker to gather (``trk_iq_*``). One output per beat that holds IQ bytes,
+in beat lanes with ``trk_iq_mask``. When the first IQ byte of a basic frame
+is in the beat, ``trk_iq_sof`` is set and ``trk_iq_sof_lane`` is its lane;
+lower marked lanes end the previous basic frame. ``trk_iq_pos`` is the
+position of the basic frame that owns the highest marked lane.
+``trk_resync`` tells every user to drop partial state; the next output
+starts at a basic frame. ``trk_hf_start`` pulses with ``trk_hf_label`` when
+a hyperframe starts at the framer.
+
+Demultiplexer to HDLC receive (``cwd_cm_*``). The slow C&M bytes of one
+control word, packed from lane 0 in Y order, with their count and bank. No
+ready; at most one output per beat.
+
+Demultiplexer to packetizer (``cwd_cb_*``). VSD (``cwd_cb_ctrl`` low) or
+Ctrl_AxC bytes of one control word, packed, with count, hyperframe and bank.
+``cwd_cb_hfs`` marks the first output of a hyperframe for that flow. Valid
+and ready.
+
+HDLC receive to packetizer (``hdi_*``). One slow C&M segment as words of
+eight bytes, the count on the last word, ``hdi_last`` on the last word. On
+the last word ``hdi_drop`` discards the whole segment, and otherwise
+``hdi_end`` (E), ``hdi_abort`` and ``hdi_last_bits`` go into its header.
+
+Fast C&M ingress to packetizer (``fci_pk_*``). One complete Ethernet frame
+with its FCS, padded to 60 bytes before the FCS, as words with count and
+last; ``fci_pk_drop`` on the last word discards it.
+
+Gather to packetizer (``axg_*``). Payload words of AxC flow ``axg_flow``
+with count and last. Words of different flows interleave; words of one flow
+come in order. ``axg_pos`` is the position of the packet's first basic frame
+and ``axg_bank`` its bank, both valid on every word. ``axg_next_close`` is
+the number of basic frames until the next AxC packet of the link closes.
+
+Packetizer to scheduler (``pkt_desc_*``). A descriptor names the flow, the
+first page and the frame length in bytes. ``pkt_desc_fcs`` asks the port
+engine to append the CRC-32 (RoE frames); fast C&M frames carry theirs and
+their length includes it. Frame byte ``k`` is at byte ``k%256`` of the
+``k/256``-th page of the chain, and byte ``b`` of a page is lane ``b%16`` of
+128-bit word ``b/16``.
+
+TX buffer read (``sch_rd_*``, ``pkt_rd_*``). Engine ``e`` raises
+``sch_rd_req[e]`` with ``{page, word}`` and holds it until
+``pkt_rd_gnt[e]``. Data returns with ``pkt_rd_valid[e]`` exactly two cycles
+after the grant, together with ``pkt_rd_next``, the page that follows the
+read page in its chain. ``sch_free_valid[e]`` with the first page of a frame
+frees the whole chain once ``pkt_free_ready[e]`` is high.
+
+Parser to playout buffer (``prs_pb_*``). The payload of one AxC, VSD or
+Ctrl_AxC packet without pad, with first, last and count. ``prs_pb_flow`` is
+the local flow, ``prs_pb_pos`` the position of its first basic frame (AxC)
+or first hyperframe (control flows, X = 0) and ``prs_pb_seg`` the segment
+index inside the hyperframe. ``pob_rd_pos`` is the reader's furthest fetched
+position.
+
+Parser to HDLC transmit (``prs_cm_*``). The payload of one slow C&M packet
+with its sequence number, E, abort and last_bits on every word.
+
+Parser to fast C&M egress (``prs_fc_*``). One fast C&M frame with its FCS.
+
+Scatter and builder to playout buffer. ``axs_rd_*`` asks for the slot of AxC
+flow ``axs_rd_flow`` at position ``axs_rd_pos``. The answer is
+``ceil(N_c/64)`` words in stream order with ``pob_ax_last`` on the final
+word and ``pob_ax_hit`` low when the slot was not valid for this lap, in
+which case the words are zero. ``bld_cr_*`` asks for ``bld_cr_nbytes`` bytes
+from byte ``bld_cr_boff`` of the VSD or Ctrl_AxC hyperframe slot at
+``bld_cr_pos``; the answer is packed bytes with last and hit. Answers come in
+request order. A read invalidates what it reads.
+
+Builder to scatter (``bld_sc_*``, ``axs_iq_*``). The builder names a basic
+frame; the scatter answers with its IQ area, ``ceil(15T/64)`` words in stream
+order, zero outside enabled containers, last on the final word.
+
+HDLC transmit to builder. ``hdo_byte`` is always the next slow C&M byte for
+the line, with the bit order applied; ``bld_cm_take`` consumes it.
+
+Events. ``*_ev`` outputs are one-cycle pulses, each counted once by
+``cj_reg``. Flow events (``*_fev_*``) carry a flow and a counter code with
+valid and ready; the source buffers them.

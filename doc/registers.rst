@@ -1,0 +1,591 @@
+Registers
+=========
+
+Software reaches the block through one APB4 slave with an 18-bit byte address
+and 32-bit data. Every register, table word and counter lives in the core clock
+domain. The APB side only carries one access at a time across the clock
+boundary, so an APB reset alone never loses configuration.
+
+The address space has a global window and one window per link.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Base
+     - Contents
+   * - Global
+     - ``0x00000``
+     - identification, interrupts, global configuration, port status
+   * - Port counters
+     - ``0x00100``
+     - 12 counters per port, port ``p`` at ``0x00100 + 0x40 * p``
+   * - Link ``L``
+     - ``0x10000 + 0x4000 * L``
+     - scalar configuration, commit, status, tables, counters
+
+``paddr[1:0]`` is ignored, so every access is a whole word. Unless stated
+otherwise, reserved bits read as zero and every register resets to zero.
+
+Access rules
+------------
+
+Every access takes the same path: the APB side hands the address and data to
+the core, and ``pready`` stays low until the core answers. An access completes
+with ``PSLVERR`` in these cases, and then changes nothing and returns zero read
+data:
+
+- a write with ``pstrb`` other than ``4'hF`` (registers and table words are
+  written whole, there is no byte write);
+- an address that is not listed in this chapter;
+- a write to a read-only register or counter;
+- a write to the scalar words or tables of a link whose commit is in
+  progress (``STATUS.BUSY`` set);
+- any access while the core is in reset or clearing its counters (see
+  `Resets`_).
+
+A read of the write-only ``COMMIT`` register returns zero without error. The
+protection attributes ``pprot`` are not checked.
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x000``
+     - ID
+     - RO
+     - ``0x434A5245``
+     - block identifier
+   * - ``0x004``
+     - VERSION
+     - RO
+     - ``0x00010000``
+     - [31:16] major, [15:0] minor
+   * - ``0x008``
+     - SCRATCH
+     - RW
+     - 0
+     - free for software
+   * - ``0x00C``
+     - GSTATUS
+     - RO
+     - 0
+     - [3:0] egress timeline running, one bit per link; [5:4] port failed
+   * - ``0x010``
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - see `Interrupts`_
+   * - ``0x014``
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same layout as IRQ_STATUS
+   * - ``0x040``
+     - PORT_CTRL
+     - RW
+     - 0
+     - [1:0] port enable; [3:2] restore a failed port, write 1, reads 0
+   * - ``0x044``
+     - PORT_STALL
+     - RW
+     - 0
+     - [23:0] ``tready`` stall limit inside a frame, core cycles
+   * - ``0x048``
+     - PORT0_RATE
+     - RW
+     - 0
+     - [15:0] wire cycles per 8 bytes of port 0, 8.8 fixed point
+   * - ``0x04C``
+     - PORT1_RATE
+     - RW
+     - 0
+     - [15:0] same for port 1
+   * - ``0x050``
+     - SHED
+     - RW
+     - 0
+     - [3:0] links shed when port 0 fails; [7:4] when port 1 fails
+   * - ``0x054``
+     - BF_CYCLES
+     - RW
+     - 0
+     - [15:0] core cycles per basic frame, 8.8 fixed point
+   * - ``0x058``
+     - REORDER
+     - RW
+     - 0
+     - [23:0] slow C&M reorder wait, core cycles
+   * - ``0x05C``
+     - GCFG7
+     - RW
+     - 0
+     - reserved configuration word
+   * - ``0x060``
+     - PORT_STATUS
+     - RO
+     - 0
+     - [1:0] port failed; [7:4] port now carrying link ``L`` (bit ``4+L``)
+
+The eight words from ``0x040`` to ``0x05C`` form the global configuration
+vector (word ``i`` is bits ``[32i+31:32i]``). The restore bits of PORT_CTRL
+are high for exactly one core cycle after the write and then clear
+themselves.
+
+Interrupts
+----------
+
+IRQ_STATUS bits are sticky. A bit is set by its event and cleared by writing 1
+to it; an event in the same cycle as the clear wins, so no event is lost. The
+``irq`` output is the registered OR of ``IRQ_STATUS & IRQ_ENABLE`` in the core
+clock domain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Bits
+     - Name
+     - Set by
+   * - [3:0]
+     - LINK_ERR
+     - an event of link ``L`` counted in a link counter, except the frame and
+       hyperframe counts (HDI_FRAMES, FCI_FRAMES, FCO_FRAMES, HDO_FRAMES,
+       BLD_HF, TRK_HF) and CMT_REFUSED
+   * - [7:4]
+     - COMMIT_REF
+     - a refused commit of link ``L``
+   * - [11:8]
+     - COMMIT_DONE
+     - a completed commit of link ``L`` (the bank switch)
+   * - [13:12]
+     - PORT_ERR
+     - RX_CRC, RX_MAC_ERR, RX_UNKNOWN, RX_OVERFLOW, RX_BAD_HDR or TX_ABORT on
+       port ``p``
+   * - [15:14]
+     - FAILOVER
+     - a FAILOVER event on port ``p``
+   * - [19:16]
+     - FLOW_ERR
+     - a per-flow event of link ``L`` with any code except TX_PKTS and RX_PKTS
+
+Link window
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 8 58
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - ``0x0000``
+     - scalar words
+     - RW
+     - 32 words of the pending bank, see `Scalar words`_
+   * - ``0x0080``
+     - COMMIT
+     - WO
+     - [11:0] BFN and [23:16] HFN of the activation label; [31] GO
+   * - ``0x0084``
+     - STATUS
+     - RO
+     - see below
+   * - ``0x0088``
+     - TOD_NS
+     - RO
+     - nanoseconds of ``tod`` captured at the last ingress hyperframe start
+   * - ``0x008C``
+     - TOD_S
+     - RO
+     - its seconds, frozen by the last TOD_NS read of this link
+   * - ``0x0090``
+     - TOD_HF
+     - RO
+     - [19:0] its hyperframe label, frozen by the last TOD_NS read
+   * - ``0x0094``
+     - ING_HF
+     - RO
+     - [19:0] current ingress hyperframe label
+   * - ``0x0098``
+     - EGR_HF
+     - RO
+     - [19:0] current egress hyperframe label
+   * - ``0x0400``
+     - MAP
+     - RW
+     - 256 subchannel map entries
+   * - ``0x0800``
+     - AXC
+     - RW
+     - 32 containers of 4 words
+   * - ``0x0C00``
+     - MASK
+     - RW
+     - 32 method 3 stuffing masks of 8 words
+   * - ``0x1000``
+     - FLOW
+     - RW
+     - 36 flows of 8 words
+   * - ``0x1800``
+     - RXMAP
+     - RW
+     - 64 received flow_id entries
+   * - ``0x2000``
+     - FLOW_CNT
+     - RO
+     - 36 flows of 16 counters, flow ``f`` code ``c`` at ``0x2000 + 64f + 4c``
+   * - ``0x3000``
+     - LINK_CNT
+     - RO
+     - 24 link counters, counter ``i`` at ``0x3000 + 4i``
+
+Hyperframe labels are linear, ``BFN * 150 + HFN``, below 614400. To read a
+consistent time-of-day capture, read TOD_NS first and then TOD_S and TOD_HF.
+
+STATUS fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Name
+     - Meaning
+   * - [0]
+     - BUSY
+     - a commit is in progress
+   * - [1]
+     - ACT_BANK
+     - active bank; APB accesses go to the other one
+   * - [2]
+     - REFUSED
+     - the last COMMIT with GO was refused; an accepted commit clears it
+   * - [7:4]
+     - REASON
+     - reason of that refusal, see `Commit`_
+   * - [8]
+     - EGR_RUN
+     - the egress timeline runs
+   * - [9]
+     - ING_BANK
+     - bank the ingress tracker uses now
+   * - [10]
+     - EGR_BANK
+     - bank the egress builder uses now
+
+Scalar words
+~~~~~~~~~~~~
+
+Word ``i`` of the pending bank is at offset ``4i``. Words 26 to 31 are
+reserved and hold what is written to them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - Word
+     - Name
+     - Fields
+   * - 0
+     - CTRL
+     - [0] ingress (mapper) enable; [1] egress (demapper) enable; [2] timed
+       egress start; [3] slow C&M MSB first; [4] primary port; [5] backup port
+   * - 1
+     - FMT
+     - [2:0] B/8 − 1; [12:8] T/8, 1 to 20
+   * - 2
+     - NBF
+     - [7:0] N_bf − 1; [25:16] D − 1
+   * - 3
+     - LAG
+     - [7:0] control flow lag L in hyperframes
+   * - 4
+     - SCM
+     - [10:0] P_cm in bytes; [31:16] longest slow C&M frame body in bytes
+   * - 5
+     - ETH
+     - [15:0] RoE EtherType; [21:16] AxC data pkt_type
+   * - 6, 7
+     - LMAC
+     - local MAC, [31:0] in word 6 and [47:32] in word 7 [15:0]
+   * - 8, 9
+     - PMAC
+     - peer MAC, destination of sent frames, same layout
+   * - 10, 11
+     - FSA
+     - fast C&M source address match, same layout
+   * - 12, 13
+     - FMASK
+     - fast C&M source address mask, same layout
+   * - 14
+     - DELAY
+     - local start delay in core cycles
+   * - 15, 16
+     - START_NS, START_S
+     - timed start time of day
+   * - 17
+     - START_LABEL
+     - [11:0] timed start BFN; [23:16] timed start HFN
+   * - 18
+     - FCM_POL_ING
+     - [15:0] fast C&M policer rate toward Ethernet, 2^-16 bytes per cycle;
+       [31:16] burst in bytes
+   * - 19
+     - FCM_POL_EGR
+     - same toward the framer
+   * - 20 to 24
+     - SYNC
+     - sync word, byte Y at bits [8(Y mod 4)+7:8(Y mod 4)] of word 20 + Y/4
+   * - 25
+     - BFN_INIT
+     - [11:0] egress BFN in local mode before the first lock
+
+Tables
+~~~~~~
+
+Table words are forwarded to the units that own them and always go to the
+pending bank. A read returns the pending bank as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Table
+     - Word
+     - Fields
+   * - MAP entry X
+     - 0
+     - [3:0] class (0 none, 1 sync, 2 HFN, 3 BFN low, 4 BFN high, 5 slow C&M,
+       6 fast C&M, 7 VSD, 8 Ctrl_AxC); [8:4] first Y; [13:9] last Y
+   * - AXC container c
+     - 0
+     - [0] enable; [1] method 3; [27:16] first bit in the IQ area
+   * -
+     - 1
+     - [11:0] N_c, bits per basic frame; [23:16] packet phase in basic frames
+   * -
+     - 2
+     - [3:0] method 1 block length, log2 of basic frames; [27:16] method 1
+       trailing stuffing bits per block
+   * -
+     - 3
+     - [5:0] method 3 stuffing sample bits
+   * - MASK container c
+     - 0 to 7
+     - 256-bit per-basic-frame stuffing sample mask, bit ``32w + b`` in word
+       ``w`` bit ``b``
+   * - FLOW flow f
+     - 0
+     - [0] enable; [1] T (timestamp); [7:2] flow_id sent; [16:8] page cap
+   * -
+     - 1
+     - [30:0] first sequence number
+   * -
+     - 2
+     - [15:0] guaranteed rate, bytes per 256 cycles; [31:16] bucket depth,
+       bytes
+   * -
+     - 3
+     - [15:0] maximum wait, cycles
+   * -
+     - 4
+     - [15:0] ring base, byte address, 8-byte aligned
+   * -
+     - 5
+     - [7:0] K_hf, hyperframes per packet (control flows); [26:16] segment
+       bytes when one hyperframe spans packets
+   * -
+     - 6
+     - [12:0] V, bytes per hyperframe (control flows); [23:16] hyperframe
+       slots in the ring
+   * - RXMAP entry i
+     - 0
+     - [5:0] local flow; [8] valid
+
+Flows 0 to 31 are the AxC flows of containers 0 to 31, then VSD (32),
+Ctrl_AxC (33), slow C&M (34) and fast C&M (35).
+
+Banks
+-----
+
+Each link has two banks of scalar words and tables. ``STATUS.ACT_BANK`` names
+the active bank, which the datapath uses. Every APB write and read of scalar
+words and tables goes to the other bank, the pending bank. Software prepares
+the pending bank and then writes COMMIT with GO and an activation label
+``h``.
+
+When a commit completes, the banks swap and the scalar words of the new active
+bank are copied into the new pending bank, so software only rewrites the
+scalar words that change. Tables are not copied. The pending table bank holds
+what was last written to it, which is the configuration of two commits ago,
+so a table changed in one commit must be written again before the next commit
+if both banks are to agree.
+
+After a core reset both banks are zero. For the first configuration software
+writes the pending bank and commits. With ingress and egress not yet running
+the commit completes at once.
+
+Commit
+------
+
+A write to COMMIT with GO set starts the validation of the pending bank of
+that link. The write completes once validation is done, about 620 core cycles
+later, and STATUS then shows the outcome. A write without GO does nothing.
+
+An accepted commit sets ``STATUS.BUSY`` and locks the pending bank. Writes to
+its scalar words and tables complete with ``PSLVERR`` until the commit
+completes. The commit completes when both of these hold:
+
+- the ingress has reached ``h`` (ING_HF at or after ``h``), or ingress is
+  disabled in the active bank;
+- the egress has reached ``h + L`` (EGR_HF at or after ``(h + L) mod
+  614400``), or the egress timeline does not run. ``L`` is the larger of the
+  lags of the two banks.
+
+"At or after" means ``(x − t) mod 614400`` below 307200. On completion the
+active bank flips, BUSY falls in the same cycle, IRQ_STATUS.COMMIT_DONE is set
+and the scalar copy described above is made. The flip follows the position
+that satisfies the last condition by four core cycles. The units compare
+positions against ``h`` on their own while BUSY is set, so the delay is not
+seen at the datapath.
+
+A refused commit sets STATUS.REFUSED and STATUS.REASON, sets
+IRQ_STATUS.COMMIT_REF and counts LINK_CNT CMT_REFUSED. Nothing else changes.
+The checks are made in the order of the table, and the first one that fails
+gives the reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 12 16 66
+
+   * - Code
+     - Name
+     - Checked when
+     - Refused if
+   * - 1
+     - BUSY
+     - always
+     - a commit of this link is still in progress (BUSY stays set)
+   * - 9
+     - FORMAT
+     - ingress or egress enabled
+     - T/8 is 0 or above 20
+   * - 3
+     - BEATS
+     - ingress or egress enabled
+     - 16·(T/8) > 149·(B/8), more than 149 beats per basic frame
+   * - 8
+     - WINDOW
+     - egress enabled
+     - N_bf > D − 2
+   * - 6
+     - PAYLOAD
+     - ingress or egress enabled
+     - slow C&M flow enabled and P_cm outside 64 to 1500, or an enabled
+       container with N_bf·N_c above 12000 bits
+   * - 7
+     - SCM_TS
+     - ingress or egress enabled
+     - T set on the slow C&M flow
+   * - 4
+     - AXC
+     - ingress or egress enabled
+     - an enabled container with N_c = 0, ending beyond the IQ area
+       (FIRST + N_c > 120·(T/8)), or overlapping another enabled container
+   * - 5
+     - RING
+     - egress enabled
+     - a ring ending beyond 64 KB, or two rings overlapping
+   * - 2
+     - LABEL
+     - always
+     - HFN above 149, or ``h`` not ahead of ING_HF (ingress enabled in the
+       active bank) or of EGR_HF (egress running)
+
+The enables named in the second column are those of the pending bank, except
+for LABEL. "Ahead" means ``(h − x) mod 614400`` in 1 to 307199. An AxC ring
+of an enabled container covers ``D·N_c`` bits from its ring base. A control
+ring of VSD or Ctrl_AxC covers ``RING_HF·V`` bytes and counts only when its
+flow is enabled with V and RING_HF both nonzero. The label check is made last
+and repeated until ING_HF, EGR_HF and the egress run state stay unchanged
+across it, so BUSY rises in the cycle after a comparison that saw ``h``
+ahead. A unit must choose its bank for label ``h`` no earlier than the cycle
+in which it presents ``h`` on its position output.
+
+Validation does not compare the pending rings with those of the active bank
+that are still draining, and does not check V against the subchannel map.
+Software keeps a changed ring clear of the old rings.
+
+Counters
+--------
+
+All counters are 32 bits, read-only, count from zero after a core reset and
+wrap. Nothing else clears them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Counter
+     - Counts
+   * - LINK_CNT ``i`` of link ``L``
+     - one-cycle event ``i`` of the link (``CJ_LEV_*`` order); CMT_REFUSED
+       counts refused commits
+   * - port counter ``i`` of port ``p``
+     - receive events 0 to 6 from the parser, transmit events 7 to 11 from the
+       scheduler; RX_BYTES and TX_BYTES add the frame length, the others add
+       one
+   * - FLOW_CNT flow ``f`` code ``c``
+     - per-flow events of flow ``f`` with counter code ``c``
+
+Link and port events can all occur in every cycle and are counted in
+registers. Per-flow events come from nine sources (the packetizers and
+playout buffers of the four links, and the parser) with valid and ready. One
+event is taken per cycle in round-robin order and counted in a RAM by a
+read-modify-write pipeline that forwards results between back-to-back events
+on the same counter. A read of a per-flow counter takes the place of one
+event in that pipeline.
+
+A counter read and an increment in the same cycle: the read returns the value
+before that increment, and the increment is counted for the next read. No
+event is lost to a read.
+
+Resets
+------
+
+The core reset ``rst_n`` clears every register, both banks, the tables and
+all counters. After it is released the core clears the per-flow counter RAM
+for 4096 core cycles. While the core is in reset or clearing, every APB access
+completes at once with ``PSLVERR`` and zero read data, and an access that was
+waiting for the core when the core reset asserted completes the same way.
+
+The APB reset ``presetn`` resets only the APB side. An access already handed
+to the core finishes inside the core and its answer is discarded, and a
+commit started by it goes on. Configuration, banks, counters and the datapath
+do not notice the APB reset.
+
+The bridge is a toggle handshake with these rules, which hold for any ratio
+of the two clocks:
+
+- the APB side toggles a request bit; the core takes a request when the
+  synchronized bit differs from the parity of the last request it took, and
+  answers by copying that parity to its acknowledge bit;
+- the core sees every APB reset through an asynchronously cleared
+  synchronizer, and while the APB side is in reset it forces both parities to
+  zero, so an answer in flight never toggles the acknowledge;
+- the APB side starts an access only while the core reports itself ready,
+  which it does only after it has seen the end of the APB reset and has
+  forced its parities, so a stale acknowledge still in the synchronizer
+  cannot complete the next access;
+- while the core is not ready the APB side parks its request bit at zero,
+  which matches the core parity after a core reset.

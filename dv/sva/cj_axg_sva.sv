@@ -1,0 +1,93 @@
+// Assertions of the AxC gather
+
+module cj_axg_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        reg_tbl_re,
+    input logic [31:0] axg_tbl_rdata,
+    input logic        axg_valid,
+    input logic        pkt_axg_ready,
+    input logic [ 4:0] axg_flow,
+    input logic [63:0] axg_data,
+    input logic [ 3:0] axg_count,
+    input logic        axg_last,
+    input logic [27:0] axg_pos,
+    input logic        axg_bank,
+    input logic [ 8:0] axg_next_close,
+    input logic        g0_push,
+    input logic        g1_push,
+    input logic        gq_pop,
+    input logic        gq_nonempty,
+    input logic [ 5:0] gq_count,
+    input logic        g_lost,
+    input logic        w0_push,
+    input logic        w1_push,
+    input logic [ 4:0] wq_count
+);
+
+  localparam int GQ_DEPTH = 32;
+  localparam int WQ_DEPTH = 16;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // PAYLOAD HANDSHAKE
+  a_out_hold :
+  assert property (axg_valid && !pkt_axg_ready |=> axg_valid && $stable(
+      {axg_flow, axg_data, axg_count, axg_last, axg_pos, axg_bank}
+  ));
+  a_out_count :
+  assert property (axg_valid |-> axg_count != 4'd0 && axg_count <= 4'd8);
+  a_out_full :
+  assert property (axg_valid && !axg_last |-> axg_count == 4'd8);
+  a_next_close :
+  assert property (axg_next_close <= 9'd256);
+
+  // GROUP QUEUE
+  a_gq_overflow :
+  assert property (32'(gq_count) + 32'(g0_push) + 32'(g1_push) - 32'(gq_pop && gq_nonempty) <=
+                   GQ_DEPTH);
+  a_gq_underflow :
+  assert property (gq_pop |-> gq_nonempty);
+  a_gq_third :
+  assert property (!g_lost);
+  a_gq_order :
+  assert property (g1_push |-> g0_push);
+
+  // WORD QUEUE
+  a_wq_overflow :
+  assert property (32'(wq_count) + 32'(w0_push) + 32'(w1_push) <= WQ_DEPTH + 32'(pkt_axg_ready && wq_count != 0));
+  a_wq_order :
+  assert property (w1_push |-> w0_push);
+
+  // TABLE READ DATA
+  a_tbl_zero :
+  assert property (!$past(reg_tbl_re, 3) |-> axg_tbl_rdata == 32'd0);
+
+endmodule
+
+bind cj_axc_gather cj_axg_sva u_axg_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .reg_tbl_re    (reg_tbl_re),
+    .axg_tbl_rdata (axg_tbl_rdata),
+    .axg_valid     (axg_valid),
+    .pkt_axg_ready (pkt_axg_ready),
+    .axg_flow      (axg_flow),
+    .axg_data      (axg_data),
+    .axg_count     (axg_count),
+    .axg_last      (axg_last),
+    .axg_pos       (axg_pos),
+    .axg_bank      (axg_bank),
+    .axg_next_close(axg_next_close),
+    .g0_push       (axg_g0_push),
+    .g1_push       (axg_g1_push),
+    .gq_pop        (axg_gq_pop),
+    .gq_nonempty   (axg_gq_nonempty),
+    .gq_count      (axg_gq_count),
+    .g_lost        (axg_g_lost),
+    .w0_push       (axg_w0_push),
+    .w1_push       (axg_w1_push),
+    .wq_count      (axg_wq_count)
+);

@@ -1,0 +1,193 @@
+// Assertions of the slow C&M HDLC engine
+
+module cj_hdlc_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        cwd_cm_valid,
+    input logic        hdi_overflow,
+    input logic [ 5:0] hdi_fifo_cnt,
+    input logic        hdi_valid,
+    input logic        pkt_hdi_ready,
+    input logic [63:0] hdi_data,
+    input logic [ 3:0] hdi_count,
+    input logic        hdi_last,
+    input logic        hdi_drop,
+    input logic        hdi_end,
+    input logic        hdi_abort,
+    input logic [ 2:0] hdi_last_bits,
+    input logic        hdi_bank,
+    input logic [ 3:0] hdi_ev,
+    input logic [ 4:0] dl_fill,
+    input logic [ 8:0] sg_used,
+    input logic [ 3:0] dq_cnt,
+    input logic [ 2:0] oq_cnt,
+    input logic        tok_valid,
+    input logic        tok_ready,
+    input logic        tok_end,
+    input logic [ 7:0] tok_byte
+);
+
+  // OUTPUT HANDSHAKE
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) hdi_valid && !pkt_hdi_ready |=> hdi_valid
+      && $stable(
+      {hdi_data, hdi_count, hdi_last, hdi_end, hdi_abort, hdi_last_bits, hdi_bank}
+  ));
+
+  a_out_count :
+  assert property (@(posedge clk) disable iff (!rst_n) hdi_valid && !hdi_last |-> hdi_count == 4'd8
+      && !hdi_end && !hdi_abort);
+
+  a_out_last_count :
+  assert property (@(posedge clk) disable iff (!rst_n) hdi_valid && hdi_last |->
+      hdi_count >= 4'd1 && hdi_count <= 4'd8);
+
+  a_no_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(hdi_valid && hdi_drop));
+
+  a_abort_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) hdi_valid && hdi_abort |-> hdi_end);
+
+  a_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hdi_ev));
+
+  // INTERNAL STREAM
+  a_tok_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) tok_valid && !tok_ready |=> tok_valid
+      && $stable(
+      {tok_end, tok_byte}
+  ));
+
+  // FIFOS AND BUFFERS
+  a_in_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) cwd_cm_valid |-> !hdi_overflow);
+
+  a_in_fifo_range :
+  assert property (@(posedge clk) disable iff (!rst_n) hdi_fifo_cnt <= 6'd32);
+
+  a_delay_line :
+  assert property (@(posedge clk) disable iff (!rst_n) dl_fill <= 5'd22);
+
+  a_seg_ram :
+  assert property (@(posedge clk) disable iff (!rst_n) sg_used <= 9'd256);
+
+  a_seg_desc :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_cnt <= 4'd8);
+
+  a_out_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) oq_cnt <= 3'd4);
+
+endmodule
+
+module cj_hdlc_tx_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        prs_cm_valid,
+    input logic        hdo_cm_ready,
+    input logic [63:0] prs_cm_data,
+    input logic [ 3:0] prs_cm_count,
+    input logic        prs_cm_first,
+    input logic        prs_cm_last,
+    input logic [30:0] prs_cm_seq,
+    input logic [ 1:0] in_state,
+    input logic [12:0] rs_used,
+    input logic [ 2:0] dq_cnt,
+    input logic        dq_push,
+    input logic [ 5:0] lq_cnt,
+    input logic [ 1:0] bq_cnt,
+    input logic [ 1:0] g_phase,
+    input logic [ 4:0] g_idx,
+    input logic        bld_cm_take
+);
+
+  logic lq_started;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lq_started <= 1'b0;
+    else if (lq_cnt != 6'd0) lq_started <= 1'b1;
+  end
+
+  // INPUT HANDSHAKE
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_cm_valid && !hdo_cm_ready |=> prs_cm_valid
+      && $stable(
+      {prs_cm_data, prs_cm_count, prs_cm_first, prs_cm_last, prs_cm_seq}
+  ));
+
+  // A segment is streamed only after its first word was judged
+  a_stream_order :
+  assert property (@(posedge clk) disable iff (!rst_n) in_state == 2'd1 |=> in_state == 2'd2
+      || in_state == 2'd0);
+
+  // BUFFERS
+  a_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_used <= 13'd4096);
+
+  a_desc_range :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_cnt <= 3'd4);
+
+  a_desc_push :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_push |-> dq_cnt < 3'd4);
+
+  a_byte_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) bq_cnt <= 2'd2);
+
+  a_line_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_cnt <= 6'd32);
+
+  // Once line bytes flow, a take never finds the queue empty
+  a_line_underrun :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_started && bld_cm_take |-> lq_cnt != 6'd0);
+
+  a_gen_index :
+  assert property (@(posedge clk) disable iff (!rst_n) (g_phase == 2'd2) ? (g_idx <= 5'd16)
+      : (g_idx <= 5'd7));
+
+endmodule
+
+bind cj_hdlc_ing cj_hdlc_sva u_hdlc_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cwd_cm_valid (cwd_cm_valid),
+    .hdi_overflow (hdi_overflow),
+    .hdi_fifo_cnt (hdi_fifo_cnt),
+    .hdi_valid    (hdi_valid),
+    .pkt_hdi_ready(pkt_hdi_ready),
+    .hdi_data     (hdi_data),
+    .hdi_count    (hdi_count),
+    .hdi_last     (hdi_last),
+    .hdi_drop     (hdi_drop),
+    .hdi_end      (hdi_end),
+    .hdi_abort    (hdi_abort),
+    .hdi_last_bits(hdi_last_bits),
+    .hdi_bank     (hdi_bank),
+    .hdi_ev       (hdi_ev),
+    .dl_fill      (u_deframe.hdi_fill),
+    .sg_used      (u_seg.sg_used),
+    .dq_cnt       (u_seg.dq_cnt),
+    .oq_cnt       (u_seg.oq_cnt),
+    .tok_valid    (hdi_tok_valid),
+    .tok_ready    (hdi_tok_ready),
+    .tok_end      (hdi_tok_end),
+    .tok_byte     (hdi_tok_byte)
+);
+
+bind cj_hdlc_egr cj_hdlc_tx_sva u_hdlc_tx_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .prs_cm_valid(prs_cm_valid),
+    .hdo_cm_ready(hdo_cm_ready),
+    .prs_cm_data (prs_cm_data),
+    .prs_cm_count(prs_cm_count),
+    .prs_cm_first(prs_cm_first),
+    .prs_cm_last (prs_cm_last),
+    .prs_cm_seq  (prs_cm_seq),
+    .in_state    (in_state),
+    .rs_used     (rs_used),
+    .dq_cnt      (dq_cnt),
+    .dq_push     (dq_push),
+    .lq_cnt      (u_line.lq_cnt),
+    .bq_cnt      (u_line.bq_cnt),
+    .g_phase     (u_line.g_phase),
+    .g_idx       (u_line.g_idx),
+    .bld_cm_take (bld_cm_take)
+);

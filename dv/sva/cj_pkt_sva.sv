@@ -1,0 +1,310 @@
+// Assertions of the RoE packetizer and its TX packet buffer
+
+module cj_pkt_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         reg_tbl_re,
+    input logic [ 31:0] pkt_tbl_rdata,
+    input logic         axg_valid,
+    input logic         pkt_axg_ready,
+    input logic [  4:0] axg_flow,
+    input logic         axg_last,
+    input logic         cwd_cb_valid,
+    input logic         pkt_cb_ready,
+    input logic         hdi_valid,
+    input logic         pkt_hdi_ready,
+    input logic         hdi_last,
+    input logic         fci_pk_valid,
+    input logic         pkt_fci_ready,
+    input logic         fci_pk_last,
+    input logic         pkt_desc_valid,
+    input logic         sch_desc_ready,
+    input logic [  5:0] pkt_desc_flow,
+    input logic [  7:0] pkt_desc_page,
+    input logic [ 10:0] pkt_desc_len,
+    input logic         pkt_desc_fcs,
+    input logic [  1:0] sch_rd_req,
+    input logic [ 23:0] sch_rd_addr,
+    input logic [  1:0] pkt_rd_gnt,
+    input logic [  1:0] pkt_rd_valid,
+    input logic [  1:0] sch_free_valid,
+    input logic [ 15:0] sch_free_page,
+    input logic [  1:0] pkt_free_ready,
+    input logic         pkt_fev_valid,
+    input logic         reg_pkt_fev_ready,
+    input logic [  5:0] pkt_fev_flow,
+    input logic [  3:0] pkt_fev_code,
+    input logic [  2:0] pkt_ev,
+    // internal
+    input logic         cb_op_valid,
+    input logic         cb_op_ready,
+    input logic [ 77:0] cb_op_word,
+    input logic         op_valid,
+    input logic         op_take,
+    input logic [ 75:0] op_word,
+    input logic         fq_push,
+    input logic         fq_pop,
+    input logic [  3:0] fq_cnt,
+    input logic         wf_push,
+    input logic         wf_full,
+    input logic         wf_push_w,
+    input logic         wf_push_c,
+    input logic [  3:0] wf_cnt,
+    input logic         bf_write,
+    input logic         bf_read,
+    input logic         bf_mark_pop,
+    input logic [  2:0] dq_cnt,
+    input logic         wr_lk_we,
+    input logic         cl_lk_we,
+    input logic         pg_alloc,
+    input logic         pg_avail,
+    input logic [  7:0] pg_page,
+    input logic         wk_free,
+    input logic [  7:0] wk_page,
+    input logic [  8:0] pg_free_cnt,
+    input logic [  8:0] fl_cnt,
+    input logic         fl_read,
+    input logic [  1:0] pf_cnt,
+    input logic         pf_inflight,
+    input logic [323:0] pg_held,
+    input logic         dr_valid,
+    input logic         dr_ready,
+    input logic [  7:0] dr_page,
+    input logic [  3:0] fev_cnt,
+    input logic         cl_fev_valid,
+    input logic         dq_sent
+);
+
+  localparam int PAGES = 256;
+  localparam int FLOWS = 36;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // HANDSHAKES: valid and payload held until taken
+  a_desc_hold :
+  assert property (pkt_desc_valid && !sch_desc_ready |=> pkt_desc_valid && $stable(
+      {pkt_desc_flow, pkt_desc_page, pkt_desc_len, pkt_desc_fcs}
+  ));
+  a_fev_hold :
+  assert property (pkt_fev_valid && !reg_pkt_fev_ready |=> pkt_fev_valid && $stable(
+      {pkt_fev_flow, pkt_fev_code}
+  ));
+  a_cb_op_hold :
+  assert property (cb_op_valid && !cb_op_ready |=> cb_op_valid && $stable(cb_op_word));
+  a_op_hold :
+  assert property (op_valid && !op_take |=> op_valid && $stable(op_word));
+
+  // Source side, checked so that a broken source is found here
+  a_axg_hold :
+  assert property (axg_valid && !pkt_axg_ready |=> axg_valid && $stable({axg_flow, axg_last}));
+  a_cb_hold :
+  assert property (cwd_cb_valid && !pkt_cb_ready |=> cwd_cb_valid);
+  a_hdi_hold :
+  assert property (hdi_valid && !pkt_hdi_ready |=> hdi_valid && $stable(hdi_last));
+  a_fci_hold :
+  assert property (fci_pk_valid && !pkt_fci_ready |=> fci_pk_valid && $stable(fci_pk_last));
+  a_rd_req_hold :
+  assert property (sch_rd_req[0] && !pkt_rd_gnt[0] |=> sch_rd_req[0] && $stable(sch_rd_addr[11:0]));
+  a_rd_req_hold1 :
+  assert property (sch_rd_req[1] && !pkt_rd_gnt[1] |=> sch_rd_req[1] && $stable(
+      sch_rd_addr[23:12]
+  ));
+  a_free_hold0 :
+  assert property (sch_free_valid[0] && !pkt_free_ready[0] |=> sch_free_valid[0] && $stable(
+      sch_free_page[7:0]
+  ));
+  a_free_hold1 :
+  assert property (sch_free_valid[1] && !pkt_free_ready[1] |=> sch_free_valid[1] && $stable(
+      sch_free_page[15:8]
+  ));
+
+  // ENGINE READS
+  a_gnt_req :
+  assert property ((pkt_rd_gnt & ~sch_rd_req) == 2'b00);
+  a_gnt_one :
+  assert property (pkt_rd_gnt != 2'b11);
+  a_rd_lat0 :
+  assert property (pkt_rd_gnt[0] |-> ##2 pkt_rd_valid[0]);
+  a_rd_lat1 :
+  assert property (pkt_rd_gnt[1] |-> ##2 pkt_rd_valid[1]);
+  a_rd_src0 :
+  assert property (pkt_rd_valid[0] |-> $past(pkt_rd_gnt[0], 2));
+  a_rd_src1 :
+  assert property (pkt_rd_valid[1] |-> $past(pkt_rd_gnt[1], 2));
+  a_port_one :
+  assert property (!(bf_write && bf_read));
+  a_free_req :
+  assert property ((pkt_free_ready & ~sch_free_valid) == 2'b00);
+
+  // QUEUES
+  a_fq_over :
+  assert property (!(fq_push && !fq_pop && fq_cnt == 4'd8));
+  a_fq_under :
+  assert property (fq_pop |-> fq_cnt != 4'd0);
+  a_wf_over :
+  assert property (wf_push |-> !wf_full);
+  a_wf_bound :
+  assert property (wf_cnt <= 4'd8);
+  a_wf_one :
+  assert property (!(wf_push_w && wf_push_c));
+  a_dq_over :
+  assert property (bf_mark_pop |-> dq_cnt != 3'd4);
+  a_dq_under :
+  assert property (dq_sent |-> dq_cnt != 3'd0);
+  a_fev_over :
+  assert property (fev_cnt + {3'd0, dq_sent} + {3'd0, cl_fev_valid} -
+                   {3'd0, pkt_fev_valid && reg_pkt_fev_ready} <= 4'd8);
+  a_fl_bound :
+  assert property (fl_cnt <= 9'd256 && pg_free_cnt <= 9'd256);
+  a_fl_under :
+  assert property (fl_read |-> fl_cnt != 9'd0);
+  a_pf_bound :
+  assert property ({1'b0, pf_cnt} + {2'd0, pf_inflight} <= 3'd2);
+  a_lk_one :
+  assert property (!(wr_lk_we && cl_lk_we));
+  a_dr_hold :
+  assert property (dr_valid && !dr_ready |=> dr_valid && $stable(dr_page));
+
+  // PAGE OWNERSHIP
+  // Shadow map of allocated pages: a page is never taken twice or released twice.
+  logic [PAGES-1:0] sv_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sv_taken <= '0;
+    end else begin
+      if (wk_free) sv_taken[wk_page] <= 1'b0;
+      if (pg_alloc) sv_taken[pg_page] <= 1'b1;
+    end
+  end
+
+  a_alloc_avail :
+  assert property (pg_alloc |-> pg_avail);
+  a_alloc_free :
+  assert property (pg_alloc |-> !sv_taken[pg_page]);
+  a_free_taken :
+  assert property (wk_free |-> sv_taken[wk_page]);
+  a_alloc_release :
+  assert property (!(pg_alloc && wk_free && pg_page == wk_page));
+
+  // Descriptors, engine reads and releases only name pages in use
+  a_desc_taken :
+  assert property (pkt_desc_valid |-> sv_taken[pkt_desc_page]);
+  a_read_taken0 :
+  assert property (pkt_rd_gnt[0] |-> sv_taken[sch_rd_addr[11:4]]);
+  a_read_taken1 :
+  assert property (pkt_rd_gnt[1] |-> sv_taken[sch_rd_addr[23:16]]);
+  a_rel_taken0 :
+  assert property (pkt_free_ready[0] |-> sv_taken[sch_free_page[7:0]]);
+  a_rel_taken1 :
+  assert property (pkt_free_ready[1] |-> sv_taken[sch_free_page[15:8]]);
+  a_drop_taken :
+  assert property (dr_valid |-> sv_taken[dr_page]);
+
+  function automatic int held_sum(input logic [323:0] held);
+    int total = 0;
+    for (int f = 0; f < FLOWS; f++) total += int'(held[9*f+:9]);
+    return total;
+  endfunction
+
+  a_pages_add :
+  assert property (int'(pg_free_cnt) + held_sum(pg_held) == PAGES);
+  a_pages_map :
+  assert property (int'(pg_free_cnt) + $countones(sv_taken) == PAGES);
+
+  // UNIT INVARIANTS
+  a_tbl_slot :
+  assert property (pkt_tbl_rdata != 32'd0 |-> $past(reg_tbl_re, 3));
+  a_desc_len :
+  assert property (pkt_desc_valid |-> pkt_desc_flow < 6'd36 && pkt_desc_len <= 11'd1536 &&
+                   (!pkt_desc_fcs || pkt_desc_len >= 11'd60));
+  a_desc_fcs :
+  assert property (pkt_desc_valid |-> pkt_desc_fcs == (pkt_desc_flow != 6'd35));
+  a_ev_one :
+  assert property ($countones(pkt_ev) <= 1);
+  a_fev_code :
+  assert property (pkt_fev_valid |-> pkt_fev_code <= 4'd1 && pkt_fev_flow < 6'd36);
+  a_reset_ready :
+  assert property (!$past(
+      rst_n
+  ) |-> !pkt_axg_ready && !pkt_cb_ready && !pkt_hdi_ready && !pkt_fci_ready &&
+      pkt_rd_gnt == 2'b00 && pkt_free_ready == 2'b00);
+
+endmodule
+
+bind cj_pkt cj_pkt_sva u_cj_pkt_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .reg_tbl_re       (reg_tbl_re),
+    .pkt_tbl_rdata    (pkt_tbl_rdata),
+    .axg_valid        (axg_valid),
+    .pkt_axg_ready    (pkt_axg_ready),
+    .axg_flow         (axg_flow),
+    .axg_last         (axg_last),
+    .cwd_cb_valid     (cwd_cb_valid),
+    .pkt_cb_ready     (pkt_cb_ready),
+    .hdi_valid        (hdi_valid),
+    .pkt_hdi_ready    (pkt_hdi_ready),
+    .hdi_last         (hdi_last),
+    .fci_pk_valid     (fci_pk_valid),
+    .pkt_fci_ready    (pkt_fci_ready),
+    .fci_pk_last      (fci_pk_last),
+    .pkt_desc_valid   (pkt_desc_valid),
+    .sch_desc_ready   (sch_desc_ready),
+    .pkt_desc_flow    (pkt_desc_flow),
+    .pkt_desc_page    (pkt_desc_page),
+    .pkt_desc_len     (pkt_desc_len),
+    .pkt_desc_fcs     (pkt_desc_fcs),
+    .sch_rd_req       (sch_rd_req),
+    .sch_rd_addr      (sch_rd_addr),
+    .pkt_rd_gnt       (pkt_rd_gnt),
+    .pkt_rd_valid     (pkt_rd_valid),
+    .sch_free_valid   (sch_free_valid),
+    .sch_free_page    (sch_free_page),
+    .pkt_free_ready   (pkt_free_ready),
+    .pkt_fev_valid    (pkt_fev_valid),
+    .reg_pkt_fev_ready(reg_pkt_fev_ready),
+    .pkt_fev_flow     (pkt_fev_flow),
+    .pkt_fev_code     (pkt_fev_code),
+    .pkt_ev           (pkt_ev),
+    .cb_op_valid      (cb_op_valid),
+    .cb_op_ready      (cb_op_ready),
+    .cb_op_word       ({cb_op_ctrl, cb_op_data, cb_op_count, cb_op_last, cb_op_seg}),
+    .op_valid         (op_valid),
+    .op_take          (op_take),
+    .op_word          ({op_flow, op_data, op_count, op_last, op_discard}),
+    .fq_push          (u_in.fq_push),
+    .fq_pop           (u_in.fq_pop),
+    .fq_cnt           (u_in.fq_cnt),
+    .wf_push          (wf_push),
+    .wf_full          (wf_full),
+    .wf_push_w        (wf_push_w),
+    .wf_push_c        (wf_push_c),
+    .wf_cnt           (u_buf.wf_cnt),
+    .bf_write         (u_buf.bf_write),
+    .bf_read          (u_buf.bf_read),
+    .bf_mark_pop      (u_buf.bf_mark_pop),
+    .dq_cnt           (u_buf.dq_cnt),
+    .wr_lk_we         (wr_lk_we),
+    .cl_lk_we         (cl_lk_we),
+    .pg_alloc         (pg_alloc),
+    .pg_avail         (pg_avail),
+    .pg_page          (pg_page),
+    .wk_free          (u_page.wk_free),
+    .wk_page          (u_page.wk_page),
+    .pg_free_cnt      (u_page.pg_free_cnt),
+    .fl_cnt           (u_page.fl_cnt),
+    .fl_read          (u_page.fl_read),
+    .pf_cnt           (u_page.pf_cnt),
+    .pf_inflight      (u_page.pf_inflight),
+    .pg_held          (pg_held),
+    .dr_valid         (dr_valid),
+    .dr_ready         (dr_ready),
+    .dr_page          (dr_page),
+    .fev_cnt          (fq_cnt),
+    .cl_fev_valid     (cl_fev_valid),
+    .dq_sent          (dq_sent)
+);

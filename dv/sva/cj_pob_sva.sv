@@ -1,0 +1,239 @@
+// Bound checker of the playout buffer
+
+module cj_pob_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        clr_busy,
+    input logic        prs_pb_valid,
+    input logic        pob_pb_ready,
+    input logic [63:0] prs_pb_data,
+    input logic        prs_pb_first,
+    input logic        prs_pb_last,
+    input logic [ 5:0] prs_pb_flow,
+    input logic [27:0] prs_pb_pos,
+    input logic        axs_rd_valid,
+    input logic        pob_ax_ready,
+    input logic [ 4:0] axs_rd_flow,
+    input logic [27:0] axs_rd_pos,
+    input logic        axs_rd_bank,
+    input logic        pob_ax_valid,
+    input logic [63:0] pob_ax_data,
+    input logic        pob_ax_hit,
+    input logic        pob_ax_last,
+    input logic        bld_cr_valid,
+    input logic        pob_cr_ready,
+    input logic [27:0] bld_cr_pos,
+    input logic [ 4:0] bld_cr_nbytes,
+    input logic        pob_cr_valid,
+    input logic [63:0] pob_cr_data,
+    input logic        pob_cr_hit,
+    input logic        pob_fev_valid,
+    input logic [ 5:0] pob_fev_flow,
+    input logic [ 3:0] pob_fev_code,
+    input logic        reg_pob_fev_ready,
+    input logic [ 3:0] fev_cnt,
+    input logic        fev_push,
+    input logic        out_ram_req,
+    input logic        out_ram_gnt,
+    input logic [12:0] out_ram_addr,
+    input logic        wr_ram_req,
+    input logic        wr_ram_gnt,
+    input logic [12:0] wr_ram_addr,
+    input logic        rd_vwr_en,
+    input logic        wr_vwr_req,
+    input logic        wr_vwr_gnt,
+    input logic        rd_vrd_en,
+    input logic        wr_vrd_req,
+    input logic        wr_vrd_gnt,
+    input logic [10:0] cfg_d,
+    input logic [27:0] rd_f,
+    input logic        rd_job_done,
+    // writer internals
+    input logic [ 3:0] wr_state,
+    input logic [27:0] wr_d,
+    input logic [ 8:0] wr_nbf,
+    input logic [ 2:0] wf_cnt,
+    input logic        wf_push,
+    // reader internals
+    input logic        ra0_fire,
+    input logic        ra0_same,
+    input logic [ 3:0] rd_pend,
+    input logic [ 2:0] q_cnt,
+    input logic        ra3_v
+);
+
+  localparam logic [3:0] WR_S_VRD = 4'd6;  // state encoding of cj_pob_wr
+  localparam int FEV_D = 8;
+  localparam int WF_D = 4;
+  localparam int QD = 4;
+
+  // HANDSHAKES
+  a_pb_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prs_pb_valid && !pob_pb_ready |=> prs_pb_valid && $stable(
+      prs_pb_data
+  ) && $stable(
+      prs_pb_first
+  ) && $stable(
+      prs_pb_last
+  ) && $stable(
+      prs_pb_flow
+  ) && $stable(
+      prs_pb_pos
+  ));
+
+  a_ax_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axs_rd_valid && !pob_ax_ready |=> axs_rd_valid && $stable(
+      axs_rd_flow
+  ) && $stable(
+      axs_rd_pos
+  ) && $stable(
+      axs_rd_bank
+  ));
+
+  a_cr_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bld_cr_valid && !pob_cr_ready |=> bld_cr_valid && $stable(
+      bld_cr_pos
+  ) && $stable(
+      bld_cr_nbytes
+  ));
+
+  a_fev_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pob_fev_valid && !reg_pob_fev_ready |=> pob_fev_valid && $stable(
+      pob_fev_flow
+  ) && $stable(
+      pob_fev_code
+  ));
+
+  a_closed_while_clearing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clr_busy |-> !pob_pb_ready && !pob_ax_ready && !pob_cr_ready);
+
+  // FIFOS
+  a_fev_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fev_cnt <= FEV_D && !(fev_push && fev_cnt == FEV_D));
+
+  a_fev_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) pob_fev_valid |-> fev_cnt != 0);
+
+  a_wf_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) wf_cnt <= WF_D && !(wf_push && wf_cnt == WF_D));
+
+  a_job_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) q_cnt <= QD && !(ra3_v && q_cnt == QD));
+
+  a_pend_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_job_done |-> rd_pend != 0);
+
+  // WINDOW
+  // An accepted packet starts strictly after f and ends before f + D.
+  a_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_state == WR_S_VRD |-> wr_d != 0 && wr_d[27:11] == 0 && {1'b0, wr_d[10:0]} + {3'd0, wr_nbf} <= {1'b0, cfg_d});
+
+  // The reader moves to a new position only after every read of the old one has gone to the RAM.
+  a_advance_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) ra0_fire && !ra0_same |-> rd_pend == 0);
+
+  a_f_moves_on_fire :
+  assert property (@(posedge clk) disable iff (!rst_n) !ra0_fire |=> $stable(rd_f));
+
+  // RAM SHARING
+  // Reader and writer never use one bank in the same cycle, so no bypass is needed.
+  a_bank_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_ram_gnt && wr_ram_gnt |-> out_ram_addr[0] != wr_ram_addr[0]);
+
+  a_writer_stall_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_ram_req && !wr_ram_gnt ##1 wr_ram_req && !wr_ram_gnt |=> !(wr_ram_req && !wr_ram_gnt));
+
+  // A same-cycle read of a slot being validated returns the old entry; the reader's invalidate follows.
+  a_val_write_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_vwr_en && wr_vwr_req && wr_vwr_gnt));
+
+  a_val_read_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_vrd_en && wr_vrd_req && wr_vrd_gnt));
+
+  // ANSWERS
+  // Every accepted AxC request is answered once, in order, and no answer comes without one.
+  int ax_open;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ax_open <= 0;
+    else
+      ax_open <= ax_open + int'(axs_rd_valid && pob_ax_ready) - int'(pob_ax_valid && pob_ax_last);
+  end
+
+  a_ax_answer_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) ax_open >= 0 && ax_open <= 10);
+
+  a_ax_miss_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) pob_ax_valid && !pob_ax_hit |-> pob_ax_data == 64'd0);
+
+  a_cr_miss_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) pob_cr_valid && !pob_cr_hit |-> pob_cr_data == 64'd0);
+
+endmodule
+
+bind cj_pob cj_pob_sva u_pob_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .clr_busy         (clr_busy),
+    .prs_pb_valid     (prs_pb_valid),
+    .pob_pb_ready     (pob_pb_ready),
+    .prs_pb_data      (prs_pb_data),
+    .prs_pb_first     (prs_pb_first),
+    .prs_pb_last      (prs_pb_last),
+    .prs_pb_flow      (prs_pb_flow),
+    .prs_pb_pos       (prs_pb_pos),
+    .axs_rd_valid     (axs_rd_valid),
+    .pob_ax_ready     (pob_ax_ready),
+    .axs_rd_flow      (axs_rd_flow),
+    .axs_rd_pos       (axs_rd_pos),
+    .axs_rd_bank      (axs_rd_bank),
+    .pob_ax_valid     (pob_ax_valid),
+    .pob_ax_data      (pob_ax_data),
+    .pob_ax_hit       (pob_ax_hit),
+    .pob_ax_last      (pob_ax_last),
+    .bld_cr_valid     (bld_cr_valid),
+    .pob_cr_ready     (pob_cr_ready),
+    .bld_cr_pos       (bld_cr_pos),
+    .bld_cr_nbytes    (bld_cr_nbytes),
+    .pob_cr_valid     (pob_cr_valid),
+    .pob_cr_data      (pob_cr_data),
+    .pob_cr_hit       (pob_cr_hit),
+    .pob_fev_valid    (pob_fev_valid),
+    .pob_fev_flow     (pob_fev_flow),
+    .pob_fev_code     (pob_fev_code),
+    .reg_pob_fev_ready(reg_pob_fev_ready),
+    .fev_cnt          (fev_cnt),
+    .fev_push         (fev_push),
+    .out_ram_req      (out_ram_req),
+    .out_ram_gnt      (out_ram_gnt),
+    .out_ram_addr     (out_ram_addr),
+    .wr_ram_req       (wr_ram_req),
+    .wr_ram_gnt       (wr_ram_gnt),
+    .wr_ram_addr      (wr_ram_addr),
+    .rd_vwr_en        (rd_vwr_en),
+    .wr_vwr_req       (wr_vwr_req),
+    .wr_vwr_gnt       (wr_vwr_gnt),
+    .rd_vrd_en        (rd_vrd_en),
+    .wr_vrd_req       (wr_vrd_req),
+    .wr_vrd_gnt       (wr_vrd_gnt),
+    .cfg_d            (cfg_d),
+    .rd_f             (rd_f),
+    .rd_job_done      (rd_job_done),
+    .wr_state         (u_wr.wr_state),
+    .wr_d             (u_wr.wr_d),
+    .wr_nbf           (u_wr.wr_nbf),
+    .wf_cnt           (u_wr.wf_cnt),
+    .wf_push          (u_wr.wf_push),
+    .ra0_fire         (u_rd.ra0_fire),
+    .ra0_same         (u_rd.ra0_same),
+    .rd_pend          (u_rd.rd_pend),
+    .q_cnt            (u_rd.q_cnt),
+    .ra3_v            (u_rd.ra3_v)
+);

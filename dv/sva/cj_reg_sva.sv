@@ -1,0 +1,218 @@
+// Checker for the register unit, bound into cj_reg.
+
+module cj_reg_sva (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          pclk,
+    input logic          presetn,
+    input logic          psel,
+    input logic          penable,
+    input logic          pready,
+    input logic          pslverr,
+    input logic [  31:0] prdata,
+    input logic          irq,
+    input logic [  19:0] g_irq_status,
+    input logic [  19:0] g_irq_enable,
+    input logic [4095:0] reg_lcfg_b0,
+    input logic [4095:0] reg_lcfg_b1,
+    input logic [   3:0] reg_act_bank,
+    input logic [   3:0] reg_cmt_busy,
+    input logic [  79:0] reg_cmt_hf,
+    input logic          reg_tbl_we,
+    input logic          reg_tbl_re,
+    input logic [   1:0] reg_tbl_link,
+    input logic          reg_tbl_bank,
+    input logic [   3:0] pkt_fev_valid,
+    input logic [  23:0] pkt_fev_flow,
+    input logic [  15:0] pkt_fev_code,
+    input logic [   3:0] reg_pkt_fev_ready,
+    input logic [   3:0] pob_fev_valid,
+    input logic [  23:0] pob_fev_flow,
+    input logic [  15:0] pob_fev_code,
+    input logic [   3:0] reg_pob_fev_ready,
+    input logic          prs_fev_valid,
+    input logic [   7:0] prs_fev_flow,
+    input logic [   3:0] prs_fev_code,
+    input logic          reg_prs_fev_ready,
+    input logic          init_done,
+    input logic          fc_rd_req,
+    input logic          fc_rd_valid,
+    input logic          apb_alive,
+    input logic          eng_ack,
+    input logic          eng_last,
+    input logic [   2:0] eng_state
+);
+
+  localparam logic [2:0] E_IDLE = 3'd0;
+  localparam logic [2:0] E_RESP = 3'd5;
+  localparam logic [19:0] HF_MOD = 20'd614400;
+
+  // APB
+  a_pready_in_access :
+  assert property (@(posedge pclk) disable iff (!presetn) pready |-> psel && penable);
+  a_pslverr_with_pready :
+  assert property (@(posedge pclk) disable iff (!presetn) pslverr |-> pready);
+  a_prdata_zero_on_error :
+  assert property (@(posedge pclk) disable iff (!presetn) pslverr |-> prdata == 32'd0);
+  a_pready_one_cycle :
+  assert property (@(posedge pclk) disable iff (!presetn) pready |=> !pready);
+
+  // Bridge, core side
+  a_ack_only_on_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      eng_ack
+  ) |-> ($past(
+      eng_state
+  ) == E_RESP) || !$past(
+      apb_alive
+  ));
+  a_ack_matches_request :
+  assert property (@(posedge clk) disable iff (!rst_n) (eng_state == E_IDLE && apb_alive) |-> eng_ack == eng_last);
+
+  // Flow event handshakes
+  genvar l;
+  generate
+    for (l = 0; l < 4; l++) begin : g_src
+      a_pkt_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pkt_fev_valid[l] && !reg_pkt_fev_ready[l] |=> pkt_fev_valid[l] &&
+          $stable(
+          pkt_fev_flow[6*l+:6]
+      ) && $stable(
+          pkt_fev_code[4*l+:4]
+      ));
+      a_pob_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pob_fev_valid[l] && !reg_pob_fev_ready[l] |=> pob_fev_valid[l] &&
+          $stable(
+          pob_fev_flow[6*l+:6]
+      ) && $stable(
+          pob_fev_code[4*l+:4]
+      ));
+      a_pkt_ready_valid :
+      assert property (@(posedge clk) disable iff (!rst_n) reg_pkt_fev_ready[l] |-> pkt_fev_valid[l]);
+      a_pob_ready_valid :
+      assert property (@(posedge clk) disable iff (!rst_n) reg_pob_fev_ready[l] |-> pob_fev_valid[l]);
+      a_pkt_flow_range :
+      assert property (@(posedge clk) disable iff (!rst_n) pkt_fev_valid[l] |-> pkt_fev_flow[6*l+:6] < 6'd36);
+      a_pob_flow_range :
+      assert property (@(posedge clk) disable iff (!rst_n) pob_fev_valid[l] |-> pob_fev_flow[6*l+:6] < 6'd36);
+
+      // Banks
+      a_flip_at_completion :
+      assert property (@(posedge clk) disable iff (!rst_n) $changed(
+          reg_act_bank[l]
+      ) |-> $past(
+          reg_cmt_busy[l]
+      ) && !reg_cmt_busy[l]);
+      a_completion_flips :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          reg_cmt_busy[l]
+      ) |-> $changed(
+          reg_act_bank[l]
+      ));
+      a_label_stable :
+      assert property (@(posedge clk) disable iff (!rst_n) reg_cmt_busy[l] && $past(
+          reg_cmt_busy[l]
+      ) |-> $stable(
+          reg_cmt_hf[20*l+:20]
+      ));
+      a_label_range :
+      assert property (@(posedge clk) disable iff (!rst_n) reg_cmt_hf[20*l+:20] < HF_MOD);
+      a_pending_locked :
+      assert property (@(posedge clk) disable iff (!rst_n) reg_cmt_busy[l] && $past(
+          reg_cmt_busy[l]
+      ) |-> $stable(
+          reg_act_bank[l] ? reg_lcfg_b0[1024*l+:1024] : reg_lcfg_b1[1024*l+:1024]
+      ));
+      a_active_stable :
+      assert property (@(posedge clk) disable iff (!rst_n) $stable(
+          reg_act_bank[l]
+      ) |-> $stable(
+          reg_act_bank[l] ? reg_lcfg_b1[1024*l+:1024] : reg_lcfg_b0[1024*l+:1024]
+      ));
+    end
+  endgenerate
+
+  a_prs_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prs_fev_valid && !reg_prs_fev_ready |=> prs_fev_valid && $stable(
+      prs_fev_flow
+  ) && $stable(
+      prs_fev_code
+  ));
+  a_prs_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_prs_fev_ready |-> prs_fev_valid);
+  a_prs_flow_range :
+  assert property (@(posedge clk) disable iff (!rst_n) prs_fev_valid |-> prs_fev_flow < 8'd144);
+  a_one_event_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {reg_prs_fev_ready, reg_pob_fev_ready, reg_pkt_fev_ready}
+  ));
+  a_no_event_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_done |-> !reg_prs_fev_ready && reg_pob_fev_ready == 4'd0 && reg_pkt_fev_ready == 4'd0);
+  a_counter_read_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_rd_req && init_done |-> ##3 fc_rd_valid);
+
+  // Table bus
+  a_tbl_one_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) !(reg_tbl_we && reg_tbl_re));
+  a_tbl_single_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_tbl_we || reg_tbl_re |=> !reg_tbl_we && !reg_tbl_re);
+  a_tbl_pending_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_tbl_we || reg_tbl_re |-> reg_tbl_bank == !reg_act_bank[reg_tbl_link]);
+  a_tbl_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_tbl_we |-> !reg_cmt_busy[reg_tbl_link]);
+
+  // Interrupt
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == $past(
+      |(g_irq_status & g_irq_enable)
+  ));
+
+endmodule
+
+bind cj_reg cj_reg_sva u_cj_reg_sva (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .pclk             (pclk),
+    .presetn          (presetn),
+    .psel             (psel),
+    .penable          (penable),
+    .pready           (pready),
+    .pslverr          (pslverr),
+    .prdata           (prdata),
+    .irq              (irq),
+    .g_irq_status     (g_irq_status),
+    .g_irq_enable     (g_irq_enable),
+    .reg_lcfg_b0      (reg_lcfg_b0),
+    .reg_lcfg_b1      (reg_lcfg_b1),
+    .reg_act_bank     (reg_act_bank),
+    .reg_cmt_busy     (reg_cmt_busy),
+    .reg_cmt_hf       (reg_cmt_hf),
+    .reg_tbl_we       (reg_tbl_we),
+    .reg_tbl_re       (reg_tbl_re),
+    .reg_tbl_link     (reg_tbl_link),
+    .reg_tbl_bank     (reg_tbl_bank),
+    .pkt_fev_valid    (pkt_fev_valid),
+    .pkt_fev_flow     (pkt_fev_flow),
+    .pkt_fev_code     (pkt_fev_code),
+    .reg_pkt_fev_ready(reg_pkt_fev_ready),
+    .pob_fev_valid    (pob_fev_valid),
+    .pob_fev_flow     (pob_fev_flow),
+    .pob_fev_code     (pob_fev_code),
+    .reg_pob_fev_ready(reg_pob_fev_ready),
+    .prs_fev_valid    (prs_fev_valid),
+    .prs_fev_flow     (prs_fev_flow),
+    .prs_fev_code     (prs_fev_code),
+    .reg_prs_fev_ready(reg_prs_fev_ready),
+    .init_done        (init_done),
+    .fc_rd_req        (fc_rd_req),
+    .fc_rd_valid      (fc_rd_valid),
+    .apb_alive        (apb_alive),
+    .eng_ack          (eng_ack),
+    .eng_last         (eng_last),
+    .eng_state        (eng_state)
+);

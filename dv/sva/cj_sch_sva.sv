@@ -1,0 +1,308 @@
+// Bound checkers of the egress scheduler and its port engines.
+
+module cj_sch_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  3:0] pkt_desc_valid,
+    input logic [  3:0] sch_desc_ready,
+    input logic [ 23:0] pkt_desc_flow,
+    input logic [ 31:0] pkt_desc_page,
+    input logic [ 43:0] pkt_desc_len,
+    input logic [  3:0] pkt_desc_fcs,
+    input logic [  7:0] sch_rd_req,
+    input logic [ 95:0] sch_rd_addr,
+    input logic [  7:0] pkt_rd_gnt,
+    input logic [  7:0] sch_free_valid,
+    input logic [ 63:0] sch_free_page,
+    input logic [  7:0] pkt_free_ready,
+    input logic [127:0] tx_tdata,
+    input logic [ 15:0] tx_tkeep,
+    input logic [  1:0] tx_tlast,
+    input logic [  1:0] tx_tuser,
+    input logic [  1:0] tx_tvalid,
+    input logic [  1:0] tx_tready,
+    input logic [  3:0] sch_shed,
+    input logic [  3:0] sch_link_port,
+    input logic [  1:0] take,
+    input logic [  3:0] cand_link
+);
+
+  // FRAMES IN FLIGHT, by link and first page
+  logic [255:0] in_flight [4];
+  logic [  3:0] desc_fire;
+  logic [  7:0] free_fire;
+
+  assign desc_fire = pkt_desc_valid & sch_desc_ready;
+  assign free_fire = sch_free_valid & pkt_free_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < 4; l++) in_flight[l] <= '0;
+    end else begin
+      for (int l = 0; l < 4; l++) begin
+        logic [255:0] next;
+        next = in_flight[l];
+        if (desc_fire[l]) next[pkt_desc_page[8*l+:8]] = 1'b1;
+        for (int e = 0; e < 2; e++) begin
+          if (free_fire[2*l+e]) next[sch_free_page[16*l+8*e+:8]] = 1'b0;
+        end
+        in_flight[l] <= next;
+      end
+    end
+  end
+
+  // RESET
+  a_tvalid_reset :
+  assert property (@(posedge clk) !rst_n |-> tx_tvalid == 2'b00);
+  a_ready_reset :
+  assert property (@(posedge clk) !rst_n |-> sch_desc_ready == 4'd0);
+
+  genvar l;
+  genvar p;
+  genvar i;
+  generate
+    for (p = 0; p < 2; p++) begin : g_port
+      // AXIS held until taken
+      a_axis_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        tx_tvalid[p] && !tx_tready[p] |=> tx_tvalid[p] &&
+          $stable(
+          tx_tdata[64*p+:64]
+      ) && $stable(
+          tx_tkeep[8*p+:8]
+      ) && $stable(
+          tx_tlast[p]
+      ) && $stable(
+          tx_tuser[p]
+      ));
+
+      // lanes filled from lane 0, full beats inside a frame
+      a_keep_full :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        tx_tvalid[p] && !tx_tlast[p] |-> tx_tkeep[8*p+:8] == 8'hFF);
+      a_keep_contiguous :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        tx_tvalid[p] |-> tx_tkeep[8*p] &&
+          ((({1'b0, tx_tkeep[8*p+:8]} + 9'd1) & {1'b0, tx_tkeep[8*p+:8]}) == 9'd0));
+
+      // closing beat built from registers
+      a_close_beat :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        tx_tvalid[p] && tx_tuser[p] |-> tx_tlast[p] && tx_tkeep[8*p+:8] == 8'h01 &&
+          tx_tdata[64*p+:64] == 64'd0);
+    end
+
+    for (i = 0; i < 8; i++) begin : g_lane
+      // read request held until granted
+      a_rd_req_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        sch_rd_req[i] && !pkt_rd_gnt[i] |=> sch_rd_req[i] &&
+          $stable(
+          sch_rd_addr[12*i+:12]
+      ));
+      a_gnt_with_req :
+      assume property (@(posedge clk) disable iff (!rst_n) pkt_rd_gnt[i] |-> sch_rd_req[i]);
+
+      // free held until taken, and only for a frame in flight
+      a_free_stable :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        sch_free_valid[i] && !pkt_free_ready[i] |=> sch_free_valid[i] &&
+          $stable(
+          sch_free_page[8*i+:8]
+      ));
+      a_free_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        free_fire[i] |-> in_flight[i/2][sch_free_page[8*i+:8]]);
+    end
+
+    for (l = 0; l < 4; l++) begin : g_link
+      a_desc_stable :
+      assume property (@(posedge clk) disable iff (!rst_n)
+        pkt_desc_valid[l] && !sch_desc_ready[l] |=> pkt_desc_valid[l] &&
+          $stable(
+          pkt_desc_flow[6*l+:6]
+      ) && $stable(
+          pkt_desc_page[8*l+:8]
+      ) && $stable(
+          pkt_desc_len[11*l+:11]
+      ) && $stable(
+          pkt_desc_fcs[l]
+      ));
+      a_desc_length :
+      assume property (@(posedge clk) disable iff (!rst_n)
+        pkt_desc_valid[l] |-> pkt_desc_len[11*l+:11] >= 11'd60 &&
+          pkt_desc_len[11*l+:11] <= 11'd1530);
+      a_desc_new_page :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        desc_fire[l] |-> !in_flight[l][pkt_desc_page[8*l+:8]]);
+      a_one_free_per_link :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !(free_fire[2*l] && free_fire[2*l+1] &&
+          sch_free_page[16*l+:8] == sch_free_page[16*l+8+:8]));
+    end
+  endgenerate
+
+  // one port per link
+  a_take_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take == 2'b11 |-> cand_link[1:0] != cand_link[3:2]);
+  a_take_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take[0] |-> sch_link_port[cand_link[1:0]] == 1'b0 && !sch_shed[cand_link[1:0]]);
+  a_take_port1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take[1] |-> sch_link_port[cand_link[3:2]] == 1'b1 && !sch_shed[cand_link[3:2]]);
+
+endmodule
+
+module cj_sch_eng_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       failed,
+    input logic       fail_start,
+    input logic       take,
+    input logic       ret_keep,
+    input logic       word_pop,
+    input logic [2:0] wfifo_cnt,
+    input logic [2:0] inflight,
+    input logic       free_push,
+    input logic       drain_push,
+    input logic [2:0] free_cnt,
+    input logic       complete,
+    input logic       bus_load,
+    input logic       front_valid,
+    input logic       back_valid,
+    input logic       rq_valid,
+    input logic       rq_ready
+);
+
+  // WORD AND FREE FIFOS
+  a_wfifo_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_keep |-> wfifo_cnt < 3'd4);
+  a_wfifo_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) word_pop |-> wfifo_cnt != 3'd0);
+  a_wfifo_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, wfifo_cnt} + {1'b0, inflight} <= 4'd4);
+  a_drain_failed :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_push |-> failed && !complete);
+  a_free_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) free_push |-> free_cnt < 3'd4);
+
+  // FAILED PORT
+  a_no_take_failed :
+  assert property (@(posedge clk) disable iff (!rst_n) failed |-> !take);
+  a_no_load_failed :
+  assert property (@(posedge clk) disable iff (!rst_n) failed |-> !bus_load);
+  a_no_complete_failed :
+  assert property (@(posedge clk) disable iff (!rst_n) failed && !fail_start |-> !complete);
+  a_requeue_no_take :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_valid |-> !take);
+
+  // requeue held until accepted
+  a_requeue_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_valid && !rq_ready |=> rq_valid);
+
+  // back slot only behind a front slot
+  a_slot_order :
+  assert property (@(posedge clk) disable iff (!rst_n) back_valid |-> front_valid);
+
+endmodule
+
+module cj_sch_queue_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        dq_valid,
+    input logic        dq_ready,
+    input logic        do_dq,
+    input logic [ 5:0] dq_flow,
+    input logic [35:0] valid,
+    input logic        charge_valid,
+    input logic        charge_q,
+    input logic        charge_apply,
+    input logic        desc_valid,
+    input logic        desc_ready,
+    input logic        in_valid,
+    input logic        do_enq,
+    input logic        rq_valid,
+    input logic        rq_ready
+);
+
+  a_dequeue_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_valid |-> dq_ready);
+  a_dequeue_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) do_dq |-> dq_flow < 6'd36 && valid[dq_flow]);
+  a_charge_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) charge_valid |-> !charge_q || charge_apply);
+  a_input_register :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid && desc_ready |=> in_valid);
+  a_requeue_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) rq_valid && rq_ready |-> !do_dq && !do_enq);
+
+endmodule
+
+bind cj_sch cj_sch_sva u_cj_sch_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .pkt_desc_valid(pkt_desc_valid),
+    .sch_desc_ready(sch_desc_ready),
+    .pkt_desc_flow (pkt_desc_flow),
+    .pkt_desc_page (pkt_desc_page),
+    .pkt_desc_len  (pkt_desc_len),
+    .pkt_desc_fcs  (pkt_desc_fcs),
+    .sch_rd_req    (sch_rd_req),
+    .sch_rd_addr   (sch_rd_addr),
+    .pkt_rd_gnt    (pkt_rd_gnt),
+    .sch_free_valid(sch_free_valid),
+    .sch_free_page (sch_free_page),
+    .pkt_free_ready(pkt_free_ready),
+    .tx_tdata      (tx_tdata),
+    .tx_tkeep      (tx_tkeep),
+    .tx_tlast      (tx_tlast),
+    .tx_tuser      (tx_tuser),
+    .tx_tvalid     (tx_tvalid),
+    .tx_tready     (tx_tready),
+    .sch_shed      (sch_shed),
+    .sch_link_port (sch_link_port),
+    .take          (take),
+    .cand_link     (cand_link)
+);
+
+bind cj_sch_eng cj_sch_eng_sva u_cj_sch_eng_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .failed     (failed),
+    .fail_start (fail_start),
+    .take       (take),
+    .ret_keep   (ret_keep),
+    .word_pop   (word_pop),
+    .wfifo_cnt  (wfifo_cnt),
+    .inflight   (inflight),
+    .free_push  (free_push),
+    .drain_push (drain_push),
+    .free_cnt   (free_cnt),
+    .complete   (complete),
+    .bus_load   (bus_load),
+    .front_valid(front_valid),
+    .back_valid (back_valid),
+    .rq_valid   (rq_valid),
+    .rq_ready   (rq_ready)
+);
+
+bind cj_sch_queue cj_sch_queue_sva u_cj_sch_queue_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .dq_valid    (dq_valid),
+    .dq_ready    (dq_ready),
+    .do_dq       (do_dq),
+    .dq_flow     (dq_flow),
+    .valid       (valid),
+    .charge_valid(charge_valid),
+    .charge_q    (charge_q),
+    .charge_apply(charge_apply),
+    .desc_valid  (desc_valid),
+    .desc_ready  (desc_ready),
+    .in_valid    (in_valid),
+    .do_enq      (do_enq),
+    .rq_valid    (rq_valid),
+    .rq_ready    (rq_ready)
+);

@@ -1,0 +1,9 @@
+${CJ_ROOT}/dv/sva/cj_trk_sva.sv
+${CJ_ROOT}/dv/sva/cj_cwd_sva.sv
+${CJ_ROOT}/dv/sva/cj_axg_sva.sv
+${CJ_ROOT}/dv/sva/cj_axs_sva.sv
+${CJ_ROOT}/dv/sva/cj_bld_sva.sv
+${CJ_ROOT}/dv/sva/cj_pkt_sva.sv
+${CJ_ROOT}/dv/sva/cj_prs_sva.sv
+${CJ_ROOT}/dv/sva/cj_reg_sva.sv
+${CJ_ROOT}/dv/sva/cj_sch_sva.sv

@@ -1,0 +1,459 @@
+  // SLOW C&M SOURCE: HDLC line bits per link
+  typedef byte unsigned frame_t[$];
+  frame_t scm_sent[4][$];     // frames as bytes, last byte left-justified
+  int     scm_sent_bits[4][$];
+  bit     scm_line[4][$];
+  bit     scm_enable[4];
+  bit     scm_random[4] = '{1, 1, 1, 1};
+  int     scm_gap[4];
+  frame_t scm_directed[4][$];
+  int     scm_directed_bits[4][$];
+  bit     scm_got[4][int];    // source frames seen again at the far framer
+
+  task automatic scm_send(int l, int nbits);
+    byte unsigned body[$];
+    int nbytes = (nbits + 7) / 8;
+    for (int i = 0; i < nbytes; i++) body.push_back(8'($urandom));
+    if (nbits % 8 != 0) body[nbytes-1] &= 8'(8'hFF << (8 - nbits % 8));
+    scm_directed[l].push_back(body);
+    scm_directed_bits[l].push_back(nbits);
+  endtask
+
+  function automatic void hdlc_queue_frame(int l, byte unsigned body[$], int nbits);
+    bit bits[$];
+    bit [15:0] crc;
+    int ones = 0;
+    for (int i = 0; i < nbits; i++) begin
+      int byte_index = i / 8;
+      int bit_index = i % 8;
+      // LSB-first packing puts a short last byte in the high bits
+      int shift = (byte_index == (nbits - 1) / 8 && nbits % 8 != 0) ? (8 - nbits % 8) : 0;
+      if (cfg[l].msb_first) bits.push_back(body[byte_index][7-bit_index]);
+      else bits.push_back(body[byte_index][bit_index+shift]);
+    end
+    crc = ~crc16_bits(bits);
+    for (int b = 0; b < 16; b++) bits.push_back(crc[b]);
+    foreach (bits[i]) begin
+      scm_line[l].push_back(bits[i]);
+      ones = bits[i] ? ones + 1 : 0;
+      if (ones == 5) begin
+        scm_line[l].push_back(1'b0);
+        ones = 0;
+      end
+    end
+    for (int b = 0; b < 8; b++) scm_line[l].push_back(8'h7E >> b);
+  endfunction
+
+  function automatic bit [7:0] scm_next_byte(int l);
+    bit [7:0] value;
+    if (scm_line[l].size() < 8) begin
+      if (scm_enable[l] && scm_directed[l].size() > 0) begin
+        byte unsigned body[$] = scm_directed[l].pop_front();
+        int nbits = scm_directed_bits[l].pop_front();
+        for (int b = 0; b < 8; b++) scm_line[l].push_back(8'h7E >> b);
+        hdlc_queue_frame(l, body, nbits);
+        scm_sent[l].push_back(body);
+        scm_sent_bits[l].push_back(nbits);
+      end else if (scm_enable[l] && scm_random[l] && scm_gap[l] == 0) begin
+        byte unsigned body[$];
+        int nbytes = 2 + $urandom_range(0, 150);
+        int nbits = nbytes * 8 - (($urandom_range(0, 3) == 0) ? $urandom_range(1, 7) : 0);
+        for (int i = 0; i < nbytes; i++) body.push_back(8'($urandom));
+        if (nbits % 8 != 0) begin
+          if (cfg[l].msb_first) body[nbytes-1] &= 8'(8'hFF << (8 - nbits % 8));
+          else body[nbytes-1] &= 8'(8'hFF << (8 - nbits % 8));
+        end
+        for (int b = 0; b < 8; b++) scm_line[l].push_back(8'h7E >> b);
+        hdlc_queue_frame(l, body, nbits);
+        scm_sent[l].push_back(body);
+        scm_sent_bits[l].push_back(nbits);
+        scm_gap[l] = $urandom_range(0, 40);
+      end else begin
+        if (scm_gap[l] > 0) scm_gap[l]--;
+        for (int b = 0; b < 8; b++) scm_line[l].push_back(8'h7E >> b);
+      end
+    end
+    for (int b = 0; b < 8; b++) begin
+      if (cfg[l].msb_first) value[7-b] = scm_line[l].pop_front();
+      else value[b] = scm_line[l].pop_front();
+    end
+    return value;
+  endfunction
+
+  // SOURCE BASIC FRAMES
+  typedef bit [2559:0] bf_bytes_t;
+  bf_bytes_t src_bf[4][longint];
+  longint    src_time[4][longint];
+  int        last_bfn_of_hfn[4][150];
+
+  function automatic bf_bytes_t make_bf(int l, longint p);
+    bf_bytes_t bytes = '0;
+    int x = int'(p % 256);
+    longint hf = p / 256;
+    int hfn = int'(hf % 150);
+    int bfn = int'((hf / 150) % 4096);
+    link_cfg c = cfg[l];
+    for (int y = 0; y < c.cwb; y++) begin
+      int cls = (y >= c.map_y0[x] && y <= c.map_y1[x]) ? c.map_cls[x] : CLS_NONE;
+      bit [7:0] value;
+      case (cls)
+        CLS_SYNC: value = c.sync[y];
+        CLS_HFN:  value = 8'(hfn);
+        CLS_BFNL: value = 8'(bfn);
+        CLS_BFNH: value = 8'(bfn >> 8);
+        CLS_SCM:  value = scm_next_byte(l);
+        default:  value = 8'($urandom);
+      endcase
+      bytes[8*y+:8] = value;
+    end
+    for (int j = c.cwb; j < 16 * c.cwb; j++) bytes[8*j+:8] = 8'($urandom);
+    if (x == 0) last_bfn_of_hfn[l][hfn] = bfn;
+    return bytes;
+  endfunction
+
+  // Basic frames of the activation hyperframe ahead of a container's phase are not carried
+  function automatic bit before_grid(int l, longint e, int c);
+    if (grid_origin[l] < 0 || cfg[l].axc_phase[c] == 0) return 0;
+    return ((e - grid_origin[l] + POS_MOD) % POS_MOD) < cfg[l].axc_phase[c];
+  endfunction
+
+  // Expected egress bytes of label e; care marks the bytes that are compared
+  function automatic void expect_bf(int l, longint e, output bf_bytes_t bytes, output bf_bytes_t care,
+                                    output bit known);
+    link_cfg c = cfg[l];
+    int x = int'(e % 256);
+    longint lagged = (e + POS_MOD - longint'(c.lag) * 256) % POS_MOD;
+    bytes = '0;
+    care = '0;
+    known = src_bf[l].exists(e);
+    if (!known) return;
+    for (int y = 0; y < c.cwb; y++) begin
+      int cls = (y >= c.map_y0[x] && y <= c.map_y1[x]) ? c.map_cls[x] : CLS_NONE;
+      care[8*y+:8] = 8'hFF;
+      case (cls)
+        CLS_SYNC, CLS_HFN, CLS_BFNL, CLS_BFNH: bytes[8*y+:8] = src_bf[l][e][8*y+:8];
+        CLS_SCM: care[8*y+:8] = 8'h00;
+        CLS_VSD, CLS_CTRL: begin
+          if (src_bf[l].exists(lagged)) bytes[8*y+:8] = src_bf[l][lagged][8*y+:8];
+          else care[8*y+:8] = 8'h00;
+        end
+        default: bytes[8*y+:8] = 8'h00;
+      endcase
+    end
+    for (int i = 0; i < c.iq_bits(); i++) begin
+      int byte_index = c.cwb + i / 8;
+      int bit_index = 7 - i % 8;
+      care[8*byte_index+bit_index] = 1'b1;
+      bytes[8*byte_index+bit_index] = iq_keep[l][i] && !before_grid(l, e, iq_owner[l][i]) ?
+                                      src_bf[l][e][8*byte_index+bit_index] : 1'b0;
+    end
+  endfunction
+
+  // FRAMER INGRESS
+  bit      fr_run[4];
+  longint  fr_pos[4];
+  int      fr_off[4];
+  longint  fr_acc[4];
+  int      bf_period_milli = 149740;   // core cycles per basic frame times 1000
+  longint  ingress_bf_count[4];
+
+  always @(posedge clk) begin
+    for (int l = 0; l < 4; l++) begin
+      fi_valid[l] <= 1'b0;
+      if (fr_run[l]) begin
+        int bb;
+        int bf_len;
+        bb = cfg[l].beat_bytes;
+        bf_len = 16 * cfg[l].cwb;
+        fr_acc[l] = fr_acc[l] + longint'(bf_len) * 1000;
+        if (fr_acc[l] >= longint'(bf_period_milli) * bb) begin
+          bit [63:0] beat = '0;
+          longint p = fr_pos[l];
+          fr_acc[l] -= longint'(bf_period_milli) * bb;
+          fi_hfn[8*l+:8] <= 8'((p / 256) % 150);
+          fi_bf[8*l+:8] <= 8'(p % 256);
+          fi_offset[9*l+:9] <= 9'(fr_off[l]);
+          for (int j = 0; j < bb; j++) begin
+            if (fr_off[l] == 0 && !src_bf[l].exists(fr_pos[l])) begin
+              src_bf[l][fr_pos[l]] = make_bf(l, fr_pos[l]);
+              src_time[l][fr_pos[l]] = longint'(cycle);
+              ingress_bf_count[l]++;
+            end
+            beat[8*j+:8] = src_bf[l][fr_pos[l]][8*fr_off[l]+:8];
+            fr_off[l]++;
+            if (fr_off[l] == bf_len) begin
+              fr_off[l] = 0;
+              fr_pos[l] = (fr_pos[l] + 1) % POS_MOD;
+            end
+          end
+          fi_data[64*l+:64] <= beat;
+          fi_valid[l] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // FRAMER EGRESS
+  bit        eg_run[4];
+  bit        eg_locked[4];
+  longint    eg_pos[4];
+  int        eg_off[4];
+  longint    eg_acc[4];
+  bf_bytes_t eg_buf[4];
+  longint    eg_bf_count[4];
+  longint    eg_compared[4];
+  longint    delay_min[4];
+  longint    delay_max[4];
+  bit        eg_scm_bits[4][$];
+
+  int        eg_start_bfn[4] = '{-1, -1, -1, -1};   // expected first label in timed mode
+  int        eg_start_hfn[4];
+  longint    eg_start_cycle[4];
+
+  function automatic void deframer_restart(int l);
+    eg_locked[l] = 0;
+    eg_off[l] = 0;
+    eg_acc[l] = 0;
+    eg_scm_bits[l].delete();
+  endfunction
+
+  always @(posedge clk) begin
+    for (int l = 0; l < 4; l++) begin
+      if (eg_run[l]) begin
+        int bb;
+        int bf_len;
+        bb = cfg[l].beat_bytes;
+        bf_len = 16 * cfg[l].cwb;
+        if (fo_ready[l] && fo_valid[l]) take_beat(l);
+        eg_acc[l] = eg_acc[l] + longint'(bf_len) * 1000;
+        if (eg_acc[l] >= longint'(bf_period_milli) * bb) begin
+          eg_acc[l] -= longint'(bf_period_milli) * bb;
+          fo_ready[l] <= 1'b1;
+        end else begin
+          fo_ready[l] <= 1'b0;
+        end
+      end else begin
+        fo_ready[l] <= 1'b0;
+      end
+    end
+  end
+
+  task automatic take_beat(int l);
+    int bb = cfg[l].beat_bytes;
+    int bf_len = 16 * cfg[l].cwb;
+    int hfn = fo_hfn[8*l+:8];
+    int x = fo_bf[8*l+:8];
+    int off = fo_offset[9*l+:9];
+    if (!eg_locked[l]) begin
+      if (x != 0 || off != 0) begin
+        fail($sformatf("link %0d first egress beat at X %0d offset %0d", l, x, off));
+      end
+      eg_locked[l] = 1'b1;
+      eg_pos[l] = pos_of(last_bfn_of_hfn[l][hfn], hfn, 0);
+      if (eg_start_bfn[l] >= 0) begin
+        if (hfn != eg_start_hfn[l]) fail($sformatf("link %0d timed start at HFN %0d, expected %0d", l, hfn, eg_start_hfn[l]));
+        eg_pos[l] = pos_of(eg_start_bfn[l], eg_start_hfn[l], 0);
+      end
+      eg_start_cycle[l] = longint'(cycle);
+      eg_off[l] = 0;
+      $display("link %0d egress starts at BFN %0d HFN %0d", l, last_bfn_of_hfn[l][hfn], hfn);
+    end
+    if (hfn != (eg_pos[l] / 256) % 150 || x != eg_pos[l] % 256 || off != eg_off[l]) begin
+      fail($sformatf("link %0d egress sideband HFN %0d X %0d offset %0d, expected %0d %0d %0d", l,
+                     hfn, x, off, (eg_pos[l] / 256) % 150, eg_pos[l] % 256, eg_off[l]));
+    end
+    for (int j = 0; j < bb; j++) begin
+      if (eg_off[l] == 0 && src_time[l].exists(eg_pos[l])) begin
+        longint d = longint'(cycle) - src_time[l][eg_pos[l]];
+        if (eg_bf_count[l] == 0 || d < delay_min[l]) delay_min[l] = d;
+        if (eg_bf_count[l] == 0 || d > delay_max[l]) delay_max[l] = d;
+      end
+      eg_buf[l][8*eg_off[l]+:8] = fo_data[64*l+8*j+:8];
+      eg_off[l]++;
+      if (eg_off[l] == bf_len) begin
+        check_bf(l, eg_pos[l], eg_buf[l]);
+        eg_bf_count[l]++;
+        eg_off[l] = 0;
+        eg_pos[l] = (eg_pos[l] + 1) % POS_MOD;
+      end
+    end
+    for (int j = bb; j < 8; j++) begin
+      if (fo_data[64*l+8*j+:8] != 8'h00) fail($sformatf("link %0d egress lane %0d not zero", l, j));
+    end
+  endtask
+
+  task automatic check_bf(int l, longint e, bf_bytes_t got);
+    bf_bytes_t bytes;
+    bf_bytes_t care;
+    bit known;
+    int x = int'(e % 256);
+    expect_bf(l, e, bytes, care, known);
+    for (int y = 0; y < cfg[l].cwb; y++) begin
+      if (cfg[l].map_cls[x] == CLS_SCM && y >= cfg[l].map_y0[x] && y <= cfg[l].map_y1[x]) begin
+        for (int b = 0; b < 8; b++) begin
+          if (cfg[l].msb_first) eg_scm_bits[l].push_back(got[8*y+7-b]);
+          else eg_scm_bits[l].push_back(got[8*y+b]);
+        end
+      end
+    end
+    if (!known) return;
+    eg_compared[l]++;
+    if (((got ^ bytes) & care) != '0) begin
+      for (int j = 0; j < 16 * cfg[l].cwb; j++) begin
+        if (((got[8*j+:8] ^ bytes[8*j+:8]) & care[8*j+:8]) != 0) begin
+          fail($sformatf("link %0d label BFN %0d HFN %0d X %0d byte %0d: got %02x expected %02x",
+                         l, e / 38400, (e / 256) % 150, x, j, got[8*j+:8], bytes[8*j+:8]));
+          break;
+        end
+      end
+    end
+    if (src_bf[l].exists((e + POS_MOD - 4 * 38400) % POS_MOD)) begin
+      src_bf[l].delete((e + POS_MOD - 4 * 38400) % POS_MOD);
+    end
+  endtask
+
+  // Decode HDLC frames from the egress slow C&M bits and match them to the source frames
+  function automatic int check_scm(int l);
+    bit bits[$] = eg_scm_bits[l];
+    bit body[$];
+    int ones = 0;
+    bit in_frame = 0;
+    int matched = 0;
+    int next_sent = -1;
+    bit [7:0] shreg = 0;
+    for (int i = 0; i < bits.size(); i++) begin
+      shreg = {bits[i], shreg[7:1]};
+      if (shreg == 8'h7E) begin
+        // the flag's first seven bits went into the body
+        if (in_frame && body.size() >= 7 + 16) begin
+          bit payload[$];
+          repeat (7) void'(body.pop_back());
+          if (crc16_bits(body) != 16'hF0B8) begin
+            fail($sformatf("link %0d egress HDLC frame with bad FCS", l));
+          end else begin
+            int nbits = body.size() - 16;
+            int found = -1;
+            for (int k = 0; k < nbits; k++) payload.push_back(body[k]);
+            for (int s = (next_sent < 0 ? 0 : next_sent); s < scm_sent[l].size(); s++) begin
+              if (scm_sent_bits[l][s] == nbits && frame_bits_equal(l, scm_sent[l][s], nbits, payload)) begin
+                found = s;
+                break;
+              end
+            end
+            if (found < 0) fail($sformatf("link %0d egress HDLC frame of %0d bits not sent", l, nbits));
+            else begin
+              if (scm_got[l].exists(found)) fail($sformatf("link %0d HDLC frame %0d played twice", l, found));
+              scm_got[l][found] = 1;
+              next_sent = found + 1;
+              matched++;
+            end
+          end
+        end
+        body.delete();
+        in_frame = 1;
+        ones = 0;
+        continue;
+      end
+      if (!in_frame) continue;
+      if (bits[i]) begin
+        ones++;
+        if (ones >= 7) begin
+          in_frame = 0;
+          body.delete();
+          continue;
+        end
+        body.push_back(1'b1);
+      end else begin
+        if (ones == 5) begin
+          ones = 0;
+          continue;
+        end
+        ones = 0;
+        body.push_back(1'b0);
+      end
+    end
+    return matched;
+  endfunction
+
+  function automatic bit frame_bits_equal(int l, byte unsigned frame[$], int nbits, bit payload[$]);
+    for (int i = 0; i < nbits; i++) begin
+      int byte_index = i / 8;
+      int bit_index = i % 8;
+      int shift = (byte_index == (nbits - 1) / 8 && nbits % 8 != 0) ? (8 - nbits % 8) : 0;
+      bit value = cfg[l].msb_first ? frame[byte_index][7-bit_index] : frame[byte_index][bit_index+shift];
+      if (value != payload[i]) return 0;
+    end
+    return 1;
+  endfunction
+
+
+  // FAST C&M SOURCE AND SINK
+  frame_t fcm_queue[4][$];    // frames waiting for the fci port
+  frame_t fcm_expect[4][$];   // padded frames expected on the wire and at the far framer
+  frame_t fcm_cur[4];
+  frame_t fco_cur[4];
+  int     fcm_idx[4];
+  int     fco_frames[4];
+  int     fco_ready_pct = 70;
+
+  task automatic fcm_send(int l, bit [47:0] da, bit [47:0] sa, int nbytes);
+    byte unsigned frame[$];
+    byte unsigned padded[$];
+    for (int i = 0; i < 6; i++) frame.push_back(da[47-8*i-:8]);
+    for (int i = 0; i < 6; i++) frame.push_back(sa[47-8*i-:8]);
+    frame.push_back(8'h88);
+    frame.push_back(8'hB5);
+    while (frame.size() < nbytes) frame.push_back(8'($urandom));
+    padded = frame;
+    while (padded.size() < 60) padded.push_back(8'h00);
+    fcm_queue[l].push_back(frame);
+    fcm_expect[l].push_back(padded);
+  endtask
+
+  always @(posedge clk) begin
+    for (int l = 0; l < 4; l++) begin
+      fci_valid[l] <= 1'b0;
+      fci_last[l] <= 1'b0;
+      fci_error[l] <= 1'b0;
+      if (fcm_cur[l].size() == 0 && fcm_queue[l].size() > 0) begin
+        fcm_cur[l] = fcm_queue[l].pop_front();
+        fcm_idx[l] = 0;
+      end
+      if (fcm_cur[l].size() > 0 && $urandom_range(0, 1) == 1) begin
+        fci_valid[l] <= 1'b1;
+        fci_data[8*l+:8] <= fcm_cur[l][fcm_idx[l]];
+        fcm_idx[l]++;
+        if (fcm_idx[l] == fcm_cur[l].size()) begin
+          fci_last[l] <= 1'b1;
+          fcm_cur[l].delete();
+        end
+      end
+
+      // Sink toward the far framer
+      if (fco_valid[l] && fco_ready[l]) begin
+        fco_cur[l].push_back(fco_data[8*l+:8]);
+        if (fco_last[l]) begin
+          fco_frames[l]++;
+          if (fco_error[l]) fail($sformatf("link %0d fast C&M frame marked with a CRC error", l));
+          fcm_far_check(l, fco_cur[l]);
+          fco_cur[l].delete();
+        end
+      end
+      fco_ready[l] <= ($urandom_range(1, 100) <= fco_ready_pct);
+    end
+  end
+
+  bit fcm_far_seen[4][int];
+  int fcm_far_base[4];
+
+  function automatic void fcm_far_check(int l, byte unsigned got[$]);
+    int index = fcm_far_base[l] + fco_frames[l] - 1;
+    if (index >= fcm_expect[l].size()) begin
+      fail($sformatf("link %0d fast C&M frame of %0d bytes not sent", l, got.size()));
+      return;
+    end
+    if (got != fcm_expect[l][index]) begin
+      fail($sformatf("link %0d fast C&M frame %0d: %0d bytes differ from the %0d sent", l, index,
+                     got.size(), fcm_expect[l][index].size()));
+    end
+  endfunction

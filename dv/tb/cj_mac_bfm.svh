@@ -1,0 +1,209 @@
+  // ETHERNET MAC: capture TX, check FCS, loop back to RX
+  typedef struct {
+    byte unsigned data[$];
+    longint       due;
+  } eth_frame_t;
+
+  typedef enum int {IMP_DROP, IMP_DUP, IMP_DELAY} impair_t;
+
+  typedef struct {
+    int      flow_id;
+    int      seq;
+    impair_t action;
+    int      extra;     // added delay in cycles
+  } impair_rule_t;
+
+  eth_frame_t   tx_cur[2];
+  eth_frame_t   loop_q[2][$];
+  impair_rule_t rules[$];
+  int           loop_delay = 200;
+  int           loop_jitter = 0;       // uniform extra delay, cycles
+  int           loss_permille = 0;
+  int           dup_permille = 0;
+  int           loop_dropped[2];
+  int           loop_duplicated[2];
+  int           tx_frames[2];
+  int           tx_aborts[2];
+  int           tx_beats[2];
+  int           pcap_fd[2];
+  int           ready_pct[2] = '{100, 100};
+
+  // Port failure injection
+  int           fail_mode[2];          // 1 link down mid-frame, 2 stall mid-frame, 3 stall on the last beat
+  int           stall_cycles[2];
+  longint       stall_until[2];
+  longint       fail_cycle[2];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      bit stalled = longint'(cycle) < stall_until[p];
+      if (tx_tvalid[p] && tx_tready[p]) begin
+        for (int j = 0; j < 8; j++) begin
+          if (tx_tkeep[8*p+j]) tx_cur[p].data.push_back(tx_tdata[64*p+8*j+:8]);
+        end
+        tx_beats[p]++;
+        if (tx_tlast[p]) begin
+          if (tx_tuser[p]) begin
+            tx_aborts[p]++;
+            if (tx_tkeep[8*p+:8] != 8'h01 || tx_tdata[64*p+:64] != 0) fail($sformatf("port %0d closing beat not empty", p));
+          end else mac_frame_done(p);
+          tx_cur[p].data.delete();
+          tx_beats[p] = 0;
+        end
+      end
+
+      // Failure triggers look at the beat shown in this cycle
+      if (fail_mode[p] != 0 && tx_tvalid[p]) begin
+        bit mid = tx_beats[p] >= 2 && !tx_tlast[p];
+        if ((fail_mode[p] == 1 && mid) || (fail_mode[p] == 2 && mid) || (fail_mode[p] == 3 && tx_tlast[p] && tx_beats[p] >= 2)) begin
+          $display("port %0d: failure %0d injected at beat %0d", p, fail_mode[p], tx_beats[p]);
+          fail_cycle[p] = longint'(cycle);
+          if (fail_mode[p] == 1) eth_link_up[p] <= 1'b0;
+          else begin
+            stall_until[p] = longint'(cycle) + stall_cycles[p];
+            stalled = 1;
+          end
+          fail_mode[p] = 0;
+        end
+      end
+      tx_tready[p] <= !stalled && ($urandom_range(1, 100) <= ready_pct[p]);
+    end
+  end
+
+  function automatic void mac_frame_done(int p);
+    byte unsigned body[$];
+    int n = tx_cur[p].data.size();
+    bit [31:0] fcs;
+    tx_frames[p]++;
+    if (n < 64) begin
+      fail($sformatf("port %0d frame of %0d bytes", p, n));
+      return;
+    end
+    for (int i = 0; i < n - 4; i++) body.push_back(tx_cur[p].data[i]);
+    fcs = {tx_cur[p].data[n-1], tx_cur[p].data[n-2], tx_cur[p].data[n-3], tx_cur[p].data[n-4]};
+    if (crc32(body) != fcs) fail($sformatf("port %0d frame FCS %08x expected %08x", p, fcs, crc32(body)));
+    pcap_record(p, tx_cur[p].data);
+    model_tx(p, body);
+    loop_frame(p, tx_cur[p].data);
+  endfunction
+
+  // LOOP-BACK PATH
+  function automatic void loop_frame(int p, byte unsigned data[$]);
+    eth_frame_t f;
+    int copies = 1;
+    int extra = (loop_jitter > 0) ? $urandom_range(0, loop_jitter) : 0;
+    int flow_id = -1;
+    int seq = -1;
+    if (data.size() >= 24 && {data[12], data[13]} == 16'(cfg[0].etype)) begin
+      flow_id = data[15] & 8'h3F;
+      seq = {data[16] & 8'h7F, data[17], data[18], data[19]};
+    end
+    foreach (rules[i]) begin
+      if (rules[i].flow_id == flow_id && rules[i].seq == seq) begin
+        $display("port %0d: %s flow_id %0d sequence %0d", p, rules[i].action.name(), flow_id, seq);
+        case (rules[i].action)
+          IMP_DROP: copies = 0;
+          IMP_DUP: copies = 2;
+          IMP_DELAY: extra += rules[i].extra;
+        endcase
+      end
+    end
+    if (loss_permille > 0 && $urandom_range(0, 999) < loss_permille) copies = 0;
+    if (dup_permille > 0 && $urandom_range(0, 999) < dup_permille) copies++;
+    if (copies == 0) loop_dropped[p]++;
+    if (copies > 1) loop_duplicated[p]++;
+    f.data = data;
+    for (int c = 0; c < copies; c++) begin
+      int at = loop_q[p].size();
+      f.due = longint'(cycle) + loop_delay + extra + 40 * c;
+      while (at > 0 && loop_q[p][at-1].due > f.due) at--;
+      loop_q[p].insert(at, f);
+    end
+  endfunction
+
+  // RX side: frames from the loop queue, one beat per cycle
+  eth_frame_t rx_cur[2];
+  int         rx_idx[2];
+  bit         rx_busy[2];
+  bit         rx_hold;   // freezes the far end before counters are read
+
+  always @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      rx_tvalid[p] <= 1'b0;
+      rx_tlast[p] <= 1'b0;
+      rx_tuser[p] <= 1'b0;
+      if (!rx_busy[p] && !rx_hold && loop_q[p].size() > 0 && loop_q[p][0].due <= longint'(cycle)) begin
+        rx_cur[p] = loop_q[p].pop_front();
+        rx_idx[p] = 0;
+        rx_busy[p] = 1;
+        model_rx(p, rx_cur[p].data);
+      end
+      if (rx_busy[p] && rx_tready[p]) begin
+        bit [63:0] data = '0;
+        bit [7:0] keep = '0;
+        for (int j = 0; j < 8; j++) begin
+          if (rx_idx[p] < rx_cur[p].data.size()) begin
+            data[8*j+:8] = rx_cur[p].data[rx_idx[p]];
+            keep[j] = 1'b1;
+            rx_idx[p]++;
+          end
+        end
+        rx_tdata[64*p+:64] <= data;
+        rx_tkeep[8*p+:8] <= keep;
+        rx_tvalid[p] <= 1'b1;
+        if (rx_idx[p] >= rx_cur[p].data.size()) begin
+          rx_tlast[p] <= 1'b1;
+          rx_busy[p] = 0;
+        end
+      end
+    end
+  end
+
+  function automatic void loop_flush();
+    for (int p = 0; p < 2; p++) begin
+      loop_q[p].delete();
+      rx_busy[p] = 0;
+      tx_cur[p].data.delete();
+      tx_beats[p] = 0;
+    end
+  endfunction
+
+  // PCAP CAPTURE, nanosecond timestamps
+  task automatic pcap_open(int p);
+    string path;
+    string dir;
+    if (!$value$plusargs("PCAP_DIR=%s", dir)) dir = ".";
+    path = $sformatf("%s/%s_port%0d.pcap", dir, test_name, p);
+    pcap_fd[p] = $fopen(path, "wb");
+    pcap_word(p, 32'hA1B23C4D);
+    pcap_half(p, 16'd2);
+    pcap_half(p, 16'd4);
+    pcap_word(p, 0);
+    pcap_word(p, 0);
+    pcap_word(p, 65535);
+    pcap_word(p, 1);
+  endtask
+
+  function automatic void pcap_byte(int p, bit [7:0] value);
+    $fwrite(pcap_fd[p], "%c", value);
+  endfunction
+
+  function automatic void pcap_half(int p, bit [15:0] value);
+    pcap_byte(p, value[7:0]);
+    pcap_byte(p, value[15:8]);
+  endfunction
+
+  function automatic void pcap_word(int p, bit [31:0] value);
+    pcap_half(p, value[15:0]);
+    pcap_half(p, value[31:16]);
+  endfunction
+
+  function automatic void pcap_record(int p, byte unsigned data[$]);
+    longint unsigned ps = longint'(cycle) * CLK_PS;
+    if (pcap_fd[p] == 0) return;
+    pcap_word(p, 32'(ps / 64'd1_000_000_000_000));
+    pcap_word(p, 32'((ps / 64'd1000) % 64'd1_000_000_000));
+    pcap_word(p, data.size());
+    pcap_word(p, data.size());
+    foreach (data[i]) pcap_byte(p, data[i]);
+  endfunction

@@ -1,0 +1,338 @@
+  // REFERENCE MODEL OF THE SENT FRAMES
+  longint mdl_seq_next[4][36];
+  longint mdl_pos_next[4][36];
+  int     mdl_pkts[4][36];
+  int     mdl_seq_gaps[4][36];
+  bit     allow_seq_gaps = 0;
+  int     scm_idx[4];
+  int     scm_off[4];
+  bit     scm_sync_lost[4];
+  int     fcm_tx_idx[4];
+  int     mdl_frames;
+  int     mdl_e_set[4];        // AxC and control packets seen with E set
+
+  // Expected sequence accounting at the far end, in arrival order
+  longint rx_high[4][36];
+  int     rx_pkts[4][36];
+  int     exp_gap[4][36];
+  int     exp_ooo[4][36];
+
+  function automatic void model_reset(int l);
+    for (int f = 0; f < 36; f++) begin
+      mdl_seq_next[l][f] = -1;
+      mdl_pos_next[l][f] = -1;
+      mdl_pkts[l][f] = 0;
+      mdl_seq_gaps[l][f] = 0;
+      rx_high[l][f] = -1;
+      rx_pkts[l][f] = 0;
+      exp_gap[l][f] = 0;
+      exp_ooo[l][f] = 0;
+    end
+    grid_origin[l] = -1;
+  endfunction
+
+  function automatic int local_flow(int l, int flow_id);
+    for (int f = 0; f < 36; f++) if (cfg[l].flow_en[f] && cfg[l].flow_id[f] == flow_id) return f;
+    return -1;
+  endfunction
+
+  function automatic bit [47:0] frame_mac(byte unsigned d[$], int at);
+    bit [47:0] mac;
+    for (int i = 0; i < 6; i++) mac[47-8*i-:8] = d[at+i];
+    return mac;
+  endfunction
+
+  function automatic int roe_link(byte unsigned d[$]);
+    if (d.size() < 24) return -1;
+    for (int l = 0; l < 4; l++) begin
+      if (frame_mac(d, 6) == cfg[l].lmac && {d[12], d[13]} == 16'(cfg[l].etype)) return l;
+    end
+    return -1;
+  endfunction
+
+  // Source BFN of a label, found as the one whose source basic frame exists
+  function automatic longint source_pos(int l, int hfn, int x);
+    int bfn = last_bfn_of_hfn[l][hfn];
+    for (int k = 0; k < 3; k++) begin
+      int b = (bfn + 4096 + ((k == 0) ? 0 : (k == 1) ? -1 : 1)) % 4096;
+      if (src_bf[l].exists(pos_of(b, hfn, x))) return pos_of(b, hfn, x);
+    end
+    return -1;
+  endfunction
+
+  // Control word bytes of one class over a hyperframe, ascending X and Y
+  function automatic bit ctrl_bytes(int l, int cls, longint hf, ref byte unsigned bytes[$]);
+    for (int x = 0; x < 256; x++) begin
+      longint p = (hf * 256 + x) % POS_MOD;
+      if (cfg[l].map_cls[x] != cls) continue;
+      if (!src_bf[l].exists(p)) return 0;
+      for (int y = cfg[l].map_y0[x]; y <= cfg[l].map_y1[x]; y++) bytes.push_back(src_bf[l][p][8*y+:8]);
+    end
+    return 1;
+  endfunction
+
+  function automatic void model_tx(int p, byte unsigned d[$]);
+    int l = roe_link(d);
+    int f;
+    int flow_id;
+    bit s_bit;
+    bit e_bit;
+    bit t_bit;
+    longint seq_ts;
+    bit [31:0] ext;
+    int pad;
+    int first;
+    byte unsigned payload[$];
+    mdl_frames++;
+    if (l < 0) begin
+      model_fcm(p, d);
+      return;
+    end
+
+    // Common header
+    if (frame_mac(d, 0) != cfg[l].pmac) fail($sformatf("link %0d frame DA %012x", l, frame_mac(d, 0)));
+    if (d[14][7:6] != 0) fail($sformatf("link %0d frame ver %0d", l, d[14][7:6]));
+    s_bit = d[15][7];
+    e_bit = d[15][6];
+    flow_id = d[15] & 8'h3F;
+    t_bit = d[16][7];
+    seq_ts = {d[16] & 8'h7F, d[17], d[18], d[19]};
+    ext = {d[20], d[21], d[22], d[23]};
+    pad = ext[5:0];
+    f = local_flow(l, flow_id);
+    if (f < 0 || f == 35) begin
+      fail($sformatf("link %0d frame with unknown flow_id %0d", l, flow_id));
+      return;
+    end
+    if (d[14][5:0] != ((f < 32) ? cfg[l].axc_pt : 0)) fail($sformatf("link %0d flow %0d pkt_type 0x%02x", l, f, d[14][5:0]));
+    if (t_bit != cfg[l].flow_ts[f]) fail($sformatf("link %0d flow %0d T=%0d", l, f, t_bit));
+    if (pad != 0 && d.size() != 60) fail($sformatf("link %0d flow %0d pad %0d in %0d bytes", l, f, pad, d.size()));
+    first = (f < 32) ? 24 : 25;
+    if (first + pad > d.size()) begin
+      fail($sformatf("link %0d flow %0d pad %0d beyond the frame", l, f, pad));
+      return;
+    end
+    for (int i = first; i < d.size() - pad; i++) payload.push_back(d[i]);
+    for (int i = d.size() - pad; i < d.size(); i++) if (d[i] != 0) fail($sformatf("link %0d flow %0d pad byte not zero", l, f));
+    if (f >= 32 && d[24] != ((f == 32) ? 8'h11 : (f == 33) ? 8'h12 : 8'h10)) begin
+      fail($sformatf("link %0d flow %0d subtype 0x%02x", l, f, d[24]));
+    end
+
+    // Sequence numbers step by one per flow and wrap at 2^31
+    if (!t_bit) begin
+      longint expected = (mdl_seq_next[l][f] < 0) ? longint'(cfg[l].flow_seq[f]) : mdl_seq_next[l][f];
+      if (seq_ts != expected) begin
+        if (allow_seq_gaps) mdl_seq_gaps[l][f]++;
+        else fail($sformatf("link %0d flow %0d sequence %0d, expected %0d", l, f, seq_ts, expected));
+      end
+      mdl_seq_next[l][f] = (seq_ts + 1) % (64'd1 << 31);
+    end
+    mdl_pkts[l][f]++;
+
+    if (f < 32) model_axc(l, f, s_bit, e_bit, t_bit, seq_ts, ext, payload);
+    else if (f == 34) model_scm(l, s_bit, e_bit, ext, payload);
+    else model_ctrl(l, f, s_bit, e_bit, t_bit, seq_ts, ext, payload);
+  endfunction
+
+  function automatic void model_axc(int l, int f, bit s_bit, bit e_bit, bit t_bit, longint ts, bit [31:0] ext,
+                                    byte unsigned payload[$]);
+    int nbf = cfg[l].nbf;
+    int nc = cfg[l].axc_nc[f];
+    int nbytes = (nbf * nc + 7) / 8;
+    int hfn = ext[31:24];
+    int x = ext[23:16];
+    longint p;
+    bit contains_start = 0;
+    byte unsigned expected[$];
+    if (e_bit) mdl_e_set[l]++;
+    if (ext[15:6] != 0) fail($sformatf("link %0d flow %0d extended header 0x%08x", l, f, ext));
+    if (payload.size() != nbytes) begin
+      fail($sformatf("link %0d flow %0d payload %0d bytes, expected %0d", l, f, payload.size(), nbytes));
+      return;
+    end
+    if (hfn >= 150) begin
+      fail($sformatf("link %0d flow %0d HFN %0d", l, f, hfn));
+      return;
+    end
+    p = t_bit ? ts : source_pos(l, hfn, x);
+    if (t_bit && (ts % 38400 != hfn * 256 + x)) fail($sformatf("link %0d flow %0d timestamp %0d against HFN %0d X %0d", l, f, ts, hfn, x));
+    if (p < 0 || !src_bf[l].exists(p)) begin
+      fail($sformatf("link %0d flow %0d packet at HFN %0d X %0d has no source basic frame", l, f, hfn, x));
+      return;
+    end
+
+    // Packet grid and continuity
+    if (mdl_pos_next[l][f] >= 0 && p != mdl_pos_next[l][f] && !allow_seq_gaps) begin
+      fail($sformatf("link %0d flow %0d packet at %0d, expected %0d", l, f, p, mdl_pos_next[l][f]));
+    end
+    if (grid_origin[l] >= 0) begin
+      longint offset = (p - grid_origin[l] - cfg[l].axc_phase[f] + 2 * POS_MOD) % POS_MOD;
+      if (offset % nbf != 0) fail($sformatf("link %0d flow %0d packet at X %0d off the grid", l, f, x));
+      if (mdl_pos_next[l][f] < 0 && offset != 0) begin
+        fail($sformatf("link %0d flow %0d first packet at X %0d, expected X %0d", l, f, x, cfg[l].axc_phase[f]));
+      end
+    end
+    mdl_pos_next[l][f] = (p + nbf) % POS_MOD;
+
+    // Payload bits
+    for (int i = 0; i < nbytes; i++) expected.push_back(8'h00);
+    for (int k = 0; k < nbf; k++) begin
+      longint q = (p + k) % POS_MOD;
+      if (q % 256 == 0) contains_start = 1;
+      if (!src_bf[l].exists(q)) begin
+        fail($sformatf("link %0d flow %0d basic frame %0d of the packet not sent yet", l, f, k));
+        return;
+      end
+      for (int i = 0; i < nc; i++) begin
+        int src_bit = cfg[l].axc_first[f] + i;
+        int dst_bit = k * nc + i;
+        expected[dst_bit/8][7-dst_bit%8] = src_bf[l][q][8*(cfg[l].cwb+src_bit/8)+7-src_bit%8];
+      end
+    end
+    if (s_bit != contains_start) fail($sformatf("link %0d flow %0d S=%0d at HFN %0d X %0d", l, f, s_bit, hfn, x));
+    if (payload != expected) begin
+      for (int i = 0; i < nbytes; i++) begin
+        if (payload[i] != expected[i]) begin
+          fail($sformatf("link %0d flow %0d HFN %0d X %0d payload byte %0d: %02x, expected %02x", l, f, hfn, x, i,
+                         payload[i], expected[i]));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void model_ctrl(int l, int f, bit s_bit, bit e_bit, bit t_bit, longint ts, bit [31:0] ext,
+                                     byte unsigned payload[$]);
+    int cls = (f == 32) ? CLS_VSD : CLS_CTRL;
+    int v = cfg[l].vbytes[f];
+    int hfn = ext[31:24];
+    int seg = ext[23:16];
+    longint p = source_pos(l, hfn, 0);
+    longint hf;
+    byte unsigned source[$];
+    byte unsigned expected[$];
+    if (e_bit) mdl_e_set[l]++;
+    if (ext[15:6] != 0) fail($sformatf("link %0d flow %0d extended header 0x%08x", l, f, ext));
+    if (t_bit) p = ts;
+    if (p < 0 || p % 256 != 0) begin
+      fail($sformatf("link %0d flow %0d packet at HFN %0d has no source hyperframe", l, f, hfn));
+      return;
+    end
+    if (t_bit && (p / 256) % 150 != hfn) fail($sformatf("link %0d flow %0d timestamp %0d against HFN %0d", l, f, ts, hfn));
+    hf = p / 256;
+    if (v > 1500) begin
+      int size = cfg[l].seg_bytes[f];
+      if (!ctrl_bytes(l, cls, hf, source)) begin
+        fail($sformatf("link %0d flow %0d hyperframe %0d not sent yet", l, f, hf));
+        return;
+      end
+      for (int i = seg * size; i < v && i < (seg + 1) * size; i++) expected.push_back(source[i]);
+      if (s_bit != (seg == 0)) fail($sformatf("link %0d flow %0d S=%0d on segment %0d", l, f, s_bit, seg));
+    end else begin
+      if (seg != 0) fail($sformatf("link %0d flow %0d segment %0d with one packet per hyperframe", l, f, seg));
+      for (int k = 0; k < cfg[l].khf[f]; k++) begin
+        if (!ctrl_bytes(l, cls, hf + k, source)) begin
+          fail($sformatf("link %0d flow %0d hyperframe %0d not sent yet", l, f, hf + k));
+          return;
+        end
+      end
+      expected = source;
+      if (!s_bit) fail($sformatf("link %0d flow %0d S clear on a packet that starts a hyperframe", l, f));
+      if (mdl_pos_next[l][f] >= 0 && p != mdl_pos_next[l][f] && !allow_seq_gaps) begin
+        fail($sformatf("link %0d flow %0d packet at hyperframe %0d, expected %0d", l, f, hf, mdl_pos_next[l][f] / 256));
+      end
+      mdl_pos_next[l][f] = (p + 256 * cfg[l].khf[f]) % POS_MOD;
+    end
+    if (payload.size() != expected.size()) begin
+      fail($sformatf("link %0d flow %0d payload %0d bytes, expected %0d", l, f, payload.size(), expected.size()));
+    end else if (payload != expected) begin
+      fail($sformatf("link %0d flow %0d payload of hyperframe %0d differs", l, f, hf));
+    end
+  endfunction
+
+  function automatic bit bytes_equal(byte unsigned part[$], byte unsigned whole[$], int offset);
+    if (offset + part.size() > whole.size()) return 0;
+    foreach (part[i]) if (part[i] != whole[offset+i]) return 0;
+    return 1;
+  endfunction
+
+  // Slow C&M segments follow the HDLC frames of the source in order
+  function automatic void model_scm(int l, bit s_bit, bit e_bit, bit [31:0] ext, byte unsigned payload[$]);
+    int pcm = cfg[l].pcm;
+    if (ext[31:16] != 0 || ext[11:6] != 0) fail($sformatf("link %0d slow C&M extended header 0x%08x", l, ext));
+    if (!e_bit && ext[15:12] != 0) fail($sformatf("link %0d slow C&M abort or last bits without E", l));
+    if (ext[15]) begin
+      $display("link %0d: slow C&M frame %0d aborted", l, scm_idx[l]);
+      scm_idx[l]++;
+      scm_off[l] = 0;
+      return;
+    end
+    if (scm_sync_lost[l]) begin
+      if (scm_off[l] != 0) return;
+      for (int s = scm_idx[l]; s < scm_sent[l].size(); s++) begin
+        if (bytes_equal(payload, scm_sent[l][s], 0)) begin
+          scm_idx[l] = s;
+          scm_sync_lost[l] = 0;
+          break;
+        end
+      end
+      if (scm_sync_lost[l]) return;
+    end
+    if (scm_idx[l] >= scm_sent[l].size()) begin
+      fail($sformatf("link %0d slow C&M segment with no frame sent", l));
+      return;
+    end
+    begin
+      byte unsigned frame[$] = scm_sent[l][scm_idx[l]];
+      int nbits = scm_sent_bits[l][scm_idx[l]];
+      int rest = frame.size() - scm_off[l];
+      int size = (rest > pcm) ? pcm : rest;
+      bit last = size == rest;
+      if (payload.size() != size || !bytes_equal(payload, frame, scm_off[l])) begin
+        fail($sformatf("link %0d slow C&M frame %0d segment at byte %0d: %0d bytes differ from the %0d expected", l,
+                       scm_idx[l], scm_off[l], payload.size(), size));
+        scm_sync_lost[l] = 1;
+      end
+      if (e_bit != last) fail($sformatf("link %0d slow C&M frame %0d E=%0d at byte %0d", l, scm_idx[l], e_bit, scm_off[l]));
+      if (last && ext[14:12] != nbits % 8) fail($sformatf("link %0d slow C&M frame %0d last bits %0d, expected %0d", l,
+                                                          scm_idx[l], ext[14:12], nbits % 8));
+      scm_off[l] += size;
+      if (e_bit || last) begin
+        scm_idx[l]++;
+        scm_off[l] = 0;
+      end
+    end
+  endfunction
+
+  // Fast C&M frames leave as they came, padded to 60 bytes
+  function automatic void model_fcm(int p, byte unsigned d[$]);
+    for (int l = 0; l < 4; l++) begin
+      if (fcm_tx_idx[l] < fcm_expect[l].size() && fcm_expect[l][fcm_tx_idx[l]] == d) begin
+        fcm_tx_idx[l]++;
+        return;
+      end
+    end
+    fail($sformatf("port %0d frame of %0d bytes is neither RoE nor an expected fast C&M frame", p, d.size()));
+  endfunction
+
+  // Sequence accounting the far end must count, by arrival order
+  function automatic void model_rx(int p, byte unsigned d[$]);
+    int l = roe_link(d);
+    int f;
+    longint seq;
+    longint ahead;
+    if (l < 0 || d[16][7]) return;
+    f = local_flow(l, d[15] & 8'h3F);
+    if (f < 0) return;
+    seq = {d[16] & 8'h7F, d[17], d[18], d[19]};
+    rx_pkts[l][f]++;
+    if (rx_high[l][f] >= 0) begin
+      ahead = (seq - rx_high[l][f] + (64'd1 << 31)) % (64'd1 << 31);
+      if (ahead == 0 || ahead >= (64'd1 << 30)) begin
+        exp_ooo[l][f]++;
+        return;
+      end
+      if (ahead > 1) exp_gap[l][f]++;
+    end
+    rx_high[l][f] = seq;
+  endfunction

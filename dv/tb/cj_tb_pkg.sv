@@ -1,0 +1,220 @@
+// Testbench types, register map constants and reference functions
+
+package cj_tb_pkg;
+
+  // REGISTER MAP
+  localparam int A_LINK0       = 'h10000;
+  localparam int A_LINK_STRIDE = 'h4000;
+  localparam int L_COMMIT      = 'h080;
+  localparam int L_STATUS      = 'h084;
+  localparam int L_MAP         = 'h400;
+  localparam int L_AXC         = 'h800;
+  localparam int L_MASK        = 'hC00;
+  localparam int L_FLOW        = 'h1000;
+  localparam int L_RXMAP       = 'h1800;
+  localparam int L_FLOW_CNT    = 'h2000;
+  localparam int L_LINK_CNT    = 'h3000;
+  localparam int R_SCRATCH     = 'h008;
+  localparam int R_PORT_CTRL   = 'h040;
+  localparam int R_PORT_STALL  = 'h044;
+  localparam int R_PORT0_RATE  = 'h048;
+  localparam int R_PORT1_RATE  = 'h04C;
+  localparam int R_BF_CYCLES   = 'h054;
+  localparam int R_REORDER     = 'h058;
+  localparam int A_PORT_CNT    = 'h100;
+
+  // MAP CLASSES
+  localparam int CLS_NONE = 0;
+  localparam int CLS_SYNC = 1;
+  localparam int CLS_HFN  = 2;
+  localparam int CLS_BFNL = 3;
+  localparam int CLS_BFNH = 4;
+  localparam int CLS_SCM  = 5;
+  localparam int CLS_FCM  = 6;
+  localparam int CLS_VSD  = 7;
+  localparam int CLS_CTRL = 8;
+
+  // LINK COUNTERS
+  localparam int LEV_TRK_RESYNC   = 0;
+  localparam int LEV_HDI_FRAMES   = 3;
+  localparam int LEV_HDI_CRC      = 4;
+  localparam int LEV_FCI_FRAMES   = 7;
+  localparam int LEV_FCI_ERROR    = 8;
+  localparam int LEV_FCI_POLICE   = 9;
+  localparam int LEV_PKT_NOPAGE   = 10;
+  localparam int LEV_PKT_SHED     = 12;
+  localparam int LEV_FCO_FRAMES   = 13;
+  localparam int LEV_FCO_CRC      = 14;
+  localparam int LEV_FCO_POLICE   = 15;
+  localparam int LEV_HDO_FRAMES   = 17;
+  localparam int LEV_HDO_REASM    = 18;
+  localparam int LEV_HDO_DUP      = 19;
+  localparam int LEV_BLD_UNDERRUN = 20;
+
+  // PORT COUNTERS
+  localparam int PEV_RX_FRAMES    = 0;
+  localparam int PEV_RX_CRC       = 2;
+  localparam int PEV_RX_UNKNOWN   = 4;
+  localparam int PEV_RX_BAD_HDR   = 6;
+  localparam int PEV_TX_FRAMES    = 7;
+  localparam int PEV_TX_ABORT     = 9;
+  localparam int PEV_FAILOVER     = 10;
+  localparam int R_ID             = 'h000;
+  localparam int R_GSTATUS        = 'h00C;
+  localparam int R_PORT_STATUS    = 'h060;
+  localparam int ID_VALUE         = 'h434A5245;
+
+  // FLOW COUNTERS
+  localparam int FEV_TX_PKTS = 0;
+  localparam int FEV_TX_DROP = 1;
+  localparam int FEV_RX_PKTS = 2;
+  localparam int FEV_SEQ_GAP = 3;
+  localparam int FEV_OOO     = 4;
+  localparam int FEV_DUP     = 5;
+  localparam int FEV_LATE    = 6;
+  localparam int FEV_EARLY   = 7;
+  localparam int FEV_LOST    = 8;
+  localparam int FEV_ALIGN   = 9;
+
+  localparam longint POS_MOD = 157286400;
+  localparam int HF_MOD = 614400;
+
+  // Per-link configuration as the testbench programs it
+  class link_cfg;
+    int        link;
+    bit        ing_en = 1;
+    bit        egr_en = 1;
+    bit        timed = 0;
+    bit        msb_first = 0;
+    int        port_pri = 0;
+    int        port_bak = 1;
+    int        beat_bytes = 8;
+    int        cwb = 4;
+    int        nbf = 8;
+    int        win = 64;
+    int        lag = 2;
+    int        pcm = 64;
+    int        scm_max = 2048;
+    int        etype = 'hAEFE;
+    int        axc_pt = 'h02;
+    bit [47:0] lmac;
+    bit [47:0] pmac;
+    int        delay = 4000;
+    int        start_bfn = 0;
+    int        start_hfn = 0;
+    int        start_ns = 0;
+    int        start_s = 0;
+    bit [7:0]  sync[20];
+    int        map_cls[256];
+    int        map_y0[256];
+    int        map_y1[256];
+    bit        axc_en[32];
+    int        axc_first[32];
+    int        axc_nc[32];
+    int        axc_phase[32];
+    bit        flow_en[36];
+    bit        flow_ts[36];
+    int        flow_id[36];
+    int        flow_seq[36];
+    int        ring_base[36];
+    int        khf[36];
+    int        vbytes[36];
+    int        ring_hf[36];
+    int        seg_bytes[36];
+    bit [47:0] fsa;
+    bit [47:0] fmask = '1;
+    int        fcm_rate = 'hFFFF;
+    int        fcm_burst = 'hFFFF;
+
+    function new(int link_index);
+      link = link_index;
+      lmac = 48'h02_00_00_00_10_00 | link_index;
+      pmac = lmac;
+      foreach (sync[y]) sync[y] = (y == 0) ? 8'hBC : 8'h50;
+      foreach (map_cls[x]) begin
+        map_cls[x] = CLS_NONE;
+        map_y0[x] = 0;
+        map_y1[x] = 0;
+      end
+      foreach (axc_en[c]) begin
+        axc_en[c] = 0;
+        axc_first[c] = 0;
+        axc_nc[c] = 0;
+        axc_phase[c] = 0;
+      end
+      foreach (flow_en[f]) begin
+        flow_en[f] = 0;
+        flow_ts[f] = 0;
+        flow_id[f] = f;
+        flow_seq[f] = 0;
+        ring_base[f] = 0;
+        khf[f] = 1;
+        vbytes[f] = 0;
+        ring_hf[f] = 4;
+        seg_bytes[f] = 1500;
+      end
+      fsa = 48'h02_AA_00_00_00_00 | link_index;
+    endfunction
+
+    // Rings one after another from byte 0
+    function void alloc_rings();
+      int next = 0;
+      for (int f = 0; f < 34; f++) begin
+        int bytes = 0;
+        if (!flow_en[f]) continue;
+        if (f < 32) bytes = (win * axc_nc[f] + 7) / 8;
+        else bytes = ring_hf[f] * vbytes[f];
+        ring_base[f] = next;
+        next += (bytes + 7) / 8 * 8;
+      end
+    endfunction
+
+    // Bytes per hyperframe of one control class under the map
+    function int class_bytes(int cls);
+      int total = 0;
+      for (int x = 0; x < 256; x++) if (map_cls[x] == cls) total += map_y1[x] - map_y0[x] + 1;
+      return total;
+    endfunction
+
+    // Sync, HFN and BFN words plus slow C&M on one byte of four control words
+    function void default_map();
+      map_cls[0] = CLS_SYNC;
+      map_y0[0] = 0;
+      map_y1[0] = cwb - 1;
+      map_cls[64] = CLS_HFN;
+      map_cls[128] = CLS_BFNL;
+      map_cls[192] = CLS_BFNH;
+      for (int xs = 0; xs < 4; xs++) begin
+        map_cls[1+64*xs] = CLS_SCM;
+        map_y0[1+64*xs] = 0;
+        map_y1[1+64*xs] = (cwb > 1) ? 1 : 0;
+      end
+    endfunction
+
+    function int iq_bits();
+      return 15 * cwb * 8;
+    endfunction
+  endclass
+
+  // CRC-32 of IEEE 802.3 over a byte queue, returned as the FCS value
+  function automatic bit [31:0] crc32(input byte unsigned data[$]);
+    bit [31:0] crc = 32'hFFFFFFFF;
+    foreach (data[i]) begin
+      crc ^= {24'd0, data[i]};
+      for (int b = 0; b < 8; b++) crc = crc[0] ? ((crc >> 1) ^ 32'hEDB88320) : (crc >> 1);
+    end
+    return ~crc;
+  endfunction
+
+  // FCS-16 register after a bit queue, bit 0 first
+  function automatic bit [15:0] crc16_bits(input bit bits[$]);
+    bit [15:0] crc = 16'hFFFF;
+    foreach (bits[i]) crc = (crc[0] ^ bits[i]) ? ((crc >> 1) ^ 16'h8408) : (crc >> 1);
+    return crc;
+  endfunction
+
+  function automatic longint pos_of(int bfn, int hfn, int x);
+    return (longint'(bfn) * 150 + hfn) * 256 + x;
+  endfunction
+
+endpackage

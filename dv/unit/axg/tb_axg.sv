@@ -1,0 +1,551 @@
+// Unit testbench of the AxC gather against a bit-level container model
+
+module tb_axg;
+
+  localparam int NC = 32;
+  localparam int CPB = 150;  // core cycles per basic frame, rounded
+
+  // ADDRESSES, word offsets in the link window
+  localparam int A_AXC = 'h800 / 4;
+  localparam int A_MASK = 'hC00 / 4;
+
+  logic          clk = 0;
+  logic          rst_n = 0;
+  logic [1023:0] lcfg_b0 = '0;
+  logic [1023:0] lcfg_b1 = '0;
+  logic          tbl_we = 0;
+  logic          tbl_re = 0;
+  logic [   1:0] tbl_link = 0;
+  logic [  11:0] tbl_addr = 0;
+  logic [  31:0] tbl_wdata = 0;
+  logic          tbl_bank = 0;
+  wire  [  31:0] tbl_rdata;
+  logic          iq_valid = 0;
+  logic [  63:0] iq_data = 0;
+  logic [   7:0] iq_mask = 0;
+  logic          iq_sof = 0;
+  logic [   2:0] iq_sof_lane = 0;
+  logic [  27:0] iq_pos = 0;
+  logic          iq_bank = 0;
+  logic          resync = 0;
+  wire           axg_valid;
+  logic          axg_ready = 1;
+  wire  [   4:0] axg_flow;
+  wire  [  63:0] axg_data;
+  wire  [   3:0] axg_count;
+  wire           axg_last;
+  wire  [  27:0] axg_pos;
+  wire           axg_bank;
+  wire  [   8:0] axg_next_close;
+
+  always #1 clk = ~clk;
+
+  cj_axc_gather #(
+      .LINK(1)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_lcfg_b0    (lcfg_b0),
+      .reg_lcfg_b1    (lcfg_b1),
+      .reg_tbl_we     (tbl_we),
+      .reg_tbl_re     (tbl_re),
+      .reg_tbl_link   (tbl_link),
+      .reg_tbl_addr   (tbl_addr),
+      .reg_tbl_wdata  (tbl_wdata),
+      .reg_tbl_bank   (tbl_bank),
+      .axg_tbl_rdata  (tbl_rdata),
+      .trk_iq_valid   (iq_valid),
+      .trk_iq_data    (iq_data),
+      .trk_iq_mask    (iq_mask),
+      .trk_iq_sof     (iq_sof),
+      .trk_iq_sof_lane(iq_sof_lane),
+      .trk_iq_pos     (iq_pos),
+      .trk_iq_bank    (iq_bank),
+      .trk_resync     (resync),
+      .axg_valid      (axg_valid),
+      .pkt_axg_ready  (axg_ready),
+      .axg_flow       (axg_flow),
+      .axg_data       (axg_data),
+      .axg_count      (axg_count),
+      .axg_last       (axg_last),
+      .axg_pos        (axg_pos),
+      .axg_bank       (axg_bank),
+      .axg_next_close (axg_next_close)
+  );
+
+  // CONFIGURATION MODEL
+  typedef struct {
+    bit         en;
+    bit         m3;
+    int         first;
+    int         nc;
+    int         phase;
+    int         klog2;
+    int         nst;
+    int sample;
+    bit [255:0] mask;
+  } cont_t;
+
+  typedef struct {
+    int    cwb;
+    int    bbytes;
+    int    nbf;
+    cont_t c[NC];
+  } bank_t;
+
+  bank_t cfg[2];
+
+  class Pkt;
+    byte unsigned b[$];
+    int pos;
+    bit bank;
+  endclass
+
+  Pkt expq[NC][$];
+  Pkt curq[NC];
+  bit cbits[NC][$];
+  bit copen[NC];
+  int cpos[NC];
+  bit cbank[NC];
+  int errors = 0;
+  int checked = 0;
+  int words = 0;
+  int seg_k = 0;
+  int last_bank = -1;
+
+  // BEAT STREAM
+  typedef struct {
+    byte unsigned v;
+    bit iq;
+    bit sof;
+    int pos;
+    bit bank;
+  } sbyte_t;
+
+  sbyte_t stream[$];
+
+  // TABLE BUS
+  task automatic tbl_write(input int addr, input bit [31:0] data, input bit bank);
+    @(negedge clk);
+    tbl_we    = 1;
+    tbl_link  = 1;
+    tbl_addr  = addr[11:0];
+    tbl_wdata = data;
+    tbl_bank  = bank;
+    @(negedge clk);
+    tbl_we = 0;
+  endtask
+
+  task automatic tbl_check(input int addr, input bit [31:0] exp, input bit bank);
+    @(negedge clk);
+    tbl_re   = 1;
+    tbl_link = 1;
+    tbl_addr = addr[11:0];
+    tbl_bank = bank;
+    @(negedge clk);
+    tbl_re = 0;
+    if (tbl_rdata !== 32'd0) begin
+      $display("ERROR read data early at %0h", addr);
+      errors++;
+    end
+    @(negedge clk);
+    if (tbl_rdata !== 32'd0) begin
+      $display("ERROR read data early at %0h", addr);
+      errors++;
+    end
+    @(negedge clk);
+    if (tbl_rdata !== exp) begin
+      $display("ERROR readback %0h: %08h, expected %08h", addr, tbl_rdata, exp);
+      errors++;
+    end
+    @(negedge clk);
+    if (tbl_rdata !== 32'd0) begin
+      $display("ERROR read data held at %0h", addr);
+      errors++;
+    end
+  endtask
+
+  function automatic bit [31:0] word_of(input cont_t c, input int w);
+    bit [31:0] r = 0;
+    case (w)
+      0: begin
+        r[0]     = c.en;
+        r[1]     = c.m3;
+        r[27:16] = c.first[11:0];
+      end
+      1: begin
+        r[11:0]  = c.nc[11:0];
+        r[23:16] = c.phase[7:0];
+      end
+      2: begin
+        r[3:0]   = c.klog2[3:0];
+        r[27:16] = c.nst[11:0];
+      end
+      default: r[5:0] = c.sample[5:0];
+    endcase
+    return r;
+  endfunction
+
+  task automatic program_bank(input int b);
+    for (int c = 0; c < NC; c++) begin
+      for (int w = 0; w < 4; w++) tbl_write(A_AXC + 4 * c + w, word_of(cfg[b].c[c], w), b[0]);
+      for (int w = 0; w < 8; w++) tbl_write(A_MASK + 8 * c + w, cfg[b].c[c].mask[32*w+:32], b[0]);
+    end
+    if (b == 0) begin
+      lcfg_b0[44:40] = cfg[b].cwb[4:0];
+      lcfg_b0[34:32] = 3'(cfg[b].bbytes - 1);
+      lcfg_b0[71:64] = 8'(cfg[b].nbf - 1);
+    end else begin
+      lcfg_b1[44:40] = cfg[b].cwb[4:0];
+      lcfg_b1[34:32] = 3'(cfg[b].bbytes - 1);
+      lcfg_b1[71:64] = 8'(cfg[b].nbf - 1);
+    end
+    // a sample of readbacks, container words and mask words
+    for (int c = 0; c < NC; c += 7) begin
+      for (int w = 0; w < 4; w++) tbl_check(A_AXC + 4 * c + w, word_of(cfg[b].c[c], w), b[0]);
+      tbl_check(A_MASK + 8 * c + 3, cfg[b].c[c].mask[96+:32], b[0]);
+    end
+  endtask
+
+  // CONTAINER MODEL
+  task automatic emit(input int c);
+    Pkt p = new();
+    int nbytes = (cbits[c].size() + 7) / 8;
+    for (int i = 0; i < nbytes; i++) begin
+      byte unsigned v = 0;
+      for (int j = 0; j < 8; j++) begin
+        int k = 8 * i + j;
+        v = {v[6:0], (k < cbits[c].size()) ? cbits[c][k] : 1'b0};
+      end
+      p.b.push_back(v);
+    end
+    p.pos  = cpos[c];
+    p.bank = cbank[c];
+    if (nbytes > 0) expq[c].push_back(p);
+    cbits[c].delete();
+    copen[c] = 0;
+  endtask
+
+  function automatic int pmod(input int a, input int m);
+    int r = a % m;
+    return (r < 0) ? r + m : r;
+  endfunction
+
+  bit force_restart = 0;
+
+  task automatic model_bf(input byte unsigned iq[], input int pos, input int b);
+    if (b != last_bank || force_restart) begin
+      force_restart = 0;
+      for (int c = 0; c < NC; c++) if (copen[c]) emit(c);
+      seg_k = 0;
+      last_bank = b;
+    end
+    for (int c = 0; c < NC; c++) begin
+      cont_t ct = cfg[b].c[c];
+      int nbf = cfg[b].nbf;
+      if (!ct.en || ct.nc == 0) continue;
+      if (pmod(seg_k - ct.phase, nbf) == 0) begin
+        copen[c] = 1;
+        cpos[c]  = pos;
+        cbank[c] = b[0];
+        cbits[c].delete();
+      end
+      if (!copen[c]) continue;
+      for (int i = 0; i < ct.nc; i++) begin
+        int ib = ct.first + i;
+        bit v = iq[ib/8][7-ib%8];
+        bit stuff;
+        if (ct.m3) begin
+          stuff = ct.mask[pos%256] && (i >= ct.nc - ct.sample);
+        end else begin
+          int blk = 1 << ct.klog2;
+          int j = seg_k % blk;
+          stuff = (j * ct.nc + i) >= (blk * ct.nc - ct.nst);
+        end
+        cbits[c].push_back(stuff ? 1'b0 : v);
+      end
+      if (pmod(seg_k + 1 - ct.phase, nbf) == 0) emit(c);
+    end
+    seg_k++;
+  endtask
+
+  // Generates basic frames from position pos0 into the byte stream and the model
+  task automatic gen_bfs(input int pos0, input int count, input int bank_from,
+                         input int switch_pos);
+    for (int k = 0; k < count; k++) begin
+      int pos = pos0 + k;
+      int b = (pos >= switch_pos) ? bank_from ^ 1 : bank_from;
+      int cwb = cfg[b].cwb;
+      byte unsigned iq[] = new[15 * cwb];
+      foreach (iq[i]) iq[i] = 8'($urandom);
+      for (int i = 0; i < cwb; i++) stream.push_back('{8'($urandom), 0, 0, pos, b[0]});
+      foreach (iq[i]) stream.push_back('{iq[i], 1, i == 0, pos, b[0]});
+      model_bf(iq, pos, b);
+    end
+  endtask
+
+  // Drives the stream at the given beats per basic frame, spread evenly
+  // or, with burst set, back to back at the start of each basic frame period
+  task automatic drive(input int bbytes, input int beats_per_bf, input bit burst = 0);
+    int acc = 0;
+    int cyc = 0;
+    while (stream.size() > 0) begin
+      bit go;
+      @(negedge clk);
+      acc += beats_per_bf;
+      cyc = (cyc == CPB - 1) ? 0 : cyc + 1;
+      iq_valid = 0;
+      go = burst ? (cyc < beats_per_bf) : (acc >= CPB);
+      if (go) begin
+        if (!burst) acc -= CPB;
+        iq_mask = 0;
+        iq_sof  = 0;
+        iq_data = {32'($urandom), 32'($urandom)};
+        for (int l = 0; l < bbytes && stream.size() > 0; l++) begin
+          sbyte_t s = stream.pop_front();
+          iq_data[8*l+:8] = s.v;
+          if (s.iq) begin
+            iq_mask[l] = 1;
+            iq_pos     = 28'(s.pos);
+            iq_bank    = s.bank;
+          end
+          if (s.sof) begin
+            iq_sof      = 1;
+            iq_sof_lane = 3'(l);
+          end
+        end
+        iq_valid = iq_mask != 0;
+      end
+    end
+    @(negedge clk);
+    iq_valid = 0;
+  endtask
+
+  // OUTPUT CHECK
+  always @(posedge clk) begin
+    if (rst_n && axg_valid && axg_ready) begin
+      int f;
+      f = int'(axg_flow);
+      words++;
+      if (curq[f] == null) begin
+        curq[f] = new();
+        curq[f].pos = int'({4'd0, axg_pos});
+        curq[f].bank = axg_bank;
+      end
+      if (axg_pos != 28'(curq[f].pos) || axg_bank != curq[f].bank) begin
+        $display("ERROR flow %0d position or bank changed inside a packet", f);
+        errors++;
+      end
+      if (!axg_last && axg_count != 4'd8) begin
+        $display("ERROR flow %0d short word without last", f);
+        errors++;
+      end
+      for (int i = 0; i < axg_count; i++) curq[f].b.push_back(axg_data[8*i+:8]);
+      if (axg_last) begin
+        Pkt e;
+        if (expq[f].size() == 0) begin
+          $display("ERROR flow %0d unexpected packet at %0d", f, curq[f].pos);
+          errors++;
+        end else begin
+          e = expq[f].pop_front();
+          if (e.pos != curq[f].pos || e.bank != curq[f].bank || e.b.size() != curq[f].b.size()) begin
+            $display(
+                "ERROR flow %0d packet at %0d bank %0d, %0d bytes; expected at %0d bank %0d, %0d bytes",
+                f, curq[f].pos, curq[f].bank, curq[f].b.size(), e.pos, e.bank, e.b.size());
+            errors++;
+          end else begin
+            for (int i = 0; i < e.b.size(); i++) begin
+              if (e.b[i] != curq[f].b[i]) begin
+                $display("ERROR flow %0d packet at %0d byte %0d: %02h, expected %02h", f, e.pos, i,
+                         curq[f].b[i], e.b[i]);
+                errors++;
+                break;
+              end
+            end
+          end
+          checked++;
+        end
+        curq[f] = null;
+      end
+    end
+  end
+
+  // Queue occupancy peaks, for the rate check
+  int gq_peak = 0;
+  int wq_peak = 0;
+  always @(posedge clk) begin
+    if (int'(dut.axg_gq_count) > gq_peak) gq_peak = int'(dut.axg_gq_count);
+    if (int'(dut.axg_wq_count) > wq_peak) wq_peak = int'(dut.axg_wq_count);
+  end
+
+  // Backpressure is only applied in the test that asks for it
+  bit bp_on = 0;
+  always @(negedge clk) axg_ready = bp_on ? ($urandom % 16 != 0) : 1'b1;
+
+  // TESTS
+  task automatic clear_model();
+    for (int c = 0; c < NC; c++) begin
+      expq[c].delete();
+      curq[c] = null;
+      cbits[c].delete();
+      copen[c] = 0;
+    end
+    stream.delete();
+    seg_k     = 0;
+    last_bank = -1;
+  endtask
+
+  task automatic do_reset();
+    rst_n = 0;
+    repeat (4) @(negedge clk);
+    rst_n = 1;
+    repeat (2) @(negedge clk);
+  endtask
+
+  function automatic cont_t plain(input int first, input int nc, input int phase);
+    cont_t c;
+    c.en = 1;
+    c.m3 = 0;
+    c.first = first;
+    c.nc = nc;
+    c.phase = phase;
+    c.klog2 = 0;
+    c.nst = 0;
+    c.sample = 0;
+    c.mask = '0;
+    return c;
+  endfunction
+
+  task automatic finish_test(input string name);
+    int left = 0;
+    repeat (3000) @(negedge clk);
+    for (int c = 0; c < NC; c++) left += expq[c].size();
+    if (left != 0) begin
+      $display("ERROR %s: %0d expected packets never came", name, left);
+      errors++;
+    end
+    $display("%s: %0d packets checked, %0d words, queue peaks %0d and %0d, errors so far %0d",
+             name, checked, words, gq_peak, wq_peak, errors);
+    gq_peak = 0;
+    wq_peak = 0;
+  endtask
+
+  // Full IQ area of 32 containers, mixed methods; slots of width nc
+  task automatic full_area(input int b, input int cwb, input int bbytes, input int nbf,
+                           input int nc);
+    cfg[b].cwb = cwb;
+    cfg[b].bbytes = bbytes;
+    cfg[b].nbf = nbf;
+    for (int c = 0; c < NC; c++) begin
+      cfg[b].c[c] = plain(c * nc, nc, (c * nbf) / NC);
+      if (c % 4 == 1) begin
+        cfg[b].c[c].klog2 = 2;
+        cfg[b].c[c].nst   = 6 + c;
+      end else if (c % 4 == 2) begin
+        cfg[b].c[c].m3 = 1;
+        cfg[b].c[c].sample = 15;
+        for (int w = 0; w < 8; w++) cfg[b].c[c].mask[32*w+:32] = $urandom;
+      end else if (c % 4 == 3) begin
+        cfg[b].c[c].klog2 = 8;
+        cfg[b].c[c].nst   = nc * 3 + 5;
+      end
+    end
+  endtask
+
+  initial begin
+    process::self().srandom(7);
+
+    // T=160, B=64, 32 containers of 75 bits, N_bf=27
+    clear_model();
+    do_reset();
+    full_area(0, 20, 8, 27, 75);
+    program_bank(0);
+    gen_bfs(0, 300, 0, 1 << 30);
+    drive(8, 40);
+    finish_test("T=160 B=64 Nc=75 Nbf=27");
+
+    // T=128, B=16, 32 containers of 60 bits, N_bf=4
+    clear_model();
+    do_reset();
+    full_area(0, 16, 2, 4, 60);
+    program_bank(0);
+    gen_bfs(0, 300, 0, 1 << 30);
+    drive(2, 128);
+    finish_test("T=128 B=16 Nc=60 Nbf=4");
+
+    // T=8, B=24, odd containers and N_bf=1, with backpressure
+    clear_model();
+    do_reset();
+    full_area(0, 1, 3, 1, 0);
+    for (int c = 0; c < NC; c++) cfg[0].c[c].en = 0;
+    cfg[0].c[3] = plain(0, 24, 0);
+    cfg[0].c[7] = plain(27, 75, 0);
+    cfg[0].c[7].klog2 = 3;
+    cfg[0].c[7].nst = 100;
+    cfg[0].c[9] = plain(104, 13, 0);
+    cfg[0].c[9].m3 = 1;
+    cfg[0].c[9].sample = 5;
+    cfg[0].c[9].mask = {8{32'h5A3C_9671}};
+    program_bank(0);
+    bp_on = 1;
+    gen_bfs(0, 300, 0, 1 << 30);
+    drive(3, 6);
+    bp_on = 0;
+    finish_test("T=8 B=24 Nbf=1");
+
+    // T=32, B=32, bank switch at the second hyperframe with open packets
+    clear_model();
+    do_reset();
+    full_area(0, 4, 4, 27, 15);
+    full_area(1, 4, 4, 5, 16);
+    for (int c = 16; c < NC; c++) cfg[0].c[c].en = 0;
+    cfg[1].c[0].en  = 0;
+    cfg[1].c[30].en = 0;
+    cfg[1].c[31].en = 0;
+    program_bank(0);
+    program_bank(1);
+    gen_bfs(0, 400, 0, 256);
+    drive(4, 16);
+    finish_test("T=32 B=32 bank switch");
+
+    // T=160, B=40, 32 containers of 75 bits with N_bf=256
+    clear_model();
+    do_reset();
+    full_area(0, 20, 5, 256, 75);
+    program_bank(0);
+    gen_bfs(0, 560, 0, 1 << 30);
+    drive(5, 64);
+    finish_test("T=160 B=40 Nbf=256");
+
+    // T=64, B=48, resynchronization between frames with open packets
+    clear_model();
+    do_reset();
+    full_area(0, 8, 6, 10, 37);
+    for (int c = 25; c < NC; c++) cfg[0].c[c].en = 0;
+    program_bank(0);
+    gen_bfs(0, 150, 0, 1 << 30);
+    drive(6, 64);
+    repeat (200) @(negedge clk);
+    resync = 1;
+    @(negedge clk);
+    resync = 0;
+    force_restart = 1;
+    gen_bfs(512, 150, 0, 1 << 30);
+    drive(6, 64);
+    finish_test("T=64 B=48 resync");
+
+    // T=160, B=64 again, with each frame's beats back to back
+    clear_model();
+    do_reset();
+    full_area(0, 20, 8, 27, 75);
+    program_bank(0);
+    gen_bfs(0, 300, 0, 1 << 30);
+    drive(8, 40, 1);
+    finish_test("T=160 B=64 bursts");
+
+    if (errors == 0 && checked > 0) $display("PASS");
+    else $display("FAIL");
+    $finish;
+  end
+
+endmodule

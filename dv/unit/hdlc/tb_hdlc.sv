@@ -1,0 +1,729 @@
+// Unit testbench of the slow C&M HDLC engine, receive and transmit
+
+`timescale 1ns / 1ps
+
+module tb_hdlc;
+
+  localparam int LC_MSB = 3;
+  localparam int LC_PCM = 128;
+  localparam int LC_MAX = 144;
+
+  localparam int KIND_GOOD = 0;
+  localparam int KIND_CRC = 1;
+  localparam int KIND_ABORT = 2;
+  localparam int KIND_LONG = 3;
+
+  logic          clk = 1'b0;
+  logic          rst_n = 1'b0;
+  logic [1023:0] reg_lcfg_b0 = '0;
+  logic [1023:0] reg_lcfg_b1 = '0;
+  logic          trk_resync = 1'b0;
+  logic          cwd_cm_valid = 1'b0;
+  logic [  63:0] cwd_cm_data = '0;
+  logic [   3:0] cwd_cm_count = '0;
+  logic          cwd_cm_bank = 1'b0;
+  logic          hdi_valid;
+  logic          pkt_hdi_ready = 1'b1;
+  logic [  63:0] hdi_data;
+  logic [   3:0] hdi_count;
+  logic          hdi_last;
+  logic          hdi_drop;
+  logic          hdi_end;
+  logic          hdi_abort;
+  logic [   2:0] hdi_last_bits;
+  logic          hdi_bank;
+  logic [   3:0] hdi_ev;
+
+  always #1 clk = ~clk;
+
+  cj_hdlc_ing dut (.*);
+
+  // SETTINGS OF THE RUNNING PHASE
+  int pcm;
+  int max_bytes;
+  bit msb_first;
+  int ready_pct = 100;
+
+  task automatic set_cfg(input bit msb, input int p, input int mx);
+    msb_first = msb;
+    pcm = p;
+    max_bytes = mx;
+    reg_lcfg_b0[LC_MSB] = msb;
+    reg_lcfg_b0[LC_PCM+:11] = p[10:0];
+    reg_lcfg_b0[LC_MAX+:16] = mx[15:0];
+    reg_lcfg_b1 = reg_lcfg_b0;
+  endtask
+
+  // FCS-16 MODEL, bit serial
+  function automatic logic [15:0] fcs_step(input logic [15:0] crc, input bit b);
+    fcs_step = (crc[0] ^ b) ? ((crc >> 1) ^ 16'h8408) : (crc >> 1);
+  endfunction
+
+  function automatic logic [15:0] fcs_of(input bit bits[$]);
+    logic [15:0] crc = 16'hFFFF;
+    foreach (bits[i]) crc = fcs_step(crc, bits[i]);
+    return crc;
+  endfunction
+
+  // LINE STREAM BUILT BY THE TRANSMITTER MODEL
+  bit line[$];
+
+  task automatic put_flag();
+    bit f[8] = '{0, 1, 1, 1, 1, 1, 1, 0};
+    foreach (f[i]) line.push_back(f[i]);
+  endtask
+
+  task automatic put_stuffed(input bit bits[$]);
+    int ones = 0;
+    foreach (bits[i]) begin
+      line.push_back(bits[i]);
+      if (bits[i]) begin
+        ones++;
+        if (ones == 5) begin
+          line.push_back(1'b0);
+          ones = 0;
+        end
+      end else begin
+        ones = 0;
+      end
+    end
+  endtask
+
+  function automatic void rand_body(ref bit body[$], input int nbits);
+    body = {};
+    for (int i = 0; i < nbits; i++) begin
+      // Long runs of ones exercise stuffing
+      if ((i % 8) == 0 && $urandom_range(0, 3) == 0) begin
+        for (int j = 0; j < 8 && i < nbits; j++, i++) body.push_back(1'b1);
+        i--;
+      end else begin
+        body.push_back($urandom_range(0, 1));
+      end
+    end
+  endfunction
+
+  // kind: 0 good, 1 bad FCS, 2 abort sequence
+  task automatic put_frame(input int nbits, input int kind);
+    bit body[$];
+    bit content[$];
+    logic [15:0] crc;
+    rand_body(body, nbits);
+    content = body;
+    if (kind == 2) begin
+      // Content ends in a zero, so the abort run starts cleanly
+      content[content.size()-1] = 1'b0;
+      put_stuffed(content);
+      repeat (7 + $urandom_range(0, 3)) line.push_back(1'b1);
+    end else begin
+      crc = ~fcs_of(body);
+      if (kind == 1) crc[$urandom_range(0, 15)] ^= 1'b1;
+      for (int i = 0; i < 16; i++) content.push_back(crc[i]);
+      put_stuffed(content);
+    end
+    repeat ($urandom_range(1, 3)) put_flag();
+  endtask
+
+  // REFERENCE RECEIVER, bit serial
+  typedef struct {
+    int kind;
+    bit body[$];
+  } frame_t;
+
+  frame_t ref_frames[$];
+  int ref_ones = 0;
+  bit ref_hunt = 1'b1;
+  bit ref_data[$];
+
+  task automatic ref_finish(input int kind);
+    frame_t fr;
+    fr.kind = kind;
+    fr.body = {};
+    for (int i = 0; i + 22 < ref_data.size(); i++) fr.body.push_back(ref_data[i]);
+    ref_frames.push_back(fr);
+    expect_frames();
+  endtask
+
+  task automatic ref_bit(input bit b);
+    if (b) begin
+      ref_ones++;
+      if (ref_ones >= 7) begin
+        if (!ref_hunt && ref_data.size() > 6) ref_finish(KIND_ABORT);
+        ref_hunt = 1'b1;
+      end else if (ref_ones < 6 && !ref_hunt) begin
+        ref_data.push_back(1'b1);
+      end
+    end else begin
+      if (ref_ones == 6) begin
+        if (!ref_hunt && ref_data.size() > 6) begin
+          if (ref_data.size() <= 22) begin
+            ref_finish(KIND_CRC);
+          end else begin
+            bit body[$];
+            logic [15:0] crc;
+            logic [15:0] rx;
+            for (int i = 0; i + 22 < ref_data.size(); i++) body.push_back(ref_data[i]);
+            crc = ~fcs_of(body);
+            for (int i = 0; i < 16; i++) rx[i] = ref_data[body.size()+i];
+            ref_finish((rx == crc) ? KIND_GOOD : KIND_CRC);
+          end
+        end
+        ref_hunt = 1'b0;
+        ref_data = {};
+      end else if (ref_ones != 5 && !ref_hunt) begin
+        ref_data.push_back(1'b0);
+      end
+      ref_ones = 0;
+    end
+    if (!ref_hunt && (ref_data.size() - 22 > 8 * max_bytes)) begin
+      ref_finish(KIND_LONG);
+      ref_hunt = 1'b1;
+    end
+  endtask
+
+  task automatic ref_resync();
+    if (!ref_hunt && ref_data.size() > 6) ref_finish(KIND_ABORT);
+    ref_hunt = 1'b1;
+    ref_ones = 0;
+  endtask
+
+  // EXPECTED SEGMENTS
+  typedef struct {
+    byte unsigned data[$];
+    bit e;
+    bit abort;
+    int last_bits;
+    bit loose;
+  } seg_t;
+
+  seg_t exp_segs[$];
+  int   exp_ev  [4];
+
+  function automatic void pack_bytes(input bit body[$], input bit keep_partial,
+                                     ref byte unsigned out[$], output int last_bits);
+    int n = body.size();
+    int nfull = n / 8;
+    int rem = n % 8;
+    out = {};
+    for (int k = 0; k < nfull; k++) begin
+      byte unsigned v = 0;
+      for (int j = 0; j < 8; j++) if (body[8*k+j]) v[msb_first?7-j : j] = 1'b1;
+      out.push_back(v);
+    end
+    last_bits = 0;
+    if (keep_partial && rem != 0) begin
+      byte unsigned v = 0;
+      for (int j = 0; j < rem; j++) if (body[8*nfull+j]) v[msb_first?7-j : j] = 1'b1;
+      if (!msb_first) v = v << (8 - rem);
+      out.push_back(v);
+      last_bits = rem;
+    end
+  endfunction
+
+  task automatic expect_frames();
+    while (ref_frames.size() > 0) begin
+      frame_t fr = ref_frames.pop_front();
+      byte unsigned bytes[$];
+      int lb;
+      int nseg;
+      exp_ev[fr.kind]++;
+      pack_bytes(fr.body, (fr.kind == KIND_GOOD) || (fr.kind == KIND_CRC), bytes, lb);
+      nseg = (bytes.size() + pcm - 1) / pcm;
+      if (fr.kind != KIND_GOOD && nseg < 2) continue;
+      for (int s = 0; s < nseg; s++) begin
+        seg_t sg;
+        sg.data = {};
+        for (int k = s * pcm; k < bytes.size() && k < (s + 1) * pcm; k++)
+        sg.data.push_back(bytes[k]);
+        sg.e = (s == nseg - 1);
+        sg.abort = sg.e && (fr.kind != KIND_GOOD);
+        sg.last_bits = sg.e ? lb : 0;
+        sg.loose = (fr.kind == KIND_LONG) && (s >= nseg - 2);
+        exp_segs.push_back(sg);
+      end
+    end
+  endtask
+
+  // STIMULUS
+  task automatic feed_line();
+    while (line.size() >= 8) begin
+      int n = $urandom_range(1, 4);
+      logic [63:0] d = '0;
+      int got = 0;
+      for (int k = 0; k < n && line.size() >= 8; k++) begin
+        byte unsigned v = 0;
+        for (int i = 0; i < 8; i++) begin
+          bit b = line.pop_front();
+          ref_bit(b);
+          if (b) v[msb_first?7-i : i] = 1'b1;
+        end
+        d[8*k+:8] = v;
+        got++;
+      end
+      @(negedge clk);
+      cwd_cm_valid = 1'b1;
+      cwd_cm_data  = d;
+      cwd_cm_count = got[3:0];
+      cwd_cm_bank  = $urandom_range(0, 1);
+      @(negedge clk);
+      cwd_cm_valid = 1'b0;
+      repeat (3 * got + $urandom_range(0, 8)) @(negedge clk);
+    end
+  endtask
+
+  // SCOREBOARD
+  typedef struct {
+    byte unsigned data[$];
+    bit e;
+    bit abort;
+    int last_bits;
+  } got_seg_t;
+
+  got_seg_t got_segs[$];
+
+  int errors = 0;
+  int segs_seen = 0;
+  int ev_seen[4];
+  byte unsigned cur[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < 4; i++) if (hdi_ev[i]) ev_seen[i]++;
+      if (hdi_valid && pkt_hdi_ready) begin
+        int cnt;
+        cnt = hdi_last ? int'(hdi_count) : 8;
+        if (!hdi_last && hdi_count != 8) begin
+          $display("ERROR count %0d on a middle word", hdi_count);
+          errors++;
+        end
+        if (hdi_drop) begin
+          $display("ERROR unexpected drop");
+          errors++;
+        end
+        for (int k = 0; k < cnt; k++) cur.push_back(hdi_data[8*k+:8]);
+        if (hdi_last) begin
+          got_seg_t g;
+          g.data = cur;
+          g.e = hdi_end;
+          g.abort = hdi_abort;
+          g.last_bits = hdi_last_bits;
+          got_segs.push_back(g);
+          cur = {};
+        end
+      end
+    end
+  end
+
+  task automatic compare_all();
+    while (got_segs.size() > 0 && exp_segs.size() > 0) check_seg();
+  endtask
+
+  task automatic check_seg();
+    seg_t sg;
+    got_seg_t g;
+    bit bad = 0;
+    byte unsigned cur[$];
+    bit hdi_end;
+    bit hdi_abort;
+    int hdi_last_bits;
+    segs_seen++;
+    g = got_segs.pop_front();
+    cur = g.data;
+    hdi_end = g.e;
+    hdi_abort = g.abort;
+    hdi_last_bits = g.last_bits;
+    sg = exp_segs.pop_front();
+    if (sg.loose) begin
+      for (int k = 0; k < cur.size() && k < sg.data.size(); k++) if (cur[k] != sg.data[k]) bad = 1;
+      if (sg.e != hdi_end || (sg.e && !hdi_abort)) bad = 1;
+      if (!hdi_end && sg.e == 0 && cur.size() != pcm) bad = 1;
+      // The overlong frame may end one segment earlier or later than the model
+      if (bad && !sg.e && hdi_end && hdi_abort) begin
+        bad = 0;
+        while (exp_segs.size() > 0 && exp_segs[0].loose) void'(exp_segs.pop_front());
+      end
+    end else begin
+      if (cur.size() != sg.data.size()) bad = 1;
+      else foreach (cur[k]) if (cur[k] != sg.data[k]) bad = 1;
+      if (hdi_end != sg.e || hdi_abort != sg.abort || hdi_last_bits != sg.last_bits) bad = 1;
+    end
+    if (bad) begin
+      $display(
+          "ERROR segment %0d: got %0d bytes end %0d abort %0d bits %0d, expected %0d bytes end %0d abort %0d bits %0d",
+          segs_seen, cur.size(), hdi_end, hdi_abort, hdi_last_bits, sg.data.size(), sg.e, sg.abort,
+          sg.last_bits);
+      errors++;
+    end
+  endtask
+
+  always @(negedge clk) pkt_hdi_ready = ($urandom_range(1, 100) <= ready_pct);
+
+  task automatic drain(input int cycles);
+    repeat (cycles) @(negedge clk);
+    expect_frames();
+    compare_all();
+  endtask
+
+  // TRANSMIT SIDE
+  logic        prs_cm_valid = 1'b0;
+  logic        hdo_cm_ready;
+  logic [63:0] prs_cm_data = '0;
+  logic [ 3:0] prs_cm_count = '0;
+  logic        prs_cm_first = 1'b0;
+  logic        prs_cm_last = 1'b0;
+  logic [30:0] prs_cm_seq = '0;
+  logic        prs_cm_end = 1'b0;
+  logic        prs_cm_abort = 1'b0;
+  logic [ 2:0] prs_cm_last_bits = '0;
+  logic [ 7:0] hdo_byte;
+  logic        bld_cm_take = 1'b0;
+  logic [ 2:0] hdo_ev;
+  logic [23:0] reg_reorder_wait = 24'd3000;
+
+  cj_hdlc_egr dut_egr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .reg_lcfg_b0     (reg_lcfg_b0),
+      .reg_lcfg_b1     (reg_lcfg_b1),
+      .reg_reorder_wait(reg_reorder_wait),
+      .bld_bank        (1'b0),
+      .prs_cm_valid    (prs_cm_valid),
+      .hdo_cm_ready    (hdo_cm_ready),
+      .prs_cm_data     (prs_cm_data),
+      .prs_cm_count    (prs_cm_count),
+      .prs_cm_first    (prs_cm_first),
+      .prs_cm_last     (prs_cm_last),
+      .prs_cm_seq      (prs_cm_seq),
+      .prs_cm_end      (prs_cm_end),
+      .prs_cm_abort    (prs_cm_abort),
+      .prs_cm_last_bits(prs_cm_last_bits),
+      .hdo_byte        (hdo_byte),
+      .bld_cm_take     (bld_cm_take),
+      .hdo_ev          (hdo_ev)
+  );
+
+  typedef struct {
+    byte unsigned data[$];
+    bit e;
+    bit abort;
+    int last_bits;
+    int seq;
+  } tx_seg_t;
+
+  typedef bit bitq_t[$];
+  bitq_t tx_expect[$];
+  int    tx_ev_exp[3];
+  int    tx_ev_seen[3];
+  int    tx_frames_ok = 0;
+  int    tx_seq = 1000;
+  int    take_gap = 6;
+
+  // Line decoder of the builder side, bit serial
+  int    dec_ones = 0;
+  bit    dec_hunt = 1'b1;
+  bit    dec_data[$];
+
+  task automatic dec_frame();
+    bit body[$];
+    logic [15:0] crc;
+    logic [15:0] rx;
+    bitq_t exp;
+    for (int i = 0; i + 22 < dec_data.size(); i++) body.push_back(dec_data[i]);
+    crc = ~fcs_of(body);
+    for (int i = 0; i < 16; i++) rx[i] = dec_data[body.size()+i];
+    if (rx != crc) begin
+      $display("ERROR transmit FCS of a %0d-bit frame", body.size());
+      errors++;
+    end
+    if (tx_expect.size() == 0) begin
+      $display("ERROR unexpected transmitted frame of %0d bits", body.size());
+      errors++;
+      return;
+    end
+    exp = tx_expect.pop_front();
+    if (exp != body) begin
+      $display("ERROR transmitted frame of %0d bits, expected %0d", body.size(), exp.size());
+      foreach (body[i])
+      if (i < exp.size() && body[i] != exp[i]) begin
+        $display("  first difference at bit %0d, time %0t", i, $time);
+        break;
+      end
+      errors++;
+    end else begin
+      tx_frames_ok++;
+    end
+  endtask
+
+  task automatic dec_bit(input bit b);
+    if (b) begin
+      dec_ones++;
+      if (dec_ones >= 7) begin
+        if (!dec_hunt) begin
+          $display("ERROR abort on the transmit line");
+          errors++;
+        end
+        dec_hunt = 1'b1;
+      end else if (dec_ones < 6 && !dec_hunt) begin
+        dec_data.push_back(1'b1);
+      end
+    end else begin
+      if (dec_ones == 6) begin
+        if (!dec_hunt && dec_data.size() > 6) dec_frame();
+        dec_hunt = 1'b0;
+        dec_data = {};
+      end else if (dec_ones != 5 && !dec_hunt) begin
+        dec_data.push_back(1'b0);
+      end
+      dec_ones = 0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < 3; i++) if (hdo_ev[i]) tx_ev_seen[i]++;
+      if (bld_cm_take) begin
+        for (int i = 0; i < 8; i++) dec_bit(hdo_byte[msb_first?7-i : i]);
+      end
+    end
+  end
+
+  always @(negedge clk) bld_cm_take = ($urandom_range(1, take_gap) == 1);
+
+  task automatic make_segs(input bit body[$], ref tx_seg_t segs[$]);
+    byte unsigned bytes[$];
+    int lb;
+    int nseg;
+    pack_bytes(body, 1'b1, bytes, lb);
+    nseg = (bytes.size() + pcm - 1) / pcm;
+    segs = {};
+    for (int s = 0; s < nseg; s++) begin
+      tx_seg_t sg;
+      sg.data = {};
+      for (int k = s * pcm; k < bytes.size() && k < (s + 1) * pcm; k++) sg.data.push_back(bytes[k]);
+      sg.e = (s == nseg - 1);
+      sg.abort = 1'b0;
+      sg.last_bits = sg.e ? lb : 0;
+      sg.seq = tx_seq + s;
+      segs.push_back(sg);
+    end
+    tx_seq += nseg;
+  endtask
+
+  task automatic send_seg(input tx_seg_t sg);
+    int nw = (sg.data.size() + 7) / 8;
+    for (int w = 0; w < nw; w++) begin
+      logic [63:0] d = '0;
+      int cnt = 0;
+      for (int k = 0; k < 8 && 8 * w + k < sg.data.size(); k++) begin
+        d[8*k+:8] = sg.data[8*w+k];
+        cnt++;
+      end
+      prs_cm_valid = 1'b1;
+      prs_cm_data = d;
+      prs_cm_count = cnt[3:0];
+      prs_cm_first = (w == 0);
+      prs_cm_last = (w == nw - 1);
+      prs_cm_seq = sg.seq[30:0];
+      prs_cm_end = sg.e;
+      prs_cm_abort = sg.abort;
+      prs_cm_last_bits = sg.last_bits[2:0];
+      do @(negedge clk); while (!hdo_cm_ready_q);
+    end
+    prs_cm_valid = 1'b0;
+    repeat ($urandom_range(0, 30)) @(negedge clk);
+  endtask
+
+  // Ready sampled at the clock edge the word was taken on
+  bit hdo_cm_ready_q;
+  always @(posedge clk) hdo_cm_ready_q <= prs_cm_valid && hdo_cm_ready;
+
+  // mode: 0 in order, 1 swap two segments, 2 duplicate, 3 lose a middle
+  // segment, 4 abort, 5 lose the last segment
+  task automatic tx_frame(input int nbits, input int mode_in, input bit next_lost);
+    int mode = mode_in;
+    bit body[$];
+    tx_seg_t segs[$];
+    rand_body(body, nbits);
+    make_segs(body, segs);
+    if ((mode == 1 || mode == 5) && segs.size() < 2) mode = 0;
+    if (mode == 3 && segs.size() < 3) mode = 0;
+    case (mode)
+      1:
+      if (segs.size() > 1) begin
+        tx_seg_t t = segs[0];
+        segs[0] = segs[1];
+        segs[1] = t;
+      end
+      2: begin
+        segs.insert(1, segs[0]);
+        tx_ev_exp[2]++;
+      end
+      3: segs.delete(1);
+      4: segs[segs.size()-1].abort = 1'b1;
+      5: segs.delete(segs.size() - 1);
+      default: ;
+    endcase
+    if (mode < 3 && !next_lost) tx_expect.push_back(body);
+    if (mode >= 3) tx_ev_exp[1]++;
+    foreach (segs[i]) send_seg(segs[i]);
+    if (mode == 3) repeat (int'(reg_reorder_wait) + 200) @(negedge clk);
+  endtask
+
+  task automatic tx_wait_idle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // PHASES
+  task automatic run_random(input int frames);
+    for (int f = 0; f < frames; f++) begin
+      automatic int r = $urandom_range(0, 9);
+      int kind = (r < 7) ? 0 : (r < 9) ? 1 : 2;
+      int nbits = 8 * $urandom_range(
+          1, 300
+      ) + (($urandom_range(
+          0, 2
+      ) == 0) ? $urandom_range(
+          1, 7
+      ) : 0);
+      put_frame(nbits, kind);
+      feed_line();
+      expect_frames();
+    end
+  endtask
+
+  initial begin
+    int seed = 7;
+    void'($urandom(seed));
+    set_cfg(1'b0, 64, 2000);
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    // Idle flags, then the three-packet frame ending off a byte boundary
+    repeat (4) put_flag();
+    put_frame(150 * 8 + 3, 0);
+    repeat (2) put_flag();
+    feed_line();
+    repeat (200) @(negedge clk);
+    if (exp_segs.size() != 3 || got_segs.size() != 3) begin
+      $display("ERROR three-packet frame gave %0d segments, model %0d", got_segs.size(),
+               exp_segs.size());
+      errors++;
+    end
+    drain(1);
+
+    // Random frames, LSB first, with backpressure
+    ready_pct = 70;
+    run_random(60);
+    drain(400);
+
+    // MSB first and a segment size off the word grid
+    set_cfg(1'b1, 100, 2000);
+    repeat (3) put_flag();
+    run_random(60);
+    drain(400);
+
+    // Short frames and runts
+    for (int n = 1; n <= 24; n++) begin
+      put_frame(n, 0);
+      feed_line();
+    end
+    for (int n = 0; n < 6; n++) begin
+      bit b[$];
+      for (int i = 0; i < n; i++) line.push_back(1'b0);
+      put_flag();
+    end
+    feed_line();
+    drain(400);
+
+    // Overlong frames
+    set_cfg(1'b0, 64, 200);
+    ready_pct = 100;
+    put_frame(8 * 250, 0);
+    put_frame(8 * 200, 0);
+    put_frame(8 * 201 + 1, 0);
+    put_frame(8 * 100 + 5, 0);
+    feed_line();
+    drain(400);
+
+    // Resync inside a frame
+    set_cfg(1'b0, 64, 2000);
+    put_frame(8 * 180, 0);
+    begin
+      bit keep[$];
+      repeat (900) keep.push_back(line.pop_front());
+      line = keep;
+    end
+    feed_line();
+    drain(300);
+    @(negedge clk);
+    trk_resync = 1'b1;
+    ref_resync();
+    @(negedge clk);
+    trk_resync = 1'b0;
+    repeat (2) put_flag();
+    put_frame(8 * 70 + 2, 0);
+    repeat (2) put_flag();
+    feed_line();
+    drain(400);
+
+    // Transmit side: reassembly and line
+    set_cfg(1'b0, 64, 2000);
+    tx_frame(8 * 150 + 3, 0, 0);
+    tx_frame(8 * 20 + 1, 0, 0);
+    for (int f = 0; f < 30; f++) begin
+      automatic int r = $urandom_range(0, 9);
+      automatic int mode = (r < 5) ? 0 : (r < 7) ? 1 : (r < 8) ? 2 : (r < 9) ? 3 : 4;
+      tx_frame(8 * $urandom_range(1, 300) + $urandom_range(0, 7), mode, 0);
+    end
+    tx_frame(8 * 200, 5, 0);
+    tx_frame(8 * 130, 0, 1);
+    tx_frame(8 * 90 + 6, 0, 0);
+    tx_wait_idle(60000);
+    set_cfg(1'b1, 100, 2000);
+    for (int f = 0; f < 20; f++) begin
+      automatic int r = $urandom_range(0, 9);
+      automatic int mode = (r < 6) ? 0 : (r < 8) ? 1 : 2;
+      tx_frame(8 * $urandom_range(1, 300) + $urandom_range(0, 7), mode, 0);
+    end
+    tx_frame(8 * 300, 0, 0);
+    tx_wait_idle(30000);
+    tx_ev_exp[0] = tx_frames_ok;
+    if (tx_expect.size() != 0) begin
+      $display("ERROR %0d transmitted frames missing", tx_expect.size());
+      errors++;
+    end
+    for (int i = 0; i < 3; i++) begin
+      if (tx_ev_seen[i] != tx_ev_exp[i]) begin
+        $display("ERROR transmit event %0d counted %0d, expected %0d", i, tx_ev_seen[i],
+                 tx_ev_exp[i]);
+        errors++;
+      end
+    end
+    $display("transmit frames %0d, events sent %0d reassembly %0d duplicate %0d", tx_frames_ok,
+             tx_ev_seen[0], tx_ev_seen[1], tx_ev_seen[2]);
+    if (exp_segs.size() != 0 || got_segs.size() != 0) begin
+      $display("ERROR %0d segments missing, %0d extra", exp_segs.size(), got_segs.size());
+      foreach (got_segs[i])
+      $display(
+          "  extra: %0d bytes end %0d abort %0d bits %0d",
+          got_segs[i].data.size(),
+          got_segs[i].e,
+          got_segs[i].abort,
+          got_segs[i].last_bits
+      );
+      errors++;
+    end
+    for (int i = 0; i < 4; i++) begin
+      if (ev_seen[i] != exp_ev[i]) begin
+        $display("ERROR event %0d counted %0d, expected %0d", i, ev_seen[i], exp_ev[i]);
+        errors++;
+      end
+    end
+    $display("segments %0d, events good %0d crc %0d abort %0d long %0d", segs_seen, ev_seen[0],
+             ev_seen[1], ev_seen[2], ev_seen[3]);
+    if (errors == 0) $display("PASS");
+    else $display("FAIL");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,219 @@
+// Container table, stuffing masks and their table-bus port for the gather
+
+module cj_axg_cfg #(
+    parameter LINK = 0
+) (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          reg_tbl_we,
+    input  wire          reg_tbl_re,
+    input  wire [   1:0] reg_tbl_link,
+    input  wire [  11:0] reg_tbl_addr,
+    input  wire [  31:0] reg_tbl_wdata,
+    input  wire          reg_tbl_bank,
+    output wire [  31:0] axg_tbl_rdata,
+    input  wire          axg_mask_re,
+    input  wire [   8:0] axg_mask_raddr,
+    output wire [  31:0] axg_mask_rdata,
+    output wire          axg_mask_busy,
+    output wire [  63:0] axg_cfg_en,
+    output wire [  63:0] axg_cfg_m3,
+    output wire [ 767:0] axg_cfg_first,
+    output wire [ 767:0] axg_cfg_nc,
+    output wire [ 831:0] axg_cfg_end,
+    output wire [ 511:0] axg_cfg_phase,
+    output wire [ 511:0] axg_cfg_kmask,
+    output wire [1343:0] axg_cfg_dinit,
+    output wire [ 383:0] axg_cfg_sample
+);
+
+  // The shared include files define constants this module does not use
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cj_defs.vh"
+  `include "cj_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam ENTRIES = 2 * CJ_AXC_N;
+  localparam [11:0] AXC_WBASE = {CJ_L_AXC[13:2]};
+  localparam [11:0] MASK_WBASE = {CJ_L_MASK[13:2]};
+  localparam DINIT_W = 21;
+
+  // ADDRESS DECODE
+  wire axg_link_hit = reg_tbl_link == LINK[1:0];
+  wire axg_axc_hit = axg_link_hit && (reg_tbl_addr[11:7] == AXC_WBASE[11:7]);
+  wire axg_mask_hit = axg_link_hit && (reg_tbl_addr[11:8] == MASK_WBASE[11:8]);
+  wire [5:0] axg_wentry = {reg_tbl_bank, reg_tbl_addr[6:2]};
+  wire [1:0] axg_wword = reg_tbl_addr[1:0];
+
+  // CONTAINER FIELDS
+  reg [ENTRIES-1:0] axg_en;
+  reg [ENTRIES-1:0] axg_m3;
+  reg [11:0] axg_first[0:ENTRIES-1];
+  reg [11:0] axg_nc[0:ENTRIES-1];
+  reg [7:0] axg_phase[0:ENTRIES-1];
+  reg [3:0] axg_klog2[0:ENTRIES-1];
+  reg [11:0] axg_nst[0:ENTRIES-1];
+  reg [5:0] axg_sample[0:ENTRIES-1];
+  reg [12:0] axg_end[0:ENTRIES-1];
+  reg [DINIT_W-1:0] axg_dinit[0:ENTRIES-1];
+
+  reg axg_recalc_s1;
+  reg [5:0] axg_recalc_e_s1;
+
+  integer i;
+  integer ir;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axg_en <= {ENTRIES{1'b0}};
+      axg_m3 <= {ENTRIES{1'b0}};
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        axg_first[i]  <= 12'd0;
+        axg_nc[i]     <= 12'd0;
+        axg_phase[i]  <= 8'd0;
+        axg_klog2[i]  <= 4'd0;
+        axg_nst[i]    <= 12'd0;
+        axg_sample[i] <= 6'd0;
+      end
+    end else if (reg_tbl_we && axg_axc_hit) begin
+      case (axg_wword)
+        2'd0: begin
+          axg_en[axg_wentry]    <= reg_tbl_wdata[CJ_AX_EN];
+          axg_m3[axg_wentry]    <= reg_tbl_wdata[CJ_AX_METHOD3];
+          axg_first[axg_wentry] <= reg_tbl_wdata[CJ_AX_FIRST_LSB+:12];
+        end
+        2'd1: begin
+          axg_nc[axg_wentry]    <= reg_tbl_wdata[CJ_AX_NC_LSB+:12];
+          axg_phase[axg_wentry] <= reg_tbl_wdata[CJ_AX_PHASE_LSB+:8];
+        end
+        2'd2: begin
+          axg_klog2[axg_wentry] <= reg_tbl_wdata[CJ_AX_KLOG2_LSB+:4];
+          axg_nst[axg_wentry]   <= reg_tbl_wdata[CJ_AX_NST_LSB+:12];
+        end
+        default: begin
+          axg_sample[axg_wentry] <= reg_tbl_wdata[CJ_AX_SAMPLE_LSB+:6];
+        end
+      endcase
+    end
+  end
+
+  // DERIVED FIELDS
+  // End bit and the method 1 stuffing start are refreshed the cycle after a
+  // write, so they lag the table by one cycle. Lookups use the active bank
+  // only and writes go to the pending one, so no lookup sees the lag.
+  wire [5:0] axg_re_entry = axg_recalc_e_s1;
+  wire [3:0] axg_re_k = (axg_klog2[axg_re_entry] > 4'd8) ? 4'd8 : axg_klog2[axg_re_entry];
+  wire [DINIT_W-1:0] axg_re_ncw = {{(DINIT_W - 12) {1'b0}}, axg_nc[axg_re_entry]};
+  wire [DINIT_W-1:0] axg_re_nstw = {{(DINIT_W - 12) {1'b0}}, axg_nst[axg_re_entry]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axg_recalc_s1   <= 1'b0;
+      axg_recalc_e_s1 <= 6'd0;
+    end else begin
+      axg_recalc_s1   <= reg_tbl_we && axg_axc_hit;
+      axg_recalc_e_s1 <= axg_wentry;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (ir = 0; ir < ENTRIES; ir = ir + 1) begin
+        axg_end[ir]   <= 13'd0;
+        axg_dinit[ir] <= {DINIT_W{1'b0}};
+      end
+    end else if (axg_recalc_s1) begin
+      axg_end[axg_re_entry]   <= {1'b0, axg_first[axg_re_entry]} + {1'b0, axg_nc[axg_re_entry]};
+      axg_dinit[axg_re_entry] <= axg_re_nstw + axg_re_ncw - (axg_re_ncw << axg_re_k);
+    end
+  end
+
+  // FLAT VIEWS
+  genvar g;
+  generate
+    for (g = 0; g < ENTRIES; g = g + 1) begin : g_flat
+      wire [3:0] kc = (axg_klog2[g] > 4'd8) ? 4'd8 : axg_klog2[g];
+      assign axg_cfg_first[12*g+:12]           = axg_first[g];
+      assign axg_cfg_nc[12*g+:12]              = axg_nc[g];
+      assign axg_cfg_end[13*g+:13]             = axg_end[g];
+      assign axg_cfg_phase[8*g+:8]             = axg_phase[g];
+      assign axg_cfg_kmask[8*g+:8]             = ~(8'hFF << kc);
+      assign axg_cfg_dinit[DINIT_W*g+:DINIT_W] = axg_dinit[g];
+      assign axg_cfg_sample[6*g+:6]            = axg_sample[g];
+    end
+  endgenerate
+
+  assign axg_cfg_en = axg_en;
+  assign axg_cfg_m3 = axg_m3;
+
+  // STUFFING MASKS
+  // A table read takes the RAM read port, and the cutter holds its lookup
+  // for that cycle.
+  wire       axg_mask_tbl_re = reg_tbl_re && axg_mask_hit;
+  wire       axg_mask_we = reg_tbl_we && axg_mask_hit;
+  wire [8:0] axg_mask_waddr = {reg_tbl_bank, reg_tbl_addr[7:0]};
+  wire [8:0] axg_mask_ra = axg_mask_tbl_re ? {reg_tbl_bank, reg_tbl_addr[7:0]} : axg_mask_raddr;
+
+  cj_ram_dp #(
+      .DW(32),
+      .AW(9)
+  ) u_mask (
+      .clk  (clk),
+      .wen  (axg_mask_we),
+      .waddr(axg_mask_waddr),
+      .wdata(reg_tbl_wdata),
+      .ren  (axg_mask_tbl_re || axg_mask_re),
+      .raddr(axg_mask_ra),
+      .rdata(axg_mask_rdata)
+  );
+
+  assign axg_mask_busy = axg_mask_tbl_re;
+
+  // READBACK
+  wire [ 5:0] axg_rentry = {reg_tbl_bank, reg_tbl_addr[6:2]};
+  reg  [31:0] axg_rword;
+
+  always @(*) begin
+    axg_rword = 32'd0;
+    case (reg_tbl_addr[1:0])
+      2'd0: begin
+        axg_rword[CJ_AX_EN]            = axg_en[axg_rentry];
+        axg_rword[CJ_AX_METHOD3]       = axg_m3[axg_rentry];
+        axg_rword[CJ_AX_FIRST_LSB+:12] = axg_first[axg_rentry];
+      end
+      2'd1: begin
+        axg_rword[CJ_AX_NC_LSB+:12]   = axg_nc[axg_rentry];
+        axg_rword[CJ_AX_PHASE_LSB+:8] = axg_phase[axg_rentry];
+      end
+      2'd2: begin
+        axg_rword[CJ_AX_KLOG2_LSB+:4] = axg_klog2[axg_rentry];
+        axg_rword[CJ_AX_NST_LSB+:12]  = axg_nst[axg_rentry];
+      end
+      default: begin
+        axg_rword[CJ_AX_SAMPLE_LSB+:6] = axg_sample[axg_rentry];
+      end
+    endcase
+  end
+
+  reg        axg_rd_mask_s1;
+  reg [31:0] axg_rd_word_s1;
+  reg [31:0] axg_rd_data_s2;
+  reg [31:0] axg_rd_data_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axg_rd_mask_s1 <= 1'b0;
+      axg_rd_word_s1 <= 32'd0;
+      axg_rd_data_s2 <= 32'd0;
+      axg_rd_data_s3 <= 32'd0;
+    end else begin
+      axg_rd_mask_s1 <= axg_mask_tbl_re;
+      axg_rd_word_s1 <= (reg_tbl_re && axg_axc_hit) ? axg_rword : 32'd0;
+      axg_rd_data_s2 <= axg_rd_mask_s1 ? axg_mask_rdata : axg_rd_word_s1;
+      axg_rd_data_s3 <= axg_rd_data_s2;
+    end
+  end
+
+  assign axg_tbl_rdata = axg_rd_data_s3;
+
+endmodule

@@ -1,0 +1,363 @@
+// Slow C&M transmitter: segment reassembly and the HDLC line toward the builder
+
+module cj_hdlc_egr #(
+    // Kept for a uniform instance list, not used inside
+    /* verilator lint_off UNUSEDPARAM */
+    parameter LINK = 0
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  wire          clk,
+    input  wire          rst_n,
+    // Only the bit order and segment size are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [1023:0] reg_lcfg_b0,
+    input  wire [1023:0] reg_lcfg_b1,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [  23:0] reg_reorder_wait,
+    input  wire          bld_bank,
+    input  wire          prs_cm_valid,
+    output wire          hdo_cm_ready,
+    input  wire [  63:0] prs_cm_data,
+    input  wire [   3:0] prs_cm_count,
+    input  wire          prs_cm_first,
+    input  wire          prs_cm_last,
+    input  wire [  30:0] prs_cm_seq,
+    input  wire          prs_cm_end,
+    input  wire          prs_cm_abort,
+    input  wire [   2:0] prs_cm_last_bits,
+    output wire [   7:0] hdo_byte,
+    input  wire          bld_cm_take,
+    output wire [   2:0] hdo_ev
+);
+
+  // The shared constant files define far more than this unit uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cj_defs.vh"
+  `include "cj_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LANE_AW = 9;  // 4 KB as eight byte lanes of 512
+  localparam BYTE_AW = 12;
+  localparam [12:0] RING_BYTES = 13'd4096;
+  localparam [11:0] FRAME_MAX = 12'd2047;
+  localparam SEGS = 32;
+  localparam [1:0] IN_IDLE = 2'd0;
+  localparam [1:0] IN_CALC = 2'd1;
+  localparam [1:0] IN_STREAM = 2'd2;
+  localparam DQ_AW = 2;
+  localparam DQ_W = BYTE_AW + 11 + 3;
+
+  // CONFIGURATION
+  wire ho_msb = bld_bank ? reg_lcfg_b1[CJ_LC_CM_MSB_FIRST] : reg_lcfg_b0[CJ_LC_CM_MSB_FIRST];
+  wire [10:0] ho_pcm = bld_bank ? reg_lcfg_b1[CJ_LC_PCM_LSB+:11] : reg_lcfg_b0[CJ_LC_PCM_LSB+:11];
+
+  // REASSEMBLY STATE
+  reg [1:0] in_state;
+  reg rs_sync;
+  reg [30:0] rs_f0;
+  reg [SEGS-1:0] rs_map;
+  reg rs_end_known;
+  reg [4:0] rs_end_idx;
+  reg [10:0] rs_len;
+  reg [2:0] rs_lbits;
+  reg rs_abort;
+  reg rs_bad;
+  reg rs_skip;
+  reg rs_force;
+  reg [23:0] rs_timer;
+  reg [BYTE_AW-1:0] rs_fb;
+  reg [12:0] rs_used;
+
+  // SEGMENT IN FLIGHT
+  reg [30:0] sg_seq;
+  reg [30:0] sg_d;
+  reg sg_end;
+  reg sg_abort;
+  reg [2:0] sg_lbits;
+  reg sg_acc;
+  reg sg_ovf;
+  reg [4:0] sg_idx;
+  reg [11:0] sg_off;
+  reg [10:0] sg_bytes;
+
+  // TX DESCRIPTORS
+  reg [DQ_W-1:0] dq_mem[0:(1<<DQ_AW)-1];
+  reg [DQ_AW-1:0] dq_wptr;
+  reg [DQ_AW-1:0] dq_rptr;
+  reg [DQ_AW:0] dq_cnt;
+  wire dq_full = (dq_cnt == {1'b1, {DQ_AW{1'b0}}});
+  wire dq_pop;
+  wire tx_free_valid;
+  wire [10:0] tx_free_len;
+  wire tx_sent;
+
+  // FRAME STATUS
+  wire [SEGS-1:0] rs_end_mask = {SEGS{1'b1}} >> (5'd31 - rs_end_idx);
+  wire rs_complete = rs_end_known && ((rs_map & rs_end_mask) == rs_end_mask);
+  wire [SEGS-1:0] rs_map_inc = rs_map + {{(SEGS - 1) {1'b0}}, 1'b1};
+  wire rs_hole = (rs_map != {SEGS{1'b0}}) && ((rs_map_inc & rs_map) != {SEGS{1'b0}});
+  wire rs_expired = rs_hole && (rs_timer >= reg_reorder_wait);
+  wire rs_good = !rs_abort && !rs_bad;
+  wire rs_commit = (in_state == IN_IDLE) && rs_complete && (!rs_good || !dq_full);
+  wire rs_drop = (in_state == IN_IDLE) && !rs_complete && (rs_expired || rs_force);
+  wire rs_busy = rs_complete || rs_expired || rs_force;
+  wire [30:0] rs_f0_next = rs_f0 + {26'd0, rs_end_idx} + 31'd1;
+
+  // INPUT
+  wire                in_take = prs_cm_valid && ((in_state == IN_STREAM) || ((in_state == IN_IDLE) && !prs_cm_first));
+  wire in_start = prs_cm_valid && prs_cm_first && (in_state == IN_IDLE) && !rs_busy;
+  assign hdo_cm_ready = in_take;
+
+  // Decision on the first word, one cycle after the sequence difference
+  wire [30:0] cl_d = rs_sync ? sg_d : 31'd0;
+  wire        cl_old = cl_d[30];
+  wire        cl_far = (|cl_d[29:5]) || (rs_end_known && (cl_d[4:0] > rs_end_idx));
+  wire        cl_dup = !cl_old && !cl_far && rs_map[cl_d[4:0]];
+  wire [15:0] cl_off = {11'd0, cl_d[4:0]} * {5'd0, ho_pcm};
+  wire        cl_acc = !rs_skip && !cl_old && !cl_far && !cl_dup && (cl_off <= {4'd0, FRAME_MAX});
+
+  // Per-word bound: inside the frame limit and inside free ring space
+  wire [ 3:0] in_count = (prs_cm_count > 4'd8) ? 4'd8 : prs_cm_count;
+  wire [12:0] in_end_off = {1'b0, sg_off} + {9'd0, in_count};
+  wire [12:0] rs_free = RING_BYTES - rs_used;
+  wire        in_fits = (in_end_off <= {1'b0, FRAME_MAX}) && (in_end_off <= rs_free);
+  wire        in_word = in_take && (in_state == IN_STREAM);
+  wire        in_wr = in_word && sg_acc && !sg_ovf && in_fits;
+  wire        in_seg_end = in_word && prs_cm_last;
+  wire        in_seg_ok = sg_acc && !sg_ovf && in_fits;
+  wire [10:0] in_bytes = sg_bytes + {7'd0, in_count};
+
+  reg  [ 2:0] ev_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_state     <= IN_IDLE;
+      rs_sync      <= 1'b0;
+      rs_f0        <= 31'd0;
+      rs_map       <= {SEGS{1'b0}};
+      rs_end_known <= 1'b0;
+      rs_end_idx   <= 5'd0;
+      rs_len       <= 11'd0;
+      rs_lbits     <= 3'd0;
+      rs_abort     <= 1'b0;
+      rs_bad       <= 1'b0;
+      rs_skip      <= 1'b0;
+      rs_force     <= 1'b0;
+      rs_timer     <= 24'd0;
+      rs_fb        <= {BYTE_AW{1'b0}};
+      sg_acc       <= 1'b0;
+      sg_ovf       <= 1'b0;
+      sg_idx       <= 5'd0;
+      sg_off       <= 12'd0;
+      sg_bytes     <= 11'd0;
+      ev_q         <= 3'd0;
+    end else begin
+      ev_q <= 3'd0;
+      rs_timer <= !rs_hole ? 24'd0 : ((rs_timer == 24'hFFFFFF) ? rs_timer : rs_timer + 24'd1);
+
+      // Frame complete or expired
+      if (rs_commit || rs_drop) begin
+        ev_q[1]      <= rs_drop || !rs_good;
+        rs_map       <= {SEGS{1'b0}};
+        rs_end_known <= 1'b0;
+        rs_abort     <= 1'b0;
+        rs_bad       <= 1'b0;
+        rs_force     <= 1'b0;
+        rs_timer     <= 24'd0;
+        if (rs_end_known) begin
+          rs_f0 <= rs_f0_next;
+        end else begin
+          rs_skip <= 1'b1;
+        end
+        if (rs_commit && rs_good) begin
+          rs_fb <= rs_fb + {1'b0, rs_len};
+        end
+      end
+
+      case (in_state)
+        // A segment beyond the frame in progress means that frame will not
+        // complete in order. It is dropped at once and the segment is judged
+        // again against the next frame, so one loss cannot starve the frames
+        // behind it. With nothing received the segment starts a skip to the
+        // next frame end instead.
+        IN_CALC: begin
+          in_state <= (cl_far && !rs_skip && rs_sync && (rs_map != {SEGS{1'b0}})) ? IN_IDLE : IN_STREAM;
+          rs_force <= cl_far && !rs_skip && rs_sync && (rs_map != {SEGS{1'b0}});
+          if (cl_far && !rs_skip && rs_sync && (rs_map == {SEGS{1'b0}})) begin
+            rs_skip <= 1'b1;
+          end
+          sg_acc   <= cl_acc;
+          sg_ovf   <= 1'b0;
+          sg_idx   <= cl_d[4:0];
+          sg_off   <= cl_off[11:0];
+          sg_bytes <= 11'd0;
+          ev_q[2]  <= !rs_skip && (cl_old || cl_dup);
+          if (!rs_sync) begin
+            rs_sync <= 1'b1;
+            rs_f0   <= sg_seq;
+          end
+        end
+        IN_STREAM: begin
+          if (in_word) begin
+            sg_off   <= sg_off + {8'd0, in_count};
+            sg_bytes <= in_bytes;
+            sg_ovf   <= sg_ovf || !in_fits;
+          end
+          if (in_seg_end) begin
+            in_state <= IN_IDLE;
+            if (rs_skip) begin
+              if (sg_end) begin
+                rs_skip <= 1'b0;
+                rs_f0   <= sg_seq + 31'd1;
+              end
+            end else if (in_seg_ok) begin
+              rs_map[sg_idx] <= 1'b1;
+              if (!sg_end && (in_bytes != ho_pcm)) begin
+                rs_bad <= 1'b1;
+              end
+              if (sg_end) begin
+                rs_end_known <= 1'b1;
+                rs_end_idx   <= sg_idx;
+                rs_len       <= in_end_off[10:0];
+                rs_lbits     <= sg_lbits;
+                rs_abort     <= sg_abort;
+              end
+            end
+          end
+        end
+        default: begin
+          if (in_start) begin
+            in_state <= IN_CALC;
+          end
+        end
+      endcase
+      ev_q[0] <= tx_sent;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_start) begin
+      sg_seq   <= prs_cm_seq;
+      sg_d     <= prs_cm_seq - rs_f0;
+      sg_end   <= prs_cm_end;
+      sg_abort <= prs_cm_abort;
+      sg_lbits <= prs_cm_last_bits;
+    end
+  end
+
+  assign hdo_ev = ev_q;
+
+  // RING SPACE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rs_used <= 13'd0;
+    end else begin
+      rs_used <= rs_used + ((rs_commit && rs_good) ? {2'd0, rs_len} : 13'd0)
+          - (tx_free_valid ? {2'd0, tx_free_len} : 13'd0);
+    end
+  end
+
+  // TX DESCRIPTOR QUEUE
+  wire            dq_push = rs_commit && rs_good;
+  wire [DQ_W-1:0] dq_head = dq_mem[dq_rptr];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dq_wptr <= {DQ_AW{1'b0}};
+      dq_rptr <= {DQ_AW{1'b0}};
+      dq_cnt  <= {(DQ_AW + 1) {1'b0}};
+    end else begin
+      if (dq_push) begin
+        dq_wptr <= dq_wptr + 1'b1;
+      end
+      if (dq_pop) begin
+        dq_rptr <= dq_rptr + 1'b1;
+      end
+      dq_cnt <= dq_cnt + {{DQ_AW{1'b0}}, dq_push} - {{DQ_AW{1'b0}}, dq_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dq_push) begin
+      dq_mem[dq_wptr] <= {rs_fb, rs_len, rs_lbits};
+    end
+  end
+
+  // BYTE LANE WRITE STAGE
+  reg               wr_v;
+  reg [BYTE_AW-1:0] wr_addr;
+  reg [       63:0] wr_data;
+  reg [        3:0] wr_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_v <= 1'b0;
+    end else begin
+      wr_v <= in_wr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_wr) begin
+      wr_addr  <= rs_fb + sg_off;
+      wr_data  <= prs_cm_data;
+      wr_count <= in_count;
+    end
+  end
+
+  // LANE RAMS
+  wire               rd_en;
+  wire [BYTE_AW-1:0] rd_addr;
+  reg  [        2:0] rd_lane_s1;
+  wire [       63:0] rd_lanes;
+
+  always @(posedge clk) begin
+    if (rd_en) begin
+      rd_lane_s1 <= rd_addr[2:0];
+    end
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 8; lane = lane + 1) begin : g_lane
+      wire [        2:0] ln_rel = lane[2:0] - wr_addr[2:0];
+      wire               ln_carry = ({1'b0, wr_addr[2:0]} + {1'b0, ln_rel}) > 4'd7;
+      wire [LANE_AW-1:0] ln_word = wr_addr[BYTE_AW-1:3] + {{(LANE_AW - 1) {1'b0}}, ln_carry};
+      wire               ln_wen = wr_v && ({1'b0, ln_rel} < wr_count);
+      cj_ram_dp #(
+          .DW(8),
+          .AW(LANE_AW)
+      ) u_lane (
+          .clk  (clk),
+          .wen  (ln_wen),
+          .waddr(ln_word),
+          .wdata(wr_data[8*ln_rel+:8]),
+          .ren  (rd_en && (rd_addr[2:0] == lane[2:0])),
+          .raddr(rd_addr[BYTE_AW-1:3]),
+          .rdata(rd_lanes[8*lane+:8])
+      );
+    end
+  endgenerate
+
+  // LINE SIDE
+
+  cj_hdlc_tx_line u_line (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_msb     (ho_msb),
+      .dq_valid    (dq_cnt != {(DQ_AW + 1) {1'b0}}),
+      .dq_base     (dq_head[DQ_W-1-:BYTE_AW]),
+      .dq_len      (dq_head[13:3]),
+      .dq_last_bits(dq_head[2:0]),
+      .dq_pop      (dq_pop),
+      .rd_en       (rd_en),
+      .rd_addr     (rd_addr),
+      .rd_data     (rd_lanes[8*rd_lane_s1+:8]),
+      .free_valid  (tx_free_valid),
+      .free_len    (tx_free_len),
+      .hdo_byte    (hdo_byte),
+      .bld_cm_take (bld_cm_take),
+      .sent        (tx_sent)
+  );
+
+endmodule

@@ -1,0 +1,176 @@
+// Flow table of one link with its readback and the field copies the packetizer uses
+
+module cj_pkt_ftab #(
+    parameter LINK = 0
+) (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          reg_tbl_we,
+    input  wire          reg_tbl_re,
+    input  wire [   1:0] reg_tbl_link,
+    input  wire [  11:0] reg_tbl_addr,
+    input  wire [  31:0] reg_tbl_wdata,
+    input  wire          reg_tbl_bank,
+    output wire [  31:0] pkt_tbl_rdata,
+    output wire [  71:0] ft_en,          // bit 36b+f
+    output wire [  71:0] ft_ts,
+    output wire [ 431:0] ft_id,          // 6 bits at 6(36b+f)
+    output wire [ 647:0] ft_cap,         // 9 bits at 9(36b+f)
+    output wire [2231:0] ft_seq,         // 31 bits at 31(36b+f)
+    output wire [  43:0] ft_lim,         // 11 bits at 11(2b+k), k 0 VSD, 1 Ctrl_AxC
+    output wire [   3:0] ft_seg_mode,
+    output wire [  43:0] ft_seg,
+    output wire [  51:0] ft_vbytes       // 13 bits at 13(2b+k)
+);
+
+  // Shared constant files, most of their names serve other units
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cj_defs.vh"
+  `include "cj_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam WORDS = CJ_FLOWS * 8;
+  localparam [11:0] FLOW_BASE = CJ_L_FLOW[13:2];
+  localparam [10:0] PAY_MAX = 11'd1500;
+
+  integer i;
+  integer j;
+
+  // ADDRESS DECODE
+  wire [8:0] ft_widx = reg_tbl_addr[8:0];
+  wire ft_hit = (reg_tbl_link == LINK[1:0]) && (reg_tbl_addr[11:9] == FLOW_BASE[11:9]) &&
+      (ft_widx < WORDS[8:0]);
+  wire ft_we = reg_tbl_we && ft_hit;
+  wire ft_re = reg_tbl_re && ft_hit;
+  wire [5:0] ft_wflow = ft_widx[8:3];
+  wire [2:0] ft_wword = ft_widx[2:0];
+  wire [9:0] ft_ram_addr = {reg_tbl_bank, ft_widx};
+
+  // READBACK COPY
+  wire [31:0] ft_ram_rdata;
+
+  cj_ram_dp #(
+      .DW(32),
+      .AW(10)
+  ) u_ram (
+      .clk  (clk),
+      .wen  (ft_we),
+      .waddr(ft_ram_addr),
+      .wdata(reg_tbl_wdata),
+      .ren  (ft_re),
+      .raddr(ft_ram_addr),
+      .rdata(ft_ram_rdata)
+  );
+
+  // Words never written read as zero, so the RAM needs no clearing after reset.
+  reg [2*WORDS-1:0] ft_written;
+  reg ft_rd_s1;
+  reg ft_rdok_s1;
+  reg [31:0] ft_rd_s2;
+  reg [31:0] ft_rd_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ft_written <= {(2 * WORDS) {1'b0}};
+      ft_rd_s1   <= 1'b0;
+      ft_rdok_s1 <= 1'b0;
+      ft_rd_s2   <= 32'd0;
+      ft_rd_s3   <= 32'd0;
+    end else begin
+      if (ft_we) begin
+        ft_written[ft_ram_addr] <= 1'b1;
+      end
+      ft_rd_s1   <= ft_re;
+      ft_rdok_s1 <= ft_re && ft_written[ft_ram_addr];
+      ft_rd_s2   <= (ft_rd_s1 && ft_rdok_s1) ? ft_ram_rdata : 32'd0;
+      ft_rd_s3   <= ft_rd_s2;
+    end
+  end
+
+  assign pkt_tbl_rdata = ft_rd_s3;
+
+  // FIELD COPIES
+  reg [71:0] ft_en_q;
+  reg [71:0] ft_ts_q;
+  reg [431:0] ft_id_q;
+  reg [647:0] ft_cap_q;
+  reg [2231:0] ft_seq_q;
+  reg [15:0] ft_khf_q;  // 8 bits at 8(2b+k)
+  reg [43:0] ft_seg_q;
+  reg [51:0] ft_vbytes_q;
+
+  wire [6:0] ft_slot = reg_tbl_bank ? (7'd36 + {1'b0, ft_wflow}) : {1'b0, ft_wflow};
+  wire ft_ctl = (ft_wflow == CJ_FLOW_VSD) || (ft_wflow == CJ_FLOW_CTRL);
+  wire [1:0] ft_cslot = {reg_tbl_bank, ft_wflow[0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ft_en_q <= 72'd0;
+      ft_ts_q <= 72'd0;
+      ft_id_q <= 432'd0;
+      ft_cap_q <= 648'd0;
+      ft_seq_q <= 2232'd0;
+      ft_khf_q <= 16'd0;
+      ft_seg_q <= 44'd0;
+      ft_vbytes_q <= 52'd0;
+    end else if (ft_we) begin
+      for (i = 0; i < 72; i = i + 1) begin
+        if (ft_slot == i[6:0]) begin
+          if (ft_wword == 3'd0) begin
+            ft_en_q[i] <= reg_tbl_wdata[CJ_FL_EN];
+            ft_ts_q[i] <= reg_tbl_wdata[CJ_FL_TS];
+            ft_id_q[6*i+:6] <= reg_tbl_wdata[CJ_FL_ID_LSB+:6];
+            ft_cap_q[9*i+:9] <= reg_tbl_wdata[CJ_FL_CAP_LSB+:9];
+          end
+          if (ft_wword == 3'd1) begin
+            ft_seq_q[31*i+:31] <= reg_tbl_wdata[CJ_FL_SEQ_LSB+:31];
+          end
+        end
+      end
+      for (i = 0; i < 4; i = i + 1) begin
+        if (ft_ctl && (ft_cslot == i[1:0])) begin
+          if (ft_wword == 3'd5) begin
+            ft_khf_q[8*i+:8]   <= reg_tbl_wdata[CJ_FL_KHF_LSB+:8];
+            ft_seg_q[11*i+:11] <= reg_tbl_wdata[CJ_FL_SEG_LSB+:11];
+          end
+          if (ft_wword == 3'd6) begin
+            ft_vbytes_q[13*i+:13] <= reg_tbl_wdata[CJ_FL_VBYTES_LSB+:13];
+          end
+        end
+      end
+    end
+  end
+
+  // CONTROL FLOW PACKET LIMITS
+  // The product is registered twice, which only matters for the pending bank.
+  reg [20:0] ft_prod_s1[0:3];
+  reg [10:0] ft_lim_q  [0:3];
+  reg [ 3:0] ft_segm_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (j = 0; j < 4; j = j + 1) begin
+        ft_prod_s1[j] <= 21'd0;
+        ft_lim_q[j]   <= 11'd0;
+      end
+      ft_segm_q <= 4'd0;
+    end else begin
+      for (j = 0; j < 4; j = j + 1) begin
+        ft_prod_s1[j] <= ft_khf_q[8*j+:8] * ft_vbytes_q[13*j+:13];
+        ft_lim_q[j]   <= (ft_prod_s1[j] > {10'd0, PAY_MAX}) ? PAY_MAX : ft_prod_s1[j][10:0];
+        ft_segm_q[j]  <= ft_vbytes_q[13*j+:13] > {2'b00, PAY_MAX};
+      end
+    end
+  end
+
+  assign ft_en = ft_en_q;
+  assign ft_ts = ft_ts_q;
+  assign ft_id = ft_id_q;
+  assign ft_cap = ft_cap_q;
+  assign ft_seq = ft_seq_q;
+  assign ft_lim = {ft_lim_q[3], ft_lim_q[2], ft_lim_q[1], ft_lim_q[0]};
+  assign ft_seg_mode = ft_segm_q;
+  assign ft_seg = ft_seg_q;
+  assign ft_vbytes = ft_vbytes_q;
+
+endmodule

@@ -1,0 +1,225 @@
+// Page allocator of the TX buffer: free list, chain links, chain release and per-flow page counts
+
+module cj_pkt_page (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         pg_alloc,
+    input  wire [  5:0] pg_alloc_flow,
+    output wire         pg_avail,
+    output wire [  7:0] pg_page,
+    output wire         pg_none,
+    output wire [323:0] pg_held,
+    input  wire         lk_we,
+    input  wire [  7:0] lk_page,
+    input  wire [  7:0] lk_next,
+    input  wire         lk_end,
+    input  wire [  5:0] lk_owner,
+    input  wire         nx_ren,
+    input  wire [  7:0] nx_raddr,
+    output wire [  7:0] nx_rdata,
+    input  wire [  1:0] sch_free_valid,
+    input  wire [ 15:0] sch_free_page,
+    output wire [  1:0] pkt_free_ready,
+    input  wire         dr_valid,
+    input  wire [  7:0] dr_page,
+    output wire         dr_ready
+);
+
+  // Shared constant file, most of its names serve other units
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cj_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LK_W = 15;  // {owner, end, next}
+
+  integer i;
+
+  reg pg_run;
+
+  // CHAIN LINKS, one copy for the release walk and one for the engines
+  wire [LK_W-1:0] lk_wdata = {lk_owner, lk_end, lk_next};
+  wire [LK_W-1:0] wk_rdata;
+  wire wk_ren;
+  wire [7:0] wk_raddr;
+
+  cj_ram_dp #(
+      .DW(LK_W),
+      .AW(CJ_PAGE_W)
+  ) u_link_walk (
+      .clk  (clk),
+      .wen  (lk_we),
+      .waddr(lk_page),
+      .wdata(lk_wdata),
+      .ren  (wk_ren),
+      .raddr(wk_raddr),
+      .rdata(wk_rdata)
+  );
+
+  cj_ram_dp #(
+      .DW(CJ_PAGE_W),
+      .AW(CJ_PAGE_W)
+  ) u_link_read (
+      .clk  (clk),
+      .wen  (lk_we),
+      .waddr(lk_page),
+      .wdata(lk_next),
+      .ren  (nx_ren),
+      .raddr(nx_raddr),
+      .rdata(nx_rdata)
+  );
+
+  // RELEASE WALK
+  reg wk_busy;
+  reg [7:0] wk_page;
+  reg [1:0] wk_rr;
+  wire [5:0] wk_owner = wk_rdata[14:9];
+  wire wk_end = wk_rdata[8];
+  wire [7:0] wk_next = wk_rdata[7:0];
+  wire [2:0] wk_req = {dr_valid, sch_free_valid};
+  reg [1:0] wk_pick;
+
+  always @(*) begin
+    wk_pick = 2'd0;
+    case (wk_rr)
+      2'd0: wk_pick = wk_req[0] ? 2'd0 : (wk_req[1] ? 2'd1 : 2'd2);
+      2'd1: wk_pick = wk_req[1] ? 2'd1 : (wk_req[2] ? 2'd2 : 2'd0);
+      default: wk_pick = wk_req[2] ? 2'd2 : (wk_req[0] ? 2'd0 : 2'd1);
+    endcase
+  end
+
+  wire wk_accept = pg_run && !wk_busy && (wk_req != 3'd0);
+  wire [2:0] wk_gnt = wk_accept ? (3'd1 << wk_pick) : 3'd0;
+  reg [7:0] wk_new_page;
+
+  always @(*) begin
+    case (wk_pick)
+      2'd0: wk_new_page = sch_free_page[7:0];
+      2'd1: wk_new_page = sch_free_page[15:8];
+      default: wk_new_page = dr_page;
+    endcase
+  end
+
+  wire wk_free = wk_busy;
+  wire wk_more = wk_busy && !wk_end;
+  assign wk_ren = wk_accept || wk_more;
+  assign wk_raddr = wk_more ? wk_next : wk_new_page;
+  assign pkt_free_ready = wk_gnt[1:0];
+  assign dr_ready = wk_gnt[2];
+
+  // FREE LIST
+  // Pages that were never used are handed out from a counter first, so the
+  // list needs no filling after reset.
+  reg [8:0] fl_fresh;
+  reg [7:0] fl_wp;
+  reg [7:0] fl_rp;
+  reg [8:0] fl_cnt;
+  reg [8:0] pg_free_cnt;
+  reg [7:0] pf_page0;
+  reg [7:0] pf_page1;
+  reg [1:0] pf_cnt;
+  reg pf_inflight;
+  wire [7:0] fl_rdata;
+  wire fl_fresh_avail = !fl_fresh[8];
+  wire pf_pop = pg_alloc && !fl_fresh_avail;
+  wire [2:0] pf_level = {1'b0, pf_cnt} + {2'd0, pf_inflight} - {2'd0, pf_pop};
+  wire fl_read = (fl_cnt != 9'd0) && (pf_level <= 3'd1);
+
+  cj_ram_dp #(
+      .DW(CJ_PAGE_W),
+      .AW(CJ_PAGE_W)
+  ) u_free_list (
+      .clk  (clk),
+      .wen  (wk_free),
+      .waddr(fl_wp),
+      .wdata(wk_page),
+      .ren  (fl_read),
+      .raddr(fl_rp),
+      .rdata(fl_rdata)
+  );
+
+  assign pg_avail = fl_fresh_avail || (pf_cnt != 2'd0);
+  assign pg_page  = fl_fresh_avail ? fl_fresh[7:0] : pf_page0;
+  assign pg_none  = (pg_free_cnt == 9'd0);
+
+  wire [1:0] pf_cnt_pop = pf_cnt - {1'b0, pf_pop};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pg_run <= 1'b0;
+      wk_busy <= 1'b0;
+      wk_page <= 8'd0;
+      wk_rr <= 2'd0;
+      fl_fresh <= 9'd0;
+      fl_wp <= 8'd0;
+      fl_rp <= 8'd0;
+      fl_cnt <= 9'd0;
+      pg_free_cnt <= 9'd256;
+      pf_page0 <= 8'd0;
+      pf_page1 <= 8'd0;
+      pf_cnt <= 2'd0;
+      pf_inflight <= 1'b0;
+    end else begin
+      pg_run <= 1'b1;
+
+      // Walk
+      if (wk_accept) begin
+        wk_rr <= (wk_pick == 2'd2) ? 2'd0 : wk_pick + 2'd1;
+      end
+      wk_busy <= wk_accept || wk_more;
+      if (wk_ren) begin
+        wk_page <= wk_raddr;
+      end
+
+      // List
+      if (pg_alloc && fl_fresh_avail) begin
+        fl_fresh <= fl_fresh + 9'd1;
+      end
+      if (wk_free) begin
+        fl_wp <= fl_wp + 8'd1;
+      end
+      if (fl_read) begin
+        fl_rp <= fl_rp + 8'd1;
+      end
+      fl_cnt <= fl_cnt + {8'd0, wk_free} - {8'd0, fl_read};
+      pg_free_cnt <= pg_free_cnt + {8'd0, wk_free} - {8'd0, pg_alloc};
+
+      // Prefetched heads
+      pf_inflight <= fl_read;
+      if (pf_pop) begin
+        pf_page0 <= pf_page1;
+      end
+      if (pf_inflight) begin
+        if (pf_cnt_pop == 2'd0) begin
+          pf_page0 <= fl_rdata;
+        end else begin
+          pf_page1 <= fl_rdata;
+        end
+      end
+      pf_cnt <= pf_cnt_pop + {1'b0, pf_inflight};
+    end
+  end
+
+  // PAGES HELD PER FLOW
+  reg [8:0] pg_held_q[0:CJ_FLOWS-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < CJ_FLOWS; i = i + 1) begin
+        pg_held_q[i] <= 9'd0;
+      end
+    end else begin
+      for (i = 0; i < CJ_FLOWS; i = i + 1) begin
+        pg_held_q[i] <= pg_held_q[i] + {8'd0, pg_alloc && (pg_alloc_flow == i[5:0])} -
+            {8'd0, wk_free && (wk_owner == i[5:0])};
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < CJ_FLOWS; g = g + 1) begin : g_held
+      assign pg_held[9*g+:9] = pg_held_q[g];
+    end
+  endgenerate
+
+endmodule

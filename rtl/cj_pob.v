@@ -1,0 +1,475 @@
+// Playout buffer of one link: per-flow rings indexed by position with lap-tagged validity
+
+module cj_pob #(
+    parameter LINK = 0
+) (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [1023:0] reg_lcfg_b0,
+    input  wire [1023:0] reg_lcfg_b1,
+    input  wire          reg_act_bank,
+    input  wire          reg_cmt_busy,
+    input  wire [  19:0] reg_cmt_hf,
+    input  wire          reg_tbl_we,
+    input  wire [   1:0] reg_tbl_link,
+    input  wire [  11:0] reg_tbl_addr,
+    input  wire [  31:0] reg_tbl_wdata,
+    input  wire          reg_tbl_bank,
+    input  wire          prs_pb_valid,
+    output wire          pob_pb_ready,
+    input  wire [  63:0] prs_pb_data,
+    input  wire [   3:0] prs_pb_count,
+    input  wire          prs_pb_first,
+    input  wire          prs_pb_last,
+    input  wire [   5:0] prs_pb_flow,
+    input  wire [  27:0] prs_pb_pos,
+    input  wire [   7:0] prs_pb_seg,
+    input  wire          axs_rd_valid,
+    output wire          pob_ax_ready,
+    input  wire [   4:0] axs_rd_flow,
+    input  wire [  27:0] axs_rd_pos,
+    input  wire          axs_rd_bank,
+    output wire          pob_ax_valid,
+    output wire [  63:0] pob_ax_data,
+    output wire          pob_ax_last,
+    output wire          pob_ax_hit,
+    input  wire          bld_cr_valid,
+    output wire          pob_cr_ready,
+    input  wire          bld_cr_ctrl,
+    input  wire [  27:0] bld_cr_pos,
+    input  wire [  12:0] bld_cr_boff,
+    input  wire [   4:0] bld_cr_nbytes,
+    input  wire          bld_cr_bank,
+    output wire          pob_cr_valid,
+    output wire [  63:0] pob_cr_data,
+    output wire          pob_cr_last,
+    output wire          pob_cr_hit,
+    output wire [  27:0] pob_rd_pos,
+    input  wire          bld_org_valid,
+    input  wire [  27:0] bld_org_pos,
+    output wire          pob_fev_valid,
+    output wire [   5:0] pob_fev_flow,
+    output wire [   3:0] pob_fev_code,
+    input  wire          reg_pob_fev_ready
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cj_defs.vh"
+  `include "cj_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam VAL_AW = 15;  // 32 flows x 1024 slots
+  localparam FEV_D = 8;
+  localparam [11:0] TBL_AXC_W = CJ_L_AXC[13:2];
+  localparam [11:0] TBL_FLOW_W = CJ_L_FLOW[13:2];
+  localparam [2:0] FLOW_RING_WORD = 3'd4;  // flow table word of the ring base
+
+  // LINK CONFIGURATION
+  // Only the window is taken from the active bank
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1023:0] lcfg_act = reg_act_bank ? reg_lcfg_b1 : reg_lcfg_b0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [10:0] cfg_d = {1'b0, lcfg_act[CJ_LC_WIN_M1_LSB+:10]} + 11'd1;
+  wire [8:0] cfg_nbf_b0 = {1'b0, reg_lcfg_b0[CJ_LC_NBF_M1_LSB+:8]} + 9'd1;
+  wire [8:0] cfg_nbf_b1 = {1'b0, reg_lcfg_b1[CJ_LC_NBF_M1_LSB+:8]} + 9'd1;
+
+  // TABLE COPIES
+  // Ring bases, widths and enables are kept in flops because the writer and
+  // the reader look them up in the same cycle.
+  reg [15:0] tb_ring[0:63];  // {bank, flow}
+  reg [11:0] tb_nc[0:63];
+  reg [63:0] tb_en;
+
+  wire tbl_hit = reg_tbl_we && reg_tbl_link == LINK[1:0];
+  wire [11:0] tbl_axc = reg_tbl_addr - TBL_AXC_W;
+  wire [11:0] tbl_flow = reg_tbl_addr - TBL_FLOW_W;
+  wire tbl_axc_hit = tbl_hit && reg_tbl_addr >= TBL_AXC_W && tbl_axc < 12'd128;
+  wire        tbl_flow_hit = tbl_hit && reg_tbl_addr >= TBL_FLOW_W && tbl_flow < 12'd256 &&
+                             tbl_flow[2:0] == FLOW_RING_WORD;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_en <= 64'd0;
+    end else if (tbl_axc_hit && tbl_axc[1:0] == 2'd0) begin
+      tb_en[{reg_tbl_bank, tbl_axc[6:2]}] <= reg_tbl_wdata[CJ_AX_EN];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tbl_axc_hit && tbl_axc[1:0] == 2'd1) begin
+      tb_nc[{reg_tbl_bank, tbl_axc[6:2]}] <= reg_tbl_wdata[CJ_AX_NC_LSB+:12];
+    end
+    if (tbl_flow_hit) begin
+      tb_ring[{reg_tbl_bank, tbl_flow[7:3]}] <= reg_tbl_wdata[CJ_FL_RING_LSB+:16];
+    end
+  end
+
+  // Lookups answer one cycle after the address
+  wire        wr_cfg_bank;
+  wire [ 4:0] wr_cfg_flow;
+  wire        rd_cfg_bank;
+  wire [ 4:0] rd_cfg_flow;
+  reg  [15:0] wr_cfg_ring;
+  reg  [11:0] wr_cfg_nc;
+  reg         wr_cfg_en;
+  reg  [15:0] rd_cfg_ring;
+  reg  [11:0] rd_cfg_nc;
+
+  always @(posedge clk) begin
+    wr_cfg_ring <= tb_ring[{wr_cfg_bank, wr_cfg_flow}];
+    wr_cfg_nc   <= tb_nc[{wr_cfg_bank, wr_cfg_flow}];
+    wr_cfg_en   <= tb_en[{wr_cfg_bank, wr_cfg_flow}];
+    rd_cfg_ring <= tb_ring[{rd_cfg_bank, rd_cfg_flow}];
+    rd_cfg_nc   <= tb_nc[{rd_cfg_bank, rd_cfg_flow}];
+  end
+
+  // VALIDITY CLEAR
+  // Validity RAM content is unknown after reset, so it is swept to zero before any port opens.
+  reg              clr_busy;
+  reg [VAL_AW-1:0] clr_addr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clr_busy <= 1'b1;
+      clr_addr <= {VAL_AW{1'b0}};
+    end else if (clr_busy) begin
+      clr_addr <= clr_addr + 1'b1;
+      if (clr_addr == {VAL_AW{1'b1}}) begin
+        clr_busy <= 1'b0;
+      end
+    end
+  end
+
+  // STAGING
+  wire        stg_valid;
+  wire [ 5:0] stg_flow;
+  wire [27:0] stg_pos;
+  // Segment and length belong to the control flow path, which does not store slots yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ 7:0] stg_seg;
+  wire [10:0] stg_bytes;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        wr_stg_ren;
+  wire [ 7:0] wr_stg_raddr;
+  wire [63:0] stg_rdata;
+  wire        wr_stg_release;
+
+  cj_pob_stage u_stage (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .stg_hold      (clr_busy),
+      .prs_pb_valid  (prs_pb_valid),
+      .pob_pb_ready  (pob_pb_ready),
+      .prs_pb_data   (prs_pb_data),
+      .prs_pb_count  (prs_pb_count),
+      .prs_pb_first  (prs_pb_first),
+      .prs_pb_last   (prs_pb_last),
+      .prs_pb_flow   (prs_pb_flow),
+      .prs_pb_pos    (prs_pb_pos),
+      .prs_pb_seg    (prs_pb_seg),
+      .stg_valid     (stg_valid),
+      .stg_flow      (stg_flow),
+      .stg_pos       (stg_pos),
+      .stg_seg       (stg_seg),
+      .stg_bytes     (stg_bytes),
+      .wr_stg_ren    (wr_stg_ren),
+      .wr_stg_raddr  (wr_stg_raddr),
+      .stg_rdata     (stg_rdata),
+      .wr_stg_release(wr_stg_release)
+  );
+
+  // AXC READER
+  wire              rd_hold;
+  wire              rd_vrd_en;
+  wire [VAL_AW-1:0] rd_vrd_addr;
+  wire              rd_vwr_en;
+  wire [VAL_AW-1:0] rd_vwr_addr;
+  wire [       2:0] vrd_data;
+  wire [      27:0] rd_f;
+  wire [       9:0] rd_sf;
+  wire [       1:0] rd_lf;
+  wire              rd_run;
+  wire              rd_job_valid;
+  wire              rd_job_pop;
+  wire [      18:0] rd_job_bit;
+  wire [      11:0] rd_job_nbits;
+  wire              rd_job_hit;
+  wire              rd_job_done;
+  wire              rd_ev_valid;
+  wire [       5:0] rd_ev_flow;
+
+  cj_pob_rd u_rd (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_d       (cfg_d),
+      .rd_hold     (rd_hold),
+      .bld_org_valid(bld_org_valid),
+      .bld_org_pos (bld_org_pos),
+      .axs_rd_valid(axs_rd_valid),
+      .pob_ax_ready(pob_ax_ready),
+      .axs_rd_flow (axs_rd_flow),
+      .axs_rd_pos  (axs_rd_pos),
+      .axs_rd_bank (axs_rd_bank),
+      .rd_cfg_bank (rd_cfg_bank),
+      .rd_cfg_flow (rd_cfg_flow),
+      .cfg_ring    (rd_cfg_ring),
+      .cfg_nc      (rd_cfg_nc),
+      .rd_vrd_en   (rd_vrd_en),
+      .rd_vrd_addr (rd_vrd_addr),
+      .vrd_data    (vrd_data),
+      .rd_vwr_en   (rd_vwr_en),
+      .rd_vwr_addr (rd_vwr_addr),
+      .rd_f        (rd_f),
+      .rd_sf       (rd_sf),
+      .rd_lf       (rd_lf),
+      .rd_run      (rd_run),
+      .rd_job_valid(rd_job_valid),
+      .rd_job_pop  (rd_job_pop),
+      .rd_job_bit  (rd_job_bit),
+      .rd_job_nbits(rd_job_nbits),
+      .rd_job_hit  (rd_job_hit),
+      .rd_job_done (rd_job_done),
+      .rd_ev_valid (rd_ev_valid),
+      .rd_ev_flow  (rd_ev_flow)
+  );
+
+  // CONTROL READER
+  // VSD and Ctrl_AxC slots are not stored yet, so every control request is answered as a miss.
+  reg  [4:0] cr_nbytes_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire       cr_unused = ^{bld_cr_ctrl, bld_cr_pos, bld_cr_boff, bld_cr_bank};
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg        cr_job_q;
+  wire       cr_job_pop;
+
+  assign pob_cr_ready = !clr_busy && (!cr_job_q || cr_job_pop);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cr_job_q <= 1'b0;
+    end else if (pob_cr_ready) begin
+      cr_job_q <= bld_cr_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pob_cr_ready) begin
+      cr_nbytes_q <= bld_cr_nbytes;
+    end
+  end
+
+  // READ ENGINE
+  wire        out_ram_req;
+  wire [12:0] out_ram_addr;
+  wire        out_ram_gnt;
+  wire [63:0] out_ram_rdata;
+
+  cj_pob_out u_out (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ax_job_valid(rd_job_valid),
+      .ax_job_pop  (rd_job_pop),
+      .ax_job_bit  (rd_job_bit),
+      .ax_job_nbits(rd_job_nbits),
+      .ax_job_hit  (rd_job_hit),
+      .ax_job_done (rd_job_done),
+      .cr_job_valid(cr_job_q),
+      .cr_job_pop  (cr_job_pop),
+      .cr_job_bit  (19'd0),
+      .cr_job_nbits({4'd0, cr_nbytes_q, 3'd0}),
+      .cr_job_hit  (1'b0),
+      .out_ram_req (out_ram_req),
+      .out_ram_addr(out_ram_addr),
+      .out_ram_gnt (out_ram_gnt),
+      .ram_rdata   (out_ram_rdata),
+      .pob_ax_valid(pob_ax_valid),
+      .pob_ax_data (pob_ax_data),
+      .pob_ax_last (pob_ax_last),
+      .pob_ax_hit  (pob_ax_hit),
+      .pob_cr_valid(pob_cr_valid),
+      .pob_cr_data (pob_cr_data),
+      .pob_cr_last (pob_cr_last),
+      .pob_cr_hit  (pob_cr_hit)
+  );
+
+  // RING WRITER
+  wire              wr_vrd_req;
+  wire [VAL_AW-1:0] wr_vrd_addr;
+  wire              wr_vrd_gnt;
+  wire              wr_vwr_req;
+  wire [VAL_AW-1:0] wr_vwr_addr;
+  wire [       2:0] wr_vwr_data;
+  wire              wr_vwr_gnt;
+  wire              wr_ram_req;
+  wire              wr_ram_we;
+  wire [      12:0] wr_ram_addr;
+  wire [      63:0] wr_ram_wdata;
+  wire              wr_ram_gnt;
+  wire [      63:0] wr_ram_rdata;
+  wire              wr_ev_valid;
+  wire [       5:0] wr_ev_flow;
+  wire [       3:0] wr_ev_code;
+  wire              wr_ev_ready;
+
+  cj_pob_wr u_wr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg_d         (cfg_d),
+      .cfg_nbf_b0    (cfg_nbf_b0),
+      .cfg_nbf_b1    (cfg_nbf_b1),
+      .reg_act_bank  (reg_act_bank),
+      .reg_cmt_busy  (reg_cmt_busy),
+      .reg_cmt_hf    (reg_cmt_hf),
+      .stg_valid     (stg_valid),
+      .stg_flow      (stg_flow),
+      .stg_pos       (stg_pos),
+      .wr_stg_ren    (wr_stg_ren),
+      .wr_stg_raddr  (wr_stg_raddr),
+      .stg_rdata     (stg_rdata),
+      .wr_stg_release(wr_stg_release),
+      .wr_cfg_bank   (wr_cfg_bank),
+      .wr_cfg_flow   (wr_cfg_flow),
+      .cfg_ring      (wr_cfg_ring),
+      .cfg_nc        (wr_cfg_nc),
+      .cfg_en        (wr_cfg_en),
+      .rd_f          (rd_f),
+      .rd_sf         (rd_sf),
+      .rd_lf         (rd_lf),
+      .rd_run        (rd_run),
+      .wr_vrd_req    (wr_vrd_req),
+      .wr_vrd_addr   (wr_vrd_addr),
+      .wr_vrd_gnt    (wr_vrd_gnt),
+      .vrd_data      (vrd_data),
+      .wr_vwr_req    (wr_vwr_req),
+      .wr_vwr_addr   (wr_vwr_addr),
+      .wr_vwr_data   (wr_vwr_data),
+      .wr_vwr_gnt    (wr_vwr_gnt),
+      .wr_ram_req    (wr_ram_req),
+      .wr_ram_we     (wr_ram_we),
+      .wr_ram_addr   (wr_ram_addr),
+      .wr_ram_wdata  (wr_ram_wdata),
+      .wr_ram_gnt    (wr_ram_gnt),
+      .ram_rdata     (wr_ram_rdata),
+      .wr_ev_valid   (wr_ev_valid),
+      .wr_ev_flow    (wr_ev_flow),
+      .wr_ev_code    (wr_ev_code),
+      .wr_ev_ready   (wr_ev_ready)
+  );
+
+  // VALIDITY RAM
+  // The reader owns both ports when it needs them; the writer waits.
+  wire              val_wen = clr_busy || rd_vwr_en || wr_vwr_req;
+  wire [VAL_AW-1:0] val_waddr = clr_busy ? clr_addr : (rd_vwr_en ? rd_vwr_addr : wr_vwr_addr);
+  wire [       2:0] val_wdata = (clr_busy || rd_vwr_en) ? 3'b000 : wr_vwr_data;
+
+  assign wr_vrd_gnt = !rd_vrd_en;
+  assign wr_vwr_gnt = !clr_busy && !rd_vwr_en;
+
+  cj_ram_dp #(
+      .DW(3),
+      .AW(VAL_AW)
+  ) u_val_ram (
+      .clk  (clk),
+      .wen  (val_wen),
+      .waddr(val_waddr),
+      .wdata(val_wdata),
+      .ren  (rd_vrd_en || wr_vrd_req),
+      .raddr(rd_vrd_en ? rd_vrd_addr : wr_vrd_addr),
+      .rdata(vrd_data)
+  );
+
+  // RING RAM BANKS
+  // The reader wins a bank conflict unless the writer has lost twice in a row.
+  reg  [1:0] arb_starve;
+  reg        arb_rd_bank;
+  reg        arb_wr_bank;
+  wire       arb_conflict = out_ram_req && wr_ram_req && out_ram_addr[0] == wr_ram_addr[0];
+  wire       arb_wr_first = arb_starve == 2'd2;
+
+  assign out_ram_gnt = out_ram_req && !(arb_conflict && arb_wr_first);
+  assign wr_ram_gnt  = wr_ram_req && !(arb_conflict && !arb_wr_first);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_starve <= 2'd0;
+    end else if (wr_ram_gnt) begin
+      arb_starve <= 2'd0;
+    end else if (wr_ram_req && arb_starve != 2'd2) begin
+      arb_starve <= arb_starve + 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    arb_rd_bank <= out_ram_addr[0];
+    arb_wr_bank <= wr_ram_addr[0];
+  end
+
+  wire [63:0] bank_rdata[0:1];
+
+  genvar b;
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_bank
+      wire bank_rd = out_ram_gnt && out_ram_addr[0] == b;
+      wire bank_wr = wr_ram_gnt && wr_ram_addr[0] == b;
+
+      cj_ram_sp #(
+          .DW(64),
+          .AW(CJ_POB_AW - 1)
+      ) u_ring_ram (
+          .clk  (clk),
+          .en   (bank_rd || bank_wr),
+          .we   (bank_wr && wr_ram_we),
+          .addr (bank_rd ? out_ram_addr[CJ_POB_AW-1:1] : wr_ram_addr[CJ_POB_AW-1:1]),
+          .wdata(wr_ram_wdata),
+          .rdata(bank_rdata[b])
+      );
+    end
+  endgenerate
+
+  assign out_ram_rdata = bank_rdata[arb_rd_bank];
+  assign wr_ram_rdata  = bank_rdata[arb_wr_bank];
+
+  // FLOW EVENTS
+  reg  [5:0] fev_flow                                               [0:FEV_D-1];
+  reg  [3:0] fev_code                                               [0:FEV_D-1];
+  reg  [2:0] fev_rp;
+  reg  [2:0] fev_wp;
+  reg  [3:0] fev_cnt;
+  wire       fev_push = rd_ev_valid || (wr_ev_valid && wr_ev_ready);
+  wire       fev_pop = pob_fev_valid && reg_pob_fev_ready;
+
+  // The reader cannot stall after stage 0, so it stops taking requests while its events might not fit.
+  assign rd_hold     = clr_busy || fev_cnt >= 4'd3;
+  assign wr_ev_ready = !rd_ev_valid && fev_cnt < 4'd3;
+
+  always @(posedge clk) begin
+    if (fev_push) begin
+      fev_flow[fev_wp] <= rd_ev_valid ? rd_ev_flow : wr_ev_flow;
+      fev_code[fev_wp] <= rd_ev_valid ? CJ_FEV_LOST : wr_ev_code;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fev_rp  <= 3'd0;
+      fev_wp  <= 3'd0;
+      fev_cnt <= 4'd0;
+    end else begin
+      if (fev_push) begin
+        fev_wp <= fev_wp + 3'd1;
+      end
+      if (fev_pop) begin
+        fev_rp <= fev_rp + 3'd1;
+      end
+      fev_cnt <= fev_cnt + {3'd0, fev_push} - {3'd0, fev_pop};
+    end
+  end
+
+  assign pob_fev_valid = fev_cnt != 4'd0;
+  assign pob_fev_flow = fev_flow[fev_rp];
+  assign pob_fev_code = fev_code[fev_rp];
+
+  assign pob_rd_pos = rd_f;
+
+endmodule

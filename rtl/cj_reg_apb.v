@@ -1,0 +1,123 @@
+// APB4 slave front end on pclk, handing each access to the core through a toggle handshake.
+
+module cj_reg_apb (
+    input  wire        pclk,
+    input  wire        presetn,
+    input  wire        psel,
+    input  wire        penable,
+    input  wire        pwrite,
+    input  wire [17:0] paddr,
+    input  wire [31:0] pwdata,
+    input  wire [ 3:0] pstrb,
+    output wire        pready,
+    output wire [31:0] prdata,
+    output wire        pslverr,
+    output wire        apb_req_tog,
+    output wire        apb_req_write,
+    output wire [17:0] apb_req_addr,
+    output wire [31:0] apb_req_wdata,
+    input  wire        core_ack_tog,
+    input  wire        core_ready,
+    input  wire [31:0] core_rdata,
+    input  wire        core_err
+);
+
+  localparam [3:0] APB_STRB_ALL = 4'hF;
+
+  // STATE
+  reg         apb_wait;
+  reg         apb_done;
+  reg         apb_tog;
+  reg         apb_write_q;
+  reg  [17:0] apb_addr_q;
+  reg  [31:0] apb_wdata_q;
+  reg  [31:0] apb_rdata_q;
+  reg         apb_err_q;
+
+  wire [ 1:0] apb_from_core;
+  wire        apb_ack_p;
+  wire        apb_core_ready_p;
+  wire        apb_access;
+  wire        apb_bad_strb;
+
+  // CORE STATUS INTO PCLK
+  cj_sync #(
+      .WIDTH(2)
+  ) u_core_sync (
+      .clk  (pclk),
+      .rst_n(presetn),
+      .d    ({core_ready, core_ack_tog}),
+      .q    (apb_from_core)
+  );
+
+  assign apb_ack_p        = apb_from_core[0];
+  assign apb_core_ready_p = apb_from_core[1];
+
+  assign apb_access       = psel && penable && !apb_wait && !apb_done;
+  assign apb_bad_strb     = pwrite && (pstrb != APB_STRB_ALL);
+
+  // ACCESS SEQUENCE
+  // While the core is down or clearing its counters every access fails at
+  // once, and the toggle is parked at zero to match the core handshake reset.
+  always @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      apb_wait    <= 1'b0;
+      apb_done    <= 1'b0;
+      apb_tog     <= 1'b0;
+      apb_rdata_q <= 32'd0;
+      apb_err_q   <= 1'b0;
+    end else begin
+      apb_done <= 1'b0;
+      if (!apb_core_ready_p) begin
+        apb_tog <= 1'b0;
+      end
+
+      if (apb_wait) begin
+        if (!apb_core_ready_p) begin
+          apb_wait    <= 1'b0;
+          apb_done    <= 1'b1;
+          apb_rdata_q <= 32'd0;
+          apb_err_q   <= 1'b1;
+        end else if (apb_ack_p == apb_tog) begin
+          apb_wait    <= 1'b0;
+          apb_done    <= 1'b1;
+          apb_rdata_q <= core_err ? 32'd0 : core_rdata;
+          apb_err_q   <= core_err;
+        end
+      end else if (apb_access) begin
+        if (apb_bad_strb || !apb_core_ready_p) begin
+          apb_done    <= 1'b1;
+          apb_rdata_q <= 32'd0;
+          apb_err_q   <= 1'b1;
+        end else begin
+          apb_wait <= 1'b1;
+          apb_tog  <= ~apb_tog;
+        end
+      end
+    end
+  end
+
+  // REQUEST PAYLOAD
+  // Held from the toggle until the answer, so the core samples it stable.
+  always @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      apb_write_q <= 1'b0;
+      apb_addr_q  <= 18'd0;
+      apb_wdata_q <= 32'd0;
+    end else if (apb_access && !apb_bad_strb && apb_core_ready_p) begin
+      apb_write_q <= pwrite;
+      apb_addr_q  <= paddr;
+      apb_wdata_q <= pwdata;
+    end
+  end
+
+  assign pready        = apb_done;
+  assign prdata        = apb_done ? apb_rdata_q : 32'd0;
+  assign pslverr       = apb_done && apb_err_q;
+
+  assign apb_req_tog   = apb_tog;
+  assign apb_req_write = apb_write_q;
+  assign apb_req_addr  = apb_addr_q;
+  assign apb_req_wdata = apb_wdata_q;
+
+endmodule

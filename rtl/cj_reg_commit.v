@@ -1,0 +1,570 @@
+// Validation of one link's pending bank and the timed bank switch.
+
+module cj_reg_commit #(
+    parameter LINK = 0
+) (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          cm_init,
+    input  wire [   6:0] cm_init_addr,
+    input  wire          tbl_we,
+    input  wire [   1:0] tbl_link,
+    input  wire [  11:0] tbl_addr,
+    input  wire [  31:0] tbl_wdata,
+    input  wire          tbl_bank,
+    input  wire          cm_go,
+    input  wire [  11:0] cm_bfn,
+    input  wire [   7:0] cm_hfn,
+    input  wire [1023:0] pend_cfg,
+    input  wire [1023:0] act_cfg,
+    input  wire [  19:0] ing_hf,
+    input  wire [  19:0] egr_hf,
+    input  wire          egr_run,
+    output wire          cm_act_bank,
+    output wire          cm_busy,
+    output wire [  19:0] cm_hf,
+    output wire          cm_done,
+    output wire          cm_refused,
+    output wire          cm_answer,
+    output wire          cm_st_refused,
+    output wire [   3:0] cm_st_reason
+);
+
+  // Shared constants, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cj_defs.vh"
+  `include "cj_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // TABLE WORDS SNOOPED, word index = byte offset / 4
+  localparam [13:0] AXC_WORD = CJ_L_AXC >> 2;
+  localparam [13:0] FLOW_WORD = CJ_L_FLOW >> 2;
+  localparam [2:0] FW_CTRL = 3'd0;
+  localparam [2:0] FW_RING = 3'd4;
+  localparam [2:0] FW_VBYTES = 3'd6;
+  localparam [5:0] ENT_LAST = 6'd33;  // 32 containers, then the VSD and Ctrl_AxC rings
+
+  // LIMITS
+  localparam [4:0] CWB_MAX = CJ_CWB_MAX;
+  localparam [10:0] PCM_MIN = 11'd64;
+  localparam [10:0] PCM_MAX = 11'd1500;
+  localparam [20:0] PAY_MAX_BITS = 21'd12000;
+  localparam [19:0] HFN_MAX = 20'd149;
+
+  // STATES
+  localparam [3:0] V_IDLE = 4'd0;
+  localparam [3:0] V_SCALAR = 4'd1;
+  localparam [3:0] V_SCAN = 4'd2;
+  localparam [3:0] V_DRAIN = 4'd3;
+  localparam [3:0] V_SAMPLE = 4'd4;
+  localparam [3:0] V_DIFF = 4'd5;
+  localparam [3:0] V_WRAP = 4'd6;
+  localparam [3:0] V_DECIDE = 4'd7;
+  localparam [3:0] V_RESULT = 4'd8;
+
+  reg  [ 3:0] cm_state;
+  reg         cm_bank_q;
+  reg         cm_busy_q;
+  reg  [19:0] cm_hf_q;
+  reg  [19:0] cm_hf_lag_q;
+  reg         cm_done_q;
+  reg         cm_refused_q;
+  reg         cm_answer_q;
+  reg         cm_st_refused_q;
+  reg  [ 3:0] cm_st_reason_q;
+
+  wire        cm_pbank = ~cm_bank_q;
+
+  // SNOOP
+  wire        sn_hit = tbl_we && (tbl_link == LINK[1:0]);
+  wire        sn_axc = sn_hit && (tbl_addr[11:7] == AXC_WORD[11:7]);
+  wire        sn_flow = sn_hit && (tbl_addr[11:9] == FLOW_WORD[11:9]);
+  wire [ 4:0] sn_cont = tbl_addr[6:2];
+  wire [ 5:0] sn_fl = tbl_addr[8:3];
+  wire [ 2:0] sn_fw = tbl_addr[2:0];
+
+  reg  [ 3:0] sn_ctl_en;  // VSD and Ctrl_AxC flow enable, {bank, flow - 32}
+  reg  [ 1:0] sn_scm_en;
+  reg  [ 1:0] sn_scm_ts;
+  reg  [51:0] sn_vbytes;
+  reg  [31:0] sn_ring_hf;
+  wire [ 1:0] sn_sel = {tbl_bank, sn_fl[0]};
+  wire        sn_ctl_flow = (sn_fl == CJ_FLOW_VSD) || (sn_fl == CJ_FLOW_CTRL);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sn_ctl_en  <= 4'd0;
+      sn_scm_en  <= 2'd0;
+      sn_scm_ts  <= 2'd0;
+      sn_vbytes  <= 52'd0;
+      sn_ring_hf <= 32'd0;
+    end else if (sn_flow) begin
+      if (sn_fw == FW_CTRL && sn_ctl_flow) begin
+        sn_ctl_en[sn_sel] <= tbl_wdata[CJ_FL_EN];
+      end
+      if (sn_fw == FW_CTRL && sn_fl == CJ_FLOW_SCM) begin
+        sn_scm_en[tbl_bank] <= tbl_wdata[CJ_FL_EN];
+        sn_scm_ts[tbl_bank] <= tbl_wdata[CJ_FL_TS];
+      end
+      if (sn_fw == FW_VBYTES && sn_ctl_flow) begin
+        sn_vbytes[13*sn_sel+:13] <= tbl_wdata[CJ_FL_VBYTES_LSB+:13];
+        sn_ring_hf[8*sn_sel+:8]  <= tbl_wdata[CJ_FL_RING_HF_LSB+:8];
+      end
+    end
+  end
+
+  // SNOOP RAMS, cleared by the sweep after reset
+  reg  [ 5:0] sc_i;
+  reg  [ 5:0] sc_j;
+  wire [12:0] ram_cont0;
+  wire [11:0] ram_cont1;
+  wire [15:0] ram_ring;
+  wire        sc_issue = (cm_state == V_SCAN);
+
+  cj_ram_dp #(
+      .DW(13),
+      .AW(6)
+  ) u_cont0 (
+      .clk  (clk),
+      .wen  (cm_init || (sn_axc && sn_fw[1:0] == 2'd0)),
+      .waddr(cm_init ? cm_init_addr[5:0] : {tbl_bank, sn_cont}),
+      .wdata(cm_init ? 13'd0 : {tbl_wdata[CJ_AX_EN], tbl_wdata[CJ_AX_FIRST_LSB+:12]}),
+      .ren  (sc_issue),
+      .raddr({cm_pbank, sc_j[4:0]}),
+      .rdata(ram_cont0)
+  );
+
+  cj_ram_dp #(
+      .DW(12),
+      .AW(6)
+  ) u_cont1 (
+      .clk  (clk),
+      .wen  (cm_init || (sn_axc && sn_fw[1:0] == 2'd1)),
+      .waddr(cm_init ? cm_init_addr[5:0] : {tbl_bank, sn_cont}),
+      .wdata(cm_init ? 12'd0 : tbl_wdata[CJ_AX_NC_LSB+:12]),
+      .ren  (sc_issue),
+      .raddr({cm_pbank, sc_j[4:0]}),
+      .rdata(ram_cont1)
+  );
+
+  cj_ram_dp #(
+      .DW(16),
+      .AW(7)
+  ) u_ring (
+      .clk  (clk),
+      .wen  (cm_init || (sn_flow && sn_fw == FW_RING)),
+      .waddr(cm_init ? cm_init_addr : {tbl_bank, sn_fl}),
+      .wdata(cm_init ? 16'd0 : tbl_wdata[CJ_FL_RING_LSB+:16]),
+      .ren  (sc_issue),
+      .raddr({cm_pbank, sc_j}),
+      .rdata(ram_ring)
+  );
+
+  // PENDING SCALARS
+  wire [4:0] pc_cwb = pend_cfg[CJ_LC_CWB_LSB+:5];
+  wire [3:0] pc_nb = {1'b0, pend_cfg[CJ_LC_BEAT_M1_LSB+:3]} + 4'd1;
+  wire [8:0] pc_nbf = {1'b0, pend_cfg[CJ_LC_NBF_M1_LSB+:8]} + 9'd1;
+  wire [10:0] pc_win = {1'b0, pend_cfg[CJ_LC_WIN_M1_LSB+:10]} + 11'd1;
+  wire [10:0] pc_pcm = pend_cfg[CJ_LC_PCM_LSB+:11];
+  wire pc_any = pend_cfg[CJ_LC_ING_EN] || pend_cfg[CJ_LC_EGR_EN];
+  wire pc_egr = pend_cfg[CJ_LC_EGR_EN];
+  wire [7:0] pc_lag = pend_cfg[CJ_LC_LAG_LSB+:8];
+  wire [7:0] ac_lag = act_cfg[CJ_LC_LAG_LSB+:8];
+  wire ac_ing = act_cfg[CJ_LC_ING_EN];
+  wire [8:0] pc_cwb16 = {pc_cwb, 4'd0};
+  wire [10:0] pc_nb149 = {pc_nb, 7'd0} + {3'd0, pc_nb, 4'd0} + {5'd0, pc_nb, 2'd0} + {7'd0, pc_nb};
+  wire [11:0] pc_iq_bits = {pc_cwb, 7'd0} - {4'd0, pc_cwb, 3'd0};
+
+  reg ck_format;
+  reg ck_beats;
+  reg ck_window;
+  reg ck_payload;
+  reg ck_scm_ts;
+  reg ck_axc;
+  reg ck_ring;
+  reg ck_any;
+  reg ck_egr;
+  reg [11:0] ck_iq_bits;
+  reg [8:0] ck_nbf;
+  reg [10:0] ck_win;
+
+  // SCAN PIPELINE
+  // Every pair (i, j) with j >= i goes through once; j = i loads the
+  // reference entity, which the pairs behind it compare against.
+  reg p1_valid;
+  reg p1_self;
+  reg p1_ctl;
+  reg p1_sel;  // which control flow
+  reg p2_valid;
+  reg p2_self;
+  reg p2_ctl;
+  reg p2_cen;
+  reg p2_ren;
+  reg [11:0] p2_first;
+  reg [11:0] p2_nc;
+  reg [18:0] p2_rstart;
+  reg [10:0] p2_mul_a;
+  reg [12:0] p2_mul_b;
+  reg p3_valid;
+  reg p3_self;
+  reg p3_ctl;
+  reg p3_cen;
+  reg p3_ren;
+  reg [11:0] p3_first;
+  reg [12:0] p3_cend;
+  reg p3_nc_zero;
+  reg [18:0] p3_rstart;
+  reg [23:0] p3_prod;
+  reg [20:0] p3_pay;
+  reg p4_valid;
+  reg p4_self;
+  reg p4_cen;
+  reg p4_ren;
+  reg [11:0] p4_first;
+  reg [12:0] p4_cend;
+  reg p4_cout;
+  reg p4_pay;
+  reg [26:0] p4_rstart;
+  reg [26:0] p4_rend;
+  reg ri_cen;
+  reg ri_ren;
+  reg [11:0] ri_first;
+  reg [12:0] ri_cend;
+  reg [26:0] ri_rstart;
+  reg [26:0] ri_rend;
+
+  wire [1:0] p1_csel = {cm_pbank, p1_sel};
+  wire p1_cflow_en = sn_ctl_en[p1_csel];
+  wire [12:0] p1_vbytes = sn_vbytes[13*p1_csel+:13];
+  wire [7:0] p1_ring_hf = sn_ring_hf[8*p1_csel+:8];
+  wire [26:0] p3_rlen = p3_ctl ? {p3_prod, 3'd0} : {3'd0, p3_prod};
+  wire p4_over = (|p4_rend[26:20]) || (p4_rend[19] && (|p4_rend[18:0]));
+  wire p4_covl = p4_cen && ri_cen && ({1'b0, p4_first} < ri_cend) && ({1'b0, ri_first} < p4_cend);
+  wire p4_rovl = p4_ren && ri_ren && (p4_rstart < ri_rend) && (ri_rstart < p4_rend);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid <= 1'b0;
+      p2_valid <= 1'b0;
+      p3_valid <= 1'b0;
+      p4_valid <= 1'b0;
+    end else begin
+      p1_valid <= sc_issue;
+      p2_valid <= p1_valid;
+      p3_valid <= p2_valid;
+      p4_valid <= p3_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    p1_self <= (sc_i == sc_j);
+    p1_ctl <= sc_j[5];
+    p1_sel <= sc_j[0];
+
+    p2_self <= p1_self;
+    p2_ctl <= p1_ctl;
+    p2_cen <= !p1_ctl && ck_any && ram_cont0[12];
+    p2_ren    <= ck_egr && (p1_ctl ? (p1_cflow_en && (p1_vbytes != 13'd0) && (p1_ring_hf != 8'd0)) :
+        ram_cont0[12]);
+    p2_first <= ram_cont0[11:0];
+    p2_nc <= ram_cont1;
+    p2_rstart <= {ram_ring, 3'd0};
+    p2_mul_a <= p1_ctl ? {3'd0, p1_ring_hf} : ck_win;
+    p2_mul_b <= p1_ctl ? p1_vbytes : {1'b0, ram_cont1};
+
+    p3_self <= p2_self;
+    p3_ctl <= p2_ctl;
+    p3_cen <= p2_cen;
+    p3_ren <= p2_ren;
+    p3_first <= p2_first;
+    p3_cend <= {1'b0, p2_first} + {1'b0, p2_nc};
+    p3_nc_zero <= (p2_nc == 12'd0);
+    p3_rstart <= p2_rstart;
+    p3_prod <= p2_mul_a * p2_mul_b;
+    p3_pay <= ck_nbf * p2_nc;
+
+    p4_self <= p3_self;
+    p4_cen <= p3_cen;
+    p4_ren <= p3_ren;
+    p4_first <= p3_first;
+    p4_cend <= p3_cend;
+    p4_cout <= p3_cen && (p3_nc_zero || (p3_cend > {1'b0, ck_iq_bits}));
+    p4_pay <= p3_cen && (p3_pay > PAY_MAX_BITS);
+    p4_rstart <= {8'd0, p3_rstart};
+    p4_rend <= {8'd0, p3_rstart} + p3_rlen;
+
+    if (p4_valid && p4_self) begin
+      ri_cen    <= p4_cen;
+      ri_ren    <= p4_ren;
+      ri_first  <= p4_first;
+      ri_cend   <= p4_cend;
+      ri_rstart <= p4_rstart;
+      ri_rend   <= p4_rend;
+    end
+  end
+
+  // LABEL ARITHMETIC
+  // hf = BFN * 150 + HFN as shifts and adds, over two cycles.
+  reg [11:0] lb_bfn;
+  reg [7:0] lb_hfn;
+  reg [19:0] lb_part_a;
+  reg [19:0] lb_part_b;
+  reg [19:0] lb_hf;
+  reg [19:0] lb_ing;
+  reg [19:0] lb_egr;
+  reg lb_ing_on;
+  reg lb_egr_on;
+  reg [20:0] lb_d_ing;
+  reg [20:0] lb_d_egr;
+  reg [20:0] lb_lag_sum;
+  reg [19:0] lb_hf_lag;
+  wire [7:0] lb_lag = (pc_lag > ac_lag) ? pc_lag : ac_lag;
+  wire lb_ing_ahead = (lb_d_ing != 21'd0) && (lb_d_ing < {1'b0, CJ_HF_HALF});
+  wire lb_egr_ahead = (lb_d_egr != 21'd0) && (lb_d_egr < {1'b0, CJ_HF_HALF});
+  wire        lb_ok = (lb_ing_ahead || !lb_ing_on) && (lb_egr_ahead || !lb_egr_on) &&
+      ({12'd0, lb_hfn} <= HFN_MAX);
+  wire        lb_stale = (lb_ing != ing_hf) || (lb_egr != egr_hf) || (lb_egr_on != egr_run) ||
+      (lb_ing_on != ac_ing);
+
+  always @(posedge clk) begin
+    lb_part_a <= {lb_bfn, 7'd0} + {4'd0, lb_bfn, 4'd0};
+    lb_part_b <= {6'd0, lb_bfn, 2'd0} + {7'd0, lb_bfn, 1'b0} + {12'd0, lb_hfn};
+    lb_hf     <= lb_part_a + lb_part_b;
+    if (cm_go && cm_state == V_IDLE) begin
+      lb_bfn <= cm_bfn;
+      lb_hfn <= cm_hfn;
+    end
+    if (cm_state == V_SAMPLE) begin
+      lb_ing     <= ing_hf;
+      lb_egr     <= egr_hf;
+      lb_ing_on  <= ac_ing;
+      lb_egr_on  <= egr_run;
+      lb_lag_sum <= {1'b0, lb_hf} + {13'd0, lb_lag};
+    end
+    if (cm_state == V_DIFF) begin
+      lb_d_ing <= {1'b0, lb_hf} - {1'b0, lb_ing};
+      lb_d_egr <= {1'b0, lb_hf} - {1'b0, lb_egr};
+      lb_hf_lag <= (lb_lag_sum >= {1'b0, CJ_HF_MOD}) ? lb_lag_sum[19:0] - CJ_HF_MOD : lb_lag_sum[19:0];
+    end
+    if (cm_state == V_WRAP) begin
+      lb_d_ing <= lb_d_ing[20] ? lb_d_ing + {1'b0, CJ_HF_MOD} : lb_d_ing;
+      lb_d_egr <= lb_d_egr[20] ? lb_d_egr + {1'b0, CJ_HF_MOD} : lb_d_egr;
+    end
+  end
+
+  // SEQUENCE
+  wire ck_early_fail = ck_format || ck_beats || ck_window || ck_payload || ck_scm_ts || ck_axc || ck_ring;
+  reg [3:0] ck_reason;
+
+  always @(*) begin
+    if (ck_format) begin
+      ck_reason = CJ_REF_FORMAT;
+    end else if (ck_beats) begin
+      ck_reason = CJ_REF_BEATS;
+    end else if (ck_window) begin
+      ck_reason = CJ_REF_WINDOW;
+    end else if (ck_payload) begin
+      ck_reason = CJ_REF_PAYLOAD;
+    end else if (ck_scm_ts) begin
+      ck_reason = CJ_REF_SCM_TS;
+    end else if (ck_axc) begin
+      ck_reason = CJ_REF_AXC;
+    end else begin
+      ck_reason = CJ_REF_RING;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cm_state        <= V_IDLE;
+      sc_i            <= 6'd0;
+      sc_j            <= 6'd0;
+      ck_format       <= 1'b0;
+      ck_beats        <= 1'b0;
+      ck_window       <= 1'b0;
+      ck_payload      <= 1'b0;
+      ck_scm_ts       <= 1'b0;
+      ck_axc          <= 1'b0;
+      ck_ring         <= 1'b0;
+      ck_any          <= 1'b0;
+      ck_egr          <= 1'b0;
+      ck_iq_bits      <= 12'd0;
+      ck_nbf          <= 9'd0;
+      ck_win          <= 11'd0;
+      cm_refused_q    <= 1'b0;
+      cm_answer_q     <= 1'b0;
+      cm_st_refused_q <= 1'b0;
+      cm_st_reason_q  <= 4'd0;
+    end else begin
+      cm_refused_q <= 1'b0;
+      cm_answer_q  <= 1'b0;
+
+      case (cm_state)
+        V_IDLE: begin
+          if (cm_go) begin
+            if (cm_busy_q) begin
+              cm_refused_q    <= 1'b1;
+              cm_answer_q     <= 1'b1;
+              cm_st_refused_q <= 1'b1;
+              cm_st_reason_q  <= CJ_REF_BUSY;
+            end else begin
+              cm_state <= V_SCALAR;
+            end
+          end
+        end
+
+        V_SCALAR: begin
+          ck_any     <= pc_any;
+          ck_egr     <= pc_egr;
+          ck_iq_bits <= pc_iq_bits;
+          ck_nbf     <= pc_nbf;
+          ck_win     <= pc_win;
+          ck_format  <= pc_any && (pc_cwb == 5'd0 || pc_cwb > CWB_MAX);
+          ck_beats   <= pc_any && ({2'd0, pc_cwb16} > pc_nb149);
+          ck_window  <= pc_egr && ({2'd0, pc_nbf} + 11'd2 > pc_win);
+          ck_payload <= pc_any && sn_scm_en[cm_pbank] && (pc_pcm < PCM_MIN || pc_pcm > PCM_MAX);
+          ck_scm_ts  <= pc_any && sn_scm_ts[cm_pbank];
+          ck_axc     <= 1'b0;
+          ck_ring    <= 1'b0;
+          sc_i       <= 6'd0;
+          sc_j       <= 6'd0;
+          cm_state   <= V_SCAN;
+        end
+
+        V_SCAN: begin
+          if (sc_j == ENT_LAST) begin
+            if (sc_i == ENT_LAST) begin
+              cm_state <= V_DRAIN;
+            end else begin
+              sc_i <= sc_i + 6'd1;
+              sc_j <= sc_i + 6'd1;
+            end
+          end else begin
+            sc_j <= sc_j + 6'd1;
+          end
+        end
+
+        V_DRAIN: begin
+          if (!p1_valid && !p2_valid && !p3_valid && !p4_valid) begin
+            cm_state <= ck_early_fail ? V_RESULT : V_SAMPLE;
+          end
+        end
+
+        V_SAMPLE: cm_state <= V_DIFF;
+        V_DIFF:   cm_state <= V_WRAP;
+        V_WRAP:   cm_state <= V_DECIDE;
+
+        // Positions that moved since the sample send the check round again.
+        // The commit is taken in the same cycle as the last comparison, so a
+        // label seen ahead here is still ahead when the busy flag is seen.
+        V_DECIDE: begin
+          if (lb_stale) begin
+            cm_state <= V_SAMPLE;
+          end else begin
+            cm_answer_q     <= 1'b1;
+            cm_state        <= V_IDLE;
+            cm_refused_q    <= !lb_ok;
+            cm_st_refused_q <= !lb_ok;
+            cm_st_reason_q  <= lb_ok ? 4'd0 : CJ_REF_LABEL;
+          end
+        end
+
+        V_RESULT: begin
+          cm_answer_q     <= 1'b1;
+          cm_state        <= V_IDLE;
+          cm_refused_q    <= 1'b1;
+          cm_st_refused_q <= 1'b1;
+          cm_st_reason_q  <= ck_reason;
+        end
+
+        default: cm_state <= V_IDLE;
+      endcase
+
+      if (p4_valid) begin
+        if (p4_self) begin
+          ck_axc     <= ck_axc || p4_cout;
+          ck_payload <= ck_payload || p4_pay;
+          ck_ring    <= ck_ring || (p4_ren && p4_over);
+        end else begin
+          ck_axc  <= ck_axc || p4_covl;
+          ck_ring <= ck_ring || p4_rovl;
+        end
+      end
+    end
+  end
+
+  // ACTIVATION AND COMPLETION
+  // Both positions pass through a short pipeline; the valid bits keep a
+  // result computed before the commit started from ending it.
+  reg         cp_v1;
+  reg         cp_v2;
+  reg         cp_v3;
+  reg  [19:0] cp_ing_s1;
+  reg  [19:0] cp_egr_s1;
+  reg         cp_ing_off_s1;
+  reg         cp_egr_off_s1;
+  reg  [20:0] cp_d_ing_s2;
+  reg  [20:0] cp_d_egr_s2;
+  reg         cp_ing_off_s2;
+  reg         cp_egr_off_s2;
+  reg  [20:0] cp_d_ing_s3;
+  reg  [20:0] cp_d_egr_s3;
+  reg         cp_ing_off_s3;
+  reg         cp_egr_off_s3;
+  wire        cp_ing_past = cp_ing_off_s3 || (cp_d_ing_s3 < {1'b0, CJ_HF_HALF});
+  wire        cp_egr_past = cp_egr_off_s3 || (cp_d_egr_s3 < {1'b0, CJ_HF_HALF});
+  wire        cp_finish = cm_busy_q && cp_v3 && cp_ing_past && cp_egr_past;
+  wire        cm_accept = (cm_state == V_DECIDE) && !lb_stale && lb_ok;
+
+  always @(posedge clk) begin
+    cp_ing_s1     <= ing_hf;
+    cp_egr_s1     <= egr_hf;
+    cp_ing_off_s1 <= !ac_ing;
+    cp_egr_off_s1 <= !egr_run;
+    cp_d_ing_s2   <= {1'b0, cp_ing_s1} - {1'b0, cm_hf_q};
+    cp_d_egr_s2   <= {1'b0, cp_egr_s1} - {1'b0, cm_hf_lag_q};
+    cp_ing_off_s2 <= cp_ing_off_s1;
+    cp_egr_off_s2 <= cp_egr_off_s1;
+    cp_d_ing_s3   <= cp_d_ing_s2[20] ? cp_d_ing_s2 + {1'b0, CJ_HF_MOD} : cp_d_ing_s2;
+    cp_d_egr_s3   <= cp_d_egr_s2[20] ? cp_d_egr_s2 + {1'b0, CJ_HF_MOD} : cp_d_egr_s2;
+    cp_ing_off_s3 <= cp_ing_off_s2;
+    cp_egr_off_s3 <= cp_egr_off_s2;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cm_bank_q   <= 1'b0;
+      cm_busy_q   <= 1'b0;
+      cm_hf_q     <= 20'd0;
+      cm_hf_lag_q <= 20'd0;
+      cm_done_q   <= 1'b0;
+      cp_v1       <= 1'b0;
+      cp_v2       <= 1'b0;
+      cp_v3       <= 1'b0;
+    end else begin
+      cm_done_q <= 1'b0;
+      cp_v1     <= cm_busy_q && !cp_finish;
+      cp_v2     <= cp_v1 && !cp_finish;
+      cp_v3     <= cp_v2 && !cp_finish;
+      if (cm_accept) begin
+        cm_busy_q   <= 1'b1;
+        cm_hf_q     <= lb_hf;
+        cm_hf_lag_q <= lb_hf_lag;
+      end else if (cp_finish) begin
+        cm_busy_q <= 1'b0;
+        cm_bank_q <= ~cm_bank_q;
+        cm_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign cm_act_bank   = cm_bank_q;
+  assign cm_busy       = cm_busy_q;
+  assign cm_hf         = cm_hf_q;
+  assign cm_done       = cm_done_q;
+  assign cm_refused    = cm_refused_q;
+  assign cm_answer     = cm_answer_q;
+  assign cm_st_refused = cm_st_refused_q;
+  assign cm_st_reason  = cm_st_reason_q;
+
+endmodule

@@ -1,0 +1,631 @@
+// Egress scheduler with flow queues, token buckets, guard band, failover and two port engines.
+
+module cj_sch (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [4095:0] reg_lcfg_b0,
+    input  wire [4095:0] reg_lcfg_b1,
+    // Only the port, shed and basic frame words of the global vector are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 255:0] reg_gcfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire          reg_tbl_we,
+    input  wire [   1:0] reg_tbl_link,
+    input  wire [  11:0] reg_tbl_addr,
+    input  wire [  31:0] reg_tbl_wdata,
+    input  wire          reg_tbl_bank,
+    input  wire [   3:0] trk_bank,
+    input  wire [   3:0] pkt_desc_valid,
+    output wire [   3:0] sch_desc_ready,
+    input  wire [  23:0] pkt_desc_flow,
+    input  wire [  31:0] pkt_desc_page,
+    input  wire [  43:0] pkt_desc_len,
+    input  wire [   3:0] pkt_desc_fcs,
+    input  wire [  35:0] axg_next_close,
+    output wire [   3:0] sch_shed,
+    output wire [   7:0] sch_rd_req,
+    output wire [  95:0] sch_rd_addr,
+    input  wire [   7:0] pkt_rd_gnt,
+    input  wire [   7:0] pkt_rd_valid,
+    input  wire [ 511:0] pkt_rd_data,
+    input  wire [  31:0] pkt_rd_next,
+    output wire [   7:0] sch_free_valid,
+    output wire [  63:0] sch_free_page,
+    input  wire [   7:0] pkt_free_ready,
+    output wire [ 127:0] tx_tdata,
+    output wire [  15:0] tx_tkeep,
+    output wire [   1:0] tx_tlast,
+    output wire [   1:0] tx_tuser,
+    output wire [   1:0] tx_tvalid,
+    input  wire [   1:0] tx_tready,
+    input  wire [   1:0] eth_link_up,
+    output wire [   1:0] sch_port_failed,
+    output wire [   3:0] sch_link_port,
+    output wire [  23:0] sch_pev,
+    output wire [  21:0] sch_pev_len
+);
+
+  // The shared constant files define more names than this module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cj_defs.vh"
+  `include "cj_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam CTL_N = 4;
+  localparam [5:0] CTL_BASE = 6'd32;
+  localparam BLACKOUT_W = 4;
+  // Cycles a link stays out of the pick after a take or requeue, long enough
+  // for the queue, bucket and guard state to reach the candidate registers.
+  localparam [BLACKOUT_W-1:0] BLACKOUT = 4'd9;
+  localparam WAIT_W = 16;
+  localparam RATE_W = 16;
+  localparam [5:0] FLOW_COUNT = 6'd36;
+  localparam [1:0] LAST_LINK = 2'd3;
+  localparam [2:0] TBL_WORD_RATE = 3'd2;
+  localparam [2:0] TBL_WORD_WAIT = 3'd3;
+  localparam [7:0] SWEEP_PERIOD_END = 8'd255;
+  localparam [5:0] SWEEP_LAST_FLOW = 6'd35;
+
+  genvar gl;
+  genvar gp;
+
+  // GLOBAL CONFIGURATION
+  wire [       1:0] port_en = reg_gcfg[CJ_G_PORT_EN_LSB+:2];
+  wire [       1:0] port_restore = reg_gcfg[CJ_G_PORT_RESTORE_LSB+:2];
+  wire [      23:0] stall_limit = reg_gcfg[CJ_G_STALL_LSB+:24];
+  wire [RATE_W-1:0] port_rate0 = reg_gcfg[CJ_G_PORT0_RATE_LSB+:RATE_W];
+  wire [RATE_W-1:0] port_rate1 = reg_gcfg[CJ_G_PORT1_RATE_LSB+:RATE_W];
+  wire [       3:0] shed_mask0 = reg_gcfg[CJ_G_SHED0_LSB+:4];
+  wire [       3:0] shed_mask1 = reg_gcfg[CJ_G_SHED1_LSB+:4];
+  wire [RATE_W-1:0] bf_cycles = reg_gcfg[CJ_G_BF_CYCLES_LSB+:RATE_W];
+
+  // ACTIVE LINK CONFIGURATION
+  wire [       3:0] port_pri;
+  wire [       3:0] port_bak;
+  generate
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_lcfg
+      assign port_pri[gl] = trk_bank[gl] ? reg_lcfg_b1[CJ_LCFG_W*gl+CJ_LC_PORT_PRI] :
+          reg_lcfg_b0[CJ_LCFG_W*gl+CJ_LC_PORT_PRI];
+      assign port_bak[gl] = trk_bank[gl] ? reg_lcfg_b1[CJ_LCFG_W*gl+CJ_LC_PORT_BAK] :
+          reg_lcfg_b0[CJ_LCFG_W*gl+CJ_LC_PORT_BAK];
+    end
+  endgenerate
+
+  // ENGINE STATUS
+  wire [ 1:0] eng_take_ready;
+  wire [ 1:0] eng_stall_fail;
+  wire [ 1:0] eng_drain_room;
+  wire [ 1:0] eng_rq_valid;
+  wire [ 3:0] eng_rq_link;
+  wire [11:0] eng_rq_flow;
+  wire [15:0] eng_rq_page;
+  wire [21:0] eng_rq_len;
+  wire [ 1:0] eng_rq_fcs;
+  wire [ 1:0] eng_rq_ready;
+  wire [ 7:0] eng_held_links;
+  wire [ 1:0] eng_ev_frame;
+  wire [21:0] eng_ev_len;
+  wire [ 1:0] eng_ev_abort;
+
+  // PORT FAILURE
+  reg  [ 1:0] link_up_q;
+  reg  [ 1:0] fail_sticky;
+  reg  [ 1:0] failed_q;
+  reg  [ 1:0] failover_q;
+  reg  [ 3:0] link_port_q;
+  reg  [ 3:0] shed_q;
+  reg  [ 3:0] drain_port_q;
+
+  wire [ 1:0] fail_cause = port_en & (~link_up_q | eng_stall_fail);
+  wire [ 1:0] sticky_next = (fail_sticky & ~port_restore) | fail_cause;
+  wire [ 1:0] failed_next = sticky_next | ~port_en;
+
+  always @(posedge clk or negedge rst_n) begin : b_port_state
+    integer l;
+    if (!rst_n) begin
+      link_up_q    <= 2'b00;
+      fail_sticky  <= 2'b00;
+      failed_q     <= 2'b11;
+      failover_q   <= 2'b00;
+      link_port_q  <= 4'd0;
+      shed_q       <= 4'd0;
+      drain_port_q <= 4'd0;
+    end else begin
+      link_up_q   <= eth_link_up;
+      fail_sticky <= sticky_next;
+      failed_q    <= failed_next;
+      failover_q  <= sticky_next & ~fail_sticky;
+      for (l = 0; l < CJ_LINKS; l = l + 1) begin
+        link_port_q[l] <= (failed_q[port_pri[l]] && !failed_q[port_bak[l]]) ?
+            port_bak[l] : port_pri[l];
+        shed_q[l] <= (failed_q[0] && shed_mask0[l]) || (failed_q[1] && shed_mask1[l]);
+        drain_port_q[l] <= !(failed_q[0] && shed_mask0[l]);
+      end
+    end
+  end
+
+  // A link that changed port waits until the other engine has sent or
+  // requeued its frames, so a flow never has frames on both ports.
+  wire [3:0] link_block = (eng_held_links[3:0] & link_port_q) |
+      (eng_held_links[7:4] & ~link_port_q);
+
+  // FLOW TABLE COPY
+  wire       tbl_flow_hit = reg_tbl_we && (reg_tbl_addr[11:9] == CJ_L_FLOW[13:11]) &&
+      (reg_tbl_addr[8:3] < FLOW_COUNT);
+  wire [5:0] tbl_flow = reg_tbl_addr[8:3];
+  wire tbl_rate_we = tbl_flow_hit && (reg_tbl_addr[2:0] == TBL_WORD_RATE);
+  wire tbl_wait_we = tbl_flow_hit && (reg_tbl_addr[2:0] == TBL_WORD_WAIT) && (tbl_flow >= CTL_BASE);
+
+  // REFILL SWEEP
+  // Every 256 cycles the sweep visits each of the 144 flows once and adds its
+  // rate, read from the active bank of its link.
+  reg [7:0] sweep_cnt;
+  reg sweep_active;
+  reg [CJ_LINK_W-1:0] sweep_link;
+  reg [CJ_FLOW_W-1:0] sweep_flow;
+  reg sweep_s1;
+  reg [CJ_LINK_W-1:0] sweep_link_s1;
+  reg [CJ_FLOW_W-1:0] sweep_flow_s1;
+  reg refill_s2;
+  reg [CJ_LINK_W-1:0] refill_link_s2;
+  reg [CJ_FLOW_W-1:0] refill_flow_s2;
+  reg [RATE_W-1:0] refill_rate_s2;
+  reg [RATE_W-1:0] refill_burst_s2;
+  reg signed [17:0] refill_room_s2;
+  wire [31:0] rate_rdata;
+
+  cj_ram_dp #(
+      .DW(32),
+      .AW(1 + CJ_LINK_W + CJ_FLOW_W)
+  ) u_rate_ram (
+      .clk  (clk),
+      .wen  (tbl_rate_we),
+      .waddr({reg_tbl_bank, reg_tbl_link, tbl_flow}),
+      .wdata(reg_tbl_wdata),
+      .ren  (sweep_active),
+      .raddr({trk_bank[sweep_link], sweep_link, sweep_flow}),
+      .rdata(rate_rdata)
+  );
+
+  wire [RATE_W-1:0] rate_word = rate_rdata[CJ_FL_RATE_LSB+:RATE_W];
+  wire [RATE_W-1:0] burst_word = rate_rdata[CJ_FL_BURST_LSB+:RATE_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_cnt       <= 8'd0;
+      sweep_active    <= 1'b0;
+      sweep_link      <= {CJ_LINK_W{1'b0}};
+      sweep_flow      <= {CJ_FLOW_W{1'b0}};
+      sweep_s1        <= 1'b0;
+      sweep_link_s1   <= {CJ_LINK_W{1'b0}};
+      sweep_flow_s1   <= {CJ_FLOW_W{1'b0}};
+      refill_s2       <= 1'b0;
+      refill_link_s2  <= {CJ_LINK_W{1'b0}};
+      refill_flow_s2  <= {CJ_FLOW_W{1'b0}};
+      refill_rate_s2  <= {RATE_W{1'b0}};
+      refill_burst_s2 <= {RATE_W{1'b0}};
+      refill_room_s2  <= 18'sd0;
+    end else begin
+      sweep_cnt <= sweep_cnt + 8'd1;
+      if (sweep_cnt == SWEEP_PERIOD_END) begin
+        sweep_active <= 1'b1;
+        sweep_link   <= {CJ_LINK_W{1'b0}};
+        sweep_flow   <= {CJ_FLOW_W{1'b0}};
+      end else if (sweep_active) begin
+        if (sweep_flow == SWEEP_LAST_FLOW) begin
+          sweep_flow <= {CJ_FLOW_W{1'b0}};
+          sweep_link <= sweep_link + 1'b1;
+          if (sweep_link == LAST_LINK) begin
+            sweep_active <= 1'b0;
+          end
+        end else begin
+          sweep_flow <= sweep_flow + 1'b1;
+        end
+      end
+      sweep_s1       <= sweep_active;
+      sweep_link_s1  <= sweep_link;
+      sweep_flow_s1  <= sweep_flow;
+      refill_s2      <= sweep_s1;
+      refill_link_s2 <= sweep_link_s1;
+      refill_flow_s2 <= sweep_flow_s1;
+      if (sweep_s1) begin
+        refill_rate_s2  <= rate_word;
+        refill_burst_s2 <= burst_word;
+        refill_room_s2  <= $signed({2'b00, burst_word}) - $signed({2'b00, rate_word});
+      end
+    end
+  end
+
+  // QUEUES
+  wire [143:0] q_nonempty;
+  wire [143:0] q_tokens;
+  wire [175:0] q_ctl_len;
+  wire [ 15:0] q_ctl_fcs;
+  wire [ 15:0] q_ctl_change;
+  wire [  3:0] q_charge_busy;
+  wire [  3:0] q_dq_ready;
+  wire [ 31:0] q_dq_page;
+  wire [ 43:0] q_dq_len;
+  wire [  3:0] q_dq_fcs;
+  wire [  3:0] q_rq_ready;
+
+  reg  [  3:0] q_dq_valid;
+  reg  [ 23:0] q_dq_flow;
+  reg  [  3:0] q_rq_valid;
+  reg  [ 23:0] q_rq_flow;
+  reg  [ 31:0] q_rq_page;
+  reg  [ 43:0] q_rq_len;
+  reg  [  3:0] q_rq_fcs;
+  reg  [  3:0] q_charge;
+  reg  [ 23:0] q_charge_flow;
+  reg  [ 43:0] q_charge_len;
+
+  generate
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_queue
+      localparam [1:0] LINK_ID = gl;
+      wire refill_hit = refill_s2 && (refill_link_s2 == LINK_ID);
+      cj_sch_queue u_queue (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .desc_valid     (pkt_desc_valid[gl]),
+          .desc_ready     (sch_desc_ready[gl]),
+          .desc_flow      (pkt_desc_flow[6*gl+:6]),
+          .desc_page      (pkt_desc_page[8*gl+:8]),
+          .desc_len       (pkt_desc_len[11*gl+:11]),
+          .desc_fcs       (pkt_desc_fcs[gl]),
+          .dq_valid       (q_dq_valid[gl]),
+          .dq_flow        (q_dq_flow[6*gl+:6]),
+          .dq_ready       (q_dq_ready[gl]),
+          .dq_page        (q_dq_page[8*gl+:8]),
+          .dq_len         (q_dq_len[11*gl+:11]),
+          .dq_fcs         (q_dq_fcs[gl]),
+          .rq_valid       (q_rq_valid[gl]),
+          .rq_ready       (q_rq_ready[gl]),
+          .rq_flow        (q_rq_flow[6*gl+:6]),
+          .rq_page        (q_rq_page[8*gl+:8]),
+          .rq_len         (q_rq_len[11*gl+:11]),
+          .rq_fcs         (q_rq_fcs[gl]),
+          .charge_valid   (q_charge[gl]),
+          .charge_flow    (q_charge_flow[6*gl+:6]),
+          .charge_len     (q_charge_len[11*gl+:11]),
+          .refill_valid   (refill_hit),
+          .refill_flow    (refill_flow_s2),
+          .refill_rate    (refill_rate_s2),
+          .refill_burst   (refill_burst_s2),
+          .refill_room    (refill_room_s2),
+          .nonempty       (q_nonempty[36*gl+:36]),
+          .tokens         (q_tokens[36*gl+:36]),
+          .ctl_len        (q_ctl_len[44*gl+:44]),
+          .ctl_fcs        (q_ctl_fcs[4*gl+:4]),
+          .ctl_head_change(q_ctl_change[4*gl+:4]),
+          .charge_busy    (q_charge_busy[gl])
+      );
+    end
+  endgenerate
+
+  // GUARD BAND
+  wire [15:0] hold;
+  wire [15:0] held_flag;
+  wire [15:0] q_ctl_nonempty;
+
+  generate
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_ctl_map
+      assign q_ctl_nonempty[4*gl+:4] = q_nonempty[36*gl+32+:4];
+    end
+  endgenerate
+
+  cj_sch_guard u_guard (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tbl_wait_we   (tbl_wait_we),
+      .tbl_bank      (reg_tbl_bank),
+      .tbl_link      (reg_tbl_link),
+      .tbl_flow      (tbl_flow[1:0]),
+      .tbl_wait      (reg_tbl_wdata[CJ_FL_WAIT_LSB+:WAIT_W]),
+      .trk_bank      (trk_bank),
+      .link_port     (link_port_q),
+      .shed          (shed_q),
+      .port_rate0    (port_rate0),
+      .port_rate1    (port_rate1),
+      .bf_cycles     (bf_cycles),
+      .axg_next_close(axg_next_close),
+      .ctl_len       (q_ctl_len),
+      .ctl_fcs       (q_ctl_fcs),
+      .ctl_change    (q_ctl_change),
+      .ctl_nonempty  (q_ctl_nonempty),
+      .hold          (hold),
+      .held          (held_flag)
+  );
+
+  // READY BITMAPS
+  reg  [           3:0] blackout_busy;
+  reg  [BLACKOUT_W-1:0] blackout                                         [0:CJ_LINKS-1];
+  reg  [         127:0] axc_tok_s1;
+  reg  [         127:0] axc_idle_s1;
+  reg  [          15:0] ctl_tok_s1;
+  reg  [          15:0] ctl_idle_s1;
+
+  wire [           3:0] link_ok = ~shed_q & ~link_block & ~blackout_busy;
+
+  always @(posedge clk or negedge rst_n) begin : b_ready_map
+    integer l;
+    if (!rst_n) begin
+      axc_tok_s1  <= 128'd0;
+      axc_idle_s1 <= 128'd0;
+      ctl_tok_s1  <= 16'd0;
+      ctl_idle_s1 <= 16'd0;
+    end else begin
+      for (l = 0; l < CJ_LINKS; l = l + 1) begin
+        axc_tok_s1[32*l+:32] <= q_nonempty[36*l+:32] & q_tokens[36*l+:32] & {32{link_ok[l]}};
+        axc_idle_s1[32*l+:32] <= q_nonempty[36*l+:32] & ~q_tokens[36*l+:32] & {32{link_ok[l]}};
+        ctl_tok_s1[4*l+:4] <= q_nonempty[36*l+32+:4] & q_tokens[36*l+32+:4] &
+            ~hold[4*l+:4] & {4{link_ok[l]}};
+        ctl_idle_s1[4*l+:4] <= q_nonempty[36*l+32+:4] & ~q_tokens[36*l+32+:4] &
+            ~hold[4*l+:4] & {4{link_ok[l]}};
+      end
+    end
+  end
+
+  // PICK
+  wire [ 1:0] cand_valid;
+  wire [ 3:0] cand_link;
+  wire [11:0] cand_flow;
+  wire [ 3:0] cand_group;
+  wire [ 1:0] take;
+
+  cj_sch_pick u_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .axc_tok   (axc_tok_s1),
+      .axc_idle  (axc_idle_s1),
+      .ctl_tok   (ctl_tok_s1),
+      .ctl_idle  (ctl_idle_s1),
+      .link_port (link_port_q),
+      .take      (take),
+      .take_link (cand_link),
+      .take_flow (cand_flow),
+      .take_group(cand_group),
+      .cand_valid(cand_valid),
+      .cand_link (cand_link),
+      .cand_flow (cand_flow),
+      .cand_group(cand_group)
+  );
+
+  // TAKE
+  // The candidate is checked again against the current link state because the
+  // pick pipeline is a few cycles behind it.
+  wire [ 1:0] take_ok;
+  wire [15:0] take_page;
+  wire [21:0] take_len;
+  wire [ 1:0] take_fcs;
+  wire [ 1:0] take_held;
+
+  generate
+    for (gp = 0; gp < CJ_PORTS; gp = gp + 1) begin : g_take
+      wire [1:0] link = cand_link[2*gp+:2];
+      wire [5:0] flow = cand_flow[6*gp+:6];
+      assign take_ok[gp] = cand_valid[gp] && (link_port_q[link] == gp) && link_ok[link] &&
+          q_dq_ready[link] && !q_charge_busy[link];
+      assign take[gp] = take_ok[gp] && eng_take_ready[gp];
+      assign take_page[8*gp+:8] = q_dq_page[8*link+:8];
+      assign take_len[11*gp+:11] = q_dq_len[11*link+:11];
+      assign take_fcs[gp] = q_dq_fcs[link];
+      // TX_HELD counts a control frame once, when it leaves after a hold.
+      assign take_held[gp] = (flow >= CTL_BASE) && held_flag[CTL_N*link+flow[1:0]];
+    end
+  endgenerate
+
+  // SHED DRAIN
+  reg        drain;
+  reg  [1:0] drain_link;
+  reg  [5:0] drain_flow;
+  reg        drain_found;
+  wire       drain_port = drain_port_q[drain_link];
+
+  always @(*) begin : b_drain
+    integer l;
+    integer c;
+    drain_found = 1'b0;
+    drain_link  = 2'd0;
+    drain_flow  = 6'd0;
+    for (l = CJ_LINKS - 1; l >= 0; l = l - 1) begin
+      if (shed_q[l] && !link_block[l] && q_dq_ready[l] && |q_nonempty[36*l+:36]) begin
+        drain_found = 1'b1;
+        drain_link  = l[1:0];
+      end
+    end
+    for (c = CJ_FLOWS - 1; c >= 0; c = c - 1) begin
+      if (q_nonempty[36*drain_link+c]) begin
+        drain_flow = c[5:0];
+      end
+    end
+    drain = drain_found && eng_drain_room[drain_port];
+  end
+
+  // DEQUEUE, CHARGE AND REQUEUE ROUTING
+  always @(*) begin : b_route
+    integer l;
+    integer p;
+    for (l = 0; l < CJ_LINKS; l = l + 1) begin
+      q_dq_valid[l] = 1'b0;
+      q_dq_flow[6*l+:6] = shed_q[l] ? drain_flow : cand_flow[6*link_port_q[l]+:6];
+      q_charge[l] = 1'b0;
+      q_charge_flow[6*l+:6] = q_dq_flow[6*l+:6];
+      q_charge_len[11*l+:11] = q_dq_len[11*l+:11];
+      q_rq_valid[l] = 1'b0;
+      q_rq_flow[6*l+:6] = eng_rq_flow[5:0];
+      q_rq_page[8*l+:8] = eng_rq_page[7:0];
+      q_rq_len[11*l+:11] = eng_rq_len[10:0];
+      q_rq_fcs[l] = eng_rq_fcs[0];
+      for (p = 0; p < CJ_PORTS; p = p + 1) begin
+        if (take[p] && cand_link[2*p+:2] == l[1:0]) begin
+          q_dq_valid[l] = 1'b1;
+          q_charge[l]   = !cand_group[2*p+1];
+        end
+      end
+      if (drain && drain_link == l[1:0]) begin
+        q_dq_valid[l] = 1'b1;
+      end
+      if (eng_rq_valid[0] && eng_rq_link[1:0] == l[1:0]) begin
+        q_rq_valid[l] = 1'b1;
+      end else if (eng_rq_valid[1] && eng_rq_link[3:2] == l[1:0]) begin
+        q_rq_valid[l] = 1'b1;
+        q_rq_flow[6*l+:6] = eng_rq_flow[11:6];
+        q_rq_page[8*l+:8] = eng_rq_page[15:8];
+        q_rq_len[11*l+:11] = eng_rq_len[21:11];
+        q_rq_fcs[l] = eng_rq_fcs[1];
+      end
+    end
+  end
+
+  assign eng_rq_ready[0] = q_rq_ready[eng_rq_link[1:0]];
+  assign eng_rq_ready[1] = q_rq_ready[eng_rq_link[3:2]] &&
+      !(eng_rq_valid[0] && eng_rq_link[1:0] == eng_rq_link[3:2]);
+
+  // BLACKOUT
+  always @(posedge clk or negedge rst_n) begin : b_blackout
+    integer l;
+    if (!rst_n) begin
+      blackout_busy <= 4'd0;
+      for (l = 0; l < CJ_LINKS; l = l + 1) begin
+        blackout[l] <= {BLACKOUT_W{1'b0}};
+      end
+    end else begin
+      for (l = 0; l < CJ_LINKS; l = l + 1) begin
+        if ((q_dq_valid[l] && !shed_q[l]) || (q_rq_valid[l] && q_rq_ready[l])) begin
+          blackout[l]      <= BLACKOUT;
+          blackout_busy[l] <= 1'b1;
+        end else if (blackout[l] != {BLACKOUT_W{1'b0}}) begin
+          blackout[l]      <= blackout[l] - 1'b1;
+          blackout_busy[l] <= (blackout[l] != {{(BLACKOUT_W - 1) {1'b0}}, 1'b1});
+        end
+      end
+    end
+  end
+
+  // PORT ENGINES
+  generate
+    for (gp = 0; gp < CJ_PORTS; gp = gp + 1) begin : g_eng
+      wire [ 3:0] rd_req;
+      wire [11:0] rd_addr;
+      wire [ 3:0] rd_gnt;
+      wire [ 3:0] rd_valid;
+      wire [ 3:0] free_valid;
+      wire [ 7:0] free_page;
+      wire [ 3:0] free_ready;
+
+      for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_lane
+        assign sch_rd_req[2*gl+gp] = rd_req[gl];
+        assign sch_rd_addr[24*gl+12*gp+:12] = rd_addr;
+        assign rd_gnt[gl] = pkt_rd_gnt[2*gl+gp];
+        assign rd_valid[gl] = pkt_rd_valid[2*gl+gp];
+        assign sch_free_valid[2*gl+gp] = free_valid[gl];
+        assign sch_free_page[16*gl+8*gp+:8] = free_page;
+        assign free_ready[gl] = pkt_free_ready[2*gl+gp];
+      end
+
+      cj_sch_eng u_eng (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .failed     (failed_q[gp]),
+          .stall_limit(stall_limit),
+          .stall_fail (eng_stall_fail[gp]),
+          .take_ready (eng_take_ready[gp]),
+          .take_valid (take_ok[gp]),
+          .take_link  (cand_link[2*gp+:2]),
+          .take_flow  (cand_flow[6*gp+:6]),
+          .take_page  (take_page[8*gp+:8]),
+          .take_len   (take_len[11*gp+:11]),
+          .take_fcs   (take_fcs[gp]),
+          .rd_req     (rd_req),
+          .rd_addr    (rd_addr),
+          .rd_gnt     (rd_gnt),
+          .rd_valid   (rd_valid),
+          .rd_data    (pkt_rd_data),
+          .rd_next    (pkt_rd_next),
+          .free_valid (free_valid),
+          .free_page  (free_page),
+          .free_ready (free_ready),
+          .drain_push (drain && drain_port == gp),
+          .drain_link (drain_link),
+          .drain_page (q_dq_page[8*drain_link+:8]),
+          .drain_room (eng_drain_room[gp]),
+          .rq_valid   (eng_rq_valid[gp]),
+          .rq_link    (eng_rq_link[2*gp+:2]),
+          .rq_flow    (eng_rq_flow[6*gp+:6]),
+          .rq_page    (eng_rq_page[8*gp+:8]),
+          .rq_len     (eng_rq_len[11*gp+:11]),
+          .rq_fcs     (eng_rq_fcs[gp]),
+          .rq_ready   (eng_rq_ready[gp]),
+          .held_links (eng_held_links[4*gp+:4]),
+          .ev_frame   (eng_ev_frame[gp]),
+          .ev_len     (eng_ev_len[11*gp+:11]),
+          .ev_abort   (eng_ev_abort[gp]),
+          .tx_tdata   (tx_tdata[64*gp+:64]),
+          .tx_tkeep   (tx_tkeep[8*gp+:8]),
+          .tx_tlast   (tx_tlast[gp]),
+          .tx_tuser   (tx_tuser[gp]),
+          .tx_tvalid  (tx_tvalid[gp]),
+          .tx_tready  (tx_tready[gp])
+      );
+    end
+  endgenerate
+
+  // EVENTS
+  // A drained frame of a shed link counts as an abort on the port that shed
+  // it. Drains wait in a counter when they meet a closing beat in one cycle.
+  reg [ 8:0] abort_pend [0:CJ_PORTS-1];
+  reg [ 1:0] ev_frame_q;
+  reg [ 1:0] ev_abort_q;
+  reg [ 1:0] ev_held_q;
+  reg [21:0] ev_len_q;
+
+  always @(posedge clk or negedge rst_n) begin : b_events
+    integer p;
+    if (!rst_n) begin
+      ev_frame_q <= 2'b00;
+      ev_abort_q <= 2'b00;
+      ev_held_q  <= 2'b00;
+      ev_len_q   <= 22'd0;
+      for (p = 0; p < CJ_PORTS; p = p + 1) begin
+        abort_pend[p] <= 9'd0;
+      end
+    end else begin
+      ev_frame_q <= eng_ev_frame;
+      ev_held_q  <= take & take_held;
+      for (p = 0; p < CJ_PORTS; p = p + 1) begin
+        ev_abort_q[p] <= eng_ev_abort[p] || (abort_pend[p] != 9'd0);
+        abort_pend[p] <= abort_pend[p] + {8'd0, drain && drain_port == p[0]} -
+            {8'd0, !eng_ev_abort[p] && abort_pend[p] != 9'd0};
+        if (eng_ev_frame[p]) begin
+          ev_len_q[11*p+:11] <= eng_ev_len[11*p+:11];
+        end else begin
+          ev_len_q[11*p+:11] <= 11'd0;
+        end
+      end
+    end
+  end
+
+  generate
+    for (gp = 0; gp < CJ_PORTS; gp = gp + 1) begin : g_pev
+      assign sch_pev[CJ_PEV_N*gp+CJ_PEV_RX_FRAMES]   = 1'b0;
+      assign sch_pev[CJ_PEV_N*gp+CJ_PEV_RX_BYTES]    = 1'b0;
+      assign sch_pev[CJ_PEV_N*gp+CJ_PEV_RX_CRC]      = 1'b0;
+      assign sch_pev[CJ_PEV_N*gp+CJ_PEV_RX_MAC_ERR]  = 1'b0;
+      assign sch_pev[CJ_PEV_N*gp+CJ_PEV_RX_UNKNOWN]  = 1'b0;
+      assign sch_pev[CJ_PEV_N*gp+CJ_PEV_RX_OVERFLOW] = 1'b0;
+      assign sch_pev[CJ_PEV_N*gp+CJ_PEV_RX_BAD_HDR]  = 1'b0;
+      assign sch_pev[CJ_PEV_N*gp+CJ_PEV_TX_FRAMES]   = ev_frame_q[gp];
+      assign sch_pev[CJ_PEV_N*gp+CJ_PEV_TX_BYTES]    = ev_frame_q[gp];
+      assign sch_pev[CJ_PEV_N*gp+CJ_PEV_TX_ABORT]    = ev_abort_q[gp];
+      assign sch_pev[CJ_PEV_N*gp+CJ_PEV_FAILOVER]    = failover_q[gp];
+      assign sch_pev[CJ_PEV_N*gp+CJ_PEV_TX_HELD]     = ev_held_q[gp];
+    end
+  endgenerate
+
+  assign sch_pev_len     = ev_len_q;
+  assign sch_port_failed = failed_q;
+  assign sch_link_port   = link_port_q;
+  assign sch_shed        = shed_q;
+
+endmodule
