@@ -26,8 +26,13 @@ Core reset alone:
   ignored, and an APB access completes in its first access cycle with
   ``pslverr`` high and ``prdata`` zero.
 - In the first cycle after the core leaves reset, ``rx_tready`` is high and
-  every input is taken as in normal operation. An APB access that starts in
-  that cycle completes normally.
+  framer and fast C&M inputs are taken as in normal operation.
+- The core then clears its RAMs. The register unit clears the per-flow
+  counters for 4096 cycles, and an APB access in that time completes with
+  ``pslverr`` high and ``prdata`` zero, the first access after reset
+  included. The playout buffer clears its validity RAM for 32768 cycles and
+  takes no packet until then, so received frames wait in the receive buffer
+  and are dropped and counted once it is full.
 
 APB reset alone:
 

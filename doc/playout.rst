@@ -1,10 +1,10 @@
 Playout buffer
 ==============
 
-Each link has one playout buffer (``cj_pob``). It holds the AxC payload of
-received packets in per-flow rings indexed by position, answers the scatter's
-slot reads in order, and counts every packet it drops and every basic frame it
-has to zero-fill.
+Each link has one playout buffer (``cj_pob``). It holds the AxC, VSD and
+Ctrl_AxC payload of received packets in per-flow rings indexed by position,
+answers the scatter's slot reads and the builder's control byte reads in
+order, and counts every packet it drops and every slot it has to zero-fill.
 
 Memories
 --------
@@ -21,15 +21,20 @@ Memories
    * - Validity RAM
      - ``cj_ram_dp``, 32 flows x 1024 slots x {valid, lap[1:0]}
      - reader (read, invalidate), writer (duplicate check, set)
+   * - Segment validity RAMs
+     - two ``cj_ram_dp`` of 2048 x {valid, lap[1:0]}, even and odd segments,
+       entry {flow, segment / 2, hyperframe slot}
+     - control reader (read, invalidate), writer (duplicate check, set)
    * - Staging RAM
      - ``cj_ram_dp``, two packet buffers of 256 x 64 bits
      - parser side writes, writer reads
    * - Table copies
-     - flops, ``{bank, flow}`` x ring base, N_c, enable
-     - writer and reader look up in the same cycle
+     - flops, ``{bank, flow}`` x ring base, N_c, enable, and for flows 32
+       and 33 ring base, K_hf, SEG, V, RING_HF, enable (``cj_pob_ctab``)
+     - writer and readers look up in the same cycle
 
-The validity RAM is swept to zero after reset (32768 cycles). All three input
-ports hold ready low until the sweep ends.
+The validity RAMs are swept to zero after reset (32768 cycles). All three
+input ports hold ready low until the sweep ends.
 
 Rings and slots
 ---------------
@@ -76,6 +81,64 @@ The writer never overlaps two packets. The next packet reads the RAM only
 after the previous one's writes and validity updates have all landed, which is
 what makes the edge read-merge-write safe between adjacent packets.
 
+Control flows
+-------------
+
+VSD (flow 32) and Ctrl_AxC (flow 33) use the same staging buffer, writer
+and read engine as the AxC flows. The ring of a control flow holds RING_HF
+hyperframe slots of V bytes from its ring base, so hyperframe slot ``s``
+starts at byte ``ring + s*V``. A flow is segmented when V is above 1500
+bytes. Its packets then hold segment ``seg`` of one hyperframe, bytes
+``seg*SEG`` up to ``min(V, (seg+1)*SEG)``, and otherwise K_hf whole
+hyperframes. Validity is kept per hyperframe slot and segment (segment 0 for
+unsegmented flows), tagged with the lap. V must not exceed 8·SEG.
+
+The control reader (``cj_pob_crd``) keeps per flow its furthest fetched
+hyperframe ``fc``, its slot and its lap, and moves them like the AxC reader:
+the same hyperframe keeps the slot, the next one takes the next slot, and any
+other jump restarts the ring at slot 0 two laps on. We keep this state per
+flow and not per link because the two rings have their own RING_HF. The
+builder's origin pulse at egress hyperframe ``o`` sets ``fc = o - L - 1``
+(modulo 614400) on the last slot, one lap on, with L taken from the active
+bank. Until the first origin every control packet is dropped as early.
+
+Writer. ``cj_pob_cwin`` makes the decision for a control packet in the same
+four cycles that the writer spends on an AxC decision, from a snapshot of the
+flow's window taken when the writer takes the packet. With ``d = hf - fc``
+modulo 614400 the packet is:
+
+- late when ``d`` is zero or at least 307200;
+- early when the window is not open or ``d + K > RING_HF`` (K is 1 for a
+  segment), and when the flow is disabled, V, K_hf or RING_HF is zero, or the
+  segment index lies past V;
+- a duplicate when its first hyperframe slot (segment) is valid for its lap.
+
+The bank follows the packet's first hyperframe against ``reg_cmt_hf``. The
+writer then runs its usual one or two runs with a slot pitch of V bytes, and
+a segment starts ``seg*SEG`` bytes into its slot. The length written comes
+from the configuration (K_hf·V bytes, or the segment length), not from the
+packet. A slot becomes valid after the word holding its last byte has been
+written, and an old-bank packet leaves the slots at or after the activation
+hyperframe invalid.
+
+Reader. A ``bld_cr`` request passes five stages: position update, segment
+bounds and slot offset (``s*V`` is an 8 x 13 multiply), segment indices by
+comparing the first and last byte with ``k*SEG`` for k = 1 to 7, validity
+read, then hit test with invalidate and LOST. Because a request of up to 20
+bytes can cross one segment boundary and even and odd segments sit in
+separate RAMs, both segments are read in one cycle. The request hits when
+every segment it touches is valid for the lap. A segment is invalidated
+when its last byte is read, hit or miss. LOST is counted once per flow and
+hyperframe, at its first missing request. A request that is out of range
+(flow disabled, V zero, or bytes past V) is answered with zeros, hit low and
+no event.
+
+The job (byte address times eight, ``8*nbytes`` bits, hit) goes through a
+four-entry queue to the read engine, which returns 1 to 3 words with the
+bytes packed from lane 0. As on the AxC side, a request for a new
+hyperframe waits in stage 0 until every earlier control request has issued
+its RAM reads.
+
 Reader and read engine
 ----------------------
 
@@ -106,8 +169,13 @@ Arbitration
      - reset sweep, reader invalidate, writer
    * - Validity read port
      - reader, writer
+   * - Segment validity write ports
+     - reset sweep, control reader invalidate, writer
+   * - Segment validity read ports
+     - control reader, writer
    * - Flow event FIFO (8)
-     - reader LOST, writer DUP, LATE or EARLY
+     - AxC reader LOST, control reader LOST (through its own four-entry
+       queue), writer DUP, LATE or EARLY
 
 Reader and writer never use one bank in the same cycle, so the ring RAM needs
 no bypass. A validity read in the cycle the writer sets the same entry
@@ -135,6 +203,7 @@ Flow events
      - last basic frame at or after ``f + D``, container disabled, or window not yet open
    * - ``CJ_FEV_LOST``
      - slot read while not valid for its lap, once per flow and basic frame
+       (AxC) or hyperframe (VSD, Ctrl_AxC)
 
 Protocol models
 ---------------
@@ -179,7 +248,11 @@ writer and the reader always finish (liveness).
 
 Left out: banks, several flows and the control flows in the pipeline model,
 restarts of the window in both models, and positions wrapping at P (the
-environment keeps every difference inside half of the modulus).
+environment keeps every difference inside half of the modulus). VSD and
+Ctrl_AxC are not modelled in either model. Their window, lap and
+invalidation rules are those of the AxC flows per hyperframe, but the
+segment validity and the invalidation on the last byte are checked only by
+simulation.
 
 Findings and decisions
 ----------------------
@@ -206,8 +279,11 @@ Findings and decisions
 Known limits
 ------------
 
-- VSD and Ctrl_AxC are not stored yet. Control packets are dropped without an
-  event and every ``bld_cr`` request is answered with zero words and hit low.
+- A control hyperframe slot whose last byte is never requested (a map with
+  fewer bytes than V) stays valid for its lap. The 2-bit lap tag hides it for
+  the next three laps, and it can be played four laps later if no packet for
+  the slot arrives in between.
+- The control window does not follow a change of RING_HF between banks.
 - The payload length is not checked against N_bf x N_c.
 - A packet takes about 29 cycles beyond one cycle per word (decision, edge
   reads, drain), so a 311-byte packet needs about 68 cycles.

@@ -23,6 +23,7 @@ module cj_cwd #(
     input  wire [19:0] trk_cw_hf,
     input  wire        trk_cw_bank,
     input  wire        trk_resync,
+    input  wire        trk_live,
     output wire        cwd_sw_valid,
     output wire [ 3:0] cwd_sw_class,
     output wire [ 7:0] cwd_sw_byte,
@@ -200,7 +201,7 @@ module cj_cwd #(
   reg [19:0] cwd_hf_vsd;
   reg [19:0] cwd_hf_ctrl;
 
-  wire cwd_cb_push = cwd_any && (cwd_is_vsd || cwd_is_ctrl) && !trk_resync;
+  wire cwd_cb_push = cwd_any && (cwd_is_vsd || cwd_is_ctrl) && !trk_resync && trk_live;
   wire        cwd_hfs_now = cwd_is_ctrl ? (!cwd_seen_ctrl || (cwd_hf_ctrl != cwd_hf_s1)) :
       (!cwd_seen_vsd || (cwd_hf_vsd != cwd_hf_s1));
 
@@ -248,7 +249,7 @@ module cj_cwd #(
       cwd_sw_class_s2 <= cwd_class;
       cwd_sw_byte_s2  <= cwd_sw_b;
       cwd_sw_hf_s2    <= cwd_hf_s1;
-      cwd_cm_valid_s2 <= cwd_any && cwd_is_cm && !trk_resync;
+      cwd_cm_valid_s2 <= cwd_any && cwd_is_cm && !trk_resync && trk_live;
       cwd_cm_count_s2 <= cwd_kcount;
       cwd_cm_bank_s2  <= cwd_bank_s1;
     end

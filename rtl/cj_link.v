@@ -135,6 +135,7 @@ module cj_link #(
   wire [27:0] trk_iq_pos;
   wire        trk_iq_bank;
   wire        trk_resync;
+  wire        trk_live;
   wire        trk_hf_start;
   wire [19:0] trk_hf_label;
   wire [3:0]  trk_ev;
@@ -297,6 +298,7 @@ module cj_link #(
       .trk_iq_pos     (trk_iq_pos),
       .trk_iq_bank    (trk_iq_bank),
       .trk_resync     (trk_resync),
+      .trk_live       (trk_live),
       .trk_hf_start   (trk_hf_start),
       .trk_hf_label   (trk_hf_label),
       .trk_ing_hf     (trk_ing_hf),
@@ -326,6 +328,7 @@ module cj_link #(
       .trk_cw_hf    (trk_cw_hf),
       .trk_cw_bank  (trk_cw_bank),
       .trk_resync   (trk_resync),
+      .trk_live     (trk_live),
       .cwd_sw_valid (cwd_sw_valid),
       .cwd_sw_class (cwd_sw_class),
       .cwd_sw_byte  (cwd_sw_byte),

@@ -65,7 +65,7 @@ module cj_pob #(
   localparam [2:0] FLOW_RING_WORD = 3'd4;  // flow table word of the ring base
 
   // LINK CONFIGURATION
-  // Only the window is taken from the active bank
+  // Only the window and the control lag are taken from the active bank
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1023:0] lcfg_act = reg_act_bank ? reg_lcfg_b1 : reg_lcfg_b0;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -144,9 +144,9 @@ module cj_pob #(
   wire        stg_valid;
   wire [ 5:0] stg_flow;
   wire [27:0] stg_pos;
-  // Segment and length belong to the control flow path, which does not store slots yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [ 7:0] stg_seg;
+  // Slot lengths come from the configuration, so the received length is not used
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [10:0] stg_bytes;
   /* verilator lint_on UNUSEDSIGNAL */
   wire        wr_stg_ren;
@@ -184,7 +184,7 @@ module cj_pob #(
   wire [VAL_AW-1:0] rd_vrd_addr;
   wire              rd_vwr_en;
   wire [VAL_AW-1:0] rd_vwr_addr;
-  wire [       2:0] vrd_data;
+  wire [       2:0] ax_vrd_data;
   wire [      27:0] rd_f;
   wire [       9:0] rd_sf;
   wire [       1:0] rd_lf;
@@ -199,65 +199,189 @@ module cj_pob #(
   wire [       5:0] rd_ev_flow;
 
   cj_pob_rd u_rd (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg_d       (cfg_d),
-      .rd_hold     (rd_hold),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg_d        (cfg_d),
+      .rd_hold      (rd_hold),
       .bld_org_valid(bld_org_valid),
-      .bld_org_pos (bld_org_pos),
-      .axs_rd_valid(axs_rd_valid),
-      .pob_ax_ready(pob_ax_ready),
-      .axs_rd_flow (axs_rd_flow),
-      .axs_rd_pos  (axs_rd_pos),
-      .axs_rd_bank (axs_rd_bank),
-      .rd_cfg_bank (rd_cfg_bank),
-      .rd_cfg_flow (rd_cfg_flow),
-      .cfg_ring    (rd_cfg_ring),
-      .cfg_nc      (rd_cfg_nc),
-      .rd_vrd_en   (rd_vrd_en),
-      .rd_vrd_addr (rd_vrd_addr),
-      .vrd_data    (vrd_data),
-      .rd_vwr_en   (rd_vwr_en),
-      .rd_vwr_addr (rd_vwr_addr),
-      .rd_f        (rd_f),
-      .rd_sf       (rd_sf),
-      .rd_lf       (rd_lf),
-      .rd_run      (rd_run),
-      .rd_job_valid(rd_job_valid),
-      .rd_job_pop  (rd_job_pop),
-      .rd_job_bit  (rd_job_bit),
-      .rd_job_nbits(rd_job_nbits),
-      .rd_job_hit  (rd_job_hit),
-      .rd_job_done (rd_job_done),
-      .rd_ev_valid (rd_ev_valid),
-      .rd_ev_flow  (rd_ev_flow)
+      .bld_org_pos  (bld_org_pos),
+      .axs_rd_valid (axs_rd_valid),
+      .pob_ax_ready (pob_ax_ready),
+      .axs_rd_flow  (axs_rd_flow),
+      .axs_rd_pos   (axs_rd_pos),
+      .axs_rd_bank  (axs_rd_bank),
+      .rd_cfg_bank  (rd_cfg_bank),
+      .rd_cfg_flow  (rd_cfg_flow),
+      .cfg_ring     (rd_cfg_ring),
+      .cfg_nc       (rd_cfg_nc),
+      .rd_vrd_en    (rd_vrd_en),
+      .rd_vrd_addr  (rd_vrd_addr),
+      .vrd_data     (ax_vrd_data),
+      .rd_vwr_en    (rd_vwr_en),
+      .rd_vwr_addr  (rd_vwr_addr),
+      .rd_f         (rd_f),
+      .rd_sf        (rd_sf),
+      .rd_lf        (rd_lf),
+      .rd_run       (rd_run),
+      .rd_job_valid (rd_job_valid),
+      .rd_job_pop   (rd_job_pop),
+      .rd_job_bit   (rd_job_bit),
+      .rd_job_nbits (rd_job_nbits),
+      .rd_job_hit   (rd_job_hit),
+      .rd_job_done  (rd_job_done),
+      .rd_ev_valid  (rd_ev_valid),
+      .rd_ev_flow   (rd_ev_flow)
+  );
+
+  // CONTROL FLOW TABLE
+  wire [ 3:0] ct_en;
+  wire [63:0] ct_ring;
+  wire [31:0] ct_khf;
+  wire [43:0] ct_seg;
+  wire [51:0] ct_vbytes;
+  wire [31:0] ct_ring_hf;
+
+  cj_pob_ctab #(
+      .LINK(LINK)
+  ) u_ctab (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reg_tbl_we   (reg_tbl_we),
+      .reg_tbl_link (reg_tbl_link),
+      .reg_tbl_addr (reg_tbl_addr),
+      .reg_tbl_wdata(reg_tbl_wdata),
+      .reg_tbl_bank (reg_tbl_bank),
+      .ct_en        (ct_en),
+      .ct_ring      (ct_ring),
+      .ct_khf       (ct_khf),
+      .ct_seg       (ct_seg),
+      .ct_vbytes    (ct_vbytes),
+      .ct_ring_hf   (ct_ring_hf)
   );
 
   // CONTROL READER
-  // VSD and Ctrl_AxC slots are not stored yet, so every control request is answered as a miss.
-  reg  [4:0] cr_nbytes_q;
-
+  // A control request names a hyperframe, so its X is always zero
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       cr_unused = ^{bld_cr_ctrl, bld_cr_pos, bld_cr_boff, bld_cr_bank};
+  wire [       7:0] cr_pos_x = bld_cr_pos[7:0];
   /* verilator lint_on UNUSEDSIGNAL */
-  reg        cr_job_q;
-  wire       cr_job_pop;
+  wire              crd_hold;
+  wire [      39:0] crd_fc;
+  wire [      15:0] crd_sf;
+  wire [       3:0] crd_lf;
+  wire [       1:0] crd_run;
+  wire              crd_job_valid;
+  wire              crd_job_pop;
+  wire [      18:0] crd_job_bit;
+  wire [      11:0] crd_job_nbits;
+  wire              crd_job_hit;
+  wire              crd_job_done;
+  wire              wr_cv_rd_req;
+  wire              wr_cv_rd_gnt;
+  wire [       2:0] cv_rdata;
+  wire              wr_cv_wr_req;
+  wire              wr_cv_wr_gnt;
+  wire              crd_ev_valid;
+  wire              crd_ev_flow;
+  wire              crd_ev_ready;
+  wire              wr_vctl;
+  wire [VAL_AW-1:0] wr_vrd_addr;
+  wire [VAL_AW-1:0] wr_vwr_addr;
+  wire [       2:0] wr_vwr_data;
+  wire [       2:0] wr_vrd_data;
 
-  assign pob_cr_ready = !clr_busy && (!cr_job_q || cr_job_pop);
+  cj_pob_crd u_crd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .crd_hold     (crd_hold),
+      .cfg_lag      (lcfg_act[CJ_LC_LAG_LSB+:8]),
+      .bld_org_valid(bld_org_valid),
+      .bld_org_hf   (bld_org_pos[27:8]),
+      .bld_cr_valid (bld_cr_valid),
+      .pob_cr_ready (pob_cr_ready),
+      .bld_cr_ctrl  (bld_cr_ctrl),
+      .bld_cr_hf    (bld_cr_pos[27:8]),
+      .bld_cr_boff  (bld_cr_boff),
+      .bld_cr_nbytes(bld_cr_nbytes),
+      .bld_cr_bank  (bld_cr_bank),
+      .act_bank     (reg_act_bank),
+      .ct_en        (ct_en),
+      .ct_ring      (ct_ring),
+      .ct_seg       (ct_seg),
+      .ct_vbytes    (ct_vbytes),
+      .ct_ring_hf   (ct_ring_hf),
+      .crd_fc       (crd_fc),
+      .crd_sf       (crd_sf),
+      .crd_lf       (crd_lf),
+      .crd_run      (crd_run),
+      .crd_job_valid(crd_job_valid),
+      .crd_job_pop  (crd_job_pop),
+      .crd_job_bit  (crd_job_bit),
+      .crd_job_nbits(crd_job_nbits),
+      .crd_job_hit  (crd_job_hit),
+      .crd_job_done (crd_job_done),
+      .clr_busy     (clr_busy),
+      .clr_addr     (clr_addr[10:0]),
+      .wr_cv_rd_req (wr_cv_rd_req),
+      .wr_cv_rd_addr(wr_vrd_addr[11:0]),
+      .wr_cv_rd_gnt (wr_cv_rd_gnt),
+      .cv_rdata     (cv_rdata),
+      .wr_cv_wr_req (wr_cv_wr_req),
+      .wr_cv_wr_addr(wr_vwr_addr[11:0]),
+      .wr_cv_wr_data(wr_vwr_data),
+      .wr_cv_wr_gnt (wr_cv_wr_gnt),
+      .crd_ev_valid (crd_ev_valid),
+      .crd_ev_flow  (crd_ev_flow),
+      .crd_ev_ready (crd_ev_ready)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cr_job_q <= 1'b0;
-    end else if (pob_cr_ready) begin
-      cr_job_q <= bld_cr_valid;
-    end
-  end
+  // CONTROL WINDOW
+  wire        cw_snap;
+  wire        cw_drop;
+  wire [ 3:0] cw_code;
+  wire [ 7:0] cw_slot0;
+  wire [ 1:0] cw_lap0;
+  wire [ 7:0] cw_nbf;
+  wire [ 7:0] cw_vcount;
+  wire [ 7:0] cw_slots;
+  wire [15:0] cw_ring;
+  wire [15:0] cw_ring0;
+  wire [15:0] cw_pitch;
+  wire [ 2:0] cw_seg;
+  wire [15:0] cw_vlen;
 
-  always @(posedge clk) begin
-    if (pob_cr_ready) begin
-      cr_nbytes_q <= bld_cr_nbytes;
-    end
-  end
+  cj_pob_cwin u_cwin (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cw_snap     (cw_snap),
+      .stg_ctl_flow(stg_flow[0]),
+      .stg_hf      (stg_pos[27:8]),
+      .stg_seg     (stg_seg),
+      .reg_act_bank(reg_act_bank),
+      .reg_cmt_busy(reg_cmt_busy),
+      .reg_cmt_hf  (reg_cmt_hf),
+      .ct_en       (ct_en),
+      .ct_ring     (ct_ring),
+      .ct_khf      (ct_khf),
+      .ct_seg      (ct_seg),
+      .ct_vbytes   (ct_vbytes),
+      .ct_ring_hf  (ct_ring_hf),
+      .crd_fc      (crd_fc),
+      .crd_sf      (crd_sf),
+      .crd_lf      (crd_lf),
+      .crd_run     (crd_run),
+      .cw_drop     (cw_drop),
+      .cw_code     (cw_code),
+      .cw_slot0    (cw_slot0),
+      .cw_lap0     (cw_lap0),
+      .cw_nbf      (cw_nbf),
+      .cw_vcount   (cw_vcount),
+      .cw_slots    (cw_slots),
+      .cw_ring     (cw_ring),
+      .cw_ring0    (cw_ring0),
+      .cw_pitch    (cw_pitch),
+      .cw_seg      (cw_seg),
+      .cw_vlen     (cw_vlen)
+  );
 
   // READ ENGINE
   wire        out_ram_req;
@@ -274,11 +398,12 @@ module cj_pob #(
       .ax_job_nbits(rd_job_nbits),
       .ax_job_hit  (rd_job_hit),
       .ax_job_done (rd_job_done),
-      .cr_job_valid(cr_job_q),
-      .cr_job_pop  (cr_job_pop),
-      .cr_job_bit  (19'd0),
-      .cr_job_nbits({4'd0, cr_nbytes_q, 3'd0}),
-      .cr_job_hit  (1'b0),
+      .cr_job_valid(crd_job_valid),
+      .cr_job_pop  (crd_job_pop),
+      .cr_job_bit  (crd_job_bit),
+      .cr_job_nbits(crd_job_nbits),
+      .cr_job_hit  (crd_job_hit),
+      .cr_job_done (crd_job_done),
       .out_ram_req (out_ram_req),
       .out_ram_addr(out_ram_addr),
       .out_ram_gnt (out_ram_gnt),
@@ -294,23 +419,20 @@ module cj_pob #(
   );
 
   // RING WRITER
-  wire              wr_vrd_req;
-  wire [VAL_AW-1:0] wr_vrd_addr;
-  wire              wr_vrd_gnt;
-  wire              wr_vwr_req;
-  wire [VAL_AW-1:0] wr_vwr_addr;
-  wire [       2:0] wr_vwr_data;
-  wire              wr_vwr_gnt;
-  wire              wr_ram_req;
-  wire              wr_ram_we;
-  wire [      12:0] wr_ram_addr;
-  wire [      63:0] wr_ram_wdata;
-  wire              wr_ram_gnt;
-  wire [      63:0] wr_ram_rdata;
-  wire              wr_ev_valid;
-  wire [       5:0] wr_ev_flow;
-  wire [       3:0] wr_ev_code;
-  wire              wr_ev_ready;
+  wire        wr_vrd_req;
+  wire        wr_vrd_gnt;
+  wire        wr_vwr_req;
+  wire        wr_vwr_gnt;
+  wire        wr_ram_req;
+  wire        wr_ram_we;
+  wire [12:0] wr_ram_addr;
+  wire [63:0] wr_ram_wdata;
+  wire        wr_ram_gnt;
+  wire [63:0] wr_ram_rdata;
+  wire        wr_ev_valid;
+  wire [ 5:0] wr_ev_flow;
+  wire [ 3:0] wr_ev_code;
+  wire        wr_ev_ready;
 
   cj_pob_wr u_wr (
       .clk           (clk),
@@ -333,14 +455,28 @@ module cj_pob #(
       .cfg_ring      (wr_cfg_ring),
       .cfg_nc        (wr_cfg_nc),
       .cfg_en        (wr_cfg_en),
+      .cw_snap       (cw_snap),
+      .cw_drop       (cw_drop),
+      .cw_code       (cw_code),
+      .cw_slot0      (cw_slot0),
+      .cw_lap0       (cw_lap0),
+      .cw_nbf        (cw_nbf),
+      .cw_vcount     (cw_vcount),
+      .cw_slots      (cw_slots),
+      .cw_ring       (cw_ring),
+      .cw_ring0      (cw_ring0),
+      .cw_pitch      (cw_pitch),
+      .cw_seg        (cw_seg),
+      .cw_vlen       (cw_vlen),
       .rd_f          (rd_f),
       .rd_sf         (rd_sf),
       .rd_lf         (rd_lf),
       .rd_run        (rd_run),
+      .wr_vctl       (wr_vctl),
       .wr_vrd_req    (wr_vrd_req),
       .wr_vrd_addr   (wr_vrd_addr),
       .wr_vrd_gnt    (wr_vrd_gnt),
-      .vrd_data      (vrd_data),
+      .vrd_data      (wr_vrd_data),
       .wr_vwr_req    (wr_vwr_req),
       .wr_vwr_addr   (wr_vwr_addr),
       .wr_vwr_data   (wr_vwr_data),
@@ -359,12 +495,24 @@ module cj_pob #(
 
   // VALIDITY RAM
   // The reader owns both ports when it needs them; the writer waits.
-  wire              val_wen = clr_busy || rd_vwr_en || wr_vwr_req;
+  // Control slots live in the control reader's own validity RAMs
+  wire              wr_ax_vrd_req = wr_vrd_req && !wr_vctl;
+  wire              wr_ax_vwr_req = wr_vwr_req && !wr_vctl;
+  reg               wr_vrd_ctl_q;
+  wire              val_wen = clr_busy || rd_vwr_en || wr_ax_vwr_req;
   wire [VAL_AW-1:0] val_waddr = clr_busy ? clr_addr : (rd_vwr_en ? rd_vwr_addr : wr_vwr_addr);
   wire [       2:0] val_wdata = (clr_busy || rd_vwr_en) ? 3'b000 : wr_vwr_data;
 
-  assign wr_vrd_gnt = !rd_vrd_en;
-  assign wr_vwr_gnt = !clr_busy && !rd_vwr_en;
+  assign wr_cv_rd_req = wr_vrd_req && wr_vctl;
+  assign wr_cv_wr_req = wr_vwr_req && wr_vctl;
+  assign wr_vrd_gnt   = wr_vctl ? wr_cv_rd_gnt : !rd_vrd_en;
+  assign wr_vwr_gnt   = wr_vctl ? wr_cv_wr_gnt : !clr_busy && !rd_vwr_en;
+
+  always @(posedge clk) begin
+    wr_vrd_ctl_q <= wr_vctl;
+  end
+
+  assign wr_vrd_data = wr_vrd_ctl_q ? cv_rdata : ax_vrd_data;
 
   cj_ram_dp #(
       .DW(3),
@@ -374,9 +522,9 @@ module cj_pob #(
       .wen  (val_wen),
       .waddr(val_waddr),
       .wdata(val_wdata),
-      .ren  (rd_vrd_en || wr_vrd_req),
+      .ren  (rd_vrd_en || wr_ax_vrd_req),
       .raddr(rd_vrd_en ? rd_vrd_addr : wr_vrd_addr),
-      .rdata(vrd_data)
+      .rdata(ax_vrd_data)
   );
 
   // RING RAM BANKS
@@ -431,22 +579,33 @@ module cj_pob #(
   assign wr_ram_rdata  = bank_rdata[arb_wr_bank];
 
   // FLOW EVENTS
-  reg  [5:0] fev_flow                                               [0:FEV_D-1];
-  reg  [3:0] fev_code                                               [0:FEV_D-1];
-  reg  [2:0] fev_rp;
-  reg  [2:0] fev_wp;
-  reg  [3:0] fev_cnt;
-  wire       fev_push = rd_ev_valid || (wr_ev_valid && wr_ev_ready);
-  wire       fev_pop = pob_fev_valid && reg_pob_fev_ready;
+  reg [5:0] fev_flow[0:FEV_D-1];
+  reg [3:0] fev_code[0:FEV_D-1];
+  reg [2:0] fev_rp;
+  reg [2:0] fev_wp;
+  reg [3:0] fev_cnt;
+  wire fev_push = rd_ev_valid || (crd_ev_valid && crd_ev_ready) || (wr_ev_valid && wr_ev_ready);
+  wire fev_pop = pob_fev_valid && reg_pob_fev_ready;
 
   // The reader cannot stall after stage 0, so it stops taking requests while its events might not fit.
-  assign rd_hold     = clr_busy || fev_cnt >= 4'd3;
-  assign wr_ev_ready = !rd_ev_valid && fev_cnt < 4'd3;
+  // The AxC reader goes first, then control LOST, then the writer.
+  assign rd_hold      = clr_busy || fev_cnt >= 4'd3;
+  assign crd_hold     = clr_busy || fev_cnt >= 4'd3;
+  assign crd_ev_ready = !rd_ev_valid && fev_cnt < 4'd3;
+  assign wr_ev_ready  = !rd_ev_valid && !crd_ev_valid && fev_cnt < 4'd3;
 
   always @(posedge clk) begin
     if (fev_push) begin
-      fev_flow[fev_wp] <= rd_ev_valid ? rd_ev_flow : wr_ev_flow;
-      fev_code[fev_wp] <= rd_ev_valid ? CJ_FEV_LOST : wr_ev_code;
+      if (rd_ev_valid) begin
+        fev_flow[fev_wp] <= rd_ev_flow;
+        fev_code[fev_wp] <= CJ_FEV_LOST;
+      end else if (crd_ev_valid) begin
+        fev_flow[fev_wp] <= {5'b10000, crd_ev_flow};
+        fev_code[fev_wp] <= CJ_FEV_LOST;
+      end else begin
+        fev_flow[fev_wp] <= wr_ev_flow;
+        fev_code[fev_wp] <= wr_ev_code;
+      end
     end
   end
 

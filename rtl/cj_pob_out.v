@@ -14,6 +14,7 @@ module cj_pob_out (
     input  wire [18:0] cr_job_bit,
     input  wire [11:0] cr_job_nbits,
     input  wire        cr_job_hit,
+    output wire        cr_job_done,
     output wire        out_ram_req,
     output wire [12:0] out_ram_addr,
     input  wire        out_ram_gnt,
@@ -71,6 +72,7 @@ module cj_pob_out (
   assign ld_bit       = jb_pick_ctrl ? cr_job_bit : ax_job_bit;
   assign ld_words     = ld_nbits[11:6] + {5'd0, ld_nbits[5:0] != 6'd0};
   assign ax_job_done  = tk_go && tk_last && !jb_ctrl;
+  assign cr_job_done  = tk_go && tk_last && jb_ctrl;
 
   // A hit reads one word more than it answers, so every answer word takes two RAM words
   always @(posedge clk or negedge rst_n) begin

@@ -21,10 +21,24 @@ module cj_pob_wr (
     input  wire [15:0] cfg_ring,
     input  wire [11:0] cfg_nc,
     input  wire        cfg_en,
+    output wire        cw_snap,
+    input  wire        cw_drop,
+    input  wire [ 3:0] cw_code,
+    input  wire [ 7:0] cw_slot0,
+    input  wire [ 1:0] cw_lap0,
+    input  wire [ 7:0] cw_nbf,
+    input  wire [ 7:0] cw_vcount,
+    input  wire [ 7:0] cw_slots,
+    input  wire [15:0] cw_ring,
+    input  wire [15:0] cw_ring0,
+    input  wire [15:0] cw_pitch,
+    input  wire [ 2:0] cw_seg,
+    input  wire [15:0] cw_vlen,
     input  wire [27:0] rd_f,
     input  wire [ 9:0] rd_sf,
     input  wire [ 1:0] rd_lf,
     input  wire        rd_run,
+    output wire        wr_vctl,
     output wire        wr_vrd_req,
     output wire [14:0] wr_vrd_addr,
     input  wire        wr_vrd_gnt,
@@ -87,7 +101,12 @@ module cj_pob_wr (
   reg             wr_bank;
   reg  [     8:0] wr_nbf;
   reg  [    15:0] wr_ring;
-  reg  [    11:0] wr_nc;
+  reg  [    15:0] wr_ring0;  // first run base, segment offset included
+  reg  [    15:0] wr_nc;  // slot pitch in bits
+  reg  [    15:0] wr_vlen;  // bits of one slot that must land before it is valid
+  reg  [    10:0] wr_slots;
+  reg  [     2:0] wr_seg;
+  reg             wr_ctl;  // VSD or Ctrl_AxC packet
   reg  [    11:0] wr_slot_raw;
   reg  [     9:0] wr_slot0;
   reg  [     1:0] wr_lap0;
@@ -97,7 +116,7 @@ module cj_pob_wr (
   reg             wr_quiet;  // dropped without an event
   // A ring lies inside 64 KB, so products and lengths of a valid configuration fit 19 bits
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [    21:0] wr_prod;
+  reg  [    25:0] wr_prod;
   reg  [    20:0] wr_total;
   reg  [    10:0] wr_to_end;
   reg  [     8:0] wr_n0;
@@ -167,6 +186,14 @@ module cj_pob_wr (
   wire [    12:0] v_word;
 
 
+  // AxC slots are N_c bits long; the length of a control slot comes from the window
+  wire [    15:0] s5_vlen = wr_ctl ? cw_vlen : wr_nc;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    24:0] wr_total_nx = wr_nbf * s5_vlen;  // 21 bits inside a 64 KB ring
+  wire [    24:0] wr_len0_nx = wr_n0 * wr_vlen;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign cw_snap = wr_state == S_IDLE && stg_valid;
+
   // CONFIGURATION LOOKUP
   assign wr_cfg_bank = wr_bank;
   assign wr_cfg_flow = wr_flow[4:0];
@@ -176,6 +203,7 @@ module cj_pob_wr (
     if (!rst_n) begin
       wr_state      <= S_IDLE;
       wr_flow       <= 6'd0;
+      wr_ctl        <= 1'b0;
       wr_sf         <= 10'd0;
       wr_lf         <= 2'd0;
       wr_run        <= 1'b0;
@@ -198,6 +226,7 @@ module cj_pob_wr (
         S_IDLE: begin
           if (stg_valid) begin
             wr_flow  <= stg_flow;
+            wr_ctl   <= stg_flow[5] && stg_flow[4:1] == 4'd0;
             wr_sf    <= rd_sf;
             wr_lf    <= rd_lf;
             wr_run   <= rd_run;
@@ -218,8 +247,11 @@ module cj_pob_wr (
         end
         S_D4: begin
           wr_drop  <= 1'b1;
-          wr_quiet <= wr_flow[5];
-          if (wr_flow[5] || !cfg_en || cfg_nc == 12'd0) begin
+          wr_quiet <= wr_flow[5] && !wr_ctl;
+          if (wr_ctl) begin
+            wr_drop <= cw_drop;
+            wr_code <= cw_code;
+          end else if (wr_flow[5] || !cfg_en || cfg_nc == 12'd0) begin
             wr_code <= CJ_FEV_EARLY;
           end else if (wr_d == 28'd0 || wr_d > CJ_POS_HALF) begin
             wr_code <= CJ_FEV_LATE;
@@ -351,9 +383,22 @@ module cj_pob_wr (
     end
 
     // S_D4: configuration of the packet
-    if (wr_state == S_D4) begin
-      wr_ring <= cfg_ring;
-      wr_nc   <= cfg_nc;
+    if (wr_state == S_D4 && wr_ctl) begin
+      wr_ring   <= cw_ring;
+      wr_ring0  <= cw_ring0;
+      wr_nc     <= cw_pitch;
+      wr_slots  <= {3'd0, cw_slots};
+      wr_seg    <= cw_seg;
+      wr_nbf    <= {1'b0, cw_nbf};
+      wr_slot0  <= {2'd0, cw_slot0};
+      wr_lap0   <= cw_lap0;
+      wr_vcount <= {1'b0, cw_vcount};
+    end else if (wr_state == S_D4) begin
+      wr_ring  <= cfg_ring;
+      wr_ring0 <= cfg_ring;
+      wr_nc    <= {4'd0, cfg_nc};
+      wr_slots <= cfg_d;
+      wr_seg   <= 3'd0;
       if (wr_slot_raw >= {1'b0, cfg_d}) begin
         wr_slot0 <= wr_slot_raw[9:0] - cfg_d[9:0];
         wr_lap0  <= wr_lf + 2'd1;
@@ -371,9 +416,10 @@ module cj_pob_wr (
 
     // S_D5: ring geometry
     if (wr_state == S_D5) begin
+      wr_vlen   <= s5_vlen;
       wr_prod   <= wr_slot0 * wr_nc;
-      wr_total  <= wr_nbf * wr_nc;
-      wr_to_end <= cfg_d - {1'b0, wr_slot0};
+      wr_total  <= wr_total_nx[20:0];
+      wr_to_end <= wr_slots - {1'b0, wr_slot0};
     end
 
     // S_VRD: first run length
@@ -381,13 +427,13 @@ module cj_pob_wr (
       wr_n0 <= wr_to_end < {2'b00, wr_nbf} ? wr_to_end[8:0] : wr_nbf;
     end
     if (wr_state == S_VRES) begin
-      wr_len0 <= wr_n0 * wr_nc;
+      wr_len0 <= wr_len0_nx[20:0];
     end
 
     // S_RS1: run parameters
     if (wr_state == S_RS1) begin
       if (!wr_second) begin
-        run_b     <= {wr_ring, 3'd0} + wr_prod[18:0];
+        run_b     <= {wr_ring0, 3'd0} + wr_prod[18:0];
         run_j     <= 21'd0;
         run_len   <= wr_len0;
         run_slot  <= wr_slot0;
@@ -426,10 +472,10 @@ module cj_pob_wr (
     // validity cursor
     if (wr_state == S_RS2) begin
       run_vslot <= run_slot;
-      run_vend  <= run_b + {7'd0, wr_nc} - 19'd1;
+      run_vend  <= run_b + {3'd0, wr_vlen} - 19'd1;
     end else if (v_step) begin
       run_vslot <= run_vslot + 10'd1;
-      run_vend  <= run_vend + {7'd0, wr_nc};
+      run_vend  <= run_vend + {3'd0, wr_nc};
     end
   end
 
@@ -564,13 +610,15 @@ module cj_pob_wr (
   assign v_skip = run_vbase + run_vi >= wr_vcount;
   assign v_step = v_eligible && (v_skip || wr_vwr_gnt);
 
+  // Control slots are addressed {flow, segment, slot}
+  assign wr_vctl = wr_ctl;
   assign wr_vwr_req = v_eligible && !v_skip;
-  assign wr_vwr_addr = {wr_flow[4:0], run_vslot};
+  assign wr_vwr_addr = wr_ctl ? {3'd0, wr_flow[0], wr_seg, run_vslot[7:0]} : {wr_flow[4:0], run_vslot};
   assign wr_vwr_data = {1'b1, run_lap};
 
   // DUPLICATE CHECK
   assign wr_vrd_req = wr_state == S_VRD;
-  assign wr_vrd_addr = {wr_flow[4:0], wr_slot0};
+  assign wr_vrd_addr = wr_ctl ? {3'd0, wr_flow[0], wr_seg, wr_slot0[7:0]} : {wr_flow[4:0], wr_slot0};
 
   assign wr_stg_release = wr_state == S_DONE && (!wr_ev_valid || wr_ev_ready);
 

@@ -38,6 +38,9 @@ ${CJ_ROOT}/rtl/cj_pob_stage.v
 ${CJ_ROOT}/rtl/cj_pob_wr.v
 ${CJ_ROOT}/rtl/cj_pob_rd.v
 ${CJ_ROOT}/rtl/cj_pob_out.v
+${CJ_ROOT}/rtl/cj_pob_ctab.v
+${CJ_ROOT}/rtl/cj_pob_cwin.v
+${CJ_ROOT}/rtl/cj_pob_crd.v
 ${CJ_ROOT}/rtl/cj_pob.v
 ${CJ_ROOT}/rtl/cj_bld.v
 ${CJ_ROOT}/rtl/cj_prs_rxq.v

@@ -38,6 +38,7 @@ module cj_trk #(
     output wire [  27:0] trk_iq_pos,
     output wire          trk_iq_bank,
     output wire          trk_resync,
+    output wire          trk_live,
     output wire          trk_hf_start,
     output wire [  19:0] trk_hf_label,
     output wire [  19:0] trk_ing_hf,
@@ -413,14 +414,14 @@ module cj_trk #(
       trk_cw_x_s2     <= trk_cw_next ? trk_nx_x : trk_x_s1;
       trk_cw_y_s2     <= trk_y_low;
       trk_cw_hf_s2    <= trk_cw_next ? trk_lin_next : trk_lin_head;
-      trk_iq_valid_s2 <= trk_take && (trk_iq_lanes != 8'd0);
+      trk_iq_valid_s2 <= trk_take && (trk_iq_lanes != 8'd0) && trk_live_now;
       trk_iq_mask_s2  <= trk_iq_lanes;
       trk_sof_s2      <= trk_sof;
       trk_sof_lane_s2 <= trk_sof_lane;
       trk_iq_pos_s2   <= trk_iq_next ? {trk_lin_next, trk_nx_x} : {trk_lin_head, trk_x_s1};
       trk_bank_s2     <= trk_bank_now;
       trk_resync_s2   <= trk_jump || trk_drop_lock;
-      trk_hfs_s2      <= trk_hfs;
+      trk_hfs_s2      <= trk_hfs && trk_live_now;
       trk_hf_label_s2 <= trk_hf_new;
       if (trk_hfs) begin
         trk_tod_q    <= tod;
@@ -432,6 +433,21 @@ module cj_trk #(
 
   always @(posedge clk) begin
     trk_data_s2 <= trk_data_s1;
+  end
+
+  // LIVE FLAG
+  // IQ and hyperframe starts go out only from the first hyperframe whose BFN
+  // is known, so that no timestamp or egress start carries a counted BFN.
+  reg trk_live_q;
+  wire trk_go_live = (trk_hfs_adv && (trk_rx_ready || trk_bfn_known)) || (trk_lock && trk_bfn_known);
+  wire trk_live_now = !(trk_jump || trk_drop_lock) && (trk_live_q || trk_go_live);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_live_q <= 1'b0;
+    end else begin
+      trk_live_q <= trk_live_now;
+    end
   end
 
   assign trk_cw_valid    = trk_cw_valid_s2;
@@ -449,6 +465,7 @@ module cj_trk #(
   assign trk_iq_pos      = trk_iq_pos_s2;
   assign trk_iq_bank     = trk_bank_s2;
   assign trk_resync      = trk_resync_s2;
+  assign trk_live        = trk_live_q;
   assign trk_hf_start    = trk_hfs_s2;
   assign trk_hf_label    = trk_hf_label_s2;
   assign trk_ing_hf      = trk_lin_q;

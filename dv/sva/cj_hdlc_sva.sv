@@ -100,10 +100,12 @@ module cj_hdlc_tx_sva (
     input logic        bld_cm_take
 );
 
+  // Before the first frame an empty line queue reads as idle flags, which is
+  // harmless. From the first frame on, a take must find a line byte.
   logic lq_started;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) lq_started <= 1'b0;
-    else if (lq_cnt != 6'd0) lq_started <= 1'b1;
+    else if (g_phase != 2'd0) lq_started <= 1'b1;
   end
 
   // INPUT HANDSHAKE
@@ -134,7 +136,6 @@ module cj_hdlc_tx_sva (
   a_line_queue :
   assert property (@(posedge clk) disable iff (!rst_n) lq_cnt <= 6'd32);
 
-  // Once line bytes flow, a take never finds the queue empty
   a_line_underrun :
   assert property (@(posedge clk) disable iff (!rst_n) lq_started && bld_cm_take |-> lq_cnt != 6'd0);
 

@@ -59,7 +59,30 @@ module cj_pob_sva (
     input logic        ra0_same,
     input logic [ 3:0] rd_pend,
     input logic [ 2:0] q_cnt,
-    input logic        ra3_v
+    input logic        ra3_v,
+    // control path internals
+    input logic        bld_cr_ctrl,
+    input logic        bld_org_valid,
+    input logic [12:0] bld_cr_boff,
+    input logic        bld_cr_bank,
+    input logic        pob_cr_last,
+    input logic        wr_ctl,
+    input logic [19:0] cw_d,
+    input logic [ 7:0] cw_kef,
+    input logic [ 7:0] cw_rh,
+    input logic        c0_fire,
+    input logic        c0_same,
+    input logic [ 3:0] crd_pend,
+    input logic        crd_job_done,
+    input logic [ 2:0] crd_q_cnt,
+    input logic        crd_c4_v,
+    input logic [ 2:0] crd_ev_cnt,
+    input logic        crd_ev_push,
+    input logic [ 1:0] crd_clr,
+    input logic        wr_cv_wr_req,
+    input logic        wr_cv_wr_gnt,
+    input logic        wr_cv_wr_par,
+    input logic        wr_vctl
 );
 
   localparam logic [3:0] WR_S_VRD = 4'd6;  // state encoding of cj_pob_wr
@@ -98,7 +121,17 @@ module cj_pob_sva (
       bld_cr_pos
   ) && $stable(
       bld_cr_nbytes
+  ) && $stable(
+      bld_cr_ctrl
+  ) && $stable(
+      bld_cr_boff
+  ) && $stable(
+      bld_cr_bank
   ));
+
+  a_cr_req_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bld_cr_valid |-> bld_cr_nbytes != 0 && bld_cr_nbytes <= 20);
 
   a_fev_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -132,14 +165,41 @@ module cj_pob_sva (
   // An accepted packet starts strictly after f and ends before f + D.
   a_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wr_state == WR_S_VRD |-> wr_d != 0 && wr_d[27:11] == 0 && {1'b0, wr_d[10:0]} + {3'd0, wr_nbf} <= {1'b0, cfg_d});
+    wr_state == WR_S_VRD && !wr_ctl |-> wr_d != 0 && wr_d[27:11] == 0 && {1'b0, wr_d[10:0]} + {3'd0, wr_nbf} <= {1'b0, cfg_d});
 
   // The reader moves to a new position only after every read of the old one has gone to the RAM.
   a_advance_after_reads :
   assert property (@(posedge clk) disable iff (!rst_n) ra0_fire && !ra0_same |-> rd_pend == 0);
 
+  // An accepted control packet starts strictly after fc and ends before fc + RING_HF.
+  a_ctl_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_state == WR_S_VRD && wr_ctl |-> cw_d != 0 && cw_d[19:9] == 0 && {1'b0, cw_d[8:0]} + {2'b00, cw_kef} <= {2'b00, cw_rh});
+
+  a_ctl_advance_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) c0_fire && !c0_same |-> crd_pend == 0);
+
+  a_ctl_pend_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) crd_job_done |-> crd_pend != 0);
+
+  a_ctl_job_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) crd_q_cnt <= QD && !(crd_c4_v && crd_q_cnt == QD));
+
+  a_ctl_ev_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) crd_ev_cnt <= 4 && !(crd_ev_push && crd_ev_cnt == 4));
+
+  // The writer never sets a control slot in the cycle the reader clears one in the same RAM.
+  a_ctl_val_write_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_cv_wr_req && wr_cv_wr_gnt |-> !crd_clr[wr_cv_wr_par]);
+
+  a_ctl_val_routed :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_cv_wr_req |-> wr_vctl);
+
   a_f_moves_on_fire :
-  assert property (@(posedge clk) disable iff (!rst_n) !ra0_fire |=> $stable(rd_f));
+  assert property (@(posedge clk) disable iff (!rst_n) !ra0_fire && !bld_org_valid |=> $stable(
+      rd_f
+  ));
 
   // RAM SHARING
   // Reader and writer never use one bank in the same cycle, so no bypass is needed.
@@ -172,6 +232,17 @@ module cj_pob_sva (
 
   a_ax_miss_zero :
   assert property (@(posedge clk) disable iff (!rst_n) pob_ax_valid && !pob_ax_hit |-> pob_ax_data == 64'd0);
+
+  // Every accepted control request is answered once, in order.
+  int cr_open;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cr_open <= 0;
+    else
+      cr_open <= cr_open + int'(bld_cr_valid && pob_cr_ready) - int'(pob_cr_valid && pob_cr_last);
+  end
+
+  a_cr_answer_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) cr_open >= 0 && cr_open <= 10);
 
   a_cr_miss_zero :
   assert property (@(posedge clk) disable iff (!rst_n) pob_cr_valid && !pob_cr_hit |-> pob_cr_data == 64'd0);
@@ -235,5 +306,27 @@ bind cj_pob cj_pob_sva u_pob_sva (
     .ra0_same         (u_rd.ra0_same),
     .rd_pend          (u_rd.rd_pend),
     .q_cnt            (u_rd.q_cnt),
-    .ra3_v            (u_rd.ra3_v)
+    .ra3_v            (u_rd.ra3_v),
+    .bld_cr_ctrl      (bld_cr_ctrl),
+    .bld_org_valid    (bld_org_valid),
+    .bld_cr_boff      (bld_cr_boff),
+    .bld_cr_bank      (bld_cr_bank),
+    .pob_cr_last      (pob_cr_last),
+    .wr_ctl           (u_wr.wr_ctl),
+    .cw_d             (u_cwin.s3_d),
+    .cw_kef           (u_cwin.s3_kef),
+    .cw_rh            (u_cwin.s3_rh),
+    .c0_fire          (u_crd.c0_fire),
+    .c0_same          (u_crd.c0_same),
+    .crd_pend         (u_crd.pend),
+    .crd_job_done     (crd_job_done),
+    .crd_q_cnt        (u_crd.q_cnt),
+    .crd_c4_v         (u_crd.c4_v),
+    .crd_ev_cnt       (u_crd.ev_cnt),
+    .crd_ev_push      (u_crd.ev_push),
+    .crd_clr          (u_crd.c4_clr),
+    .wr_cv_wr_req     (wr_cv_wr_req),
+    .wr_cv_wr_gnt     (wr_cv_wr_gnt),
+    .wr_cv_wr_par     (wr_vwr_addr[8]),
+    .wr_vctl          (wr_vctl)
 );

@@ -167,8 +167,10 @@
         bf_len = 16 * cfg[l].cwb;
         fr_acc[l] = fr_acc[l] + longint'(bf_len) * 1000;
         if (fr_acc[l] >= longint'(bf_period_milli) * bb) begin
-          bit [63:0] beat = '0;
-          longint p = fr_pos[l];
+          bit [63:0] beat;
+          longint p;
+          beat = '0;
+          p = fr_pos[l];
           fr_acc[l] -= longint'(bf_period_milli) * bb;
           fi_hfn[8*l+:8] <= 8'((p / 256) % 150);
           fi_bf[8*l+:8] <= 8'(p % 256);
@@ -282,6 +284,9 @@
     end
   endtask
 
+  // Egress comparison stops when the far end is frozen at the end of a test
+  bit eg_compare = 1;
+
   task automatic check_bf(int l, longint e, bf_bytes_t got);
     bf_bytes_t bytes;
     bf_bytes_t care;
@@ -296,7 +301,7 @@
         end
       end
     end
-    if (!known) return;
+    if (!known || !eg_compare) return;
     eg_compared[l]++;
     if (((got ^ bytes) & care) != '0) begin
       for (int j = 0; j < 16 * cfg[l].cwb; j++) begin

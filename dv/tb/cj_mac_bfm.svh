@@ -36,7 +36,8 @@
 
   always @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
-      bit stalled = longint'(cycle) < stall_until[p];
+      bit stalled;
+      stalled = longint'(cycle) < stall_until[p];
       if (tx_tvalid[p] && tx_tready[p]) begin
         for (int j = 0; j < 8; j++) begin
           if (tx_tkeep[8*p+j]) tx_cur[p].data.push_back(tx_tdata[64*p+8*j+:8]);
@@ -54,7 +55,8 @@
 
       // Failure triggers look at the beat shown in this cycle
       if (fail_mode[p] != 0 && tx_tvalid[p]) begin
-        bit mid = tx_beats[p] >= 2 && !tx_tlast[p];
+        bit mid;
+        mid = tx_beats[p] >= 2 && !tx_tlast[p];
         if ((fail_mode[p] == 1 && mid) || (fail_mode[p] == 2 && mid) || (fail_mode[p] == 3 && tx_tlast[p] && tx_beats[p] >= 2)) begin
           $display("port %0d: failure %0d injected at beat %0d", p, fail_mode[p], tx_beats[p]);
           fail_cycle[p] = longint'(cycle);
@@ -139,8 +141,10 @@
         model_rx(p, rx_cur[p].data);
       end
       if (rx_busy[p] && rx_tready[p]) begin
-        bit [63:0] data = '0;
-        bit [7:0] keep = '0;
+        bit [63:0] data;
+        bit [7:0] keep;
+        data = '0;
+        keep = '0;
         for (int j = 0; j < 8; j++) begin
           if (rx_idx[p] < rx_cur[p].data.size()) begin
             data[8*j+:8] = rx_cur[p].data[rx_idx[p]];

@@ -1,4 +1,4 @@
-  // TEST HELPERS
+  // COMMON TEST STEPS
   task automatic run_hyperframes(int l, int count);
     longint target = ingress_bf_count[l] + longint'(count) * 256;
     while (ingress_bf_count[l] < target) @(posedge clk);
@@ -55,6 +55,7 @@
 
   // Freeze the far end so that arrival counts and DUT counters agree
   task automatic freeze_far_end();
+    eg_compare = 0;
     rx_hold = 1;
     repeat (1500) @(posedge clk);
   endtask

@@ -572,6 +572,13 @@ module tb_hdlc;
     repeat (cycles) @(negedge clk);
   endtask
 
+  // Closes the frame in flight before a configuration change
+  task automatic flush_line();
+    repeat (2) put_flag();
+    feed_line();
+    drain(600);
+  endtask
+
   // PHASES
   task automatic run_random(input int frames);
     for (int f = 0; f < frames; f++) begin
@@ -614,7 +621,7 @@ module tb_hdlc;
     // Random frames, LSB first, with backpressure
     ready_pct = 70;
     run_random(60);
-    drain(400);
+    flush_line();
 
     // MSB first and a segment size off the word grid
     set_cfg(1'b1, 100, 2000);
@@ -632,8 +639,7 @@ module tb_hdlc;
       for (int i = 0; i < n; i++) line.push_back(1'b0);
       put_flag();
     end
-    feed_line();
-    drain(400);
+    flush_line();
 
     // Overlong frames
     set_cfg(1'b0, 64, 200);
@@ -642,8 +648,7 @@ module tb_hdlc;
     put_frame(8 * 200, 0);
     put_frame(8 * 201 + 1, 0);
     put_frame(8 * 100 + 5, 0);
-    feed_line();
-    drain(400);
+    flush_line();
 
     // Resync inside a frame
     set_cfg(1'b0, 64, 2000);

@@ -1,0 +1,66 @@
+# LIBRARIES AND NETLIST
+foreach lib $::env(CJ_WC_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(CJ_NETLIST)
+link_design $::env(DESIGN_NAME)
+read_sdc $::env(CJ_SDC)
+
+# Reset nets stay unbuffered until placement, so recovery and removal
+# checks are left to the placed design and only data pins are timed here.
+set sta_recovery_removal_checks_enabled 0
+
+set report_dir $::env(CJ_REPORT_DIR)
+
+# SUMMARY
+set summary [open $report_dir/wc_summary.rpt w]
+foreach clock {clk pclk} {
+  if {[llength [get_clocks -quiet $clock]]} {
+    set path [find_timing_paths -path_delay max -group_path_count 1 -to [get_clocks $clock]]
+    if {[llength $path]} {
+      puts $summary [format "worst setup slack %-5s %10.1f ps" $clock [get_property [lindex $path 0] slack]]
+    }
+  }
+}
+puts $summary [format "worst setup slack all   %10.1f ps" [worst_slack -max]]
+puts $summary [format "total negative slack    %10.1f ps" [total_negative_slack -max]]
+puts $summary [format "failing endpoints       %10d" [llength [find_timing_paths -path_delay max -group_path_count 100000 -slack_max 0]]]
+close $summary
+
+# PATHS
+report_checks -path_delay max -group_path_count 10 -format end > $report_dir/wc_setup_end.rpt
+report_checks -path_delay max -group_path_count 10 -fields {fanout cap slew} -digits 1 > $report_dir/wc_setup_paths.rpt
+report_checks -path_delay min -group_path_count 10 -format end > $report_dir/wc_hold_end.rpt
+
+# AREA BY TOP-LEVEL UNIT
+set unit_cells [dict create]
+set unit_area [dict create]
+foreach inst [get_cells -hierarchical *] {
+  set lib_cell [get_property $inst liberty_cell]
+  if {$lib_cell eq ""} {
+    continue
+  }
+  set unit [lindex [split [get_full_name $inst] /] 0]
+  if {$unit eq [get_full_name $inst]} {
+    set unit (top)
+  }
+  dict incr unit_cells $unit
+  if {![dict exists $unit_area $unit]} {
+    dict set unit_area $unit 0.0
+  }
+  dict set unit_area $unit [expr {[dict get $unit_area $unit] + [get_property $lib_cell area]}]
+}
+
+set area_report [open $report_dir/unit_area.rpt w]
+set total_cells 0
+set total_area 0.0
+puts $area_report [format "%-28s %10s %14s" unit cells "area (um2)"]
+foreach unit [lsort [dict keys $unit_cells]] {
+  set cells [dict get $unit_cells $unit]
+  set area [dict get $unit_area $unit]
+  incr total_cells $cells
+  set total_area [expr {$total_area + $area}]
+  puts $area_report [format "%-28s %10d %14.1f" $unit $cells $area]
+}
+puts $area_report [format "%-28s %10d %14.1f" total $total_cells $total_area]
+close $area_report
