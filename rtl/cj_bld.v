@@ -403,7 +403,7 @@ module cj_bld #(
 
   // The playout reader takes its origin from the start label, before the first read
   assign bld_org_valid = tl_load;
-  assign bld_org_pos   = {tl_hf, 8'd0};
-  assign bld_ev  = {gen_ev_hf, gen_ev_underrun};
+  assign bld_org_pos = {tl_hf, 8'd0};
+  assign bld_ev = {gen_ev_hf, gen_ev_underrun};
 
 endmodule

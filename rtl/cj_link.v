@@ -3,115 +3,115 @@
 module cj_link #(
     parameter LINK = 0
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // FRAMER INGRESS
-    input  wire                        fi_valid,
-    input  wire [63:0]                 fi_data,
-    input  wire [7:0]                  fi_hfn,
-    input  wire [7:0]                  fi_bf,
-    input  wire [8:0]                  fi_offset,
+    input wire        fi_valid,
+    input wire [63:0] fi_data,
+    input wire [ 7:0] fi_hfn,
+    input wire [ 7:0] fi_bf,
+    input wire [ 8:0] fi_offset,
 
     // FRAMER EGRESS
-    input  wire                        fo_ready,
-    output wire                        fo_valid,
-    output wire [63:0]                 fo_data,
-    output wire [7:0]                  fo_hfn,
-    output wire [7:0]                  fo_bf,
-    output wire [8:0]                  fo_offset,
+    input  wire        fo_ready,
+    output wire        fo_valid,
+    output wire [63:0] fo_data,
+    output wire [ 7:0] fo_hfn,
+    output wire [ 7:0] fo_bf,
+    output wire [ 8:0] fo_offset,
 
     // FAST C&M FRAMES
-    input  wire                        fci_valid,
-    input  wire [7:0]                  fci_data,
-    input  wire                        fci_last,
-    input  wire                        fci_error,
-    output wire                        fco_valid,
-    input  wire                        fco_ready,
-    output wire [7:0]                  fco_data,
-    output wire                        fco_last,
-    output wire                        fco_error,
+    input  wire       fci_valid,
+    input  wire [7:0] fci_data,
+    input  wire       fci_last,
+    input  wire       fci_error,
+    output wire       fco_valid,
+    input  wire       fco_ready,
+    output wire [7:0] fco_data,
+    output wire       fco_last,
+    output wire       fco_error,
 
-    input  wire [63:0]                 tod,
+    input wire [63:0] tod,
 
     // CONFIGURATION
-    input  wire [1023:0]               reg_lcfg_b0,
-    input  wire [1023:0]               reg_lcfg_b1,
-    input  wire                        reg_act_bank,
-    input  wire                        reg_cmt_busy,
-    input  wire [19:0]                 reg_cmt_hf,
-    input  wire                        reg_tbl_we,
-    input  wire                        reg_tbl_re,
-    input  wire [1:0]                  reg_tbl_link,
-    input  wire [11:0]                 reg_tbl_addr,
-    input  wire [31:0]                 reg_tbl_wdata,
-    input  wire                        reg_tbl_bank,
-    output wire [31:0]                 lnk_tbl_rdata,
-    input  wire [23:0]                 reg_reorder_wait,
+    input  wire [1023:0] reg_lcfg_b0,
+    input  wire [1023:0] reg_lcfg_b1,
+    input  wire          reg_act_bank,
+    input  wire          reg_cmt_busy,
+    input  wire [  19:0] reg_cmt_hf,
+    input  wire          reg_tbl_we,
+    input  wire          reg_tbl_re,
+    input  wire [   1:0] reg_tbl_link,
+    input  wire [  11:0] reg_tbl_addr,
+    input  wire [  31:0] reg_tbl_wdata,
+    input  wire          reg_tbl_bank,
+    output wire [  31:0] lnk_tbl_rdata,
+    input  wire [  23:0] reg_reorder_wait,
 
     // STATUS AND EVENTS
-    output wire [63:0]                 trk_tod_cap,
-    output wire [19:0]                 trk_tod_hf,
-    output wire [19:0]                 trk_ing_hf,
-    output wire                        trk_bank,
-    output wire [19:0]                 bld_egr_hf,
-    output wire                        bld_bank,
-    output wire                        bld_run,
-    output wire [23:0]                 lnk_ev,
-    output wire                        pkt_fev_valid,
-    output wire [5:0]                  pkt_fev_flow,
-    output wire [3:0]                  pkt_fev_code,
-    input  wire                        reg_pkt_fev_ready,
-    output wire                        pob_fev_valid,
-    output wire [5:0]                  pob_fev_flow,
-    output wire [3:0]                  pob_fev_code,
-    input  wire                        reg_pob_fev_ready,
+    output wire [63:0] trk_tod_cap,
+    output wire [19:0] trk_tod_hf,
+    output wire [19:0] trk_ing_hf,
+    output wire        trk_bank,
+    output wire [19:0] bld_egr_hf,
+    output wire        bld_bank,
+    output wire        bld_run,
+    output wire [23:0] lnk_ev,
+    output wire        pkt_fev_valid,
+    output wire [ 5:0] pkt_fev_flow,
+    output wire [ 3:0] pkt_fev_code,
+    input  wire        reg_pkt_fev_ready,
+    output wire        pob_fev_valid,
+    output wire [ 5:0] pob_fev_flow,
+    output wire [ 3:0] pob_fev_code,
+    input  wire        reg_pob_fev_ready,
 
     // TO THE SCHEDULER
-    output wire                        pkt_desc_valid,
-    input  wire                        sch_desc_ready,
-    output wire [5:0]                  pkt_desc_flow,
-    output wire [7:0]                  pkt_desc_page,
-    output wire [10:0]                 pkt_desc_len,
-    output wire                        pkt_desc_fcs,
-    output wire [8:0]                  axg_next_close,
-    input  wire                        sch_shed,
-    input  wire [1:0]                  sch_rd_req,
-    input  wire [23:0]                 sch_rd_addr,
-    output wire [1:0]                  pkt_rd_gnt,
-    output wire [1:0]                  pkt_rd_valid,
-    output wire [127:0]                pkt_rd_data,
-    output wire [7:0]                  pkt_rd_next,
-    input  wire [1:0]                  sch_free_valid,
-    input  wire [15:0]                 sch_free_page,
-    output wire [1:0]                  pkt_free_ready,
+    output wire         pkt_desc_valid,
+    input  wire         sch_desc_ready,
+    output wire [  5:0] pkt_desc_flow,
+    output wire [  7:0] pkt_desc_page,
+    output wire [ 10:0] pkt_desc_len,
+    output wire         pkt_desc_fcs,
+    output wire [  8:0] axg_next_close,
+    input  wire         sch_shed,
+    input  wire [  1:0] sch_rd_req,
+    input  wire [ 23:0] sch_rd_addr,
+    output wire [  1:0] pkt_rd_gnt,
+    output wire [  1:0] pkt_rd_valid,
+    output wire [127:0] pkt_rd_data,
+    output wire [  7:0] pkt_rd_next,
+    input  wire [  1:0] sch_free_valid,
+    input  wire [ 15:0] sch_free_page,
+    output wire [  1:0] pkt_free_ready,
 
     // FROM THE PARSERS
-    input  wire                        prs_pb_valid,
-    output wire                        pob_pb_ready,
-    input  wire [63:0]                 prs_pb_data,
-    input  wire [3:0]                  prs_pb_count,
-    input  wire                        prs_pb_first,
-    input  wire                        prs_pb_last,
-    input  wire [5:0]                  prs_pb_flow,
-    input  wire [27:0]                 prs_pb_pos,
-    input  wire [7:0]                  prs_pb_seg,
-    output wire [27:0]                 pob_rd_pos,
-    input  wire                        prs_cm_valid,
-    output wire                        hdo_cm_ready,
-    input  wire [63:0]                 prs_cm_data,
-    input  wire [3:0]                  prs_cm_count,
-    input  wire                        prs_cm_first,
-    input  wire                        prs_cm_last,
-    input  wire [30:0]                 prs_cm_seq,
-    input  wire                        prs_cm_end,
-    input  wire                        prs_cm_abort,
-    input  wire [2:0]                  prs_cm_last_bits,
-    input  wire                        prs_fc_valid,
-    output wire                        fco_fc_ready,
-    input  wire [63:0]                 prs_fc_data,
-    input  wire [3:0]                  prs_fc_count,
-    input  wire                        prs_fc_last
+    input  wire        prs_pb_valid,
+    output wire        pob_pb_ready,
+    input  wire [63:0] prs_pb_data,
+    input  wire [ 3:0] prs_pb_count,
+    input  wire        prs_pb_first,
+    input  wire        prs_pb_last,
+    input  wire [ 5:0] prs_pb_flow,
+    input  wire [27:0] prs_pb_pos,
+    input  wire [ 7:0] prs_pb_seg,
+    output wire [27:0] pob_rd_pos,
+    input  wire        prs_cm_valid,
+    output wire        hdo_cm_ready,
+    input  wire [63:0] prs_cm_data,
+    input  wire [ 3:0] prs_cm_count,
+    input  wire        prs_cm_first,
+    input  wire        prs_cm_last,
+    input  wire [30:0] prs_cm_seq,
+    input  wire        prs_cm_end,
+    input  wire        prs_cm_abort,
+    input  wire [ 2:0] prs_cm_last_bits,
+    input  wire        prs_fc_valid,
+    output wire        fco_fc_ready,
+    input  wire [63:0] prs_fc_data,
+    input  wire [ 3:0] prs_fc_count,
+    input  wire        prs_fc_last
 );
 
   // Shared constants, most of which other units use
@@ -122,38 +122,38 @@ module cj_link #(
   // TRACKER TO DEMUX AND GATHER
   wire        trk_cw_valid;
   wire [63:0] trk_cw_data;
-  wire [7:0]  trk_cw_mask;
-  wire [7:0]  trk_cw_x;
-  wire [4:0]  trk_cw_y;
+  wire [ 7:0] trk_cw_mask;
+  wire [ 7:0] trk_cw_x;
+  wire [ 4:0] trk_cw_y;
   wire [19:0] trk_cw_hf;
   wire        trk_cw_bank;
   wire        trk_iq_valid;
   wire [63:0] trk_iq_data;
-  wire [7:0]  trk_iq_mask;
+  wire [ 7:0] trk_iq_mask;
   wire        trk_iq_sof;
-  wire [2:0]  trk_iq_sof_lane;
+  wire [ 2:0] trk_iq_sof_lane;
   wire [27:0] trk_iq_pos;
   wire        trk_iq_bank;
   wire        trk_resync;
   wire        trk_live;
   wire        trk_hf_start;
   wire [19:0] trk_hf_label;
-  wire [3:0]  trk_ev;
+  wire [ 3:0] trk_ev;
 
   // DEMUX
   wire        cwd_sw_valid;
-  wire [3:0]  cwd_sw_class;
-  wire [7:0]  cwd_sw_byte;
+  wire [ 3:0] cwd_sw_class;
+  wire [ 7:0] cwd_sw_byte;
   wire [19:0] cwd_sw_hf;
   wire        cwd_cm_valid;
   wire [63:0] cwd_cm_data;
-  wire [3:0]  cwd_cm_count;
+  wire [ 3:0] cwd_cm_count;
   wire        cwd_cm_bank;
   wire        cwd_cb_valid;
   wire        pkt_cb_ready;
   wire        cwd_cb_ctrl;
   wire [63:0] cwd_cb_data;
-  wire [3:0]  cwd_cb_count;
+  wire [ 3:0] cwd_cb_count;
   wire        cwd_cb_hfs;
   wire [19:0] cwd_cb_hf;
   wire        cwd_cb_bank;
@@ -163,37 +163,37 @@ module cj_link #(
   wire        hdi_valid;
   wire        pkt_hdi_ready;
   wire [63:0] hdi_data;
-  wire [3:0]  hdi_count;
+  wire [ 3:0] hdi_count;
   wire        hdi_last;
   wire        hdi_drop;
   wire        hdi_end;
   wire        hdi_abort;
-  wire [2:0]  hdi_last_bits;
+  wire [ 2:0] hdi_last_bits;
   wire        hdi_bank;
-  wire [3:0]  hdi_ev;
+  wire [ 3:0] hdi_ev;
 
   // FAST C&M INGRESS
   wire        fci_pk_valid;
   wire        pkt_fci_ready;
   wire [63:0] fci_pk_data;
-  wire [3:0]  fci_pk_count;
+  wire [ 3:0] fci_pk_count;
   wire        fci_pk_last;
   wire        fci_pk_drop;
-  wire [2:0]  fci_ev;
+  wire [ 2:0] fci_ev;
 
   // GATHER
   wire        axg_valid;
   wire        pkt_axg_ready;
-  wire [4:0]  axg_flow;
+  wire [ 4:0] axg_flow;
   wire [63:0] axg_data;
-  wire [3:0]  axg_count;
+  wire [ 3:0] axg_count;
   wire        axg_last;
   wire [27:0] axg_pos;
   wire        axg_bank;
   wire [31:0] axg_tbl_rdata;
 
   // PACKETIZER
-  wire [2:0]  pkt_ev;
+  wire [ 2:0] pkt_ev;
   wire [31:0] pkt_tbl_rdata;
 
   // BUILDER, SCATTER, PLAYOUT BUFFER, HDLC TRANSMIT
@@ -207,7 +207,7 @@ module cj_link #(
   wire        axs_iq_last;
   wire        axs_rd_valid;
   wire        pob_ax_ready;
-  wire [4:0]  axs_rd_flow;
+  wire [ 4:0] axs_rd_flow;
   wire [27:0] axs_rd_pos;
   wire        axs_rd_bank;
   wire        pob_ax_valid;
@@ -219,17 +219,17 @@ module cj_link #(
   wire        bld_cr_ctrl;
   wire [27:0] bld_cr_pos;
   wire [12:0] bld_cr_boff;
-  wire [4:0]  bld_cr_nbytes;
+  wire [ 4:0] bld_cr_nbytes;
   wire        bld_cr_bank;
   wire        pob_cr_valid;
   wire [63:0] pob_cr_data;
   wire        pob_cr_last;
   wire        pob_cr_hit;
-  wire [7:0]  hdo_byte;
+  wire [ 7:0] hdo_byte;
   wire        bld_cm_take;
-  wire [3:0]  fco_ev;
-  wire [2:0]  hdo_ev;
-  wire [1:0]  bld_ev;
+  wire [ 3:0] fco_ev;
+  wire [ 2:0] hdo_ev;
+  wire [ 1:0] bld_ev;
   wire        bld_org_valid;
   wire [27:0] bld_org_pos;
 
@@ -259,7 +259,7 @@ module cj_link #(
   assign lnk_ev[CJ_LEV_BLD_HF]       = bld_ev[1];
   assign lnk_ev[CJ_LEV_CMT_REFUSED]  = 1'b0;
 
-  assign lnk_tbl_rdata = cwd_tbl_rdata | axg_tbl_rdata | pkt_tbl_rdata;
+  assign lnk_tbl_rdata               = cwd_tbl_rdata | axg_tbl_rdata | pkt_tbl_rdata;
 
   // MAPPER DIRECTION
 

@@ -1,69 +1,69 @@
 // Cheongju-RoE: four CPRI links over two RoE Ethernet ports
 
 module cj_roe_top (
-    input  wire         clk,
-    input  wire         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // FRAMER INGRESS, link L in slice L
-    input  wire [3:0]   fi_valid,
-    input  wire [255:0] fi_data,
-    input  wire [31:0]  fi_hfn,
-    input  wire [31:0]  fi_bf,
-    input  wire [35:0]  fi_offset,
+    input wire [  3:0] fi_valid,
+    input wire [255:0] fi_data,
+    input wire [ 31:0] fi_hfn,
+    input wire [ 31:0] fi_bf,
+    input wire [ 35:0] fi_offset,
 
     // FRAMER EGRESS
-    input  wire [3:0]   fo_ready,
-    output wire [3:0]   fo_valid,
+    input  wire [  3:0] fo_ready,
+    output wire [  3:0] fo_valid,
     output wire [255:0] fo_data,
-    output wire [31:0]  fo_hfn,
-    output wire [31:0]  fo_bf,
-    output wire [35:0]  fo_offset,
+    output wire [ 31:0] fo_hfn,
+    output wire [ 31:0] fo_bf,
+    output wire [ 35:0] fo_offset,
 
     // FAST C&M FRAMES
-    input  wire [3:0]   fci_valid,
-    input  wire [31:0]  fci_data,
-    input  wire [3:0]   fci_last,
-    input  wire [3:0]   fci_error,
-    output wire [3:0]   fco_valid,
-    input  wire [3:0]   fco_ready,
-    output wire [31:0]  fco_data,
-    output wire [3:0]   fco_last,
-    output wire [3:0]   fco_error,
+    input  wire [ 3:0] fci_valid,
+    input  wire [31:0] fci_data,
+    input  wire [ 3:0] fci_last,
+    input  wire [ 3:0] fci_error,
+    output wire [ 3:0] fco_valid,
+    input  wire [ 3:0] fco_ready,
+    output wire [31:0] fco_data,
+    output wire [ 3:0] fco_last,
+    output wire [ 3:0] fco_error,
 
     // ETHERNET TX, port P in slice P
     output wire [127:0] tx_tdata,
-    output wire [15:0]  tx_tkeep,
-    output wire [1:0]   tx_tlast,
-    output wire [1:0]   tx_tuser,
-    output wire [1:0]   tx_tvalid,
-    input  wire [1:0]   tx_tready,
+    output wire [ 15:0] tx_tkeep,
+    output wire [  1:0] tx_tlast,
+    output wire [  1:0] tx_tuser,
+    output wire [  1:0] tx_tvalid,
+    input  wire [  1:0] tx_tready,
 
     // ETHERNET RX
     input  wire [127:0] rx_tdata,
-    input  wire [15:0]  rx_tkeep,
-    input  wire [1:0]   rx_tlast,
-    input  wire [1:0]   rx_tuser,
-    input  wire [1:0]   rx_tvalid,
-    output wire [1:0]   rx_tready,
-    input  wire [1:0]   eth_link_up,
+    input  wire [ 15:0] rx_tkeep,
+    input  wire [  1:0] rx_tlast,
+    input  wire [  1:0] rx_tuser,
+    input  wire [  1:0] rx_tvalid,
+    output wire [  1:0] rx_tready,
+    input  wire [  1:0] eth_link_up,
 
-    input  wire [63:0]  tod,
+    input wire [63:0] tod,
 
     // APB
-    input  wire         pclk,
-    input  wire         presetn,
-    input  wire         psel,
-    input  wire         penable,
-    input  wire         pwrite,
-    input  wire [17:0]  paddr,
-    input  wire [31:0]  pwdata,
-    input  wire [3:0]   pstrb,
-    input  wire [2:0]   pprot,
-    output wire         pready,
-    output wire [31:0]  prdata,
-    output wire         pslverr,
+    input  wire        pclk,
+    input  wire        presetn,
+    input  wire        psel,
+    input  wire        penable,
+    input  wire        pwrite,
+    input  wire [17:0] paddr,
+    input  wire [31:0] pwdata,
+    input  wire [ 3:0] pstrb,
+    input  wire [ 2:0] pprot,
+    output wire        pready,
+    output wire [31:0] prdata,
+    output wire        pslverr,
 
-    output wire         irq
+    output wire irq
 );
 
   // Shared constants, most of which other units use
@@ -79,92 +79,92 @@ module cj_roe_top (
   // CONFIGURATION
   wire [4095:0] reg_lcfg_b0;
   wire [4095:0] reg_lcfg_b1;
-  wire [3:0]    reg_act_bank;
-  wire [3:0]    reg_cmt_busy;
-  wire [79:0]   reg_cmt_hf;
-  wire [255:0]  reg_gcfg;
+  wire [   3:0] reg_act_bank;
+  wire [   3:0] reg_cmt_busy;
+  wire [  79:0] reg_cmt_hf;
+  wire [ 255:0] reg_gcfg;
   wire          reg_tbl_we;
   wire          reg_tbl_re;
-  wire [1:0]    reg_tbl_link;
-  wire [11:0]   reg_tbl_addr;
-  wire [31:0]   reg_tbl_wdata;
+  wire [   1:0] reg_tbl_link;
+  wire [  11:0] reg_tbl_addr;
+  wire [  31:0] reg_tbl_wdata;
   wire          reg_tbl_bank;
-  wire [127:0]  lnk_tbl_rdata;
-  wire [31:0]   prs_tbl_rdata;
+  wire [ 127:0] lnk_tbl_rdata;
+  wire [  31:0] prs_tbl_rdata;
 
   // STATUS AND EVENTS
-  wire [255:0]  trk_tod_cap;
-  wire [79:0]   trk_tod_hf;
-  wire [79:0]   trk_ing_hf;
-  wire [3:0]    trk_bank;
-  wire [79:0]   bld_egr_hf;
-  wire [3:0]    bld_bank;
-  wire [3:0]    bld_run;
-  wire [95:0]   lnk_ev;
-  wire [3:0]    pkt_fev_valid;
-  wire [23:0]   pkt_fev_flow;
-  wire [15:0]   pkt_fev_code;
-  wire [3:0]    reg_pkt_fev_ready;
-  wire [3:0]    pob_fev_valid;
-  wire [23:0]   pob_fev_flow;
-  wire [15:0]   pob_fev_code;
-  wire [3:0]    reg_pob_fev_ready;
+  wire [ 255:0] trk_tod_cap;
+  wire [  79:0] trk_tod_hf;
+  wire [  79:0] trk_ing_hf;
+  wire [   3:0] trk_bank;
+  wire [  79:0] bld_egr_hf;
+  wire [   3:0] bld_bank;
+  wire [   3:0] bld_run;
+  wire [  95:0] lnk_ev;
+  wire [   3:0] pkt_fev_valid;
+  wire [  23:0] pkt_fev_flow;
+  wire [  15:0] pkt_fev_code;
+  wire [   3:0] reg_pkt_fev_ready;
+  wire [   3:0] pob_fev_valid;
+  wire [  23:0] pob_fev_flow;
+  wire [  15:0] pob_fev_code;
+  wire [   3:0] reg_pob_fev_ready;
   wire          prs_fev_valid;
-  wire [7:0]    prs_fev_flow;
-  wire [3:0]    prs_fev_code;
+  wire [   7:0] prs_fev_flow;
+  wire [   3:0] prs_fev_code;
   wire          reg_prs_fev_ready;
-  wire [23:0]   prs_pev;
-  wire [21:0]   prs_pev_len;
-  wire [23:0]   sch_pev;
-  wire [21:0]   sch_pev_len;
-  wire [1:0]    sch_port_failed;
-  wire [3:0]    sch_link_port;
+  wire [  23:0] prs_pev;
+  wire [  21:0] prs_pev_len;
+  wire [  23:0] sch_pev;
+  wire [  21:0] sch_pev_len;
+  wire [   1:0] sch_port_failed;
+  wire [   3:0] sch_link_port;
 
   // PACKETIZERS AND SCHEDULER
-  wire [3:0]    pkt_desc_valid;
-  wire [3:0]    sch_desc_ready;
-  wire [23:0]   pkt_desc_flow;
-  wire [31:0]   pkt_desc_page;
-  wire [43:0]   pkt_desc_len;
-  wire [3:0]    pkt_desc_fcs;
-  wire [35:0]   axg_next_close;
-  wire [3:0]    sch_shed;
-  wire [7:0]    sch_rd_req;
-  wire [95:0]   sch_rd_addr;
-  wire [7:0]    pkt_rd_gnt;
-  wire [7:0]    pkt_rd_valid;
-  wire [511:0]  pkt_rd_data;
-  wire [31:0]   pkt_rd_next;
-  wire [7:0]    sch_free_valid;
-  wire [63:0]   sch_free_page;
-  wire [7:0]    pkt_free_ready;
+  wire [   3:0] pkt_desc_valid;
+  wire [   3:0] sch_desc_ready;
+  wire [  23:0] pkt_desc_flow;
+  wire [  31:0] pkt_desc_page;
+  wire [  43:0] pkt_desc_len;
+  wire [   3:0] pkt_desc_fcs;
+  wire [  35:0] axg_next_close;
+  wire [   3:0] sch_shed;
+  wire [   7:0] sch_rd_req;
+  wire [  95:0] sch_rd_addr;
+  wire [   7:0] pkt_rd_gnt;
+  wire [   7:0] pkt_rd_valid;
+  wire [ 511:0] pkt_rd_data;
+  wire [  31:0] pkt_rd_next;
+  wire [   7:0] sch_free_valid;
+  wire [  63:0] sch_free_page;
+  wire [   7:0] pkt_free_ready;
 
   // PARSERS TO LINKS
-  wire [3:0]    prs_pb_valid;
-  wire [3:0]    pob_pb_ready;
-  wire [255:0]  prs_pb_data;
-  wire [15:0]   prs_pb_count;
-  wire [3:0]    prs_pb_first;
-  wire [3:0]    prs_pb_last;
-  wire [23:0]   prs_pb_flow;
-  wire [111:0]  prs_pb_pos;
-  wire [31:0]   prs_pb_seg;
-  wire [111:0]  pob_rd_pos;
-  wire [3:0]    prs_cm_valid;
-  wire [3:0]    hdo_cm_ready;
-  wire [255:0]  prs_cm_data;
-  wire [15:0]   prs_cm_count;
-  wire [3:0]    prs_cm_first;
-  wire [3:0]    prs_cm_last;
-  wire [123:0]  prs_cm_seq;
-  wire [3:0]    prs_cm_end;
-  wire [3:0]    prs_cm_abort;
-  wire [11:0]   prs_cm_last_bits;
-  wire [3:0]    prs_fc_valid;
-  wire [3:0]    fco_fc_ready;
-  wire [255:0]  prs_fc_data;
-  wire [15:0]   prs_fc_count;
-  wire [3:0]    prs_fc_last;
+  wire [   3:0] prs_pb_valid;
+  wire [   3:0] pob_pb_ready;
+  wire [ 255:0] prs_pb_data;
+  wire [  15:0] prs_pb_count;
+  wire [   3:0] prs_pb_first;
+  wire [   3:0] prs_pb_last;
+  wire [  23:0] prs_pb_flow;
+  wire [ 111:0] prs_pb_pos;
+  wire [  31:0] prs_pb_seg;
+  wire [ 111:0] pob_rd_pos;
+  wire [   3:0] prs_cm_valid;
+  wire [   3:0] hdo_cm_ready;
+  wire [ 255:0] prs_cm_data;
+  wire [  15:0] prs_cm_count;
+  wire [   3:0] prs_cm_first;
+  wire [   3:0] prs_cm_last;
+  wire [ 123:0] prs_cm_seq;
+  wire [   3:0] prs_cm_end;
+  wire [   3:0] prs_cm_abort;
+  wire [  11:0] prs_cm_last_bits;
+  wire [   3:0] prs_fc_valid;
+  wire [   3:0] fco_fc_ready;
+  wire [ 255:0] prs_fc_data;
+  wire [  15:0] prs_fc_count;
+  wire [   3:0] prs_fc_last;
 
   cj_rst_sync u_core_rst_sync (
       .clk      (clk),

@@ -382,6 +382,20 @@ module cj_trk #(
   reg  [19:0] trk_tod_hf_q;
   reg  [ 3:0] trk_ev_s2;
 
+  // LIVE FLAG
+  // IQ and hyperframe starts go out only from the first hyperframe whose BFN
+  // is known, so that no timestamp or egress start carries a counted BFN.
+  reg trk_live_q;
+  wire trk_go_live = (trk_hfs_adv && (trk_rx_ready || trk_bfn_known)) || (trk_lock && trk_bfn_known);
+  wire trk_live_now = !(trk_jump || trk_drop_lock) && (trk_live_q || trk_go_live);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_live_q <= 1'b0;
+    end else begin
+      trk_live_q <= trk_live_now;
+    end
+
   // A beat that starts a hyperframe at its first byte already carries the
   // new label, while the state changes at the end of the cycle.
   wire [19:0] trk_lin_head = trk_lock ? trk_lock_lin : (trk_hfs_head ? trk_nx_lin : trk_lin_q);
@@ -435,19 +449,6 @@ module cj_trk #(
     trk_data_s2 <= trk_data_s1;
   end
 
-  // LIVE FLAG
-  // IQ and hyperframe starts go out only from the first hyperframe whose BFN
-  // is known, so that no timestamp or egress start carries a counted BFN.
-  reg trk_live_q;
-  wire trk_go_live = (trk_hfs_adv && (trk_rx_ready || trk_bfn_known)) || (trk_lock && trk_bfn_known);
-  wire trk_live_now = !(trk_jump || trk_drop_lock) && (trk_live_q || trk_go_live);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_live_q <= 1'b0;
-    end else begin
-      trk_live_q <= trk_live_now;
-    end
   end
 
   assign trk_cw_valid    = trk_cw_valid_s2;
