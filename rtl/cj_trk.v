@@ -359,28 +359,28 @@ module cj_trk #(
     end
   end
 
-  wire        trk_cw_next = (trk_cw_lanes & trk_nx_lanes) != 8'd0;
-  wire        trk_iq_next = trk_nx_lanes[trk_top_lane];
+  wire trk_cw_next = (trk_cw_lanes & trk_nx_lanes) != 8'd0;
+  wire trk_iq_next = trk_nx_lanes[trk_top_lane];
 
   // STAGE 2: OUTPUTS
-  reg         trk_cw_valid_s2;
-  reg  [63:0] trk_data_s2;
-  reg  [ 7:0] trk_cw_mask_s2;
-  reg  [ 7:0] trk_cw_x_s2;
-  reg  [ 4:0] trk_cw_y_s2;
-  reg  [19:0] trk_cw_hf_s2;
-  reg         trk_iq_valid_s2;
-  reg  [ 7:0] trk_iq_mask_s2;
-  reg         trk_sof_s2;
-  reg  [ 2:0] trk_sof_lane_s2;
-  reg  [27:0] trk_iq_pos_s2;
-  reg         trk_bank_s2;
-  reg         trk_resync_s2;
-  reg         trk_hfs_s2;
-  reg  [19:0] trk_hf_label_s2;
-  reg  [63:0] trk_tod_q;
-  reg  [19:0] trk_tod_hf_q;
-  reg  [ 3:0] trk_ev_s2;
+  reg trk_cw_valid_s2;
+  reg [63:0] trk_data_s2;
+  reg [7:0] trk_cw_mask_s2;
+  reg [7:0] trk_cw_x_s2;
+  reg [4:0] trk_cw_y_s2;
+  reg [19:0] trk_cw_hf_s2;
+  reg trk_iq_valid_s2;
+  reg [7:0] trk_iq_mask_s2;
+  reg trk_sof_s2;
+  reg [2:0] trk_sof_lane_s2;
+  reg [27:0] trk_iq_pos_s2;
+  reg trk_bank_s2;
+  reg trk_resync_s2;
+  reg trk_hfs_s2;
+  reg [19:0] trk_hf_label_s2;
+  reg [63:0] trk_tod_q;
+  reg [19:0] trk_tod_hf_q;
+  reg [3:0] trk_ev_s2;
 
   // LIVE FLAG
   // IQ and hyperframe starts go out only from the first hyperframe whose BFN
@@ -395,6 +395,7 @@ module cj_trk #(
     end else begin
       trk_live_q <= trk_live_now;
     end
+  end
 
   // A beat that starts a hyperframe at its first byte already carries the
   // new label, while the state changes at the end of the cycle.
@@ -447,8 +448,6 @@ module cj_trk #(
 
   always @(posedge clk) begin
     trk_data_s2 <= trk_data_s1;
-  end
-
   end
 
   assign trk_cw_valid    = trk_cw_valid_s2;
