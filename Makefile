@@ -8,7 +8,10 @@ RTL_F   := rtl/cj_roe_top.f
 PYTHON  ?= python3
 JOBS    ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang elab test model synth pnr clean
+# Tests whose mutant rows run in CI; a unit's rows join once its test passes
+MUTANT_TESTS ?= unit_pkt,unit_hdlc
+
+.PHONY: all lint lint-verilator lint-slang elab test mutants model synth pnr clean
 
 all: lint elab test
 
@@ -26,6 +29,9 @@ elab:
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS)
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --tests $(MUTANT_TESTS)
 
 model:
 	$(MAKE) -C model

@@ -75,19 +75,31 @@ def candidates():
             if not stripped or stripped.startswith(("input", "output", "localparam", "parameter",
                                                     "wire [", "reg ", "`", "/*", "module")):
                 continue
-            if not any(re.search(pattern, code) for pattern, _ in OPERATORS):
+            if mutate(text) is None:
                 continue
             kind = "control" if CONTROL.search(code) else "data"
             rows.append((kind, path, number, text, unit, test))
     return rows
 
 
+# A nonblocking assignment: operators are looked for right of its arrow only
+NBA = re.compile(r"^\s*[A-Za-z_][\w\[\]+:\-' ]*?<=")
+
+
+def split_nba(code):
+    match = NBA.match(code)
+    if match:
+        return code[:match.end()], code[match.end():]
+    return "", code
+
+
 def mutate(text):
     code, sep, comment = text.partition("//")
+    head, body = split_nba(code)
     for pattern, replacement in OPERATORS:
-        match = re.search(pattern, code)
+        match = re.search(pattern, body)
         if match:
-            return code[:match.start()] + replacement + code[match.end():] + sep + comment
+            return head + body[:match.start()] + replacement + body[match.end():] + sep + comment
     return None
 
 
