@@ -442,7 +442,7 @@ module cj_trk #(
         trk_tod_q    <= tod;
         trk_tod_hf_q <= trk_hf_new;
       end
-      trk_ev_s2 <= {trk_hfs, trk_bfn_err, trk_hfn_err, trk_jump};
+      trk_ev_s2 <= {trk_hfs && trk_live_now, trk_bfn_err, trk_hfn_err, trk_jump};
     end
   end
 

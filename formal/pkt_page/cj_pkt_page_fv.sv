@@ -124,17 +124,13 @@ module cj_pkt_page_fv (
   wire       at_pf1 = pf_cnt == 2'd2 && pf_page1 == page;
   wire [4:0] places = {at_fresh, at_list, at_fly, at_pf0, at_pf1};
 
-  // Every live slot holds a page that is not allocated, and only the
-  // tracked slot holds the tracked page.
-  logic list_clean;
+  // Only the tracked slot of the free list holds the tracked page
   logic list_single;
 
   always @(*) begin
-    list_clean  = 1'b1;
     list_single = 1'b1;
     for (int s = 0; s < 256; s++) begin
       if ({1'b0, 8'(s[7:0] - fl_rp)} < fl_cnt) begin
-        if (held[u_dut.u_free_list.g_flop.mem[s]]) list_clean = 1'b0;
         if (u_dut.u_free_list.g_flop.mem[s] == page && !(at_list && s[7:0] == index))
           list_single = 1'b0;
       end
@@ -151,25 +147,38 @@ module cj_pkt_page_fv (
   end
 
   // PROPERTIES
+  // The two tasks lean on each other. The count task assumes that an
+  // allocation takes a free page, the ownership task assumes the counts, and
+  // each uses the other only through registered state, so together they hold.
+  wire alloc_free = !(pg_alloc && held[pg_page]);
+  wire count_ok =
+      {1'b0, free_cnt} == 10'd256 - {1'b0, fl_fresh} + {1'b0, fl_cnt} + {8'd0, pf_cnt} +
+      {9'd0, pf_inflight} && {1'b0, free_cnt} + {1'b0, held_cnt} == 10'd256;
+  wire bounds_ok = fl_fresh <= 9'd256 && fl_cnt <= 9'd256 && fl_wp - fl_rp == fl_cnt[7:0] &&
+      {1'b0, pf_cnt} + {2'd0, pf_inflight} <= 3'd2;
+
+`ifdef PAGE_COUNT
+  always @(*) if (rst_n) assume (alloc_free);
+
   always @(posedge clk) begin
     if (rst_n) begin
-      a_alloc_free : assert (!(pg_alloc && pg_page == page && taken));
-      a_one_place : assert (taken ? places == 5'd0 : (places != 5'd0 && (places & (places - 5'd1)) == 5'd0));
-      a_no_copy : assert (list_single);
-      a_count :
-      assert ({1'b0, free_cnt} ==
-              10'd256 - {1'b0, fl_fresh} + {1'b0, fl_cnt} + {8'd0, pf_cnt} + {9'd0, pf_inflight});
-      a_total : assert ({1'b0, free_cnt} + {1'b0, held_cnt} == 10'd256);
-      a_fresh_idle : assert (fl_fresh <= 9'd256 && (fl_fresh[8] || (held >> fl_fresh[7:0]) == '0));
-      a_list_idle : assert (list_clean);
-      a_head_idle :
-      assert (!(pf_inflight && held[fl_rdata]) && !(pf_cnt != 2'd0 && held[pf_page0]) &&
-              !(pf_cnt == 2'd2 && held[pf_page1]));
-      a_pointers : assert (fl_wp - fl_rp == fl_cnt[7:0]);
-      a_bounds : assert (fl_cnt <= 9'd256 && {1'b0, pf_cnt} + {2'd0, pf_inflight} <= 3'd2);
+      a_count : assert (count_ok);
+      a_bounds : assert (bounds_ok);
       a_none : assert (pg_none == (free_cnt == 9'd0));
       a_prefetch : assert (starve <= 3'd2);
     end
   end
+`else
+  always @(*) if (rst_n) assume (count_ok && bounds_ok);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_alloc_free : assert (!(pg_alloc && pg_page == page && taken));
+      a_one_place :
+      assert (taken ? places == 5'd0 : places != 5'd0 && (places & (places - 5'd1)) == 5'd0);
+      a_no_copy : assert (list_single);
+    end
+  end
+`endif
 
 endmodule

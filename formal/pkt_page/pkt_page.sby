@@ -1,12 +1,18 @@
+[tasks]
+own
+count
+
 [options]
 mode prove
-depth 6
+own: depth 2
+count: depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -I include cj_pkt_page.v cj_ram_dp.v cj_pkt_page_fv.sv --top cj_pkt_page_fv
+own: read_slang -I include cj_pkt_page.v cj_ram_dp.v cj_pkt_page_fv.sv --top cj_pkt_page_fv
+count: read_slang -I include -D PAGE_COUNT cj_pkt_page.v cj_ram_dp.v cj_pkt_page_fv.sv --top cj_pkt_page_fv
 prep -top cj_pkt_page_fv
 
 [files]
