@@ -147,6 +147,14 @@ position is counted as a resynchronization, and the tracker waits for a beat
 with offset 0 and X 0 before it takes data again. Bytes of a partial basic
 frame at that point are dropped.
 
+The tracker labels beats from the sideband and counts BFN. It takes the BFN
+from the control bytes mapped as BFN low and high, and the link goes live at
+the first hyperframe start after both have been seen. Before that, IQ bytes,
+slow C&M, VSD and Ctrl_AxC bytes are not used and no ingress hyperframe start
+is signalled, so no packet and no egress start carries a counted BFN. A BFN or
+HFN byte that disagrees with the count later is counted and the received
+value is taken.
+
 Egress beats are pulled. Once the link's egress timeline has started,
 ``fo_valid`` stays high and ``fo_data`` with its sideband shows the next
 beat. The beat is taken in a cycle with ``fo_ready`` high and the next one is
@@ -337,6 +345,7 @@ split into segments of ``P_cm`` bytes (64 to 1500) and the last segment has
 programmed maximum ends with ``E`` and ``abort`` set if part of it has
 already been sent, or is dropped whole otherwise.
 
+A frame whose body and FCS are 16 bits or fewer is counted as a CRC error.
 At the far end, segments of one frame carry consecutive sequence numbers and
 are placed by number, so a reordered segment finds its place and a repeated
 one is counted and ignored. A frame is sent to the framer when it is
@@ -350,8 +359,9 @@ Fast C&M flow
 
 The framer's frame is sent as it is, with the addresses and type copied, zero
 padding to 60 bytes and a CRC-32 FCS added, and no RoE header. Toward the
-framer the FCS is checked and removed. Both directions are policed by a token
-bucket per link. A received frame goes to a link when its source address
+framer the FCS is checked and removed, and the frame is delivered with the
+zero padding it had on the wire, because its original length is not carried.
+Both directions are policed by a token bucket per link. A received frame goes to a link when its source address
 under the link's mask equals the link's fast C&M address, and its EtherType
 is not the RoE EtherType of a matching link.
 

@@ -2,7 +2,9 @@ CJ_ROOT ?= $(abspath ..)
 NUM_CORES ?= 4
 SYN_BUILD ?= $(CJ_ROOT)/build/syn
 
-SYNTH_TOP := cj_roe_top
+# The whole top level needs more than 20 GB in yosys, so synthesis is run
+# unit by unit by default. SYNTH_UNITS=cj_roe_top runs it whole.
+SYNTH_UNITS ?= cj_link cj_sch cj_prs cj_reg
 PNR_UNITS ?= cj_link cj_sch cj_prs cj_reg
 
 ifeq ($(FLOW_HOME),)
@@ -16,20 +18,23 @@ orfs = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 result_dir = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base
 
-.PHONY: synth pnr $(addprefix pnr-,$(PNR_UNITS)) clean
+.PHONY: synth pnr clean
+.PHONY: $(addprefix synth-,$(SYNTH_UNITS)) $(addprefix pnr-,$(PNR_UNITS))
 
 # SYNTHESIS AND WC TIMING
-synth:
-	mkdir -p $(SYN_BUILD)/$(SYNTH_TOP)
-	$(call orfs,$(SYNTH_TOP)) synth
-	$(call orfs,$(SYNTH_TOP)) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' > $(SYN_BUILD)/$(SYNTH_TOP)/wc_libs.txt
-	CJ_WC_LIBS="$$(cat $(SYN_BUILD)/$(SYNTH_TOP)/wc_libs.txt)" \
-	CJ_NETLIST=$(call result_dir,$(SYNTH_TOP))/1_2_yosys.v \
+synth: $(addprefix synth-,$(SYNTH_UNITS))
+	cat $(foreach unit,$(SYNTH_UNITS),$(SYN_BUILD)/$(unit)/wc_summary.rpt)
+
+$(addprefix synth-,$(SYNTH_UNITS)): synth-%:
+	mkdir -p $(SYN_BUILD)/$*
+	$(call orfs,$*) synth
+	$(call orfs,$*) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' > $(SYN_BUILD)/$*/wc_libs.txt
+	CJ_WC_LIBS="$$(cat $(SYN_BUILD)/$*/wc_libs.txt)" \
+	CJ_NETLIST=$(call result_dir,$*)/1_2_yosys.v \
 	CJ_SDC=$(CURDIR)/constraint.sdc \
-	CJ_REPORT_DIR=$(SYN_BUILD) \
-	DESIGN_NAME=$(SYNTH_TOP) \
-	sta -no_splash -exit sta_wc.tcl 2>&1 | tee $(SYN_BUILD)/sta_wc.log
-	cat $(SYN_BUILD)/wc_summary.rpt $(SYN_BUILD)/unit_area.rpt
+	CJ_REPORT_DIR=$(SYN_BUILD)/$* \
+	DESIGN_NAME=$* \
+	sta -no_splash -exit sta_wc.tcl > $(SYN_BUILD)/$*/sta_wc.log 2>&1
 
 # PLACE AND ROUTE, UNIT BY UNIT
 pnr: $(addprefix pnr-,$(PNR_UNITS))

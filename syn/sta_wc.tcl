@@ -14,17 +14,18 @@ set report_dir $::env(CJ_REPORT_DIR)
 
 # SUMMARY
 set summary [open $report_dir/wc_summary.rpt w]
+puts $summary "$::env(DESIGN_NAME)"
 foreach clock {clk pclk} {
   if {[llength [get_clocks -quiet $clock]]} {
     set path [find_timing_paths -path_delay max -group_path_count 1 -to [get_clocks $clock]]
     if {[llength $path]} {
-      puts $summary [format "worst setup slack %-5s %10.1f ps" $clock [get_property [lindex $path 0] slack]]
+      puts $summary [format "  worst setup slack %-5s %10.1f ps" $clock [get_property [lindex $path 0] slack]]
     }
   }
 }
-puts $summary [format "worst setup slack all   %10.1f ps" [worst_slack -max]]
-puts $summary [format "total negative slack    %10.1f ps" [total_negative_slack -max]]
-puts $summary [format "failing endpoints       %10d" [llength [find_timing_paths -path_delay max -group_path_count 100000 -slack_max 0]]]
+puts $summary [format "  worst setup slack all   %10.1f ps" [worst_slack -max]]
+puts $summary [format "  total negative slack    %10.1f ps" [total_negative_slack -max]]
+puts $summary [format "  failing endpoints       %10d" [llength [find_timing_paths -path_delay max -group_path_count 100000 -slack_max 0]]]
 close $summary
 
 # PATHS

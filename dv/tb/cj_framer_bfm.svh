@@ -111,6 +111,11 @@
     return bytes;
   endfunction
 
+  function automatic bit before_live(int l, longint e);
+    if (grid_origin[l] < 0) return 0;
+    return ((e - grid_origin[l] + POS_MOD) % POS_MOD) >= POS_MOD / 2;
+  endfunction
+
   // Basic frames of the activation hyperframe ahead of a container's phase are not carried
   function automatic bit before_grid(int l, longint e, int c);
     if (grid_origin[l] < 0 || cfg[l].axc_phase[c] == 0) return 0;
@@ -134,7 +139,9 @@
         CLS_SYNC, CLS_HFN, CLS_BFNL, CLS_BFNH: bytes[8*y+:8] = src_bf[l][e][8*y+:8];
         CLS_SCM: care[8*y+:8] = 8'h00;
         CLS_VSD, CLS_CTRL: begin
-          if (src_bf[l].exists(lagged)) bytes[8*y+:8] = src_bf[l][lagged][8*y+:8];
+          // Hyperframes before the link went live carry no control bytes
+          if (src_bf[l].exists(lagged) && !before_live(l, lagged)) bytes[8*y+:8] = src_bf[l][lagged][8*y+:8];
+          else if (src_bf[l].exists(lagged)) bytes[8*y+:8] = 8'h00;
           else care[8*y+:8] = 8'h00;
         end
         default: bytes[8*y+:8] = 8'h00;

@@ -56,6 +56,7 @@
   // Freeze the far end so that arrival counts and DUT counters agree
   task automatic freeze_far_end();
     eg_compare = 0;
+    for (int l = 0; l < 4; l++) eg_run[l] = 0;
     rx_hold = 1;
     repeat (1500) @(posedge clk);
   endtask
@@ -92,6 +93,7 @@
   task automatic test_loopback(bit timestamps);
     int matched;
     cfg[0].default_map();
+    wide_scm_map(0);
     axc_flow(0, 0, 32, 0, 0, timestamps, 5);
     scm_flow(0, 0);
     global_setup();

@@ -262,7 +262,9 @@ module tb_top;
 
   task automatic commit_link(int l, int bfn, int hfn);
     bit [31:0] status;
-    grid_origin[l] = pos_of(bfn, hfn, 0);
+    // The link goes live, and its packet grid starts, one hyperframe after the
+    // framer starts at the commit label, once both BFN bytes have been seen
+    grid_origin[l] = (pos_of(bfn, hfn, 0) + 256) % POS_MOD;
     wr(lbase(l) + L_COMMIT, 32'h8000_0000 | (hfn << 16) | bfn);
     for (int i = 0; i < 2000; i++) begin
       rd(lbase(l) + L_STATUS, status);

@@ -3,6 +3,7 @@ own
 count
 
 [options]
+timeout 240
 mode prove
 own: depth 2
 count: depth 4
