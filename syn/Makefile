@@ -11,8 +11,9 @@ ifeq ($(FLOW_HOME),)
 $(error FLOW_HOME must point at the OpenROAD-flow-scripts flow folder)
 endif
 
-# Yosys's abc can hang on a long TMPDIR, so a short one is forced.
-orfs = env TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# Yosys's abc can hang on a long TMPDIR, so a short one is forced. The flow
+# runs its yosys recipe twice under a parallel make, so it gets -j1.
+orfs = env TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(SYN_BUILD)/$(1) \
 	CJ_ROOT=$(CJ_ROOT) CJ_TOP=$(1) NUM_CORES=$(NUM_CORES)
 

@@ -98,6 +98,9 @@
     scm_flow(0, 0);
     global_setup();
     start_link(0, 0, 0);
+
+    // Slow C&M starts once the link is live, a hyperframe after the framer
+    run_hyperframes(0, 1);
     scm_enable[0] = 1;
     run_hyperframes(0, 3);
     scm_enable[0] = 0;
@@ -244,6 +247,7 @@
     reset_common_config();
     global_setup();
     start_link(0, 0, 0);
+    run_hyperframes(0, 1);
     scm_enable[0] = 1;
     run_hyperframes(0, 2);
 
@@ -298,6 +302,7 @@
     global_setup();
     wr(R_SCRATCH, 32'h1111_2222);
     start_link(0, 0, 0);
+    run_hyperframes(0, 1);
     scm_enable[0] = 1;
     run_hyperframes(0, 1);
 

@@ -379,7 +379,8 @@ module tb_top;
     $fclose(pcap_fd[1]);
     $display("model: %0d frames checked", mdl_frames);
     $display("%s: %0d errors", test_name, errors);
-    $display(errors == 0 ? "PASS" : "FAIL");
+    if (errors == 0) $display("PASS");
+    else $display("FAIL");
     $finish;
   end
 

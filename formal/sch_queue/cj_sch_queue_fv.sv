@@ -92,14 +92,16 @@ module cj_sch_queue_fv (
   wire req = rq_valid && rq_ready;
 
   // ENVIRONMENT
-  // A page sits in the unit at most once, because the packetizer owns it
+  // A page sits in the unit or with the engine at most once, because the
+  // packetizer owns it until the engine frees it
   logic [255:0] present;
 
   always @(*) begin
     if (rst_n) begin
       assume (first != second);
       assume (flow < FLOWS);
-      assume (!desc_valid || (desc_flow < FLOWS && !present[desc_page]));
+      assume (!desc_valid || (desc_flow < FLOWS && !present[desc_page] &&
+                              !(out_valid && out_page == desc_page)));
       assume (!dq_valid || (dq_ready && dq_flow < FLOWS && nonempty[dq_flow]));
       assume (!rq_valid || out_valid);
       assume (!(desc_valid && (desc_page == first || desc_page == second)) || desc_flow == flow);
