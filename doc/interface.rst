@@ -25,8 +25,9 @@ Core reset alone:
   ``fco_valid`` are low, framer ingress beats and fast C&M ingress bytes are
   ignored, and an APB access completes in its first access cycle with
   ``pslverr`` high and ``prdata`` zero.
-- In the first cycle after the core leaves reset, ``rx_tready`` is high and
-  framer and fast C&M inputs are taken as in normal operation.
+- The core leaves reset on the second rising edge of ``clk`` after ``rst_n``
+  rises. ``rx_tready`` is registered and rises one cycle later, and from that
+  cycle framer and fast C&M inputs are taken as in normal operation.
 - The core then clears its RAMs. The register unit clears the per-flow
   counters for 4096 cycles, and an APB access in that time completes with
   ``pslverr`` high and ``prdata`` zero, the first access after reset

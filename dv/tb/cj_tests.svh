@@ -56,7 +56,10 @@
   // Freeze the far end so that arrival counts and DUT counters agree
   task automatic freeze_far_end();
     eg_compare = 0;
-    for (int l = 0; l < 4; l++) eg_run[l] = 0;
+    for (int l = 0; l < 4; l++) begin
+      eg_run[l] = 0;
+      fr_run[l] = 0;
+    end
     rx_hold = 1;
     repeat (1500) @(posedge clk);
   endtask
@@ -184,7 +187,7 @@
     axc_flow(0, 1, 32, 32, 3, 1, 2);
     global_setup();
     start_link(0, 4094, 140);
-    run_hyperframes(0, 13);
+    run_hyperframes(0, 14);
     freeze_far_end();
     check_link(0, 2048);
     if (eg_pos[0] / 38400 != 0) fail($sformatf("egress ended at BFN %0d, before the wrap", eg_pos[0] / 38400));
@@ -201,7 +204,7 @@
     cfg[0].flow_seq[0] = 'h7FFF_FFF0;
     global_setup();
     start_link(0, 0, 0);
-    run_hyperframes(0, 2);
+    run_hyperframes(0, 3);
     freeze_far_end();
     check_link(0, 256);
     if (mdl_seq_next[0][0] < 0 || mdl_seq_next[0][0] > 'h100) fail($sformatf("sequence did not wrap, next %0d", mdl_seq_next[0][0]));
@@ -266,7 +269,7 @@
     scm_idx[0] = scm_sent[0].size();
     scm_off[0] = 0;
     rst_n <= 1'b1;
-    repeat (3) @(posedge clk);
+    repeat (4) @(posedge clk);
     if (rx_tready != 2'b11) fail("rx_tready low after the core left reset");
     bounded_read(R_ID);
     {data, err, done} = {bounded_data, bounded_err, bounded_done};
@@ -304,7 +307,7 @@
     start_link(0, 0, 0);
     run_hyperframes(0, 1);
     scm_enable[0] = 1;
-    run_hyperframes(0, 1);
+    run_hyperframes(0, 2);
 
     // APB reset in the middle of a write
     @(posedge pclk);
@@ -419,7 +422,7 @@
     for (int c = 0; c < 32; c++) axc_flow(0, c, 75, 75 * c, c % 27, c % 2, c);
     global_setup();
     start_link(0, 0, 0);
-    run_hyperframes(0, 2);
+    run_hyperframes(0, 3);
     freeze_far_end();
     check_link(0, 256);
     for (int c = 0; c < 32; c++) check_flow_counters(0, c, c % 27);
@@ -461,7 +464,7 @@
     loop_jitter = 23000;
     global_setup();
     start_link(0, 0, 0);
-    run_hyperframes(0, 2);
+    run_hyperframes(0, 3);
     freeze_far_end();
     check_link(0, 256);
     check_flow_counters(0, 0, 0);

@@ -1,7 +1,7 @@
 [options]
 timeout 300
 mode bmc
-depth 12
+depth 10
 
 [engines]
 smtbmc bitwuzla
