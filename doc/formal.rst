@@ -53,9 +53,9 @@ Proofs
        length and FCS flag, a flow with queued descriptors is never empty,
        nothing leaves an empty flow
      - smtbmc bitwuzla, BMC
-     - 12 cycles
-     - see below
-     - see below
+     - 10 cycles
+     - pass
+     - 150 s
 
 Environment rules
 -----------------
@@ -77,7 +77,8 @@ Not covered
 -----------
 
 - The page allocator proofs do not close within their limits yet, so
-  ``make formal`` fails. A bounded run from reset does not help, because
+  ``make formal`` fails. The runtimes above are those of the last
+  ``make formal`` for the allocator and of a single run of ``sch_queue``. A bounded run from reset does not help, because
   the free list is used only after all 256 fresh pages are handed out.
 - The release walk of ``cj_pkt_page`` (chain following, round-robin grant
   of the three release requests) and its bound on free request latency

@@ -33,14 +33,34 @@ report_checks -path_delay max -group_path_count 10 -format end > $report_dir/wc_
 report_checks -path_delay max -group_path_count 10 -fields {fanout cap slew} -digits 1 > $report_dir/wc_setup_paths.rpt
 report_checks -path_delay min -group_path_count 10 -format end > $report_dir/wc_hold_end.rpt
 
+# WORST PATHS BY START AND END INSTANCE
+# Wide buses give many paths of one slack between the same two instances,
+# so only the worst path of each pair is listed.
+set worst [open $report_dir/wc_worst_paths.rpt w]
+set seen [dict create]
+foreach path [find_timing_paths -path_delay max -group_path_count 5000 -slack_max 1e9] {
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  set key "[file dirname $start] [file dirname $end]"
+  if {[dict exists $seen $key]} {
+    continue
+  }
+  dict set seen $key 1
+  puts $worst [format "%10.1f  %s -> %s" [get_property $path slack] $start $end]
+  if {[dict size $seen] >= 10} {
+    break
+  }
+}
+close $worst
+
 # AREA BY TOP-LEVEL UNIT
 set unit_cells [dict create]
 set unit_area [dict create]
 foreach inst [get_cells -hierarchical *] {
-  set lib_cell [get_property $inst liberty_cell]
-  if {$lib_cell eq ""} {
+  if {[get_property $inst is_hierarchical]} {
     continue
   }
+  set lib_cell [get_property $inst liberty_cell]
   set unit [lindex [split [get_full_name $inst] /] 0]
   if {$unit eq [get_full_name $inst]} {
     set unit (top)

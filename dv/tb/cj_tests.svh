@@ -186,7 +186,7 @@
     axc_flow(0, 0, 32, 0, 0, 0, 1);
     axc_flow(0, 1, 32, 32, 3, 1, 2);
     global_setup();
-    start_link(0, 4094, 140);
+    start_link(0, 4095, 140);
     run_hyperframes(0, 14);
     freeze_far_end();
     check_link(0, 2048);
@@ -215,6 +215,7 @@
   function automatic void reset_common_config();
     bf_period_milli = 40000;
     cfg[0].default_map();
+    wide_scm_map(0);
     cfg[0].delay = delay_cycles(32);
     axc_flow(0, 0, 32, 0, 0, 0, 1);
     axc_flow(0, 1, 16, 64, 0, 1, 2);

@@ -3,63 +3,93 @@
 Cheongju-RoE is a four-link, structure-aware CPRI-over-Ethernet mapper and
 demapper. Each link's basic-frame word stream is split into AxC, slow C&M,
 VSD, Ctrl_AxC and fast C&M flows, carried as RoE packets over two 64-bit
-AXI4-Stream Ethernet ports, and rebuilt bit-exact at the far end with a fixed
+AXI4-Stream Ethernet ports, and rebuilt at the far end with a fixed
 programmed delay out of a 64 KB playout buffer per link.
 
 ```
-            framer ingress x4                         framer egress x4
-                  |                                          ^
-   +--------------v--------------+          +----------------+---------------+
-   | cj_trk -> cj_cwd -> cj_hdlc_ing        | cj_bld <- cj_axc_scatter        |
-   |    |          \-> VSD, Ctrl_AxC        |    ^  \<- cj_hdlc_egr           |
-   |    v                  |               |    |          cj_fcm_egr -> fco |
-   | cj_axc_gather -> cj_pkt <- cj_fcm_ing  | cj_pob (64 KB playout)          |
-   +------------------|--------------------+----^---------------------------+
-                      v            cj_link x4    |
-               +-------------+            +-------------+
-               |   cj_sch    |            |   cj_prs    |
-               +--+-------+--+            +--+-------+--+
-                  |       |                  ^       ^
-               port 0   port 1            port 0   port 1
-               AXIS TX                    AXIS RX
-                 cj_reg: APB, banks and commit, counters, irq
+        framer ingress x4                                framer egress x4
+              |                                                  ^
+ +------------v---------------------------+  +--------------------+-----------+
+ | cj_trk -> cj_cwd -> cj_hdlc_ing         |  | cj_bld <- cj_axc_scatter       |
+ |   |          \--> VSD, Ctrl_AxC bytes   |  |   ^   \<- cj_hdlc_egr          |
+ |   v                   |                 |  |   |        cj_fcm_egr -> fco   |
+ | cj_axc_gather -> cj_pkt <- cj_fcm_ing   |  | cj_pob (64 KB playout buffer)  |
+ +-------------------|---------------------+  +---^----------------------------+
+                     |          cj_link x4         |
+              +------v------+               +------+------+
+              |   cj_sch    |               |   cj_prs    |
+              +--+-------+--+               +--+-------+--+
+                 |       |                     ^       ^
+              port 0   port 1               port 0   port 1
+              AXIS TX                       AXIS RX
+
+              cj_reg: APB, configuration banks and commit, counters, irq
 ```
 
 ## Layout
 
 | Path | Content |
 |---|---|
-| `rtl/` | Verilog-2005 RTL, one module per file, `cj_roe_top.f` file list |
+| `rtl/` | Verilog-2005 RTL, one module per file, file list `cj_roe_top.f` |
 | `rtl/include/` | `cj_defs.vh` constants, `cj_regmap.vh` register map |
-| `dv/` | testbench, bound assertions (`dv/sva/`), unit benches (`dv/unit/`), test lists |
-| `doc/` | architecture, interface specification, register map, design review |
+| `dv/tb/` | top-level testbench, reference model and tests |
+| `dv/unit/` | unit benches of the gather, HDLC engine and packetizer |
+| `dv/sva/` | bound assertion checkers, one per unit |
+| `dv/scripts/` | pcap check with a scapy RoE layer |
+| `dv/mutants/` | mutant table and its scripts |
+| `doc/` | architecture, interface specification, registers, playout buffer, design review, formal and implementation notes |
 | `sw/` | C register header |
-| `syn/` | elaboration script and synthesis setup |
-| `model/` | Murphi models of the playout ordering |
+| `syn/`, `formal/`, `model/` | synthesis and layout setup, SymbiYosys proofs, Murphi models |
 
 ## Use
 
 The test command is `make lint elab test`. CI runs `.ci/run`, which installs
-what it needs and then runs that command.
+what it needs, runs that command and then `make mutants`.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the whole top level |
+| `make lint` | Verilator `-Wall` and slang `-Wextra` on the whole top level, warnings are errors |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | builds and runs the unit and top-level benches listed in `dv/tests.txt` |
-| `make model` | runs the Murphi models (outside CI) |
+| `make test` | builds and runs the benches of `dv/benches.txt` with the tests of `dv/tests.txt` |
+| `make mutants` | applies the mutant rows of passing tests to copies of the RTL and runs their tests |
+| `make model` | Murphi models of the playout buffer (outside CI) |
+| `make formal` | SymbiYosys proofs (outside CI for now) |
+| `make synth`, `make pnr` | synthesis and layout on ASAP7 (outside CI) |
 
 ## Features
 
-Status is given in the known-issues list below.
+All eleven units are in place in their final microarchitecture, and every
+link instance carries both directions. What runs at the top level today,
+with the test that shows it:
+
+| Feature | Test |
+|---|---|
+| AxC round trip, one and two containers, T=0 and T=1, bit-exact egress at a constant delay, pcap and FCS check | `loopback`, `hf_inside`, `seq_wrap` |
+| Hyperframe start inside an AxC packet, grid with phases | `hf_inside` |
+| Slow C&M frame ending off a byte boundary over three packets, with a repeated or lost middle segment | `scm_split3`, `scm_split3_dup`, `scm_split3_loss` |
+| Fast C&M round trip with CRC-32 appended, checked and stripped | `fcm_roundtrip` |
+| VSD and Ctrl_AxC round trip with the hyperframe lag | `vsd_ctrl` |
+| All four links at word widths from 8 to 64 bits | `wide_sweep1`, `wide_sweep2` |
+| Gather bit-exact at T=160/B=64 with 32 containers of 75 bits and N_bf=27, T=128/B=16, method 1 and 3 stuffing | `unit_axg` |
+| HDLC receive and transmit against a bit-serial model, both bit orders | `unit_hdlc` |
+| Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
+
+The results of every test, including the failing ones, are printed by
+`make test`. The known-issues list below names each failing test.
 
 ## Measured results
 
-No figure has been measured yet.
+No target figure (throughput at four links of 10 Gb/s, playout delay under
+40 us of variation, ingress-to-wire latency) has been measured yet, because
+the tests that measure them are not written. Egress delay in `loopback` is
+constant to the cycle over 740 basic frames (`make test`).
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| coverage, formal and mutant targets | not built yet; they join CI once every unit runs at the top level |
-| `make synth` and `make pnr` | not run yet |
+| see `dv/known_issues.txt` | each failing test with its reason |
+| target measurements | throughput, delay-variation and latency tests are not written |
+| coverage target | not built |
+| `make formal`, `make synth`, `make pnr` | set up but not part of CI; results in `doc/formal.rst` and `doc/implementation.rst` |
+| scheduler placement of long control frames | design review finding 19 is open |
