@@ -38,35 +38,52 @@ module cj_hdlc_egr #(
 
   localparam LANE_AW = 9;  // 4 KB as eight byte lanes of 512
   localparam BYTE_AW = 12;
-  localparam [12:0] RING_BYTES = 13'd4096;
-  localparam [11:0] FRAME_MAX = 12'd2047;
+  localparam USED_W = BYTE_AW + 1;
+  localparam OFF_W = 16;  // segment index times P_cm, plus bytes
+  localparam WOFF_W = OFF_W + 1;
+  localparam [USED_W-1:0] RING_BYTES = 13'd4096;
+  localparam [OFF_W-1:0] FRAME_MAX = 16'd2047;
   localparam SEGS = 32;
   localparam [1:0] IN_IDLE = 2'd0;
   localparam [1:0] IN_CALC = 2'd1;
   localparam [1:0] IN_STREAM = 2'd2;
   localparam DQ_AW = 2;
-  localparam DQ_W = BYTE_AW + 11 + 3;
+  localparam DQ_W = BYTE_AW + 11 + 3 + USED_W;
 
   // CONFIGURATION
   wire ho_msb = bld_bank ? reg_lcfg_b1[CJ_LC_CM_MSB_FIRST] : reg_lcfg_b0[CJ_LC_CM_MSB_FIRST];
   wire [10:0] ho_pcm = bld_bank ? reg_lcfg_b1[CJ_LC_PCM_LSB+:11] : reg_lcfg_b0[CJ_LC_PCM_LSB+:11];
 
-  // REASSEMBLY STATE
+  // REASSEMBLY WINDOW
+  // Segment n of the window is placed at rs_fb + rs_base + n * P_cm whatever
+  // frame it belongs to, so its place never depends on an end that is still
+  // missing. The window holds the frame in progress and the one behind it.
   reg [1:0] in_state;
   reg rs_sync;
   reg [30:0] rs_f0;
   reg [SEGS-1:0] rs_map;
-  reg rs_end_known;
-  reg [4:0] rs_end_idx;
-  reg [10:0] rs_len;
-  reg [2:0] rs_lbits;
-  reg rs_abort;
-  reg rs_bad;
+  reg [USED_W-1:0] rs_base;  // window start past the write pointer
   reg rs_skip;
   reg rs_force;
   reg [23:0] rs_timer;
   reg [BYTE_AW-1:0] rs_fb;
-  reg [12:0] rs_used;
+  reg [USED_W-1:0] rs_used;
+
+  // FRAME IN PROGRESS
+  reg rs_end_known;
+  reg [4:0] rs_end_idx;
+  reg [OFF_W-1:0] rs_stop;  // window offset past the last byte
+  reg [10:0] rs_slack;  // P_cm less the last segment
+  reg [2:0] rs_lbits;
+  reg rs_abort;
+
+  // NEXT FRAME
+  reg nx_end_known;
+  reg [4:0] nx_end_idx;
+  reg [OFF_W-1:0] nx_stop;
+  reg [10:0] nx_slack;
+  reg [2:0] nx_lbits;
+  reg nx_abort;
 
   // SEGMENT IN FLIGHT
   reg [30:0] sg_seq;
@@ -77,7 +94,8 @@ module cj_hdlc_egr #(
   reg sg_acc;
   reg sg_ovf;
   reg [4:0] sg_idx;
-  reg [11:0] sg_off;
+  reg [OFF_W-1:0] sg_off;
+  reg [WOFF_W-1:0] sg_woff;
   reg [10:0] sg_bytes;
 
   // TX DESCRIPTORS
@@ -88,7 +106,7 @@ module cj_hdlc_egr #(
   wire dq_full = (dq_cnt == {1'b1, {DQ_AW{1'b0}}});
   wire dq_pop;
   wire tx_free_valid;
-  wire [10:0] tx_free_len;
+  wire [USED_W-1:0] tx_free_len;
   wire tx_sent;
 
   // FRAME STATUS
@@ -97,11 +115,31 @@ module cj_hdlc_egr #(
   wire [SEGS-1:0] rs_map_inc = rs_map + {{(SEGS - 1) {1'b0}}, 1'b1};
   wire rs_hole = (rs_map != {SEGS{1'b0}}) && ((rs_map_inc & rs_map) != {SEGS{1'b0}});
   wire rs_expired = rs_hole && (rs_timer >= reg_reorder_wait);
-  wire rs_good = !rs_abort && !rs_bad;
+  wire rs_later = (rs_map & ~rs_end_mask) != {SEGS{1'b0}};
+  wire [10:0] rs_len = rs_stop[10:0];
+  wire rs_good = !rs_abort && (rs_stop != {OFF_W{1'b0}}) && (rs_stop <= FRAME_MAX);
   wire rs_commit = (in_state == IN_IDLE) && rs_complete && (!rs_good || !dq_full);
   wire rs_drop = (in_state == IN_IDLE) && !rs_complete && (rs_expired || rs_force);
   wire rs_busy = rs_complete || rs_expired || rs_force;
+  wire rs_keep = rs_commit && rs_good;
   wire [30:0] rs_f0_next = rs_f0 + {26'd0, rs_end_idx} + 31'd1;
+  wire [5:0] rs_shift = {1'b0, rs_end_idx} + 6'd1;
+  wire [OFF_W-1:0] rs_span = rs_stop + {5'd0, rs_slack};
+  wire [USED_W-1:0] rs_adv = rs_base + {2'd0, rs_len};
+
+  // Window start once the frame in progress has left. A kept frame leaves
+  // its slack behind and a dropped one all of its space, as long as later
+  // segments sit beyond it.
+  reg [USED_W-1:0] rs_base_next;
+  always @(*) begin
+    if (!rs_later) begin
+      rs_base_next = {USED_W{1'b0}};
+    end else if (rs_keep) begin
+      rs_base_next = {2'd0, rs_slack};
+    end else begin
+      rs_base_next = rs_base + rs_span[USED_W-1:0];
+    end
+  end
 
   // INPUT
   wire                in_take = prs_cm_valid && ((in_state == IN_STREAM) || ((in_state == IN_IDLE) && !prs_cm_first));
@@ -110,24 +148,31 @@ module cj_hdlc_egr #(
 
   // Decision on the first word, one cycle after the sequence difference
   wire [30:0] cl_d = rs_sync ? sg_d : 31'd0;
-  wire        cl_old = cl_d[30];
-  wire        cl_far = (|cl_d[29:5]) || (rs_end_known && (cl_d[4:0] > rs_end_idx));
-  wire        cl_dup = !cl_old && !cl_far && rs_map[cl_d[4:0]];
-  wire [15:0] cl_off = {11'd0, cl_d[4:0]} * {5'd0, ho_pcm};
-  wire        cl_acc = !rs_skip && !cl_old && !cl_far && !cl_dup && (cl_off <= {4'd0, FRAME_MAX});
+  wire cl_old = cl_d[30];
+  wire cl_win = !cl_old && (cl_d[29:5] == 25'd0);
+  wire [4:0] cl_idx = cl_d[4:0];
+  wire cl_dup = cl_win && rs_map[cl_idx];
+  wire cl_past_next = nx_end_known && (cl_idx > nx_end_idx);
+  wire cl_third_end = sg_end && nx_end_known && !cl_dup;
+  wire cl_far = !cl_old && (!cl_win || cl_past_next || cl_third_end);
+  wire cl_acc = !rs_skip && cl_win && !cl_dup && !cl_far;
+  wire cl_drop_cur = cl_far && !rs_skip && rs_sync && (rs_map != {SEGS{1'b0}});
+  wire cl_skip_new = cl_far && !rs_skip && rs_sync && (rs_map == {SEGS{1'b0}});
+  wire [15:0] cl_off = {11'd0, cl_idx} * {5'd0, ho_pcm};
 
-  // Per-word bound: inside the frame limit and inside free ring space
-  wire [ 3:0] in_count = (prs_cm_count > 4'd8) ? 4'd8 : prs_cm_count;
-  wire [12:0] in_end_off = {1'b0, sg_off} + {9'd0, in_count};
-  wire [12:0] rs_free = RING_BYTES - rs_used;
-  wire        in_fits = (in_end_off <= {1'b0, FRAME_MAX}) && (in_end_off <= rs_free);
-  wire        in_word = in_take && (in_state == IN_STREAM);
-  wire        in_wr = in_word && sg_acc && !sg_ovf && in_fits;
-  wire        in_seg_end = in_word && prs_cm_last;
-  wire        in_seg_ok = sg_acc && !sg_ovf && in_fits;
-  wire [10:0] in_bytes = sg_bytes + {7'd0, in_count};
+  // Per-word bound: inside P_cm and inside free ring space
+  wire [3:0] in_count = (prs_cm_count > 4'd8) ? 4'd8 : prs_cm_count;
+  wire [OFF_W-1:0] in_end_off = sg_off + {12'd0, in_count};
+  wire [WOFF_W-1:0] in_end_woff = sg_woff + {13'd0, in_count};
+  wire [11:0] in_bytes = {1'b0, sg_bytes} + {8'd0, in_count};
+  wire [USED_W-1:0] rs_free = RING_BYTES - rs_used;
+  wire in_fits = (in_bytes <= {1'b0, ho_pcm}) && (in_end_woff <= {4'd0, rs_free});
+  wire in_word = in_take && (in_state == IN_STREAM);
+  wire in_wr = in_word && sg_acc && !sg_ovf && in_fits;
+  wire in_seg_end = in_word && prs_cm_last;
+  wire in_seg_ok = sg_acc && !sg_ovf && in_fits && (sg_end || (in_bytes == {1'b0, ho_pcm}));
 
-  reg  [ 2:0] ev_q;
+  reg [2:0] ev_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,61 +180,76 @@ module cj_hdlc_egr #(
       rs_sync      <= 1'b0;
       rs_f0        <= 31'd0;
       rs_map       <= {SEGS{1'b0}};
-      rs_end_known <= 1'b0;
-      rs_end_idx   <= 5'd0;
-      rs_len       <= 11'd0;
-      rs_lbits     <= 3'd0;
-      rs_abort     <= 1'b0;
-      rs_bad       <= 1'b0;
+      rs_base      <= {USED_W{1'b0}};
       rs_skip      <= 1'b0;
       rs_force     <= 1'b0;
       rs_timer     <= 24'd0;
       rs_fb        <= {BYTE_AW{1'b0}};
+      rs_end_known <= 1'b0;
+      rs_end_idx   <= 5'd0;
+      rs_stop      <= {OFF_W{1'b0}};
+      rs_slack     <= 11'd0;
+      rs_lbits     <= 3'd0;
+      rs_abort     <= 1'b0;
+      nx_end_known <= 1'b0;
+      nx_end_idx   <= 5'd0;
+      nx_stop      <= {OFF_W{1'b0}};
+      nx_slack     <= 11'd0;
+      nx_lbits     <= 3'd0;
+      nx_abort     <= 1'b0;
       sg_acc       <= 1'b0;
       sg_ovf       <= 1'b0;
       sg_idx       <= 5'd0;
-      sg_off       <= 12'd0;
+      sg_off       <= {OFF_W{1'b0}};
+      sg_woff      <= {WOFF_W{1'b0}};
       sg_bytes     <= 11'd0;
       ev_q         <= 3'd0;
     end else begin
       ev_q <= 3'd0;
       rs_timer <= !rs_hole ? 24'd0 : ((rs_timer == 24'hFFFFFF) ? rs_timer : rs_timer + 24'd1);
 
-      // Frame complete or expired
+      // Frame complete or expired, the next frame moves up
       if (rs_commit || rs_drop) begin
-        ev_q[1]      <= rs_drop || !rs_good;
-        rs_map       <= {SEGS{1'b0}};
-        rs_end_known <= 1'b0;
-        rs_abort     <= 1'b0;
-        rs_bad       <= 1'b0;
-        rs_force     <= 1'b0;
-        rs_timer     <= 24'd0;
+        ev_q[1]  <= rs_drop || !rs_good;
+        rs_force <= 1'b0;
+        rs_timer <= 24'd0;
         if (rs_end_known) begin
-          rs_f0 <= rs_f0_next;
+          rs_f0        <= rs_f0_next;
+          rs_map       <= rs_map >> rs_shift;
+          rs_base      <= rs_base_next;
+          rs_end_known <= nx_end_known;
+          rs_end_idx   <= nx_end_idx - rs_shift[4:0];
+          rs_stop      <= nx_stop - rs_span;
+          rs_slack     <= nx_slack;
+          rs_lbits     <= nx_lbits;
+          rs_abort     <= nx_abort;
+          nx_end_known <= 1'b0;
         end else begin
+          rs_map  <= {SEGS{1'b0}};
+          rs_base <= {USED_W{1'b0}};
           rs_skip <= 1'b1;
         end
-        if (rs_commit && rs_good) begin
-          rs_fb <= rs_fb + {1'b0, rs_len};
+        if (rs_keep) begin
+          rs_fb <= rs_fb + rs_adv[BYTE_AW-1:0];
         end
       end
 
       case (in_state)
-        // A segment beyond the frame in progress means that frame will not
-        // complete in order. It is dropped at once and the segment is judged
-        // again against the next frame, so one loss cannot starve the frames
-        // behind it. With nothing received the segment starts a skip to the
-        // next frame end instead.
+        // A segment the window cannot hold, beyond the next frame or a third
+        // frame end, drops the frame in progress at once and is judged again
+        // against the window that moved up. With nothing received the segment
+        // starts a skip to the next frame end instead.
         IN_CALC: begin
-          in_state <= (cl_far && !rs_skip && rs_sync && (rs_map != {SEGS{1'b0}})) ? IN_IDLE : IN_STREAM;
-          rs_force <= cl_far && !rs_skip && rs_sync && (rs_map != {SEGS{1'b0}});
-          if (cl_far && !rs_skip && rs_sync && (rs_map == {SEGS{1'b0}})) begin
+          in_state <= cl_drop_cur ? IN_IDLE : IN_STREAM;
+          rs_force <= cl_drop_cur;
+          if (cl_skip_new) begin
             rs_skip <= 1'b1;
           end
           sg_acc   <= cl_acc;
           sg_ovf   <= 1'b0;
-          sg_idx   <= cl_d[4:0];
-          sg_off   <= cl_off[11:0];
+          sg_idx   <= cl_idx;
+          sg_off   <= cl_off;
+          sg_woff  <= {4'd0, rs_base} + {1'b0, cl_off};
           sg_bytes <= 11'd0;
           ev_q[2]  <= !rs_skip && (cl_old || cl_dup);
           if (!rs_sync) begin
@@ -199,8 +259,9 @@ module cj_hdlc_egr #(
         end
         IN_STREAM: begin
           if (in_word) begin
-            sg_off   <= sg_off + {8'd0, in_count};
-            sg_bytes <= in_bytes;
+            sg_off   <= in_end_off;
+            sg_woff  <= in_end_woff;
+            sg_bytes <= in_bytes[10:0];
             sg_ovf   <= sg_ovf || !in_fits;
           end
           if (in_seg_end) begin
@@ -212,15 +273,33 @@ module cj_hdlc_egr #(
               end
             end else if (in_seg_ok) begin
               rs_map[sg_idx] <= 1'b1;
-              if (!sg_end && (in_bytes != ho_pcm)) begin
-                rs_bad <= 1'b1;
-              end
+
+              // Frame ends kept in window order
               if (sg_end) begin
-                rs_end_known <= 1'b1;
-                rs_end_idx   <= sg_idx;
-                rs_len       <= in_end_off[10:0];
-                rs_lbits     <= sg_lbits;
-                rs_abort     <= sg_abort;
+                if (!rs_end_known || (sg_idx < rs_end_idx)) begin
+                  rs_end_known <= 1'b1;
+                  rs_end_idx   <= sg_idx;
+                  rs_stop      <= in_end_off;
+                  rs_slack     <= ho_pcm - in_bytes[10:0];
+                  rs_lbits     <= sg_lbits;
+                  rs_abort     <= sg_abort;
+                end
+                if (rs_end_known && (sg_idx < rs_end_idx)) begin
+                  nx_end_known <= 1'b1;
+                  nx_end_idx   <= rs_end_idx;
+                  nx_stop      <= rs_stop;
+                  nx_slack     <= rs_slack;
+                  nx_lbits     <= rs_lbits;
+                  nx_abort     <= rs_abort;
+                end
+                if (rs_end_known && (sg_idx > rs_end_idx)) begin
+                  nx_end_known <= 1'b1;
+                  nx_end_idx   <= sg_idx;
+                  nx_stop      <= in_end_off;
+                  nx_slack     <= ho_pcm - in_bytes[10:0];
+                  nx_lbits     <= sg_lbits;
+                  nx_abort     <= sg_abort;
+                end
               end
             end
           end
@@ -248,17 +327,18 @@ module cj_hdlc_egr #(
   assign hdo_ev = ev_q;
 
   // RING SPACE
+  // A frame frees its own bytes and the window space left ahead of it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rs_used <= 13'd0;
+      rs_used <= {USED_W{1'b0}};
     end else begin
-      rs_used <= rs_used + ((rs_commit && rs_good) ? {2'd0, rs_len} : 13'd0)
-          - (tx_free_valid ? {2'd0, tx_free_len} : 13'd0);
+      rs_used <= rs_used + (rs_keep ? rs_adv : {USED_W{1'b0}})
+          - (tx_free_valid ? tx_free_len : {USED_W{1'b0}});
     end
   end
 
   // TX DESCRIPTOR QUEUE
-  wire            dq_push = rs_commit && rs_good;
+  wire            dq_push = rs_keep;
   wire [DQ_W-1:0] dq_head = dq_mem[dq_rptr];
 
   always @(posedge clk or negedge rst_n) begin
@@ -279,7 +359,7 @@ module cj_hdlc_egr #(
 
   always @(posedge clk) begin
     if (dq_push) begin
-      dq_mem[dq_wptr] <= {rs_fb, rs_len, rs_lbits};
+      dq_mem[dq_wptr] <= {rs_fb + rs_base[BYTE_AW-1:0], rs_len, rs_lbits, rs_adv};
     end
   end
 
@@ -299,7 +379,7 @@ module cj_hdlc_egr #(
 
   always @(posedge clk) begin
     if (in_wr) begin
-      wr_addr  <= rs_fb + sg_off;
+      wr_addr  <= rs_fb + sg_woff[BYTE_AW-1:0];
       wr_data  <= prs_cm_data;
       wr_count <= in_count;
     end
@@ -347,8 +427,9 @@ module cj_hdlc_egr #(
       .cfg_msb     (ho_msb),
       .dq_valid    (dq_cnt != {(DQ_AW + 1) {1'b0}}),
       .dq_base     (dq_head[DQ_W-1-:BYTE_AW]),
-      .dq_len      (dq_head[13:3]),
-      .dq_last_bits(dq_head[2:0]),
+      .dq_len      (dq_head[USED_W+13:USED_W+3]),
+      .dq_last_bits(dq_head[USED_W+2:USED_W]),
+      .dq_free     (dq_head[USED_W-1:0]),
       .dq_pop      (dq_pop),
       .rd_en       (rd_en),
       .rd_addr     (rd_addr),

@@ -8,12 +8,13 @@ module cj_hdlc_tx_line (
     input  wire [11:0] dq_base,
     input  wire [10:0] dq_len,
     input  wire [ 2:0] dq_last_bits,
+    input  wire [12:0] dq_free,
     output wire        dq_pop,
     output wire        rd_en,
     output wire [11:0] rd_addr,
     input  wire [ 7:0] rd_data,
     output wire        free_valid,
-    output wire [10:0] free_len,
+    output wire [12:0] free_len,
     output wire [ 7:0] hdo_byte,
     input  wire        bld_cm_take,
     output wire        sent
@@ -32,7 +33,7 @@ module cj_hdlc_tx_line (
   reg ft_active;
   reg [11:0] ft_ptr;
   reg [10:0] ft_left;
-  reg [10:0] ft_len;
+  reg [12:0] ft_free;
   reg [2:0] ft_lbits;
   reg ft_msb;
   reg ft_first;
@@ -50,14 +51,14 @@ module cj_hdlc_tx_line (
   assign rd_en      = ft_issue;
   assign rd_addr    = ft_ptr;
   assign free_valid = ft_issue && ft_last;
-  assign free_len   = ft_len;
+  assign free_len   = ft_free;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ft_active   <= 1'b0;
       ft_ptr      <= 12'd0;
       ft_left     <= 11'd0;
-      ft_len      <= 11'd0;
+      ft_free     <= 13'd0;
       ft_lbits    <= 3'd0;
       ft_msb      <= 1'b0;
       ft_first    <= 1'b0;
@@ -74,7 +75,7 @@ module cj_hdlc_tx_line (
         ft_active <= (dq_len != 11'd0);
         ft_ptr    <= dq_base;
         ft_left   <= dq_len;
-        ft_len    <= dq_len;
+        ft_free   <= dq_free;
         ft_lbits  <= dq_last_bits;
         ft_msb    <= cfg_msb;
         ft_first  <= 1'b1;

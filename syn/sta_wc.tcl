@@ -34,14 +34,14 @@ report_checks -path_delay max -group_path_count 10 -fields {fanout cap slew} -di
 report_checks -path_delay min -group_path_count 10 -format end > $report_dir/wc_hold_end.rpt
 
 # WORST PATHS BY START AND END INSTANCE
-# Wide buses give many paths of one slack between the same two instances,
-# so only the worst path of each pair is listed.
+# Wide buses give many paths of one slack between the same two registers,
+# so only the worst path of each bus pair is listed.
 set worst [open $report_dir/wc_worst_paths.rpt w]
 set seen [dict create]
 foreach path [find_timing_paths -path_delay max -group_path_count 5000 -slack_max 1e9] {
   set start [get_full_name [get_property $path startpoint]]
   set end [get_full_name [get_property $path endpoint]]
-  set key "[file dirname $start] [file dirname $end]"
+  set key [regsub -all {\[[0-9]+\]} "[file dirname $start] [file dirname $end]" {}]
   if {[dict exists $seen $key]} {
     continue
   }

@@ -57,7 +57,7 @@
       if (fail_mode[p] != 0 && tx_tvalid[p]) begin
         bit mid;
         mid = tx_beats[p] >= 2 && !tx_tlast[p];
-        if ((fail_mode[p] == 1 && mid) || (fail_mode[p] == 2 && mid) || (fail_mode[p] == 3 && tx_tlast[p] && tx_beats[p] >= 2)) begin
+        if ((fail_mode[p] == 1 && mid) || (fail_mode[p] == 2 && mid) || (fail_mode[p] == 3 && tx_tlast[p] && !tx_tready[p])) begin
           $display("port %0d: failure %0d injected at beat %0d", p, fail_mode[p], tx_beats[p]);
           fail_cycle[p] = longint'(cycle);
           if (fail_mode[p] == 1) eth_link_up[p] <= 1'b0;

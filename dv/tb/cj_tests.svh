@@ -490,6 +490,9 @@
     start_link(0, 0, 0);
     run_hyperframes(0, 1);
     stall_cycles[0] = 1000;
+
+    // A last beat is only held when the MAC is not ready for it
+    if (mode == 3) ready_pct[0] = 70;
     fail_mode[0] = mode;
     for (int i = 0; i < 100000 && fail_mode[0] != 0; i++) @(posedge clk);
     if (fail_mode[0] != 0) begin
