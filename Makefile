@@ -11,7 +11,7 @@ JOBS    ?= $(shell nproc)
 # Tests whose mutant rows run in CI; a unit's rows join once its test passes
 MUTANT_TESTS ?= unit_pkt,unit_hdlc
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants model synth pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants model formal synth pnr clean
 
 all: lint elab test
 
@@ -34,7 +34,11 @@ mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --tests $(MUTANT_TESTS)
 
 model:
-	$(MAKE) -C model
+	mkdir -p $(BUILD)/model
+	$(MAKE) -C model BUILD=$(BUILD)/model
+
+formal:
+	$(MAKE) -C formal formal
 
 synth:
 	$(MAKE) -C syn synth

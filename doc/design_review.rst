@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second time later by reading the plan
 against the requirements. Each finding below was shown with a failing case
 and the plan was changed. The last column names the test or run that covers
-it. "Not yet run" means the covering test does not exist yet.
+it. The results of the named tests are those of ``make test``, and the
+known-issues list names every one that fails.
 
 .. list-table::
    :header-rows: 1
@@ -23,120 +24,123 @@ it. "Not yet run" means the covering test does not exist yet.
      - high
      - Programmed phase per container, class order with tokens, guard band
        for non-AxC frames up to their maximum wait.
-     - Latency test at four links of 10 Gb/s (not yet run)
+     - Latency test at four links of 10 Gb/s (not written yet)
    * - 2
      - 32 AxC at 10 Gb/s with 1500-byte payloads need 314 basic frames of
        ring, about 200 fit in 64 KB.
      - high
      - The limit ``D - N_bf - margin`` is stated and validation refuses an
        N_bf that does not fit D. Listed as a known limit.
-     - Playout delay test at 256-byte payloads and beyond the limit (not yet
-       run)
+     - Playout delay test at 256-byte payloads and beyond the limit (not
+       written yet)
    * - 3
      - With N_bf=1 at 10 Gb/s, 40 us of reordering spans 154 sequence
        numbers, beyond a sequence window, and playable packets were dropped.
      - high
      - Acceptance by position and lap-tagged validity; sequence numbers only
        count.
-     - Reordering test with N_bf of 1 and 2 (not yet run)
+     - ``reorder_nbf1``, ``reorder_nbf2``
    * - 4
      - A port failing mid-frame freed pages that its requeued packet still
        used, and the free list held a page twice.
      - high
      - Held beat, closing beat from registers, the requeued descriptor owns
        the pages.
-     - Port failure mid-frame by ``eth_link_up`` and by a ``tx_tready``
-       stall, free-list assertion (not yet run)
+     - ``port_fail_link``, ``port_fail_stall``, free-list assertion in
+       ``cj_pkt_sva``
    * - 5
      - Four links on one port after a failover starved control flows and
        exhausted the TX buffer.
      - high
      - Class order with tokens, per-flow page caps, programmed shedding.
-     - Failover under full load (not yet run)
+     - Failover under full load (not written yet)
    * - 6
      - At the BFN wrap a packet at BFN 0 was judged late or early, and a T=0
        anchor produced BFN 4096.
      - high
      - All position arithmetic modulo P, BFN candidates modulo 4096.
-     - BFN preloaded near 4095 with T=0 and T=1 flows (not yet run)
+     - ``bfn_wrap``
    * - 7
      - A late packet at the window edge set validity of slots already played
        as zeros, and one lap later stale samples were played uncounted.
      - high
      - Accept only after the furthest fetched position, lap-tagged validity,
        the reader empties what it reads.
-     - Murphi models (``make model``), directed edge test (not yet run)
+     - Murphi models (``make model``); directed edge test not written yet
    * - 8
      - After a table change new-format packets were written into the old
        ring, and VSD of the lag hyperframes was packed under the old map.
      - high
      - Bank per packet by position, reader switches at h and h + L, changed
        rings do not overlap draining ones.
-     - Container table change on one link under full load (not yet run)
+     - Container table change on one link under full load (not written
+       yet)
    * - 9
      - Slow C&M with T=1 let a duplicated or lost segment through with a
        fresh FCS.
      - high
      - T=1 refused on slow C&M; reassembly by sequence number.
-     - Three-segment frame ending off a byte boundary, with a middle segment
-       duplicated, lost and reordered (not yet run)
+     - ``scm_split3``, ``scm_split3_dup``, ``scm_split3_loss``,
+       ``scm_split3_reorder``
    * - 10
      - T a multiple of B rules out 10 Gb/s at B=64 and widths of 24, 48 and
        56 bits.
      - high
      - Beats are slices of the basic-frame byte stream with a byte offset.
-     - T=160 with B=64 and a sweep of B (not yet run)
+     - ``wide``, ``wide_sweep1``, ``wide_sweep2``
    * - 11
      - A 75-bit container with N_bf=27 gives 2025-bit packets, and the word
        holding the boundary mixed two packets.
      - high
      - The gather pads to a byte, flushes and restarts at bit 0 at each
        boundary.
-     - Gather unit test with 75-bit containers and N_bf=27 (not yet run)
+     - ``unit_axg``
    * - 12
      - The plan checked a CRC-32 on framer fast C&M frames, which carry none,
        and appended one toward the framer.
      - high
      - Append toward Ethernet, check and strip toward the framer.
-     - Fast C&M round trip, 60 to 1518 bytes, FCS against zlib (not yet run)
+     - ``fcm_roundtrip`` and the pcap check against zlib
    * - 13
      - One piece per cycle per beat fails at T=128, B=16 with 32 AxC.
      - medium
      - The gather packs IQ bytes into 64-bit groups first.
-     - Gather unit test at T=128, B=16, 32 AxC (not yet run)
+     - ``unit_axg``
    * - 14
      - After a table change T=0 AxC packets were placed by an anchor from
        before the change, eight packets of IQ were misplaced and played.
      - high
      - Every AxC packet carries the HFN and X of its first basic frame, so
        its position needs no anchor.
-     - Table change with T=0 flows (not yet run)
+     - Header fields of every packet in the reference model; the table
+       change test is not written yet
    * - 15
      - A port stalled on the last beat of a frame, was failed, and later
        completed that frame, so its pages were freed twice.
      - high
      - A held beat with ``tlast`` counts as sent: no requeue, no closing
        beat, pages freed once when the failure is declared.
-     - Port stall on the last beat (not yet run)
+     - ``port_fail_last``
    * - 16
      - A burst released after 40 us of delay needs 63 playout RAM accesses
        in 57 cycles on one port, and the RX buffer overflows.
      - high
      - The playout SRAM is two one-port banks interleaved by word address.
-     - Burst after 40 us of delay at 10 Gb/s (not yet run)
+     - Burst after 40 us of delay at 10 Gb/s (not written yet)
    * - 17
      - A duplicated or reordered slow C&M segment aborted a frame whose
        segments all arrived.
      - high
      - Repeats are counted and ignored, early segments are held, a gap is
        declared after the reorder time, frames go out when complete.
-     - Segments duplicated and swapped within 40 us (not yet run)
+     - ``scm_split3_dup``, ``scm_split3_reorder``
    * - 18
      - More than 1500 bytes of VSD per hyperframe made the map refusable.
      - medium
      - A hyperframe may span segments, with the segment index in the
        extended header and validity per segment.
-     - VSD of 1520 bytes per hyperframe (not yet run)
+     - ``vsd_ctrl`` covers VSD and Ctrl_AxC; 1520 bytes per hyperframe is
+       not tested yet
    * - 19
      - With two 10 Gb/s links per port every long control frame is forced
        out by its maximum wait and delays several AxC packets past 200
@@ -144,4 +148,4 @@ it. "Not yet run" means the covering test does not exist yet.
      - high
      - Not fixed yet. The guard band holds long frames; placing phases so
        that links sharing a port leave a common gap is open.
-     - Latency test with live control flows (not yet run)
+     - Latency test with live control flows (not written yet)

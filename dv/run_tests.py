@@ -41,7 +41,7 @@ def build(bench, build_dir):
     name, top, *sources = bench
     out_dir = os.path.join(build_dir, name)
     os.makedirs(out_dir, exist_ok=True)
-    cmd = VERILATOR + ["-j", str(os.cpu_count() or 2), "--Mdir", out_dir, "--top-module", top,
+    cmd = VERILATOR + ["-j", os.environ.get("CJ_BUILD_JOBS", str(os.cpu_count() or 2)), "--Mdir", out_dir, "--top-module", top,
                        "-o", name]
     for src in sources:
         src = src.replace("${CJ_ROOT}", ROOT)

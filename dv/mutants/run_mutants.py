@@ -2,6 +2,7 @@
 """Apply each row of mutants.tsv to a copy of the RTL and run its test."""
 
 import argparse
+import concurrent.futures
 import os
 import shutil
 import subprocess
@@ -33,61 +34,64 @@ def locate(lines, number, old):
     return None
 
 
+def run_row(row, build):
+    ident, path, number, _kind, _unit, test, old, new = row
+    work = os.path.join(build, ident)
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    target = os.path.join(work, path)
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    index = locate(lines, int(number), old)
+    if index is None:
+        return "line gone"
+    lines[index] = lines[index].replace(old, new)
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+    env = dict(os.environ, CJ_BUILD_JOBS="2")
+    result = subprocess.run([sys.executable, os.path.join(work, "dv", "run_tests.py"),
+                             "--build", os.path.join(work, "build"), "--jobs", "1", test],
+                            cwd=work, capture_output=True, text=True, env=env)
+    out = result.stdout.splitlines()
+    shutil.rmtree(work, ignore_errors=True)
+    if any(l.startswith("build ") and ": FAILED" in l for l in out):
+        return "does not build"
+    return "killed" if result.returncode != 0 else "survived"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--tests", default="", help="comma list of tests whose mutants run")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("ids", nargs="*")
     opts = parser.parse_args()
     enabled = set(opts.tests.split(",")) if opts.tests else None
     waived = {row[0]: row[1] for row in read_rows(WAIVED)}
 
+    rows = [row for row in read_rows(TABLE) if not opts.ids or row[0] in opts.ids]
+    chosen = [row for row in rows if enabled is None or row[5] in enabled]
+    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
+        verdicts = dict(zip((row[0] for row in chosen),
+                            pool.map(lambda row: run_row(row, opts.build), chosen)))
+
     killed = survived = skipped = 0
-    for row in read_rows(TABLE):
-        ident, path, number, kind, unit, test, old, new = row
-        if opts.ids and ident not in opts.ids:
-            continue
-        if enabled is not None and test not in enabled:
-            print(f"{ident} {unit:5} {test:14} not run: its test is not in this run")
-            skipped += 1
-            continue
-        work = os.path.join(opts.build, ident)
-        shutil.rmtree(work, ignore_errors=True)
-        shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
-        target = os.path.join(work, path)
-        with open(target) as handle:
-            lines = handle.read().split("\n")
-        index = locate(lines, int(number), old)
-        if index is None:
-            print(f"{ident} {unit:5} {test:14} FAILED: drawn line not found")
-            survived += 1
-            continue
-        lines[index] = lines[index].replace(old, new)
-        with open(target, "w") as handle:
-            handle.write("\n".join(lines))
-        result = subprocess.run([sys.executable, os.path.join(work, "dv", "run_tests.py"),
-                                 "--build", os.path.join(work, "build"), test],
-                                cwd=work, capture_output=True, text=True)
-        out = result.stdout
-        if any(l.startswith("build ") and ": FAILED" in l for l in out.splitlines()):
-            verdict = "does not build, row to be removed"
-        elif result.returncode != 0:
-            verdict = "killed"
-        else:
-            verdict = "survived"
+    for row in rows:
+        ident, unit, test = row[0], row[4], row[5]
+        verdict = verdicts.get(ident, "not run: its test is not in this run")
         if verdict == "killed":
             killed += 1
-        elif verdict.startswith("does not build"):
-            skipped += 1
-        elif ident in waived:
+        elif verdict == "survived" and ident in waived:
             verdict = f"survived, waived: {waived[ident]}"
-        else:
+            skipped += 1
+        elif verdict == "survived":
             survived += 1
-        print(f"{ident} {unit:5} {test:14} {verdict}", flush=True)
-        shutil.rmtree(work, ignore_errors=True)
+        else:
+            skipped += 1
+        print(f"{ident} {unit:5} {test:14} {verdict}")
 
     print(f"mutants: {killed} passed, {survived} failed, {skipped} skipped")
-    return 1 if survived else 0
+    return 1 if survived or not killed else 0
 
 
 if __name__ == "__main__":

@@ -568,6 +568,23 @@ module tb_hdlc;
     if (mode == 3) repeat (int'(reg_reorder_wait) + 200) @(negedge clk);
   endtask
 
+  // Two frames whose segments arrive in the given order, both expected whole
+  task automatic tx_pair(input int nbits_first, input int nbits_second, input int order[$]);
+    bit body_first[$];
+    bit body_second[$];
+    tx_seg_t segs_first[$];
+    tx_seg_t segs_second[$];
+    tx_seg_t segs[$];
+    rand_body(body_first, nbits_first);
+    make_segs(body_first, segs_first);
+    rand_body(body_second, nbits_second);
+    make_segs(body_second, segs_second);
+    segs = {segs_first, segs_second};
+    tx_expect.push_back(body_first);
+    tx_expect.push_back(body_second);
+    foreach (order[i]) send_seg(segs[order[i]]);
+  endtask
+
   task automatic tx_wait_idle(input int cycles);
     repeat (cycles) @(negedge clk);
   endtask
@@ -675,6 +692,11 @@ module tb_hdlc;
     set_cfg(1'b0, 64, 2000);
     tx_frame(8 * 150 + 3, 0, 0);
     tx_frame(8 * 20 + 1, 0, 0);
+
+    // Segments of the next frame overtake a middle or last segment
+    tx_pair(8 * 150 + 3, 8 * 40, '{0, 2, 3, 1});
+    tx_pair(8 * 150 + 3, 8 * 40, '{0, 1, 3, 2});
+    tx_pair(8 * 150 + 3, 8 * 100, '{0, 2, 3, 4, 1});
     for (int f = 0; f < 30; f++) begin
       automatic int r = $urandom_range(0, 9);
       automatic int mode = (r < 5) ? 0 : (r < 7) ? 1 : (r < 8) ? 2 : (r < 9) ? 3 : 4;
