@@ -352,8 +352,11 @@ are placed by number, so a reordered segment finds its place and a repeated
 one is counted and ignored. A frame is sent to the framer when it is
 complete. A frame still missing a segment when the programmed reorder time
 has passed since a later segment arrived is dropped and counted, and so is a
-frame whose last segment has ``abort`` set. The transmitter regenerates the
-flags, the stuffing and the FCS.
+frame whose last segment has ``abort`` set. Reassembly holds the frame in
+progress and the frame after it, so a segment of a third frame, or one 32 or
+more numbers past the first segment of the frame in progress, drops that
+frame at once instead of after the reorder time. The transmitter regenerates
+the flags, the stuffing and the FCS.
 
 Fast C&M flow
 ~~~~~~~~~~~~~

@@ -491,8 +491,12 @@
     run_hyperframes(0, 1);
     stall_cycles[0] = 1000;
 
-    // A last beat is only held when the MAC is not ready for it
-    if (mode == 3) ready_pct[0] = 70;
+    // A last beat is only held when the MAC is not ready for it, and the MAC
+    // hands that frame over after later frames of its flow left on port 1
+    if (mode == 3) begin
+      ready_pct[0] = 70;
+      allow_seq_gaps = 1;
+    end
     fail_mode[0] = mode;
     for (int i = 0; i < 100000 && fail_mode[0] != 0; i++) @(posedge clk);
     if (fail_mode[0] != 0) begin
@@ -537,7 +541,7 @@
     @(posedge clk);
 
     // The source reaches the label 32 basic frames before egress shows it
-    start_cycle = longint'(cycle) + longint'(label_hf * 256 - 32) * bf_period_milli / 1000;
+    start_cycle = longint'(cycle) + longint'(label_hf * 256 + 32) * bf_period_milli / 1000;
     start_ps = 64'd1_000_000_000_000 + longint'(start_cycle) * CLK_PS;
     cfg[0].start_s = int'(start_ps / 64'd1_000_000_000_000);
     cfg[0].start_ns = int'((start_ps % 64'd1_000_000_000_000) / 1000);
