@@ -56,6 +56,9 @@ def run_row(row, build):
     shutil.rmtree(work, ignore_errors=True)
     if any(l.startswith("build ") and ": FAILED" in l for l in out):
         return "does not build"
+    # A wall-clock time-out is no kill; the testbench's cycle watchdog is one
+    if any("exit timeout" in l for l in out):
+        return "survived (wall-clock time-out)"
     return "killed" if result.returncode != 0 else "survived"
 
 
@@ -81,10 +84,10 @@ def main():
         verdict = verdicts.get(ident, "not run: its test is not in this run")
         if verdict == "killed":
             killed += 1
-        elif verdict == "survived" and ident in waived:
+        elif verdict.startswith("survived") and ident in waived:
             verdict = f"survived, waived: {waived[ident]}"
             skipped += 1
-        elif verdict == "survived":
+        elif verdict.startswith("survived"):
             survived += 1
         else:
             skipped += 1

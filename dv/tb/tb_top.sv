@@ -354,7 +354,7 @@ module tb_top;
   endtask
 
   // WATCHDOG
-  longint watchdog_cycles = 3_000_000;
+  longint watchdog_cycles = 800_000;  // the longest test ends near 250,000 cycles
   always @(posedge clk) begin
     if (cycle > watchdog_cycles) begin
       $display("ERROR: cycle watchdog expired at %0d", cycle);
