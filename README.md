@@ -52,7 +52,7 @@ what it needs, runs that command and then `make mutants`.
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | builds and runs the benches of `dv/benches.txt` with the tests of `dv/tests.txt` |
 | `make mutants` | applies the mutant rows of passing tests to copies of the RTL and runs their tests |
-| `make model` | Murphi models of the playout buffer (outside CI) |
+| `make model` | Murphi models of the playout buffer (outside CI, needs the Debian package `rumur`) |
 | `make formal` | SymbiYosys proofs (outside CI for now) |
 | `make synth`, `make pnr` | synthesis and layout on ASAP7 (outside CI) |
 
@@ -74,22 +74,31 @@ with the test that shows it:
 | HDLC receive and transmit against a bit-serial model, both bit orders | `unit_hdlc` |
 | Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
 
-The results of every test, including the failing ones, are printed by
-`make test`. The known-issues list below names each failing test.
+`make test` prints the result of every test. A test that fails on the design
+would stay in the suite and be named in `dv/known_issues.txt`; none is listed
+today.
 
 ## Measured results
 
-No target figure (throughput at four links of 10 Gb/s, playout delay under
-40 us of variation, ingress-to-wire latency) has been measured yet, because
-the tests that measure them are not written. Egress delay in `loopback` is
-constant to the cycle over 740 basic frames (`make test`).
+No target figure has been measured yet: throughput with four links at
+10 Gb/s, egress delay under 40 us of delay variation and reordering, and
+ingress-to-wire latency need tests that are not written. What `make test`
+shows today is that the egress delay is constant to the cycle in every
+top-level test, with zero variation of the egress word position.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| see `dv/known_issues.txt` | each failing test with its reason |
-| target measurements | throughput, delay-variation and latency tests are not written |
-| coverage target | not built |
-| `make formal`, `make synth`, `make pnr` | set up but not part of CI; results in `doc/formal.rst` and `doc/implementation.rst` |
-| scheduler placement of long control frames | design review finding 19 is open |
+| target measurements | the throughput, delay-variation and latency tests are not written |
+| tests not written | failover under full load, a container table change under load, a burst after 40 us of delay, VSD over 1500 bytes per hyperframe, a late packet at the window edge |
+| coverage target | not built, so CI does not run it |
+| `make formal` | the two page-allocator proofs time out (undecided) and the queue proof is bounded at 10 cycles; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
+| `make synth`, `make pnr` | see `doc/implementation.rst` for what was run; timing at 575 MHz is not closed |
+| design review finding 19 | placing phases so that links on one port leave a common gap for long control frames is not done |
+| RAM rule | the subchannel map (7 Kbit per link), the gather's container table (3.6 Kbit), the packetizer's sequence tables and the register unit's scalar banks (8 Kbit) are flops, not RAM |
+| playout writer rate | a 311-byte packet takes about 68 cycles against a budget of 40, and an AxC read takes one word more than the budget assumes |
+| slow C&M reassembly | segments of a third frame, or 32 or more numbers ahead, drop the frame in progress at once |
+| receive FIFO | a last beat with `tkeep` all zero would be stored as a word of no bytes and misalign the next frame; the interface requires contiguous `tkeep` from lane 0, but this is not checked |
+| egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
+| elaboration | Yosys warns about loop and function variables inside reset blocks of several units; the check itself passes |
