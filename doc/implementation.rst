@@ -173,4 +173,145 @@ uses the same units, from the same ``config.mk`` and ``constraint.sdc``.
 Results
 -------
 
-RESULTS_PLACEHOLDER
+We ran ``make -C syn -j3 synth`` with ``NUM_CORES=4`` on the RTL of commit
+``ef353a6`` with the macro wrappers added. Synthesis of ``cj_link`` took 38
+minutes and 6.2 GB, and each shared unit took about 11 minutes. Area includes
+the macros. Timing is OpenSTA at the WC corner (SS, 0.63 V, 100 C) on the
+synthesized netlist, with ideal clocks, no wires and no buffering.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (``make -C syn synth-<unit>``)
+     - Instances in the top level
+     - Cells
+     - Area (um2)
+     - Macros
+     - WC setup WNS (ps)
+     - Failing endpoints
+   * - ``cj_link``
+     - 4
+     - 652,172
+     - 152,601
+     - 16 ``fakeram7_2048x39``, 36 ``fakeregfile_128x64``, 4 ``fakeregfile_64x64``
+     - -9,711
+     - 34,193
+   * - ``cj_sch``
+     - 1
+     - 222,878
+     - 30,157
+     - 2 ``fakeregfile_128x64``
+     - -2,641
+     - 1,120
+   * - ``cj_prs``
+     - 1
+     - 58,273
+     - 11,628
+     - 12 ``fakeregfile_128x64``
+     - +99
+     - 0
+   * - ``cj_reg``
+     - 1
+     - 212,583
+     - 32,395
+     - 16 ``fakeregfile_128x64``
+     - -85,275 (``pclk`` +6,583)
+     - 1,031
+   * - whole block (sum)
+     -
+     - about 3.10 million
+     - about 684,600
+     - 64, 174 and 16
+     -
+     -
+
+The largest parts of ``cj_link`` are ``u_hdlc_egr`` (190,718 cells, 25,775
+um2, mostly its 32 transmit lanes of 512 x 8 bits in flops), ``u_pob`` (36,655
+um2, mostly macros) and ``u_pkt.u_buf`` (27,910 um2, macros). In ``cj_sch``
+the four ``cj_sch_queue`` instances take 45,000 cells each, and in ``cj_reg``
+the four ``cj_reg_commit`` instances take 25,500 cells each. The per-module
+figures are in ``build/syn/<unit>/unit_area.rpt``.
+
+Worst setup paths
+~~~~~~~~~~~~~~~~~
+
+Most of the negative slack comes from nets that are not yet buffered. A table
+write address or data bit from a port or a single flop reaches hundreds of
+flop enables or macro mask and data pins through one small gate, and the slew
+alone costs several nanoseconds. The flow buffers these nets after placement,
+so the negative slack above is pessimistic, and the paths below are listed for
+their logic and not for their exact slack.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slack (ps)
+     - Start
+     - End
+     - Cause
+   * - -85,275
+     - ``cj_reg`` ``init_done``
+     - ``u_fcnt`` ``u_ram`` macro ``wmask_in``
+     - fanout of the lane select over 16 macros
+   * - -9,711
+     - ``cj_link`` port ``reg_tbl_addr[0]``
+     - ``u_pkt.u_ftab`` ``u_ram`` macro ``wmask_in``
+     - fanout of the packed-word lane select
+   * - -7,129
+     - ``cj_link`` port ``reg_tbl_addr[0]``
+     - ``u_axc_gather.u_cfg`` ``u_mask`` macro ``wmask_in``
+     - fanout of the lane select
+   * - -6,802
+     - ``u_pob/u_rd`` ``rd_vwr_en``
+     - ``u_pob`` ``u_val_ram`` macro ``wdata_in``
+     - one bit feeds 256 macro data pins
+   * - -3,959
+     - ``cj_link`` port ``reg_tbl_addr[0]``
+     - ``u_axc_scatter`` ``axs_first``, ``axs_en_b0``
+     - table address decoded into wide enable banks
+   * - -3,658
+     - ``cj_link`` port ``reg_tbl_addr[0]``
+     - ``u_axc_gather.u_cfg`` ``axg_cfg_en``, ``axg_cfg_first``, ``axg_cfg_m3``, ``axg_nst``, ``axg_klog2``
+     - table address decoded into wide enable banks
+   * - -442
+     - ``cj_sch`` port ``reg_tbl_addr[3]``
+     - ``u_guard`` ``wait_cfg``
+     - table address decode, port fanout of 70
+   * - -363
+     - ``g_eng[0].u_eng`` ``back_valid``
+     - ``u_guard`` ``wait_cnt``, ``g_queue[1].u_queue`` ``u_next_ram`` read data, ``g_queue[3].u_queue`` ``nonempty``
+     - engine handshake into the guard and queue update in one cycle
+   * - -244
+     - ``g_eng[0].u_eng`` ``back_valid``
+     - ``g_eng[0].u_eng`` ``front_len``, ``back_len``, ``back_fcs``
+     - engine pipeline advance
+   * - -43
+     - ``cj_reg`` port ``pob_fev_valid[1]``
+     - ``cj_reg`` port ``reg_pkt_fev_ready[0]``
+     - combinational port to port path, 40 % of the period left
+
+The paths that will remain after buffering are the decodes of ``reg_tbl_addr``
+into wide per-entry enables in ``cj_axc_scatter``, ``cj_axg_cfg`` and
+``cj_sch_guard``, the ``back_valid`` fan-out in ``cj_sch_eng``, and the
+feedthrough from ``pob_fev_valid`` to ``reg_pkt_fev_ready``. The feedthrough
+has no flop on either side, so it gets only 40 % of the period at any
+placement. ``cj_prs`` meets timing with 99 ps to spare
+(``u_rxq`` ``in_sof_s1`` to the CRC register ``crc_q``).
+
+Not run
+-------
+
+* The whole top level in one synthesis run. It was stopped at 20 GB during
+  technology mapping, and the figures above are the sum of the units.
+* Timing after buffering (floorplan or placement), so no WC figure above
+  includes repair of the high-fanout nets.
+* ``make pnr``. Every unit is well over 40,000 cells (``cj_prs`` is the
+  smallest at 58,273), so a routed result will need smaller units or reduced
+  sizes. At the usual rate of about 30,000 cells an hour, a ``cj_link`` run
+  would take most of a day.
+* The BC corner and hold timing. Both corners are set up for the flow, but only
+  the WC setup figures were read.
+* Simulation of the synthesized netlist. The macro models in ``syn/models/``
+  were checked only against the wrapper behavioural models, with random
+  reads and writes (including same-address collisions) on every array shape
+  in the table above, in Icarus.

@@ -86,6 +86,16 @@ ingress-to-wire latency need tests that are not written. What `make test`
 shows today is that the egress delay is constant to the cycle in every
 top-level test, with zero variation of the egress word position.
 
+Synthesis on ASAP7 at the WC corner, unit by unit, before any buffering
+(`make -C syn synth-<unit>`, see `doc/implementation.rst`):
+
+| Unit | Cells | Area (um2, with macros) | Worst setup slack at 1739 ps |
+|---|---|---|---|
+| `cj_link` (four in the block) | 652,172 | 152,601 | -9,711 ps |
+| `cj_sch` | 222,878 | 30,157 | -2,641 ps |
+| `cj_prs` | 58,273 | 11,628 | +99 ps |
+| `cj_reg` | 212,583 | 32,395 | -85,275 ps |
+
 ## Known issues
 
 | Item | Reason |
@@ -94,7 +104,8 @@ top-level test, with zero variation of the egress word position.
 | tests not written | failover under full load, a container table change under load, a burst after 40 us of delay, VSD over 1500 bytes per hyperframe, a late packet at the window edge |
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the queue proof is bounded at 10 cycles; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
-| `make synth`, `make pnr` | see `doc/implementation.rst` for what was run; timing at 575 MHz is not closed |
+| timing and area | timing at 575 MHz is not met in synthesis, partly from unbuffered nets; whole-top synthesis ran out of memory, so it is run unit by unit; `make pnr` has not been run |
+| flop arrays | the slow C&M transmit ring (32 lanes of 512 x 8 bits per link) and other arrays of 4,096 bits or less stay flops, which makes the HDLC transmitter the largest unit |
 | design review finding 19 | placing phases so that links on one port leave a common gap for long control frames is not done |
 | RAM rule | the subchannel map (7 Kbit per link), the gather's container table (3.6 Kbit), the packetizer's sequence tables and the register unit's scalar banks (8 Kbit) are flops, not RAM |
 | playout writer rate | a 311-byte packet takes about 68 cycles against a budget of 40, and an AxC read takes one word more than the budget assumes |
