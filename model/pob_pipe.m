@@ -79,7 +79,7 @@ var
   fifo_n  : 0..FMAX;
   starve  : 0..2;
 
--- HELPERS
+-- FUNCTIONS
 function sub(a : pos_t; b : pos_t) : pos_t;
 begin
   return (a + P - b) % P;
