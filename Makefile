@@ -8,8 +8,8 @@ RTL_F   := rtl/cj_roe_top.f
 PYTHON  ?= python3
 JOBS    ?= $(shell nproc)
 
-# Tests whose mutant rows run in CI; a unit's rows join once its test passes
-MUTANT_TESTS ?= unit_pkt,unit_hdlc
+# Mutant rows of these tests run; empty means every row
+MUTANT_TESTS ?=
 
 .PHONY: all lint lint-verilator lint-slang elab test mutants model formal synth pnr clean
 
@@ -31,7 +31,7 @@ test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS)
 
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --tests $(MUTANT_TESTS)
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --tests "$(MUTANT_TESTS)"
 
 model:
 	mkdir -p $(BUILD)/model

@@ -51,7 +51,7 @@ what it needs, runs that command and then `make mutants`.
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the whole top level, warnings are errors |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | builds and runs the benches of `dv/benches.txt` with the tests of `dv/tests.txt` |
-| `make mutants` | applies the mutant rows of passing tests to copies of the RTL and runs their tests |
+| `make mutants` | applies each row of the mutant table to a copy of the RTL and runs the test named in the row |
 | `make model` | Murphi models of the playout buffer (outside CI, needs the Debian package `rumur`) |
 | `make formal` | SymbiYosys proofs (outside CI for now) |
 | `make synth`, `make pnr` | synthesis and layout on ASAP7 (outside CI) |
@@ -112,4 +112,5 @@ Synthesis on ASAP7 at the WC corner, unit by unit, before any buffering
 | slow C&M reassembly | segments of a third frame, or 32 or more numbers ahead, drop the frame in progress at once |
 | receive FIFO | a last beat with `tkeep` all zero would be stored as a word of no bytes and misalign the next frame; the interface requires contiguous `tkeep` from lane 0, but this is not checked |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
+| surviving mutants | ten rows of `dv/mutants/mutants.tsv` survive every test run against them (`dv/mutants/survivors.tsv`); each needs a new test, and `make mutants` reports them without failing; two more are waived with reasons in `dv/mutants/waived.tsv` |
 | elaboration | Yosys warns about loop and function variables inside reset blocks of several units; the check itself passes |
