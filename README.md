@@ -83,8 +83,11 @@ today.
 No target figure has been measured yet: throughput with four links at
 10 Gb/s, egress delay under 40 us of delay variation and reordering, and
 ingress-to-wire latency need tests that are not written. What `make test`
-shows today is that the egress delay is constant to the cycle in every
-top-level test, with zero variation of the egress word position.
+checks today is that no egress beat ever slips from its label, and that the
+time from a basic frame's first ingress byte to its first egress byte stays
+within one beat interval of its first value in every top-level test (for
+example 4025 to 4026 cycles over 740 basic frames in `loopback`), the beat
+interval being set by the framer's pull cadence.
 
 Synthesis on ASAP7 at the WC corner, unit by unit, before any buffering
 (`make -C syn synth-<unit>`, see `doc/implementation.rst`):
