@@ -86,7 +86,7 @@ ingress-to-wire latency need tests that are not written. What `make test`
 checks today is that no egress beat ever slips from its label, and that the
 time from a basic frame's first ingress byte to its first egress byte stays
 within one beat interval of its first value in every top-level test (for
-example 4025 to 4026 cycles over 740 basic frames in `loopback`), the beat
+example 4025 to 4026 cycles over 996 basic frames in `loopback`), the beat
 interval being set by the framer's pull cadence.
 
 Synthesis on ASAP7 at the WC corner, unit by unit, before any buffering
