@@ -3,9 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second time later by reading the plan
-against the requirements. Each finding below was shown with a failing case
-and the plan was changed. The last column names the test or run that covers
-it. The results of the named tests are those of ``make test``, and the
+against the requirements. Each finding below came with a failing case, and
+the Fix column says how the plan was changed, or that it was not. The last
+column names the test or run that covers it. The results of the named tests are those of ``make test``, and the
 known-issues list names every one that fails.
 
 .. list-table::
