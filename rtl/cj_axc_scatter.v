@@ -114,7 +114,7 @@ module cj_axc_scatter #(
   wire [      8:0] req_iq_bytes;
   wire [      5:0] req_words;
 
-  cj_bld_fifo #(
+  cj_fifo #(
       .DW(REQ_W),
       .AW(1)
   ) u_req_fifo (
@@ -241,7 +241,7 @@ module cj_axc_scatter #(
 
   assign tag_pop = pob_ax_valid && pob_ax_last && !tag_empty;
 
-  cj_bld_fifo #(
+  cj_fifo #(
       .DW(TAG_W),
       .AW(TAG_AW)
   ) u_tag_fifo (
@@ -538,7 +538,7 @@ module cj_axc_scatter #(
 
   assign d1_data = d1_used ? ram_rdata[{d1_half, d1_parity}] : 64'd0;
 
-  cj_bld_fifo #(
+  cj_fifo #(
       .DW(OUT_W),
       .AW(OUT_AW)
   ) u_out_fifo (

@@ -69,7 +69,7 @@ module cj_bld_asm (
   wire [39:0] job_head;
   wire        job_pop;
 
-  cj_bld_fifo #(
+  cj_fifo #(
       .DW(40),
       .AW(2)
   ) u_job_fifo (
@@ -94,7 +94,7 @@ module cj_bld_asm (
   wire            cr_pop;
   reg  [     2:0] cr_outstanding;
 
-  cj_bld_fifo #(
+  cj_fifo #(
       .DW(CR_W),
       .AW(3)
   ) u_cr_fifo (

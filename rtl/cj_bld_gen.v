@@ -245,7 +245,7 @@ module cj_bld_gen (
 
   assign beat_pop = tl_run && fo_ready;
 
-  cj_bld_fifo #(
+  cj_fifo #(
       .DW(BEAT_W),
       .AW(BEAT_AW)
   ) u_beat_fifo (

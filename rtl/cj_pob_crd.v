@@ -140,12 +140,12 @@ module cj_pob_crd (
   reg [CV_AW-1:0] c4_addr_last;
 
   // JOB QUEUE
-  reg [18:0] q_bit[0:QD-1];
-  reg [11:0] q_nbits[0:QD-1];
-  reg q_hit[0:QD-1];
-  reg [QW-1:0] q_rp;
-  reg [QW-1:0] q_wp;
-  reg [QW:0] q_cnt;
+  wire [31:0] q_head;
+  wire [QW:0] q_cnt;
+  wire q_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire q_full;  // cannot rise, see the job queue
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // EVENT QUEUE
   reg ev_flow_q[0:ED-1];
@@ -453,34 +453,27 @@ module cj_pob_crd (
   endgenerate
 
   // JOB QUEUE
-  always @(posedge clk) begin
-    if (c4_v) begin
-      q_bit[q_wp]   <= {c4_byte, 3'd0};
-      q_nbits[q_wp] <= {4'd0, c4_nbytes, 3'd0};
-      q_hit[q_wp]   <= c4_hit;
-    end
-  end
+  // Never full on a push: a request only fires while queue and pipeline have room
+  cj_fifo #(
+      .DW(32),
+      .AW(QW)
+  ) u_job_q (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clr  (1'b0),
+      .push (c4_v),
+      .din  ({c4_byte, 3'd0, 4'd0, c4_nbytes, 3'd0, c4_hit}),
+      .pop  (crd_job_pop),
+      .dout (q_head),
+      .empty(q_empty),
+      .full (q_full),
+      .count(q_cnt)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      q_rp  <= {QW{1'b0}};
-      q_wp  <= {QW{1'b0}};
-      q_cnt <= {(QW + 1) {1'b0}};
-    end else begin
-      if (c4_v) begin
-        q_wp <= q_wp + 1'b1;
-      end
-      if (crd_job_pop) begin
-        q_rp <= q_rp + 1'b1;
-      end
-      q_cnt <= q_cnt + {{QW{1'b0}}, c4_v} - {{QW{1'b0}}, crd_job_pop};
-    end
-  end
-
-  assign crd_job_valid = q_cnt != {(QW + 1) {1'b0}};
-  assign crd_job_bit   = q_bit[q_rp];
-  assign crd_job_nbits = q_nbits[q_rp];
-  assign crd_job_hit   = q_hit[q_rp];
+  assign crd_job_valid = !q_empty;
+  assign crd_job_bit   = q_head[31:13];
+  assign crd_job_nbits = q_head[12:1];
+  assign crd_job_hit   = q_head[0];
 
   // LOST EVENTS
   // Counted once per flow and hyperframe, at the first request that misses.

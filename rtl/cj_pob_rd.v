@@ -43,58 +43,58 @@ module cj_pob_rd (
   localparam QW = 2;
 
   // POSITION STATE
-  reg  [  27:0] rd_f_q;  // furthest fetched position
-  reg  [  27:0] rd_f1_q;  // f + 1 modulo P
-  reg  [   9:0] rd_sf_q;
-  reg  [   1:0] rd_lf_q;
-  reg           rd_run_q;
-  reg  [   3:0] rd_pend;  // requests accepted and not yet issued to the RAM
+  reg  [27:0] rd_f_q;  // furthest fetched position
+  reg  [27:0] rd_f1_q;  // f + 1 modulo P
+  reg  [ 9:0] rd_sf_q;
+  reg  [ 1:0] rd_lf_q;
+  reg         rd_run_q;
+  reg  [ 3:0] rd_pend;  // requests accepted and not yet issued to the RAM
 
   // STAGE 0: request register
-  reg           ra0_v;
-  reg  [   4:0] ra0_flow;
-  reg  [  27:0] ra0_pos;
-  reg  [  27:0] ra0_pos1;
-  reg           ra0_bank;
+  reg         ra0_v;
+  reg  [ 4:0] ra0_flow;
+  reg  [27:0] ra0_pos;
+  reg  [27:0] ra0_pos1;
+  reg         ra0_bank;
 
   // STAGE 1: validity read, configuration
-  reg           ra1_v;
-  reg  [   4:0] ra1_flow;
-  reg  [   9:0] ra1_slot;
-  reg  [   1:0] ra1_lap;
+  reg         ra1_v;
+  reg  [ 4:0] ra1_flow;
+  reg  [ 9:0] ra1_slot;
+  reg  [ 1:0] ra1_lap;
 
   // STAGE 2: hit, invalidate, bit address
-  reg           ra2_v;
-  reg  [   4:0] ra2_flow;
-  reg  [   9:0] ra2_slot;
-  reg  [   1:0] ra2_lap;
-  reg  [  15:0] ra2_ring;
-  reg  [  11:0] ra2_nc;
+  reg         ra2_v;
+  reg  [ 4:0] ra2_flow;
+  reg  [ 9:0] ra2_slot;
+  reg  [ 1:0] ra2_lap;
+  reg  [15:0] ra2_ring;
+  reg  [11:0] ra2_nc;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [  21:0] ra2_prod;  // fits 19 bits when the ring lies inside 64 KB
+  reg  [21:0] ra2_prod;  // fits 19 bits when the ring lies inside 64 KB
   /* verilator lint_on UNUSEDSIGNAL */
 
   // STAGE 3: job
-  reg           ra3_v;
-  reg  [  18:0] ra3_bit;
-  reg  [  11:0] ra3_nc;
-  reg           ra3_hit;
+  reg         ra3_v;
+  reg  [18:0] ra3_bit;
+  reg  [11:0] ra3_nc;
+  reg         ra3_hit;
 
   // JOB QUEUE
-  reg  [  18:0] q_bit                                                       [0:QD-1];
-  reg  [  11:0] q_nbits                                                     [0:QD-1];
-  reg           q_hit                                                       [0:QD-1];
-  reg  [QW-1:0] q_rp;
-  reg  [QW-1:0] q_wp;
-  reg  [  QW:0] q_cnt;
+  wire [31:0] q_head;
+  wire [QW:0] q_cnt;
+  wire        q_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        q_full;  // cannot rise, see the job queue
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  wire          ra0_same;
-  wire          ra0_next;
-  wire          ra0_fire;
-  wire          ra0_take;
-  wire [   2:0] ra_inflight;
-  wire [   9:0] sf_next;
-  wire [  27:0] pos1_in;
+  wire        ra0_same;
+  wire        ra0_next;
+  wire        ra0_fire;
+  wire        ra0_take;
+  wire [ 2:0] ra_inflight;
+  wire [ 9:0] sf_next;
+  wire [27:0] pos1_in;
 
   // Slots advance by one; any other move restarts the ring two laps on so that old tags cannot match.
   assign ra0_same = rd_run_q && ra0_pos == rd_f_q;
@@ -205,34 +205,27 @@ module cj_pob_rd (
   assign rd_ev_flow  = {1'b0, ra2_flow};
 
   // JOB QUEUE
-  always @(posedge clk) begin
-    if (ra3_v) begin
-      q_bit[q_wp]   <= ra3_bit;
-      q_nbits[q_wp] <= ra3_nc;
-      q_hit[q_wp]   <= ra3_hit;
-    end
-  end
+  // Never full on a push: a request only fires while queue and pipeline have room
+  cj_fifo #(
+      .DW(32),
+      .AW(QW)
+  ) u_job_q (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clr  (1'b0),
+      .push (ra3_v),
+      .din  ({ra3_bit, ra3_nc, ra3_hit}),
+      .pop  (rd_job_pop),
+      .dout (q_head),
+      .empty(q_empty),
+      .full (q_full),
+      .count(q_cnt)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      q_rp  <= {QW{1'b0}};
-      q_wp  <= {QW{1'b0}};
-      q_cnt <= {(QW + 1) {1'b0}};
-    end else begin
-      if (ra3_v) begin
-        q_wp <= q_wp + 1'b1;
-      end
-      if (rd_job_pop) begin
-        q_rp <= q_rp + 1'b1;
-      end
-      q_cnt <= q_cnt + {{QW{1'b0}}, ra3_v} - {{QW{1'b0}}, rd_job_pop};
-    end
-  end
-
-  assign rd_job_valid = q_cnt != {(QW + 1) {1'b0}};
-  assign rd_job_bit = q_bit[q_rp];
-  assign rd_job_nbits = q_nbits[q_rp];
-  assign rd_job_hit = q_hit[q_rp];
+  assign rd_job_valid = !q_empty;
+  assign rd_job_bit = q_head[31:13];
+  assign rd_job_nbits = q_head[12:1];
+  assign rd_job_hit = q_head[0];
 
   // PUBLISHED POSITION
   assign rd_f = rd_f_q;

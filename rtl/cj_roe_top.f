@@ -1,6 +1,7 @@
 +incdir+${CJ_ROOT}/rtl/include
 ${CJ_ROOT}/rtl/cj_rst_sync.v
 ${CJ_ROOT}/rtl/cj_sync.v
+${CJ_ROOT}/rtl/cj_fifo.v
 ${CJ_ROOT}/rtl/cj_ram_sp.v
 ${CJ_ROOT}/rtl/cj_ram_dp.v
 ${CJ_ROOT}/rtl/cj_crc32_d64.v
@@ -20,7 +21,6 @@ ${CJ_ROOT}/rtl/cj_axg_cut.v
 ${CJ_ROOT}/rtl/cj_axg_acc.v
 ${CJ_ROOT}/rtl/cj_axg_fifo2w.v
 ${CJ_ROOT}/rtl/cj_axc_gather.v
-${CJ_ROOT}/rtl/cj_bld_fifo.v
 ${CJ_ROOT}/rtl/cj_bld_tl.v
 ${CJ_ROOT}/rtl/cj_bld_pf.v
 ${CJ_ROOT}/rtl/cj_bld_asm.v

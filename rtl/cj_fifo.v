@@ -1,6 +1,6 @@
 // Small flop FIFO with a registered storage array and a synchronous clear.
 
-module cj_bld_fifo #(
+module cj_fifo #(
     parameter DW = 8,
     parameter AW = 2
 ) (
