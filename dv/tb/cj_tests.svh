@@ -589,6 +589,12 @@
       "port_fail_stall": test_port_fail(2);
       "port_fail_last": test_port_fail(3);
       "timed_start": test_timed_start();
-      default: fail($sformatf("unknown test %s", name));
+      default: begin
+        bit found = 0;
+        run_test_load(name, found);
+        if (!found) run_test_fault(name, found);
+        if (!found) run_test_regs(name, found);
+        if (!found) fail($sformatf("unknown test %s", name));
+      end
     endcase
   endtask

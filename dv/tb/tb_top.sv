@@ -364,6 +364,9 @@ module tb_top;
     end
   end
 
+  `include "cj_tests_load.svh"
+  `include "cj_tests_fault.svh"
+  `include "cj_tests_regs.svh"
   `include "cj_tests.svh"
 
   initial begin
