@@ -149,3 +149,50 @@ known-issues list names every one that fails.
      - Not fixed yet. The guard band holds long frames; placing phases so
        that links sharing a port leave a common gap is open.
      - Latency test with live control flows (not written yet)
+
+Changed architecture
+--------------------
+
+Changes to the architecture after the first review get the same review, from
+the requirements and this specification alone. The table keeps those
+findings in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 21
+     - Validation accepted ``P_cm`` = 64 with a longest slow C&M body of
+       4,000 bytes. A 2,112-byte frame sent in order was dropped at its 33rd
+       segment, and that segment, which carries E, went to the framer alone
+       with a fresh FCS.
+     - high
+     - A commit with a longest body above ``32*P_cm`` is refused
+       (SCM_SEGS). Reassembly sends only runs from F to E, so no drop leaves
+       a partial frame behind.
+     - ``unit_hdlc`` frames of 32 and 33 segments at ``P_cm`` = 64
+   * - 22
+     - After a receive-side reset, or with egress started while the far end
+       was sending, the first segment taken was the middle of a frame (501 of
+       500, 501, 502 E), and 501 and 502 went to the framer as a frame with a
+       good FCS.
+     - high
+     - The first segment of a frame carries F (extended header bit 16).
+       Reassembly sends only runs from F to E and, after a reset and after a
+       drop that empties its window, discards segments until one with F
+       arrives. Discards count as HDO_REASM.
+     - ``unit_hdlc`` reset in mid-frame, ``reset_core``
+   * - 23
+     - A segment of a third frame dropped the frame in progress while it
+       waited for a reordered segment. Above 1.6 Mb/s two short frames pass
+       in 40 us, so this happens inside the specified reordering.
+     - medium
+     - The window holds every frame within its 32 numbers and the ring space.
+       With ``P_cm`` above 1365 fewer than three places fit in the ring, and
+       that stays a stated limit.
+     - ``unit_hdlc`` third-frame case

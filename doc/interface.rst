@@ -193,9 +193,18 @@ port's shed mask are shed instead, and their packets are dropped and counted
 at the packetizer.
 
 RX accepts a beat in every cycle outside core reset. A frame is stored whole
-before it is looked at. It is dropped and counted when its CRC-32 is wrong,
-when ``rx_tuser`` is high on any beat, when it is longer than 1530 bytes or
-when it does not fit the 4 KB receive buffer.
+before it is looked at, and a frame that breaks one of these rules is dropped
+whole and counted once, under the first port counter that applies:
+
+- RX_OVERFLOW: the frame is longer than 1530 bytes or does not fit the 4 KB
+  receive buffer.
+- RX_MAC_ERR: ``rx_tuser`` is high on any beat, a beat before the last has
+  ``rx_tkeep`` other than 8'hFF, the last beat has ``rx_tkeep`` zero or not
+  contiguous from lane 0, or the frame is shorter than 64 bytes.
+- RX_CRC: the CRC-32 is wrong.
+
+Nothing of a dropped frame is kept, so the frame after it is taken as if the
+dropped one had never arrived.
 
 Time of day
 -----------
@@ -263,10 +272,14 @@ Extended header word:
      - HFN of the first basic frame
      - HFN of the first hyperframe
      - zero
-   * - 23:16
-     - X of the first basic frame
-     - segment index in the hyperframe
+   * - 23:17
+     - X of the first basic frame, bits 7:1
+     - segment index in the hyperframe, bits 7:1
      - zero
+   * - 16
+     - X of the first basic frame, bit 0
+     - segment index in the hyperframe, bit 0
+     - first segment of a frame (F)
    * - 15
      - zero
      - zero
@@ -341,22 +354,75 @@ Body bits ``b0, b1, ...`` fill payload bytes eight at a time, ``b(8k)`` going
 to bit 0 of byte ``k`` in LSB-first order and to bit 7 in MSB-first order. A
 last byte with ``n`` valid bits is shifted left by ``8-n`` and padded with
 zeros, and ``n`` goes into the extended header (0 meaning 8). A frame is
-split into segments of ``P_cm`` bytes (64 to 1500) and the last segment has
-``E`` set. A frame that fails its CRC, is aborted on the line or exceeds the
-programmed maximum ends with ``E`` and ``abort`` set if part of it has
-already been sent, or is dropped whole otherwise.
-
-A frame whose body and FCS are 16 bits or fewer is counted as a CRC error.
-At the far end, segments of one frame carry consecutive sequence numbers and
-are placed by number, so a reordered segment finds its place and a repeated
-one is counted and ignored. A frame is sent to the framer when it is
-complete. A frame still missing a segment when the programmed reorder time
-has passed since a later segment arrived is dropped and counted, and so is a
-frame whose last segment has ``abort`` set. Reassembly holds the frame in
-progress and the frame after it, so a segment of a third frame, or one 32 or
-more numbers past the first segment of the frame in progress, drops that
-frame at once instead of after the reorder time. The transmitter regenerates
+split into segments of ``P_cm`` bytes (64 to 1500). The first segment has
+``F`` set and the last segment has ``E`` set, so a frame of one segment
+carries both. A frame that fails its CRC, is aborted on the line or exceeds
+the programmed maximum ends with ``E`` and ``abort`` set if part of it has
+already been sent, or is dropped whole otherwise. A frame whose body and FCS
+are 16 bits or fewer is counted as a CRC error. The transmitter regenerates
 the flags, the stuffing and the FCS.
+
+At the far end a frame is a run of consecutive sequence numbers from a
+segment with ``F`` to the next segment with ``E``. Reassembly keeps a window
+of 32 numbers that starts at the head, the lowest number not yet sent on or
+dropped. A segment is judged by its distance ``d = (seq - head) mod 2^31``:
+
+- ``d`` below 32, number not yet held: the segment is stored at place ``d``.
+- ``d`` below 32 with the number already held, or ``d`` of ``2^31 - 1024``
+  or more (up to 1024 numbers behind the head): a repeat or a late segment of
+  a frame already sent or dropped. It is counted as HDO_DUP and ignored.
+- Any other ``d``: the segment waits at the input while the frame at the head
+  is sent if it is complete and dropped if it is not, and is then judged
+  again. This ends when the segment falls inside the window or the window is
+  empty.
+
+A segment longer than ``P_cm``, or shorter without ``E``, is discarded and
+counted as HDO_REASM. The frame at the head is sent to the framer when its
+first segment is at the head with ``F``, every number up to the first ``E``
+has arrived and no segment after the first has ``F``. The head then moves
+past its ``E``, so frames go out in sequence order. A complete frame whose
+last segment has ``abort`` set, or whose body is empty, is dropped and counted
+in the same way.
+
+Dropping the frame at the head moves the head to the lowest later number
+that holds a segment with ``F``. When there is none, the window is emptied,
+the head moves one past the highest number held and reassembly waits for a
+first segment. The frame at the head is dropped:
+
+- at once, when the segment at the head has no ``F``, or when every number
+  from the head up to a later segment with ``F`` has arrived without an
+  ``E``;
+- at once, when a segment waits at the input because it lies beyond the
+  window or beyond the free ring space;
+- when the window has held a segment above a missing number for the
+  programmed reorder time without moving.
+
+Every dropped frame counts once as HDO_REASM. While reassembly waits for a
+first segment, which it also does after a core reset, a segment without ``F``
+is discarded and counted as HDO_REASM, and the first segment with ``F`` that
+is not a repeat becomes the head. After a core reset no segment is a repeat.
+
+The reassembly ring holds 4096 bytes, and frames handed to the line side
+keep theirs until they are sent. Place ``n`` covers the bytes from
+``n*P_cm`` to ``(n+1)*P_cm`` past the window start, so a segment's address
+never depends on frames that are still incomplete. A segment is taken only
+when its whole place lies in free space. Otherwise it waits like a segment
+beyond the window, and if the window is already empty it is discarded and
+counted as HDO_REASM. The window starts at the end of the last frame handed
+to the line side. While later segments are held, the unused part of that
+frame's last place stays in the window until they leave.
+
+A frame of ``k`` segments takes ``k*P_cm`` bytes of places, so a commit whose
+longest slow C&M body exceeds ``32*P_cm`` is refused (SCM_SEGS). Software
+also keeps ``ceil(longest/P_cm)*P_cm`` at or below 2048 bytes, so that a
+frame can be taken while the one before it is still being sent.
+
+We hold every frame that lies within the 32 numbers and the ring space,
+rather than two, because above 1.6 Mb/s two short frames (one flag, one body
+byte and the FCS, 32 bits each) pass the line in 40 us. A segment of a third
+frame can then arrive while the frame at the head waits for a reordered
+segment. With ``P_cm`` above 1365 the ring holds fewer than three places, so
+there a third short frame still drops the frame in progress at once.
 
 Fast C&M flow
 ~~~~~~~~~~~~~

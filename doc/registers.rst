@@ -497,6 +497,11 @@ gives the reason.
      - SCM_TS
      - ingress or egress enabled
      - T set on the slow C&M flow
+   * - 10
+     - SCM_SEGS
+     - ingress or egress enabled
+     - slow C&M flow enabled and the longest slow C&M frame body above
+       32·P_cm bytes, more segments than the reassembly window holds
    * - 4
      - AXC
      - ingress or egress enabled
@@ -547,6 +552,32 @@ wrap. Nothing else clears them.
        one
    * - FLOW_CNT flow ``f`` code ``c``
      - per-flow events of flow ``f`` with counter code ``c``
+
+The slow C&M reassembly and receive-buffer drops are counted in these
+counters. The rules that raise them are in the interface chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Counter
+     - Counts
+   * - LINK_CNT 17, HDO_FRAMES
+     - slow C&M frames sent to the framer
+   * - LINK_CNT 18, HDO_REASM
+     - frames dropped by reassembly, and segments discarded because they
+       break the length rule, find no ring space in an empty window or arrive
+       while reassembly waits for a first segment
+   * - LINK_CNT 19, HDO_DUP
+     - repeated slow C&M segments and late ones of frames already sent or
+       dropped
+   * - port counter 2, RX_CRC
+     - received frames dropped for a wrong CRC-32
+   * - port counter 3, RX_MAC_ERR
+     - received frames dropped for ``rx_tuser``, a ``rx_tkeep`` fault or a
+       length below 64 bytes
+   * - port counter 5, RX_OVERFLOW
+     - received frames dropped as too long or for lack of receive-buffer room
 
 Link and port events can all occur in every cycle and are counted in
 registers. Per-flow events come from nine sources (the packetizers and
