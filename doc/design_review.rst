@@ -172,9 +172,10 @@ findings in the same form.
        segment, and that segment, which carries E, went to the framer alone
        with a fresh FCS.
      - high
-     - A commit with a longest body above ``32*P_cm`` is refused
-       (SCM_SEGS). Reassembly sends only runs from F to E, so no drop leaves
-       a partial frame behind.
+     - A commit is refused (SCM_SEGS) when ``ceil(longest/P_cm)*P_cm``
+       exceeds 2048, which also keeps a frame within 32 segments.
+       Reassembly sends only runs from F to E, so no drop leaves a partial
+       frame behind.
      - ``unit_hdlc`` frames of 32 and 33 segments at ``P_cm`` = 64
    * - 22
      - After a receive-side reset, or with egress started while the far end
@@ -186,13 +187,72 @@ findings in the same form.
        Reassembly sends only runs from F to E and, after a reset and after a
        drop that empties its window, discards segments until one with F
        arrives. Discards count as HDO_REASM.
-     - ``unit_hdlc`` reset in mid-frame, ``reset_core``
+     - ``unit_hdlc`` reset in mid-frame and the 501, 502 case,
+       ``reset_core``
    * - 23
      - A segment of a third frame dropped the frame in progress while it
        waited for a reordered segment. Above 1.6 Mb/s two short frames pass
        in 40 us, so this happens inside the specified reordering.
      - medium
-     - The window holds every frame within its 32 numbers and the ring space.
-       With ``P_cm`` above 1365 fewer than three places fit in the ring, and
-       that stays a stated limit.
+     - The window holds every frame within its 32 numbers and the ring
+       space. The number of places, ``floor((4096 - L)/P_cm)``, stays a
+       stated limit (see 27).
      - ``unit_hdlc`` third-frame case
+   * - 24
+     - With nothing held and the head at 1000, the far end shed the link or
+       lost 40 packets, and the next segment (1040, F) had no defined
+       outcome. Waiting hung the input and discarding lost every later
+       segment. A far-end sequence restart did the same.
+     - high
+     - A segment outside the window of an empty window is judged as if
+       reassembly waited for a first segment, so 1040 with F starts a new
+       window. A restart within 1024 below the head loses up to 1024
+       segments as HDO_DUP, stated as the price of never sending a late
+       repeat twice.
+     - ``unit_hdlc`` jump of 40 numbers into an idle window and a far-end
+       restart
+   * - 25
+     - After a drop the head moved but the place addresses did not, so with
+       11 of 10, 11, 12 E lost the next frame (13, 14 E) was played from the
+       dropped frame's bytes with a fresh FCS.
+     - high
+     - The window start advances by ``m*P_cm`` whenever the head moves by
+       ``m`` and segments stay held, and returns to the end of the last
+       frame handed over only when nothing is held. Free space is stated
+       from that start.
+     - ``unit_hdlc`` lost middle segment followed by a whole frame
+   * - 26
+     - With 11 lost and 13 reordered by 35 us, the drop of 10, 11, 12 E
+       emptied the window because no F was held, and 13 then counted as a
+       repeat. A frame that arrived whole within the reordering was lost.
+     - medium
+     - A drop moves the head one past the lowest held E when no F lies up to
+       it, keeps the later segments and restarts the reorder time. Only
+       without such an E does it look for the next held F. A drop counts
+       once, whatever it discards.
+     - ``unit_hdlc`` lost middle segment with the next first segment late
+   * - 27
+     - The third-frame limit ignored the line side, which shares the ring. A
+       2000-byte frame waiting for the line at ``P_cm`` = 1024 leaves two
+       places, and a third short frame dropped the frame in progress.
+     - medium
+     - Not fixed. Places of ``P_cm`` bytes keep addresses independent of
+       incomplete frames, and space per segment length needs a chunk list
+       and a new line-side reader. The limit ``floor((4096 - L)/P_cm)`` is
+       stated with the values of ``P_cm`` where it bites.
+     - None yet
+   * - 28
+     - SCM_SEGS at ``32*P_cm`` refused less than the ring needs.
+       ``P_cm`` = 1500 with a longest body of 4000 was accepted, and every
+       frame over 3000 bytes was dropped.
+     - medium
+     - The refusal is ``ceil(longest/P_cm)*P_cm`` above 2048, and the
+       software rule it replaces is gone.
+     - Commit tests of the register unit (not written yet)
+   * - 29
+     - A peer that leaves the former zero bits at zero never sets F, and no
+       slow C&M frame of it gets through.
+     - low
+     - The interface chapter states that F is specific to this block and
+       what a peer without it sees. No mode bit is added.
+     - None needed

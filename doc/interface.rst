@@ -363,66 +363,94 @@ are 16 bits or fewer is counted as a CRC error. The transmitter regenerates
 the flags, the stuffing and the FCS.
 
 At the far end a frame is a run of consecutive sequence numbers from a
-segment with ``F`` to the next segment with ``E``. Reassembly keeps a window
-of 32 numbers that starts at the head, the lowest number not yet sent on or
-dropped. A segment is judged by its distance ``d = (seq - head) mod 2^31``:
+segment with ``F`` to the next segment with ``E``. ``F`` is specific to this
+block, so the far end must be a block of this kind or set ``F`` the same
+way. A peer that leaves bit 16 at zero gets no slow C&M frame through, and
+every segment it sends counts as HDO_REASM.
 
-- ``d`` below 32, number not yet held: the segment is stored at place ``d``.
-- ``d`` below 32 with the number already held, or ``d`` of ``2^31 - 1024``
-  or more (up to 1024 numbers behind the head): a repeat or a late segment of
-  a frame already sent or dropped. It is counted as HDO_DUP and ignored.
-- Any other ``d``: the segment waits at the input while the frame at the head
-  is sent if it is complete and dropped if it is not, and is then judged
-  again. This ends when the segment falls inside the window or the window is
-  empty.
+Reassembly keeps a window of 32 numbers that starts at the head, the lowest
+number not yet sent on or dropped. A segment is judged by its distance
+``d = (seq - head) mod 2^31``:
+
+- ``d`` of ``2^31 - 1024`` or more (up to 1024 numbers behind the head): a
+  repeat or a late segment of a frame already sent or dropped. It is counted
+  as HDO_DUP and ignored.
+- ``d`` below 32, number already held: a repeat, counted as HDO_DUP and
+  ignored.
+- ``d`` below 32, number not held, place ``d`` within the free ring space
+  (below): the segment is stored at place ``d``.
+- Any other ``d`` while the window holds a segment: the segment waits at the
+  input while the frame at the head is sent if it is complete and dropped if
+  it is not, and is then judged again.
+- Any other ``d`` while the window holds nothing: the segment is judged as if
+  reassembly waited for a first segment.
 
 A segment longer than ``P_cm``, or shorter without ``E``, is discarded and
-counted as HDO_REASM. The frame at the head is sent to the framer when its
-first segment is at the head with ``F``, every number up to the first ``E``
-has arrived and no segment after the first has ``F``. The head then moves
-past its ``E``, so frames go out in sequence order. A complete frame whose
-last segment has ``abort`` set, or whose body is empty, is dropped and counted
-in the same way.
+counted as HDO_REASM. The frame at the head is sent to the framer when the
+head holds a segment with ``F``, every number up to the lowest held ``E`` has
+arrived and no segment after the first has ``F``. The head then moves past
+that ``E``, so frames go out in sequence order. A complete frame whose last
+segment has ``abort`` set, or whose body is empty, is dropped and counted
+instead, and the head moves past its ``E`` in the same way.
 
-Dropping the frame at the head moves the head to the lowest later number
-that holds a segment with ``F``. When there is none, the window is emptied,
-the head moves one past the highest number held and reassembly waits for a
-first segment. The frame at the head is dropped:
+The frame at the head is dropped:
 
-- at once, when the segment at the head has no ``F``, or when every number
+- at once, when the head holds a segment without ``F``, or when every number
   from the head up to a later segment with ``F`` has arrived without an
   ``E``;
-- at once, when a segment waits at the input because it lies beyond the
-  window or beyond the free ring space;
+- at once, when a segment waits at the input as above;
 - when the window has held a segment above a missing number for the
   programmed reorder time without moving.
 
-Every dropped frame counts once as HDO_REASM. While reassembly waits for a
-first segment, which it also does after a core reset, a segment without ``F``
-is discarded and counted as HDO_REASM, and the first segment with ``F`` that
-is not a repeat becomes the head. After a core reset no segment is a repeat.
+A drop moves the head to the first of these that applies, and counts once as
+HDO_REASM whatever it discards:
 
-The reassembly ring holds 4096 bytes, and frames handed to the line side
-keep theirs until they are sent. Place ``n`` covers the bytes from
-``n*P_cm`` to ``(n+1)*P_cm`` past the window start, so a segment's address
-never depends on frames that are still incomplete. A segment is taken only
-when its whole place lies in free space. Otherwise it waits like a segment
-beyond the window, and if the window is already empty it is discarded and
-counted as HDO_REASM. The window starts at the end of the last frame handed
-to the line side. While later segments are held, the unused part of that
-frame's last place stays in the window until they leave.
+- one past the lowest held ``E``, when no number after the head, up to and
+  including that ``E``, holds a segment with ``F``;
+- the lowest later number that holds a segment with ``F``;
+- one past the highest number held. The window is emptied and reassembly
+  waits for a first segment.
 
-A frame of ``k`` segments takes ``k*P_cm`` bytes of places, so a commit whose
-longest slow C&M body exceeds ``32*P_cm`` is refused (SCM_SEGS). Software
-also keeps ``ceil(longest/P_cm)*P_cm`` at or below 2048 bytes, so that a
-frame can be taken while the one before it is still being sent.
+Segments that stay held keep their places, and the reorder time starts again
+whenever the head moves, so the next frame gets its own reorder time.
+
+While reassembly waits for a first segment, which it also does after a core
+reset, a segment with ``F`` becomes the head at place 0 if that place lies
+within the free ring space. Any other segment is discarded and counted as
+HDO_REASM. The repeat rule above still applies, except after a core reset,
+when there is no head to compare against. A segment that arrives far ahead of
+an empty window, for instance after the far end lost or shed a run of
+packets, therefore starts a new window at once.
+
+A far end that restarts its sequence numbers within 1024 below the head loses
+up to 1024 segments, counted as HDO_DUP, before its numbers pass the head
+again. We accept this because a late repeat of a frame already sent must
+never be sent twice.
+
+The reassembly ring holds 4096 bytes. Frames handed to the line side keep
+their bytes, together with the window space in front of each, until they are
+sent, and L is that total. The window start is W bytes past the end of the
+last frame handed over, and place ``n`` covers ``W + n*P_cm`` to
+``W + (n+1)*P_cm``. A place lies within the free ring space when
+``W + (n+1)*P_cm <= 4096 - L``. Whenever the head moves by ``m`` numbers and
+segments stay held, the window start advances by ``m*P_cm``, so held
+segments keep their addresses. When nothing stays held, W returns to zero.
+
+A frame of ``k`` segments takes ``k*P_cm`` bytes of places. A commit is
+refused (SCM_SEGS) when ``ceil(longest/P_cm)*P_cm`` exceeds 2048 bytes, so
+that a frame can be taken while the one before it is still being sent.
+Because ``P_cm`` is at least 64, this also keeps every frame within the 32
+numbers of the window.
 
 We hold every frame that lies within the 32 numbers and the ring space,
 rather than two, because above 1.6 Mb/s two short frames (one flag, one body
 byte and the FCS, 32 bits each) pass the line in 40 us. A segment of a third
 frame can then arrive while the frame at the head waits for a reordered
-segment. With ``P_cm`` above 1365 the ring holds fewer than three places, so
-there a third short frame still drops the frame in progress at once.
+segment. The window has ``floor((4096 - L)/P_cm)`` places, so short frames
+under reordering are held only up to that count. This is a known limit: with
+nothing on the line side it bites for ``P_cm`` above 1365, and with a
+2048-byte frame waiting for the line for ``P_cm`` above 682, where a segment
+of a third frame still drops the frame in progress at once.
 
 Fast C&M flow
 ~~~~~~~~~~~~~

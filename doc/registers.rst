@@ -500,8 +500,8 @@ gives the reason.
    * - 10
      - SCM_SEGS
      - ingress or egress enabled
-     - slow C&M flow enabled and the longest slow C&M frame body above
-       32·P_cm bytes, more segments than the reassembly window holds
+     - slow C&M flow enabled and ceil(longest/P_cm)·P_cm above 2048, the
+       reassembly places of the longest slow C&M frame body
    * - 4
      - AXC
      - ingress or egress enabled
