@@ -1,6 +1,9 @@
 // Parser RX FIFO: store and forward with CRC check, frame reader and header capture
 
-module cj_prs_rxq (
+module cj_prs_rxq #(
+    parameter FIFO_AW = 9,  // 512 words of 64 bits
+    parameter DESC_AW = 6   // one descriptor per stored frame
+) (
     input  wire         clk,
     input  wire         rst_n,
     input  wire [ 63:0] rx_tdata,
@@ -31,15 +34,14 @@ module cj_prs_rxq (
   `include "cj_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam FIFO_AW = 9;  // 512 words of 64 bits
   localparam PTR_W = FIFO_AW + 1;
-  localparam [PTR_W-1:0] FIFO_WORDS = 10'd512;
-  localparam DESC_AW = 6;  // one descriptor per committed frame
-  localparam DESC_DEPTH = 64;
+  localparam [PTR_W-1:0] FIFO_WORDS = {1'b1, {FIFO_AW{1'b0}}};
+  localparam DESC_DEPTH = 1 << DESC_AW;
   localparam WQ_AW = 4;
   localparam WQ_DEPTH = 16;
   // A full control packet (25 + 1500 bytes) and its FCS must pass, so the limit is above 1522.
   localparam [11:0] LEN_LIMIT = CJ_MAX_FRAME + CJ_FCS_BYTES;
+  localparam [11:0] MIN_FRAME = CJ_MIN_FRAME + CJ_FCS_BYTES;
   localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam [31:0] CRC_RESIDUE = 32'hDEBB_20E3;
 
@@ -82,6 +84,13 @@ module cj_prs_rxq (
   reg         in_frame_q;  // a frame is open on the bus
 
   wire        in_take = rx_tvalid && rxq_ready_q;
+  wire [ 3:0] in_count = keep_count(rx_tkeep);
+
+  // A beat before tlast must be full, and the last one nonzero and
+  // contiguous from lane 0. Otherwise the stored word count would not match
+  // the byte length, so the frame is refused whole.
+  wire        in_keep_bad = rx_tlast ? ((rx_tkeep == 8'h00) || ((rx_tkeep & (rx_tkeep + 8'h01)) != 8'h00)) :
+      (rx_tkeep != 8'hFF);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,10 +103,9 @@ module cj_prs_rxq (
     end else begin
       in_valid_s1 <= in_take;
       if (in_take) begin
-        in_count_s1 <= keep_count(rx_tkeep);
+        in_count_s1 <= in_count;
         in_last_s1  <= rx_tlast;
-        // A short beat before tlast is a MAC fault, so the frame is refused.
-        in_err_s1   <= rx_tuser || (!rx_tlast && (rx_tkeep != 8'hFF));
+        in_err_s1   <= rx_tuser || in_keep_bad;
         in_sof_s1   <= !in_frame_q;
         in_frame_q  <= !rx_tlast;
       end
@@ -165,7 +173,8 @@ module cj_prs_rxq (
   wire [     11:0] wr_len_new = wr_len_base + {8'd0, wr_count_s2};
   wire [PTR_W-1:0] wr_used = wr_cur - rd_ptr;
   wire             wr_full = (wr_used == FIFO_WORDS);
-  wire             wr_err_any = (!wr_sof_s2 && wr_err_acc) || wr_err_s2;
+  wire             wr_runt = wr_last_s2 && (wr_len_new < MIN_FRAME);
+  wire             wr_err_any = (!wr_sof_s2 && wr_err_acc) || wr_err_s2 || wr_runt;
   wire             wr_ovf_any = (!wr_sof_s2 && wr_ovf_acc) || wr_full || (wr_len_new > LEN_LIMIT);
   wire             wr_ram_we = wr_valid_s2 && !wr_ovf_any;
 
