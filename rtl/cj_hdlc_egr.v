@@ -36,8 +36,8 @@ module cj_hdlc_egr #(
   `include "cj_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam LANE_AW = 9;  // 4 KB as eight byte lanes of 512
   localparam BYTE_AW = 12;
+  localparam WORD_AW = BYTE_AW - 3;
   localparam USED_W = BYTE_AW + 1;
   localparam OFF_W = 16;  // segment index times P_cm, plus bytes
   localparam WOFF_W = OFF_W + 1;
@@ -363,7 +363,7 @@ module cj_hdlc_egr #(
     end
   end
 
-  // BYTE LANE WRITE STAGE
+  // RING WRITE STAGE
   reg               wr_v;
   reg [BYTE_AW-1:0] wr_addr;
   reg [       63:0] wr_data;
@@ -385,55 +385,79 @@ module cj_hdlc_egr #(
     end
   end
 
-  // LANE RAMS
-  wire               rd_en;
-  wire [BYTE_AW-1:0] rd_addr;
-  reg  [        2:0] rd_lane_s1;
-  wire [       63:0] rd_lanes;
+  // RING RAMS
+  // The ring is two banks of 64-bit words, even and odd word addresses. An
+  // unaligned word of input spans two neighbouring words, one in each bank,
+  // so both halves are written in the same cycle with byte enables.
+  wire [  2:0] wr_lane = wr_addr[2:0];
+  wire [WORD_AW-1:0] wr_word = wr_addr[BYTE_AW-1:3];
+  reg  [ 63:0] wr_rot;
+  reg  [  7:0] wr_low;  // lanes of the first word
+  reg  [  7:0] wr_high;  // lanes that wrap into the next word
+  integer      lane;
 
-  always @(posedge clk) begin
-    if (rd_en) begin
-      rd_lane_s1 <= rd_addr[2:0];
+  always @(*) begin
+    for (lane = 0; lane < 8; lane = lane + 1) begin
+      wr_rot[8*lane+:8] = wr_data[8*(lane[2:0]-wr_lane)+:8];
+      wr_low[lane] = wr_v && (lane[2:0] >= wr_lane) && ({1'b0, lane[2:0] - wr_lane} < wr_count);
+      wr_high[lane] = wr_v && (lane[2:0] < wr_lane) && ({1'b0, lane[2:0] - wr_lane} < wr_count);
     end
   end
 
-  genvar lane;
+  wire               rd_en;
+  wire [BYTE_AW-1:0] rd_addr;
+  reg  [        3:0] rd_sel_s1;  // bank and lane of the byte in flight
+  wire [       63:0] rd_bank_data [0:1];
+
+  always @(posedge clk) begin
+    if (rd_en) begin
+      rd_sel_s1 <= rd_addr[3:0];
+    end
+  end
+
+  genvar bank;
   generate
-    for (lane = 0; lane < 8; lane = lane + 1) begin : g_lane
-      wire [        2:0] ln_rel = lane[2:0] - wr_addr[2:0];
-      wire               ln_carry = ({1'b0, wr_addr[2:0]} + {1'b0, ln_rel}) > 4'd7;
-      wire [LANE_AW-1:0] ln_word = wr_addr[BYTE_AW-1:3] + {{(LANE_AW - 1) {1'b0}}, ln_carry};
-      wire               ln_wen = wr_v && ({1'b0, ln_rel} < wr_count);
-      cj_ram_dp #(
-          .DW(8),
-          .AW(LANE_AW)
-      ) u_lane (
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      // The first word goes to its own bank and the wrapped lanes to the other
+      wire               bk_own = (wr_word[0] == bank[0]);
+      wire [WORD_AW-2:0] bk_row = wr_word[WORD_AW-1:1] + {{(WORD_AW - 2) {1'b0}}, !bk_own && (bank == 0)};
+      wire [        7:0] bk_wbe = bk_own ? wr_low : wr_high;
+
+      cj_ram_dpm #(
+          .DW(64),
+          .AW(WORD_AW - 1)
+      ) u_ring (
           .clk  (clk),
-          .wen  (ln_wen),
-          .waddr(ln_word),
-          .wdata(wr_data[8*ln_rel+:8]),
-          .ren  (rd_en && (rd_addr[2:0] == lane[2:0])),
-          .raddr(rd_addr[BYTE_AW-1:3]),
-          .rdata(rd_lanes[8*lane+:8])
+          .wen  (bk_wbe != 8'd0),
+          .wbe  (bk_wbe),
+          .waddr(bk_row),
+          .wdata(wr_rot),
+          .ren  (rd_en && (rd_addr[3] == bank[0])),
+          .raddr(rd_addr[BYTE_AW-1:4]),
+          .rdata(rd_bank_data[bank])
       );
     end
   endgenerate
 
+  wire [63:0] rd_word = rd_bank_data[rd_sel_s1[3]];
+
   // LINE SIDE
 
-  cj_hdlc_tx_line u_line (
+  cj_hdlc_tx_line #(
+      .RING_AW(BYTE_AW)
+  ) u_line (
       .clk         (clk),
       .rst_n       (rst_n),
       .cfg_msb     (ho_msb),
       .dq_valid    (dq_cnt != {(DQ_AW + 1) {1'b0}}),
       .dq_base     (dq_head[DQ_W-1-:BYTE_AW]),
-      .dq_len      (dq_head[USED_W+13:USED_W+3]),
+      .dq_len      ({2'd0, dq_head[USED_W+13:USED_W+3]}),
       .dq_last_bits(dq_head[USED_W+2:USED_W]),
       .dq_free     (dq_head[USED_W-1:0]),
       .dq_pop      (dq_pop),
       .rd_en       (rd_en),
       .rd_addr     (rd_addr),
-      .rd_data     (rd_lanes[8*rd_lane_s1+:8]),
+      .rd_data     (rd_word[8*rd_sel_s1[2:0]+:8]),
       .free_valid  (tx_free_valid),
       .free_len    (tx_free_len),
       .hdo_byte    (hdo_byte),

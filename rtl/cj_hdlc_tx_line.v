@@ -1,23 +1,25 @@
 // Slow C&M transmit line: body fetch, FCS, bit stuffing, flags and line bytes
 
-module cj_hdlc_tx_line (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        cfg_msb,
-    input  wire        dq_valid,
-    input  wire [11:0] dq_base,
-    input  wire [10:0] dq_len,
-    input  wire [ 2:0] dq_last_bits,
-    input  wire [12:0] dq_free,
-    output wire        dq_pop,
-    output wire        rd_en,
-    output wire [11:0] rd_addr,
-    input  wire [ 7:0] rd_data,
-    output wire        free_valid,
-    output wire [12:0] free_len,
-    output wire [ 7:0] hdo_byte,
-    input  wire        bld_cm_take,
-    output wire        sent
+module cj_hdlc_tx_line #(
+    parameter RING_AW = 12  // byte address of the reassembly ring
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               cfg_msb,
+    input  wire               dq_valid,
+    input  wire [RING_AW-1:0] dq_base,
+    input  wire [  RING_AW:0] dq_len,
+    input  wire [        2:0] dq_last_bits,
+    input  wire [  RING_AW:0] dq_free,
+    output wire               dq_pop,
+    output wire               rd_en,
+    output wire [RING_AW-1:0] rd_addr,
+    input  wire [        7:0] rd_data,
+    output wire               free_valid,
+    output wire [  RING_AW:0] free_len,
+    output wire [        7:0] hdo_byte,
+    input  wire               bld_cm_take,
+    output wire               sent
 );
 
   localparam [1:0] PH_FLAG = 2'd0;
@@ -31,9 +33,9 @@ module cj_hdlc_tx_line (
 
   // FETCH
   reg ft_active;
-  reg [11:0] ft_ptr;
-  reg [10:0] ft_left;
-  reg [12:0] ft_free;
+  reg [RING_AW-1:0] ft_ptr;
+  reg [RING_AW:0] ft_left;
+  reg [RING_AW:0] ft_free;
   reg [2:0] ft_lbits;
   reg ft_msb;
   reg ft_first;
@@ -46,7 +48,7 @@ module cj_hdlc_tx_line (
 
   wire ft_start = !ft_active && dq_valid && (g_phase == PH_FLAG) && (bq_cnt == 2'd0) && !rd_v_s1;
   wire ft_issue = ft_active && ({1'b0, bq_cnt} + {2'd0, rd_v_s1} < 3'd2);
-  wire ft_last = (ft_left == 11'd1);
+  wire ft_last = (ft_left == {{RING_AW{1'b0}}, 1'b1});
   assign dq_pop     = ft_start;
   assign rd_en      = ft_issue;
   assign rd_addr    = ft_ptr;
@@ -56,9 +58,9 @@ module cj_hdlc_tx_line (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ft_active   <= 1'b0;
-      ft_ptr      <= 12'd0;
-      ft_left     <= 11'd0;
-      ft_free     <= 13'd0;
+      ft_ptr      <= {RING_AW{1'b0}};
+      ft_left     <= {(RING_AW + 1) {1'b0}};
+      ft_free     <= {(RING_AW + 1) {1'b0}};
       ft_lbits    <= 3'd0;
       ft_msb      <= 1'b0;
       ft_first    <= 1'b0;
@@ -72,7 +74,7 @@ module cj_hdlc_tx_line (
         rd_first_s1 <= ft_first;
       end
       if (ft_start) begin
-        ft_active <= (dq_len != 11'd0);
+        ft_active <= (dq_len != {(RING_AW + 1) {1'b0}});
         ft_ptr    <= dq_base;
         ft_left   <= dq_len;
         ft_free   <= dq_free;
@@ -81,8 +83,8 @@ module cj_hdlc_tx_line (
         ft_first  <= 1'b1;
       end else if (ft_issue) begin
         ft_active <= !ft_last;
-        ft_ptr    <= ft_ptr + 12'd1;
-        ft_left   <= ft_left - 11'd1;
+        ft_ptr    <= ft_ptr + {{(RING_AW - 1) {1'b0}}, 1'b1};
+        ft_left   <= ft_left - {{RING_AW{1'b0}}, 1'b1};
         ft_first  <= 1'b0;
       end
     end
