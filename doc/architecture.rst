@@ -177,6 +177,7 @@ HDLC receive to packetizer (``hdi_*``). One slow C&M segment as words of
 eight bytes, the count on the last word, ``hdi_last`` on the last word. On
 the last word ``hdi_drop`` discards the whole segment, and otherwise
 ``hdi_end`` (E), ``hdi_abort`` and ``hdi_last_bits`` go into its header.
+``hdi_fseg`` (F) is valid on every word of the segment.
 
 Fast C&M ingress to packetizer (``fci_pk_*``). One complete Ethernet frame
 with its FCS, padded to 60 bytes before the FCS, as words with count and
@@ -210,7 +211,8 @@ index inside the hyperframe. ``pob_rd_pos`` is the reader's furthest fetched
 position.
 
 Parser to HDLC transmit (``prs_cm_*``). The payload of one slow C&M packet
-with its sequence number, E, abort and last_bits on every word.
+with its sequence number, F (``prs_cm_fseg``), E, abort and last_bits on
+every word.
 
 Parser to fast C&M egress (``prs_fc_*``). One fast C&M frame with its FCS.
 

@@ -87,6 +87,11 @@ address is read and written in the same cycle, as the behavioural model does.
      - 5
      - ``fakeregfile_128x64``, 2 words a row
      - 2
+   * - ``cj_hdlc_egr`` ring banks (``cj_ram_dpm``)
+     - 256 x 64, byte enables
+     - 8
+     - ``fakeregfile_128x64``, byte enables through the bit mask
+     - 2
    * - ``cj_fcm_egr``, ``cj_hdlc_rx_seg`` RAMs
      - 256 x 64
      - 8
@@ -113,10 +118,14 @@ address is read and written in the same cycle, as the behavioural model does.
      - ``fakeregfile_128x64``, 4 words a row
      - 1
 
-In all, the design uses 64 ``fakeram7_2048x39``, 174 ``fakeregfile_128x64`` and
-16 ``fakeregfile_64x64``. The remaining arrays (the HDLC transmit lanes at
-exactly 4,096 bits, page lists, container tables and small queues) stay in
-flops.
+In all, the design uses 64 ``fakeram7_2048x39``, 190 ``fakeregfile_128x64`` and
+16 ``fakeregfile_64x64``. The remaining arrays (page lists, container tables
+and small queues) stay in flops.
+
+The slow C&M transmit ring is two banks of even and odd 64-bit words. A word
+of input lands at any byte address, so it spans two neighbouring words, one
+in each bank, and both parts are written in the same cycle through the byte
+enables. This keeps one input word per cycle without a read-modify-write.
 
 Constraints
 -----------

@@ -382,8 +382,9 @@ number not yet sent on or dropped. A segment is judged by its distance
 - Any other ``d`` while the window holds a segment: the segment waits at the
   input while the frame at the head is sent if it is complete and dropped if
   it is not, and is then judged again.
-- Any other ``d`` while the window holds nothing: the segment is judged as if
-  reassembly waited for a first segment.
+- Any other ``d`` while the window holds nothing: reassembly waits for a
+  first segment from then on, and this segment is the first one judged that
+  way.
 
 A segment longer than ``P_cm``, or shorter without ``E``, is discarded and
 counted as HDO_REASM. The frame at the head is sent to the framer when the

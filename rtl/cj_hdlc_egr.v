@@ -3,8 +3,10 @@
 module cj_hdlc_egr #(
     // Kept for a uniform instance list, not used inside
     /* verilator lint_off UNUSEDPARAM */
-    parameter LINK = 0
+    parameter LINK    = 0,
     /* verilator lint_on UNUSEDPARAM */
+    parameter RING_AW = 12,  // reassembly ring of 4 KB
+    parameter SEG_AW  = 5    // window of 32 sequence numbers
 ) (
     input  wire          clk,
     input  wire          rst_n,
@@ -22,6 +24,7 @@ module cj_hdlc_egr #(
     input  wire          prs_cm_first,
     input  wire          prs_cm_last,
     input  wire [  30:0] prs_cm_seq,
+    input  wire          prs_cm_fseg,
     input  wire          prs_cm_end,
     input  wire          prs_cm_abort,
     input  wire [   2:0] prs_cm_last_bits,
@@ -36,65 +39,55 @@ module cj_hdlc_egr #(
   `include "cj_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam BYTE_AW = 12;
+  localparam BYTE_AW = RING_AW;
   localparam WORD_AW = BYTE_AW - 3;
   localparam USED_W = BYTE_AW + 1;
-  localparam OFF_W = 16;  // segment index times P_cm, plus bytes
-  localparam WOFF_W = OFF_W + 1;
-  localparam [USED_W-1:0] RING_BYTES = 13'd4096;
-  localparam [OFF_W-1:0] FRAME_MAX = 16'd2047;
-  localparam SEGS = 32;
+  localparam SEGS = 1 << SEG_AW;
+  localparam IDX_W = SEG_AW + 1;  // index or count 0..SEGS
+  localparam WOFF_W = USED_W + 1;  // window offset, one bit of headroom
+  localparam [USED_W-1:0] RING_BYTES = {1'b1, {BYTE_AW{1'b0}}};
+  localparam [30:0] BEHIND = 31'd1024;  // repeats recognised this far behind the head
   localparam [1:0] IN_IDLE = 2'd0;
   localparam [1:0] IN_CALC = 2'd1;
   localparam [1:0] IN_STREAM = 2'd2;
   localparam DQ_AW = 2;
-  localparam DQ_W = BYTE_AW + 11 + 3 + USED_W;
+  localparam DQ_W = BYTE_AW + USED_W + 3 + USED_W;
 
   // CONFIGURATION
   wire ho_msb = bld_bank ? reg_lcfg_b1[CJ_LC_CM_MSB_FIRST] : reg_lcfg_b0[CJ_LC_CM_MSB_FIRST];
   wire [10:0] ho_pcm = bld_bank ? reg_lcfg_b1[CJ_LC_PCM_LSB+:11] : reg_lcfg_b0[CJ_LC_PCM_LSB+:11];
 
   // REASSEMBLY WINDOW
-  // Segment n of the window is placed at rs_fb + rs_base + n * P_cm whatever
-  // frame it belongs to, so its place never depends on an end that is still
-  // missing. The window holds the frame in progress and the one behind it.
+  // Place n of the window starts n * P_cm past rs_fb + rs_base whatever frame
+  // it belongs to, so its address never depends on an incomplete frame. The
+  // three maps are relative to the head rs_f0. End details are kept by the
+  // low bits of the sequence number, so they never move.
   reg [1:0] in_state;
-  reg rs_sync;
+  reg rs_sync;  // rs_f0 is a valid head or reference
+  reg rs_hunt;  // no window, waiting for a first segment
   reg [30:0] rs_f0;
   reg [SEGS-1:0] rs_map;
+  reg [SEGS-1:0] rs_fmap;
+  reg [SEGS-1:0] rs_emap;
   reg [USED_W-1:0] rs_base;  // window start past the write pointer
-  reg rs_skip;
   reg rs_force;
   reg [23:0] rs_timer;
   reg [BYTE_AW-1:0] rs_fb;
   reg [USED_W-1:0] rs_used;
-
-  // FRAME IN PROGRESS
-  reg rs_end_known;
-  reg [4:0] rs_end_idx;
-  reg [OFF_W-1:0] rs_stop;  // window offset past the last byte
-  reg [10:0] rs_slack;  // P_cm less the last segment
-  reg [2:0] rs_lbits;
-  reg rs_abort;
-
-  // NEXT FRAME
-  reg nx_end_known;
-  reg [4:0] nx_end_idx;
-  reg [OFF_W-1:0] nx_stop;
-  reg [10:0] nx_slack;
-  reg [2:0] nx_lbits;
-  reg nx_abort;
+  reg [10:0] el_bytes[0:SEGS-1];
+  reg [2:0] el_lbits[0:SEGS-1];
+  reg el_abort[0:SEGS-1];
 
   // SEGMENT IN FLIGHT
   reg [30:0] sg_seq;
   reg [30:0] sg_d;
+  reg sg_fseg;
   reg sg_end;
   reg sg_abort;
   reg [2:0] sg_lbits;
   reg sg_acc;
   reg sg_ovf;
-  reg [4:0] sg_idx;
-  reg [OFF_W-1:0] sg_off;
+  reg [SEG_AW-1:0] sg_idx;
   reg [WOFF_W-1:0] sg_woff;
   reg [10:0] sg_bytes;
 
@@ -109,199 +102,197 @@ module cj_hdlc_egr #(
   wire [USED_W-1:0] tx_free_len;
   wire tx_sent;
 
-  // FRAME STATUS
-  wire [SEGS-1:0] rs_end_mask = {SEGS{1'b1}} >> (5'd31 - rs_end_idx);
-  wire rs_complete = rs_end_known && ((rs_map & rs_end_mask) == rs_end_mask);
+  // LOWEST END AND NEXT FIRST SEGMENT
+  reg [SEG_AW-1:0] hf_e_idx;
+  reg [SEG_AW-1:0] hf_k_idx;
+  reg [SEG_AW-1:0] hf_top_idx;
+  integer scan;
+  always @(*) begin
+    hf_e_idx   = {SEG_AW{1'b0}};
+    hf_k_idx   = {SEG_AW{1'b0}};
+    hf_top_idx = {SEG_AW{1'b0}};
+    for (scan = SEGS - 1; scan >= 0; scan = scan - 1) begin
+      if (rs_emap[scan]) begin
+        hf_e_idx = scan[SEG_AW-1:0];
+      end
+      if (rs_fmap[scan] && (scan != 0)) begin
+        hf_k_idx = scan[SEG_AW-1:0];
+      end
+    end
+    for (scan = 0; scan < SEGS; scan = scan + 1) begin
+      if (rs_map[scan]) begin
+        hf_top_idx = scan[SEG_AW-1:0];
+      end
+    end
+  end
+
+  // FRAME AT THE HEAD
+  wire hf_e_any = (rs_emap != {SEGS{1'b0}});
+  wire hf_k_any = (rs_fmap[SEGS-1:1] != {(SEGS - 1) {1'b0}});
+  wire [SEGS-1:0] hf_e_mask = {SEGS{1'b1}} >> ({1'b0, {SEG_AW{1'b1}}} - {1'b0, hf_e_idx});
+  wire [SEGS-1:0] hf_k_mask = {SEGS{1'b1}} >> ({1'b1, {SEG_AW{1'b0}}} - {1'b0, hf_k_idx});
+  wire hf_k_in_run = hf_k_any && (hf_k_idx <= hf_e_idx);
+  wire hf_e_below_k = hf_e_any && (hf_e_idx < hf_k_idx);
+  wire hf_complete = rs_map[0] && rs_fmap[0] && hf_e_any && ((rs_map & hf_e_mask) == hf_e_mask) && !hf_k_in_run;
+  wire hf_broken = rs_map[0] && (!rs_fmap[0] ||
+      (hf_k_any && ((rs_map & hf_k_mask) == hf_k_mask) && !hf_e_below_k));
   wire [SEGS-1:0] rs_map_inc = rs_map + {{(SEGS - 1) {1'b0}}, 1'b1};
   wire rs_hole = (rs_map != {SEGS{1'b0}}) && ((rs_map_inc & rs_map) != {SEGS{1'b0}});
   wire rs_expired = rs_hole && (rs_timer >= reg_reorder_wait);
-  wire rs_later = (rs_map & ~rs_end_mask) != {SEGS{1'b0}};
-  wire [10:0] rs_len = rs_stop[10:0];
-  wire rs_good = !rs_abort && (rs_stop != {OFF_W{1'b0}}) && (rs_stop <= FRAME_MAX);
-  wire rs_commit = (in_state == IN_IDLE) && rs_complete && (!rs_good || !dq_full);
-  wire rs_drop = (in_state == IN_IDLE) && !rs_complete && (rs_expired || rs_force);
-  wire rs_busy = rs_complete || rs_expired || rs_force;
-  wire rs_keep = rs_commit && rs_good;
-  wire [30:0] rs_f0_next = rs_f0 + {26'd0, rs_end_idx} + 31'd1;
-  wire [5:0] rs_shift = {1'b0, rs_end_idx} + 6'd1;
-  wire [OFF_W-1:0] rs_span = rs_stop + {5'd0, rs_slack};
-  wire [USED_W-1:0] rs_adv = rs_base + {2'd0, rs_len};
 
-  // Window start once the frame in progress has left. A kept frame leaves
-  // its slack behind and a dropped one all of its space, as long as later
-  // segments sit beyond it.
+  wire [SEG_AW-1:0] hf_e_abs = rs_f0[SEG_AW-1:0] + hf_e_idx;
+  wire [10:0] hf_last_bytes = el_bytes[hf_e_abs];
+  // Held places lie inside the ring, so offsets of held segments fit USED_W
+  wire [USED_W-1:0] pcm_u = {{(USED_W - 11) {1'b0}}, ho_pcm};
+  wire [USED_W-1:0] hf_e_off = {{(USED_W - SEG_AW) {1'b0}}, hf_e_idx} * pcm_u;
+  wire [USED_W-1:0] hf_len = hf_e_off + {{(USED_W - 11) {1'b0}}, hf_last_bytes};
+  wire [10:0] hf_slack = ho_pcm - hf_last_bytes;
+  wire hf_good = !el_abort[hf_e_abs] && (hf_len != {USED_W{1'b0}});
+
+  // The window moves only while no segment is being judged or stored
+  wire rs_idle = (in_state == IN_IDLE);
+  wire rs_commit = rs_idle && hf_complete && (!hf_good || !dq_full);
+  wire rs_keep = rs_commit && hf_good;
+  wire rs_drop = rs_idle && !hf_complete && (hf_broken || rs_expired || rs_force);
+  wire rs_move = rs_commit || rs_drop;
+
+  // Distance the head moves. A drop goes past the lowest held end when no
+  // first segment comes before it, so the next frame keeps its segments.
+  wire mv_to_end = rs_commit || (hf_e_any && !hf_k_in_run);
+  wire [IDX_W-1:0] mv_shift = mv_to_end ? ({1'b0, hf_e_idx} + 1'b1) :
+      hf_k_any ? {1'b0, hf_k_idx} : ({1'b0, hf_top_idx} + 1'b1);
+  wire mv_empty = rs_drop && !mv_to_end && !hf_k_any;
+  wire [SEGS-1:0] mv_map_keep = ~({SEGS{1'b1}} >> ({1'b1, {SEG_AW{1'b0}}} - mv_shift));
+  wire mv_later = ((rs_map & mv_map_keep) != {SEGS{1'b0}}) && !mv_empty;
+  wire [USED_W-1:0] mv_span = {{(USED_W - IDX_W) {1'b0}}, mv_shift} * pcm_u;
+  wire [USED_W-1:0] rs_adv = rs_base + hf_len;
+
   reg [USED_W-1:0] rs_base_next;
   always @(*) begin
-    if (!rs_later) begin
+    if (!mv_later) begin
       rs_base_next = {USED_W{1'b0}};
     end else if (rs_keep) begin
-      rs_base_next = {2'd0, rs_slack};
+      rs_base_next = {{(USED_W - 11) {1'b0}}, hf_slack};
     end else begin
-      rs_base_next = rs_base + rs_span[USED_W-1:0];
+      rs_base_next = rs_base + mv_span;
     end
   end
 
   // INPUT
-  wire                in_take = prs_cm_valid && ((in_state == IN_STREAM) || ((in_state == IN_IDLE) && !prs_cm_first));
-  wire in_start = prs_cm_valid && prs_cm_first && (in_state == IN_IDLE) && !rs_busy;
+  wire in_take = prs_cm_valid && ((in_state == IN_STREAM) || (rs_idle && !prs_cm_first));
+  wire in_start = prs_cm_valid && prs_cm_first && rs_idle && !rs_move && !rs_force && !hf_broken;
   assign hdo_cm_ready = in_take;
 
-  // Decision on the first word, one cycle after the sequence difference
-  wire [30:0] cl_d = rs_sync ? sg_d : 31'd0;
-  wire cl_old = cl_d[30];
-  wire cl_win = !cl_old && (cl_d[29:5] == 25'd0);
-  wire [4:0] cl_idx = cl_d[4:0];
-  wire cl_dup = cl_win && rs_map[cl_idx];
-  wire cl_past_next = nx_end_known && (cl_idx > nx_end_idx);
-  wire cl_third_end = sg_end && nx_end_known && !cl_dup;
-  wire cl_far = !cl_old && (!cl_win || cl_past_next || cl_third_end);
-  wire cl_acc = !rs_skip && cl_win && !cl_dup && !cl_far;
-  wire cl_drop_cur = cl_far && !rs_skip && rs_sync && (rs_map != {SEGS{1'b0}});
-  wire cl_skip_new = cl_far && !rs_skip && rs_sync && (rs_map == {SEGS{1'b0}});
-  wire [15:0] cl_off = {11'd0, cl_idx} * {5'd0, ho_pcm};
-
-  // Per-word bound: inside P_cm and inside free ring space
-  wire [3:0] in_count = (prs_cm_count > 4'd8) ? 4'd8 : prs_cm_count;
-  wire [OFF_W-1:0] in_end_off = sg_off + {12'd0, in_count};
-  wire [WOFF_W-1:0] in_end_woff = sg_woff + {13'd0, in_count};
-  wire [11:0] in_bytes = {1'b0, sg_bytes} + {8'd0, in_count};
+  // Judgement on the first word, one cycle after the sequence difference
   wire [USED_W-1:0] rs_free = RING_BYTES - rs_used;
-  wire in_fits = (in_bytes <= {1'b0, ho_pcm}) && (in_end_woff <= {4'd0, rs_free});
+  wire cl_behind = (sg_d >= (31'h7FFF_FFFF - BEHIND + 31'd1));
+  wire cl_win = (sg_d[30:SEG_AW] == {(31 - SEG_AW) {1'b0}});
+  wire [SEG_AW-1:0] cl_idx = sg_d[SEG_AW-1:0];
+  wire cl_empty = (rs_map == {SEGS{1'b0}});
+  wire [16:0] cl_idx_end = ({{(17 - SEG_AW) {1'b0}}, cl_idx} + 17'd1) * {6'd0, ho_pcm};
+  wire [17:0] cl_need = {5'd0, rs_base} + {1'b0, cl_idx_end};
+  wire cl_room = (cl_need <= {5'd0, rs_free});
+  wire cl_room0 = ({2'd0, rs_base} + {4'd0, ho_pcm} <= {2'd0, rs_free});
+  wire cl_fits = cl_win && cl_room;
+
+  // An empty window meets a segment it cannot place as if it were hunting
+  wire cl_open = !rs_sync || rs_hunt || (cl_empty && !cl_behind && !cl_fits);
+  wire [SEG_AW-1:0] cl_place = cl_open ? {SEG_AW{1'b0}} : cl_idx;
+  wire cl_repeat = (rs_sync && cl_behind) || (!cl_open && cl_win && rs_map[cl_idx]);
+  wire cl_new_head = cl_open && !cl_repeat && sg_fseg && cl_room0;
+  wire cl_place_ok = !cl_open && !cl_repeat && cl_fits;
+  wire cl_wait = !cl_open && !cl_repeat && !cl_fits;
+  wire cl_acc = cl_new_head || cl_place_ok;
+  wire cl_discard = !cl_acc && !cl_repeat && !cl_wait;
+  wire [USED_W-1:0] cl_off = {{(USED_W - SEG_AW) {1'b0}}, cl_place} * pcm_u;
+
+  // Per-word bound against P_cm
+  wire [3:0] in_count = (prs_cm_count > 4'd8) ? 4'd8 : prs_cm_count;
+  wire [WOFF_W-1:0] in_end_woff = sg_woff + {{(WOFF_W - 4) {1'b0}}, in_count};
+  wire [11:0] in_bytes = {1'b0, sg_bytes} + {8'd0, in_count};
+  wire in_fits = (in_bytes <= {1'b0, ho_pcm});
   wire in_word = in_take && (in_state == IN_STREAM);
   wire in_wr = in_word && sg_acc && !sg_ovf && in_fits;
   wire in_seg_end = in_word && prs_cm_last;
-  wire in_seg_ok = sg_acc && !sg_ovf && in_fits && (sg_end || (in_bytes == {1'b0, ho_pcm}));
+  wire in_seg_ok = !sg_ovf && in_fits && (sg_end || (in_bytes == {1'b0, ho_pcm}));
 
   reg [2:0] ev_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_state     <= IN_IDLE;
-      rs_sync      <= 1'b0;
-      rs_f0        <= 31'd0;
-      rs_map       <= {SEGS{1'b0}};
-      rs_base      <= {USED_W{1'b0}};
-      rs_skip      <= 1'b0;
-      rs_force     <= 1'b0;
-      rs_timer     <= 24'd0;
-      rs_fb        <= {BYTE_AW{1'b0}};
-      rs_end_known <= 1'b0;
-      rs_end_idx   <= 5'd0;
-      rs_stop      <= {OFF_W{1'b0}};
-      rs_slack     <= 11'd0;
-      rs_lbits     <= 3'd0;
-      rs_abort     <= 1'b0;
-      nx_end_known <= 1'b0;
-      nx_end_idx   <= 5'd0;
-      nx_stop      <= {OFF_W{1'b0}};
-      nx_slack     <= 11'd0;
-      nx_lbits     <= 3'd0;
-      nx_abort     <= 1'b0;
-      sg_acc       <= 1'b0;
-      sg_ovf       <= 1'b0;
-      sg_idx       <= 5'd0;
-      sg_off       <= {OFF_W{1'b0}};
-      sg_woff      <= {WOFF_W{1'b0}};
-      sg_bytes     <= 11'd0;
-      ev_q         <= 3'd0;
+      in_state <= IN_IDLE;
+      rs_sync  <= 1'b0;
+      rs_hunt  <= 1'b1;
+      rs_f0    <= 31'd0;
+      rs_map   <= {SEGS{1'b0}};
+      rs_fmap  <= {SEGS{1'b0}};
+      rs_emap  <= {SEGS{1'b0}};
+      rs_base  <= {USED_W{1'b0}};
+      rs_force <= 1'b0;
+      rs_timer <= 24'd0;
+      rs_fb    <= {BYTE_AW{1'b0}};
+      sg_acc   <= 1'b0;
+      sg_ovf   <= 1'b0;
+      sg_idx   <= {SEG_AW{1'b0}};
+      sg_woff  <= {WOFF_W{1'b0}};
+      sg_bytes <= 11'd0;
+      ev_q     <= 3'd0;
     end else begin
       ev_q <= 3'd0;
       rs_timer <= !rs_hole ? 24'd0 : ((rs_timer == 24'hFFFFFF) ? rs_timer : rs_timer + 24'd1);
 
-      // Frame complete or expired, the next frame moves up
-      if (rs_commit || rs_drop) begin
-        ev_q[1]  <= rs_drop || !rs_good;
+      // HEAD MOVES
+      if (rs_move) begin
+        ev_q[1]  <= rs_drop || !hf_good;
         rs_force <= 1'b0;
         rs_timer <= 24'd0;
-        if (rs_end_known) begin
-          rs_f0        <= rs_f0_next;
-          rs_map       <= rs_map >> rs_shift;
-          rs_base      <= rs_base_next;
-          rs_end_known <= nx_end_known;
-          rs_end_idx   <= nx_end_idx - rs_shift[4:0];
-          rs_stop      <= nx_stop - rs_span;
-          rs_slack     <= nx_slack;
-          rs_lbits     <= nx_lbits;
-          rs_abort     <= nx_abort;
-          nx_end_known <= 1'b0;
-        end else begin
-          rs_map  <= {SEGS{1'b0}};
-          rs_base <= {USED_W{1'b0}};
-          rs_skip <= 1'b1;
-        end
+        rs_f0    <= rs_f0 + {{(31 - IDX_W) {1'b0}}, mv_shift};
+        rs_map   <= mv_empty ? {SEGS{1'b0}} : (rs_map >> mv_shift);
+        rs_fmap  <= mv_empty ? {SEGS{1'b0}} : (rs_fmap >> mv_shift);
+        rs_emap  <= mv_empty ? {SEGS{1'b0}} : (rs_emap >> mv_shift);
+        rs_base  <= rs_base_next;
+        rs_hunt  <= mv_empty;
         if (rs_keep) begin
           rs_fb <= rs_fb + rs_adv[BYTE_AW-1:0];
         end
       end
 
       case (in_state)
-        // A segment the window cannot hold, beyond the next frame or a third
-        // frame end, drops the frame in progress at once and is judged again
-        // against the window that moved up. With nothing received the segment
-        // starts a skip to the next frame end instead.
+        // A segment beyond the window or the ring space goes back to the
+        // input while the frame at the head leaves, and is judged again.
         IN_CALC: begin
-          in_state <= cl_drop_cur ? IN_IDLE : IN_STREAM;
-          rs_force <= cl_drop_cur;
-          if (cl_skip_new) begin
-            rs_skip <= 1'b1;
-          end
+          in_state <= cl_wait ? IN_IDLE : IN_STREAM;
+          rs_force <= cl_wait;
           sg_acc   <= cl_acc;
           sg_ovf   <= 1'b0;
-          sg_idx   <= cl_idx;
-          sg_off   <= cl_off;
-          sg_woff  <= {4'd0, rs_base} + {1'b0, cl_off};
+          sg_idx   <= cl_place;
+          sg_woff  <= {1'b0, rs_base} + {1'b0, cl_off};
           sg_bytes <= 11'd0;
-          ev_q[2]  <= !rs_skip && (cl_old || cl_dup);
-          if (!rs_sync) begin
+          ev_q[2]  <= cl_repeat;
+          ev_q[1]  <= cl_discard;
+          if (cl_new_head) begin
             rs_sync <= 1'b1;
+            rs_hunt <= 1'b0;
             rs_f0   <= sg_seq;
+          end
+          if (cl_discard && rs_sync) begin
+            rs_hunt <= 1'b1;
           end
         end
         IN_STREAM: begin
           if (in_word) begin
-            sg_off   <= in_end_off;
             sg_woff  <= in_end_woff;
             sg_bytes <= in_bytes[10:0];
             sg_ovf   <= sg_ovf || !in_fits;
           end
           if (in_seg_end) begin
             in_state <= IN_IDLE;
-            if (rs_skip) begin
-              if (sg_end) begin
-                rs_skip <= 1'b0;
-                rs_f0   <= sg_seq + 31'd1;
-              end
-            end else if (in_seg_ok) begin
-              rs_map[sg_idx] <= 1'b1;
-
-              // Frame ends kept in window order
-              if (sg_end) begin
-                if (!rs_end_known || (sg_idx < rs_end_idx)) begin
-                  rs_end_known <= 1'b1;
-                  rs_end_idx   <= sg_idx;
-                  rs_stop      <= in_end_off;
-                  rs_slack     <= ho_pcm - in_bytes[10:0];
-                  rs_lbits     <= sg_lbits;
-                  rs_abort     <= sg_abort;
-                end
-                if (rs_end_known && (sg_idx < rs_end_idx)) begin
-                  nx_end_known <= 1'b1;
-                  nx_end_idx   <= rs_end_idx;
-                  nx_stop      <= rs_stop;
-                  nx_slack     <= rs_slack;
-                  nx_lbits     <= rs_lbits;
-                  nx_abort     <= rs_abort;
-                end
-                if (rs_end_known && (sg_idx > rs_end_idx)) begin
-                  nx_end_known <= 1'b1;
-                  nx_end_idx   <= sg_idx;
-                  nx_stop      <= in_end_off;
-                  nx_slack     <= ho_pcm - in_bytes[10:0];
-                  nx_lbits     <= sg_lbits;
-                  nx_abort     <= sg_abort;
-                end
-              end
+            if (sg_acc && in_seg_ok) begin
+              rs_map[sg_idx]  <= 1'b1;
+              rs_fmap[sg_idx] <= sg_fseg;
+              rs_emap[sg_idx] <= sg_end;
             end
+            ev_q[1] <= sg_acc && !in_seg_ok;
           end
         end
         default: begin
@@ -318,9 +309,15 @@ module cj_hdlc_egr #(
     if (in_start) begin
       sg_seq   <= prs_cm_seq;
       sg_d     <= prs_cm_seq - rs_f0;
+      sg_fseg  <= prs_cm_fseg;
       sg_end   <= prs_cm_end;
       sg_abort <= prs_cm_abort;
       sg_lbits <= prs_cm_last_bits;
+    end
+    if (in_seg_end && sg_acc && in_seg_ok && sg_end) begin
+      el_bytes[sg_seq[SEG_AW-1:0]] <= in_bytes[10:0];
+      el_lbits[sg_seq[SEG_AW-1:0]] <= sg_lbits;
+      el_abort[sg_seq[SEG_AW-1:0]] <= sg_abort;
     end
   end
 
@@ -359,7 +356,7 @@ module cj_hdlc_egr #(
 
   always @(posedge clk) begin
     if (dq_push) begin
-      dq_mem[dq_wptr] <= {rs_fb + rs_base[BYTE_AW-1:0], rs_len, rs_lbits, rs_adv};
+      dq_mem[dq_wptr] <= {rs_fb + rs_base[BYTE_AW-1:0], hf_len, el_lbits[hf_e_abs], rs_adv};
     end
   end
 
@@ -451,7 +448,7 @@ module cj_hdlc_egr #(
       .cfg_msb     (ho_msb),
       .dq_valid    (dq_cnt != {(DQ_AW + 1) {1'b0}}),
       .dq_base     (dq_head[DQ_W-1-:BYTE_AW]),
-      .dq_len      ({2'd0, dq_head[USED_W+13:USED_W+3]}),
+      .dq_len      (dq_head[2*USED_W+2:USED_W+3]),
       .dq_last_bits(dq_head[USED_W+2:USED_W]),
       .dq_free     (dq_head[USED_W-1:0]),
       .dq_pop      (dq_pop),

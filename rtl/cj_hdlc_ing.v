@@ -27,6 +27,7 @@ module cj_hdlc_ing #(
     output wire          hdi_end,
     output wire          hdi_abort,
     output wire [   2:0] hdi_last_bits,
+    output wire          hdi_fseg,
     output wire          hdi_bank,
     output wire [   3:0] hdi_ev
 );
@@ -164,6 +165,7 @@ module cj_hdlc_ing #(
       .hdi_end      (hdi_end),
       .hdi_abort    (hdi_abort),
       .hdi_last_bits(hdi_last_bits),
+      .hdi_fseg     (hdi_fseg),
       .hdi_bank     (hdi_bank),
       .hdi_ev       (hdi_ev)
   );

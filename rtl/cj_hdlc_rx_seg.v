@@ -1,6 +1,8 @@
 // Segment buffer of the slow C&M receiver, releases whole segments
 
-module cj_hdlc_rx_seg (
+module cj_hdlc_rx_seg #(
+    parameter AW = 8  // segment buffer of 2 KB in 64-bit words
+) (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        tok_valid,
@@ -20,21 +22,21 @@ module cj_hdlc_rx_seg (
     output wire        hdi_end,
     output wire        hdi_abort,
     output wire [ 2:0] hdi_last_bits,
+    output wire        hdi_fseg,
     output wire        hdi_bank,
     output wire [ 3:0] hdi_ev
 );
 
   localparam [1:0] KIND_GOOD = 2'd0;
 
-  localparam AW = 8;  // 2 KB of 64-bit words
-  localparam [AW:0] WORDS = 9'd256;
+  localparam [AW:0] WORDS = {1'b1, {AW{1'b0}}};
   localparam [10:0] PCM_MIN = 11'd8;
   localparam [10:0] PCM_MAX = 11'd1500;
   localparam DQ_AW = 3;
   localparam DQ_DEPTH = 1 << DQ_AW;
-  localparam DQ_W = 26;
+  localparam DQ_W = AW + 19;
   localparam OQ_DEPTH = 4;
-  localparam OQ_W = 75;
+  localparam OQ_W = 76;
 
   // SEGMENT STATE
   reg [63:0] sg_acc;
@@ -82,7 +84,7 @@ module cj_hdlc_rx_seg (
     sg_wr     = 1'b0;
     sg_wdata  = sg_acc_byte;
     sg_push   = 1'b0;
-    sg_desc   = {sg_start, sg_words, sg_lastcnt, 1'b0, 1'b0, 3'd0, tok_bank};
+    sg_desc   = {sg_start, sg_words, sg_lastcnt, 1'b0, 1'b0, 3'd0, tok_bank, !sg_sent};
     sg_rewind = 1'b0;
     if (tok_valid) begin
       if (!tok_end) begin
@@ -99,7 +101,8 @@ module cj_hdlc_rx_seg (
           1'b1,
           !sg_good,
           tok_last_bits,
-          tok_bank
+          tok_bank,
+          !sg_sent
         };
       end else begin
         sg_rewind = 1'b1;
@@ -114,13 +117,13 @@ module cj_hdlc_rx_seg (
   // READER
   reg [AW-1:0] rd_idx;
   reg rd_v_s1;
-  reg [10:0] rd_tag_s1;
+  reg [11:0] rd_tag_s1;
   reg [2:0] oq_cnt;
   wire oq_pop;
   wire [DQ_W-1:0] dq_head = dq_mem[dq_rptr];
-  wire [AW-1:0] dq_start = dq_head[25:18];
-  wire [7:0] dq_words = dq_head[17:10];
-  wire [3:0] dq_lastcnt = dq_head[9:6];
+  wire [AW-1:0] dq_start = dq_head[DQ_W-1-:AW];
+  wire [7:0] dq_words = dq_head[18:11];
+  wire [3:0] dq_lastcnt = dq_head[10:7];
   wire dq_last_word = (rd_idx + 8'd1 == dq_words);
   wire          rd_issue = (dq_cnt != {(DQ_AW + 1) {1'b0}})
       && ({1'b0, oq_cnt} + {3'd0, rd_v_s1} < OQ_DEPTH[3:0]);
@@ -230,15 +233,16 @@ module cj_hdlc_rx_seg (
     end
   end
 
-  // Tag: last, count, end, abort, last_bits, bank
+  // Tag: last, count, end, abort, last_bits, bank, first segment
   always @(posedge clk) begin
     if (rd_issue) begin
       rd_tag_s1 <= {
         dq_last_word,
         dq_last_word ? dq_lastcnt : 4'd8,
+        dq_last_word & dq_head[6],
         dq_last_word & dq_head[5],
-        dq_last_word & dq_head[4],
-        dq_last_word ? dq_head[3:1] : 3'd0,
+        dq_last_word ? dq_head[4:2] : 3'd0,
+        dq_head[1],
         dq_head[0]
       };
     end
@@ -275,12 +279,13 @@ module cj_hdlc_rx_seg (
 
   assign hdi_valid     = (oq_cnt != 3'd0);
   assign hdi_data      = oq_head[63:0];
-  assign hdi_bank      = oq_head[64];
-  assign hdi_last_bits = oq_head[67:65];
-  assign hdi_abort     = oq_head[68];
-  assign hdi_end       = oq_head[69];
-  assign hdi_count     = oq_head[73:70];
-  assign hdi_last      = oq_head[74];
+  assign hdi_fseg      = oq_head[64];
+  assign hdi_bank      = oq_head[65];
+  assign hdi_last_bits = oq_head[68:66];
+  assign hdi_abort     = oq_head[69];
+  assign hdi_end       = oq_head[70];
+  assign hdi_count     = oq_head[74:71];
+  assign hdi_last      = oq_head[75];
 
   // EVENTS
   reg [3:0] sg_ev;

@@ -106,6 +106,7 @@ module cj_link #(
     input  wire [30:0] prs_cm_seq,
     input  wire        prs_cm_end,
     input  wire        prs_cm_abort,
+    input  wire        prs_cm_fseg,
     input  wire [ 2:0] prs_cm_last_bits,
     input  wire        prs_fc_valid,
     output wire        fco_fc_ready,
@@ -169,6 +170,7 @@ module cj_link #(
   wire        hdi_end;
   wire        hdi_abort;
   wire [ 2:0] hdi_last_bits;
+  wire        hdi_fseg;
   wire        hdi_bank;
   wire [ 3:0] hdi_ev;
 
@@ -368,6 +370,7 @@ module cj_link #(
       .hdi_end      (hdi_end),
       .hdi_abort    (hdi_abort),
       .hdi_last_bits(hdi_last_bits),
+      .hdi_fseg     (hdi_fseg),
       .hdi_bank     (hdi_bank),
       .hdi_ev       (hdi_ev)
   );
@@ -465,6 +468,7 @@ module cj_link #(
       .hdi_end          (hdi_end),
       .hdi_abort        (hdi_abort),
       .hdi_last_bits    (hdi_last_bits),
+      .hdi_fseg         (hdi_fseg),
       .hdi_bank         (hdi_bank),
       .fci_pk_valid     (fci_pk_valid),
       .pkt_fci_ready    (pkt_fci_ready),
@@ -600,6 +604,7 @@ module cj_link #(
       .prs_cm_seq      (prs_cm_seq),
       .prs_cm_end      (prs_cm_end),
       .prs_cm_abort    (prs_cm_abort),
+      .prs_cm_fseg     (prs_cm_fseg),
       .prs_cm_last_bits(prs_cm_last_bits),
       .hdo_byte        (hdo_byte),
       .bld_cm_take     (bld_cm_take),

@@ -43,6 +43,7 @@ module cj_prs (
     output wire [ 123:0] prs_cm_seq,
     output wire [   3:0] prs_cm_end,
     output wire [   3:0] prs_cm_abort,
+    output wire [   3:0] prs_cm_fseg,
     output wire [  11:0] prs_cm_last_bits,
     output wire [   3:0] prs_fc_valid,
     input  wire [   3:0] fco_fc_ready,
@@ -68,7 +69,7 @@ module cj_prs (
   localparam [1:0] ACT_CM = 2'd3;
   localparam [5:0] RXMAP_PAGE = CJ_L_RXMAP[13:8];
   localparam PB_W = 64 + 4 + 1 + 1 + 6 + 28 + 8;
-  localparam CM_W = 64 + 4 + 1 + 1 + 31 + 1 + 1 + 3;
+  localparam CM_W = 64 + 4 + 1 + 1 + 31 + 1 + 1 + 1 + 3;
   localparam FC_W = 64 + 4 + 1;
 
   // CONFIGURATION, active bank fields for the link match and N_bf of both banks
@@ -409,6 +410,7 @@ module cj_prs (
             dsp_out_first[1],
             dsp_out_last[1],
             dsp_out_seq[61:31],
+            dsp_out_seg[8],
             dsp_out_end[1],
             dsp_out_abort[1],
             dsp_out_last_bits[5:3],
@@ -417,6 +419,7 @@ module cj_prs (
             dsp_out_first[0],
             dsp_out_last[0],
             dsp_out_seq[30:0],
+            dsp_out_seg[0],
             dsp_out_end[0],
             dsp_out_abort[0],
             dsp_out_last_bits[2:0]
@@ -429,6 +432,7 @@ module cj_prs (
             prs_cm_first[g],
             prs_cm_last[g],
             prs_cm_seq[31*g+:31],
+            prs_cm_fseg[g],
             prs_cm_end[g],
             prs_cm_abort[g],
             prs_cm_last_bits[3*g+:3]

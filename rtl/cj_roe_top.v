@@ -159,6 +159,7 @@ module cj_roe_top (
   wire [ 123:0] prs_cm_seq;
   wire [   3:0] prs_cm_end;
   wire [   3:0] prs_cm_abort;
+  wire [   3:0] prs_cm_fseg;
   wire [  11:0] prs_cm_last_bits;
   wire [   3:0] prs_fc_valid;
   wire [   3:0] fco_fc_ready;
@@ -273,6 +274,7 @@ module cj_roe_top (
           .prs_cm_seq       (prs_cm_seq[31*l+:31]),
           .prs_cm_end       (prs_cm_end[l]),
           .prs_cm_abort     (prs_cm_abort[l]),
+          .prs_cm_fseg      (prs_cm_fseg[l]),
           .prs_cm_last_bits (prs_cm_last_bits[3*l+:3]),
           .prs_fc_valid     (prs_fc_valid[l]),
           .fco_fc_ready     (fco_fc_ready[l]),
@@ -324,6 +326,7 @@ module cj_roe_top (
       .prs_cm_seq       (prs_cm_seq),
       .prs_cm_end       (prs_cm_end),
       .prs_cm_abort     (prs_cm_abort),
+      .prs_cm_fseg      (prs_cm_fseg),
       .prs_cm_last_bits (prs_cm_last_bits),
       .prs_fc_valid     (prs_fc_valid),
       .fco_fc_ready     (fco_fc_ready),

@@ -169,8 +169,10 @@ class Checker:
     def slow_cm(self, where, flow, roe, payload_len):
         if roe.T:
             self.error(where, "slow C&M with T=1")
-        if roe.hfn or roe.x_seg:
+        if roe.hfn or roe.x_seg & 0xFE:
             self.error(where, "slow C&M with HFN or segment set")
+        if (roe.x_seg & 1) != (not flow.in_frame):
+            self.error(where, f"slow C&M F={roe.x_seg & 1} after a segment with E={int(not flow.in_frame)}")
         if not roe.E and (roe.abort or roe.last_bits):
             self.error(where, "abort or last_bits without E")
         if not roe.E:

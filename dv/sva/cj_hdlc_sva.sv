@@ -93,6 +93,15 @@ module cj_hdlc_tx_sva (
     input logic [12:0] rs_used,
     input logic [ 2:0] dq_cnt,
     input logic        dq_push,
+    input logic [31:0] rs_map,
+    input logic [31:0] rs_fmap,
+    input logic [31:0] rs_emap,
+    input logic        rs_hunt,
+    input logic        rs_move,
+    input logic        hf_complete,
+    input logic        in_wr,
+    input logic [14:0] in_end_woff,
+    input logic [12:0] rs_free,
     input logic [ 5:0] lq_cnt,
     input logic [ 1:0] bq_cnt,
     input logic [ 1:0] g_phase,
@@ -129,6 +138,23 @@ module cj_hdlc_tx_sva (
 
   a_desc_push :
   assert property (@(posedge clk) disable iff (!rst_n) dq_push |-> dq_cnt < 3'd4);
+
+  // REASSEMBLY
+  // Only a run from a first segment to its end goes to the line
+  a_whole_run :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_push |-> hf_complete && rs_fmap[0]);
+
+  a_flags_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ((rs_fmap | rs_emap) & ~rs_map) == 32'd0);
+
+  a_hunt_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_hunt |-> rs_map == 32'd0);
+
+  a_move_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_move |-> in_state == 2'd0);
+
+  a_place_room :
+  assert property (@(posedge clk) disable iff (!rst_n) in_wr |-> in_end_woff <= {2'd0, rs_free});
 
   a_byte_queue :
   assert property (@(posedge clk) disable iff (!rst_n) bq_cnt <= 2'd2);
@@ -186,6 +212,15 @@ bind cj_hdlc_egr cj_hdlc_tx_sva u_hdlc_tx_sva (
     .rs_used     (rs_used),
     .dq_cnt      (dq_cnt),
     .dq_push     (dq_push),
+    .rs_map      (rs_map),
+    .rs_fmap     (rs_fmap),
+    .rs_emap     (rs_emap),
+    .rs_hunt     (rs_hunt),
+    .rs_move     (rs_move),
+    .hf_complete (hf_complete),
+    .in_wr       (in_wr),
+    .in_end_woff (in_end_woff),
+    .rs_free     (rs_free),
     .lq_cnt      (u_line.lq_cnt),
     .bq_cnt      (u_line.bq_cnt),
     .g_phase     (u_line.g_phase),

@@ -259,7 +259,7 @@
   // Slow C&M segments follow the HDLC frames of the source in order
   function automatic void model_scm(int l, bit s_bit, bit e_bit, bit [31:0] ext, byte unsigned payload[$]);
     int pcm = cfg[l].pcm;
-    if (ext[31:16] != 0 || ext[11:6] != 0) fail($sformatf("link %0d slow C&M extended header 0x%08x", l, ext));
+    if (ext[31:17] != 0 || ext[11:6] != 0) fail($sformatf("link %0d slow C&M extended header 0x%08x", l, ext));
     if (!e_bit && ext[15:12] != 0) fail($sformatf("link %0d slow C&M abort or last bits without E", l));
     if (ext[15]) begin
       $display("link %0d: slow C&M frame %0d aborted", l, scm_idx[l]);
@@ -294,6 +294,8 @@
         scm_sync_lost[l] = 1;
       end
       if (e_bit != last) fail($sformatf("link %0d slow C&M frame %0d E=%0d at byte %0d", l, scm_idx[l], e_bit, scm_off[l]));
+      if (ext[16] != (scm_off[l] == 0))
+        fail($sformatf("link %0d slow C&M frame %0d F=%0d at byte %0d", l, scm_idx[l], ext[16], scm_off[l]));
       if (last && ext[14:12] != nbits % 8) fail($sformatf("link %0d slow C&M frame %0d last bits %0d, expected %0d", l,
                                                           scm_idx[l], ext[14:12], nbits % 8));
       scm_off[l] += size;

@@ -75,6 +75,7 @@ localparam [7:0] CJ_SUB_CTRL     = 8'h12;
 // Extended header word (RoE bytes 6..9), bit 31 is the MSB of byte 6
 localparam CJ_EXT_HFN_LSB    = 24;            // [31:24] HFN of the first basic frame or hyperframe
 localparam CJ_EXT_OFF_LSB    = 16;            // [23:16] X of the first basic frame, or segment index
+localparam CJ_EXT_FSEG_BIT   = 16;            // slow C&M first segment of a frame
 localparam CJ_EXT_ABORT_BIT  = 15;
 localparam CJ_EXT_LBITS_LSB  = 12;            // [14:12] valid bits of the last byte, 0 means 8
 localparam CJ_EXT_PAD_LSB    = 0;             // [5:0] pad bytes

@@ -31,6 +31,7 @@ module tb_hdlc;
   logic          hdi_end;
   logic          hdi_abort;
   logic [   2:0] hdi_last_bits;
+  logic          hdi_fseg;
   logic          hdi_bank;
   logic [   3:0] hdi_ev;
 
@@ -189,6 +190,7 @@ module tb_hdlc;
   // EXPECTED SEGMENTS
   typedef struct {
     byte unsigned data[$];
+    bit f;
     bit e;
     bit abort;
     int last_bits;
@@ -234,6 +236,7 @@ module tb_hdlc;
         sg.data = {};
         for (int k = s * pcm; k < bytes.size() && k < (s + 1) * pcm; k++)
         sg.data.push_back(bytes[k]);
+        sg.f = (s == 0);
         sg.e = (s == nseg - 1);
         sg.abort = sg.e && (fr.kind != KIND_GOOD);
         sg.last_bits = sg.e ? lb : 0;
@@ -273,6 +276,7 @@ module tb_hdlc;
   // SCOREBOARD
   typedef struct {
     byte unsigned data[$];
+    bit f;
     bit e;
     bit abort;
     int last_bits;
@@ -284,6 +288,7 @@ module tb_hdlc;
   int segs_seen = 0;
   int ev_seen[4];
   byte unsigned cur[$];
+  bit cur_f;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -299,10 +304,16 @@ module tb_hdlc;
           $display("ERROR unexpected drop");
           errors++;
         end
+        if (cur.size() == 0) cur_f = hdi_fseg;
+        else if (hdi_fseg != cur_f) begin
+          $display("ERROR first-segment bit changes inside a segment");
+          errors++;
+        end
         for (int k = 0; k < cnt; k++) cur.push_back(hdi_data[8*k+:8]);
         if (hdi_last) begin
           got_seg_t g;
           g.data = cur;
+          g.f = cur_f;
           g.e = hdi_end;
           g.abort = hdi_abort;
           g.last_bits = hdi_last_bits;
@@ -325,13 +336,16 @@ module tb_hdlc;
     bit hdi_end;
     bit hdi_abort;
     int hdi_last_bits;
+    bit hdi_fseg;
     segs_seen++;
     g = got_segs.pop_front();
     cur = g.data;
     hdi_end = g.e;
     hdi_abort = g.abort;
     hdi_last_bits = g.last_bits;
+    hdi_fseg = g.f;
     sg = exp_segs.pop_front();
+    if (hdi_fseg != sg.f) bad = 1;
     if (sg.loose) begin
       for (int k = 0; k < cur.size() && k < sg.data.size(); k++) if (cur[k] != sg.data[k]) bad = 1;
       if (sg.e != hdi_end || (sg.e && !hdi_abort)) bad = 1;
@@ -348,9 +362,9 @@ module tb_hdlc;
     end
     if (bad) begin
       $display(
-          "ERROR segment %0d: got %0d bytes end %0d abort %0d bits %0d, expected %0d bytes end %0d abort %0d bits %0d",
-          segs_seen, cur.size(), hdi_end, hdi_abort, hdi_last_bits, sg.data.size(), sg.e, sg.abort,
-          sg.last_bits);
+          "ERROR segment %0d: got %0d bytes F %0d end %0d abort %0d bits %0d, expected %0d bytes F %0d end %0d abort %0d bits %0d",
+          segs_seen, cur.size(), hdi_fseg, hdi_end, hdi_abort, hdi_last_bits, sg.data.size(), sg.f,
+          sg.e, sg.abort, sg.last_bits);
       errors++;
     end
   endtask
@@ -371,6 +385,7 @@ module tb_hdlc;
   logic        prs_cm_first = 1'b0;
   logic        prs_cm_last = 1'b0;
   logic [30:0] prs_cm_seq = '0;
+  logic        prs_cm_fseg = 1'b0;
   logic        prs_cm_end = 1'b0;
   logic        prs_cm_abort = 1'b0;
   logic [ 2:0] prs_cm_last_bits = '0;
@@ -393,6 +408,7 @@ module tb_hdlc;
       .prs_cm_first    (prs_cm_first),
       .prs_cm_last     (prs_cm_last),
       .prs_cm_seq      (prs_cm_seq),
+      .prs_cm_fseg     (prs_cm_fseg),
       .prs_cm_end      (prs_cm_end),
       .prs_cm_abort    (prs_cm_abort),
       .prs_cm_last_bits(prs_cm_last_bits),
@@ -403,6 +419,7 @@ module tb_hdlc;
 
   typedef struct {
     byte unsigned data[$];
+    bit f;
     bit e;
     bit abort;
     int last_bits;
@@ -477,8 +494,12 @@ module tb_hdlc;
     end
   endtask
 
+  // A reset restarts the line on a byte boundary, so the decoder hunts again
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      dec_hunt = 1'b1;
+      dec_ones = 0;
+    end else begin
       for (int i = 0; i < 3; i++) if (hdo_ev[i]) tx_ev_seen[i]++;
       if (bld_cm_take) begin
         for (int i = 0; i < 8; i++) dec_bit(hdo_byte[msb_first?7-i : i]);
@@ -499,6 +520,7 @@ module tb_hdlc;
       tx_seg_t sg;
       sg.data = {};
       for (int k = s * pcm; k < bytes.size() && k < (s + 1) * pcm; k++) sg.data.push_back(bytes[k]);
+      sg.f = (s == 0);
       sg.e = (s == nseg - 1);
       sg.abort = 1'b0;
       sg.last_bits = sg.e ? lb : 0;
@@ -523,6 +545,7 @@ module tb_hdlc;
       prs_cm_first = (w == 0);
       prs_cm_last = (w == nw - 1);
       prs_cm_seq = sg.seq[30:0];
+      prs_cm_fseg = sg.f;
       prs_cm_end = sg.e;
       prs_cm_abort = sg.abort;
       prs_cm_last_bits = sg.last_bits[2:0];
@@ -583,6 +606,40 @@ module tb_hdlc;
     tx_expect.push_back(body_first);
     tx_expect.push_back(body_second);
     foreach (order[i]) send_seg(segs[order[i]]);
+  endtask
+
+  // Several frames as one pool of segments, sent in a chosen order
+  tx_seg_t pool[$];
+  bitq_t   pool_body[$];
+
+  task automatic pool_add(input int nbits);
+    bit body[$];
+    tx_seg_t segs[$];
+    rand_body(body, nbits);
+    make_segs(body, segs);
+    pool_body.push_back(body);
+    foreach (segs[i]) pool.push_back(segs[i]);
+  endtask
+
+  task automatic pool_send(input int order[$]);
+    foreach (order[i]) send_seg(pool[order[i]]);
+  endtask
+
+  task automatic pool_expect(input int frames[$]);
+    foreach (frames[i]) tx_expect.push_back(pool_body[frames[i]]);
+  endtask
+
+  task automatic pool_clear();
+    pool = {};
+    pool_body = {};
+  endtask
+
+  task automatic pulse_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
   endtask
 
   task automatic tx_wait_idle(input int cycles);
@@ -703,9 +760,94 @@ module tb_hdlc;
       tx_frame(8 * $urandom_range(1, 300) + $urandom_range(0, 7), mode, 0);
     end
     tx_frame(8 * 200, 5, 0);
-    tx_frame(8 * 130, 0, 1);
+    tx_frame(8 * 130, 0, 0);
     tx_frame(8 * 90 + 6, 0, 0);
     tx_wait_idle(60000);
+
+    // Third and fourth frames overtake the second segment of the first
+    pool_clear();
+    pool_add(8 * 100);
+    pool_add(8 * 20);
+    pool_add(8 * 30);
+    pool_add(8 * 10);
+    pool_expect('{0, 1, 2, 3});
+    pool_send('{0, 2, 3, 4, 1});
+    tx_wait_idle(8000);
+
+    // Lost middle segment: the next frame keeps its own places
+    pool_clear();
+    pool_add(8 * 150);
+    pool_add(8 * 70);
+    pool_expect('{1});
+    tx_ev_exp[1]++;
+    pool_send('{0, 2, 3, 4});
+    tx_wait_idle(int'(reg_reorder_wait) + 4000);
+
+    // Lost middle segment, and the next first segment comes after the drop
+    pool_clear();
+    pool_add(8 * 150);
+    pool_add(8 * 70);
+    pool_expect('{1});
+    tx_ev_exp[1]++;
+    pool_send('{0, 2, 4});
+    tx_wait_idle(int'(reg_reorder_wait) + 200);
+    pool_send('{3});
+    tx_wait_idle(4000);
+
+    // Segment of a frame without its first segment is never sent
+    pool_clear();
+    pool_add(8 * 150);
+    pool_add(8 * 40);
+    pool.delete(0);
+    pool_expect('{1});
+    tx_ev_exp[1] += 1;
+    pool_send('{0, 1, 2});
+    tx_wait_idle(int'(reg_reorder_wait) + 4000);
+
+    // Forty numbers skipped into an idle window
+    tx_seq += 40;
+    tx_frame(8 * 50, 0, 0);
+    tx_wait_idle(4000);
+
+    // Far-end restart far below the head, then within the repeat range
+    tx_seq -= 5000;
+    tx_frame(8 * 50 + 3, 0, 0);
+    tx_wait_idle(4000);
+    begin
+      automatic int head = tx_seq;
+      tx_seq -= 100;
+      tx_ev_exp[2]++;
+      tx_frame(8 * 20, 0, 1);
+      tx_seq = head;
+    end
+    tx_frame(8 * 60, 0, 0);
+    tx_wait_idle(4000);
+
+    // Frames of exactly 32 and 33 segments
+    tx_frame(8 * 32 * 64, 0, 0);
+    tx_wait_idle(30000);
+    tx_ev_exp[1] += 2;
+    tx_frame(8 * 33 * 64, 0, 1);
+    tx_frame(8 * 40, 0, 0);
+    tx_wait_idle(30000);
+
+    // Reset between the first and second segments of a frame
+    pool_clear();
+    pool_add(8 * 150);
+    pool_add(8 * 30);
+    pool_expect('{1});
+    pool_send('{0});
+    tx_wait_idle(200);
+    pulse_reset();
+    tx_ev_exp[1] += 2;
+    pool_send('{1, 2, 3});
+    tx_wait_idle(4000);
+
+    // Frame across the sequence number wrap
+    tx_seq = 32'h7FFF_FFFE;
+    tx_frame(8 * 150 + 5, 0, 0);
+    tx_frame(8 * 30, 1, 0);
+    tx_wait_idle(6000);
     set_cfg(1'b1, 100, 2000);
     for (int f = 0; f < 20; f++) begin
       automatic int r = $urandom_range(0, 9);

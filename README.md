@@ -71,7 +71,8 @@ with the test that shows it:
 | VSD and Ctrl_AxC round trip with the hyperframe lag | `vsd_ctrl` |
 | All four links at word widths from 8 to 64 bits | `wide_sweep1`, `wide_sweep2` |
 | Gather bit-exact at T=160/B=64 with 32 containers of 75 bits and N_bf=27, T=128/B=16, method 1 and 3 stuffing | `unit_axg` |
-| HDLC receive and transmit against a bit-serial model, both bit orders | `unit_hdlc` |
+| HDLC receive and transmit against a bit-serial model, both bit orders; slow C&M reassembly of whole runs from the first segment, frames of 32 and 33 segments, reset in mid-frame, a third frame overtaking the first, lost and late segments, idle jumps and restarts of the sequence number, and its wrap | `unit_hdlc` |
+| Receive buffer drop rules (FCS, `tuser`, `tkeep` faults, runts, oversize), each followed by a good frame | `unit_rxq` |
 | Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
 
 `make test` prints the result of every test. A test that fails on the design
@@ -108,12 +109,11 @@ Synthesis on ASAP7 at the WC corner, unit by unit, before any buffering
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the queue proof is bounded at 10 cycles; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
 | timing and area | timing at 575 MHz is not met in synthesis, partly from unbuffered nets; whole-top synthesis ran out of memory, so it is run unit by unit; `make pnr` has not been run |
-| flop arrays | the slow C&M transmit ring (32 lanes of 512 x 8 bits per link) and other arrays of 4,096 bits or less stay flops, which makes the HDLC transmitter the largest unit |
+| flop arrays | arrays of 4,096 bits or less stay flops |
 | design review finding 19 | placing phases so that links on one port leave a common gap for long control frames is not done |
 | RAM rule | the subchannel map (7 Kbit per link), the gather's container table (3.6 Kbit), the packetizer's sequence tables and the register unit's scalar banks (8 Kbit) are flops, not RAM |
 | playout writer rate | a 311-byte packet takes about 68 cycles against a budget of 40, and an AxC read takes one word more than the budget assumes |
-| slow C&M reassembly | segments of a third frame, or 32 or more numbers ahead, drop the frame in progress at once |
-| receive FIFO | a last beat with `tkeep` all zero would be stored as a word of no bytes and misalign the next frame; the interface requires contiguous `tkeep` from lane 0, but this is not checked |
+| slow C&M reassembly | the window has `floor((4096 - L)/P_cm)` places, so at large `P_cm` a third short frame under reordering still drops the frame in progress (design review 27); the SCM_SEGS refusal by places is specified but its check belongs to the register unit |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
 | surviving mutants | ten rows of `dv/mutants/mutants.tsv` survive every test run against them (`dv/mutants/survivors.tsv`); each needs a new test, and `make mutants` reports them without failing; two more are waived with reasons in `dv/mutants/waived.tsv` |
 | elaboration | Yosys warns about loop and function variables inside reset blocks of several units; the check itself passes |
