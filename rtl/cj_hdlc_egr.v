@@ -50,12 +50,22 @@ module cj_hdlc_egr #(
   localparam [1:0] IN_IDLE = 2'd0;
   localparam [1:0] IN_CALC = 2'd1;
   localparam [1:0] IN_STREAM = 2'd2;
+  localparam [1:0] IN_PREP = 2'd3;
   localparam DQ_AW = 2;
   localparam DQ_W = BYTE_AW + USED_W + 3 + USED_W;
 
   // CONFIGURATION
   wire ho_msb = bld_bank ? reg_lcfg_b1[CJ_LC_CM_MSB_FIRST] : reg_lcfg_b0[CJ_LC_CM_MSB_FIRST];
   wire [10:0] ho_pcm = bld_bank ? reg_lcfg_b1[CJ_LC_PCM_LSB+:11] : reg_lcfg_b0[CJ_LC_PCM_LSB+:11];
+  reg  [10:0] pcm_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pcm_q <= 11'd0;
+    end else begin
+      pcm_q <= ho_pcm;
+    end
+  end
 
   // REASSEMBLY WINDOW
   // Place n of the window starts n * P_cm past rs_fb + rs_base whatever frame
@@ -143,78 +153,140 @@ module cj_hdlc_egr #(
   wire [SEG_AW-1:0] hf_e_abs = rs_f0[SEG_AW-1:0] + hf_e_idx;
   wire [10:0] hf_last_bytes = el_bytes[hf_e_abs];
   // Held places lie inside the ring, so offsets of held segments fit USED_W
-  wire [USED_W-1:0] pcm_u = {{(USED_W - 11) {1'b0}}, ho_pcm};
+  wire [USED_W-1:0] pcm_u = {{(USED_W - 11) {1'b0}}, pcm_q};
   wire [USED_W-1:0] hf_e_off = {{(USED_W - SEG_AW) {1'b0}}, hf_e_idx} * pcm_u;
   wire [USED_W-1:0] hf_len = hf_e_off + {{(USED_W - 11) {1'b0}}, hf_last_bytes};
-  wire [10:0] hf_slack = ho_pcm - hf_last_bytes;
-  wire hf_good = !el_abort[hf_e_abs] && (hf_len != {USED_W{1'b0}});
 
-  // The window moves only while no segment is being judged or stored
-  wire rs_idle = (in_state == IN_IDLE);
-  wire rs_commit = rs_idle && hf_complete && (!hf_good || !dq_full);
-  wire rs_keep = rs_commit && hf_good;
-  wire rs_drop = rs_idle && !hf_complete && (hf_broken || rs_expired || rs_force);
-  wire rs_move = rs_commit || rs_drop;
-
-  // Distance the head moves. A drop goes past the lowest held end when no
-  // first segment comes before it, so the next frame keeps its segments.
-  wire mv_to_end = rs_commit || (hf_e_any && !hf_k_in_run);
-  wire [IDX_W-1:0] mv_shift = mv_to_end ? ({1'b0, hf_e_idx} + 1'b1) :
+  // A drop goes past the lowest held end when no first segment comes before
+  // it, so the next frame keeps its segments.
+  wire hf_to_end = hf_e_any && !hf_k_in_run;
+  wire [IDX_W-1:0] hf_shift_end = {1'b0, hf_e_idx} + 1'b1;
+  wire [IDX_W-1:0] hf_shift_drop = hf_to_end ? hf_shift_end :
       hf_k_any ? {1'b0, hf_k_idx} : ({1'b0, hf_top_idx} + 1'b1);
-  wire mv_empty = rs_drop && !mv_to_end && !hf_k_any;
-  wire [SEGS-1:0] mv_map_keep = ~({SEGS{1'b1}} >> ({1'b1, {SEG_AW{1'b0}}} - mv_shift));
-  wire mv_later = ((rs_map & mv_map_keep) != {SEGS{1'b0}}) && !mv_empty;
-  wire [USED_W-1:0] mv_span = {{(USED_W - IDX_W) {1'b0}}, mv_shift} * pcm_u;
-  wire [USED_W-1:0] rs_adv = rs_base + hf_len;
+  wire hf_empty_drop = !hf_to_end && !hf_k_any;
+  wire [SEGS-1:0] hf_keep_end = ~({SEGS{1'b1}} >> ({1'b1, {SEG_AW{1'b0}}} - hf_shift_end));
+  wire [SEGS-1:0] hf_keep_drop = ~({SEGS{1'b1}} >> ({1'b1, {SEG_AW{1'b0}}} - hf_shift_drop));
+  wire [USED_W-1:0] hf_span_drop = {{(USED_W - IDX_W) {1'b0}}, hf_shift_drop} * pcm_u;
+
+  // HEAD DECODE
+  // The decode is registered to keep the multiplies and priority encoders
+  // out of the head move. It is used only after an idle cycle without a move,
+  // when the window it was taken from is still current.
+  reg dc_dirty;
+  reg dc_complete;
+  reg dc_broken;
+  reg dc_good;
+  reg dc_later_end;
+  reg dc_later_drop;
+  reg dc_empty_drop;
+  reg [IDX_W-1:0] dc_shift_end;
+  reg [IDX_W-1:0] dc_shift_drop;
+  reg [USED_W-1:0] dc_len;
+  reg [USED_W-1:0] dc_adv;  // window space up to the end of the frame
+  reg [USED_W-1:0] dc_base_end;  // window start past a dropped complete frame
+  reg [USED_W-1:0] dc_base_drop;
+  reg [10:0] dc_slack;
+  reg [2:0] dc_lbits;
+  wire rs_idle = (in_state == IN_IDLE);
+  wire rs_move;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_dirty    <= 1'b1;
+      dc_complete <= 1'b0;
+      dc_broken   <= 1'b0;
+    end else begin
+      dc_dirty    <= rs_move || !rs_idle;
+      dc_complete <= hf_complete;
+      dc_broken   <= hf_broken;
+    end
+  end
+
+  always @(posedge clk) begin
+    dc_good       <= !el_abort[hf_e_abs] && ((hf_e_idx != {SEG_AW{1'b0}}) || (hf_last_bytes != 11'd0));
+    dc_later_end  <= (rs_map & hf_keep_end) != {SEGS{1'b0}};
+    dc_later_drop <= ((rs_map & hf_keep_drop) != {SEGS{1'b0}}) && !hf_empty_drop;
+    dc_empty_drop <= hf_empty_drop;
+    dc_shift_end  <= hf_shift_end;
+    dc_shift_drop <= hf_shift_drop;
+    dc_len        <= hf_len;
+    dc_adv        <= rs_base + hf_len;
+    dc_base_end   <= rs_base + hf_e_off + pcm_u;
+    dc_base_drop  <= rs_base + hf_span_drop;
+    dc_slack      <= pcm_q - hf_last_bytes;
+    dc_lbits      <= el_lbits[hf_e_abs];
+  end
+
+  // HEAD MOVE
+  wire rs_ready = rs_idle && !dc_dirty;
+  wire rs_commit = rs_ready && dc_complete && (!dc_good || !dq_full);
+  wire rs_keep = rs_commit && dc_good;
+  wire rs_drop = rs_ready && !dc_complete && (dc_broken || rs_expired || rs_force);
+  assign rs_move = rs_commit || rs_drop;
+  wire [IDX_W-1:0] mv_shift = rs_commit ? dc_shift_end : dc_shift_drop;
+  wire mv_empty = rs_drop && dc_empty_drop;
+  wire mv_later = rs_commit ? dc_later_end : dc_later_drop;
+  wire [USED_W-1:0] rs_adv = dc_adv;
 
   reg [USED_W-1:0] rs_base_next;
   always @(*) begin
     if (!mv_later) begin
       rs_base_next = {USED_W{1'b0}};
     end else if (rs_keep) begin
-      rs_base_next = {{(USED_W - 11) {1'b0}}, hf_slack};
+      rs_base_next = {{(USED_W - 11) {1'b0}}, dc_slack};
+    end else if (rs_commit) begin
+      rs_base_next = dc_base_end;
     end else begin
-      rs_base_next = rs_base + mv_span;
+      rs_base_next = dc_base_drop;
     end
   end
 
   // INPUT
   wire in_take = prs_cm_valid && ((in_state == IN_STREAM) || (rs_idle && !prs_cm_first));
-  wire in_start = prs_cm_valid && prs_cm_first && rs_idle && !rs_move && !rs_force && !hf_broken;
+  wire in_start = prs_cm_valid && prs_cm_first && rs_ready && !rs_move && !rs_force && !dc_broken;
   assign hdo_cm_ready = in_take;
 
-  // Judgement on the first word, one cycle after the sequence difference
+  // Place and room, one cycle after the sequence difference
   wire [USED_W-1:0] rs_free = RING_BYTES - rs_used;
+  wire [SEG_AW-1:0] pr_idx = sg_d[SEG_AW-1:0];
+  wire [16:0] pr_idx_off = {{(17 - SEG_AW) {1'b0}}, pr_idx} * {6'd0, pcm_q};
+  wire [17:0] pr_need = {5'd0, rs_base} + {1'b0, pr_idx_off} + {7'd0, pcm_q};
+  reg pr_room;
+  reg pr_room0;
+  reg [WOFF_W-1:0] pr_woff;
+
+  always @(posedge clk) begin
+    pr_room  <= (pr_need <= {5'd0, rs_free});
+    pr_room0 <= ({2'd0, rs_base} + {4'd0, pcm_q} <= {2'd0, rs_free});
+    pr_woff  <= {1'b0, rs_base} + {1'b0, pr_idx_off[USED_W-1:0]};
+  end
+
+  // Judgement on the first word
   wire cl_behind = (sg_d >= (31'h7FFF_FFFF - BEHIND + 31'd1));
   wire cl_win = (sg_d[30:SEG_AW] == {(31 - SEG_AW) {1'b0}});
   wire [SEG_AW-1:0] cl_idx = sg_d[SEG_AW-1:0];
   wire cl_empty = (rs_map == {SEGS{1'b0}});
-  wire [16:0] cl_idx_end = ({{(17 - SEG_AW) {1'b0}}, cl_idx} + 17'd1) * {6'd0, ho_pcm};
-  wire [17:0] cl_need = {5'd0, rs_base} + {1'b0, cl_idx_end};
-  wire cl_room = (cl_need <= {5'd0, rs_free});
-  wire cl_room0 = ({2'd0, rs_base} + {4'd0, ho_pcm} <= {2'd0, rs_free});
-  wire cl_fits = cl_win && cl_room;
+  wire cl_fits = cl_win && pr_room;
 
   // An empty window meets a segment it cannot place as if it were hunting
   wire cl_open = !rs_sync || rs_hunt || (cl_empty && !cl_behind && !cl_fits);
   wire [SEG_AW-1:0] cl_place = cl_open ? {SEG_AW{1'b0}} : cl_idx;
   wire cl_repeat = (rs_sync && cl_behind) || (!cl_open && cl_win && rs_map[cl_idx]);
-  wire cl_new_head = cl_open && !cl_repeat && sg_fseg && cl_room0;
+  wire cl_new_head = cl_open && !cl_repeat && sg_fseg && pr_room0;
   wire cl_place_ok = !cl_open && !cl_repeat && cl_fits;
   wire cl_wait = !cl_open && !cl_repeat && !cl_fits;
   wire cl_acc = cl_new_head || cl_place_ok;
   wire cl_discard = !cl_acc && !cl_repeat && !cl_wait;
-  wire [USED_W-1:0] cl_off = {{(USED_W - SEG_AW) {1'b0}}, cl_place} * pcm_u;
 
   // Per-word bound against P_cm
   wire [3:0] in_count = (prs_cm_count > 4'd8) ? 4'd8 : prs_cm_count;
   wire [WOFF_W-1:0] in_end_woff = sg_woff + {{(WOFF_W - 4) {1'b0}}, in_count};
   wire [11:0] in_bytes = {1'b0, sg_bytes} + {8'd0, in_count};
-  wire in_fits = (in_bytes <= {1'b0, ho_pcm});
+  wire in_fits = (in_bytes <= {1'b0, pcm_q});
   wire in_word = in_take && (in_state == IN_STREAM);
   wire in_wr = in_word && sg_acc && !sg_ovf && in_fits;
   wire in_seg_end = in_word && prs_cm_last;
-  wire in_seg_ok = !sg_ovf && in_fits && (sg_end || (in_bytes == {1'b0, ho_pcm}));
+  wire in_seg_ok = !sg_ovf && in_fits && (sg_end || (in_bytes == {1'b0, pcm_q}));
 
   reg [2:0] ev_q;
 
@@ -243,7 +315,7 @@ module cj_hdlc_egr #(
 
       // HEAD MOVES
       if (rs_move) begin
-        ev_q[1]  <= rs_drop || !hf_good;
+        ev_q[1]  <= rs_drop || !dc_good;
         rs_force <= 1'b0;
         rs_timer <= 24'd0;
         rs_f0    <= rs_f0 + {{(31 - IDX_W) {1'b0}}, mv_shift};
@@ -258,6 +330,9 @@ module cj_hdlc_egr #(
       end
 
       case (in_state)
+        IN_PREP: begin
+          in_state <= IN_CALC;
+        end
         // A segment beyond the window or the ring space goes back to the
         // input while the frame at the head leaves, and is judged again.
         IN_CALC: begin
@@ -266,7 +341,7 @@ module cj_hdlc_egr #(
           sg_acc   <= cl_acc;
           sg_ovf   <= 1'b0;
           sg_idx   <= cl_place;
-          sg_woff  <= {1'b0, rs_base} + {1'b0, cl_off};
+          sg_woff  <= cl_open ? {1'b0, rs_base} : pr_woff;
           sg_bytes <= 11'd0;
           ev_q[2]  <= cl_repeat;
           ev_q[1]  <= cl_discard;
@@ -297,7 +372,7 @@ module cj_hdlc_egr #(
         end
         default: begin
           if (in_start) begin
-            in_state <= IN_CALC;
+            in_state <= IN_PREP;
           end
         end
       endcase
@@ -356,7 +431,7 @@ module cj_hdlc_egr #(
 
   always @(posedge clk) begin
     if (dq_push) begin
-      dq_mem[dq_wptr] <= {rs_fb + rs_base[BYTE_AW-1:0], hf_len, el_lbits[hf_e_abs], rs_adv};
+      dq_mem[dq_wptr] <= {rs_fb + rs_base[BYTE_AW-1:0], dc_len, dc_lbits, rs_adv};
     end
   end
 
