@@ -379,10 +379,10 @@ number not yet sent on or dropped. A segment is judged by its distance
   ignored.
 - ``d`` below 32, number not held, place ``d`` within the free ring space
   (below): the segment is stored at place ``d``.
-- Any other ``d`` while the window holds a segment: the segment waits at the
+- Any other segment while the window holds one: the segment waits at the
   input while the frame at the head is sent if it is complete and dropped if
   it is not, and is then judged again.
-- Any other ``d`` while the window holds nothing: reassembly waits for a
+- Any other segment while the window holds nothing: reassembly waits for a
   first segment from then on, and this segment is the first one judged that
   way.
 
