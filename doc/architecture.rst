@@ -207,7 +207,10 @@ Ctrl_AxC packet without pad, with first, last and count. ``prs_pb_flow`` is
 the local flow, ``prs_pb_pos`` the position of its first basic frame (AxC)
 or first hyperframe (control flows, X = 0) and ``prs_pb_seg`` the segment
 index inside the hyperframe. ``pob_rd_pos`` is the reader's furthest fetched
-position.
+position. The playout buffer takes the packets of its link
+in the order the parser delivers them. Its writer is pipelined and decides
+the next packet while the current one is written, so it keeps up with one
+port's line rate for one link.
 
 Parser to HDLC transmit (``prs_cm_*``). The payload of one slow C&M packet
 with its sequence number, E, abort and last_bits on every word.

@@ -398,6 +398,12 @@ A packet outside that range is dropped and counted as late or early. A
 packet whose basic frames already hold data of this lap is a duplicate,
 dropped and counted. Control flows follow the same rules per hyperframe.
 
+Playout rate. Each link's playout buffer takes packets of one link at one
+port's line rate, back to back, with payloads of 256 bytes or more and with
+the reader running, so a burst released at port rate is not dropped for the
+playout buffer's sake. A packet with more slots than about 44 is written at
+one slot per cycle and can fall behind a port.
+
 Playout. The reader takes every basic frame and control word when its egress
 label comes up. Data that is missing is played as zeros and counted once as
 lost, and a slot is emptied as it is read, so data is never played twice.
@@ -456,7 +462,12 @@ Requests that meet
        counters are exact in either order
    * - both parsers with packets for one link
      - the link takes whole packets in turn, the order between the ports is
-       free
+       free, and the playout buffer handles them in the order taken
+   * - two copies of one packet back to back, both in the window
+     - the first is written and the second is dropped and counted as a
+       duplicate, also while the first is still being written
+   * - two packets whose data share one 64-bit word of the playout RAM
+     - both keep all of their bits, in either order
    * - playout writer and reader on one slot
      - the reader takes a slot only when its position is at most f, and the
        writer only writes positions after f, so they never meet on a slot

@@ -60,7 +60,27 @@ Writer
 ------
 
 Packets arrive whole in a staging buffer, so the parser is never stalled by
-the RAM arbitration in mid-packet. The writer takes one packet at a time:
+the RAM arbitration in mid-packet. The staging RAM holds two packet buffers,
+filled in turn, and the writer handles them in the same order.
+
+The writer is a pipeline of three stages, and each stage holds one packet (or
+one run of a packet) at a time:
+
+- Decision. It takes the next complete buffer that has not been decided yet,
+  also while the previous packet is still streaming.
+- Stream. It reads the edge words, streams the shifted payload from the
+  staging RAM into the write queue and releases the staging buffer after its
+  last read.
+- Close. It sets the slots of a run valid as its words are written.
+
+A packet moves from decision to stream when the stream stage has pushed the
+last word of the previous run, and a run moves from stream to close when its
+last word has been pushed and the close stage is free. So one packet is
+decided while the previous one streams, and the validity writes of one run
+overlap the edge reads and the stream of the next.
+
+Decision
+~~~~~~~~
 
 1. It snapshots ``f``, ``sf``, ``lf`` and takes ``p - f`` and the packet
    hyperframe against ``reg_cmt_hf`` modulo their ranges.
@@ -70,16 +90,157 @@ the RAM arbitration in mid-packet. The writer takes one packet at a time:
    window is not open yet.
 4. It reads the validity of the first slot. Valid with the slot's lap means
    a duplicate, which is dropped.
-5. It writes the ring in one or two runs (two when the packet passes the ring
-   end). A run reads its partial head and tail words, streams the shifted
-   payload through a four-entry write FIFO and merges the edge words.
-6. A slot is set valid with its lap only after the word holding its last bit
-   has been written. Slots of an old-bank packet at or after the activation
-   position are written but left invalid.
+5. In the same cycle as the validity read it compares the packet with each
+   accepted packet in the stream and close stages. The packet is a
+   duplicate when the flow and the segment are equal and its first slot
+   with its lap is one of the slots, with their laps, that the other packet
+   will set valid: ``s0 - t0`` below ``c`` on lap ``l``, or
+   ``s0 + (R - t0)`` below ``c`` on lap ``l + 1``, where ``t0``, ``l`` and
+   ``c`` are the first slot, lap and valid slot count of the other packet
+   and R the ring size in slots.
+6. It computes the geometry of the first run (bit address, words, shift,
+   edge masks) for the stream stage.
 
-The writer never overlaps two packets. The next packet reads the RAM only
-after the previous one's writes and validity updates have all landed, which is
-what makes the edge read-merge-write safe between adjacent packets.
+The validity read cannot see slots that an earlier packet has accepted but
+not yet set, because slots are set only after their words are written. The
+compare covers exactly those packets, so two copies of one packet
+back to back are still caught. A packet leaves the compare once the close
+stage has set its last slot, from the next cycle on, when the validity RAM
+answers for it.
+
+A dropped packet sends its event from the decision stage and then passes
+through the stream stage without writing, only to release its staging
+buffer in order.
+
+Stream
+~~~~~~
+
+A run is the part of a packet before the ring end, or after it, so a
+packet that passes the ring end has two runs. A run reads its partial head
+and tail words, streams the shifted payload through the write queue and
+merges the edge words.
+
+The edge reads of a run are issued after the previous run has pushed its
+last word. A previous word can then only be in the write queue or in the
+RAM. Each edge read compares its word address with every entry of the
+queue. On a match the youngest matching entry is forwarded and the RAM is
+not read. Otherwise the RAM is read, and no write to that word can follow,
+because the previous run has pushed all of its words. Back-to-back packets
+of one flow share the word at their boundary, so the head merge of the
+second one usually takes the tail word of the first from the queue. The
+forwarding also covers two rings that end and start in one word.
+
+The staging RAM has one read port, so a run streams one word per cycle. The
+staging buffer is released after the last staging read of the packet, and
+the parser can fill it again while the writer still merges and writes.
+
+Write queue
+~~~~~~~~~~~
+
+The write queue holds four words in push order, each with its address and
+bank (address bit 0). In a cycle the two oldest entries can be written,
+each in its own bank:
+
+- the oldest when its bank is granted;
+- the second when it lies in the other bank and that bank is granted,
+  also when the oldest has to wait.
+
+An entry written ahead of the oldest stays in the queue, marked done, and
+leaves with it. Two entries in one bank are always written in queue order,
+so two writes of one word (the shared boundary word) keep their order. A
+run streams consecutive words, which alternate between the banks, so at
+least one of the two oldest entries can be written in every cycle in which
+the reader holds one bank.
+
+Close
+~~~~~
+
+A slot is set valid with its lap only after every word up to the one holding
+its last bit has been written. The close stage counts the queue entries that
+have left since the run pushed its first word, which gives the written
+prefix of the run. Slots of an old-bank packet at or after the activation
+position are written but left invalid. Runs are closed in order, one at a
+time. If the close stage is still busy when the stream stage pushes its
+last word, the stream stage waits.
+
+Arbitration with the reader
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The read engine issues at most one RAM read per cycle, so at least one bank
+is free for the writer in every cycle. On a bank that both want, the read
+engine goes first and the writer wins after losing twice in a row on that
+bank. The writer never has two operations on one bank in a cycle, and its
+queue writes go ahead of its edge reads.
+
+Budget
+~~~~~~
+
+A port delivers a packet of ``n`` payload bytes every ``(n + 48) * 8``
+bit times at 25 Gb/s, which is ``(n + 48) * 0.184`` cycles at 575 MHz
+(48 bytes of Ethernet and RoE header, FCS, preamble and gap). The writer
+needs, per packet:
+
+- stream: ``ceil(n/8) + 1`` ring words and one more staging read when the
+  shift needs the previous payload word;
+- between two runs: about five cycles (last push, edge reads, read data,
+  first staging read and two cycles of alignment);
+- decision: about ten cycles, hidden behind the previous stream.
+
+With a backlog the next buffer is filled while the current one streams.
+The parser fills a buffer at one word per cycle after its release, and the
+decision then needs about ten cycles, so the period is the larger of the
+stream with its gap and the refill with its decision:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Payload
+     - Arrival interval
+     - Stream and gap
+     - Refill and decision
+     - Writer period
+   * - 256 bytes
+     - 304 x 0.184 = 55.9 cycles
+     - 34 + 5 = 39 cycles
+     - 32 + 2 + 10 = 44 cycles
+     - about 44 cycles
+   * - 1500 bytes
+     - 1548 x 0.184 = 284.8 cycles
+     - 190 + 5 = 195 cycles
+     - 188 + 2 + 10 = 200 cycles
+     - about 200 cycles
+
+The one-packet-at-a-time writer took about 61 cycles at 256 bytes. After a
+40 us hold of a 10 Gb/s link the burst arrives at port rate (one packet
+every 55.9 cycles), and the writer now stays ahead of it, so the receive
+buffer holds at most about two packets.
+
+The ring RAM has room for this. At 10 Gb/s a link needs at most about 0.65
+reader words per cycle (at most 1920 IQ bits per basic frame, plus one word
+per container and request, 32 containers, one basic frame every 149.7
+cycles). The writer needs one word per cycle while streaming and two edge
+reads per run. Together this is below the two bank accesses per cycle.
+
+The validity write port is the other limit. The reader invalidates one slot
+per container and basic frame (about 0.21 per cycle for 32 containers) and
+goes first, and the writer sets one slot per cycle. A packet therefore
+needs at least N_bf cycles of close, overlapped with the next stream, and a
+256-byte packet keeps up with the port for N_bf up to about 44.
+
+Rules kept
+~~~~~~~~~~
+
+The window test, the lap-tagged validity, the duplicate test, the event
+codes, the bank choice per packet and the invalidation on read are the same
+as before the pipeline. The writer still finishes a packet within 2D basic
+frames of its snapshot. From its decision to its last validity write a
+packet waits for at most the previous run and its own, which is about 400
+cycles at 1500 bytes, well inside the 600 cycles of the smallest useful
+window (D = 2).
+
+We pipelined the writer because a writer that takes one packet at a time
+cannot keep up with one port's line rate, and the requirements ask for no
+drop at 10 Gb/s per link with payloads of 256 bytes or more.
 
 Control flows
 -------------
@@ -103,8 +264,8 @@ builder's origin pulse at egress hyperframe ``o`` sets ``fc = o - L - 1``
 bank. Until the first origin every control packet is dropped as early.
 
 Writer. ``cj_pob_cwin`` makes the decision for a control packet in the same
-four cycles that the writer spends on an AxC decision, from a snapshot of the
-flow's window taken when the writer takes the packet. With ``d = hf - fc``
+four cycles that the decision stage spends on an AxC decision, from a
+snapshot of the flow's window taken when the decision stage takes the packet. With ``d = hf - fc``
 modulo 614400 the packet is:
 
 - late when ``d`` is zero or at least 307200;
@@ -163,8 +324,9 @@ Arbitration
 
    * - Resource
      - Order
-   * - Ring bank
-     - read engine first; the writer wins after losing twice in a row
+   * - Ring bank (each)
+     - read engine first; the writer wins after losing twice in a row on
+       that bank; writer queue writes ahead of writer edge reads
    * - Validity write port
      - reset sweep, reader invalidate, writer
    * - Validity read port
@@ -183,9 +345,8 @@ returns the old entry, and the reader's invalidate one cycle later clears
 the new one. The position is then counted lost and the packet's late write
 stays invalid for every later lap, because the next read of that slot carries
 the next lap and clears it again. This only holds while the writer finishes a
-packet within 2D basic frames of its snapshot. A 1500-byte packet takes
-about 260 cycles, well inside the 600 cycles of the smallest useful window
-(D = 2).
+packet within 2D basic frames of its snapshot (see the rules kept by the
+writer pipeline).
 
 Flow events
 -----------
@@ -220,13 +381,17 @@ only data written for exactly that position is played, that an accepted
 position is never zero-filled, and that a duplicate is only counted when its
 position is really held.
 
-``pob_pipe.m`` is the writer and reader pipeline of one flow, cycle by cycle:
-the snapshot, the validity read and write ports with reader priority, the edge
-reads, the write FIFO, validity after commit, the two banks with another
-flow's reads taking the issue slot at random, the writer's two-refusal
-priority, and the hold on a new position. Slots are half a word and the ring
-ends mid-word, so every packet merges edges and wrapping packets write the
-same word twice. It checks the played data, that no write changes a slot the
+``pob_pipe.m`` is the writer and reader pipeline of one flow, cycle by cycle,
+with the writer pipelined as above: the decision of the next packet during
+the stream of the current one, the snapshot, the validity read and write
+ports with reader priority, the slot and lap compare against the packets in
+the stream and close stages, the edge reads with forwarding from the write
+queue, the write queue that writes its two oldest entries in separate
+banks, validity after commit, the two banks with another flow's reads taking
+the issue slot at random, the writer's two-refusal priority per bank, and
+the hold on a new position. Slots are half a word and the ring ends
+mid-word, so every packet merges edges and wrapping packets write the same
+word twice. It checks the played data, that no write changes a slot the
 reader still owes, that the half word past the ring end is kept, and that the
 writer and the reader always finish (liveness).
 
@@ -242,9 +407,6 @@ writer and the reader always finish (liveness).
    * - ``pob_msgs`` (N_bf 1)
      - 45,594
      - under 1 s
-   * - ``pob_pipe``
-     - 4,295,584
-     - 140 s
 
 Left out: banks, several flows and the control flows in the pipeline model,
 restarts of the window in both models, and positions wrapping at P (the
@@ -285,6 +447,6 @@ Known limits
   the slot arrives in between.
 - The control window does not follow a change of RING_HF between banks.
 - The payload length is not checked against N_bf x N_c.
-- A packet takes about 29 cycles beyond one cycle per word (decision, edge
-  reads, drain), so a 311-byte packet needs about 68 cycles.
+- A packet with more than about 44 slots cannot keep up with a port at
+  256-byte payloads, because the writer sets one slot per cycle.
 - The window does not follow a change of D between banks.
