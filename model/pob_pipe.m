@@ -1,16 +1,16 @@
 -- Playout writer and reader pipelines cycle by cycle on the banked RAM
 
 const
-  P      : 16;   -- positions modulo P
-  HALF   : 8;
+  P      : 12;   -- positions modulo P
+  HALF   : 6;
   D      : 3;    -- window, slots of half a word, ring of two words
   NBF    : 2;    -- basic frames per packet
   GRID   : 1;
-  FOREIGN: 16;   -- value of the half word after the ring end
-  JUNK   : 17;   -- value of a half word never written
+  FOREIGN: 12;   -- value of the half word after the ring end
+  JUNK   : 13;   -- value of a half word never written
   QMAX   : 2;    -- reader read queue
-  FMAX   : 2;    -- writer write FIFO
-  NCAND  : 3;    -- packets offered around the window
+  FMAX   : 2;    -- writer write queue
+  NCAND  : 2;    -- packets offered around the window
 
 type
   pos_t  : 0..P-1;
@@ -21,16 +21,24 @@ type
   half_t : 0..1;
   hw_t   : 0..3;
   word_v : array [half_t] of val_t;
-  wst_t  : enum { W_IDLE, W_SNAP, W_DEC, W_VRD, W_VRES, W_HEAD, W_HDATA,
-                  W_STREAM, W_DRAIN };
+  dst_t  : enum { D_IDLE, D_SNAP, D_DEC, D_VRD, D_WAIT };
+  sst_t  : enum { S_IDLE, S_HEAD, S_STREAM, S_END };
   job_t  : record
              e   : pos_t;
              s   : slot_t;
              hit : boolean;
            end;
   wr_t   : record
-             w   : word_t;
-             v   : word_v;
+             w    : word_t;
+             v    : word_v;
+             done : boolean;   -- written ahead of the oldest entry
+             tag  : 0..1;      -- run that pushed it
+           end;
+  pk_t   : record
+             q    : pos_t;
+             s0   : slot_t;
+             l0   : lap_t;
+             last : 0..1;      -- last run index
            end;
 
 var
@@ -38,6 +46,8 @@ var
   ram     : array [word_t] of word_v;
   vld     : array [slot_t] of boolean;
   vlap    : array [slot_t] of lap_t;
+  held    : array [slot_t] of boolean; -- ghost: accepted and not yet taken
+  hlap    : array [slot_t] of lap_t;
 
   -- READER
   f       : pos_t;
@@ -55,29 +65,44 @@ var
   rq_n    : 0..QMAX;
   nx      : pos_t;                     -- next position the scatter asks for
 
-  -- WRITER
-  wst     : wst_t;
-  wq      : pos_t;                     -- packet position
-  wf      : pos_t;                     -- snapshot of the reader
-  wsf     : slot_t;
-  wlf     : lap_t;
-  ws0     : slot_t;
-  wl0     : lap_t;
-  wrun    : 0..1;
-  wlast   : 0..1;                      -- last run index
-  whw0    : hw_t;                      -- half words of the run
-  whw1    : hw_t;
-  wpos    : pos_t;                     -- position of the run's first slot
-  wlap    : lap_t;
-  whead   : word_v;                    -- old words for the partial edges
-  wtail   : word_v;
-  wrd_n   : 0..2;                      -- edge reads still to issue
-  wk      : 0..2;                      -- words pushed in the run
-  wcom    : 0..2;                      -- words committed in the run
-  wvs     : hw_t;                      -- next slot to validate
+  -- WRITER DECISION
+  dst     : dst_t;
+  dp      : pk_t;
+  dwf     : pos_t;                     -- snapshot of the reader
+  dwsf    : slot_t;
+  dwlf    : lap_t;
+
+  -- WRITER STREAM
+  sst     : sst_t;
+  sp      : pk_t;
+  srun    : 0..1;
+  shw0    : hw_t;                      -- half words of the run
+  shw1    : hw_t;
+  spos    : pos_t;                     -- position of the run's first slot
+  slap    : lap_t;
+  shead   : word_v;                    -- old words for the partial edges
+  stail   : word_v;
+  sneed_h : boolean;                   -- head edge still to fetch
+  sneed_t : boolean;                   -- tail edge still to fetch
+  sk      : 0..2;                      -- words pushed in the run
+  scom    : 0..2;                      -- words of the run written in order
+  stag    : 0..1;
+  sinc    : boolean;                   -- the run has been taken by close
+
+  -- WRITER CLOSE
+  cbusy   : boolean;
+  cp      : pk_t;
+  chw0    : hw_t;
+  chw1    : hw_t;
+  clap    : lap_t;
+  ccom    : 0..2;
+  cvs     : hw_t;                      -- next slot to set valid
+  ctag    : 0..1;
+
+  -- WRITE QUEUE
   fifo    : array [0..FMAX-1] of wr_t;
   fifo_n  : 0..FMAX;
-  starve  : 0..2;
+  starve  : array [word_t] of 0..2;
 
 -- FUNCTIONS
 function sub(a : pos_t; b : pos_t) : pos_t;
@@ -95,15 +120,6 @@ end;
 function word_of(hw : hw_t) : word_t;
 begin
   return hw / 2;
-end;
-
-function edge_reads(a : hw_t; b : hw_t) : 0..2;
-var n : 0..2;
-begin
-  n := 0;
-  if a % 2 = 1 then n := n + 1; endif;
-  if b % 2 = 0 & !(a % 2 = 1 & word_of(a) = word_of(b)) then n := n + 1; endif;
-  return n;
 end;
 
 function inflight() : 0..4;
@@ -130,6 +146,14 @@ begin
   return false;
 end;
 
+-- First slot of x among the slots that accepted packet y sets valid
+function covers(y : pk_t; s : slot_t; l : lap_t) : boolean;
+begin
+  if l = y.l0 & s >= y.s0 & s - y.s0 < NBF then return true; endif;
+  if l = (y.l0 + 1) % 4 & s + D - y.s0 < NBF then return true; endif;
+  return false;
+end;
+
 -- The merged word k of the current run
 function merged(k : 0..1) : word_v;
 var
@@ -137,52 +161,65 @@ var
   v  : word_v;
   hw : 0..3;
 begin
-  w := word_of(whw0) + k;
+  w := word_of(shw0) + k;
   for h : half_t do
     hw := 2 * w + h;
-    if hw >= whw0 & hw <= whw1 then
-      v[h] := (wpos + hw - whw0) % P;
-    elsif w = word_of(whw0) & whw0 % 2 = 1 then
-      v[h] := whead[h];
+    if hw >= shw0 & hw <= shw1 then
+      v[h] := (spos + hw - shw0) % P;
+    elsif w = word_of(shw0) & shw0 % 2 = 1 then
+      v[h] := shead[h];
     else
-      v[h] := wtail[h];
+      v[h] := stail[h];
     endif;
   endfor;
   return v;
 end;
 
 procedure start_run(r : 0..1);
-var s : slot_t;
 begin
-  wrun := r;
+  srun := r;
   if r = 0 then
-    whw0 := ws0;
-    if ws0 + NBF - 1 >= D then whw1 := D - 1; else whw1 := ws0 + NBF - 1; endif;
-    wpos := wq;
-    wlap := wl0;
+    shw0 := sp.s0;
+    if sp.s0 + NBF - 1 >= D then shw1 := D - 1; else shw1 := sp.s0 + NBF - 1; endif;
+    spos := sp.q;
+    slap := sp.l0;
   else
-    whw0 := 0;
-    whw1 := ws0 + NBF - 1 - D;
-    wpos := (wq + D - ws0) % P;
-    wlap := (wl0 + 1) % 4;
+    shw0 := 0;
+    shw1 := sp.s0 + NBF - 1 - D;
+    spos := (sp.q + D - sp.s0) % P;
+    slap := (sp.l0 + 1) % 4;
   endif;
-  wrd_n := edge_reads(whw0, whw1);
-  undefine whead;
-  undefine wtail;
-  wk := 0;
-  wcom := 0;
-  wvs := whw0;
-  if wrd_n = 0 then wst := W_STREAM; else wst := W_HEAD; endif;
+  sneed_h := shw0 % 2 = 1;
+  sneed_t := shw1 % 2 = 0 & !(shw0 % 2 = 1 & word_of(shw0) = word_of(shw1));
+  undefine shead;
+  undefine stail;
+  sk := 0;
+  scom := 0;
+  stag := (stag + 1) % 2;
+  sinc := false;
+  if sneed_h | sneed_t then sst := S_HEAD; else sst := S_STREAM; endif;
 end;
 
-procedure writer_done();
+procedure stream_done();
 begin
-  wst := W_IDLE;
-  undefine wq; undefine wf; undefine wsf; undefine wlf;
-  undefine ws0; undefine wl0; undefine wrun; undefine wlast;
-  undefine whw0; undefine whw1; undefine wpos; undefine wlap;
-  undefine whead; undefine wtail; undefine wrd_n;
-  wk := 0; wcom := 0; undefine wvs;
+  sst := S_IDLE;
+  undefine sp; undefine srun; undefine shw0; undefine shw1; undefine spos;
+  undefine slap; undefine shead; undefine stail;
+  sneed_h := false; sneed_t := false;
+  sk := 0; scom := 0; sinc := false;
+end;
+
+procedure decision_done();
+begin
+  dst := D_IDLE;
+  undefine dp; undefine dwf; undefine dwsf; undefine dwlf;
+end;
+
+procedure close_done();
+begin
+  cbusy := false;
+  undefine cp; undefine chw0; undefine chw1; undefine clap; undefine cvs;
+  ccom := 0;
 end;
 
 -- ONE CLOCK CYCLE
@@ -193,39 +230,45 @@ ruleset req : boolean; oth : 0..2; pk : 0..NCAND do
 rule "clock"
   (req -> inflight() < QMAX) &
   -- a packet is written within 2D basic frames of its snapshot
-  (req & wst != W_IDLE & wst != W_SNAP -> sub(nx, wf) <= 2 * D) &
-  (pk > 0 -> wst = W_IDLE)
+  (req & sst != S_IDLE -> sub(nx, sp.q) <= D) &
+  (req & cbusy -> sub(nx, cp.q) <= D) &
+  (req & (dst = D_VRD | dst = D_WAIT) -> sub(nx, dwf) <= 2 * D) &
+  (pk > 0 -> dst = D_IDLE)
 ==>
 var
-  -- next state of the reader's position
-  nf : pos_t; nsf : slot_t; nlf : lap_t;
   s  : slot_t; l : lap_t;
-  -- arbitration
   rd_bank   : 0..2;     -- bank of the reader issue, 0 none
   rd_issue  : boolean;
-  wr_bank   : 0..2;     -- bank the writer wants, 0 none
-  wr_grant  : boolean;
+  busy      : array [word_t] of boolean;  -- bank taken by the writer
+  wr_w      : array [0..1] of boolean;    -- queue candidate written
+  want      : 0..2;
+  ok        : boolean;
   vrd_rd    : boolean;  -- reader reads validity this cycle
   vwr_rd    : boolean;  -- reader writes validity this cycle
   hit       : boolean;
   g         : pos_t;
-  q         : pos_t;
   d         : -HALF..HALF;
   j         : job_t;
-  i         : 0..QMAX;
+  ew        : word_t;
+  fw        : boolean;
+  fv        : word_v;
+  npop      : 0..2;
   old_ram   : array [word_t] of word_v;
   old_vld   : array [slot_t] of boolean;
   old_vlap  : array [slot_t] of lap_t;
   old_owed  : array [slot_t] of boolean;
   hw        : 0..3;
   cw        : wr_t;
+  s_was     : sst_t;
+  edge_head : boolean;
 begin
   old_ram := ram;
   old_vld := vld;
   old_vlap := vlap;
   for k : slot_t do old_owed[k] := owed(k); endfor;
+  s_was := sst;
 
-  -- RAM ISSUE ARBITRATION
+  -- READER ISSUE CANDIDATE
   rd_bank := 0;
   rd_issue := false;
   if rq_n > 0 & rq[0].hit then
@@ -234,29 +277,69 @@ begin
   elsif oth > 0 then
     rd_bank := oth;
   endif;
-  wr_bank := 0;
-  if wst = W_HEAD & wrd_n > 0 then
-    if whw0 % 2 = 1 & wrd_n = edge_reads(whw0, whw1) then
-      wr_bank := word_of(whw0) + 1;
-    else
-      wr_bank := word_of(whw1) + 1;
+
+  -- WRITER BANK REQUESTS: queue writes first, then the edge read
+  for b : word_t do busy[b] := false; endfor;
+  for c : 0..1 do wr_w[c] := false; endfor;
+  for c : 0..1 do
+    if c < fifo_n & !fifo[c].done & (c = 0 | fifo[1].w != fifo[0].w) then
+      want := fifo[c].w + 1;
+      ok := false;
+      if want != rd_bank then
+        ok := true;
+      elsif starve[fifo[c].w] = 2 then
+        -- bounded stall: the writer takes the bank and the reader waits
+        ok := true;
+        rd_bank := 0;
+        rd_issue := false;
+      else
+        starve[fifo[c].w] := starve[fifo[c].w] + 1;
+      endif;
+      if ok then
+        starve[fifo[c].w] := 0;
+        busy[fifo[c].w] := true;
+        wr_w[c] := true;
+      endif;
     endif;
-  elsif fifo_n > 0 then
-    wr_bank := fifo[0].w + 1;
-  endif;
-  wr_grant := false;
-  if wr_bank > 0 then
-    if wr_bank != rd_bank then
-      wr_grant := true;
-      starve := 0;
-    elsif starve = 2 then
-      -- bounded stall: the writer takes the bank and the reader waits
-      wr_grant := true;
-      starve := 0;
-      rd_bank := 0;
-      rd_issue := false;
-    else
-      starve := starve + 1;
+  endfor;
+
+  -- EDGE READ: forwarded from the youngest queue entry, else from the RAM
+  if s_was = S_HEAD & (sneed_h | sneed_t) then
+    edge_head := sneed_h;
+    if edge_head then ew := word_of(shw0); else ew := word_of(shw1); endif;
+    fw := false;
+    for k : 0..FMAX-1 do
+      if k < fifo_n & fifo[k].w = ew then
+        fw := true;
+        fv := fifo[k].v;
+      endif;
+    endfor;
+    ok := false;
+    if fw then
+      ok := true;
+    elsif !busy[ew] then
+      if ew + 1 != rd_bank then
+        ok := true;
+        starve[ew] := 0;
+      elsif starve[ew] = 2 then
+        ok := true;
+        starve[ew] := 0;
+        rd_bank := 0;
+        rd_issue := false;
+      else
+        starve[ew] := starve[ew] + 1;
+      endif;
+      fv := old_ram[ew];
+    endif;
+    if ok then
+      if edge_head then
+        shead := fv;
+        if word_of(shw0) = word_of(shw1) then stail := fv; endif;
+        sneed_h := false;
+      else
+        stail := fv;
+        sneed_t := false;
+      endif;
     endif;
   endif;
 
@@ -264,7 +347,6 @@ begin
   if rq_n > 0 & (rd_issue | !rq[0].hit) then
     j := rq[0];
     if j.hit then
-      -- registered read data of this cycle
       assert old_ram[word_of(j.s)][j.s % 2] = j.e "stale or misplaced data played";
     endif;
     for k : 0..QMAX-2 do rq[k] := rq[k + 1]; endfor;
@@ -272,20 +354,10 @@ begin
     rq_n := rq_n - 1;
   endif;
 
-  -- WRITER RAM OPERATION
-  if wr_grant then
-    if wst = W_HEAD & wrd_n > 0 then
-      -- registered read data, used from the next cycle
-      if whw0 % 2 = 1 & wrd_n = edge_reads(whw0, whw1) then
-        whead := old_ram[wr_bank - 1];
-        if word_of(whw0) = word_of(whw1) then wtail := old_ram[wr_bank - 1]; endif;
-      else
-        wtail := old_ram[wr_bank - 1];
-      endif;
-      wrd_n := wrd_n - 1;
-    else
-      cw := fifo[0];
-      -- no write changes the data the reader still has to play
+  -- QUEUE WRITES
+  for c : 0..1 do
+    if wr_w[c] then
+      cw := fifo[c];
       for h : half_t do
         hw := 2 * cw.w + h;
         if hw < D then
@@ -297,16 +369,102 @@ begin
         endif;
       endfor;
       ram[cw.w] := cw.v;
-      for k : 0..FMAX-2 do fifo[k] := fifo[k + 1]; endfor;
-      undefine fifo[FMAX - 1];
-      fifo_n := fifo_n - 1;
-      wcom := wcom + 1;
+      fifo[c].done := true;
     endif;
-  endif;
+  endfor;
+
+  -- IN-ORDER RETIRE, committed words per run
+  npop := 0;
+  while fifo_n > 0 & fifo[0].done & npop < 2 do
+    if cbusy & fifo[0].tag = ctag then
+      ccom := ccom + 1;
+    else
+      scom := scom + 1;
+    endif;
+    for k : 0..FMAX-2 do fifo[k] := fifo[k + 1]; endfor;
+    undefine fifo[FMAX - 1];
+    fifo_n := fifo_n - 1;
+    npop := npop + 1;
+  endwhile;
 
   -- VALIDITY PORTS
   vrd_rd := r1_v;
   vwr_rd := r2_v;
+
+  -- DECISION
+  if dst = D_IDLE & pk > 0 then
+    -- first grid position at or after f - 1
+    g := (nx + P - 2) % P;
+    while (g + P - GRID) % NBF != 0 do g := (g + 1) % P; endwhile;
+    dp.q := (g + (pk - 1) * NBF) % P;
+    dst := D_SNAP;
+  elsif dst = D_SNAP then
+    dwf := f;
+    dwsf := sf;
+    dwlf := lf;
+    dst := D_DEC;
+  elsif dst = D_DEC then
+    d := sdiff(dp.q, dwf);
+    if d < 1 | d > D - NBF then
+      -- late or early, counted once
+      decision_done();
+    else
+      if dwsf + d >= D then
+        dp.s0 := dwsf + d - D;
+        dp.l0 := (dwlf + 1) % 4;
+      else
+        dp.s0 := dwsf + d;
+        dp.l0 := dwlf;
+      endif;
+      if dp.s0 + NBF > D then dp.last := 1; else dp.last := 0; endif;
+      dst := D_VRD;
+    endif;
+  elsif dst = D_VRD then
+    if !vrd_rd then
+      hit := old_vld[dp.s0] & old_vlap[dp.s0] = dp.l0;
+      if s_was != S_IDLE & covers(sp, dp.s0, dp.l0) then hit := true; endif;
+      if cbusy & covers(cp, dp.s0, dp.l0) then hit := true; endif;
+      if hit then
+        -- duplicate, counted once
+        decision_done();
+      else
+        assert !(held[dp.s0] & hlap[dp.s0] = dp.l0) "accepted a held slot";
+        for k : 0..NBF-1 do
+          s := (dp.s0 + k) % D;
+          if dp.s0 + k >= D then l := (dp.l0 + 1) % 4; else l := dp.l0; endif;
+          -- a position the reader has already taken is not held
+          if sdiff((dp.q + k) % P, f) > 0 then
+            held[s] := true;
+            hlap[s] := l;
+          endif;
+        endfor;
+        dst := D_WAIT;
+      endif;
+    endif;
+  endif;
+
+  -- CLOSE: slots valid once their words are written, in run order
+  if cbusy then
+    if !vwr_rd & cvs <= chw1 & word_of(cvs) - word_of(chw0) < ccom then
+      vld[cvs] := true;
+      vlap[cvs] := clap;
+      if cvs = chw1 then
+        close_done();
+      else
+        cvs := cvs + 1;
+      endif;
+    endif;
+  elsif s_was != S_IDLE & !sinc then
+    cbusy := true;
+    cp := sp;
+    chw0 := shw0;
+    chw1 := shw1;
+    clap := slap;
+    cvs := shw0;
+    ccom := scom;
+    ctag := stag;
+    sinc := true;
+  endif;
 
   -- READER STAGE 2: invalidate, queue
   if r2_v then
@@ -337,6 +495,10 @@ begin
     f := r0_e;
     sf := s;
     lf := l;
+    if held[s] & hlap[s] = l then
+      held[s] := false;
+      undefine hlap[s];
+    endif;
     r1_v := true;
     r1_j.e := r0_e;
     r1_j.s := s;
@@ -351,70 +513,30 @@ begin
     nx := (nx + 1) % P;
   endif;
 
-  -- WRITER
-  if wst = W_IDLE & pk > 0 then
-    -- first grid position at or after f - 1
-    g := (nx + P - 2) % P;
-    while (g + P - GRID) % NBF != 0 do g := (g + 1) % P; endwhile;
-    wq := (g + (pk - 1) * NBF) % P;
-    wst := W_SNAP;
-  elsif wst = W_SNAP then
-    wf := f;
-    wsf := sf;
-    wlf := lf;
-    wst := W_DEC;
-  elsif wst = W_DEC then
-    d := sdiff(wq, wf);
-    if d < 1 | d > D - NBF then
-      -- late or early, counted once
-      writer_done();
-    else
-      if wsf + d >= D then
-        ws0 := wsf + d - D;
-        wl0 := (wlf + 1) % 4;
-      else
-        ws0 := wsf + d;
-        wl0 := wlf;
-      endif;
-      if ws0 + NBF > D then wlast := 1; else wlast := 0; endif;
-      wst := W_VRD;
-    endif;
-  elsif wst = W_VRD then
-    if !vrd_rd then
-      hit := old_vld[ws0] & old_vlap[ws0] = wl0;
-      wst := W_VRES;
-      if hit then
-        -- duplicate, counted once
-        writer_done();
-      endif;
-    endif;
-  elsif wst = W_VRES then
-    start_run(0);
-  elsif wst = W_HEAD | wst = W_STREAM | wst = W_DRAIN then
-    -- stream into the FIFO from the cycle after the edge reads
-    if wst = W_HEAD & wrd_n = 0 & !wr_grant then
-      wst := W_STREAM;
-    endif;
-    if wst = W_STREAM & fifo_n < FMAX & wk <= word_of(whw1) - word_of(whw0) then
-      fifo[fifo_n].w := word_of(whw0) + wk;
-      fifo[fifo_n].v := merged(wk);
+  -- STREAM
+  if s_was = S_HEAD & !sneed_h & !sneed_t then
+    -- edge data registered, stream from the next cycle
+    sst := S_STREAM;
+  elsif s_was = S_STREAM then
+    if fifo_n < FMAX then
+      fifo[fifo_n].w := word_of(shw0) + sk;
+      fifo[fifo_n].v := merged(sk);
+      fifo[fifo_n].done := false;
+      fifo[fifo_n].tag := stag;
       fifo_n := fifo_n + 1;
-      wk := wk + 1;
-      if wk > word_of(whw1) - word_of(whw0) then wst := W_DRAIN; endif;
+      sk := sk + 1;
+      if sk > word_of(shw1) - word_of(shw0) then sst := S_END; endif;
     endif;
-    -- validity of slots whose words are committed
-    if !vwr_rd & wvs <= whw1 & word_of(wvs) - word_of(whw0) < wcom then
-      vld[wvs] := true;
-      vlap[wvs] := wlap;
-      wvs := wvs + 1;
+  elsif s_was = S_END & sinc then
+    if srun < sp.last then
+      start_run(1);
+    else
+      stream_done();
     endif;
-    if wst = W_DRAIN & fifo_n = 0 & wvs > whw1 then
-      if wrun < wlast then
-        start_run(1);
-      else
-        writer_done();
-      endif;
-    endif;
+  elsif s_was = S_IDLE & dst = D_WAIT then
+    sp := dp;
+    decision_done();
+    start_run(0);
   endif;
 end;
 end;
@@ -425,11 +547,14 @@ begin
     for h : half_t do
       ram[w][h] := JUNK;
     endfor;
+    starve[w] := 0;
   endfor;
   ram[1][1] := FOREIGN;
   for s : slot_t do
     vld[s] := false;
     undefine vlap[s];
+    held[s] := false;
+    undefine hlap[s];
   endfor;
   f := 0;
   sf := 0;
@@ -441,15 +566,18 @@ begin
   rq_n := 0;
   for k : 0..FMAX-1 do undefine fifo[k]; endfor;
   fifo_n := 0;
-  starve := 0;
-  writer_done();
+  stag := 0;
+  ctag := 0;
+  decision_done();
+  stream_done();
+  close_done();
 end;
 
 invariant "foreign half word kept"
   ram[1][1] = FOREIGN;
 
 liveness "writer finishes every packet"
-  wst = W_IDLE;
+  dst = D_IDLE & sst = S_IDLE & !cbusy;
 
 liveness "reader answers every request"
   !r0_v & !r1_v & !r2_v & rq_n = 0;

@@ -149,6 +149,7 @@ module cj_pob #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [10:0] stg_bytes;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire        wr_stg_take;
   wire        wr_stg_ren;
   wire [ 7:0] wr_stg_raddr;
   wire [63:0] stg_rdata;
@@ -172,6 +173,7 @@ module cj_pob #(
       .stg_pos       (stg_pos),
       .stg_seg       (stg_seg),
       .stg_bytes     (stg_bytes),
+      .wr_stg_take   (wr_stg_take),
       .wr_stg_ren    (wr_stg_ren),
       .wr_stg_raddr  (wr_stg_raddr),
       .stg_rdata     (stg_rdata),
@@ -283,7 +285,8 @@ module cj_pob #(
   wire              crd_ev_valid;
   wire              crd_ev_flow;
   wire              crd_ev_ready;
-  wire              wr_vctl;
+  wire              wr_vrd_ctl;
+  wire              wr_vwr_ctl;
   wire [VAL_AW-1:0] wr_vrd_addr;
   wire [VAL_AW-1:0] wr_vwr_addr;
   wire [       2:0] wr_vwr_data;
@@ -423,12 +426,12 @@ module cj_pob #(
   wire        wr_vrd_gnt;
   wire        wr_vwr_req;
   wire        wr_vwr_gnt;
-  wire        wr_ram_req;
-  wire        wr_ram_we;
-  wire [12:0] wr_ram_addr;
-  wire [63:0] wr_ram_wdata;
-  wire        wr_ram_gnt;
-  wire [63:0] wr_ram_rdata;
+  wire [  1:0] wr_bank_req;
+  wire [  1:0] wr_bank_we;
+  wire [ 23:0] wr_bank_addr;
+  wire [127:0] wr_bank_wdata;
+  wire [  1:0] wr_bank_gnt;
+  wire [ 63:0] bank_rdata    [0:1];
   wire        wr_ev_valid;
   wire [ 5:0] wr_ev_flow;
   wire [ 3:0] wr_ev_code;
@@ -446,6 +449,7 @@ module cj_pob #(
       .stg_valid     (stg_valid),
       .stg_flow      (stg_flow),
       .stg_pos       (stg_pos),
+      .wr_stg_take   (wr_stg_take),
       .wr_stg_ren    (wr_stg_ren),
       .wr_stg_raddr  (wr_stg_raddr),
       .stg_rdata     (stg_rdata),
@@ -472,21 +476,23 @@ module cj_pob #(
       .rd_sf         (rd_sf),
       .rd_lf         (rd_lf),
       .rd_run        (rd_run),
-      .wr_vctl       (wr_vctl),
+      .wr_vrd_ctl    (wr_vrd_ctl),
       .wr_vrd_req    (wr_vrd_req),
       .wr_vrd_addr   (wr_vrd_addr),
       .wr_vrd_gnt    (wr_vrd_gnt),
       .vrd_data      (wr_vrd_data),
+      .wr_vwr_ctl    (wr_vwr_ctl),
       .wr_vwr_req    (wr_vwr_req),
       .wr_vwr_addr   (wr_vwr_addr),
       .wr_vwr_data   (wr_vwr_data),
       .wr_vwr_gnt    (wr_vwr_gnt),
-      .wr_ram_req    (wr_ram_req),
-      .wr_ram_we     (wr_ram_we),
-      .wr_ram_addr   (wr_ram_addr),
-      .wr_ram_wdata  (wr_ram_wdata),
-      .wr_ram_gnt    (wr_ram_gnt),
-      .ram_rdata     (wr_ram_rdata),
+      .wr_bank_req   (wr_bank_req),
+      .wr_bank_we    (wr_bank_we),
+      .wr_bank_addr  (wr_bank_addr),
+      .wr_bank_wdata (wr_bank_wdata),
+      .wr_bank_gnt   (wr_bank_gnt),
+      .ram_rdata0    (bank_rdata[0]),
+      .ram_rdata1    (bank_rdata[1]),
       .wr_ev_valid   (wr_ev_valid),
       .wr_ev_flow    (wr_ev_flow),
       .wr_ev_code    (wr_ev_code),
@@ -496,20 +502,20 @@ module cj_pob #(
   // VALIDITY RAM
   // The reader owns both ports when it needs them; the writer waits.
   // Control slots live in the control reader's own validity RAMs
-  wire              wr_ax_vrd_req = wr_vrd_req && !wr_vctl;
-  wire              wr_ax_vwr_req = wr_vwr_req && !wr_vctl;
+  wire              wr_ax_vrd_req = wr_vrd_req && !wr_vrd_ctl;
+  wire              wr_ax_vwr_req = wr_vwr_req && !wr_vwr_ctl;
   reg               wr_vrd_ctl_q;
   wire              val_wen = clr_busy || rd_vwr_en || wr_ax_vwr_req;
   wire [VAL_AW-1:0] val_waddr = clr_busy ? clr_addr : (rd_vwr_en ? rd_vwr_addr : wr_vwr_addr);
   wire [       2:0] val_wdata = (clr_busy || rd_vwr_en) ? 3'b000 : wr_vwr_data;
 
-  assign wr_cv_rd_req = wr_vrd_req && wr_vctl;
-  assign wr_cv_wr_req = wr_vwr_req && wr_vctl;
-  assign wr_vrd_gnt   = wr_vctl ? wr_cv_rd_gnt : !rd_vrd_en;
-  assign wr_vwr_gnt   = wr_vctl ? wr_cv_wr_gnt : !clr_busy && !rd_vwr_en;
+  assign wr_cv_rd_req = wr_vrd_req && wr_vrd_ctl;
+  assign wr_cv_wr_req = wr_vwr_req && wr_vwr_ctl;
+  assign wr_vrd_gnt   = wr_vrd_ctl ? wr_cv_rd_gnt : !rd_vrd_en;
+  assign wr_vwr_gnt   = wr_vwr_ctl ? wr_cv_wr_gnt : !clr_busy && !rd_vwr_en;
 
   always @(posedge clk) begin
-    wr_vrd_ctl_q <= wr_vctl;
+    wr_vrd_ctl_q <= wr_vrd_ctl;
   end
 
   assign wr_vrd_data = wr_vrd_ctl_q ? cv_rdata : ax_vrd_data;
@@ -528,38 +534,33 @@ module cj_pob #(
   );
 
   // RING RAM BANKS
-  // The reader wins a bank conflict unless the writer has lost twice in a row.
-  reg  [1:0] arb_starve;
-  reg        arb_rd_bank;
-  reg        arb_wr_bank;
-  wire       arb_conflict = out_ram_req && wr_ram_req && out_ram_addr[0] == wr_ram_addr[0];
-  wire       arb_wr_first = arb_starve == 2'd2;
-
-  assign out_ram_gnt = out_ram_req && !(arb_conflict && arb_wr_first);
-  assign wr_ram_gnt  = wr_ram_req && !(arb_conflict && !arb_wr_first);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arb_starve <= 2'd0;
-    end else if (wr_ram_gnt) begin
-      arb_starve <= 2'd0;
-    end else if (wr_ram_req && arb_starve != 2'd2) begin
-      arb_starve <= arb_starve + 2'd1;
-    end
-  end
-
-  always @(posedge clk) begin
-    arb_rd_bank <= out_ram_addr[0];
-    arb_wr_bank <= wr_ram_addr[0];
-  end
-
-  wire [63:0] bank_rdata[0:1];
+  // On each bank the read engine goes first unless the writer has lost there twice in a row.
+  reg  [ 3:0] arb_starve;  // two bits per bank
+  reg         arb_rd_bank;
+  wire [ 1:0] arb_rd_on;
 
   genvar b;
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_bank
-      wire bank_rd = out_ram_gnt && out_ram_addr[0] == b;
-      wire bank_wr = wr_ram_gnt && wr_ram_addr[0] == b;
+      wire conflict = out_ram_req && out_ram_addr[0] == b && wr_bank_req[b];
+      wire wr_first = arb_starve[2*b+:2] == 2'd2;
+      wire bank_rd;
+      wire bank_wr;
+
+      assign arb_rd_on[b] = !(conflict && wr_first);
+      assign wr_bank_gnt[b] = wr_bank_req[b] && !(conflict && !wr_first);
+      assign bank_rd = out_ram_gnt && out_ram_addr[0] == b;
+      assign bank_wr = wr_bank_gnt[b];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          arb_starve[2*b+:2] <= 2'd0;
+        end else if (bank_wr) begin
+          arb_starve[2*b+:2] <= 2'd0;
+        end else if (wr_bank_req[b] && !wr_first) begin
+          arb_starve[2*b+:2] <= arb_starve[2*b+:2] + 2'd1;
+        end
+      end
 
       cj_ram_sp #(
           .DW(64),
@@ -567,16 +568,21 @@ module cj_pob #(
       ) u_ring_ram (
           .clk  (clk),
           .en   (bank_rd || bank_wr),
-          .we   (bank_wr && wr_ram_we),
-          .addr (bank_rd ? out_ram_addr[CJ_POB_AW-1:1] : wr_ram_addr[CJ_POB_AW-1:1]),
-          .wdata(wr_ram_wdata),
+          .we   (bank_wr && wr_bank_we[b]),
+          .addr (bank_rd ? out_ram_addr[CJ_POB_AW-1:1] : wr_bank_addr[12*b+:12]),
+          .wdata(wr_bank_wdata[64*b+:64]),
           .rdata(bank_rdata[b])
       );
     end
   endgenerate
 
+  assign out_ram_gnt = out_ram_req && arb_rd_on[out_ram_addr[0]];
+
+  always @(posedge clk) begin
+    arb_rd_bank <= out_ram_addr[0];
+  end
+
   assign out_ram_rdata = bank_rdata[arb_rd_bank];
-  assign wr_ram_rdata  = bank_rdata[arb_wr_bank];
 
   // FLOW EVENTS
   reg [5:0] fev_flow[0:FEV_D-1];

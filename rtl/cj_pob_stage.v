@@ -18,6 +18,7 @@ module cj_pob_stage (
     output wire [27:0] stg_pos,
     output wire [ 7:0] stg_seg,
     output wire [10:0] stg_bytes,
+    input  wire        wr_stg_take,
     input  wire        wr_stg_ren,
     input  wire [ 7:0] wr_stg_raddr,
     output wire [63:0] stg_rdata,
@@ -30,6 +31,8 @@ module cj_pob_stage (
   reg  [       1:0] stg_full;
   reg               stg_wbuf;  // buffer being filled
   reg               stg_rbuf;  // buffer owned by the ring writer
+  reg               stg_dbuf;  // next buffer for the writer decision
+  reg  [       1:0] stg_taken;  // decided, not yet released
   reg  [BUF_AW-1:0] stg_widx;
   reg  [      10:0] stg_bytes_q                                  [0:1];
   reg  [       5:0] stg_flow_q                                   [0:1];
@@ -52,6 +55,8 @@ module cj_pob_stage (
       stg_full <= 2'b00;
       stg_wbuf <= 1'b0;
       stg_rbuf <= 1'b0;
+      stg_dbuf <= 1'b0;
+      stg_taken <= 2'b00;
       stg_widx <= {BUF_AW{1'b0}};
     end else begin
       if (stg_take) begin
@@ -65,8 +70,13 @@ module cj_pob_stage (
           stg_widx <= stg_widx + 1'b1;
         end
       end
+      if (wr_stg_take) begin
+        stg_taken[stg_dbuf] <= 1'b1;
+        stg_dbuf <= ~stg_dbuf;
+      end
       if (wr_stg_release) begin
         stg_full[stg_rbuf] <= 1'b0;
+        stg_taken[stg_rbuf] <= 1'b0;
         stg_rbuf <= ~stg_rbuf;
       end
     end
@@ -84,11 +94,12 @@ module cj_pob_stage (
     end
   end
 
-  assign stg_valid = stg_full[stg_rbuf];
-  assign stg_flow  = stg_flow_q[stg_rbuf];
-  assign stg_pos   = stg_pos_q[stg_rbuf];
-  assign stg_seg   = stg_seg_q[stg_rbuf];
-  assign stg_bytes = stg_bytes_q[stg_rbuf];
+  // The writer decides the next buffer while it still streams the one in stg_rbuf
+  assign stg_valid = stg_full[stg_dbuf] && !stg_taken[stg_dbuf];
+  assign stg_flow  = stg_flow_q[stg_dbuf];
+  assign stg_pos   = stg_pos_q[stg_dbuf];
+  assign stg_seg   = stg_seg_q[stg_dbuf];
+  assign stg_bytes = stg_bytes_q[stg_dbuf];
 
   // PAYLOAD RAM
   cj_ram_dp #(

@@ -36,9 +36,9 @@ module cj_pob_sva (
     input logic        out_ram_req,
     input logic        out_ram_gnt,
     input logic [12:0] out_ram_addr,
-    input logic        wr_ram_req,
-    input logic        wr_ram_gnt,
-    input logic [12:0] wr_ram_addr,
+    input logic [ 1:0] wr_bank_req,
+    input logic [ 1:0] wr_bank_we,
+    input logic [ 1:0] wr_bank_gnt,
     input logic        rd_vwr_en,
     input logic        wr_vwr_req,
     input logic        wr_vwr_gnt,
@@ -52,8 +52,19 @@ module cj_pob_sva (
     input logic [ 3:0] wr_state,
     input logic [27:0] wr_d,
     input logic [ 8:0] wr_nbf,
-    input logic [ 2:0] wf_cnt,
-    input logic        wf_push,
+    input logic [ 3:0] wq_cnt,
+    input logic        wq_push,
+    input logic [ 7:0] wq_done,
+    input logic [ 2:0] wq_rp,
+    input logic [13:0] wq_retired,
+    input logic        pk_valid,
+    input logic        pk_take,
+    input logic        stg_take,
+    input logic        stg_release,
+    input logic [ 1:0] stg_full,
+    input logic [ 1:0] stg_taken,
+    input logic        stg_rbuf,
+    input logic        stg_dbuf,
     // reader internals
     input logic        ra0_fire,
     input logic        ra0_same,
@@ -82,12 +93,13 @@ module cj_pob_sva (
     input logic        wr_cv_wr_req,
     input logic        wr_cv_wr_gnt,
     input logic        wr_cv_wr_par,
-    input logic        wr_vctl
+    input logic        wr_vwr_ctl,
+    input logic        wr_vrd_ctl
 );
 
   localparam logic [3:0] WR_S_VRD = 4'd6;  // state encoding of cj_pob_wr
   localparam int FEV_D = 8;
-  localparam int WF_D = 4;
+  localparam int WQ_D = 8;
   localparam int QD = 4;
 
   // HANDSHAKES
@@ -152,8 +164,42 @@ module cj_pob_sva (
   a_fev_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pob_fev_valid |-> fev_cnt != 0);
 
-  a_wf_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) wf_cnt <= WF_D && !(wf_push && wf_cnt == WF_D));
+  a_wq_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_cnt <= WQ_D && !(wq_push && wq_cnt == WQ_D));
+
+  // The decision holds its packet until the stream stage takes it.
+  a_hand_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) pk_valid && !pk_take |=> pk_valid);
+
+  // The writer decides only complete, undecided buffers and releases only decided ones, in order.
+  a_stage_take :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_take |-> stg_full[stg_dbuf] && !stg_taken[stg_dbuf]);
+
+  a_stage_release :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_release |-> stg_full[stg_rbuf] && stg_taken[stg_rbuf]);
+
+  // NO LOST OR DOUBLED WRITE
+  // Every queue entry is written exactly once: the writes granted so far equal the entries
+  // retired plus those still queued and marked written.
+  longint wq_writes;
+  int wq_marked;
+  always_comb begin
+    wq_marked = 0;
+    for (int i = 0; i < WQ_D; i++) begin
+      if (i < int'(wq_cnt) && wq_done[3'(int'(wq_rp) + i)]) wq_marked++;
+    end
+  end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_writes <= 0;
+    end else begin
+      wq_writes <= wq_writes + longint'(wr_bank_gnt[0] && wr_bank_we[0]) + longint'(wr_bank_gnt[1] && wr_bank_we[1]);
+    end
+  end
+
+  a_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wq_writes[13:0] == 14'(wq_retired + 14'(wq_marked)));
 
   a_job_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) q_cnt <= QD && !(ra3_v && q_cnt == QD));
@@ -194,7 +240,7 @@ module cj_pob_sva (
     wr_cv_wr_req && wr_cv_wr_gnt |-> !crd_clr[wr_cv_wr_par]);
 
   a_ctl_val_routed :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_cv_wr_req |-> wr_vctl);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_cv_wr_req |-> wr_vwr_ctl);
 
   a_f_moves_on_fire :
   assert property (@(posedge clk) disable iff (!rst_n) !ra0_fire && !bld_org_valid |=> $stable(
@@ -204,19 +250,23 @@ module cj_pob_sva (
   // RAM SHARING
   // Reader and writer never use one bank in the same cycle, so no bypass is needed.
   a_bank_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_ram_gnt && wr_ram_gnt |-> out_ram_addr[0] != wr_ram_addr[0]);
+  assert property (@(posedge clk) disable iff (!rst_n) out_ram_gnt |-> !wr_bank_gnt[out_ram_addr[0]]);
 
-  a_writer_stall_bounded :
+  a_writer_stall_bounded_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wr_ram_req && !wr_ram_gnt ##1 wr_ram_req && !wr_ram_gnt |=> !(wr_ram_req && !wr_ram_gnt));
+    wr_bank_req[0] && !wr_bank_gnt[0] ##1 wr_bank_req[0] && !wr_bank_gnt[0] |=> !(wr_bank_req[0] && !wr_bank_gnt[0]));
+
+  a_writer_stall_bounded_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_bank_req[1] && !wr_bank_gnt[1] ##1 wr_bank_req[1] && !wr_bank_gnt[1] |=> !(wr_bank_req[1] && !wr_bank_gnt[1]));
 
   // A same-cycle read of a slot being validated returns the old entry; the reader's invalidate follows.
+  // Control slots sit in the control reader's own RAMs, so only AxC writes share the port.
   a_val_write_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_vwr_en && wr_vwr_req && wr_vwr_gnt));
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_vwr_en && wr_vwr_req && !wr_vwr_ctl && wr_vwr_gnt));
 
   a_val_read_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_vrd_en && wr_vrd_req && wr_vrd_gnt));
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_vrd_en && wr_vrd_req && !wr_vrd_ctl && wr_vrd_gnt));
 
   // ANSWERS
   // Every accepted AxC request is answered once, in order, and no answer comes without one.
@@ -285,9 +335,9 @@ bind cj_pob cj_pob_sva u_pob_sva (
     .out_ram_req      (out_ram_req),
     .out_ram_gnt      (out_ram_gnt),
     .out_ram_addr     (out_ram_addr),
-    .wr_ram_req       (wr_ram_req),
-    .wr_ram_gnt       (wr_ram_gnt),
-    .wr_ram_addr      (wr_ram_addr),
+    .wr_bank_req      (wr_bank_req),
+    .wr_bank_we       (wr_bank_we),
+    .wr_bank_gnt      (wr_bank_gnt),
     .rd_vwr_en        (rd_vwr_en),
     .wr_vwr_req       (wr_vwr_req),
     .wr_vwr_gnt       (wr_vwr_gnt),
@@ -300,8 +350,19 @@ bind cj_pob cj_pob_sva u_pob_sva (
     .wr_state         (u_wr.wr_state),
     .wr_d             (u_wr.wr_d),
     .wr_nbf           (u_wr.wr_nbf),
-    .wf_cnt           (u_wr.wf_cnt),
-    .wf_push          (u_wr.wf_push),
+    .wq_cnt           (u_wr.u_run.wq_cnt),
+    .wq_push          (u_wr.u_run.wq_push),
+    .wq_done          (u_wr.u_run.wq_done),
+    .wq_rp            (u_wr.u_run.wq_rp),
+    .wq_retired       (u_wr.u_run.wq_retired),
+    .pk_valid         (u_wr.u_run.pk_valid),
+    .pk_take          (u_wr.u_run.pk_take),
+    .stg_take         (wr_stg_take),
+    .stg_release      (wr_stg_release),
+    .stg_full         (u_stage.stg_full),
+    .stg_taken        (u_stage.stg_taken),
+    .stg_rbuf         (u_stage.stg_rbuf),
+    .stg_dbuf         (u_stage.stg_dbuf),
     .ra0_fire         (u_rd.ra0_fire),
     .ra0_same         (u_rd.ra0_same),
     .rd_pend          (u_rd.rd_pend),
@@ -328,5 +389,6 @@ bind cj_pob cj_pob_sva u_pob_sva (
     .wr_cv_wr_req     (wr_cv_wr_req),
     .wr_cv_wr_gnt     (wr_cv_wr_gnt),
     .wr_cv_wr_par     (wr_vwr_addr[8]),
-    .wr_vctl          (wr_vctl)
+    .wr_vwr_ctl       (wr_vwr_ctl),
+    .wr_vrd_ctl       (wr_vrd_ctl)
 );

@@ -1,0 +1,650 @@
+// Unit testbench of the playout buffer behind the two-port packet arbiter
+
+`timescale 1ns / 1ps
+
+module tb_pob;
+
+  `include "cj_defs.vh"
+  `include "cj_regmap.vh"
+
+  localparam int LINK = 1;
+  localparam int SEED = 20261220;
+  localparam int NFLOW = 12;  // local AxC flows with a table entry
+  localparam int EDGE_FLOW = 10;  // only written by the window edge cases
+  localparam int OFF_FLOW = 11;  // disabled container
+  localparam int NBF = 8;
+  localparam int RX_BYTES = 4096;  // receive buffer of one port
+  localparam int WIRE_EXTRA = 48;  // header, FCS, preamble and gap bytes per packet
+  localparam real CYC_PER_BYTE = 8.0 / 25.0e9 * 575.0e6;
+  localparam int HOLD_CYCLES = 23000;  // 40 us at 575 MHz
+  localparam int PB_W = 64 + 4 + 1 + 1 + 6 + 28 + 8;
+
+  // DUT PORTS
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [1023:0] lcfg = '0;
+  logic tbl_we = 1'b0;
+  logic [11:0] tbl_addr = '0;
+  logic [31:0] tbl_wdata = '0;
+  logic [1:0] req_valid = '0;
+  logic [1:0] req_last;
+  logic [2*PB_W-1:0] req_data;
+  logic [1:0] arb_ready;
+  logic pb_valid;
+  logic [PB_W-1:0] pb_bus;
+  logic pb_ready;
+  logic ax_valid = 1'b0;
+  logic ax_ready;
+  logic [4:0] ax_flow = '0;
+  logic [27:0] ax_pos = '0;
+  logic out_valid;
+  logic [63:0] out_data;
+  logic out_last;
+  logic out_hit;
+  logic cr_ready;
+  logic cr_valid;
+  logic [63:0] cr_data;
+  logic cr_last;
+  logic cr_hit;
+  logic [27:0] rd_pos;
+  logic org_valid = 1'b0;
+  logic [27:0] org_pos = '0;
+  logic fev_valid;
+  logic [5:0] fev_flow;
+  logic [3:0] fev_code;
+
+  // port word fields
+  logic [63:0] pw_data[2];
+  logic [3:0] pw_count[2];
+  logic pw_first[2];
+  logic pw_last[2];
+  logic [5:0] pw_flow[2];
+  logic [27:0] pw_pos[2];
+
+  always #1 clk = !clk;
+
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  for (genvar g = 0; g < 2; g++) begin : g_port
+    assign req_data[g*PB_W+:PB_W] = {pw_data[g], pw_count[g], pw_first[g], pw_last[g], pw_flow[g], pw_pos[g], 8'd0};
+    assign req_last[g] = pw_last[g];
+  end
+
+  cj_prs_arb #(
+      .W(PB_W)
+  ) u_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(req_valid),
+      .req_last (req_last),
+      .req_data (req_data),
+      .arb_ready(arb_ready),
+      .arb_valid(pb_valid),
+      .arb_data (pb_bus),
+      .out_ready(pb_ready)
+  );
+
+  cj_pob #(
+      .LINK(LINK)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .reg_lcfg_b0      (lcfg),
+      .reg_lcfg_b1      (lcfg),
+      .reg_act_bank     (1'b0),
+      .reg_cmt_busy     (1'b0),
+      .reg_cmt_hf       (20'd0),
+      .reg_tbl_we       (tbl_we),
+      .reg_tbl_link     (LINK[1:0]),
+      .reg_tbl_addr     (tbl_addr),
+      .reg_tbl_wdata    (tbl_wdata),
+      .reg_tbl_bank     (1'b0),
+      .prs_pb_valid     (pb_valid),
+      .pob_pb_ready     (pb_ready),
+      .prs_pb_data      (pb_bus[111:48]),
+      .prs_pb_count     (pb_bus[47:44]),
+      .prs_pb_first     (pb_bus[43]),
+      .prs_pb_last      (pb_bus[42]),
+      .prs_pb_flow      (pb_bus[41:36]),
+      .prs_pb_pos       (pb_bus[35:8]),
+      .prs_pb_seg       (pb_bus[7:0]),
+      .axs_rd_valid     (ax_valid),
+      .pob_ax_ready     (ax_ready),
+      .axs_rd_flow      (ax_flow),
+      .axs_rd_pos       (ax_pos),
+      .axs_rd_bank      (1'b0),
+      .pob_ax_valid     (out_valid),
+      .pob_ax_data      (out_data),
+      .pob_ax_last      (out_last),
+      .pob_ax_hit       (out_hit),
+      .bld_cr_valid     (1'b0),
+      .pob_cr_ready     (cr_ready),
+      .bld_cr_ctrl      (1'b0),
+      .bld_cr_pos       (28'd0),
+      .bld_cr_boff      (13'd0),
+      .bld_cr_nbytes    (5'd0),
+      .bld_cr_bank      (1'b0),
+      .pob_cr_valid     (cr_valid),
+      .pob_cr_data      (cr_data),
+      .pob_cr_last      (cr_last),
+      .pob_cr_hit       (cr_hit),
+      .pob_rd_pos       (rd_pos),
+      .bld_org_valid    (org_valid),
+      .bld_org_pos      (org_pos),
+      .pob_fev_valid    (fev_valid),
+      .pob_fev_flow     (fev_flow),
+      .pob_fev_code     (fev_code),
+      .reg_pob_fev_ready(1'b1)
+  );
+
+  // CONFIGURATION
+  int payload;  // bytes per packet of a full-size flow
+  int nc[NFLOW];
+  int ring[NFLOW];
+  bit enabled[NFLOW];
+  int nflows;  // traffic flows 0 .. nflows-1
+  int nread;  // flows the reader asks for at every position
+  int win = 200;
+  int delay = 180;  // reader lag behind the source in basic frames
+  real tbf;  // cycles per basic frame of the source and the reader
+  real gap;  // cycles between packets at port rate
+
+  int errors = 0;
+
+  task automatic tbl_write(input int word, input logic [31:0] value);
+    @(posedge clk);
+    tbl_we <= 1'b1;
+    tbl_addr <= word[11:0];
+    tbl_wdata <= value;
+    @(posedge clk);
+    tbl_we <= 1'b0;
+  endtask
+
+  task automatic configure();
+    int base;
+    base = 0;
+    for (int c = 0; c < NFLOW; c++) begin
+      ring[c] = enabled[c] ? base : 0;
+      if (enabled[c]) base += ((win * nc[c] + 63) / 64) * 8;
+      tbl_write((CJ_L_AXC >> 2) + 4 * c, {31'd0, enabled[c]});
+      tbl_write((CJ_L_AXC >> 2) + 4 * c + 1, nc[c]);
+      tbl_write((CJ_L_FLOW >> 2) + 8 * c + 4, ring[c]);
+    end
+    if (base > 65536) begin
+      $display("ERROR rings need %0d bytes", base);
+      errors++;
+    end
+    lcfg = '0;
+    lcfg[CJ_LC_NBF_M1_LSB+:8] = NBF - 1;
+    lcfg[CJ_LC_WIN_M1_LSB+:10] = 10'(win - 1);
+  endtask
+
+  // SLOT CONTENT
+  // Bit i of the slot of flow c at position e; a variant marks a second copy of a packet.
+  function automatic bit slot_bit(int c, int e, int i, int variant);
+    int unsigned h;
+    h = (c * 32'h9E3779B1) ^ (e * 32'h85EBCA6B) ^ (i * 32'hC2B2AE35) ^ (variant * 32'h27D4EB2F);
+    h ^= h >> 15;
+    h *= 32'h2C1B3C6D;
+    h ^= h >> 12;
+    return h[7];
+  endfunction
+
+  function automatic int payload_bytes(int c);
+    return (NBF * nc[c] + 7) / 8;
+  endfunction
+
+  // READER
+  bit reader_on = 1'b0;
+  bit reader_pause = 1'b0;
+  longint reader_t0;
+  int reader_e0;
+  int reader_next;  // next position to request
+  int reader_flow;
+  int reads_open = 0;
+  int req_flow_q[$];
+  int req_pos_q[$];
+
+  // PACKETS
+  typedef struct {
+    int flow;
+    int pos;
+    int variant;
+    longint arrive;
+    int outcome;  // expected: 0 accept, else the event code
+    bit checked;  // outcome decided when the first word reaches the buffer
+  } pkt_t;
+
+  pkt_t port_q[2][$];
+  longint backlog[2];
+  longint backlog_max[2];
+  longint taken_first[$];  // cycle of each packet's first word at the buffer
+  int taken_port[$];
+
+  // accepted[key] is the variant written for (flow, position)
+  int accepted[longint];
+  int n_sent = 0;
+  int exp_ev[16];
+  int got_ev[16];
+  bit predict = 1'b1;
+
+  function automatic longint key(int c, int e);
+    return longint'(c) * 64'd1_000_000_000 + longint'(e);
+  endfunction
+
+  function automatic int pos_mod(longint p);
+    return int'((p % CJ_POS_MOD + CJ_POS_MOD) % CJ_POS_MOD);
+  endfunction
+
+  task automatic send(input int port, input int c, input int p, input int variant, input longint at);
+    pkt_t k;
+    k.flow = c;
+    k.pos = pos_mod(p);
+    k.variant = variant;
+    k.arrive = at;
+    k.outcome = -1;
+    k.checked = 1'b0;
+    port_q[port].push_back(k);
+    n_sent++;
+  endtask
+
+  // Outcome of a packet by the window rule, with f as the reader has it now.
+  // Cases too close to a window edge to be sure of f at the decision are refused.
+  function automatic int outcome(pkt_t k, int f, bit exact);
+    longint d;
+    longint reach;
+    longint ahead;
+    d = (longint'(k.pos) - longint'(f) + CJ_POS_MOD) % CJ_POS_MOD;
+    // furthest f the reader can have when the packet is decided, at most 400 cycles from now
+    reach = longint'(f);
+    if (reader_on && !reader_pause) begin
+      longint sched;
+      sched = longint'(reader_e0) + longint'($floor(real'(cycle + 400 - reader_t0) / tbf));
+      if (sched > reach) reach = sched;
+    end
+    ahead = longint'(k.pos) - reach;
+    if (!exact && d <= CJ_POS_HALF && (ahead < 1 || (d + NBF > win && ahead + NBF <= win))) begin
+      $display("ERROR stimulus: flow %0d position %0d too near a window edge (f %0d)", k.flow, k.pos, f);
+      errors++;
+    end
+    if (!enabled[k.flow]) return CJ_FEV_EARLY;
+    if (d == 0 || d > CJ_POS_HALF) return CJ_FEV_LATE;
+    if (d + NBF > win) return CJ_FEV_EARLY;
+    if (accepted.exists(key(k.flow, k.pos))) return CJ_FEV_DUP;
+    return 0;
+  endfunction
+
+  // PORT SOURCES
+  // A packet waits in its port until its arrival time, then streams one word per cycle.
+  for (genvar g = 0; g < 2; g++) begin : g_src
+    int word_idx = 0;
+    int nwords = 0;
+    bit busy = 1'b0;
+
+    always @(posedge clk) begin
+      if (req_valid[g] && arb_ready[g]) begin
+        if (word_idx == 0) begin
+          taken_first.push_back(cycle);
+          taken_port.push_back(g);
+        end
+        if (pw_last[g]) begin
+          backlog[g] -= payload_bytes(port_q[g][0].flow) + WIRE_EXTRA;
+          void'(port_q[g].pop_front());
+          word_idx = 0;
+        end else begin
+          word_idx++;
+        end
+      end
+    end
+
+    always_comb begin
+      req_valid[g] = 1'b0;
+      pw_data[g] = '0;
+      pw_count[g] = '0;
+      pw_first[g] = 1'b0;
+      pw_last[g] = 1'b0;
+      pw_flow[g] = '0;
+      pw_pos[g] = '0;
+      if (port_q[g].size() > 0 && port_q[g][0].arrive <= cycle && rst_n) begin
+        automatic pkt_t k = port_q[g][0];
+        automatic int nbytes = payload_bytes(k.flow);
+        automatic int nw = (nbytes + 7) / 8;
+        req_valid[g] = 1'b1;
+        pw_first[g] = word_idx == 0;
+        pw_last[g] = word_idx == nw - 1;
+        pw_count[g] = (word_idx == nw - 1 && nbytes % 8 != 0) ? 4'(nbytes % 8) : 4'd8;
+        pw_flow[g] = 6'(k.flow);
+        pw_pos[g] = 28'(k.pos);
+        for (int j = 0; j < 8; j++) begin
+          for (int b = 0; b < 8; b++) begin
+            automatic int i = (word_idx * 8 + j) * 8 + (7 - b);
+            automatic int slot = i / nc[k.flow];
+            if (word_idx * 8 + j < nbytes && slot < NBF) begin
+              pw_data[g][8*j+b] = slot_bit(k.flow, pos_mod(k.pos + slot), i % nc[k.flow], k.variant);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Outcome and backlog bookkeeping as packets reach the buffer and the port
+  always @(posedge clk) begin
+    for (int g = 0; g < 2; g++) begin
+      for (int i = 0; i < port_q[g].size(); i++) begin
+        if (port_q[g][i].arrive == cycle) begin
+          backlog[g] += payload_bytes(port_q[g][i].flow) + WIRE_EXTRA;
+        end
+      end
+      if (backlog[g] > backlog_max[g]) backlog_max[g] = backlog[g];
+    end
+    if (pb_valid && pb_ready && pb_bus[43]) begin
+      automatic int g = arb_ready[1] ? 1 : 0;
+      automatic pkt_t k = port_q[g][0];
+      k.outcome = outcome(k, rd_pos, !predict);
+      exp_ev[k.outcome]++;
+      if (k.outcome == 0) accepted[key(k.flow, k.pos)] = k.variant;
+      if (k.outcome == 0) begin
+        for (int s = 1; s < NBF; s++) accepted[key(k.flow, pos_mod(k.pos + s))] = k.variant;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ax_valid && ax_ready) begin
+      req_flow_q.push_back(ax_flow);
+      req_pos_q.push_back(ax_pos);
+      reads_open++;
+      if (reader_flow == nread - 1) begin
+        reader_flow <= 0;
+        reader_next <= reader_next + 1;
+      end else begin
+        reader_flow <= reader_flow + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    ax_valid = reader_on && !reader_pause && rst_n &&
+               real'(cycle - reader_t0) >= real'(reader_next - reader_e0) * tbf;
+    ax_flow = 5'(reader_flow);
+    ax_pos = 28'(pos_mod(reader_next));
+  end
+
+  // ANSWER CHECK
+  int ans_word = 0;
+  int hits = 0;
+  int misses = 0;
+
+  always @(posedge clk) begin
+    if (out_valid) begin
+      automatic int c = req_flow_q[0];
+      automatic int e = req_pos_q[0];
+      automatic bit want_hit = accepted.exists(key(c, e));
+      automatic logic [63:0] want = '0;
+      if (want_hit) begin
+        for (int j = 0; j < 8; j++) begin
+          for (int b = 0; b < 8; b++) begin
+            automatic int i = ans_word * 64 + j * 8 + (7 - b);
+            if (i < nc[c]) want[8*j+b] = slot_bit(c, e, i, accepted[key(c, e)]);
+          end
+        end
+      end
+      if (out_hit !== want_hit || out_data !== want) begin
+        if (errors < 20) begin
+          $display("ERROR %0d: flow %0d position %0d word %0d hit %0b data %h, expected hit %0b data %h",
+                   cycle, c, e, ans_word, out_hit, out_data, want_hit, want);
+        end
+        errors++;
+      end
+      if (out_last !== (ans_word == (nc[c] + 63) / 64 - 1)) begin
+        $display("ERROR %0d: flow %0d position %0d last on word %0d", cycle, c, e, ans_word);
+        errors++;
+      end
+      if (out_last) begin
+        ans_word = 0;
+        if (want_hit) begin
+          hits++;
+          accepted.delete(key(c, e));
+        end else begin
+          misses++;
+          exp_ev[CJ_FEV_LOST]++;
+        end
+        void'(req_flow_q.pop_front());
+        void'(req_pos_q.pop_front());
+        reads_open--;
+      end else begin
+        ans_word++;
+      end
+    end
+    if (fev_valid) got_ev[fev_code]++;
+  end
+
+  // TRAFFIC
+  // The source makes flow c's packet at position p once basic frame p + NBF - 1 is in,
+  // packets of all flows in turn, one every tbf * NBF / nflows cycles.
+  longint src_t0;
+  int src_p0;
+
+  function automatic longint made_at(int p);
+    return src_t0 + longint'(real'(p - src_p0 + NBF) * tbf);
+  endfunction
+
+  task automatic wait_idle();
+    while (port_q[0].size() + port_q[1].size() > 0) @(posedge clk);
+    repeat (600) @(posedge clk);
+  endtask
+
+  task automatic start(input int first_pos);
+    wait (pb_ready === 1'b1);
+    repeat (5) @(posedge clk);
+    src_t0 = cycle;
+    src_p0 = first_pos;
+    reader_e0 = first_pos;
+    reader_next = first_pos;
+    reader_flow = 0;
+    reader_t0 = src_t0 + longint'(real'(delay) * tbf);
+    @(posedge clk);
+    org_valid <= 1'b1;
+    org_pos <= 28'(first_pos);
+    @(posedge clk);
+    org_valid <= 1'b0;
+    reader_on = 1'b1;
+  endtask
+
+  // MIXED TRAFFIC, HOLD AND EDGES
+  task automatic run_mix();
+    int p;
+    int n;
+    longint release_at;
+    longint hold_from;
+    longint last_at;
+    int f;
+
+    nflows = 10;
+    nread = NFLOW;
+    for (int c = 0; c < NFLOW; c++) begin
+      nc[c] = (c % 2 == 0) ? 256 : 248;
+      enabled[c] = c != OFF_FLOW;
+    end
+    nc[EDGE_FLOW] = 64;
+    nc[OFF_FLOW] = 64;
+    tbf = 150.0;
+    configure();
+    start(1000);
+
+    // steady 10 Gb/s, flows alternate between ports, duplicates back to back
+    n = 0;
+    for (p = 1000; p < 1000 + 40 * NBF; p += NBF) begin
+      for (int c = 0; c < nflows; c++) begin
+        send(c % 2, c, p, 0, made_at(p) + longint'(real'(c) * tbf * NBF / nflows));
+        if (n % 7 == 3) send(c % 2, c, p, 1, made_at(p) + longint'(real'(c) * tbf * NBF / nflows));
+        if (n % 11 == 5) send(1 - c % 2, c, p, 2, made_at(p) + longint'(real'(c) * tbf * NBF / nflows));
+        n++;
+      end
+    end
+
+    // a 40 us hold, then the held packets back to back at port rate on port 0
+    hold_from = made_at(p);
+    release_at = hold_from + HOLD_CYCLES;
+    last_at = release_at;
+    for (; p < 1000 + 120 * NBF; p += NBF) begin
+      for (int c = 0; c < nflows; c++) begin
+        longint at;
+        at = made_at(p) + longint'(real'(c) * tbf * NBF / nflows);
+        if (at < release_at) at = release_at;
+        if (at < last_at) at = last_at;
+        last_at = at + longint'(real'(payload_bytes(c) + WIRE_EXTRA) * CYC_PER_BYTE + 0.999);
+        send(0, c, p, 0, at);
+      end
+    end
+    wait_idle();
+    $display("burst after a 40 us hold: at most %0d bytes waiting at port 0", backlog_max[0]);
+    if (backlog_max[0] > RX_BYTES) begin
+      $display("ERROR the receive buffer of %0d bytes would overflow", RX_BYTES);
+      errors++;
+    end
+
+    // window edges with the reader stopped, f then stays put
+    reader_pause = 1'b1;
+    while (reads_open > 0) @(posedge clk);
+    repeat (50) @(posedge clk);
+    predict = 1'b0;
+    f = int'(rd_pos);
+    send(0, EDGE_FLOW, f, 0, cycle);
+    send(0, EDGE_FLOW, f - 5, 0, cycle);
+    send(0, EDGE_FLOW, f + 1, 0, cycle);
+    send(0, EDGE_FLOW, f + 1, 1, cycle);
+    send(1, EDGE_FLOW, f + 1, 2, cycle);
+    send(0, EDGE_FLOW, f + 1 + NBF, 0, cycle);
+    send(1, EDGE_FLOW, f + win - NBF, 0, cycle);
+    send(0, EDGE_FLOW, f + win - NBF + 1, 0, cycle);
+    send(1, OFF_FLOW, f + 20, 0, cycle);
+    wait_idle();
+    predict = 1'b1;
+    reader_pause = 1'b0;
+
+    // the reader plays the rest of the window
+    while (reader_next < f + win + 2) @(posedge clk);
+    while (reads_open > 0) @(posedge clk);
+  endtask
+
+  // LINE RATE AND CAPACITY
+  // One port delivers one link's packets at its line rate with the reader consuming at the same rate,
+  // then a queue of packets shows how many cycles the writer needs per packet.
+  task automatic run_rate(input int bytes);
+    int p;
+    int k;
+    int first_idx;
+    longint at;
+    real period;
+    real interval;
+    int nq;
+
+    for (int c = 0; c < NFLOW; c++) begin
+      enabled[c] = 1'b0;
+      nc[c] = 64;
+    end
+    if (bytes == 256) begin
+      nflows = 10;
+      for (int c = 0; c < nflows; c++) begin
+        nc[c] = (c % 2 == 0) ? 256 : 248;
+        enabled[c] = 1'b1;
+      end
+      nq = 30;
+    end else begin
+      nflows = 1;
+      nc[0] = 1500;
+      enabled[0] = 1'b1;
+      nq = 16;
+    end
+    nread = nflows;
+    delay = 40;
+    interval = real'(bytes + WIRE_EXTRA) * CYC_PER_BYTE;
+    tbf = interval * nflows / NBF;
+    configure();
+    start(2000);
+
+    // line rate
+    k = 0;
+    at = made_at(2000);
+    for (p = 2000; p < 2000 + 48 * NBF; p += NBF) begin
+      for (int c = 0; c < nflows; c++) begin
+        send(0, c, p, 0, src_t0 + longint'(real'(NBF) * tbf + real'(k) * interval));
+        k++;
+      end
+    end
+    wait_idle();
+    if (backlog_max[0] > RX_BYTES) begin
+      $display("ERROR line rate not sustained: %0d bytes waiting at most", backlog_max[0]);
+      errors++;
+    end
+    $display("line rate: %0d packets of %0d bytes every %.1f cycles, at most %0d bytes waiting",
+             k, bytes, interval, backlog_max[0]);
+
+    // queue of packets all present at once
+    first_idx = taken_first.size();
+    for (int i = 0; i < nq; i++) begin
+      send(0, i % nflows, p + (2 + i / nflows) * NBF, 0, cycle);
+    end
+    wait_idle();
+    period = real'(taken_first[taken_first.size()-1] - taken_first[first_idx]) / real'(nq - 1);
+    $display("writer: %.1f cycles per packet of %0d bytes, port interval %.1f", period, bytes, interval);
+    if (period >= interval) begin
+      $display("ERROR writer slower than the port");
+      errors++;
+    end
+
+    while (reads_open > 0 || reader_next < p + (nq / nflows + 4) * NBF) @(posedge clk);
+  endtask
+
+  // MAIN
+  initial begin
+    string mode;
+    int bytes;
+    if (!$value$plusargs("MODE=%s", mode)) mode = "mix";
+    if (!$value$plusargs("PAYLOAD=%d", bytes)) bytes = 256;
+    void'($urandom(SEED));
+    for (int i = 0; i < 16; i++) begin
+      exp_ev[i] = 0;
+      got_ev[i] = 0;
+    end
+    backlog = '{0, 0};
+    backlog_max = '{0, 0};
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    if (mode == "rate") run_rate(bytes);
+    else run_mix();
+    reader_pause = 1'b1;
+    repeat (20) @(posedge clk);
+    while (reads_open > 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+
+    foreach (accepted[k]) begin
+      $display("ERROR accepted slot %0d never read", k);
+      errors++;
+      break;
+    end
+    $display("packets %0d, slots hit %0d, missed %0d", n_sent, hits, misses);
+    foreach (exp_ev[i]) begin
+      if (i == 0) continue;
+      if (exp_ev[i] != got_ev[i]) begin
+        $display("ERROR event code %0d: %0d counted, %0d expected", i, got_ev[i], exp_ev[i]);
+        errors++;
+      end else if (exp_ev[i] != 0) begin
+        $display("event code %0d: %0d", i, got_ev[i]);
+      end
+    end
+    if (errors == 0) $display("PASS");
+    else $display("FAIL (%0d errors)", errors);
+    $finish;
+  end
+
+  initial begin
+    #4000000;
+    $display("FAIL (timeout)");
+    $finish;
+  end
+
+endmodule
