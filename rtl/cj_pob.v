@@ -288,9 +288,12 @@ module cj_pob #(
   wire              wr_vrd_ctl;
   wire              wr_vwr_ctl;
   wire [VAL_AW-1:0] wr_vrd_addr;
-  wire [VAL_AW-1:0] wr_vwr_addr;
+  wire [      11:0] wr_vwr_addr;
   wire [       2:0] wr_vwr_data;
   wire [       2:0] wr_vrd_data;
+  wire [       3:0] wr_avw_req;
+  wire [      51:0] wr_avw_addr;
+  wire [       3:0] wr_avw_free;
 
   cj_pob_crd u_crd (
       .clk          (clk),
@@ -486,6 +489,9 @@ module cj_pob #(
       .wr_vwr_addr   (wr_vwr_addr),
       .wr_vwr_data   (wr_vwr_data),
       .wr_vwr_gnt    (wr_vwr_gnt),
+      .wr_avw_req    (wr_avw_req),
+      .wr_avw_addr   (wr_avw_addr),
+      .wr_avw_free   (wr_avw_free),
       .wr_bank_req   (wr_bank_req),
       .wr_bank_we    (wr_bank_we),
       .wr_bank_addr  (wr_bank_addr),
@@ -500,38 +506,53 @@ module cj_pob #(
   );
 
   // VALIDITY RAM
-  // The reader owns both ports when it needs them; the writer waits.
-  // Control slots live in the control reader's own validity RAMs
+  // Four banks by slot bits [1:0], so the writer can set four consecutive slots in a cycle.
+  // The reader owns a bank's ports when it needs them; the writer waits on that bank only.
+  // Control slots live in the control reader's own validity RAMs.
   wire              wr_ax_vrd_req = wr_vrd_req && !wr_vrd_ctl;
-  wire              wr_ax_vwr_req = wr_vwr_req && !wr_vwr_ctl;
   reg               wr_vrd_ctl_q;
-  wire              val_wen = clr_busy || rd_vwr_en || wr_ax_vwr_req;
-  wire [VAL_AW-1:0] val_waddr = clr_busy ? clr_addr : (rd_vwr_en ? rd_vwr_addr : wr_vwr_addr);
-  wire [       2:0] val_wdata = (clr_busy || rd_vwr_en) ? 3'b000 : wr_vwr_data;
+  reg  [       1:0] rd_vbank_q;
+  reg  [       1:0] wr_vbank_q;
+  wire [       2:0] val_rdata     [0:3];
 
   assign wr_cv_rd_req = wr_vrd_req && wr_vrd_ctl;
   assign wr_cv_wr_req = wr_vwr_req && wr_vwr_ctl;
-  assign wr_vrd_gnt   = wr_vrd_ctl ? wr_cv_rd_gnt : !rd_vrd_en;
-  assign wr_vwr_gnt   = wr_vwr_ctl ? wr_cv_wr_gnt : !clr_busy && !rd_vwr_en;
+  assign wr_vrd_gnt   = wr_vrd_ctl ? wr_cv_rd_gnt : !(rd_vrd_en && rd_vrd_addr[1:0] == wr_vrd_addr[1:0]);
+  assign wr_vwr_gnt   = wr_cv_wr_gnt;
 
   always @(posedge clk) begin
     wr_vrd_ctl_q <= wr_vrd_ctl;
+    rd_vbank_q   <= rd_vrd_addr[1:0];
+    wr_vbank_q   <= wr_vrd_addr[1:0];
   end
 
-  assign wr_vrd_data = wr_vrd_ctl_q ? cv_rdata : ax_vrd_data;
+  assign ax_vrd_data = val_rdata[rd_vbank_q];
+  assign wr_vrd_data = wr_vrd_ctl_q ? cv_rdata : val_rdata[wr_vbank_q];
 
-  cj_ram_dp #(
-      .DW(3),
-      .AW(VAL_AW)
-  ) u_val_ram (
-      .clk  (clk),
-      .wen  (val_wen),
-      .waddr(val_waddr),
-      .wdata(val_wdata),
-      .ren  (rd_vrd_en || wr_ax_vrd_req),
-      .raddr(rd_vrd_en ? rd_vrd_addr : wr_vrd_addr),
-      .rdata(ax_vrd_data)
-  );
+  genvar v;
+  generate
+    for (v = 0; v < 4; v = v + 1) begin : g_val
+      wire rd_here = rd_vrd_en && rd_vrd_addr[1:0] == v;
+      wire inv_here = rd_vwr_en && rd_vwr_addr[1:0] == v;
+      wire clr_here = clr_busy && clr_addr[1:0] == v;
+      wire wen = clr_here || inv_here || (wr_avw_req[v] && wr_avw_free[v]);
+
+      assign wr_avw_free[v] = !clr_busy && !inv_here;
+
+      cj_ram_dp #(
+          .DW(3),
+          .AW(VAL_AW - 2)
+      ) u_val_ram (
+          .clk  (clk),
+          .wen  (wen),
+          .waddr(clr_busy ? clr_addr[VAL_AW-1:2] : (inv_here ? rd_vwr_addr[VAL_AW-1:2] : wr_avw_addr[13*v+:13])),
+          .wdata((clr_busy || inv_here) ? 3'b000 : wr_vwr_data),
+          .ren  (rd_here || (wr_ax_vrd_req && wr_vrd_addr[1:0] == v)),
+          .raddr(rd_here ? rd_vrd_addr[VAL_AW-1:2] : wr_vrd_addr[VAL_AW-1:2]),
+          .rdata(val_rdata[v])
+      );
+    end
+  endgenerate
 
   // RING RAM BANKS
   // On each bank the read engine goes first unless the writer has lost there twice in a row.

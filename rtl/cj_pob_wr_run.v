@@ -42,9 +42,12 @@ module cj_pob_wr_run (
     output wire [ 10:0] cl_slots,
     output wire         wr_vwr_ctl,
     output wire         wr_vwr_req,
-    output wire [ 14:0] wr_vwr_addr,
+    output wire [ 11:0] wr_vwr_addr,
     output wire [  2:0] wr_vwr_data,
     input  wire         wr_vwr_gnt,
+    output wire [  3:0] wr_avw_req,
+    output wire [ 51:0] wr_avw_addr,
+    input  wire [  3:0] wr_avw_free,
     output wire [  1:0] wr_bank_req,
     output wire [  1:0] wr_bank_we,
     output wire [ 23:0] wr_bank_addr,
@@ -66,6 +69,7 @@ module cj_pob_wr_run (
   localparam WQ_D = 8;  // three words in the staging pipeline and five to ride out bank conflicts
   localparam WQ_AW = 3;
   localparam CNT_W = 14;  // queue push and retire counts, wide enough for any run
+  localparam VAL_LANES = 4;
 
   reg  [ ST_W-1:0] st_state;
 
@@ -155,7 +159,7 @@ module cj_pob_wr_run (
   reg  [      8:0] cl_n;
   reg  [      8:0] cl_vbase;
   reg  [     15:0] cl_nc;
-  reg  [      8:0] cl_vi;
+  reg  [      8:0] cl_vi;  // slots of the run passed
   reg  [      9:0] cl_vslot;
   reg  [     18:0] cl_vend;
 
@@ -518,17 +522,50 @@ module cj_pob_wr_run (
   assign wr_bank_wdata = {bk_data1, bk_data0};
 
   // CLOSE
-  // A run goes to the close stage as soon as it is free, also in mid-stream
+  // A run goes to the close stage as soon as it is free, also in mid-stream. AxC slots are
+  // set up to four per cycle, one per validity bank (slot bits [1:0]); control slots one per cycle.
   wire [CNT_W-1:0] cl_done_words = wq_retired - cl_base;  // negative while older runs retire
-  wire [     12:0] v_word = cl_vend[18:6] - cl_w0;
-  wire             v_ready = !cl_done_words[CNT_W-1] && {1'b0, v_word} < cl_done_words;
-  wire             v_eligible = cl_busy_q && cl_vi != cl_n && v_ready;
-  wire             v_skip = cl_vbase + cl_vi >= cl_vcount_q;
-  wire             v_step = v_eligible && (v_skip || wr_vwr_gnt);
-  wire             cl_free = !cl_busy_q;
+  wire [     18:0] cl_nc19 = {3'd0, cl_nc};
+  wire [     18:0] cl_vend_k[0:VAL_LANES];
+  wire [VAL_LANES-1:0] v_ok;  // slot k of the cursor may be passed this cycle
+  wire [VAL_LANES-1:0] v_adv;  // prefix of passable slots
+  wire [VAL_LANES-1:0] v_set;  // slot k is written this cycle
+  wire [VAL_LANES-1:0] v_skip;
+  reg  [      2:0] v_count;
+  integer          vk;
 
-  assign cl_take = cl_free && st_acc && !run_inc &&
+  assign cl_take = !cl_busy_q && st_acc && !run_inc &&
                    (st_state == S_HEAD || st_state == S_STREAM || st_state == S_END);
+
+  assign cl_vend_k[0] = cl_vend;
+  genvar lane;
+  generate
+    for (lane = 0; lane < VAL_LANES; lane = lane + 1) begin : g_lane
+      wire [ 8:0] idx = cl_vi + lane;
+      wire [12:0] word = cl_vend_k[lane][18:6] - cl_w0;
+      wire        ready = !cl_done_words[CNT_W-1] && {1'b0, word} < cl_done_words;
+      wire [ 1:0] bank = cl_vslot[1:0] + lane;
+      wire        free = cl_ctl ? wr_vwr_gnt : wr_avw_free[bank];
+
+      assign cl_vend_k[lane+1] = cl_vend_k[lane] + cl_nc19;
+      assign v_skip[lane] = cl_vbase + idx >= cl_vcount_q;
+      assign v_ok[lane] = cl_busy_q && idx < cl_n && ready && (v_skip[lane] || free) &&
+                          (lane == 0 || !cl_ctl);
+      if (lane == 0) begin : g_first
+        assign v_adv[lane] = v_ok[lane];
+      end else begin : g_next
+        assign v_adv[lane] = v_ok[lane] && v_adv[lane-1];
+      end
+      assign v_set[lane] = v_adv[lane] && !v_skip[lane];
+    end
+  endgenerate
+
+  always @(*) begin
+    v_count = 3'd0;
+    for (vk = 0; vk < VAL_LANES; vk = vk + 1) begin
+      v_count = v_count + {2'd0, v_adv[vk]};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -538,11 +575,11 @@ module cj_pob_wr_run (
       if (cl_take) begin
         cl_busy_q <= 1'b1;
         cl_vi     <= 9'd0;
-      end else if (cl_busy_q && (cl_vi == cl_n || (v_step && cl_vi + 9'd1 == cl_n))) begin
-        cl_busy_q <= 1'b0;
-      end
-      if (!cl_take && v_step) begin
-        cl_vi <= cl_vi + 9'd1;
+      end else begin
+        if (cl_busy_q && cl_vi + {6'd0, v_count} == cl_n) begin
+          cl_busy_q <= 1'b0;
+        end
+        cl_vi <= cl_vi + {6'd0, v_count};
       end
     end
   end
@@ -564,17 +601,31 @@ module cj_pob_wr_run (
       cl_nc       <= st_nc;
       cl_vslot    <= run_slot;
       cl_vend     <= run_b + {3'd0, st_vlen} - 19'd1;
-    end else if (v_step) begin
-      cl_vslot <= cl_vslot + 10'd1;
-      cl_vend  <= cl_vend + {3'd0, cl_nc};
+    end else begin
+      cl_vslot <= cl_vslot + {7'd0, v_count};
+      cl_vend  <= cl_vend_k[v_count];
     end
   end
 
-  // Control slots are addressed {flow, segment, slot}
-  assign wr_vwr_ctl = cl_ctl;
-  assign wr_vwr_req = v_eligible && !v_skip;
-  assign wr_vwr_addr = cl_ctl ? {3'd0, cl_flow_q[0], cl_seg_q, cl_vslot[7:0]} : {cl_flow_q[4:0], cl_vslot};
+  // Control slots are addressed {flow, segment, slot} in the control reader's RAMs
+  assign wr_vwr_ctl  = cl_ctl;
+  assign wr_vwr_req  = cl_ctl && v_set[0];
+  assign wr_vwr_addr = {cl_flow_q[0], cl_seg_q, cl_vslot[7:0]};
   assign wr_vwr_data = {1'b1, cl_lap};
+
+  // AxC slot writes by bank, address {flow, slot} without the bank bits
+  generate
+    for (lane = 0; lane < VAL_LANES; lane = lane + 1) begin : g_bank_req
+      wire [1:0] k = lane[1:0] - cl_vslot[1:0];  // cursor lane that lands in this bank
+      // the low slot bits are the bank itself
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [9:0] slot = cl_vslot + {8'd0, k};
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [7:0] row = slot[9:2];
+      assign wr_avw_req[lane] = !cl_ctl && v_set[k];
+      assign wr_avw_addr[13*lane+:13] = {cl_flow_q[4:0], row};
+    end
+  endgenerate
 
   // PACKETS IN FLIGHT
   assign run_busy = st_acc;

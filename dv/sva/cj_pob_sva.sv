@@ -94,7 +94,12 @@ module cj_pob_sva (
     input logic        wr_cv_wr_gnt,
     input logic        wr_cv_wr_par,
     input logic        wr_vwr_ctl,
-    input logic        wr_vrd_ctl
+    input logic        wr_vrd_ctl,
+    input logic [ 3:0] wr_avw_req,
+    input logic [ 3:0] wr_avw_free,
+    input logic [14:0] rd_vwr_addr,
+    input logic [14:0] rd_vrd_addr,
+    input logic [14:0] wr_vrd_addr
 );
 
   localparam logic [3:0] WR_S_VRD = 4'd6;  // state encoding of cj_pob_wr
@@ -263,10 +268,14 @@ module cj_pob_sva (
   // A same-cycle read of a slot being validated returns the old entry; the reader's invalidate follows.
   // Control slots sit in the control reader's own RAMs, so only AxC writes share the port.
   a_val_write_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_vwr_en && wr_vwr_req && !wr_vwr_ctl && wr_vwr_gnt));
+  assert property (@(posedge clk) disable iff (!rst_n) rd_vwr_en |-> !(wr_avw_req[rd_vwr_addr[1:0]] && wr_avw_free[rd_vwr_addr[1:0]]));
+
+  a_val_write_ctl_only :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_vwr_req |-> wr_vwr_ctl);
 
   a_val_read_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_vrd_en && wr_vrd_req && !wr_vrd_ctl && wr_vrd_gnt));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(rd_vrd_en && wr_vrd_req && !wr_vrd_ctl && wr_vrd_gnt && rd_vrd_addr[1:0] == wr_vrd_addr[1:0]));
 
   // ANSWERS
   // Every accepted AxC request is answered once, in order, and no answer comes without one.
@@ -390,5 +399,10 @@ bind cj_pob cj_pob_sva u_pob_sva (
     .wr_cv_wr_gnt     (wr_cv_wr_gnt),
     .wr_cv_wr_par     (wr_vwr_addr[8]),
     .wr_vwr_ctl       (wr_vwr_ctl),
-    .wr_vrd_ctl       (wr_vrd_ctl)
+    .wr_vrd_ctl       (wr_vrd_ctl),
+    .wr_avw_req       (wr_avw_req),
+    .wr_avw_free      (wr_avw_free),
+    .rd_vwr_addr      (rd_vwr_addr),
+    .rd_vrd_addr      (rd_vrd_addr),
+    .wr_vrd_addr      (wr_vrd_addr)
 );

@@ -9,10 +9,9 @@ module tb_pob;
 
   localparam int LINK = 1;
   localparam int SEED = 20261220;
-  localparam int NFLOW = 12;  // local AxC flows with a table entry
+  localparam int NFLOW = 32;  // local AxC flows with a table entry
   localparam int EDGE_FLOW = 10;  // only written by the window edge cases
   localparam int OFF_FLOW = 11;  // disabled container
-  localparam int NBF = 8;
   localparam int RX_BYTES = 4096;  // receive buffer of one port
   localparam int WIRE_EXTRA = 48;  // header, FCS, preamble and gap bytes per packet
   localparam real CYC_PER_BYTE = 8.0 / 25.0e9 * 575.0e6;
@@ -146,6 +145,7 @@ module tb_pob;
   int nflows;  // traffic flows 0 .. nflows-1
   int nread;  // flows the reader asks for at every position
   int win = 200;
+  int nbf = 8;
   int delay = 180;  // reader lag behind the source in basic frames
   real tbf;  // cycles per basic frame of the source and the reader
   real gap;  // cycles between packets at port rate
@@ -176,7 +176,7 @@ module tb_pob;
       errors++;
     end
     lcfg = '0;
-    lcfg[CJ_LC_NBF_M1_LSB+:8] = NBF - 1;
+    lcfg[CJ_LC_NBF_M1_LSB+:8] = nbf - 1;
     lcfg[CJ_LC_WIN_M1_LSB+:10] = 10'(win - 1);
   endtask
 
@@ -192,7 +192,7 @@ module tb_pob;
   endfunction
 
   function automatic int payload_bytes(int c);
-    return (NBF * nc[c] + 7) / 8;
+    return (nbf * nc[c] + 7) / 8;
   endfunction
 
   // READER
@@ -264,13 +264,13 @@ module tb_pob;
       if (sched > reach) reach = sched;
     end
     ahead = longint'(k.pos) - reach;
-    if (!exact && d <= CJ_POS_HALF && (ahead < 1 || (d + NBF > win && ahead + NBF <= win))) begin
+    if (!exact && d <= CJ_POS_HALF && (ahead < 1 || (d + nbf > win && ahead + nbf <= win))) begin
       $display("ERROR stimulus: flow %0d position %0d too near a window edge (f %0d)", k.flow, k.pos, f);
       errors++;
     end
     if (!enabled[k.flow]) return CJ_FEV_EARLY;
     if (d == 0 || d > CJ_POS_HALF) return CJ_FEV_LATE;
-    if (d + NBF > win) return CJ_FEV_EARLY;
+    if (d + nbf > win) return CJ_FEV_EARLY;
     if (accepted.exists(key(k.flow, k.pos))) return CJ_FEV_DUP;
     return 0;
   endfunction
@@ -320,7 +320,7 @@ module tb_pob;
           for (int b = 0; b < 8; b++) begin
             automatic int i = (word_idx * 8 + j) * 8 + (7 - b);
             automatic int slot = i / nc[k.flow];
-            if (word_idx * 8 + j < nbytes && slot < NBF) begin
+            if (word_idx * 8 + j < nbytes && slot < nbf) begin
               pw_data[g][8*j+b] = slot_bit(k.flow, pos_mod(k.pos + slot), i % nc[k.flow], k.variant);
             end
           end
@@ -346,7 +346,7 @@ module tb_pob;
       exp_ev[k.outcome]++;
       if (k.outcome == 0) accepted[key(k.flow, k.pos)] = k.variant;
       if (k.outcome == 0) begin
-        for (int s = 1; s < NBF; s++) accepted[key(k.flow, pos_mod(k.pos + s))] = k.variant;
+        for (int s = 1; s < nbf; s++) accepted[key(k.flow, pos_mod(k.pos + s))] = k.variant;
       end
     end
   end
@@ -422,13 +422,13 @@ module tb_pob;
   end
 
   // TRAFFIC
-  // The source makes flow c's packet at position p once basic frame p + NBF - 1 is in,
-  // packets of all flows in turn, one every tbf * NBF / nflows cycles.
+  // The source makes flow c's packet at position p once basic frame p + nbf - 1 is in,
+  // packets of all flows in turn, one every tbf * nbf / nflows cycles.
   longint src_t0;
   int src_p0;
 
   function automatic longint made_at(int p);
-    return src_t0 + longint'(real'(p - src_p0 + NBF) * tbf);
+    return src_t0 + longint'(real'(p - src_p0 + nbf) * tbf);
   endfunction
 
   task automatic wait_idle();
@@ -463,10 +463,11 @@ module tb_pob;
     int f;
 
     nflows = 10;
-    nread = NFLOW;
+    nread = 12;
     for (int c = 0; c < NFLOW; c++) begin
       nc[c] = (c % 2 == 0) ? 256 : 248;
-      enabled[c] = c != OFF_FLOW;
+      enabled[c] = c < nread && c != OFF_FLOW;
+      if (c >= nread) nc[c] = 64;
     end
     nc[EDGE_FLOW] = 64;
     nc[OFF_FLOW] = 64;
@@ -476,11 +477,11 @@ module tb_pob;
 
     // steady 10 Gb/s, flows alternate between ports, duplicates back to back
     n = 0;
-    for (p = 1000; p < 1000 + 40 * NBF; p += NBF) begin
+    for (p = 1000; p < 1000 + 40 * nbf; p += nbf) begin
       for (int c = 0; c < nflows; c++) begin
-        send(c % 2, c, p, 0, made_at(p) + longint'(real'(c) * tbf * NBF / nflows));
-        if (n % 7 == 3) send(c % 2, c, p, 1, made_at(p) + longint'(real'(c) * tbf * NBF / nflows));
-        if (n % 11 == 5) send(1 - c % 2, c, p, 2, made_at(p) + longint'(real'(c) * tbf * NBF / nflows));
+        send(c % 2, c, p, 0, made_at(p) + longint'(real'(c) * tbf * nbf / nflows));
+        if (n % 7 == 3) send(c % 2, c, p, 1, made_at(p) + longint'(real'(c) * tbf * nbf / nflows));
+        if (n % 11 == 5) send(1 - c % 2, c, p, 2, made_at(p) + longint'(real'(c) * tbf * nbf / nflows));
         n++;
       end
     end
@@ -489,10 +490,10 @@ module tb_pob;
     hold_from = made_at(p);
     release_at = hold_from + HOLD_CYCLES;
     last_at = release_at;
-    for (; p < 1000 + 120 * NBF; p += NBF) begin
+    for (; p < 1000 + 120 * nbf; p += nbf) begin
       for (int c = 0; c < nflows; c++) begin
         longint at;
-        at = made_at(p) + longint'(real'(c) * tbf * NBF / nflows);
+        at = made_at(p) + longint'(real'(c) * tbf * nbf / nflows);
         if (at < release_at) at = release_at;
         if (at < last_at) at = last_at;
         last_at = at + longint'(real'(payload_bytes(c) + WIRE_EXTRA) * CYC_PER_BYTE + 0.999);
@@ -517,9 +518,9 @@ module tb_pob;
     send(0, EDGE_FLOW, f + 1, 0, cycle);
     send(0, EDGE_FLOW, f + 1, 1, cycle);
     send(1, EDGE_FLOW, f + 1, 2, cycle);
-    send(0, EDGE_FLOW, f + 1 + NBF, 0, cycle);
-    send(1, EDGE_FLOW, f + win - NBF, 0, cycle);
-    send(0, EDGE_FLOW, f + win - NBF + 1, 0, cycle);
+    send(0, EDGE_FLOW, f + 1 + nbf, 0, cycle);
+    send(1, EDGE_FLOW, f + win - nbf, 0, cycle);
+    send(0, EDGE_FLOW, f + win - nbf + 1, 0, cycle);
     send(1, OFF_FLOW, f + 20, 0, cycle);
     wait_idle();
     predict = 1'b1;
@@ -562,16 +563,16 @@ module tb_pob;
     nread = nflows;
     delay = 40;
     interval = real'(bytes + WIRE_EXTRA) * CYC_PER_BYTE;
-    tbf = interval * nflows / NBF;
+    tbf = interval * nflows / nbf;
     configure();
     start(2000);
 
     // line rate
     k = 0;
     at = made_at(2000);
-    for (p = 2000; p < 2000 + 48 * NBF; p += NBF) begin
+    for (p = 2000; p < 2000 + 48 * nbf; p += nbf) begin
       for (int c = 0; c < nflows; c++) begin
-        send(0, c, p, 0, src_t0 + longint'(real'(NBF) * tbf + real'(k) * interval));
+        send(0, c, p, 0, src_t0 + longint'(real'(nbf) * tbf + real'(k) * interval));
         k++;
       end
     end
@@ -586,7 +587,7 @@ module tb_pob;
     // queue of packets all present at once
     first_idx = taken_first.size();
     for (int i = 0; i < nq; i++) begin
-      send(0, i % nflows, p + (2 + i / nflows) * NBF, 0, cycle);
+      send(0, i % nflows, p + (2 + i / nflows) * nbf, 0, cycle);
     end
     wait_idle();
     period = real'(taken_first[taken_first.size()-1] - taken_first[first_idx]) / real'(nq - 1);
@@ -596,7 +597,60 @@ module tb_pob;
       errors++;
     end
 
-    while (reads_open > 0 || reader_next < p + (nq / nflows + 4) * NBF) @(posedge clk);
+    while (reads_open > 0 || reader_next < p + (nq / nflows + 4) * nbf) @(posedge clk);
+  endtask
+
+  // MANY SLOTS PER PACKET
+  // Packets of 128 slots of 16 bits from 30 flows close together and arrive back to back,
+  // in the last round all at once.
+  task automatic run_slots();
+    int p;
+    longint at;
+    longint last_at;
+    real interval;
+    real period;
+    longint paced_max;
+
+    nflows = 30;
+    nread = 30;
+    nbf = 128;
+    win = 300;
+    delay = 200;
+    for (int c = 0; c < NFLOW; c++) begin
+      nc[c] = 16;
+      enabled[c] = c < nflows;
+    end
+    interval = real'(payload_bytes(0) + WIRE_EXTRA) * CYC_PER_BYTE;
+    tbf = 150.0;
+    configure();
+    start(3000);
+
+    last_at = 0;
+    for (p = 3000; p < 3000 + 3 * nbf; p += nbf) begin
+      for (int c = 0; c < nflows; c++) begin
+        // the last round is queued at once to show the writer period
+        at = made_at(p);
+        if (at < last_at && p < 3000 + 2 * nbf) at = last_at;
+        last_at = at + longint'(interval + 0.999);
+        send(0, c, p, 0, at);
+      end
+    end
+    while (cycle < made_at(3000 + 2 * nbf) - 1) @(posedge clk);
+    paced_max = backlog_max[0];
+    wait_idle();
+    if (paced_max > RX_BYTES) begin
+      $display("ERROR line rate not sustained: %0d bytes waiting at most", paced_max);
+      errors++;
+    end
+    // period over the queued round
+    period = real'(taken_first[taken_first.size()-1] - taken_first[taken_first.size()-nflows]) / real'(nflows - 1);
+    $display("slots: packets of %0d slots every %.1f cycles, at most %0d bytes waiting, writer %.1f cycles per packet",
+             nbf, interval, paced_max, period);
+    if (period >= interval) begin
+      $display("ERROR writer slower than the port");
+      errors++;
+    end
+    while (reads_open > 0 || reader_next < p + nbf) @(posedge clk);
   endtask
 
   // MAIN
@@ -615,6 +669,7 @@ module tb_pob;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     if (mode == "rate") run_rate(bytes);
+    else if (mode == "slots") run_slots();
     else run_mix();
     reader_pause = 1'b1;
     repeat (20) @(posedge clk);
