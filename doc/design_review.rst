@@ -149,3 +149,47 @@ known-issues list names every one that fails.
      - Not fixed yet. The guard band holds long frames; placing phases so
        that links sharing a port leave a common gap is open.
      - Latency test with live control flows (not written yet)
+   * - 20
+     - Pipelined writer: 32 containers of N_c 16 with N_bf 128 close together
+       and arrive back to back at 55.9 cycles; one slot write per cycle
+       needs 163 cycles per packet and the 4 KB receive buffer overflows.
+     - high
+     - The validity RAM is four banks by slot, and the close stage sets up
+       to four slots per cycle. The remaining limit (about 200 slots per
+       256-byte packet) is a known limit.
+     - ``unit_pob_slots``
+   * - 21
+     - Pipelined writer: the hand-over was stated two ways, and a run that
+       waited for the close stage was in neither stage the duplicate
+       compare looks at, so a copy of it was accepted uncounted.
+     - medium
+     - One rule: a run enters the close stage as soon as it is free, and
+       the stream stage takes the next run only after the current one is
+       in the close stage. The pipeline model uses the same rule.
+     - ``pob_pipe`` (``make model``), ``unit_pob``
+   * - 22
+     - Pipelined writer: entries of the previous run still queued were
+       counted as written words of the next run, so a slot could be set
+       valid before its words were written.
+     - medium
+     - The run records the queue pushes before its first word and counts
+       only retirements past that number.
+     - ``pob_pipe`` (entries tagged by run), ``unit_pob_slots``,
+       ``unit_pob_rate256``, ``a_write_once`` in ``cj_pob_sva``
+   * - 23
+     - Pipelined writer: a packet decided before the reader fetches its
+       position and written after it is neither late nor a duplicate, and
+       the interface still said writer and reader never meet on a slot.
+     - low
+     - The interface gives the outcome (accepted, the position counted lost
+       and never played) and the bound from arrival to decision.
+     - Not written yet; the unit testbench refuses stimulus inside that
+       bound
+   * - 24
+     - Pipelined writer: the time from decision to last validity write was
+       given as 400 cycles, which does not hold for large N_bf, and D = 2
+       is not a legal window.
+     - low
+     - The bound is stated as two runs with their close against 2D, with
+       the smallest window D = 3.
+     - None, arithmetic in the playout chapter

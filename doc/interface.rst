@@ -401,8 +401,8 @@ dropped and counted. Control flows follow the same rules per hyperframe.
 Playout rate. Each link's playout buffer takes packets of one link at one
 port's line rate, back to back, with payloads of 256 bytes or more and with
 the reader running, so a burst released at port rate is not dropped for the
-playout buffer's sake. A packet with more slots than about 44 is written at
-one slot per cycle and can fall behind a port.
+playout buffer's sake. A packet with more than about 200 slots is written
+at four slots per cycle and can fall behind a port.
 
 Playout. The reader takes every basic frame and control word when its egress
 label comes up. Data that is missing is played as zeros and counted once as
@@ -469,8 +469,13 @@ Requests that meet
    * - two packets whose data share one 64-bit word of the playout RAM
      - both keep all of their bits, in either order
    * - playout writer and reader on one slot
-     - the reader takes a slot only when its position is at most f, and the
-       writer only writes positions after f, so they never meet on a slot
+     - a packet is judged against f when it is decided, at most the stream
+       and close of the packet before it plus ten cycles after its last word
+       reaches the playout buffer (about 300 cycles at 1500 bytes); if the
+       reader fetches one of its positions between the decision and the
+       packet's last validity write, the packet is accepted (not counted
+       late), that position is played as zeros and counted lost, and the
+       packet's data for it is never played
    * - APB write and commit on one table
      - while a commit of the link is under way its pending bank is locked and
        the write ends with ``pslverr``; a write before the commit is in the

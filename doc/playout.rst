@@ -19,7 +19,8 @@ Memories
      - two ``cj_ram_sp`` banks of 4096 x 64 bits, word ``a`` in bank ``a[0]``
      - writer (writes, edge reads), read engine
    * - Validity RAM
-     - ``cj_ram_dp``, 32 flows x 1024 slots x {valid, lap[1:0]}
+     - four ``cj_ram_dp`` banks by slot bits [1:0], together 32 flows x 1024
+       slots x {valid, lap[1:0]}
      - reader (read, invalidate), writer (duplicate check, set)
    * - Segment validity RAMs
      - two ``cj_ram_dp`` of 2048 x {valid, lap[1:0]}, even and odd segments,
@@ -73,11 +74,13 @@ one run of a packet) at a time:
   last read.
 - Close. It sets the slots of a run valid as its words are written.
 
-A packet moves from decision to stream when the stream stage has pushed the
-last word of the previous run, and a run moves from stream to close when its
-last word has been pushed and the close stage is free. So one packet is
-decided while the previous one streams, and the validity writes of one run
-overlap the edge reads and the stream of the next.
+A run enters the close stage as soon as the close stage is free, which is
+usually while it still streams. The stream stage takes the next run (the
+second run of the same packet, or the next packet) only after the current
+run has pushed its last word and has entered the close stage. So one packet
+is decided while the previous one streams, the validity writes of one run
+overlap the stream of the next, and every accepted run is always in the
+stream stage, the close stage or both.
 
 Decision
 ~~~~~~~~
@@ -98,8 +101,9 @@ Decision
    ``s0 + (R - t0)`` below ``c`` on lap ``l + 1``, where ``t0``, ``l`` and
    ``c`` are the first slot, lap and valid slot count of the other packet
    and R the ring size in slots.
-6. It computes the geometry of the first run (bit address, words, shift,
-   edge masks) for the stream stage.
+6. It computes the first run length and the slot offset of the packet. The
+   stream stage turns them into bit address, words, shift and edge masks in
+   three cycles when it takes the run.
 
 The validity read cannot see slots that an earlier packet has accepted but
 not yet set, because slots are set only after their words are written. The
@@ -137,9 +141,11 @@ the parser can fill it again while the writer still merges and writes.
 Write queue
 ~~~~~~~~~~~
 
-The write queue holds four words in push order, each with its address and
-bank (address bit 0). In a cycle the two oldest entries can be written,
-each in its own bank:
+The write queue holds eight words in push order, each with its address and
+bank (address bit 0). Three of them cover the words in flight between the
+staging read and the push, and the other five ride out cycles in which the
+reader holds a bank. In a cycle the two oldest entries can be written, each
+in its own bank:
 
 - the oldest when its bank is granted;
 - the second when it lies in the other bank and that bank is granted,
@@ -156,18 +162,28 @@ Close
 ~~~~~
 
 A slot is set valid with its lap only after every word up to the one holding
-its last bit has been written. The close stage counts the queue entries that
-have left since the run pushed its first word, which gives the written
-prefix of the run. Slots of an old-bank packet at or after the activation
-position are written but left invalid. Runs are closed in order, one at a
-time. If the close stage is still busy when the stream stage pushes its
-last word, the stream stage waits.
+its last bit has been written. When the stream stage sets up a run it
+records the number of queue pushes so far (all of them belong to earlier
+runs). Entries leave the queue in order, so the entries that have left
+beyond that number are the written prefix of the run. Entries of the
+previous run that are still queued are therefore never counted for the new
+run. Slots of an old-bank packet at or after the activation position are
+written but left invalid. Runs are closed in order, one at a time.
+
+The AxC validity RAM has four banks by slot bits [1:0], so the close stage
+sets up to four consecutive slots of a run in one cycle, one per bank. A
+bank in which the reader invalidates in that cycle is skipped, and the
+cursor stops at the first slot it cannot pass. Control slots are set one
+per cycle in the control reader's RAMs.
 
 Arbitration with the reader
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The read engine issues at most one RAM read per cycle, so at least one bank
-is free for the writer in every cycle. On a bank that both want, the read
+is free for the writer in every cycle. The same holds for the validity
+banks. The reader reads and invalidates one slot per cycle, and the
+writer's duplicate read and its slot writes wait only on the bank the
+reader uses in that cycle. On a bank that both want, the read
 engine goes first and the writer wins after losing twice in a row on that
 bank. The writer never has two operations on one bank in a cycle, and its
 queue writes go ahead of its edge reads.
@@ -182,14 +198,15 @@ needs, per packet:
 
 - stream: ``ceil(n/8) + 1`` ring words and one more staging read when the
   shift needs the previous payload word;
-- between two runs: about five cycles (last push, edge reads, read data,
-  first staging read and two cycles of alignment);
-- decision: about ten cycles, hidden behind the previous stream.
+- between two runs: about eight cycles (three to push the last word, three
+  to set up the run, the edge reads and their data);
+- decision: about ten cycles, hidden behind the previous stream;
+- close: ``N_bf / 4`` cycles or more, hidden behind the next stream.
 
 With a backlog the next buffer is filled while the current one streams.
 The parser fills a buffer at one word per cycle after its release, and the
 decision then needs about ten cycles, so the period is the larger of the
-stream with its gap and the refill with its decision:
+stream with its gap, the refill with its decision and the close:
 
 .. list-table::
    :header-rows: 1
@@ -201,14 +218,34 @@ stream with its gap and the refill with its decision:
      - Writer period
    * - 256 bytes
      - 304 x 0.184 = 55.9 cycles
-     - 34 + 5 = 39 cycles
+     - 34 + 8 = 42 cycles
      - 32 + 2 + 10 = 44 cycles
      - about 44 cycles
    * - 1500 bytes
      - 1548 x 0.184 = 284.8 cycles
-     - 190 + 5 = 195 cycles
+     - 190 + 8 = 198 cycles
      - 188 + 2 + 10 = 200 cycles
      - about 200 cycles
+
+The unit testbench measures the period with a queue of packets present at
+once and the reader running (``unit_pob_rate256``, ``unit_pob_rate1500``,
+``unit_pob_slots``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Packets
+     - Arrival interval
+     - Measured period
+   * - 256 and 248 bytes, N_bf 8, ten flows
+     - 55.9 cycles
+     - 40.4 cycles
+   * - 1500 bytes, N_bf 8, one flow
+     - 284.8 cycles
+     - 198.9 cycles
+   * - 256 bytes, N_bf 128 (N_c 16), thirty flows
+     - 55.9 cycles
+     - 49.7 cycles
 
 The one-packet-at-a-time writer took about 61 cycles at 256 bytes. After a
 40 us hold of a 10 Gb/s link the burst arrives at port rate (one packet
@@ -221,11 +258,12 @@ per container and request, 32 containers, one basic frame every 149.7
 cycles). The writer needs one word per cycle while streaming and two edge
 reads per run. Together this is below the two bank accesses per cycle.
 
-The validity write port is the other limit. The reader invalidates one slot
-per container and basic frame (about 0.21 per cycle for 32 containers) and
-goes first, and the writer sets one slot per cycle. A packet therefore
-needs at least N_bf cycles of close, overlapped with the next stream, and a
-256-byte packet keeps up with the port for N_bf up to about 44.
+The validity write ports are the other limit. The reader invalidates one
+slot per container and basic frame (about 0.21 per cycle for 32 containers)
+in one bank and goes first there, and the close sets up to four slots per
+cycle. A packet therefore needs at least ``N_bf / 3.8`` cycles of close,
+overlapped with the next stream, and a 256-byte packet keeps up with the
+port for N_bf up to about 200.
 
 Rules kept
 ~~~~~~~~~~
@@ -234,9 +272,14 @@ The window test, the lap-tagged validity, the duplicate test, the event
 codes, the bank choice per packet and the invalidation on read are the same
 as before the pipeline. The writer still finishes a packet within 2D basic
 frames of its snapshot. From its decision to its last validity write a
-packet waits for at most the previous run and its own, which is about 400
-cycles at 1500 bytes, well inside the 600 cycles of the smallest useful
-window (D = 2).
+packet waits for at most the previous run with its close and then its own
+run and close, about ``2 * (ceil(n/8) + 10 + N_bf/3.8)`` cycles. The window
+is at least ``N_bf + 2`` basic frames, so 2D is at least 6 basic frames
+(898 cycles) and grows with N_bf. The largest case is a 1500-byte packet
+with N_bf 255 (N_c 47): ``2 * (188 + 10 + 67) = 530`` cycles against 2D of
+at least 257 x 2 x 149.7 cycles. With N_bf 3 (the smallest for 1500 bytes,
+N_c being at most 4095) it is about 400 cycles against 2D of at least 10
+basic frames (1497 cycles).
 
 We pipelined the writer because a writer that takes one packet at a time
 cannot keep up with one port's line rate, and the requirements ask for no
@@ -327,9 +370,9 @@ Arbitration
    * - Ring bank (each)
      - read engine first; the writer wins after losing twice in a row on
        that bank; writer queue writes ahead of writer edge reads
-   * - Validity write port
+   * - Validity write port (each bank)
      - reset sweep, reader invalidate, writer
-   * - Validity read port
+   * - Validity read port (each bank)
      - reader, writer
    * - Segment validity write ports
      - reset sweep, control reader invalidate, writer
@@ -392,8 +435,11 @@ the issue slot at random, the writer's two-refusal priority per bank, and
 the hold on a new position. Slots are half a word and the ring ends
 mid-word, so every packet merges edges and wrapping packets write the same
 word twice. It checks the played data, that no write changes a slot the
-reader still owes, that the half word past the ring end is kept, and that the
-writer and the reader always finish (liveness).
+reader still owes, that the half word past the ring end is kept, that no
+packet is accepted whose first slot is already held by an accepted packet
+(a ghost map of held slots), and that the writer and the reader always
+finish (liveness). Packets are offered at the first grid position at or
+after ``f - 1`` and the next one.
 
 .. list-table::
    :header-rows: 1
@@ -407,10 +453,22 @@ writer and the reader always finish (liveness).
    * - ``pob_msgs`` (N_bf 1)
      - 45,594
      - under 1 s
+   * - ``pob_pipe`` (P 12, two threads)
+     - 672,694
+     - 128 s
 
-Left out: banks, several flows and the control flows in the pipeline model,
-restarts of the window in both models, and positions wrapping at P (the
-environment keeps every difference inside half of the modulus). VSD and
+Left out: several flows, the control flows, the validity banks and the
+old-bank cut in the pipeline model, restarts of the window in both models,
+and positions wrapping at P (the environment keeps every difference inside
+half of the modulus). The pipeline model was cut to positions modulo 12 and
+two offered packets per cycle, because with 16 positions and three
+candidates it ran past five minutes (over 6.5 million states). Its write
+queue holds two entries, and its queue writes go ahead of the edge read on
+a bank, so an edge read there never passes a queued write to its word. A
+copy of the model without forwarding also passes, so there the forwarding
+only saves cycles. In the RTL queue of eight entries a queued write to the
+edge word can sit behind the two oldest, and forwarding is what keeps the
+merge right. That case is covered by simulation only. VSD and
 Ctrl_AxC are not modelled in either model. Their window, lap and
 invalidation rules are those of the AxC flows per hyperframe, but the
 segment validity and the invalidation on the last byte are checked only by
@@ -437,6 +495,11 @@ Findings and decisions
 - The hold on a new position is not needed at the model's queue depth of
   two or three, because the writer's decision takes longer than the queue
   drains. The RTL queue holds up to 156 RAM reads, so we keep it.
+- With the writer pipelined, a copy of a packet decided while the first
+  copy streams reads its first slot as invalid. The pipeline model without
+  the slot compare accepts it at once (715 states), and the compare
+  against the stream and close stages closes it. The unit testbench sends
+  such copies back to back on one port and on both ports.
 
 Known limits
 ------------
@@ -447,6 +510,7 @@ Known limits
   the slot arrives in between.
 - The control window does not follow a change of RING_HF between banks.
 - The payload length is not checked against N_bf x N_c.
-- A packet with more than about 44 slots cannot keep up with a port at
-  256-byte payloads, because the writer sets one slot per cycle.
+- A packet with more than about 200 slots (N_c below about 10 bits at
+  256-byte payloads) cannot keep up with a port, because the writer sets at
+  most four slots per cycle.
 - The window does not follow a change of D between banks.
