@@ -37,6 +37,13 @@ Memories
 The validity RAMs are swept to zero after reset (32768 cycles). All three
 input ports hold ready low until the sweep ends.
 
+``cj_pob`` takes three size parameters, at full size by default: FLOW_AW
+(AxC flows with validity, 5), SLOT_AW (validity slots per flow, 10) and
+RING_AW (ring RAM words, 13). Proofs can run at reduced sizes from the same
+RTL. A reduced size keeps the low bits of flow, slot and word address, so
+the configuration must stay inside it. The sweep then covers at least the
+2048 entries of the control validity RAMs.
+
 Rings and slots
 ---------------
 
@@ -455,7 +462,7 @@ after ``f - 1`` and the next one.
      - under 1 s
    * - ``pob_pipe`` (P 12, two threads)
      - 672,694
-     - 128 s
+     - 128 s to 250 s, by machine load
 
 Left out: several flows, the control flows, the validity banks and the
 old-bank cut in the pipeline model, restarts of the window in both models,

@@ -1,7 +1,10 @@
 // Playout buffer of one link: per-flow rings indexed by position with lap-tagged validity
 
 module cj_pob #(
-    parameter LINK = 0
+    parameter LINK    = 0,
+    parameter FLOW_AW = 5,          // AxC flows with validity, 32
+    parameter SLOT_AW = 10,         // validity slots per flow, the largest window 1024
+    parameter RING_AW = 13          // ring RAM words of 64 bits, 8192 (64 KB)
 ) (
     input  wire          clk,
     input  wire          rst_n,
@@ -58,7 +61,9 @@ module cj_pob #(
   `include "cj_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam VAL_AW = 15;  // 32 flows x 1024 slots
+  localparam VAL_AW = 15;  // {flow, slot} on the unit ports
+  localparam VAL_RAM_AW = FLOW_AW + SLOT_AW;  // entries held
+  localparam CLR_AW = (VAL_RAM_AW > 11) ? VAL_RAM_AW : 11;  // the control RAMs need 2048
   localparam FEV_D = 8;
   localparam [11:0] TBL_AXC_W = CJ_L_AXC[13:2];
   localparam [11:0] TBL_FLOW_W = CJ_L_FLOW[13:2];
@@ -126,15 +131,15 @@ module cj_pob #(
   // VALIDITY CLEAR
   // Validity RAM content is unknown after reset, so it is swept to zero before any port opens.
   reg              clr_busy;
-  reg [VAL_AW-1:0] clr_addr;
+  reg [CLR_AW-1:0] clr_addr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clr_busy <= 1'b1;
-      clr_addr <= {VAL_AW{1'b0}};
+      clr_addr <= {CLR_AW{1'b0}};
     end else if (clr_busy) begin
       clr_addr <= clr_addr + 1'b1;
-      if (clr_addr == {VAL_AW{1'b1}}) begin
+      if (clr_addr == {CLR_AW{1'b1}}) begin
         clr_busy <= 1'b0;
       end
     end
@@ -391,7 +396,9 @@ module cj_pob #(
 
   // READ ENGINE
   wire        out_ram_req;
-  wire [12:0] out_ram_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [12:0] out_ram_addr;  // high bits are unused at a reduced RING_AW
+  /* verilator lint_on UNUSEDSIGNAL */
   wire        out_ram_gnt;
   wire [63:0] out_ram_rdata;
 
@@ -431,7 +438,9 @@ module cj_pob #(
   wire        wr_vwr_gnt;
   wire [  1:0] wr_bank_req;
   wire [  1:0] wr_bank_we;
-  wire [ 23:0] wr_bank_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ 23:0] wr_bank_addr;  // high bits are unused at a reduced RING_AW
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [127:0] wr_bank_wdata;
   wire [  1:0] wr_bank_gnt;
   wire [ 63:0] bank_rdata    [0:1];
@@ -529,6 +538,16 @@ module cj_pob #(
   assign ax_vrd_data = val_rdata[rd_vbank_q];
   assign wr_vrd_data = wr_vrd_ctl_q ? cv_rdata : val_rdata[wr_vbank_q];
 
+  // Reduced sizes keep the low flow and slot bits; bits [1:0] select the bank
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [VAL_RAM_AW-3:0] val_row;
+    input [VAL_AW-1:0] addr;
+    begin
+      val_row = {addr[10+:FLOW_AW], addr[2+:SLOT_AW-2]};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   genvar v;
   generate
     for (v = 0; v < 4; v = v + 1) begin : g_val
@@ -541,14 +560,15 @@ module cj_pob #(
 
       cj_ram_dp #(
           .DW(3),
-          .AW(VAL_AW - 2)
+          .AW(VAL_RAM_AW - 2)
       ) u_val_ram (
           .clk  (clk),
           .wen  (wen),
-          .waddr(clr_busy ? clr_addr[VAL_AW-1:2] : (inv_here ? rd_vwr_addr[VAL_AW-1:2] : wr_avw_addr[13*v+:13])),
+          .waddr(clr_busy ? clr_addr[VAL_RAM_AW-1:2] :
+                 (inv_here ? val_row(rd_vwr_addr) : val_row({wr_avw_addr[13*v+:13], 2'b00}))),
           .wdata((clr_busy || inv_here) ? 3'b000 : wr_vwr_data),
           .ren  (rd_here || (wr_ax_vrd_req && wr_vrd_addr[1:0] == v)),
-          .raddr(rd_here ? rd_vrd_addr[VAL_AW-1:2] : wr_vrd_addr[VAL_AW-1:2]),
+          .raddr(rd_here ? val_row(rd_vrd_addr) : val_row(wr_vrd_addr)),
           .rdata(val_rdata[v])
       );
     end
@@ -585,12 +605,12 @@ module cj_pob #(
 
       cj_ram_sp #(
           .DW(64),
-          .AW(CJ_POB_AW - 1)
+          .AW(RING_AW - 1)
       ) u_ring_ram (
           .clk  (clk),
           .en   (bank_rd || bank_wr),
           .we   (bank_wr && wr_bank_we[b]),
-          .addr (bank_rd ? out_ram_addr[CJ_POB_AW-1:1] : wr_bank_addr[12*b+:12]),
+          .addr (bank_rd ? out_ram_addr[RING_AW-1:1] : wr_bank_addr[12*b+:RING_AW-1]),
           .wdata(wr_bank_wdata[64*b+:64]),
           .rdata(bank_rdata[b])
       );
