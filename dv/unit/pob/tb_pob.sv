@@ -197,6 +197,7 @@ module tb_pob;
 
   // READER
   bit reader_on = 1'b0;
+  bit window_open = 1'b0;
   bit reader_pause = 1'b0;
   longint reader_t0;
   int reader_e0;
@@ -268,7 +269,7 @@ module tb_pob;
       $display("ERROR stimulus: flow %0d position %0d too near a window edge (f %0d)", k.flow, k.pos, f);
       errors++;
     end
-    if (!enabled[k.flow]) return CJ_FEV_EARLY;
+    if (!enabled[k.flow] || !window_open) return CJ_FEV_EARLY;
     if (d == 0 || d > CJ_POS_HALF) return CJ_FEV_LATE;
     if (d + nbf > win) return CJ_FEV_EARLY;
     if (accepted.exists(key(k.flow, k.pos))) return CJ_FEV_DUP;
@@ -283,7 +284,9 @@ module tb_pob;
     bit busy = 1'b0;
 
     always @(posedge clk) begin
-      if (req_valid[g] && arb_ready[g]) begin
+      if (!rst_n) begin
+        word_idx = 0;
+      end else if (req_valid[g] && arb_ready[g]) begin
         if (word_idx == 0) begin
           taken_first.push_back(cycle);
           taken_port.push_back(g);
@@ -450,6 +453,7 @@ module tb_pob;
     org_pos <= 28'(first_pos);
     @(posedge clk);
     org_valid <= 1'b0;
+    window_open = 1'b1;
     reader_on = 1'b1;
   endtask
 
@@ -653,6 +657,78 @@ module tb_pob;
     while (reads_open > 0 || reader_next < p + nbf) @(posedge clk);
   endtask
 
+  // CORE RESET IN MID-PACKET
+  // Reset falls while a packet streams into the buffer. A packet offered in the first cycle
+  // after reset must wait for the validity sweep and is dropped as early (window not open).
+  task automatic run_reset();
+    int p;
+    longint t_release;
+    int early_takes;
+
+    nflows = 10;
+    nread = 10;
+    for (int c = 0; c < NFLOW; c++) begin
+      nc[c] = (c % 2 == 0) ? 256 : 248;
+      enabled[c] = c < nflows;
+    end
+    tbf = 150.0;
+    configure();
+    start(1000);
+    for (p = 1000; p < 1000 + 20 * nbf; p += nbf) begin
+      for (int c = 0; c < nflows; c++) begin
+        send(c % 2, c, p, 0, made_at(p) + longint'(real'(c) * tbf * nbf / nflows));
+      end
+    end
+    while (taken_first.size() < 40) @(posedge clk);
+    do @(posedge clk); while (!(pb_valid && pb_ready && !pb_bus[43] && !pb_bus[42]));
+    #0.5 rst_n = 1'b0;
+    $display("core reset at %0d in mid-packet, %0d packets taken", cycle, taken_first.size());
+
+    // the reset clears every expectation
+    port_q[0].delete();
+    port_q[1].delete();
+    accepted.delete();
+    req_flow_q.delete();
+    req_pos_q.delete();
+    reads_open = 0;
+    ans_word = 0;
+    reader_on = 1'b0;
+    window_open = 1'b0;
+    backlog = '{0, 0};
+    for (int i = 0; i < 16; i++) begin
+      exp_ev[i] = 0;
+      got_ev[i] = 0;
+    end
+    repeat (10) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    t_release = cycle;
+    send(0, 3, 4000, 0, cycle);
+
+    // nothing is taken while the validity RAM is swept
+    early_takes = 0;
+    repeat (32000) begin
+      @(posedge clk);
+      if (pb_valid && pb_ready) early_takes++;
+    end
+    if (early_takes != 0) begin
+      $display("ERROR %0d words taken during the validity sweep", early_takes);
+      errors++;
+    end
+    configure();
+    wait (pb_ready === 1'b1);
+    $display("ready again %0d cycles after reset", cycle - t_release);
+    wait_idle();
+
+    start(5000);
+    for (p = 5000; p < 5000 + 20 * nbf; p += nbf) begin
+      for (int c = 0; c < nflows; c++) begin
+        send(c % 2, c, p, 0, made_at(p) + longint'(real'(c) * tbf * nbf / nflows));
+      end
+    end
+    wait_idle();
+    while (reads_open > 0 || reader_next < p + nbf) @(posedge clk);
+  endtask
+
   // MAIN
   initial begin
     string mode;
@@ -670,6 +746,7 @@ module tb_pob;
     rst_n = 1'b1;
     if (mode == "rate") run_rate(bytes);
     else if (mode == "slots") run_slots();
+    else if (mode == "reset") run_reset();
     else run_mix();
     reader_pause = 1'b1;
     repeat (20) @(posedge clk);
