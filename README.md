@@ -89,6 +89,11 @@ within one beat interval of its first value in every top-level test (for
 example 4025 to 4026 cycles over 996 basic frames in `loopback`), the beat
 interval being set by the framer's pull cadence.
 
+The playout unit testbench measures the writer with packets queued at once
+and the reader running: 40.4 cycles per 256-byte packet and 198.9 cycles
+per 1500-byte packet, against 55.9 and 284.8 cycles between packets at one
+port's line rate, and 49.7 cycles per 256-byte packet of 128 slots.
+
 Synthesis on ASAP7 at the WC corner, unit by unit, before any buffering
 (`make -C syn synth-<unit>`, see `doc/implementation.rst`):
 
@@ -104,14 +109,14 @@ Synthesis on ASAP7 at the WC corner, unit by unit, before any buffering
 | Item | Reason |
 |---|---|
 | target measurements | the throughput, delay-variation and latency tests are not written |
-| tests not written | failover under full load, a container table change under load, a burst after 40 us of delay, VSD over 1500 bytes per hyperframe, a late packet at the window edge |
+| tests not written | failover under full load, a container table change under load, VSD over 1500 bytes per hyperframe; a burst after 40 us of delay and packets at the window edges run only in the playout unit testbench |
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the queue proof is bounded at 10 cycles; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
 | timing and area | timing at 575 MHz is not met in synthesis, partly from unbuffered nets; whole-top synthesis ran out of memory, so it is run unit by unit; `make pnr` has not been run |
 | flop arrays | the slow C&M transmit ring (32 lanes of 512 x 8 bits per link) and other arrays of 4,096 bits or less stay flops, which makes the HDLC transmitter the largest unit |
 | design review finding 19 | placing phases so that links on one port leave a common gap for long control frames is not done |
 | RAM rule | the subchannel map (7 Kbit per link), the gather's container table (3.6 Kbit), the packetizer's sequence tables and the register unit's scalar banks (8 Kbit) are flops, not RAM |
-| playout writer rate | a 311-byte packet takes about 68 cycles against a budget of 40, and an AxC read takes one word more than the budget assumes |
+| playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | segments of a third frame, or 32 or more numbers ahead, drop the frame in progress at once |
 | receive FIFO | a last beat with `tkeep` all zero would be stored as a word of no bytes and misalign the next frame; the interface requires contiguous `tkeep` from lane 0, but this is not checked |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
