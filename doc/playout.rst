@@ -256,13 +256,13 @@ once and the reader running (``unit_pob_rate256``, ``unit_pob_rate1500``,
 
 The one-packet-at-a-time writer took about 61 cycles at 256 bytes. After a
 40 us hold of a 10 Gb/s link the burst arrives at port rate (one packet
-every 55.9 cycles), and the writer now stays ahead of it, so the receive
-buffer holds at most about two packets.
+every 55.9 cycles), and the writer now stays ahead of it. In ``unit_pob``
+at most two packets (608 bytes) wait at the port during that burst.
 
-The ring RAM has room for this. At 10 Gb/s a link needs at most about 0.65
-reader words per cycle (at most 1920 IQ bits per basic frame, plus one word
-per container and request, 32 containers, one basic frame every 149.7
-cycles). The writer needs one word per cycle while streaming and two edge
+The ring RAM has room for this. At 10 Gb/s a link needs at most about 0.68
+reader words per cycle (at most 2400 IQ bits per basic frame at T = 160,
+plus one word per container and request, 32 containers, one basic frame
+every 149.7 cycles, about 101 words). The writer needs one word per cycle while streaming and two edge
 reads per run. Together this is below the two bank accesses per cycle.
 
 The validity write ports are the other limit. The reader invalidates one
