@@ -551,10 +551,10 @@ module tb_pob;
       enabled[c] = 1'b0;
       nc[c] = 64;
     end
-    if (bytes == 256) begin
+    if (bytes <= 256) begin
       nflows = 10;
       for (int c = 0; c < nflows; c++) begin
-        nc[c] = (c % 2 == 0) ? 256 : 248;
+        nc[c] = bytes == 256 ? ((c % 2 == 0) ? 256 : 248) : bytes;
         enabled[c] = 1'b1;
       end
       nq = 30;
