@@ -252,7 +252,7 @@ once and the reader running (``unit_pob_rate256``, ``unit_pob_rate1500``,
      - 198.9 cycles
    * - 256 bytes, N_bf 128 (N_c 16), thirty flows
      - 55.9 cycles
-     - 49.7 cycles
+     - 49.8 cycles
 
 The one-packet-at-a-time writer took about 61 cycles at 256 bytes. After a
 40 us hold of a 10 Gb/s link the burst arrives at port rate (one packet

@@ -154,14 +154,14 @@ module cj_pob_wr_run (
   reg  [      8:0] cl_vcount_q;
   reg  [     10:0] cl_slots_q;
   reg  [CNT_W-1:0] cl_base;
-  reg  [     12:0] cl_w0;
+  reg  [CNT_W-1:0] cl_committed;  // words of the run written, negative while older runs retire
+  reg              cl_init;  // lane ends are filled in the cycle after the take
   reg  [      1:0] cl_lap;
-  reg  [      8:0] cl_n;
-  reg  [      8:0] cl_vbase;
-  reg  [     15:0] cl_nc;
-  reg  [      8:0] cl_vi;  // slots of the run passed
+  reg  [      8:0] cl_rem;  // slots of the run still to pass
+  reg  [      9:0] cl_vrem;  // slots still to set valid, may go negative
   reg  [      9:0] cl_vslot;
-  reg  [     18:0] cl_vend;
+  reg  [     18:0] cl_mul    [0:3];  // one to four slot pitches
+  reg  [     18:0] cl_rb     [0:3];  // end bit of each lane's slot after the run's first word
 
   wire             al_prime_s1 = run_prime && al_idx_s1 == 14'd0;
   wire [     12:0] al_k_s1 = al_idx_s1[12:0] - {12'd0, run_prime};
@@ -524,32 +524,29 @@ module cj_pob_wr_run (
   // CLOSE
   // A run goes to the close stage as soon as it is free, also in mid-stream. AxC slots are
   // set up to four per cycle, one per validity bank (slot bits [1:0]); control slots one per cycle.
-  wire [CNT_W-1:0] cl_done_words = wq_retired - cl_base;  // negative while older runs retire
-  wire [     18:0] cl_nc19 = {3'd0, cl_nc};
-  wire [     18:0] cl_vend_k[0:VAL_LANES];
+  // Each lane keeps the bit after the run start where its slot ends, so a step only selects
+  // among registered values and four parallel adds, to keep the cursor inside one cycle.
   wire [VAL_LANES-1:0] v_ok;  // slot k of the cursor may be passed this cycle
   wire [VAL_LANES-1:0] v_adv;  // prefix of passable slots
   wire [VAL_LANES-1:0] v_set;  // slot k is written this cycle
   wire [VAL_LANES-1:0] v_skip;
+  wire [     18:0] cl_ahead  [0:VAL_LANES-1];  // lane end four slots on
   reg  [      2:0] v_count;
   integer          vk;
 
   assign cl_take = !cl_busy_q && st_acc && !run_inc &&
                    (st_state == S_HEAD || st_state == S_STREAM || st_state == S_END);
 
-  assign cl_vend_k[0] = cl_vend;
   genvar lane;
   generate
     for (lane = 0; lane < VAL_LANES; lane = lane + 1) begin : g_lane
-      wire [ 8:0] idx = cl_vi + lane;
-      wire [12:0] word = cl_vend_k[lane][18:6] - cl_w0;
-      wire        ready = !cl_done_words[CNT_W-1] && {1'b0, word} < cl_done_words;
       wire [ 1:0] bank = cl_vslot[1:0] + lane;
       wire        free = cl_ctl ? wr_vwr_gnt : wr_avw_free[bank];
+      wire        ready = !cl_committed[CNT_W-1] && {1'b0, cl_rb[lane][18:6]} < cl_committed;
 
-      assign cl_vend_k[lane+1] = cl_vend_k[lane] + cl_nc19;
-      assign v_skip[lane] = cl_vbase + idx >= cl_vcount_q;
-      assign v_ok[lane] = cl_busy_q && idx < cl_n && ready && (v_skip[lane] || free) &&
+      assign cl_ahead[lane] = cl_rb[lane] + cl_mul[VAL_LANES-1];
+      assign v_skip[lane] = $signed(cl_vrem) <= lane;
+      assign v_ok[lane] = cl_busy_q && !cl_init && cl_rem > lane && ready && (v_skip[lane] || free) &&
                           (lane == 0 || !cl_ctl);
       if (lane == 0) begin : g_first
         assign v_adv[lane] = v_ok[lane];
@@ -557,6 +554,22 @@ module cj_pob_wr_run (
         assign v_adv[lane] = v_ok[lane] && v_adv[lane-1];
       end
       assign v_set[lane] = v_adv[lane] && !v_skip[lane];
+    end
+  endgenerate
+
+  // Lane k moves count lanes on; past lane 3 that is a lane four slots ahead
+  wire [18:0] cl_rb_nx[0:VAL_LANES-1];
+  wire [18:0] cl_pick [0:2*VAL_LANES-1];
+
+  generate
+    for (lane = 0; lane < VAL_LANES; lane = lane + 1) begin : g_pick
+      assign cl_pick[lane] = cl_rb[lane];
+      assign cl_pick[lane+VAL_LANES] = cl_ahead[lane];
+    end
+    for (lane = 0; lane < VAL_LANES; lane = lane + 1) begin : g_step
+      assign cl_rb_nx[lane] = v_count == 3'd1 ? cl_pick[lane+1] :
+                              v_count == 3'd2 ? cl_pick[lane+2] :
+                              v_count == 3'd3 ? cl_pick[lane+3] : cl_pick[lane+4];
     end
   endgenerate
 
@@ -570,18 +583,25 @@ module cj_pob_wr_run (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cl_busy_q <= 1'b0;
-      cl_vi     <= 9'd0;
+      cl_init   <= 1'b0;
+      cl_rem    <= 9'd0;
     end else begin
+      cl_init <= cl_take;
       if (cl_take) begin
         cl_busy_q <= 1'b1;
-        cl_vi     <= 9'd0;
+        cl_rem    <= run_n;
       end else begin
-        if (cl_busy_q && cl_vi + {6'd0, v_count} == cl_n) begin
+        if (cl_busy_q && !cl_init && cl_rem == {6'd0, v_count}) begin
           cl_busy_q <= 1'b0;
         end
-        cl_vi <= cl_vi + {6'd0, v_count};
+        cl_rem <= cl_rem - {6'd0, v_count};
       end
     end
+  end
+
+  // The retired count lags a cycle, which only delays a slot
+  always @(posedge clk) begin
+    cl_committed <= wq_retired - (cl_take ? run_base : cl_base);
   end
 
   always @(posedge clk) begin
@@ -594,16 +614,24 @@ module cj_pob_wr_run (
       cl_vcount_q <= st_vcount;
       cl_slots_q  <= st_slots;
       cl_base     <= run_base;
-      cl_w0       <= run_w0;
       cl_lap      <= run_lap;
-      cl_n        <= run_n;
-      cl_vbase    <= run_vbase;
-      cl_nc       <= st_nc;
       cl_vslot    <= run_slot;
-      cl_vend     <= run_b + {3'd0, st_vlen} - 19'd1;
-    end else begin
+      cl_vrem     <= {1'b0, st_vcount} - {1'b0, run_vbase};
+      cl_mul[0]   <= {3'd0, st_nc};
+      cl_mul[1]   <= {2'd0, st_nc, 1'b0};
+      cl_mul[2]   <= {3'd0, st_nc} + {2'd0, st_nc, 1'b0};
+      cl_mul[3]   <= {1'd0, st_nc, 2'b0};
+      cl_rb[0]    <= {13'd0, run_b[5:0]} + {3'd0, st_vlen} - 19'd1;
+    end else if (cl_init) begin
+      cl_rb[1] <= cl_rb[0] + cl_mul[0];
+      cl_rb[2] <= cl_rb[0] + cl_mul[1];
+      cl_rb[3] <= cl_rb[0] + cl_mul[2];
+    end else if (v_count != 3'd0) begin
       cl_vslot <= cl_vslot + {7'd0, v_count};
-      cl_vend  <= cl_vend_k[v_count];
+      cl_vrem  <= cl_vrem - {7'd0, v_count};
+      for (vk = 0; vk < VAL_LANES; vk = vk + 1) begin
+        cl_rb[vk] <= cl_rb_nx[vk];
+      end
     end
   end
 

@@ -92,7 +92,7 @@ interval being set by the framer's pull cadence.
 The playout unit testbench measures the writer with packets queued at once
 and the reader running: 40.4 cycles per 256-byte packet and 198.9 cycles
 per 1500-byte packet, against 55.9 and 284.8 cycles between packets at one
-port's line rate, and 49.7 cycles per 256-byte packet of 128 slots.
+port's line rate, and 49.8 cycles per 256-byte packet of 128 slots.
 
 Synthesis on ASAP7 at the WC corner, unit by unit, before any buffering
 (`make -C syn synth-<unit>`, see `doc/implementation.rst`):
