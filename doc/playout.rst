@@ -263,7 +263,8 @@ The ring RAM has room for this. At 10 Gb/s a link needs at most about 0.68
 reader words per cycle (at most 2400 IQ bits per basic frame at T = 160,
 plus one word per container and request, 32 containers, one basic frame
 every 149.7 cycles, about 101 words). The writer needs one word per cycle
-while streaming and two edge reads per run. Together this is below the two bank accesses per cycle.
+while streaming and two edge reads per run. Together this is below the two
+bank accesses per cycle.
 
 The validity write ports are the other limit. The reader invalidates one
 slot per container and basic frame (about 0.21 per cycle for 32 containers)
