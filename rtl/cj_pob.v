@@ -2,9 +2,9 @@
 
 module cj_pob #(
     parameter LINK    = 0,
-    parameter FLOW_AW = 5,          // AxC flows with validity, 32
-    parameter SLOT_AW = 10,         // validity slots per flow, the largest window 1024
-    parameter RING_AW = 13          // ring RAM words of 64 bits, 8192 (64 KB)
+    parameter FLOW_AW = 5,   // AxC flows with validity, 32
+    parameter SLOT_AW = 10,  // validity slots per flow, the largest window 1024
+    parameter RING_AW = 13   // ring RAM words of 64 bits, 8192 (64 KB)
 ) (
     input  wire          clk,
     input  wire          rst_n,
@@ -432,10 +432,10 @@ module cj_pob #(
   );
 
   // RING WRITER
-  wire        wr_vrd_req;
-  wire        wr_vrd_gnt;
-  wire        wr_vwr_req;
-  wire        wr_vwr_gnt;
+  wire         wr_vrd_req;
+  wire         wr_vrd_gnt;
+  wire         wr_vwr_req;
+  wire         wr_vwr_gnt;
   wire [  1:0] wr_bank_req;
   wire [  1:0] wr_bank_we;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -443,11 +443,11 @@ module cj_pob #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [127:0] wr_bank_wdata;
   wire [  1:0] wr_bank_gnt;
-  wire [ 63:0] bank_rdata    [0:1];
-  wire        wr_ev_valid;
-  wire [ 5:0] wr_ev_flow;
-  wire [ 3:0] wr_ev_code;
-  wire        wr_ev_ready;
+  wire [ 63:0] bank_rdata                                                 [0:1];
+  wire         wr_ev_valid;
+  wire [  5:0] wr_ev_flow;
+  wire [  3:0] wr_ev_code;
+  wire         wr_ev_ready;
 
   cj_pob_wr u_wr (
       .clk           (clk),
@@ -518,16 +518,16 @@ module cj_pob #(
   // Four banks by slot bits [1:0], so the writer can set four consecutive slots in a cycle.
   // The reader owns a bank's ports when it needs them; the writer waits on that bank only.
   // Control slots live in the control reader's own validity RAMs.
-  wire              wr_ax_vrd_req = wr_vrd_req && !wr_vrd_ctl;
-  reg               wr_vrd_ctl_q;
-  reg  [       1:0] rd_vbank_q;
-  reg  [       1:0] wr_vbank_q;
-  wire [       2:0] val_rdata     [0:3];
+  wire       wr_ax_vrd_req = wr_vrd_req && !wr_vrd_ctl;
+  reg        wr_vrd_ctl_q;
+  reg  [1:0] rd_vbank_q;
+  reg  [1:0] wr_vbank_q;
+  wire [2:0] val_rdata                                 [0:3];
 
   assign wr_cv_rd_req = wr_vrd_req && wr_vrd_ctl;
   assign wr_cv_wr_req = wr_vwr_req && wr_vwr_ctl;
   assign wr_vrd_gnt   = wr_vrd_ctl ? wr_cv_rd_gnt : !(rd_vrd_en && rd_vrd_addr[1:0] == wr_vrd_addr[1:0]);
-  assign wr_vwr_gnt   = wr_cv_wr_gnt;
+  assign wr_vwr_gnt = wr_cv_wr_gnt;
 
   always @(posedge clk) begin
     wr_vrd_ctl_q <= wr_vrd_ctl;
@@ -562,12 +562,15 @@ module cj_pob #(
           .DW(3),
           .AW(VAL_RAM_AW - 2)
       ) u_val_ram (
-          .clk  (clk),
-          .wen  (wen),
-          .waddr(clr_busy ? clr_addr[VAL_RAM_AW-1:2] :
-                 (inv_here ? val_row(rd_vwr_addr) : val_row({wr_avw_addr[13*v+:13], 2'b00}))),
+          .clk(clk),
+          .wen(wen),
+          .waddr(clr_busy ? clr_addr[VAL_RAM_AW-1:2] : (inv_here ? val_row(
+              rd_vwr_addr
+          ) : val_row(
+              {wr_avw_addr[13*v+:13], 2'b00}
+          ))),
           .wdata((clr_busy || inv_here) ? 3'b000 : wr_vwr_data),
-          .ren  (rd_here || (wr_ax_vrd_req && wr_vrd_addr[1:0] == v)),
+          .ren(rd_here || (wr_ax_vrd_req && wr_vrd_addr[1:0] == v)),
           .raddr(rd_here ? val_row(rd_vrd_addr) : val_row(wr_vrd_addr)),
           .rdata(val_rdata[v])
       );
@@ -576,9 +579,9 @@ module cj_pob #(
 
   // RING RAM BANKS
   // On each bank the read engine goes first unless the writer has lost there twice in a row.
-  reg  [ 3:0] arb_starve;  // two bits per bank
-  reg         arb_rd_bank;
-  wire [ 1:0] arb_rd_on;
+  reg  [3:0] arb_starve;  // two bits per bank
+  reg        arb_rd_bank;
+  wire [1:0] arb_rd_on;
 
   genvar b;
   generate

@@ -34,10 +34,10 @@ module cj_pob_stage (
   reg               stg_dbuf;  // next buffer for the writer decision
   reg  [       1:0] stg_taken;  // decided, not yet released
   reg  [BUF_AW-1:0] stg_widx;
-  reg  [      10:0] stg_bytes_q                                  [0:1];
-  reg  [       5:0] stg_flow_q                                   [0:1];
-  reg  [      27:0] stg_pos_q                                    [0:1];
-  reg  [       7:0] stg_seg_q                                    [0:1];
+  reg  [      10:0] stg_bytes_q                                      [0:1];
+  reg  [       5:0] stg_flow_q                                       [0:1];
+  reg  [      27:0] stg_pos_q                                        [0:1];
+  reg  [       7:0] stg_seg_q                                        [0:1];
 
   wire              stg_take;
   wire              stg_wr_en;
@@ -52,12 +52,12 @@ module cj_pob_stage (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stg_full <= 2'b00;
-      stg_wbuf <= 1'b0;
-      stg_rbuf <= 1'b0;
-      stg_dbuf <= 1'b0;
+      stg_full  <= 2'b00;
+      stg_wbuf  <= 1'b0;
+      stg_rbuf  <= 1'b0;
+      stg_dbuf  <= 1'b0;
       stg_taken <= 2'b00;
-      stg_widx <= {BUF_AW{1'b0}};
+      stg_widx  <= {BUF_AW{1'b0}};
     end else begin
       if (stg_take) begin
         if (prs_pb_last) begin

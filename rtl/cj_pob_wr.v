@@ -180,7 +180,16 @@ module cj_pob_wr (
   endfunction
 
   wire cmp_run = run_busy && covers(
-      wr_flow, wr_seg, wr_slot0, wr_lap0, run_flow, run_seg, run_slot0, run_lap0, run_vcount, run_slots
+      wr_flow,
+      wr_seg,
+      wr_slot0,
+      wr_lap0,
+      run_flow,
+      run_seg,
+      run_slot0,
+      run_lap0,
+      run_vcount,
+      run_slots
   );
   wire cmp_cl = cl_busy && covers(
       wr_flow, wr_seg, wr_slot0, wr_lap0, cl_flow, cl_seg, cl_slot0, cl_lap0, cl_vcount, cl_slots
@@ -355,14 +364,14 @@ module cj_pob_wr (
   end
 
   // DUPLICATE CHECK
-  assign wr_vrd_ctl  = wr_ctl;
-  assign wr_vrd_req  = wr_state == S_VRD;
+  assign wr_vrd_ctl = wr_ctl;
+  assign wr_vrd_req = wr_state == S_VRD;
   assign wr_vrd_addr = wr_ctl ? {3'd0, wr_flow[0], wr_seg, wr_slot0[7:0]} : {wr_flow[4:0], wr_slot0};
 
   // EVENTS
   assign wr_ev_valid = wr_state == S_EVENT;
-  assign wr_ev_flow  = wr_flow;
-  assign wr_ev_code  = wr_code;
+  assign wr_ev_flow = wr_flow;
+  assign wr_ev_code = wr_code;
 
   // STREAM AND CLOSE
   cj_pob_wr_run u_run (

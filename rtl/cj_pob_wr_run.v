@@ -71,121 +71,121 @@ module cj_pob_wr_run (
   localparam CNT_W = 14;  // queue push and retire counts, wide enough for any run
   localparam VAL_LANES = 4;
 
-  reg  [ ST_W-1:0] st_state;
+  reg [ST_W-1:0] st_state;
 
   // PACKET OF THE STREAM STAGE
-  reg              st_acc;  // accepted packet, its slots will be set
-  reg  [      5:0] st_flow;
-  reg              st_ctl;
-  reg  [      2:0] st_seg;
-  reg  [      8:0] st_nbf;
-  reg  [     15:0] st_ring;
-  reg  [     15:0] st_ring0;
-  reg  [     15:0] st_nc;
-  reg  [     15:0] st_vlen;
-  reg  [     10:0] st_slots;
-  reg  [      9:0] st_slot0;
-  reg  [      1:0] st_lap0;
-  reg  [      8:0] st_vcount;
-  reg  [     18:0] st_prod;
-  reg  [     20:0] st_total;
-  reg  [      8:0] st_n0;
-  reg  [     20:0] st_len0;
-  reg              st_second;  // second run after the ring end
+  reg st_acc;  // accepted packet, its slots will be set
+  reg [5:0] st_flow;
+  reg st_ctl;
+  reg [2:0] st_seg;
+  reg [8:0] st_nbf;
+  reg [15:0] st_ring;
+  reg [15:0] st_ring0;
+  reg [15:0] st_nc;
+  reg [15:0] st_vlen;
+  reg [10:0] st_slots;
+  reg [9:0] st_slot0;
+  reg [1:0] st_lap0;
+  reg [8:0] st_vcount;
+  reg [18:0] st_prod;
+  reg [20:0] st_total;
+  reg [8:0] st_n0;
+  reg [20:0] st_len0;
+  reg st_second;  // second run after the ring end
 
   // RUN
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [     18:0] run_b;
-  reg  [     20:0] run_j;
-  reg  [     20:0] run_len;
+  reg [18:0] run_b;
+  reg [20:0] run_j;
+  reg [20:0] run_len;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [      9:0] run_slot;
-  reg  [      1:0] run_lap;
-  reg  [      8:0] run_n;
-  reg  [      8:0] run_vbase;
-  reg  [     18:0] run_end;
-  reg  [      5:0] run_sh;
-  reg  [     12:0] run_w0;
-  reg  [     12:0] run_nw;
-  reg  [     63:0] run_mask_h;
-  reg  [     63:0] run_mask_t;
-  reg              run_prime;
-  reg  [      7:0] run_src;
-  reg              run_hd_need;
-  reg              run_tl_need;
-  reg              run_rd_wait;  // edge read data arrives this cycle
-  reg              run_rd_head;
-  reg              run_rd_bank;
-  reg  [     63:0] run_old_h;
-  reg  [     63:0] run_old_t;
-  reg  [     13:0] run_issued;  // staging reads issued
-  reg              run_inc;  // the close stage holds this run
-  reg  [CNT_W-1:0] run_base;  // queue pushes before the first word of the run
+  reg [9:0] run_slot;
+  reg [1:0] run_lap;
+  reg [8:0] run_n;
+  reg [8:0] run_vbase;
+  reg [18:0] run_end;
+  reg [5:0] run_sh;
+  reg [12:0] run_w0;
+  reg [12:0] run_nw;
+  reg [63:0] run_mask_h;
+  reg [63:0] run_mask_t;
+  reg run_prime;
+  reg [7:0] run_src;
+  reg run_hd_need;
+  reg run_tl_need;
+  reg run_rd_wait;  // edge read data arrives this cycle
+  reg run_rd_head;
+  reg run_rd_bank;
+  reg [63:0] run_old_h;
+  reg [63:0] run_old_t;
+  reg [13:0] run_issued;  // staging reads issued
+  reg run_inc;  // the close stage holds this run
+  reg [CNT_W-1:0] run_base;  // queue pushes before the first word of the run
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     20:0] run_jsh = run_j + {15'd0, run_sh};  // only the word index is used
+  wire [20:0] run_jsh = run_j + {15'd0, run_sh};  // only the word index is used
   /* verilator lint_on UNUSEDSIGNAL */
 
   // STREAM PIPELINE
-  reg  [     13:0] st_idx_s0;  // index of the staging read in flight
-  reg  [     13:0] al_idx_s1;
-  reg              al_v_s1;
-  reg              al_v_s2;
-  reg  [     12:0] al_k_s2;
-  reg  [     63:0] al_word_s2;
-  reg  [     63:0] al_prev;
+  reg [13:0] st_idx_s0;  // index of the staging read in flight
+  reg [13:0] al_idx_s1;
+  reg al_v_s1;
+  reg al_v_s2;
+  reg [12:0] al_k_s2;
+  reg [63:0] al_word_s2;
+  reg [63:0] al_prev;
 
   // WRITE QUEUE
-  reg  [     12:0] wq_addr                                                       [0:WQ_D-1];
-  reg  [     63:0] wq_data                                                       [0:WQ_D-1];
-  reg  [ WQ_D-1:0] wq_done;
-  reg  [WQ_AW-1:0] wq_rp;
-  reg  [WQ_AW-1:0] wq_wp;
-  reg  [  WQ_AW:0] wq_cnt;
-  reg  [CNT_W-1:0] wq_pushes;
-  reg  [CNT_W-1:0] wq_retired;
+  reg [12:0] wq_addr[0:WQ_D-1];
+  reg [63:0] wq_data[0:WQ_D-1];
+  reg [WQ_D-1:0] wq_done;
+  reg [WQ_AW-1:0] wq_rp;
+  reg [WQ_AW-1:0] wq_wp;
+  reg [WQ_AW:0] wq_cnt;
+  reg [CNT_W-1:0] wq_pushes;
+  reg [CNT_W-1:0] wq_retired;
 
   // CLOSE
-  reg              cl_busy_q;
-  reg              cl_ctl;
-  reg  [      5:0] cl_flow_q;
-  reg  [      2:0] cl_seg_q;
-  reg  [      9:0] cl_slot0_q;
-  reg  [      1:0] cl_lap0_q;
-  reg  [      8:0] cl_vcount_q;
-  reg  [     10:0] cl_slots_q;
-  reg  [CNT_W-1:0] cl_base;
-  reg  [CNT_W-1:0] cl_committed;  // words of the run written, negative while older runs retire
-  reg              cl_init;  // lane ends are filled in the cycle after the take
-  reg  [      1:0] cl_lap;
-  reg  [      8:0] cl_rem;  // slots of the run still to pass
-  reg  [      9:0] cl_vrem;  // slots still to set valid, may go negative
-  reg  [      9:0] cl_vslot;
-  reg  [     18:0] cl_mul    [0:3];  // one to four slot pitches
-  reg  [     18:0] cl_rb     [0:3];  // end bit of each lane's slot after the run's first word
+  reg cl_busy_q;
+  reg cl_ctl;
+  reg [5:0] cl_flow_q;
+  reg [2:0] cl_seg_q;
+  reg [9:0] cl_slot0_q;
+  reg [1:0] cl_lap0_q;
+  reg [8:0] cl_vcount_q;
+  reg [10:0] cl_slots_q;
+  reg [CNT_W-1:0] cl_base;
+  reg [CNT_W-1:0] cl_committed;  // words of the run written, negative while older runs retire
+  reg cl_init;  // lane ends are filled in the cycle after the take
+  reg [1:0] cl_lap;
+  reg [8:0] cl_rem;  // slots of the run still to pass
+  reg [9:0] cl_vrem;  // slots still to set valid, may go negative
+  reg [9:0] cl_vslot;
+  reg [18:0] cl_mul[0:3];  // one to four slot pitches
+  reg [18:0] cl_rb[0:3];  // end bit of each lane's slot after the run's first word
 
-  wire             al_prime_s1 = run_prime && al_idx_s1 == 14'd0;
-  wire [     12:0] al_k_s1 = al_idx_s1[12:0] - {12'd0, run_prime};
-  wire [     13:0] st_reads = {1'b0, run_nw} + {13'd0, run_prime};
-  wire             st_issue;
-  wire             st_last_read;
-  wire             run_pushed_all;
-  wire             cl_take;
-  wire             wq_push;
+  wire al_prime_s1 = run_prime && al_idx_s1 == 14'd0;
+  wire [12:0] al_k_s1 = al_idx_s1[12:0] - {12'd0, run_prime};
+  wire [13:0] st_reads = {1'b0, run_nw} + {13'd0, run_prime};
+  wire st_issue;
+  wire st_last_read;
+  wire run_pushed_all;
+  wire cl_take;
+  wire wq_push;
 
   // WRITE QUEUE OFFERS
   wire [WQ_AW-1:0] wq_rp1 = wq_rp + 1'b1;
-  wire             wq_c0 = wq_cnt != 0 && !wq_done[wq_rp];
-  wire             wq_c1 = wq_cnt > 1 && !wq_done[wq_rp1] && wq_addr[wq_rp1][0] != wq_addr[wq_rp][0];
-  wire [ 1:0] wq_req;
+  wire wq_c0 = wq_cnt != 0 && !wq_done[wq_rp];
+  wire wq_c1 = wq_cnt > 1 && !wq_done[wq_rp1] && wq_addr[wq_rp1][0] != wq_addr[wq_rp][0];
+  wire [1:0] wq_req;
 
   // EDGE READS
   // The previous run has pushed every word, so a queued write to the edge word is the newest
   // value; it is forwarded and the RAM is not read.
   wire [12:0] ed_addr = run_hd_need ? run_w0 : run_end[18:6];
-  wire        ed_need = st_state == S_HEAD && (run_hd_need || run_tl_need);
-  reg         ed_match;
-  reg  [63:0] ed_fdata;
-  integer     qi;
+  wire ed_need = st_state == S_HEAD && (run_hd_need || run_tl_need);
+  reg ed_match;
+  reg [63:0] ed_fdata;
+  integer qi;
 
   always @(*) begin
     ed_match = 1'b0;
@@ -199,9 +199,9 @@ module cj_pob_wr_run (
     end
   end
 
-  wire        ed_fwd = ed_need && ed_match && !run_rd_wait;
-  wire        ed_req = ed_need && !ed_match && !wq_req[ed_addr[0]];
-  wire        ed_gnt = ed_req && wr_bank_gnt[ed_addr[0]];
+  wire ed_fwd = ed_need && ed_match && !run_rd_wait;
+  wire ed_req = ed_need && !ed_match && !wq_req[ed_addr[0]];
+  wire ed_gnt = ed_req && wr_bank_gnt[ed_addr[0]];
 
   // PACKET HANDOVER
   assign pk_take = st_state == S_IDLE && pk_valid;
@@ -378,8 +378,8 @@ module cj_pob_wr_run (
     ed_raw[55:48],
     ed_raw[63:56]
   };
-  wire        ed_load = run_rd_wait || ed_fwd;
-  wire        ed_head = run_rd_wait ? run_rd_head : run_hd_need;
+  wire ed_load = run_rd_wait || ed_fwd;
+  wire ed_head = run_rd_wait ? run_rd_head : run_hd_need;
 
   always @(posedge clk) begin
     if (ed_load) begin
@@ -462,15 +462,15 @@ module cj_pob_wr_run (
   // WRITE QUEUE
   // The two oldest entries are offered, each to its own bank; the second only when it
   // lies in the other bank, so two writes of one word keep their order.
-  wire        wq_w0 = wq_c0 && wr_bank_gnt[wq_addr[wq_rp][0]];
-  wire        wq_w1 = wq_c1 && wr_bank_gnt[wq_addr[wq_rp1][0]];
-  wire        wq_d0 = wq_cnt != 0 && (wq_done[wq_rp] || wq_w0);
-  wire        wq_d1 = wq_cnt > 1 && (wq_done[wq_rp1] || wq_w1);
-  wire [ 1:0] wq_pop_n = wq_d0 ? (wq_d1 ? 2'd2 : 2'd1) : 2'd0;
+  wire wq_w0 = wq_c0 && wr_bank_gnt[wq_addr[wq_rp][0]];
+  wire wq_w1 = wq_c1 && wr_bank_gnt[wq_addr[wq_rp1][0]];
+  wire wq_d0 = wq_cnt != 0 && (wq_done[wq_rp] || wq_w0);
+  wire wq_d1 = wq_cnt > 1 && (wq_done[wq_rp1] || wq_w1);
+  wire [1:0] wq_pop_n = wq_d0 ? (wq_d1 ? 2'd2 : 2'd1) : 2'd0;
 
   assign wq_req[0] = (wq_c0 && !wq_addr[wq_rp][0]) || (wq_c1 && !wq_addr[wq_rp1][0]);
   assign wq_req[1] = (wq_c0 && wq_addr[wq_rp][0]) || (wq_c1 && wq_addr[wq_rp1][0]);
-  assign wq_push = al_v_s2;
+  assign wq_push   = al_v_s2;
 
   always @(posedge clk) begin
     if (wq_push) begin
@@ -518,7 +518,7 @@ module cj_pob_wr_run (
   wire bk_lsb0 = bk_addr0[0];
   wire bk_lsb1 = bk_addr1[0];
   /* verilator lint_on UNUSEDSIGNAL */
-  assign wr_bank_addr = {bk_addr1[12:1], bk_addr0[12:1]};
+  assign wr_bank_addr  = {bk_addr1[12:1], bk_addr0[12:1]};
   assign wr_bank_wdata = {bk_data1, bk_data0};
 
   // CLOSE
@@ -530,9 +530,9 @@ module cj_pob_wr_run (
   wire [VAL_LANES-1:0] v_adv;  // prefix of passable slots
   wire [VAL_LANES-1:0] v_set;  // slot k is written this cycle
   wire [VAL_LANES-1:0] v_skip;
-  wire [     18:0] cl_ahead  [0:VAL_LANES-1];  // lane end four slots on
-  reg  [      2:0] v_count;
-  integer          vk;
+  wire [18:0] cl_ahead[0:VAL_LANES-1];  // lane end four slots on
+  reg [2:0] v_count;
+  integer vk;
 
   assign cl_take = !cl_busy_q && st_acc && !run_inc &&
                    (st_state == S_HEAD || st_state == S_STREAM || st_state == S_END);
@@ -540,9 +540,9 @@ module cj_pob_wr_run (
   genvar lane;
   generate
     for (lane = 0; lane < VAL_LANES; lane = lane + 1) begin : g_lane
-      wire [ 1:0] bank = cl_vslot[1:0] + lane;
-      wire        free = cl_ctl ? wr_vwr_gnt : wr_avw_free[bank];
-      wire        ready = !cl_committed[CNT_W-1] && {1'b0, cl_rb[lane][18:6]} < cl_committed;
+      wire [1:0] bank = cl_vslot[1:0] + lane;
+      wire       free = cl_ctl ? wr_vwr_gnt : wr_avw_free[bank];
+      wire       ready = !cl_committed[CNT_W-1] && {1'b0, cl_rb[lane][18:6]} < cl_committed;
 
       assign cl_ahead[lane] = cl_rb[lane] + cl_mul[VAL_LANES-1];
       assign v_skip[lane] = $signed(cl_vrem) <= lane;
@@ -558,7 +558,7 @@ module cj_pob_wr_run (
   endgenerate
 
   // Lane k moves count lanes on; past lane 3 that is a lane four slots ahead
-  wire [18:0] cl_rb_nx[0:VAL_LANES-1];
+  wire [18:0] cl_rb_nx[  0:VAL_LANES-1];
   wire [18:0] cl_pick [0:2*VAL_LANES-1];
 
   generate
