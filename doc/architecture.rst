@@ -230,6 +230,72 @@ order, zero outside enabled containers, last on the final word.
 HDLC transmit to builder. ``hdo_byte`` is always the next slow C&M byte for
 the line, with the bit order applied; ``bld_cm_take`` consumes it.
 
+Scheduler to register unit (``sch_gap_bad``). One level per link, high when
+committing the link's pending bank would leave its port a gap shorter than
+the guard band needs. The commit logic refuses a commit of link L with
+PORT_GAP while bit L is high.
+
 Events. ``*_ev`` outputs are one-cycle pulses, each counted once by
 ``cj_reg``. Flow events (``*_fev_*``) carry a flow and a counter code with
 valid and ready; the source buffers them.
+
+Guard band
+----------
+
+The guard band keeps long non-AxC frames out of the way of AxC packets. The
+first design held such a frame until a stretch as long as the whole frame
+had no AxC close. With two 10 Gb/s links on a 25 Gb/s port at 256-byte
+payloads the AxC packets take 131 of the 149.7 cycles of a basic frame, so a
+283-cycle stretch for a 1518-byte frame never opened. Every long frame was
+then forced out by its maximum wait, and an AxC packet that fell due just
+after it waited up to 283 cycles against a budget of 200.
+
+We now guard on AxC slack instead. An AxC packet may wait up to S cycles
+behind a non-AxC frame, so the frame may start up to S cycles before the next
+close instead of a whole frame time before it. Software places the packets
+so that each port has one gap per period that is at least the longest frame
+less S, and the commit check refuses placements that do not.
+
+What the scheduler keeps for this:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Source
+     - Use
+   * - basic frames to the next AxC close, per link
+     - ``axg_next_close``
+     - close estimate
+   * - cycles since that count changed, and a 64-cycle hold after a close
+     - own counters
+     - close estimate
+   * - AxC flows with queued descriptors, per link
+     - own queues
+     - guard
+   * - head frame length and FCS flag of each non-AxC flow
+     - own queues
+     - port time of the held frame
+   * - maximum wait of flows 32 to 35, both banks
+     - FLOW word 3
+     - forced release
+   * - BF_CYCLES, PORT_RATE, GUARD
+     - global configuration
+     - estimate, port time, slack
+   * - container enable, N_c and phase, both banks
+     - AXC words 0 and 1
+     - port gap check
+   * - enables of flows 32 to 35, both banks
+     - FLOW word 0
+     - port gap check, longest frame
+   * - N_bf, P_cm, ingress enable and primary port, both banks
+     - scalar words
+     - port gap check
+
+The check runs per link on the bank that ``reg_tbl_bank`` names and on the
+active bank, one container per cycle, and restarts its pass on the pending
+bank after a table write or a bank flip, so its result is at most 64 cycles
+old. The run length needs, for every container, the sum over the containers
+of the link with a later or equal phase, so the container copies sit in
+flops and are compared all at once.
+

@@ -428,10 +428,79 @@ Scheduler
 
 Each port serves in this order: AxC flows holding tokens from their
 guaranteed-rate bucket, control flows holding tokens, AxC without tokens,
-control without tokens. Within a group links and then flows take turns. A
-non-AxC frame waits while an AxC packet of a link on the same port is due
-before it would finish, unless it has waited its flow's maximum wait.
+control without tokens. Within a group links and then flows take turns.
 
+Guard band
+~~~~~~~~~~
+
+The port time of a frame is ``C = ceil(n/8) * R`` cycles, n being its length
+in bytes with the FCS and ``R`` the port's PORT_RATE divided by 256. A
+non-AxC frame (flows 32 to 35) with port time C is taken only when both of
+these hold for its port:
+
+- no AxC descriptor of a link carried by the port is queued, and
+- no AxC close of a link carried by the port is due within ``C - S`` cycles.
+
+The links carried by a port are those that PORT_STATUS shows on it, except
+shed links. A frame that has been held for its flow's maximum wait is taken
+regardless and counts TX_HELD. The maximum wait counts the cycles in which
+the guard holds the frame at the head of its flow, and restarts when the head
+changes.
+
+The guard slack is ``S = max(0, A - D)``. A is the allowed AxC wait, set in
+GUARD. D is the close-to-port pipeline depth, 48 cycles: an AxC packet shows
+its first beat at ``tx_tvalid`` at most 48 cycles after the ingress beat that
+completes its last basic frame is taken, when it waits for nothing in the
+scheduler. A packet that becomes due while a non-AxC frame started under this
+rule is on the wire waits at most S cycles for it, so its first beat leaves
+within ``A`` cycles of that ingress beat. AxC packets that fall due together
+also wait for each other. Software sets A to 200 less the longest such wait
+on the port, which keeps the ingress-to-wire target of 200 cycles beyond the
+packet fill time. MAC backpressure is not part of the budget.
+
+Close estimate. The scheduler knows when a link's next AxC packet closes only
+through the count ``k`` of basic frames until that close, which the gather
+publishes (256 when no AxC packet is open). It counts the cycles ``t`` since
+``k`` last changed and takes the close as due in ``max(0, k*BF - t)`` cycles,
+BF being BF_CYCLES divided by 256. The close is taken as due at once in two
+more cases:
+
+- for 64 cycles after ``k`` leaves the value 1, because a packet has just
+  closed and its descriptor reaches the queue about 20 cycles later;
+- while ``k`` is 1 and ``t`` is at least BF, which happens when another
+  packet of the link is one basic frame from its close at the same boundary.
+
+The estimate follows the beat rhythm of the framer. A framer that delivers a
+link's beats unevenly moves its closes by up to one beat interval against the
+estimate, and A must leave room for that.
+
+Placement and the port gap
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A long non-AxC frame can only leave in a stretch of the port without AxC
+closes. Software places each link's containers so that their packets fall
+due back to back in a run, and places the runs of the links on one port one
+after the other, which leaves a gap before the first run of each packet
+period. A commit is refused with reason PORT_GAP when it would leave its port
+a gap shorter than ``C_max - S`` (see the port gap check in the register
+chapter). Every non-AxC flow's maximum wait must be at least one packet
+period, ``N_bf * BF`` cycles, so that a held frame reaches a gap before it is
+forced out.
+
+As an example, take two 1200-bit containers on each of two links on a 25 Gb/s
+port (PORT_RATE 377, R = 1.473), N_bf = 10 and BF = 149.74 cycles. Each
+packet carries 1500 bytes and takes 281.3 cycles on the port, and the period
+is 1497.4 cycles. With phases 0 and 2 on the first link and 4 and 6 on the
+second, each run is charged 586.7 cycles and the runs leave 311.7 cycles
+before the first one. No AxC packet waits for another, so A can be 200 and S
+is 152. The longest non-AxC frame (1529 bytes, 282.8 cycles) needs a gap of
+130.8 cycles, and the commit is accepted.
+
+A non-AxC frame that does not fit into any gap is forced out by its maximum
+wait, and AxC packets behind it can then miss the latency target. This
+happens with non-AxC frames longer than the check assumed, with more non-AxC
+traffic than one frame per gap, and on a port that has taken over links after
+a failover, because the check covers only the links of each primary port.
 Configuration and commit
 ------------------------
 

@@ -125,10 +125,10 @@ Global registers
      - 0
      - [23:0] slow C&M reorder wait, core cycles
    * - ``0x05C``
-     - GCFG7
+     - GUARD
      - RW
      - 0
-     - reserved configuration word
+     - [7:0] allowed AxC wait A of the guard band, core cycles
    * - ``0x060``
      - PORT_STATUS
      - RO
@@ -506,6 +506,11 @@ gives the reason.
      - RING
      - egress enabled
      - a ring ending beyond 64 KB, or two rings overlapping
+   * - 11
+     - PORT_GAP
+     - ingress enabled
+     - the port gap check below fails for the primary port of the pending
+       bank
    * - 2
      - LABEL
      - always
@@ -521,6 +526,56 @@ and repeated until ING_HF, EGR_HF and the egress run state stay unchanged
 across it, so BUSY rises in the cycle after a comparison that saw ``h``
 ahead. A unit must choose its bank for label ``h`` no earlier than the cycle
 in which it presents ``h`` on its position output.
+
+Port gap check
+~~~~~~~~~~~~~~
+
+The check decides whether the AxC packets of a port leave a gap long enough
+for its longest non-AxC frame. For link L it looks at the primary port P of
+L's pending bank and counts L with its pending bank and every other link
+whose ingress bank (the active bank outside a commit, STATUS.ING_BANK) has
+ingress enabled and primary port P, with that bank. Only enabled containers of counted links with ingress enabled take
+part. The scheduler computes the result and shows it to the commit logic,
+which refuses the commit with PORT_GAP when it is set.
+
+For a counted link with packet length N (its N_bf), BF = BF_CYCLES/256 and
+R = PORT_RATE of P divided by 256:
+
+- its run starts at ``a``, the lowest phase among its enabled containers;
+- its run length is the largest, over its enabled containers i, of
+  ``(phase_i - a) * BF + (floor(N * M_i / 64) + 8 * n_i) * R``, where
+  ``n_i`` is the number of its enabled containers with a phase of at least
+  ``phase_i`` and ``M_i`` the sum of their N_c.
+
+A packet of N_c bits per basic frame has a port time of at most
+``(N * N_c / 64 + 4.5) * R`` with header, pad and FCS, so the run length is
+at least the time at which the link's last packet of the period leaves when
+the port is free at the start of the run.
+
+The check passes when P has no counted container, and otherwise when all of
+these hold:
+
+- all counted links with an enabled container have the same N, and every
+  enabled container has a phase below N;
+- the runs do not overlap on a circle of ``N * BF`` cycles: for every two
+  counted links A and B, ``((a_B - a_A) mod N) * BF`` is at least the run
+  length of A;
+- one run B has a free stretch before it of at least ``G = C_max - S``
+  cycles, the free stretch being the smallest, over counted links A, of
+  ``((a_B - a_A) mod N) * BF`` less the run length of A, where the distance
+  from B to itself is ``N * BF``.
+
+``C_max`` is the port time of the longest non-AxC frame that a counted link
+can send: ``29 + P_cm`` bytes with its slow C&M flow enabled, 1529 bytes
+with VSD or Ctrl_AxC enabled and 1518 bytes with fast C&M enabled, each
+rounded up to eight bytes and multiplied by R. S is the guard slack of the
+scheduler chapter. The result follows a table write or a bank flip within 64
+core cycles, and a change of scalar words or global configuration within 128.
+
+The check compares the phases of different links directly, so it assumes
+that their packet grids coincide: the links on one port run from one basic
+frame clock with aligned hyperframes, and software commits them at labels
+whose differences times 256 are multiples of N_bf.
 
 Validation does not compare the pending rings with those of the active bank
 that are still draining, and does not check V against the subchannel map.
