@@ -120,8 +120,26 @@ module cj_sch (
   wire [ 1:0] sticky_next = (fail_sticky & ~port_restore) | fail_cause;
   wire [ 1:0] failed_next = sticky_next | ~port_en;
 
-  always @(posedge clk or negedge rst_n) begin : b_port_state
-    integer l;
+  wire [ 3:0] link_port_next;
+
+  generate
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_link_port
+      assign link_port_next[gl] = (failed_q[port_pri[gl]] && !failed_q[port_bak[gl]]) ?
+          port_bak[gl] : port_pri[gl];
+    end
+  endgenerate
+
+  wire [ 3:0] shed_next;
+  wire [ 3:0] drain_port_next;
+
+  generate
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_shed
+      assign shed_next[gl] = (failed_q[0] && shed_mask0[gl]) || (failed_q[1] && shed_mask1[gl]);
+      assign drain_port_next[gl] = !(failed_q[0] && shed_mask0[gl]);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       link_up_q    <= 2'b00;
       fail_sticky  <= 2'b00;
@@ -131,16 +149,13 @@ module cj_sch (
       shed_q       <= 4'd0;
       drain_port_q <= 4'd0;
     end else begin
-      link_up_q   <= eth_link_up;
-      fail_sticky <= sticky_next;
-      failed_q    <= failed_next;
-      failover_q  <= sticky_next & ~fail_sticky;
-      for (l = 0; l < CJ_LINKS; l = l + 1) begin
-        link_port_q[l] <= (failed_q[port_pri[l]] && !failed_q[port_bak[l]]) ?
-            port_bak[l] : port_pri[l];
-        shed_q[l] <= (failed_q[0] && shed_mask0[l]) || (failed_q[1] && shed_mask1[l]);
-        drain_port_q[l] <= !(failed_q[0] && shed_mask0[l]);
-      end
+      link_up_q    <= eth_link_up;
+      fail_sticky  <= sticky_next;
+      failed_q     <= failed_next;
+      failover_q   <= sticky_next & ~fail_sticky;
+      link_port_q  <= link_port_next;
+      shed_q       <= shed_next;
+      drain_port_q <= drain_port_next;
     end
   end
 
@@ -149,12 +164,50 @@ module cj_sch (
   wire [3:0] link_block = (eng_held_links[3:0] & link_port_q) |
       (eng_held_links[7:4] & ~link_port_q);
 
+  // The take sees the block a cycle late, against the port the link will
+  // have then. A frame taken in the cycle before is covered by the blackout.
+  reg  [3:0] link_block_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_block_q <= 4'd0;
+    end else begin
+      link_block_q <= (eng_held_links[3:0] & link_port_next) |
+          (eng_held_links[7:4] & ~link_port_next);
+    end
+  end
+
+  // TABLE BUS INPUT REGISTER
+  reg        tbl_we_q;
+  reg [ 1:0] tbl_link_q;
+  reg [11:0] tbl_addr_q;
+  reg [31:0] tbl_wdata_q;
+  reg        tbl_bank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_we_q    <= 1'b0;
+      tbl_link_q  <= 2'd0;
+      tbl_addr_q  <= 12'd0;
+      tbl_wdata_q <= 32'd0;
+      tbl_bank_q  <= 1'b0;
+    end else begin
+      tbl_we_q <= reg_tbl_we;
+      if (reg_tbl_we) begin
+        tbl_link_q  <= reg_tbl_link;
+        tbl_addr_q  <= reg_tbl_addr;
+        tbl_wdata_q <= reg_tbl_wdata;
+        tbl_bank_q  <= reg_tbl_bank;
+      end
+    end
+  end
+
   // FLOW TABLE COPY
-  wire       tbl_flow_hit = reg_tbl_we && (reg_tbl_addr[11:9] == CJ_L_FLOW[13:11]) &&
-      (reg_tbl_addr[8:3] < FLOW_COUNT);
-  wire [5:0] tbl_flow = reg_tbl_addr[8:3];
-  wire tbl_rate_we = tbl_flow_hit && (reg_tbl_addr[2:0] == TBL_WORD_RATE);
-  wire tbl_wait_we = tbl_flow_hit && (reg_tbl_addr[2:0] == TBL_WORD_WAIT) && (tbl_flow >= CTL_BASE);
+  wire       tbl_flow_hit = tbl_we_q && (tbl_addr_q[11:9] == CJ_L_FLOW[13:11]) &&
+      (tbl_addr_q[8:3] < FLOW_COUNT);
+  wire [5:0] tbl_flow = tbl_addr_q[8:3];
+  wire tbl_rate_we = tbl_flow_hit && (tbl_addr_q[2:0] == TBL_WORD_RATE);
+  wire tbl_wait_we = tbl_flow_hit && (tbl_addr_q[2:0] == TBL_WORD_WAIT) && (tbl_flow >= CTL_BASE);
 
   // REFILL SWEEP
   // Every 256 cycles the sweep visits each of the 144 flows once and adds its
@@ -180,8 +233,8 @@ module cj_sch (
   ) u_rate_ram (
       .clk  (clk),
       .wen  (tbl_rate_we),
-      .waddr({reg_tbl_bank, reg_tbl_link, tbl_flow}),
-      .wdata(reg_tbl_wdata),
+      .waddr({tbl_bank_q, tbl_link_q, tbl_flow}),
+      .wdata(tbl_wdata_q),
       .ren  (sweep_active),
       .raddr({trk_bank[sweep_link], sweep_link, sweep_flow}),
       .rdata(rate_rdata)
@@ -244,6 +297,7 @@ module cj_sch (
   wire [ 15:0] q_ctl_change;
   wire [  3:0] q_charge_busy;
   wire [  3:0] q_dq_ready;
+  wire [  3:0] q_dq_idle;
   wire [ 31:0] q_dq_page;
   wire [ 43:0] q_dq_len;
   wire [  3:0] q_dq_fcs;
@@ -276,6 +330,7 @@ module cj_sch (
           .dq_valid       (q_dq_valid[gl]),
           .dq_flow        (q_dq_flow[6*gl+:6]),
           .dq_ready       (q_dq_ready[gl]),
+          .dq_idle        (q_dq_idle[gl]),
           .dq_page        (q_dq_page[8*gl+:8]),
           .dq_len         (q_dq_len[11*gl+:11]),
           .dq_fcs         (q_dq_fcs[gl]),
@@ -318,10 +373,10 @@ module cj_sch (
       .clk           (clk),
       .rst_n         (rst_n),
       .tbl_wait_we   (tbl_wait_we),
-      .tbl_bank      (reg_tbl_bank),
-      .tbl_link      (reg_tbl_link),
+      .tbl_bank      (tbl_bank_q),
+      .tbl_link      (tbl_link_q),
       .tbl_flow      (tbl_flow[1:0]),
-      .tbl_wait      (reg_tbl_wdata[CJ_FL_WAIT_LSB+:WAIT_W]),
+      .tbl_wait      (tbl_wdata_q[CJ_FL_WAIT_LSB+:WAIT_W]),
       .trk_bank      (trk_bank),
       .link_port     (link_port_q),
       .shed          (shed_q),
@@ -346,23 +401,37 @@ module cj_sch (
   reg  [          15:0] ctl_idle_s1;
 
   wire [           3:0] link_ok = ~shed_q & ~link_block & ~blackout_busy;
+  wire [           3:0] take_link_ok = ~shed_q & ~link_block_q & ~blackout_busy;
 
-  always @(posedge clk or negedge rst_n) begin : b_ready_map
-    integer l;
+  wire [127:0] axc_tok_next;
+  wire [127:0] axc_idle_next;
+  wire [ 15:0] ctl_tok_next;
+  wire [ 15:0] ctl_idle_next;
+
+  generate
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_ready_map
+      assign axc_tok_next[32*gl+:32] = q_nonempty[36*gl+:32] & q_tokens[36*gl+:32] &
+          {32{link_ok[gl]}};
+      assign axc_idle_next[32*gl+:32] = q_nonempty[36*gl+:32] & ~q_tokens[36*gl+:32] &
+          {32{link_ok[gl]}};
+      assign ctl_tok_next[4*gl+:4] = q_nonempty[36*gl+32+:4] & q_tokens[36*gl+32+:4] &
+          ~hold[4*gl+:4] & {4{link_ok[gl]}};
+      assign ctl_idle_next[4*gl+:4] = q_nonempty[36*gl+32+:4] & ~q_tokens[36*gl+32+:4] &
+          ~hold[4*gl+:4] & {4{link_ok[gl]}};
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       axc_tok_s1  <= 128'd0;
       axc_idle_s1 <= 128'd0;
       ctl_tok_s1  <= 16'd0;
       ctl_idle_s1 <= 16'd0;
     end else begin
-      for (l = 0; l < CJ_LINKS; l = l + 1) begin
-        axc_tok_s1[32*l+:32] <= q_nonempty[36*l+:32] & q_tokens[36*l+:32] & {32{link_ok[l]}};
-        axc_idle_s1[32*l+:32] <= q_nonempty[36*l+:32] & ~q_tokens[36*l+:32] & {32{link_ok[l]}};
-        ctl_tok_s1[4*l+:4] <= q_nonempty[36*l+32+:4] & q_tokens[36*l+32+:4] &
-            ~hold[4*l+:4] & {4{link_ok[l]}};
-        ctl_idle_s1[4*l+:4] <= q_nonempty[36*l+32+:4] & ~q_tokens[36*l+32+:4] &
-            ~hold[4*l+:4] & {4{link_ok[l]}};
-      end
+      axc_tok_s1  <= axc_tok_next;
+      axc_idle_s1 <= axc_idle_next;
+      ctl_tok_s1  <= ctl_tok_next;
+      ctl_idle_s1 <= ctl_idle_next;
     end
   end
 
@@ -404,8 +473,8 @@ module cj_sch (
     for (gp = 0; gp < CJ_PORTS; gp = gp + 1) begin : g_take
       wire [1:0] link = cand_link[2*gp+:2];
       wire [5:0] flow = cand_flow[6*gp+:6];
-      assign take_ok[gp] = cand_valid[gp] && (link_port_q[link] == gp) && link_ok[link] &&
-          q_dq_ready[link] && !q_charge_busy[link];
+      assign take_ok[gp] = cand_valid[gp] && (link_port_q[link] == gp) && take_link_ok[link] &&
+          q_dq_idle[link] && !q_charge_busy[link];
       assign take[gp] = take_ok[gp] && eng_take_ready[gp];
       assign take_page[8*gp+:8] = q_dq_page[8*link+:8];
       assign take_len[11*gp+:11] = q_dq_len[11*link+:11];

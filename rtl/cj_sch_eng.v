@@ -152,9 +152,26 @@ module cj_sch_eng (
   wire [2:0] frames_held = {2'd0, front_valid} + {2'd0, back_valid};
   wire free_room_take = ({1'b0, free_cnt} + {1'b0, frames_held}) < FREE_DEPTH;
   wire quiet = !flushing && !close_busy && !front_requeue && !back_requeue;
-  assign take_ready = !failed && !failed_q && quiet && free_room_take &&
-      (!front_valid || (!back_valid && front_fetch && !fetch_active));
-  wire take = take_ready && take_valid;
+  wire slot_free = !front_valid || (!back_valid && front_fetch && !fetch_active);
+  reg take_ready_q;
+  reg take_q;
+  wire take;
+
+  // The slot state is registered before it gates a take, so a take never
+  // waits on the slot update of the same cycle. Only a take or a failure can
+  // close the slots again, and both are masked directly.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_ready_q <= 1'b0;
+      take_q       <= 1'b0;
+    end else begin
+      take_ready_q <= quiet && free_room_take && slot_free;
+      take_q       <= take;
+    end
+  end
+
+  assign take_ready = take_ready_q && !take_q && !failed && !failed_q;
+  assign take = take_ready && take_valid;
   wire take_to_front = !front_valid || (complete && !back_valid);
 
   // SLOT PICKS

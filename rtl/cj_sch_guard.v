@@ -44,19 +44,20 @@ module cj_sch_guard (
   genvar gl;
   genvar gc;
 
-  reg [WAIT_W-1:0] wait_cfg[0:2*CJ_LINKS*CTL_N-1];  // {bank, link, control flow}
+  reg  [WAIT_W-1:0] wait_cfg[0:2*CJ_LINKS*CTL_N-1];  // {bank, link, control flow}
+  wire [       4:0] wait_index = {tbl_bank, tbl_link, tbl_flow};
 
-  always @(posedge clk or negedge rst_n) begin : b_wait_cfg
-    integer l;
-    if (!rst_n) begin
-      for (l = 0; l < 2 * CJ_LINKS * CTL_N; l = l + 1) begin
-        wait_cfg[l] <= {WAIT_W{1'b0}};
+  generate
+    for (gc = 0; gc < 2 * CJ_LINKS * CTL_N; gc = gc + 1) begin : g_wait_cfg
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wait_cfg[gc] <= {WAIT_W{1'b0}};
+        end else if (tbl_wait_we && wait_index == gc) begin
+          wait_cfg[gc] <= tbl_wait;
+        end
       end
-    end else if (tbl_wait_we) begin
-      wait_cfg[{tbl_bank, tbl_link, tbl_flow}] <= tbl_wait;
     end
-  end
-
+  endgenerate
 
   // HOLD PIPELINE
   // A control frame is held while it would still be on the wire when the
@@ -91,34 +92,30 @@ module cj_sch_guard (
     end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin : b_guard_hold
-    integer l;
-    integer c;
-    if (!rst_n) begin
-      hold_g3 <= {CJ_LINKS * CTL_N{1'b0}};
-      held_q  <= {CJ_LINKS * CTL_N{1'b0}};
-      for (l = 0; l < CJ_LINKS * CTL_N; l = l + 1) begin
-        wait_cnt[l] <= {WAIT_W{1'b0}};
-      end
-    end else begin
-      for (l = 0; l < CJ_LINKS; l = l + 1) begin
-        for (c = 0; c < CTL_N; c = c + 1) begin
-          hold_g3[CTL_N*l+c] <= {1'b0, fin_g2[CTL_N*l+c]} > due_g2[link_port[l]];
-          if (ctl_change[CTL_N*l+c] || !ctl_nonempty[CTL_N*l+c]) begin
-            wait_cnt[CTL_N*l+c] <= {WAIT_W{1'b0}};
-            held_q[CTL_N*l+c]   <= 1'b0;
+  generate
+    for (gl = 0; gl < CJ_LINKS * CTL_N; gl = gl + 1) begin : g_guard_hold
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hold_g3[gl]  <= 1'b0;
+          held_q[gl]   <= 1'b0;
+          wait_cnt[gl] <= {WAIT_W{1'b0}};
+        end else begin
+          hold_g3[gl] <= {1'b0, fin_g2[gl]} > due_g2[link_port[gl/CTL_N]];
+          if (ctl_change[gl] || !ctl_nonempty[gl]) begin
+            wait_cnt[gl] <= {WAIT_W{1'b0}};
+            held_q[gl]   <= 1'b0;
           end else begin
-            if (hold_g3[CTL_N*l+c] && wait_cnt[CTL_N*l+c] != {WAIT_W{1'b1}}) begin
-              wait_cnt[CTL_N*l+c] <= wait_cnt[CTL_N*l+c] + 1'b1;
+            if (hold_g3[gl] && wait_cnt[gl] != {WAIT_W{1'b1}}) begin
+              wait_cnt[gl] <= wait_cnt[gl] + 1'b1;
             end
-            if (hold[CTL_N*l+c]) begin
-              held_q[CTL_N*l+c] <= 1'b1;
+            if (hold[gl]) begin
+              held_q[gl] <= 1'b1;
             end
           end
         end
       end
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin : b_guard_data
     integer l;

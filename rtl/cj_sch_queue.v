@@ -16,6 +16,7 @@ module cj_sch_queue (
     input  wire        dq_valid,
     input  wire [ 5:0] dq_flow,
     output wire        dq_ready,
+    output wire        dq_idle,
     output wire [ 7:0] dq_page,
     output wire [10:0] dq_len,
     output wire        dq_fcs,
@@ -86,6 +87,7 @@ module cj_sch_queue (
 
   assign rq_ready   = !busy;
   assign dq_ready   = !busy && !rq_valid;
+  assign dq_idle    = !busy;
   assign desc_ready = alive && !in_valid;
 
   always @(posedge clk or negedge rst_n) begin
