@@ -253,8 +253,10 @@ after it waited up to 283 cycles against a budget of 200.
 We now guard on AxC slack instead. An AxC packet may wait up to S cycles
 behind a non-AxC frame, so the frame may start up to S cycles before the next
 close instead of a whole frame time before it. Software places the packets
-so that each port has one gap per period that is at least the longest frame
-less S, and the commit check refuses placements that do not.
+so that each port keeps gaps of at least the longest frame less S, and the
+commit check refuses placements that may not. The check assumes the worst
+relative position of the runs of different links, because their packet grids
+follow their own activation labels and framers.
 
 What the scheduler keeps for this:
 
@@ -278,7 +280,7 @@ What the scheduler keeps for this:
      - port time of the held frame
    * - maximum wait of flows 32 to 35, both banks
      - FLOW word 3
-     - forced release
+     - forced release, port gap check
    * - BF_CYCLES, PORT_RATE, GUARD
      - global configuration
      - estimate, port time, slack

@@ -146,6 +146,82 @@ known-issues list names every one that fails.
        out by its maximum wait and delays several AxC packets past 200
        cycles.
      - high
-     - Not fixed yet. The guard band holds long frames; placing phases so
-       that links sharing a port leave a common gap is open.
-     - Latency test with live control flows (not written yet)
+     - The guard band now works on AxC slack: a non-AxC frame may start up
+       to S cycles before the next close, and the port gap check refuses
+       placements that leave no gap for it. Reviewed again, see below.
+     - Guard assertions in ``cj_sch_sva``; latency test with live control
+       flows not written yet
+
+Changed architecture
+--------------------
+
+The guard band on AxC slack (finding 19) was reviewed from the requirements
+and the specification alone. The specification was changed as the Fix column
+says before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 19.1
+     - The check compared phases of different links as if their grids
+       coincided. A table change of one link at the next hyperframe (N_bf =
+       10, 256 mod 10 = 6), or framers 599 cycles apart, made two 1528-byte
+       packets fall due together and one waited 285 cycles.
+     - high
+     - The check no longer compares phases across links. It assumes the worst
+       placement of the runs and needs room for one gap per run. The
+       specification says that the latency budget between links needs
+       aligned framers or an allowance in A.
+     - Not written yet
+   * - 19.2
+     - Two commits in flight on one port were each checked against the
+       other's old bank, and the port ended with six 1528-byte packets in a
+       1497-cycle period.
+     - high
+     - Not fixed in hardware, because the scheduler does not see the commit
+       state of other links. The specification requires software to commit
+       links that share a port one at a time.
+     - None
+   * - 19.3
+     - With short non-AxC frames G went negative, and a single link with
+       N_bf = 1 and twelve 200-bit containers passed while it needed 185.5
+       of 149.7 cycles.
+     - medium
+     - Every run must fit in its period, and the free time must reach k
+       times ``max(G, 0)``.
+     - Not written yet
+   * - 19.4
+     - Ports with links of different N_bf were refused, though they were
+       lightly loaded (one 240-bit AxC at N_bf 8 and one at N_bf 16).
+     - medium
+     - Different N_bf are allowed. The free time is taken over the shortest
+       period and must hold twice the number of runs plus one gaps.
+     - Not written yet
+   * - 19.5
+     - A maximum wait of 0 (the reset value) released every 1529-byte frame
+       at once, and an AxC packet behind it waited 283 cycles.
+     - low
+     - The check refuses an enabled non-AxC flow whose maximum wait is below
+       the shortest period of the port.
+     - Not written yet
+   * - 19.6
+     - The commit logic could read the check result before the pass over a
+       table written just before COMMIT had finished.
+     - low
+     - The commit logic reads the result 128 or more cycles after it takes
+       the COMMIT write.
+     - Not written yet
+   * - 19.7
+     - The port time left out the preamble and gap, so a 1529-byte frame
+       took 285.0 cycles instead of 282.8.
+     - low
+     - Port times include 20 bytes per frame, and a packet is charged 11
+       beats of overhead.
+     - Not written yet
+

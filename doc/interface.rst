@@ -433,10 +433,10 @@ control without tokens. Within a group links and then flows take turns.
 Guard band
 ~~~~~~~~~~
 
-The port time of a frame is ``C = ceil(n/8) * R`` cycles, n being its length
-in bytes with the FCS and ``R`` the port's PORT_RATE divided by 256. A
-non-AxC frame (flows 32 to 35) with port time C is taken only when both of
-these hold for its port:
+The port time of a frame is ``C = ceil((n + 20)/8) * R`` cycles, n being its
+length in bytes with the FCS, 20 the preamble and gap, and ``R`` the port's
+PORT_RATE divided by 256. A non-AxC frame (flows 32 to 35) with port time C
+is taken only when both of these hold for its port:
 
 - no AxC descriptor of a link carried by the port is queued, and
 - no AxC close of a link carried by the port is due within ``C - S`` cycles.
@@ -454,9 +454,10 @@ completes its last basic frame is taken, when it waits for nothing in the
 scheduler. A packet that becomes due while a non-AxC frame started under this
 rule is on the wire waits at most S cycles for it, so its first beat leaves
 within ``A`` cycles of that ingress beat. AxC packets that fall due together
-also wait for each other. Software sets A to 200 less the longest such wait
-on the port, which keeps the ingress-to-wire target of 200 cycles beyond the
-packet fill time. MAC backpressure is not part of the budget.
+also wait for each other, within a link and between links. Software sets A
+to 200 less the longest such wait on the port, which keeps the ingress-to-wire
+target of 200 cycles beyond the packet fill time. MAC backpressure is not
+part of the budget.
 
 Close estimate. The scheduler knows when a link's next AxC packet closes only
 through the count ``k`` of basic frames until that close, which the gather
@@ -479,28 +480,40 @@ Placement and the port gap
 
 A long non-AxC frame can only leave in a stretch of the port without AxC
 closes. Software places each link's containers so that their packets fall
-due back to back in a run, and places the runs of the links on one port one
-after the other, which leaves a gap before the first run of each packet
-period. A commit is refused with reason PORT_GAP when it would leave its port
-a gap shorter than ``C_max - S`` (see the port gap check in the register
-chapter). Every non-AxC flow's maximum wait must be at least one packet
-period, ``N_bf * BF`` cycles, so that a held frame reaches a gap before it is
-forced out.
+due back to back in a run, which leaves the rest of the packet period free.
+A commit is refused with reason PORT_GAP when the port could be left without
+a gap of ``C_max - S`` (see the port gap check in the register chapter).
+Every enabled non-AxC flow needs a maximum wait of at least one packet
+period, so that a held frame reaches a gap before it is forced out, and the
+check refuses a shorter one.
+
+The check does not know how the packet grids of different links lie against
+each other. Each link counts its grid from its own activation hyperframe, and
+each framer has its own timing, so the runs of two links can meet anywhere.
+The check therefore takes the worst placement: the runs of the links on a
+port may split the free time into as many gaps as there are runs. For the
+same reason the latency budget holds between links only when their framers
+are aligned and software has placed their runs apart, or when A allows for a
+packet waiting behind the run of another link.
 
 As an example, take two 1200-bit containers on each of two links on a 25 Gb/s
 port (PORT_RATE 377, R = 1.473), N_bf = 10 and BF = 149.74 cycles. Each
-packet carries 1500 bytes and takes 281.3 cycles on the port, and the period
-is 1497.4 cycles. With phases 0 and 2 on the first link and 4 and 6 on the
-second, each run is charged 586.7 cycles and the runs leave 311.7 cycles
-before the first one. No AxC packet waits for another, so A can be 200 and S
-is 152. The longest non-AxC frame (1529 bytes, 282.8 cycles) needs a gap of
-130.8 cycles, and the commit is accepted.
+packet carries 1500 bytes and takes 285.7 cycles on the port, and the period
+is 1497.4 cycles. With phases 0 and 2 on each link, each run is charged
+591.1 cycles and the free time is 315.3 cycles. The longest non-AxC frame
+(1529 bytes, 285.7 cycles) with A = 200 and S = 152 needs gaps of 133.7
+cycles, and two of them fit, so the commit is accepted. If the framers are
+aligned and the second link uses phases 4 and 6, no AxC packet waits for
+another and A = 200 meets the target. If they are not aligned, a packet can
+wait up to one run (591.1 cycles) behind the other link, and the target
+cannot be met with packets this long.
 
 A non-AxC frame that does not fit into any gap is forced out by its maximum
 wait, and AxC packets behind it can then miss the latency target. This
 happens with non-AxC frames longer than the check assumed, with more non-AxC
 traffic than one frame per gap, and on a port that has taken over links after
 a failover, because the check covers only the links of each primary port.
+
 Configuration and commit
 ------------------------
 

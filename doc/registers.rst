@@ -530,52 +530,59 @@ in which it presents ``h`` on its position output.
 Port gap check
 ~~~~~~~~~~~~~~
 
-The check decides whether the AxC packets of a port leave a gap long enough
-for its longest non-AxC frame. For link L it looks at the primary port P of
-L's pending bank and counts L with its pending bank and every other link
+The check decides whether the AxC packets of a port always leave a gap long
+enough for its longest non-AxC frame. For link L it looks at the primary port
+P of L's pending bank and counts L with its pending bank and every other link
 whose ingress bank (the active bank outside a commit, STATUS.ING_BANK) has
-ingress enabled and primary port P, with that bank. Only enabled containers of counted links with ingress enabled take
-part. The scheduler computes the result and shows it to the commit logic,
-which refuses the commit with PORT_GAP when it is set.
+ingress enabled and primary port P, with that bank. The scheduler computes
+the result and shows it to the commit logic, which refuses the commit with
+PORT_GAP when it is set.
 
-For a counted link with packet length N (its N_bf), BF = BF_CYCLES/256 and
-R = PORT_RATE of P divided by 256:
+For a counted link with an enabled container, with packet length N (its
+N_bf), BF = BF_CYCLES/256 and R = PORT_RATE of P divided by 256:
 
+- its period is ``N * BF``;
 - its run starts at ``a``, the lowest phase among its enabled containers;
 - its run length is the largest, over its enabled containers i, of
-  ``(phase_i - a) * BF + (floor(N * M_i / 64) + 8 * n_i) * R``, where
+  ``(phase_i - a) * BF + (floor(N * M_i / 64) + 11 * n_i) * R``, where
   ``n_i`` is the number of its enabled containers with a phase of at least
   ``phase_i`` and ``M_i`` the sum of their N_c.
 
 A packet of N_c bits per basic frame has a port time of at most
-``(N * N_c / 64 + 4.5) * R`` with header, pad and FCS, so the run length is
-at least the time at which the link's last packet of the period leaves when
-the port is free at the start of the run.
+``(N * N_c / 64 + 11) * R`` with header, pad, FCS, preamble and gap, so the
+run length is at least the time at which the link's last packet of the period
+leaves when the port is free at the start of the run.
 
-The check passes when P has no counted container, and otherwise when all of
-these hold:
+The check passes when no counted link has an enabled container. Otherwise
+it passes when all of these hold:
 
-- all counted links with an enabled container have the same N, and every
-  enabled container has a phase below N;
-- the runs do not overlap on a circle of ``N * BF`` cycles: for every two
-  counted links A and B, ``((a_B - a_A) mod N) * BF`` is at least the run
-  length of A;
-- one run B has a free stretch before it of at least ``G = C_max - S``
-  cycles, the free stretch being the smallest, over counted links A, of
-  ``((a_B - a_A) mod N) * BF`` less the run length of A, where the distance
-  from B to itself is ``N * BF``.
+- every enabled container of a counted link has a phase below its N;
+- every run length is at most its link's period;
+- every enabled non-AxC flow of a counted link has a maximum wait (FLOW word
+  3, in the same bank) of at least ``P_0`` cycles;
+- the free time ``F = P_0 - (sum of the run lengths)`` is at least
+  ``k * max(G, 0)``.
 
-``C_max`` is the port time of the longest non-AxC frame that a counted link
-can send: ``29 + P_cm`` bytes with its slow C&M flow enabled, 1529 bytes
-with VSD or Ctrl_AxC enabled and 1518 bytes with fast C&M enabled, each
-rounded up to eight bytes and multiplied by R. S is the guard slack of the
-scheduler chapter. The result follows a table write or a bank flip within 64
-core cycles, and a change of scalar words or global configuration within 128.
+``P_0`` is the shortest period among the counted links with an enabled
+container, and k is the number of those links when they all have the same N,
+or twice that number plus one when they do not. ``G = C_max - S``, S being
+the guard slack of the scheduler chapter, and ``C_max`` is the port time of
+the longest non-AxC frame that a counted link can send: ``29 + P_cm`` bytes
+with its slow C&M flow enabled, 1529 bytes with VSD or Ctrl_AxC enabled and
+1518 bytes with fast C&M enabled. With equal N each run is one arc of the
+same circle, so the free time falls into at most k gaps. With different N a
+window of ``P_0`` cycles holds at most two pieces of each run.
 
-The check compares the phases of different links directly, so it assumes
-that their packet grids coincide: the links on one port run from one basic
-frame clock with aligned hyperframes, and software commits them at labels
-whose differences times 256 are multiples of N_bf.
+The result follows a table write or a bank flip within 64 core cycles, and a
+change of scalar words or global configuration within 128. The commit logic
+reads it 128 or more core cycles after it takes the COMMIT write, so a table
+write just before COMMIT is always seen.
+
+The check cannot see a commit of another link that is still in progress. It
+counts such a link with its ingress bank until the ingress reaches the
+activation label. Software therefore commits links that share a port one at
+a time, starting a commit only when every earlier commit of a link on the
+same port has completed.
 
 Validation does not compare the pending rings with those of the active bank
 that are still draining, and does not check V against the subchannel map.
