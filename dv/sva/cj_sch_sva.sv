@@ -216,23 +216,31 @@ module cj_sch_queue_sva (
     input logic        do_dq,
     input logic [ 5:0] dq_flow,
     input logic [35:0] valid,
+    input logic [35:0] single,
     input logic        charge_valid,
-    input logic        charge_q,
-    input logic        charge_apply,
+    input logic        charge_full,
     input logic        desc_valid,
     input logic        desc_ready,
     input logic        in_valid,
     input logic        do_enq,
     input logic        rq_valid,
-    input logic        rq_ready
+    input logic        rq_ready,
+    input logic        bk_refill_q,
+    input logic        bk_charge_q,
+    input logic        clearing
 );
 
   a_dequeue_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) dq_valid |-> dq_ready);
   a_dequeue_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) do_dq |-> dq_flow < 6'd36 && valid[dq_flow]);
+  a_single_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (single & ~valid) == 36'd0);
   a_charge_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) charge_valid |-> !charge_q || charge_apply);
+  assert property (@(posedge clk) disable iff (!rst_n) charge_valid |-> !charge_full);
+  a_bucket_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bk_refill_q && bk_charge_q) &&
+    !(clearing && (bk_refill_q || bk_charge_q)));
   a_input_register :
   assert property (@(posedge clk) disable iff (!rst_n) desc_valid && desc_ready |=> in_valid);
   a_requeue_exclusive :
@@ -296,13 +304,16 @@ bind cj_sch_queue cj_sch_queue_sva u_cj_sch_queue_sva (
     .do_dq       (do_dq),
     .dq_flow     (dq_flow),
     .valid       (valid),
+    .single      (single),
     .charge_valid(charge_valid),
-    .charge_q    (charge_q),
-    .charge_apply(charge_apply),
+    .charge_full (charge_full),
     .desc_valid  (desc_valid),
     .desc_ready  (desc_ready),
     .in_valid    (in_valid),
     .do_enq      (do_enq),
     .rq_valid    (rq_valid),
-    .rq_ready    (rq_ready)
+    .rq_ready    (rq_ready),
+    .bk_refill_q (bk_refill_q),
+    .bk_charge_q (bk_charge_q),
+    .clearing    (clearing)
 );

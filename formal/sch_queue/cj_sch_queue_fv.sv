@@ -1,18 +1,22 @@
 // Formal wrapper of the scheduler flow queues: order, requeue and no loss.
 
-module cj_sch_queue_fv (
-    input logic        clk,
-    input logic        desc_valid,
-    input logic [ 5:0] desc_flow,
-    input logic [ 7:0] desc_page,
-    input logic [10:0] desc_len,
-    input logic        desc_fcs,
-    input logic        dq_valid,
-    input logic [ 5:0] dq_flow,
-    input logic        rq_valid
+module cj_sch_queue_fv #(
+    parameter int FLOWS  = 6,
+    parameter int FLOW_W = 3,
+    parameter int PAGE_W = 4
+) (
+    input logic              clk,
+    input logic              desc_valid,
+    input logic [FLOW_W-1:0] desc_flow,
+    input logic [PAGE_W-1:0] desc_page,
+    input logic [      10:0] desc_len,
+    input logic              desc_fcs,
+    input logic              dq_valid,
+    input logic [FLOW_W-1:0] dq_flow,
+    input logic              rq_valid
 );
 
-  localparam int FLOWS = 36;
+  localparam int PAGES = 1 << PAGE_W;
 
   // RESET
   logic rst_n = 1'b0;
@@ -20,9 +24,9 @@ module cj_sch_queue_fv (
   always @(posedge clk) rst_n <= 1'b1;
 
   // Registers without reset or initial value hold an arbitrary constant
-  logic [7:0] first;  // tracked pages
-  logic [7:0] second;
-  logic [5:0] flow;  // their flow
+  logic [PAGE_W-1:0] first;  // tracked pages
+  logic [PAGE_W-1:0] second;
+  logic [FLOW_W-1:0] flow;  // their flow
 
   always @(posedge clk) begin
     first  <= first;
@@ -31,26 +35,31 @@ module cj_sch_queue_fv (
   end
 
   // LAST DEQUEUED DESCRIPTOR, the only one the engine can hand back
-  logic        out_valid;
-  logic [ 5:0] out_flow;
-  logic [ 7:0] out_page;
-  logic [10:0] out_len;
-  logic        out_fcs;
+  logic              out_valid;
+  logic [FLOW_W-1:0] out_flow;
+  logic [PAGE_W-1:0] out_page;
+  logic [      10:0] out_len;
+  logic              out_fcs;
 
-  logic        desc_ready;
-  logic        dq_ready;
-  logic [ 7:0] dq_page;
-  logic [10:0] dq_len;
-  logic        dq_fcs;
-  logic        rq_ready;
-  logic [35:0] nonempty;
-  logic [35:0] tokens;
-  logic [43:0] ctl_len;
-  logic [ 3:0] ctl_fcs;
-  logic [ 3:0] ctl_head_change;
-  logic        charge_busy;
+  logic              desc_ready;
+  logic              dq_ready;
+  logic              dq_idle;
+  logic [PAGE_W-1:0] dq_page;
+  logic [      10:0] dq_len;
+  logic              dq_fcs;
+  logic              rq_ready;
+  logic [ FLOWS-1:0] nonempty;
+  logic [ FLOWS-1:0] tokens;
+  logic [      43:0] ctl_len;
+  logic [       3:0] ctl_fcs;
+  logic [       3:0] ctl_head_change;
+  logic              charge_busy;
 
-  cj_sch_queue u_dut (
+  cj_sch_queue #(
+      .FLOWS (FLOWS),
+      .FLOW_W(FLOW_W),
+      .PAGE_W(PAGE_W)
+  ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .desc_valid     (desc_valid),
@@ -62,6 +71,7 @@ module cj_sch_queue_fv (
       .dq_valid       (dq_valid),
       .dq_flow        (dq_flow),
       .dq_ready       (dq_ready),
+      .dq_idle        (dq_idle),
       .dq_page        (dq_page),
       .dq_len         (dq_len),
       .dq_fcs         (dq_fcs),
@@ -72,10 +82,10 @@ module cj_sch_queue_fv (
       .rq_len         (out_len),
       .rq_fcs         (out_fcs),
       .charge_valid   (1'b0),
-      .charge_flow    (6'd0),
+      .charge_flow    ('0),
       .charge_len     (11'd0),
       .refill_valid   (1'b0),
-      .refill_flow    (6'd0),
+      .refill_flow    ('0),
       .refill_rate    (16'd0),
       .refill_burst   (16'd0),
       .refill_room    (18'sd0),
@@ -94,7 +104,7 @@ module cj_sch_queue_fv (
   // ENVIRONMENT
   // A page sits in the unit or with the engine at most once, because the
   // packetizer owns it until the engine frees it
-  logic [255:0] present;
+  logic [PAGES-1:0] present;
 
   always @(*) begin
     if (rst_n) begin
@@ -112,8 +122,8 @@ module cj_sch_queue_fv (
     if (!rst_n) begin
       present    <= '0;
       out_valid <= 1'b0;
-      out_flow  <= 6'd0;
-      out_page  <= 8'd0;
+      out_flow  <= '0;
+      out_page  <= '0;
       out_len   <= 11'd0;
       out_fcs   <= 1'b0;
     end else begin
