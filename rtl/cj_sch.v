@@ -42,7 +42,8 @@ module cj_sch (
     output wire [   1:0] sch_port_failed,
     output wire [   3:0] sch_link_port,
     output wire [  23:0] sch_pev,
-    output wire [  21:0] sch_pev_len
+    output wire [  21:0] sch_pev_len,
+    output wire [   3:0] sch_gap_bad
 );
 
   // The shared constant files define more names than this module uses.
@@ -65,6 +66,7 @@ module cj_sch (
   localparam [2:0] TBL_WORD_WAIT = 3'd3;
   localparam [7:0] SWEEP_PERIOD_END = 8'd255;
   localparam [5:0] SWEEP_LAST_FLOW = 6'd35;
+  localparam [7:0] CLOSE_TO_PORT = 8'd48;
 
   genvar gl;
   genvar gp;
@@ -78,6 +80,21 @@ module cj_sch (
   wire [       3:0] shed_mask0 = reg_gcfg[CJ_G_SHED0_LSB+:4];
   wire [       3:0] shed_mask1 = reg_gcfg[CJ_G_SHED1_LSB+:4];
   wire [RATE_W-1:0] bf_cycles = reg_gcfg[CJ_G_BF_CYCLES_LSB+:RATE_W];
+  wire [       7:0] guard_allow = reg_gcfg[CJ_G_GUARD_LSB+:8];
+
+  // GUARD SLACK
+  // The allowed AxC wait less the close-to-port depth of an idle scheduler.
+  reg  [       7:0] guard_slack;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_slack <= 8'd0;
+    end else if (guard_allow > CLOSE_TO_PORT) begin
+      guard_slack <= guard_allow - CLOSE_TO_PORT;
+    end else begin
+      guard_slack <= 8'd0;
+    end
+  end
 
   // ACTIVE LINK CONFIGURATION
   wire [       3:0] port_pri;
@@ -362,10 +379,13 @@ module cj_sch (
   wire [15:0] hold;
   wire [15:0] held_flag;
   wire [15:0] q_ctl_nonempty;
+  wire [ 3:0] axc_queued;
+  wire [511:0] wait_table;
 
   generate
     for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_ctl_map
       assign q_ctl_nonempty[4*gl+:4] = q_nonempty[36*gl+32+:4];
+      assign axc_queued[gl] = |q_nonempty[36*gl+:32];
     end
   endgenerate
 
@@ -383,13 +403,36 @@ module cj_sch (
       .port_rate0    (port_rate0),
       .port_rate1    (port_rate1),
       .bf_cycles     (bf_cycles),
+      .guard_slack   (guard_slack),
       .axg_next_close(axg_next_close),
+      .axc_queued    (axc_queued),
       .ctl_len       (q_ctl_len),
       .ctl_fcs       (q_ctl_fcs),
       .ctl_change    (q_ctl_change),
       .ctl_nonempty  (q_ctl_nonempty),
       .hold          (hold),
-      .held          (held_flag)
+      .held          (held_flag),
+      .wait_table    (wait_table)
+  );
+
+  // PORT GAP CHECK
+  cj_sch_gap u_gap (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tbl_we     (tbl_we_q),
+      .tbl_link   (tbl_link_q),
+      .tbl_addr   (tbl_addr_q),
+      .tbl_wdata  (tbl_wdata_q),
+      .tbl_bank   (tbl_bank_q),
+      .reg_lcfg_b0(reg_lcfg_b0),
+      .reg_lcfg_b1(reg_lcfg_b1),
+      .trk_bank   (trk_bank),
+      .port_rate0 (port_rate0),
+      .port_rate1 (port_rate1),
+      .bf_cycles  (bf_cycles),
+      .guard_slack(guard_slack),
+      .wait_table (wait_table),
+      .gap_bad    (sch_gap_bad)
   );
 
   // READY BITMAPS
@@ -473,8 +516,11 @@ module cj_sch (
     for (gp = 0; gp < CJ_PORTS; gp = gp + 1) begin : g_take
       wire [1:0] link = cand_link[2*gp+:2];
       wire [5:0] flow = cand_flow[6*gp+:6];
+      // A control candidate is checked against the guard once more, because
+      // the pick works on hold bits a few cycles old.
+      wire ctl_hold = (flow >= CTL_BASE) && hold[CTL_N*link+flow[1:0]];
       assign take_ok[gp] = cand_valid[gp] && (link_port_q[link] == gp) && take_link_ok[link] &&
-          q_dq_idle[link] && !q_charge_busy[link];
+          q_dq_idle[link] && !q_charge_busy[link] && !ctl_hold;
       assign take[gp] = take_ok[gp] && eng_take_ready[gp];
       assign take_page[8*gp+:8] = q_dq_page[8*link+:8];
       assign take_len[11*gp+:11] = q_dq_len[11*link+:11];

@@ -1,4 +1,4 @@
-// Guard band that holds control frames while an AxC close on their port is due.
+// Guard band that holds non-AxC frames while their port has AxC work due within the slack.
 
 module cj_sch_guard (
     input wire clk,
@@ -18,7 +18,9 @@ module cj_sch_guard (
     input wire [15:0] port_rate0,
     input wire [15:0] port_rate1,
     input wire [15:0] bf_cycles,
+    input wire [ 7:0] guard_slack,
     input wire [35:0] axg_next_close,
+    input wire [ 3:0] axc_queued,
 
     // CONTROL QUEUE HEADS, link L flow 32+c in slice 4L+c
     input wire [175:0] ctl_len,
@@ -26,8 +28,9 @@ module cj_sch_guard (
     input wire [ 15:0] ctl_change,
     input wire [ 15:0] ctl_nonempty,
 
-    output wire [15:0] hold,
-    output wire [15:0] held
+    output wire [ 15:0] hold,
+    output wire [ 15:0] held,
+    output wire [511:0] wait_table
 );
 
   // The shared constant files define more names than this module uses.
@@ -40,10 +43,18 @@ module cj_sch_guard (
   localparam RATE_W = 16;
   localparam FIN_W = 24;  // beats times 8.8 cycles per beat
   localparam DUE_W = 25;  // basic frames times 8.8 cycles per basic frame
+  localparam SINCE_W = 16;
+  localparam CLOSE_HOLD_W = 7;
+  // A packet reaches its queue about 20 cycles after the gather closes it,
+  // so its port counts as due for 64 cycles after every close.
+  localparam [CLOSE_HOLD_W-1:0] CLOSE_HOLD = 7'd64;
+  localparam [8:0] CLOSE_NONE = 9'd256;
+  localparam [DUE_W-1:0] DUE_NEVER = {DUE_W{1'b1}};
 
   genvar gl;
   genvar gc;
 
+  // MAXIMUM WAIT TABLE
   reg  [WAIT_W-1:0] wait_cfg[0:2*CJ_LINKS*CTL_N-1];  // {bank, link, control flow}
   wire [       4:0] wait_index = {tbl_bank, tbl_link, tbl_flow};
 
@@ -56,100 +67,181 @@ module cj_sch_guard (
           wait_cfg[gc] <= tbl_wait;
         end
       end
+
+      assign wait_table[WAIT_W*gc+:WAIT_W] = wait_cfg[gc];
     end
   endgenerate
 
-  // HOLD PIPELINE
-  // A control frame is held while it would still be on the wire when the
-  // next AxC close of a link on its port is due. Both sides are in 1/256
-  // cycle units, so they compare directly.
-  reg  [               7:0] beats_g0[0:CJ_LINKS*CTL_N-1];
-  reg  [        RATE_W-1:0] rate_g0 [      0:CJ_LINKS-1];
-  reg  [               8:0] close_g0[      0:CJ_LINKS-1];
-  reg  [         FIN_W-1:0] fin_g1  [0:CJ_LINKS*CTL_N-1];
-  reg  [         DUE_W-1:0] due_g1  [      0:CJ_LINKS-1];
-  reg  [         FIN_W-1:0] fin_g2  [0:CJ_LINKS*CTL_N-1];
-  reg  [         DUE_W-1:0] due_g2  [      0:CJ_PORTS-1];
-  reg  [CJ_LINKS*CTL_N-1:0] hold_g3;
-  reg  [        WAIT_W-1:0] wait_cnt[0:CJ_LINKS*CTL_N-1];
-  reg  [CJ_LINKS*CTL_N-1:0] held_q;
-  reg  [         DUE_W-1:0] due_min [      0:CJ_PORTS-1];
+  // CLOSE ESTIMATE
+  // The count of basic frames to the next close only tells which basic
+  // frame the close falls in. Counting the cycles since the count changed
+  // places it inside that basic frame.
+  reg  [              8:0] close_g0      [0:CJ_LINKS-1];
+  reg  [      SINCE_W-1:0] since_g0      [0:CJ_LINKS-1];
+  reg  [ CLOSE_HOLD_W-1:0] close_hold_g0 [0:CJ_LINKS-1];
+  reg  [        DUE_W-1:0] close_at_g1   [0:CJ_LINKS-1];
+  reg  [      SINCE_W+7:0] elapsed_g1    [0:CJ_LINKS-1];
+  reg  [     CJ_LINKS-1:0] none_g1;
+  reg  [     CJ_LINKS-1:0] now_g1;
+  reg  [        DUE_W-1:0] due_g2        [0:CJ_LINKS-1];
+  reg  [        DUE_W-1:0] slack_g3      [0:CJ_PORTS-1];
+  reg  [     CJ_PORTS-1:0] axc_port_g3;
 
-  wire [      CJ_LEN_W-1:0] wire_len[0:CJ_LINKS*CTL_N-1];
-  wire [CJ_LINKS*CTL_N-1:0] waited;
+  wire [      SINCE_W+7:0] bf_wide = {{SINCE_W - 8{1'b0}}, bf_cycles};
+  wire [        DUE_W-1:0] slack_wide = {{DUE_W - 16{1'b0}}, guard_slack, 8'd0};
 
   generate
-    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_guard_link
-      for (gc = 0; gc < CTL_N; gc = gc + 1) begin : g_guard_flow
-        localparam ACTIVE0 = CTL_N * gl + gc;
-        localparam ACTIVE1 = CJ_LINKS * CTL_N + CTL_N * gl + gc;
-        assign wire_len[CTL_N*gl+gc] = ctl_len[44*gl+11*gc+:11] +
-            {8'd0, ctl_fcs[4*gl+gc], 2'b00} + 11'd7;
-        assign waited[CTL_N*gl+gc] = (wait_cnt[CTL_N*gl+gc] >=
-            (trk_bank[gl] ? wait_cfg[ACTIVE1] : wait_cfg[ACTIVE0]));
-        assign hold[CTL_N*gl+gc] = hold_g3[CTL_N*gl+gc] && !waited[CTL_N*gl+gc];
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_close
+      wire [8:0] close_in = axg_next_close[9*gl+:9];
+      wire changed = (close_in != close_g0[gl]);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          close_g0[gl]      <= CLOSE_NONE;
+          since_g0[gl]      <= {SINCE_W{1'b0}};
+          close_hold_g0[gl] <= {CLOSE_HOLD_W{1'b0}};
+          none_g1[gl]       <= 1'b1;
+          now_g1[gl]        <= 1'b0;
+          due_g2[gl]        <= DUE_NEVER;
+        end else begin
+          close_g0[gl] <= close_in;
+          if (changed) begin
+            since_g0[gl] <= {SINCE_W{1'b0}};
+          end else if (since_g0[gl] != {SINCE_W{1'b1}}) begin
+            since_g0[gl] <= since_g0[gl] + 1'b1;
+          end
+          if (changed && close_g0[gl] == 9'd1) begin
+            close_hold_g0[gl] <= CLOSE_HOLD;
+          end else if (close_hold_g0[gl] != {CLOSE_HOLD_W{1'b0}}) begin
+            close_hold_g0[gl] <= close_hold_g0[gl] - 1'b1;
+          end
+
+          none_g1[gl] <= (close_g0[gl] == CLOSE_NONE);
+          now_g1[gl] <= (close_hold_g0[gl] != {CLOSE_HOLD_W{1'b0}}) ||
+              ((close_g0[gl] == 9'd1) && ({since_g0[gl], 8'd0} >= bf_wide));
+
+          if (none_g1[gl]) begin
+            due_g2[gl] <= DUE_NEVER;
+          end else if (now_g1[gl] || ({1'b0, elapsed_g1[gl]} >= close_at_g1[gl])) begin
+            due_g2[gl] <= {DUE_W{1'b0}};
+          end else begin
+            due_g2[gl] <= close_at_g1[gl] - {1'b0, elapsed_g1[gl]};
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        close_at_g1[gl] <= {16'd0, close_g0[gl]} * {9'd0, bf_cycles};
+        elapsed_g1[gl]  <= {since_g0[gl], 8'd0};
       end
     end
   endgenerate
 
+  // PORT SLACK
+  // The nearest close of each port plus the slack, and whether the port has
+  // any AxC descriptor queued.
+  reg [DUE_W-1:0] slack_min[0:CJ_PORTS-1];
+  reg [CJ_PORTS-1:0] axc_port;
+
+  always @(*) begin : b_slack_min
+    integer l;
+    integer p;
+    for (p = 0; p < CJ_PORTS; p = p + 1) begin
+      slack_min[p] = DUE_NEVER;
+      axc_port[p]  = 1'b0;
+      for (l = 0; l < CJ_LINKS; l = l + 1) begin
+        if (link_port[l] == p[0] && !shed[l]) begin
+          if (due_g2[l] < slack_min[p]) begin
+            slack_min[p] = due_g2[l];
+          end
+          if (axc_queued[l]) begin
+            axc_port[p] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   generate
-    for (gl = 0; gl < CJ_LINKS * CTL_N; gl = gl + 1) begin : g_guard_hold
+    for (gc = 0; gc < CJ_PORTS; gc = gc + 1) begin : g_port_slack
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          hold_g3[gl]  <= 1'b0;
-          held_q[gl]   <= 1'b0;
-          wait_cnt[gl] <= {WAIT_W{1'b0}};
+          slack_g3[gc]    <= DUE_NEVER;
+          axc_port_g3[gc] <= 1'b0;
         end else begin
-          hold_g3[gl] <= {1'b0, fin_g2[gl]} > due_g2[link_port[gl/CTL_N]];
-          if (ctl_change[gl] || !ctl_nonempty[gl]) begin
-            wait_cnt[gl] <= {WAIT_W{1'b0}};
-            held_q[gl]   <= 1'b0;
+          axc_port_g3[gc] <= axc_port[gc];
+          if (slack_min[gc] > DUE_NEVER - slack_wide) begin
+            slack_g3[gc] <= DUE_NEVER;
           end else begin
-            if (hold_g3[gl] && wait_cnt[gl] != {WAIT_W{1'b1}}) begin
-              wait_cnt[gl] <= wait_cnt[gl] + 1'b1;
-            end
-            if (hold[gl]) begin
-              held_q[gl] <= 1'b1;
-            end
+            slack_g3[gc] <= slack_min[gc] + slack_wide;
           end
         end
       end
     end
   endgenerate
 
-  always @(posedge clk) begin : b_guard_data
-    integer l;
-    integer c;
-    integer p;
-    for (l = 0; l < CJ_LINKS; l = l + 1) begin
-      rate_g0[l]  <= link_port[l] ? port_rate1 : port_rate0;
-      close_g0[l] <= axg_next_close[9*l+:9];
-      due_g1[l]   <= {16'd0, close_g0[l]} * {9'd0, bf_cycles};
-      for (c = 0; c < CTL_N; c = c + 1) begin
-        beats_g0[CTL_N*l+c] <= wire_len[CTL_N*l+c][CJ_LEN_W-1:3];
-        fin_g1[CTL_N*l+c]   <= {16'd0, beats_g0[CTL_N*l+c]} * {8'd0, rate_g0[l]};
-        fin_g2[CTL_N*l+c]   <= fin_g1[CTL_N*l+c];
-      end
-    end
-    for (p = 0; p < CJ_PORTS; p = p + 1) begin
-      due_g2[p] <= due_min[p];
-    end
-  end
+  // HOLD AND MAXIMUM WAIT
+  reg [      RATE_W-1:0] rate_g0  [      0:CJ_LINKS-1];
+  reg [             7:0] beats_g0 [0:CJ_LINKS*CTL_N-1];
+  reg [       FIN_W-1:0] fin_g1   [0:CJ_LINKS*CTL_N-1];
+  reg [       FIN_W-1:0] fin_g2   [0:CJ_LINKS*CTL_N-1];
+  reg [ CJ_LINKS*CTL_N-1:0] hold_g3;
 
-  // nearest AxC close among the links of each port
-  always @(*) begin : b_due_min
-    integer l;
-    integer p;
-    for (p = 0; p < CJ_PORTS; p = p + 1) begin
-      due_min[p] = {DUE_W{1'b1}};
-      for (l = 0; l < CJ_LINKS; l = l + 1) begin
-        if (link_port[l] == p[0] && !shed[l] && due_g1[l] < due_min[p]) begin
-          due_min[p] = due_g1[l];
+  generate
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_guard_link
+      always @(posedge clk) begin
+        rate_g0[gl] <= link_port[gl] ? port_rate1 : port_rate0;
+      end
+
+      for (gc = 0; gc < CTL_N; gc = gc + 1) begin : g_guard_flow
+        localparam INDEX = CTL_N * gl + gc;
+        localparam ACTIVE0 = INDEX;
+        localparam ACTIVE1 = CJ_LINKS * CTL_N + INDEX;
+
+        reg  [  WAIT_W-1:0] wait_cnt;
+        reg                 held_q;
+        // The port time counts 20 bytes of preamble and gap, and only the
+        // beat count of the rounded-up length is used.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [CJ_LEN_W-1:0] wire_len = ctl_len[44*gl+11*gc+:11] +
+            {8'd0, ctl_fcs[INDEX], 2'b00} + 11'd27;
+        /* verilator lint_on UNUSEDSIGNAL */
+        wire [         7:0] wire_beats = wire_len[CJ_LEN_W-1:3];
+        wire [  WAIT_W-1:0] wait_max = trk_bank[gl] ? wait_cfg[ACTIVE1] : wait_cfg[ACTIVE0];
+        wire                waited = (wait_cnt >= wait_max);
+
+        always @(posedge clk) begin
+          beats_g0[INDEX] <= wire_beats;
+          fin_g1[INDEX]   <= {16'd0, beats_g0[INDEX]} * {8'd0, rate_g0[gl]};
+          fin_g2[INDEX]   <= fin_g1[INDEX];
         end
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            hold_g3[INDEX] <= 1'b0;
+            wait_cnt       <= {WAIT_W{1'b0}};
+            held_q         <= 1'b0;
+          end else begin
+            hold_g3[INDEX] <= axc_port_g3[link_port[gl]] ||
+                ({1'b0, fin_g2[INDEX]} > slack_g3[link_port[gl]]);
+            if (ctl_change[INDEX] || !ctl_nonempty[INDEX]) begin
+              wait_cnt <= {WAIT_W{1'b0}};
+              held_q   <= 1'b0;
+            end else begin
+              if (hold_g3[INDEX] && wait_cnt != {WAIT_W{1'b1}}) begin
+                wait_cnt <= wait_cnt + 1'b1;
+              end
+              if (hold[INDEX]) begin
+                held_q <= 1'b1;
+              end
+            end
+          end
+        end
+
+        assign hold[INDEX] = hold_g3[INDEX] && !waited;
+        assign held[INDEX] = held_q;
       end
     end
-  end
-
-  assign held = held_q;
+  endgenerate
 
 endmodule

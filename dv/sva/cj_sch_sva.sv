@@ -24,7 +24,12 @@ module cj_sch_sva (
     input logic [  3:0] sch_shed,
     input logic [  3:0] sch_link_port,
     input logic [  1:0] take,
-    input logic [  3:0] cand_link
+    input logic [  3:0] cand_link,
+    input logic [ 11:0] cand_flow,
+    input logic [ 15:0] hold,
+    input logic [  7:0] eng_held_links,
+    input logic [  3:0] q_dq_valid,
+    input logic [  3:0] q_dq_ready
 );
 
   // FRAMES IN FLIGHT, by link and first page
@@ -142,6 +147,29 @@ module cj_sch_sva (
     end
   endgenerate
 
+  // a non-AxC frame starts only when the guard lets it go
+  a_take_ctl_guard0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take[0] && cand_flow[5:0] >= 6'd32 |-> !hold[4*cand_link[1:0]+cand_flow[1:0]]);
+  a_take_ctl_guard1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take[1] && cand_flow[11:6] >= 6'd32 |-> !hold[4*cand_link[3:2]+cand_flow[7:6]]);
+
+  // a take on the registered link state never finds the queue busy, and
+  // never takes a link whose frames the other engine still holds
+  generate
+    for (l = 0; l < 4; l++) begin : g_dequeue
+      a_dequeue_ready :
+      assert property (@(posedge clk) disable iff (!rst_n) q_dq_valid[l] |-> q_dq_ready[l]);
+    end
+  endgenerate
+  a_take_one_engine0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take[0] |-> !eng_held_links[4+cand_link[1:0]]);
+  a_take_one_engine1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take[1] |-> !eng_held_links[cand_link[3:2]]);
+
   // one port per link
   a_take_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -202,6 +230,12 @@ module cj_sch_eng_sva (
   a_requeue_stable :
   assert property (@(posedge clk) disable iff (!rst_n) rq_valid && !rq_ready |=> rq_valid);
 
+  // the slot state is registered, so takes are at least two cycles apart
+  a_take_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) take |=> !take);
+  a_take_back_free :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !back_valid);
+
   // back slot only behind a front slot
   a_slot_order :
   assert property (@(posedge clk) disable iff (!rst_n) back_valid |-> front_valid);
@@ -248,6 +282,58 @@ module cj_sch_queue_sva (
 
 endmodule
 
+module cj_sch_guard_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 3:0] link_port,
+    input logic [ 3:0] shed,
+    input logic [ 3:0] axc_queued,
+    input logic [ 1:0] axc_port_g3,
+    input logic [15:0] hold_g3,
+    input logic [15:0] hold,
+    input logic [49:0] slack_g3,
+    input logic [95:0] fin_g2,
+    input logic [99:0] due_g2,
+    input logic [35:0] close_g0,
+    input logic [27:0] close_hold_g0
+);
+
+  genvar l;
+  genvar c;
+  generate
+    for (l = 0; l < 4; l++) begin : g_link
+      // a queued AxC descriptor marks its port
+      a_axc_port :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        axc_queued[l] && !shed[l] |=> axc_port_g3[$past(link_port[l])]);
+
+      // a close just seen counts as due at once
+      a_close_due_now :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        close_hold_g0[7*l+:7] != 7'd0 && close_g0[9*l+:9] != 9'd256 |=> ##1
+          due_g2[25*l+:25] == 25'd0);
+
+      for (c = 0; c < 4; c++) begin : g_flow
+        // an AxC descriptor queued on the port holds every non-AxC frame
+        a_axc_holds :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          axc_port_g3[link_port[l]] |=> hold_g3[4*l+c]);
+
+        // a frame that would run past the slack of the nearest close is held
+        a_due_holds :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          {1'b0, fin_g2[24*(4*l+c)+:24]} > slack_g3[25*link_port[l]+:25] |=> hold_g3[4*l+c]);
+
+        // only the maximum wait releases a held frame
+        a_hold_follows :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          hold[4*l+c] |-> hold_g3[4*l+c]);
+      end
+    end
+  endgenerate
+
+endmodule
+
 bind cj_sch cj_sch_sva u_cj_sch_sva (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -272,7 +358,12 @@ bind cj_sch cj_sch_sva u_cj_sch_sva (
     .sch_shed      (sch_shed),
     .sch_link_port (sch_link_port),
     .take          (take),
-    .cand_link     (cand_link)
+    .cand_link     (cand_link),
+    .cand_flow     (cand_flow),
+    .hold          (hold),
+    .eng_held_links(eng_held_links),
+    .q_dq_valid    (q_dq_valid),
+    .q_dq_ready    (q_dq_ready)
 );
 
 bind cj_sch_eng cj_sch_eng_sva u_cj_sch_eng_sva (
@@ -316,4 +407,22 @@ bind cj_sch_queue cj_sch_queue_sva u_cj_sch_queue_sva (
     .bk_refill_q (bk_refill_q),
     .bk_charge_q (bk_charge_q),
     .clearing    (clearing)
+);
+
+bind cj_sch_guard cj_sch_guard_sva u_cj_sch_guard_sva (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .link_port    (link_port),
+    .shed         (shed),
+    .axc_queued   (axc_queued),
+    .axc_port_g3  (axc_port_g3),
+    .hold_g3      (hold_g3),
+    .hold         (hold),
+    .slack_g3     ({slack_g3[1], slack_g3[0]}),
+    .fin_g2       ({fin_g2[15], fin_g2[14], fin_g2[13], fin_g2[12], fin_g2[11], fin_g2[10],
+                    fin_g2[9], fin_g2[8], fin_g2[7], fin_g2[6], fin_g2[5], fin_g2[4],
+                    fin_g2[3], fin_g2[2], fin_g2[1], fin_g2[0]}),
+    .due_g2       ({due_g2[3], due_g2[2], due_g2[1], due_g2[0]}),
+    .close_g0     ({close_g0[3], close_g0[2], close_g0[1], close_g0[0]}),
+    .close_hold_g0({close_hold_g0[3], close_hold_g0[2], close_hold_g0[1], close_hold_g0[0]})
 );

@@ -37,6 +37,7 @@ localparam CJ_G_SHED0_LSB          = 128;         // [3:0] links shed when port 
 localparam CJ_G_SHED1_LSB          = 132;         // [7:4] links shed when port 1 fails
 localparam CJ_G_BF_CYCLES_LSB      = 160;         // [15:0] core cycles per basic frame, 8.8 fixed point
 localparam CJ_G_REORDER_LSB        = 192;         // [23:0] slow C&M reorder wait, cycles
+localparam CJ_G_GUARD_LSB          = 224;         // [7:0] allowed AxC wait of the guard band, cycles
 
 // IRQ_STATUS bits
 localparam CJ_IRQ_LINK_ERR_LSB     = 0;           // [3:0] a link error counter moved

@@ -1,0 +1,546 @@
+// Port gap check that tells the commit logic when a pending bank leaves its port too short a gap.
+
+module cj_sch_gap (
+    input wire clk,
+    input wire rst_n,
+
+    // TABLE BUS, registered at the scheduler input
+    input wire        tbl_we,
+    input wire [ 1:0] tbl_link,
+    input wire [11:0] tbl_addr,
+    input wire [31:0] tbl_wdata,
+    input wire        tbl_bank,
+
+    // CONFIGURATION
+    // Only the enable, port, N_bf and P_cm fields of the scalar vectors are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [4095:0] reg_lcfg_b0,
+    input wire [4095:0] reg_lcfg_b1,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [   3:0] trk_bank,
+    input wire [  15:0] port_rate0,
+    input wire [  15:0] port_rate1,
+    input wire [  15:0] bf_cycles,
+    input wire [   7:0] guard_slack,
+    input wire [ 511:0] wait_table,
+
+    output wire [3:0] gap_bad
+);
+
+  // The shared constant files define more names than this module uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cj_defs.vh"
+  `include "cj_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam CONT = 32;
+  localparam CONT_W = 5;
+  localparam NC_W = 12;
+  localparam SUM_W = 17;  // 32 containers of up to 4095 bits
+  localparam BEATS_W = 16;
+  localparam TIME_W = 32;  // cycles in 8.8 fixed point
+  localparam FREE_W = 34;
+  localparam WAIT_TBL_W = 16;
+  localparam [CONT_W-1:0] LAST_CONT = 5'd31;
+  localparam STAGES = 5;
+  localparam [BEATS_W-1:0] BEATS_MAX = {BEATS_W{1'b1}};
+  localparam [TIME_W:0] TIME_MAX = {1'b0, {TIME_W{1'b1}}};
+  localparam [5:0] FLOW_CTL_FIRST = 6'd32;
+  localparam [10:0] CTRL_HEADER_FCS = 11'd29;  // RoE control header, subtype and FCS
+  localparam [10:0] CTRL_LONGEST = 11'd1529;  // 1500 payload bytes
+  localparam [10:0] FCM_LONGEST = 11'd1518;
+
+  genvar gl;
+  genvar gb;
+  genvar gk;
+
+  // TABLE DECODE
+  wire       axc_we = tbl_we && (tbl_addr[11:7] == CJ_L_AXC[13:9]);
+  wire       axc_w0 = axc_we && (tbl_addr[1:0] == 2'd0);
+  wire       axc_w1 = axc_we && (tbl_addr[1:0] == 2'd1);
+  wire [CONT_W-1:0] axc_cont = tbl_addr[6:2];
+  wire       ctl_we = tbl_we && (tbl_addr[11:9] == CJ_L_FLOW[13:11]) &&
+      (tbl_addr[8:5] == FLOW_CTL_FIRST[5:2]) && (tbl_addr[2:0] == 3'd0);
+  wire [1:0] ctl_flow = tbl_addr[4:3];
+
+  // LINK AND BANK RESULTS, index {link, bank}
+  reg  [CJ_LINKS*2-1:0] res_any;
+  reg  [CJ_LINKS*2-1:0] res_bad_phase;
+  reg  [           7:0] res_start     [0:CJ_LINKS*2-1];
+  reg  [    TIME_W-1:0] res_end       [0:CJ_LINKS*2-1];
+  reg  [    TIME_W-1:0] res_start_abs [0:CJ_LINKS*2-1];
+  reg  [    TIME_W-1:0] res_len       [0:CJ_LINKS*2-1];
+
+  // SCALARS PER LINK AND BANK
+  wire [CJ_LINKS*2-1:0] cfg_ing;
+  wire [CJ_LINKS*2-1:0] cfg_port;
+  wire [           8:0] cfg_nbf       [0:CJ_LINKS*2-1];
+  wire [          15:0] cfg_rate      [0:CJ_LINKS*2-1];
+  wire [          10:0] cfg_pcm       [0:CJ_LINKS*2-1];
+  reg  [           3:0] cfg_ctl_en    [0:CJ_LINKS*2-1];
+  reg  [    TIME_W-1:0] cfg_period    [0:CJ_LINKS*2-1];
+  reg  [    TIME_W-1:0] cfg_cmax      [0:CJ_LINKS*2-1];
+
+  generate
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_cfg
+      for (gb = 0; gb < 2; gb = gb + 1) begin : g_bank
+        localparam INDEX = 2 * gl + gb;
+        wire [CJ_LCFG_W-1:0] lcfg = gb ? reg_lcfg_b1[CJ_LCFG_W*gl+:CJ_LCFG_W] :
+            reg_lcfg_b0[CJ_LCFG_W*gl+:CJ_LCFG_W];
+        wire [10:0] scm_bytes = cfg_ctl_en[INDEX][2] ? (cfg_pcm[INDEX] + CTRL_HEADER_FCS) : 11'd0;
+        wire [10:0] ctl_bytes = (cfg_ctl_en[INDEX][0] || cfg_ctl_en[INDEX][1]) ? CTRL_LONGEST : 11'd0;
+        wire [10:0] fcm_bytes = cfg_ctl_en[INDEX][3] ? FCM_LONGEST : 11'd0;
+        wire [10:0] long_bytes = (scm_bytes > ctl_bytes) ?
+            ((scm_bytes > fcm_bytes) ? scm_bytes : fcm_bytes) :
+            ((ctl_bytes > fcm_bytes) ? ctl_bytes : fcm_bytes);
+        // Only the beat count of the rounded-up length is used.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [11:0] long_round = {1'b0, long_bytes} + 12'd27;
+        /* verilator lint_on UNUSEDSIGNAL */
+        wire [8:0] long_beats = long_round[11:3];
+
+        assign cfg_ing[INDEX] = lcfg[CJ_LC_ING_EN];
+        assign cfg_port[INDEX] = lcfg[CJ_LC_PORT_PRI];
+        assign cfg_nbf[INDEX] = {1'b0, lcfg[CJ_LC_NBF_M1_LSB+:8]} + 9'd1;
+        assign cfg_pcm[INDEX] = lcfg[CJ_LC_PCM_LSB+:11];
+        assign cfg_rate[INDEX] = cfg_port[INDEX] ? port_rate1 : port_rate0;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            cfg_ctl_en[INDEX] <= 4'd0;
+          end else if (ctl_we && tbl_link == gl && tbl_bank == gb) begin
+            cfg_ctl_en[INDEX][ctl_flow] <= tbl_wdata[CJ_FL_EN];
+          end
+        end
+
+        always @(posedge clk) begin
+          cfg_period[INDEX] <= {23'd0, cfg_nbf[INDEX]} * {16'd0, bf_cycles};
+          cfg_cmax[INDEX]   <= {23'd0, long_beats} * {16'd0, cfg_rate[INDEX]};
+        end
+      end
+    end
+  endgenerate
+
+  // RUN OF EACH LINK AND BANK
+  // Every link walks its containers one per cycle, alternating between its
+  // two banks, and restarts on the written bank after a table write or on the
+  // pending bank after a bank change.
+  generate
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_run
+      localparam [1:0] LINK_ID = gl;
+
+      // Container copies stay in flops because every pass step compares one
+      // container against all others of its bank.
+      reg  [CONT*2-1:0] cont_en;
+      reg  [  NC_W-1:0] cont_nc    [0:CONT*2-1];  // {bank, container}
+      reg  [       7:0] cont_phase [0:CONT*2-1];
+
+      for (gk = 0; gk < CONT * 2; gk = gk + 1) begin : g_cont
+        wire hit = (tbl_link == LINK_ID) && ({tbl_bank, axc_cont} == gk);
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            cont_en[gk]    <= 1'b0;
+            cont_nc[gk]    <= {NC_W{1'b0}};
+            cont_phase[gk] <= 8'd0;
+          end else begin
+            if (axc_w0 && hit) begin
+              cont_en[gk] <= tbl_wdata[CJ_AX_EN];
+            end
+            if (axc_w1 && hit) begin
+              cont_nc[gk]    <= tbl_wdata[CJ_AX_NC_LSB+:NC_W];
+              cont_phase[gk] <= tbl_wdata[CJ_AX_PHASE_LSB+:8];
+            end
+          end
+        end
+      end
+
+      // PASS CONTROL
+      reg              bank_q;
+      reg              pass_bank;
+      reg [CONT_W-1:0] pass_index;
+      reg [STAGES-1:0] stage_valid;
+      wire write_here = (axc_we || ctl_we) && (tbl_link == LINK_ID);
+      wire restart = write_here || (trk_bank[gl] != bank_q);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bank_q      <= 1'b0;
+          pass_bank   <= 1'b1;
+          pass_index  <= {CONT_W{1'b0}};
+          stage_valid <= {STAGES{1'b0}};
+        end else begin
+          bank_q <= trk_bank[gl];
+          if (restart) begin
+            pass_bank   <= write_here ? tbl_bank : !trk_bank[gl];
+            pass_index  <= {CONT_W{1'b0}};
+            stage_valid <= {STAGES{1'b0}};
+          end else begin
+            pass_index  <= pass_index + 1'b1;
+            if (pass_index == LAST_CONT) begin
+              pass_bank <= !pass_bank;
+            end
+            stage_valid <= {stage_valid[STAGES-2:0], 1'b1};
+          end
+        end
+      end
+
+      // STAGE 1, the container under test
+      reg              bank_s1;
+      reg              first_s1;
+      reg              last_s1;
+      reg              en_s1;
+      reg [       7:0] phase_s1;
+
+      always @(posedge clk) begin
+        bank_s1  <= pass_bank;
+        first_s1 <= (pass_index == {CONT_W{1'b0}});
+        last_s1  <= (pass_index == LAST_CONT);
+        en_s1    <= cont_en[{pass_bank, pass_index}];
+        phase_s1 <= cont_phase[{pass_bank, pass_index}];
+      end
+
+      // STAGE 2, containers at or after it, summed in groups of four
+      reg              bank_s2;
+      reg              first_s2;
+      reg              last_s2;
+      reg              en_s2;
+      reg [       7:0] phase_s2;
+      reg [      13:0] part_nc    [0:7];
+      reg [       2:0] part_count [0:7];
+
+      for (gk = 0; gk < 8; gk = gk + 1) begin : g_part
+        localparam [2:0] GROUP = gk;
+        wire [3:0] later;
+        wire [13:0] nc_sum;
+        wire [2:0] count_sum;
+
+        assign later[0] = cont_en[{bank_s1, GROUP, 2'd0}] &&
+            (cont_phase[{bank_s1, GROUP, 2'd0}] >= phase_s1);
+        assign later[1] = cont_en[{bank_s1, GROUP, 2'd1}] &&
+            (cont_phase[{bank_s1, GROUP, 2'd1}] >= phase_s1);
+        assign later[2] = cont_en[{bank_s1, GROUP, 2'd2}] &&
+            (cont_phase[{bank_s1, GROUP, 2'd2}] >= phase_s1);
+        assign later[3] = cont_en[{bank_s1, GROUP, 2'd3}] &&
+            (cont_phase[{bank_s1, GROUP, 2'd3}] >= phase_s1);
+        assign nc_sum = (later[0] ? {2'd0, cont_nc[{bank_s1, GROUP, 2'd0}]} : 14'd0) +
+            (later[1] ? {2'd0, cont_nc[{bank_s1, GROUP, 2'd1}]} : 14'd0) +
+            (later[2] ? {2'd0, cont_nc[{bank_s1, GROUP, 2'd2}]} : 14'd0) +
+            (later[3] ? {2'd0, cont_nc[{bank_s1, GROUP, 2'd3}]} : 14'd0);
+        assign count_sum = {2'd0, later[0]} + {2'd0, later[1]} + {2'd0, later[2]} +
+            {2'd0, later[3]};
+
+        always @(posedge clk) begin
+          part_nc[gk]    <= nc_sum;
+          part_count[gk] <= count_sum;
+        end
+      end
+
+      always @(posedge clk) begin
+        bank_s2  <= bank_s1;
+        first_s2 <= first_s1;
+        last_s2  <= last_s1;
+        en_s2    <= en_s1;
+        phase_s2 <= phase_s1;
+      end
+
+      // STAGE 3, totals
+      reg             bank_s3;
+      reg             first_s3;
+      reg             last_s3;
+      reg             en_s3;
+      reg [      7:0] phase_s3;
+      reg [SUM_W-1:0] nc_s3;
+      reg [      5:0] count_s3;
+
+      always @(posedge clk) begin
+        bank_s3  <= bank_s2;
+        first_s3 <= first_s2;
+        last_s3  <= last_s2;
+        en_s3    <= en_s2;
+        phase_s3 <= phase_s2;
+        nc_s3 <= {3'd0, part_nc[0]} + {3'd0, part_nc[1]} + {3'd0, part_nc[2]} +
+            {3'd0, part_nc[3]} + {3'd0, part_nc[4]} + {3'd0, part_nc[5]} +
+            {3'd0, part_nc[6]} + {3'd0, part_nc[7]};
+        count_s3 <= {3'd0, part_count[0]} + {3'd0, part_count[1]} + {3'd0, part_count[2]} +
+            {3'd0, part_count[3]} + {3'd0, part_count[4]} + {3'd0, part_count[5]} +
+            {3'd0, part_count[6]} + {3'd0, part_count[7]};
+      end
+
+      // STAGE 4, beats charged to the containers at or after it
+      wire [          8:0] nbf_s3 = cfg_nbf[2*gl+bank_s3];
+      // The bit count is divided by 64 bits per beat, rounding down.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SUM_W+8:0] bits_s3 = nbf_s3 * nc_s3;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [SUM_W+3:0] beats_wide = {1'b0, bits_s3[SUM_W+8:6]} + ({15'd0, count_s3} * 21'd11);
+      reg              bank_s4;
+      reg              first_s4;
+      reg              last_s4;
+      reg              en_s4;
+      reg              bad_phase_s4;
+      reg [       7:0] phase_s4;
+      reg [BEATS_W-1:0] beats_s4;
+
+      always @(posedge clk) begin
+        bank_s4      <= bank_s3;
+        first_s4     <= first_s3;
+        last_s4      <= last_s3;
+        en_s4        <= en_s3;
+        bad_phase_s4 <= en_s3 && ({1'b0, phase_s3} >= nbf_s3);
+        phase_s4     <= phase_s3;
+        beats_s4     <= (beats_wide > {{(SUM_W + 4 - BEATS_W) {1'b0}}, BEATS_MAX}) ? BEATS_MAX :
+            beats_wide[BEATS_W-1:0];
+      end
+
+      // STAGE 5, time in 8.8 cycles
+      reg              bank_s5;
+      reg              first_s5;
+      reg              last_s5;
+      reg              en_s5;
+      reg              bad_phase_s5;
+      reg [       7:0] phase_s5;
+      reg [TIME_W-1:0] work_s5;
+      reg [      23:0] offset_s5;
+
+      always @(posedge clk) begin
+        bank_s5      <= bank_s4;
+        first_s5     <= first_s4;
+        last_s5      <= last_s4;
+        en_s5        <= en_s4;
+        bad_phase_s5 <= bad_phase_s4;
+        phase_s5     <= phase_s4;
+        work_s5      <= beats_s4 * cfg_rate[2*gl+bank_s4];
+        offset_s5    <= phase_s4 * bf_cycles;
+      end
+
+      // STAGE 6, run start and end over the pass
+      wire [TIME_W:0] end_s5 = {1'b0, work_s5} + {9'd0, offset_s5};
+      wire [TIME_W-1:0] end_sat = (end_s5 > TIME_MAX) ? {TIME_W{1'b1}} : end_s5[TIME_W-1:0];
+      reg              acc_any;
+      reg              acc_bad_phase;
+      reg [       7:0] acc_start;
+      reg [TIME_W-1:0] acc_end;
+      wire             take_any = first_s5 ? en_s5 : (acc_any || en_s5);
+      wire             take_bad = first_s5 ? bad_phase_s5 : (acc_bad_phase || bad_phase_s5);
+      wire [       7:0] take_start = (en_s5 && (first_s5 || phase_s5 < acc_start)) ? phase_s5 :
+          (first_s5 ? 8'hFF : acc_start);
+      wire [TIME_W-1:0] take_end = (en_s5 && (first_s5 || end_sat > acc_end)) ? end_sat :
+          (first_s5 ? {TIME_W{1'b0}} : acc_end);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          acc_any       <= 1'b0;
+          acc_bad_phase <= 1'b0;
+          acc_start     <= 8'hFF;
+          acc_end       <= {TIME_W{1'b0}};
+        end else begin
+          acc_any       <= take_any;
+          acc_bad_phase <= take_bad;
+          acc_start     <= take_start;
+          acc_end       <= take_end;
+        end
+      end
+
+      // The last container of a pass closes the result of its bank.
+      for (gb = 0; gb < 2; gb = gb + 1) begin : g_result
+        localparam INDEX = 2 * gl + gb;
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            res_any[INDEX]       <= 1'b0;
+            res_bad_phase[INDEX] <= 1'b0;
+            res_start[INDEX]     <= 8'd0;
+            res_end[INDEX]       <= {TIME_W{1'b0}};
+          end else if (stage_valid[STAGES-1] && !restart && last_s5 && bank_s5 == gb) begin
+            res_any[INDEX]       <= take_any;
+            res_bad_phase[INDEX] <= take_bad;
+            res_start[INDEX]     <= take_start;
+            res_end[INDEX]       <= take_end;
+          end
+        end
+
+        always @(posedge clk) begin
+          res_start_abs[INDEX] <= {16'd0, res_start[INDEX]} * {16'd0, bf_cycles};
+          res_len[INDEX]       <= res_end[INDEX] - res_start_abs[INDEX];
+        end
+      end
+    end
+  endgenerate
+
+  // PORT CHECK PER LINK
+  // One link is checked per cycle: its pending bank against the ingress
+  // banks of the other links with the same primary port.
+  reg  [1:0] check_link;
+  reg  [1:0] check_link_c1;
+  reg  [1:0] check_link_c2;
+  reg  [3:0] bad_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_link <= 2'd0;
+    end else begin
+      check_link <= check_link + 2'd1;
+    end
+  end
+
+  wire [3:0] member_bank;
+  wire [3:0] member;
+  wire       check_port = cfg_port[2*check_link+!trk_bank[check_link]];
+
+  generate
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_member
+      localparam [1:0] LINK_ID = gl;
+      assign member_bank[gl] = (check_link == LINK_ID) ? !trk_bank[gl] : trk_bank[gl];
+      assign member[gl] = cfg_ing[2*gl+member_bank[gl]] &&
+          (cfg_port[2*gl+member_bank[gl]] == check_port);
+    end
+  endgenerate
+
+  // STAGE C1, member data
+  reg [       3:0] has_c1;
+  reg [       3:0] member_c1;
+  reg [       3:0] bad_phase_c1;
+  reg [       3:0] overrun_c1;
+  reg [       8:0] nbf_c1       [0:CJ_LINKS-1];
+  reg [TIME_W-1:0] len_c1       [0:CJ_LINKS-1];
+  reg [TIME_W-1:0] period_c1    [0:CJ_LINKS-1];
+  reg [TIME_W-1:0] wait_c1      [0:CJ_LINKS-1];
+  reg [TIME_W-1:0] cmax_c1;
+  reg [TIME_W-1:0] cmax_next;
+
+  always @(*) begin : b_cmax
+    integer m;
+    cmax_next = {TIME_W{1'b0}};
+    for (m = 0; m < CJ_LINKS; m = m + 1) begin
+      if (member[m] && cfg_cmax[2*m+member_bank[m]] > cmax_next) begin
+        cmax_next = cfg_cmax[2*m+member_bank[m]];
+      end
+    end
+  end
+
+  generate
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_c1
+      localparam INDEX0 = 2 * gl;
+      wire        bank = member_bank[gl];
+      wire [ 3:0] ctl_en = cfg_ctl_en[INDEX0+bank];
+      wire [15:0] wait0 = wait_table[WAIT_TBL_W*(8*bank+4*gl+0)+:WAIT_TBL_W];
+      wire [15:0] wait1 = wait_table[WAIT_TBL_W*(8*bank+4*gl+1)+:WAIT_TBL_W];
+      wire [15:0] wait2 = wait_table[WAIT_TBL_W*(8*bank+4*gl+2)+:WAIT_TBL_W];
+      wire [15:0] wait3 = wait_table[WAIT_TBL_W*(8*bank+4*gl+3)+:WAIT_TBL_W];
+      wire [15:0] wait01 = (!ctl_en[1] || (ctl_en[0] && wait0 < wait1)) ?
+          (ctl_en[0] ? wait0 : 16'hFFFF) : wait1;
+      wire [15:0] wait23 = (!ctl_en[3] || (ctl_en[2] && wait2 < wait3)) ?
+          (ctl_en[2] ? wait2 : 16'hFFFF) : wait3;
+      wire [15:0] wait_min = (wait01 < wait23) ? wait01 : wait23;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          has_c1[gl]       <= 1'b0;
+          member_c1[gl]    <= 1'b0;
+          bad_phase_c1[gl] <= 1'b0;
+          overrun_c1[gl]   <= 1'b0;
+        end else begin
+          has_c1[gl]       <= member[gl] && res_any[INDEX0+bank];
+          member_c1[gl]    <= member[gl];
+          bad_phase_c1[gl] <= member[gl] && res_bad_phase[INDEX0+bank];
+          overrun_c1[gl]   <= member[gl] && res_any[INDEX0+bank] &&
+              (res_len[INDEX0+bank] > cfg_period[INDEX0+bank]);
+        end
+      end
+
+      always @(posedge clk) begin
+        nbf_c1[gl]    <= cfg_nbf[INDEX0+bank];
+        len_c1[gl]    <= res_len[INDEX0+bank];
+        period_c1[gl] <= cfg_period[INDEX0+bank];
+        wait_c1[gl]   <= {8'd0, wait_min, 8'd0};
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_link_c1 <= 2'd0;
+      check_link_c2 <= 2'd0;
+      cmax_c1       <= {TIME_W{1'b0}};
+    end else begin
+      check_link_c1 <= check_link;
+      check_link_c2 <= check_link_c1;
+      cmax_c1       <= cmax_next;
+    end
+  end
+
+  // STAGE C2, shortest period, total run length and gaps needed
+  reg  [TIME_W-1:0] period_min;
+  reg  [TIME_W+1:0] len_sum;
+  reg  [       2:0] runs;
+  reg               mixed;
+  reg               wait_short;
+
+  always @(*) begin : b_port_sums
+    integer m;
+    period_min = {TIME_W{1'b1}};
+    len_sum    = {(TIME_W + 2) {1'b0}};
+    runs       = 3'd0;
+    mixed      = 1'b0;
+    wait_short = 1'b0;
+    for (m = 0; m < CJ_LINKS; m = m + 1) begin
+      if (has_c1[m]) begin
+        if (period_c1[m] < period_min) begin
+          period_min = period_c1[m];
+        end
+        len_sum = len_sum + {2'b00, len_c1[m]};
+        runs    = runs + 3'd1;
+      end
+    end
+    for (m = 0; m < CJ_LINKS; m = m + 1) begin
+      if (has_c1[m] && has_c1[0] && nbf_c1[m] != nbf_c1[0]) mixed = 1'b1;
+      if (has_c1[m] && has_c1[1] && nbf_c1[m] != nbf_c1[1]) mixed = 1'b1;
+      if (has_c1[m] && has_c1[2] && nbf_c1[m] != nbf_c1[2]) mixed = 1'b1;
+      if (member_c1[m] && wait_c1[m] < period_min) wait_short = 1'b1;
+    end
+  end
+
+  wire signed [FREE_W-1:0] gap_need = $signed({2'b00, cmax_c1}) -
+      $signed({{(FREE_W - 16) {1'b0}}, guard_slack, 8'd0});
+  wire [FREE_W-1:0] gap_pos = gap_need[FREE_W-1] ? {FREE_W{1'b0}} : gap_need;
+  wire [3:0] gaps = mixed ? {runs, 1'b1} : {1'b0, runs};
+
+  reg               any_c2;
+  reg               bad_c2;
+  reg  [FREE_W-1:0] free_c2;
+  reg  [FREE_W+3:0] need_c2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      any_c2  <= 1'b0;
+      bad_c2  <= 1'b0;
+      free_c2 <= {FREE_W{1'b0}};
+      need_c2 <= {(FREE_W + 4) {1'b0}};
+    end else begin
+      any_c2  <= |has_c1;
+      bad_c2  <= |bad_phase_c1 || |overrun_c1 || wait_short;
+      free_c2 <= {2'b00, period_min} - {{(FREE_W - TIME_W - 2) {1'b0}}, len_sum};
+      need_c2 <= gaps * gap_pos;
+    end
+  end
+
+  // STAGE C3, verdict
+  wire free_short = free_c2[FREE_W-1] ||
+      ({4'd0, free_c2} < need_c2);
+  wire verdict_bad = any_c2 && (bad_c2 || free_short);
+
+  generate
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_bad
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bad_q[gl] <= 1'b0;
+        end else if (check_link_c2 == gl) begin
+          bad_q[gl] <= verdict_bad;
+        end
+      end
+    end
+  endgenerate
+
+  assign gap_bad = bad_q;
+
+endmodule
