@@ -9,8 +9,9 @@ directories go to ``build/formal``. The proofs run side by side, each under
 the time limit in its ``.sby`` file, and the target fails when any proof
 fails, errors or runs out of time.
 
-The units have no size parameters, so every proof runs at full size (256
-pages, 36 flows). Tracked items (one page, or two descriptors and their
+The page allocator has no size parameters, so its proofs run at full size
+(256 pages, 36 flows). ``cj_sch_queue`` takes its flow count and page width
+as parameters, and its proof runs at 6 flows and 16 pages. Tracked items (one page, or two descriptors and their
 flow) are registers without reset or initial value, which the solver
 treats as arbitrary constants, so a property shown for them holds for
 every page or descriptor.
@@ -53,9 +54,9 @@ Proofs
        length and FCS flag, a flow with queued descriptors is never empty,
        nothing leaves an empty flow
      - smtbmc bitwuzla, BMC
-     - 10 cycles
+     - 20 cycles
      - pass
-     - 150 s
+     - 85 s
 
 Environment rules
 -----------------
@@ -71,7 +72,8 @@ Environment rules
 - ``cj_sch_queue``: a page is enqueued only while neither the unit nor the
   engine holds it, dequeue only from a non-empty flow when ``dq_ready`` is
   high, and a requeue hands back the last dequeued descriptor. Token
-  buckets are tied off.
+  buckets are tied off. The bucket clear after reset takes the first 7
+  cycles, so the bound leaves 13 cycles of queue traffic.
 
 Not covered
 -----------
