@@ -292,7 +292,7 @@ module cj_sch_guard_sva (
     input logic [15:0] hold_g3,
     input logic [15:0] hold,
     input logic [49:0] slack_g3,
-    input logic [95:0] fin_g2,
+    input logic [383:0] fin_g2,
     input logic [99:0] due_g2,
     input logic [35:0] close_g0,
     input logic [27:0] close_hold_g0
