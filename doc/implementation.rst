@@ -298,6 +298,13 @@ has no flop on either side, so it gets only 40 % of the period at any
 placement. ``cj_prs`` meets timing with 99 ps to spare
 (``u_rxq`` ``in_sof_s1`` to the CRC register ``crc_q``).
 
+The scheduler figures above come from the RTL before three changes, and
+``cj_sch`` has not been synthesized since. It now registers the table bus at
+its input and decodes it in the next cycle. A take waits on registered slot
+and link state, so ``back_valid`` no longer reaches the queue update and the
+guard in one cycle. The queue tails and token buckets moved behind
+``cj_ram_dp``, and the port gap check (``cj_sch_gap``) was added.
+
 Not run
 -------
 
