@@ -125,10 +125,10 @@ Global registers
      - 0
      - [23:0] slow C&M reorder wait, core cycles
    * - ``0x05C``
-     - GCFG7
+     - GUARD
      - RW
      - 0
-     - reserved configuration word
+     - [7:0] allowed AxC wait A of the guard band, core cycles
    * - ``0x060``
      - PORT_STATUS
      - RO
@@ -511,6 +511,11 @@ gives the reason.
      - RING
      - egress enabled
      - a ring ending beyond 64 KB, or two rings overlapping
+   * - 11
+     - PORT_GAP
+     - ingress enabled
+     - the port gap check below fails for the primary port of the pending
+       bank
    * - 2
      - LABEL
      - always
@@ -526,6 +531,63 @@ and repeated until ING_HF, EGR_HF and the egress run state stay unchanged
 across it, so BUSY rises in the cycle after a comparison that saw ``h``
 ahead. A unit must choose its bank for label ``h`` no earlier than the cycle
 in which it presents ``h`` on its position output.
+
+Port gap check
+~~~~~~~~~~~~~~
+
+The check decides whether the AxC packets of a port always leave a gap long
+enough for its longest non-AxC frame. For link L it looks at the primary port
+P of L's pending bank and counts L with its pending bank and every other link
+whose ingress bank (the active bank outside a commit, STATUS.ING_BANK) has
+ingress enabled and primary port P, with that bank. The scheduler computes
+the result and shows it to the commit logic, which refuses the commit with
+PORT_GAP when it is set.
+
+For a counted link with an enabled container, with packet length N (its
+N_bf), BF = BF_CYCLES/256 and R = PORT_RATE of P divided by 256:
+
+- its period is ``N * BF``;
+- its run starts at ``a``, the lowest phase among its enabled containers;
+- its run length is the largest, over its enabled containers i, of
+  ``(phase_i - a) * BF + (floor(N * M_i / 64) + 11 * n_i) * R``, where
+  ``n_i`` is the number of its enabled containers with a phase of at least
+  ``phase_i`` and ``M_i`` the sum of their N_c.
+
+A packet of N_c bits per basic frame has a port time of at most
+``(N * N_c / 64 + 11) * R`` with header, pad, FCS, preamble and gap, so the
+run length is at least the time at which the link's last packet of the period
+leaves when the port is free at the start of the run.
+
+The check passes when no counted link has an enabled container. Otherwise
+it passes when all of these hold:
+
+- every enabled container of a counted link has a phase below its N;
+- every run length is at most its link's period;
+- every enabled non-AxC flow of a counted link has a maximum wait (FLOW word
+  3, in the same bank) of at least ``P_0`` cycles;
+- the free time ``F = P_0 - (sum of the run lengths)`` is at least
+  ``k * max(G, 0)``.
+
+``P_0`` is the shortest period among the counted links with an enabled
+container, and k is the number of those links when they all have the same N,
+or twice that number plus one when they do not. ``G = C_max - S``, S being
+the guard slack of the scheduler chapter, and ``C_max`` is the port time of
+the longest non-AxC frame that a counted link can send: ``29 + P_cm`` bytes
+with its slow C&M flow enabled, 1529 bytes with VSD or Ctrl_AxC enabled and
+1518 bytes with fast C&M enabled. With equal N each run is one arc of the
+same circle, so the free time falls into at most k gaps. With different N a
+window of ``P_0`` cycles holds at most two pieces of each run.
+
+The result follows a table write or a bank flip within 64 core cycles, and a
+change of scalar words or global configuration within 128. The commit logic
+reads it 128 or more core cycles after it takes the COMMIT write, so a table
+write just before COMMIT is always seen.
+
+The check cannot see a commit of another link that is still in progress. It
+counts such a link with its ingress bank until the ingress reaches the
+activation label. Software therefore commits links that share a port one at
+a time, starting a commit only when every earlier commit of a link on the
+same port has completed.
 
 Validation does not compare the pending rings with those of the active bank
 that are still draining, and does not check V against the subchannel map.
