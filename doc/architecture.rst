@@ -130,14 +130,20 @@ and Ctrl_AxC, and tags its requests.
 Table bus. ``reg_tbl_we`` writes ``reg_tbl_wdata`` to word ``reg_tbl_addr``
 (byte offset in the link window divided by four) of link ``reg_tbl_link``, in
 bank ``reg_tbl_bank``. ``reg_tbl_re`` reads the same word of the pending
-bank. The owner of the word drives its ``*_tbl_rdata`` in exactly the third
-cycle after the strobe and zero in every other cycle, so the read data of all
-owners can be ORed. Owners are ``cj_cwd`` (subchannel map), ``cj_axc_gather``
-(containers and masks), ``cj_pkt`` (flow table) and ``cj_prs`` (received flow
-map). ``cj_bld``, ``cj_axc_scatter``, ``cj_pob`` and ``cj_sch`` keep copies
-of what they need and never drive read data. A table write never collides
-with a lookup, because lookups read the active bank and writes go to the
-other.
+bank. ``cj_reg`` drives the bus from flops, and strobes are at least four
+cycles apart. ``cj_cwd``, ``cj_axg_cfg``, ``cj_axc_scatter``, ``cj_pkt_ftab``,
+``cj_bld_pf``, ``cj_prs_cls`` and ``cj_sch_guard`` register the bus at their
+inputs and decode the address in the next cycle.
+
+The owner of a word drives its ``*_tbl_rdata`` in exactly the third cycle
+after the strobe and zero in every other cycle, so the read data of all owners
+can be ORed. An owner that registers the bus has one cycle for the decode and
+the table or RAM read, and one for the output register. Owners are ``cj_cwd``
+(subchannel map), ``cj_axc_gather`` (containers and masks), ``cj_pkt`` (flow
+table) and ``cj_prs`` (received flow map). ``cj_bld``, ``cj_axc_scatter``,
+``cj_pob`` and ``cj_sch`` keep copies of what they need and never drive read
+data. A table write never collides with a lookup, because lookups read the
+active bank and writes go to the other.
 
 Unit interfaces
 ---------------

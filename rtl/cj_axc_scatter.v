@@ -56,10 +56,36 @@ module cj_axc_scatter #(
 
   integer        i;
 
+  // TABLE BUS INPUT STAGE
+  reg            tbl_we_q;
+  reg     [ 6:0] tbl_addr_q;
+  reg     [12:0] tbl_wdata_q;  // enable and a 12-bit field
+  reg            tbl_bank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_we_q <= 1'b0;
+    end else begin
+      tbl_we_q <= reg_tbl_we && (reg_tbl_link == LINK[1:0]) &&
+          (reg_tbl_addr[11:7] == AXC_WORD_BASE[11:7]);
+    end
+  end
+
+  // Word 0 carries the first bit and word 1 the width, both 12 bits
+  always @(posedge clk) begin
+    tbl_addr_q  <= reg_tbl_addr[6:0];
+    tbl_wdata_q <= {
+      reg_tbl_wdata[CJ_AX_EN],
+      reg_tbl_addr[0] ? reg_tbl_wdata[CJ_AX_NC_LSB+:12] : reg_tbl_wdata[CJ_AX_FIRST_LSB+:12]
+    };
+    tbl_bank_q  <= reg_tbl_bank;
+  end
+
   // CONTAINER TABLE COPY
   wire           tbl_hit;
   wire    [ 4:0] tbl_cont;
   wire    [ 5:0] tbl_index;
+  wire    [11:0] tbl_field = tbl_wdata_q[11:0];
 
   reg     [31:0] axs_en_b0;
   reg     [31:0] axs_en_b1;
@@ -68,10 +94,9 @@ module cj_axc_scatter #(
   reg     [11:0] axs_first [0:63];
   reg     [11:0] axs_nc    [0:63];
 
-  assign tbl_hit   = reg_tbl_we && (reg_tbl_link == LINK[1:0]) &&
-                     (reg_tbl_addr[11:7] == AXC_WORD_BASE[11:7]);
-  assign tbl_cont = reg_tbl_addr[6:2];
-  assign tbl_index = {reg_tbl_bank, tbl_cont};
+  assign tbl_hit   = tbl_we_q;
+  assign tbl_cont  = tbl_addr_q[6:2];
+  assign tbl_index = {tbl_bank_q, tbl_cont};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,20 +109,20 @@ module cj_axc_scatter #(
         axs_nc[i]    <= 12'd0;
       end
     end else if (tbl_hit) begin
-      if (reg_tbl_addr[1:0] == 2'd0) begin
-        axs_first[tbl_index] <= reg_tbl_wdata[CJ_AX_FIRST_LSB+:12];
-        if (reg_tbl_bank) begin
-          axs_en_b1[tbl_cont] <= reg_tbl_wdata[CJ_AX_EN];
+      if (tbl_addr_q[1:0] == 2'd0) begin
+        axs_first[tbl_index] <= tbl_field;
+        if (tbl_bank_q) begin
+          axs_en_b1[tbl_cont] <= tbl_wdata_q[12];
         end else begin
-          axs_en_b0[tbl_cont] <= reg_tbl_wdata[CJ_AX_EN];
+          axs_en_b0[tbl_cont] <= tbl_wdata_q[12];
         end
       end
-      if (reg_tbl_addr[1:0] == 2'd1) begin
-        axs_nc[tbl_index] <= reg_tbl_wdata[CJ_AX_NC_LSB+:12];
-        if (reg_tbl_bank) begin
-          axs_nz_b1[tbl_cont] <= (reg_tbl_wdata[CJ_AX_NC_LSB+:12] != 12'd0);
+      if (tbl_addr_q[1:0] == 2'd1) begin
+        axs_nc[tbl_index] <= tbl_field;
+        if (tbl_bank_q) begin
+          axs_nz_b1[tbl_cont] <= (tbl_field != 12'd0);
         end else begin
-          axs_nz_b0[tbl_cont] <= (reg_tbl_wdata[CJ_AX_NC_LSB+:12] != 12'd0);
+          axs_nz_b0[tbl_cont] <= (tbl_field != 12'd0);
         end
       end
     end

@@ -38,14 +38,37 @@ module cj_axg_cfg #(
   localparam [11:0] MASK_WBASE = {CJ_L_MASK[13:2]};
   localparam DINIT_W = 21;
 
+  // TABLE BUS INPUT STAGE
+  reg        tbl_we_q;
+  reg        tbl_re_q;
+  reg [11:0] tbl_addr_q;
+  reg [31:0] tbl_wdata_q;
+  reg        tbl_bank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_we_q <= 1'b0;
+      tbl_re_q <= 1'b0;
+    end else begin
+      tbl_we_q <= reg_tbl_we && (reg_tbl_link == LINK[1:0]);
+      tbl_re_q <= reg_tbl_re && (reg_tbl_link == LINK[1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    tbl_addr_q  <= reg_tbl_addr;
+    tbl_wdata_q <= reg_tbl_wdata;
+    tbl_bank_q  <= reg_tbl_bank;
+  end
+
   // ADDRESS DECODE
-  wire axg_link_hit = reg_tbl_link == LINK[1:0];
-  wire axg_axc_hit = axg_link_hit && (reg_tbl_addr[11:7] == AXC_WBASE[11:7]);
-  wire axg_mask_hit = axg_link_hit && (reg_tbl_addr[11:8] == MASK_WBASE[11:8]);
-  wire [5:0] axg_wentry = {reg_tbl_bank, reg_tbl_addr[6:2]};
-  wire [1:0] axg_wword = reg_tbl_addr[1:0];
+  wire axg_axc_hit = (tbl_addr_q[11:7] == AXC_WBASE[11:7]);
+  wire axg_mask_hit = (tbl_addr_q[11:8] == MASK_WBASE[11:8]);
+  wire [5:0] axg_wentry = {tbl_bank_q, tbl_addr_q[6:2]};
+  wire [1:0] axg_wword = tbl_addr_q[1:0];
 
   // CONTAINER FIELDS
+  // Kept in flops because the gather reads the fields of every container at once
   reg [ENTRIES-1:0] axg_en;
   reg [ENTRIES-1:0] axg_m3;
   reg [11:0] axg_first[0:ENTRIES-1];
@@ -75,23 +98,23 @@ module cj_axg_cfg #(
         axg_nst[i]    <= 12'd0;
         axg_sample[i] <= 6'd0;
       end
-    end else if (reg_tbl_we && axg_axc_hit) begin
+    end else if (tbl_we_q && axg_axc_hit) begin
       case (axg_wword)
         2'd0: begin
-          axg_en[axg_wentry]    <= reg_tbl_wdata[CJ_AX_EN];
-          axg_m3[axg_wentry]    <= reg_tbl_wdata[CJ_AX_METHOD3];
-          axg_first[axg_wentry] <= reg_tbl_wdata[CJ_AX_FIRST_LSB+:12];
+          axg_en[axg_wentry]    <= tbl_wdata_q[CJ_AX_EN];
+          axg_m3[axg_wentry]    <= tbl_wdata_q[CJ_AX_METHOD3];
+          axg_first[axg_wentry] <= tbl_wdata_q[CJ_AX_FIRST_LSB+:12];
         end
         2'd1: begin
-          axg_nc[axg_wentry]    <= reg_tbl_wdata[CJ_AX_NC_LSB+:12];
-          axg_phase[axg_wentry] <= reg_tbl_wdata[CJ_AX_PHASE_LSB+:8];
+          axg_nc[axg_wentry]    <= tbl_wdata_q[CJ_AX_NC_LSB+:12];
+          axg_phase[axg_wentry] <= tbl_wdata_q[CJ_AX_PHASE_LSB+:8];
         end
         2'd2: begin
-          axg_klog2[axg_wentry] <= reg_tbl_wdata[CJ_AX_KLOG2_LSB+:4];
-          axg_nst[axg_wentry]   <= reg_tbl_wdata[CJ_AX_NST_LSB+:12];
+          axg_klog2[axg_wentry] <= tbl_wdata_q[CJ_AX_KLOG2_LSB+:4];
+          axg_nst[axg_wentry]   <= tbl_wdata_q[CJ_AX_NST_LSB+:12];
         end
         default: begin
-          axg_sample[axg_wentry] <= reg_tbl_wdata[CJ_AX_SAMPLE_LSB+:6];
+          axg_sample[axg_wentry] <= tbl_wdata_q[CJ_AX_SAMPLE_LSB+:6];
         end
       endcase
     end
@@ -111,7 +134,7 @@ module cj_axg_cfg #(
       axg_recalc_s1   <= 1'b0;
       axg_recalc_e_s1 <= 6'd0;
     end else begin
-      axg_recalc_s1   <= reg_tbl_we && axg_axc_hit;
+      axg_recalc_s1   <= tbl_we_q && axg_axc_hit;
       axg_recalc_e_s1 <= axg_wentry;
     end
   end
@@ -149,10 +172,10 @@ module cj_axg_cfg #(
   // STUFFING MASKS
   // A table read takes the RAM read port, and the cutter holds its lookup
   // for that cycle.
-  wire       axg_mask_tbl_re = reg_tbl_re && axg_mask_hit;
-  wire       axg_mask_we = reg_tbl_we && axg_mask_hit;
-  wire [8:0] axg_mask_waddr = {reg_tbl_bank, reg_tbl_addr[7:0]};
-  wire [8:0] axg_mask_ra = axg_mask_tbl_re ? {reg_tbl_bank, reg_tbl_addr[7:0]} : axg_mask_raddr;
+  wire       axg_mask_tbl_re = tbl_re_q && axg_mask_hit;
+  wire       axg_mask_we = tbl_we_q && axg_mask_hit;
+  wire [8:0] axg_mask_waddr = {tbl_bank_q, tbl_addr_q[7:0]};
+  wire [8:0] axg_mask_ra = axg_mask_tbl_re ? {tbl_bank_q, tbl_addr_q[7:0]} : axg_mask_raddr;
 
   cj_ram_dp #(
       .DW(32),
@@ -161,7 +184,7 @@ module cj_axg_cfg #(
       .clk  (clk),
       .wen  (axg_mask_we),
       .waddr(axg_mask_waddr),
-      .wdata(reg_tbl_wdata),
+      .wdata(tbl_wdata_q),
       .ren  (axg_mask_tbl_re || axg_mask_re),
       .raddr(axg_mask_ra),
       .rdata(axg_mask_rdata)
@@ -170,12 +193,12 @@ module cj_axg_cfg #(
   assign axg_mask_busy = axg_mask_tbl_re;
 
   // READBACK
-  wire [ 5:0] axg_rentry = {reg_tbl_bank, reg_tbl_addr[6:2]};
+  wire [ 5:0] axg_rentry = {tbl_bank_q, tbl_addr_q[6:2]};
   reg  [31:0] axg_rword;
 
   always @(*) begin
     axg_rword = 32'd0;
-    case (reg_tbl_addr[1:0])
+    case (tbl_addr_q[1:0])
       2'd0: begin
         axg_rword[CJ_AX_EN]            = axg_en[axg_rentry];
         axg_rword[CJ_AX_METHOD3]       = axg_m3[axg_rentry];
@@ -195,22 +218,19 @@ module cj_axg_cfg #(
     endcase
   end
 
-  reg        axg_rd_mask_s1;
-  reg [31:0] axg_rd_word_s1;
-  reg [31:0] axg_rd_data_s2;
+  reg        axg_rd_mask_s2;
+  reg [31:0] axg_rd_word_s2;
   reg [31:0] axg_rd_data_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      axg_rd_mask_s1 <= 1'b0;
-      axg_rd_word_s1 <= 32'd0;
-      axg_rd_data_s2 <= 32'd0;
+      axg_rd_mask_s2 <= 1'b0;
+      axg_rd_word_s2 <= 32'd0;
       axg_rd_data_s3 <= 32'd0;
     end else begin
-      axg_rd_mask_s1 <= axg_mask_tbl_re;
-      axg_rd_word_s1 <= (reg_tbl_re && axg_axc_hit) ? axg_rword : 32'd0;
-      axg_rd_data_s2 <= axg_rd_mask_s1 ? axg_mask_rdata : axg_rd_word_s1;
-      axg_rd_data_s3 <= axg_rd_data_s2;
+      axg_rd_mask_s2 <= axg_mask_tbl_re;
+      axg_rd_word_s2 <= (tbl_re_q && axg_axc_hit) ? axg_rword : 32'd0;
+      axg_rd_data_s3 <= axg_rd_mask_s2 ? axg_mask_rdata : axg_rd_word_s2;
     end
   end
 

@@ -82,13 +82,15 @@ module cj_bld_gen (
   reg        g_bank_calc;
 
   // The bank of the coming hyperframe is computed ahead and taken at the wrap
+  wire g_bank_after = hf_after(g_bank_diff);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       g_bank_diff <= 21'd0;
       g_bank_calc <= 1'b0;
     end else begin
       g_bank_diff <= {1'b0, (g_started ? g_hf_next : g_hf)} - {1'b0, reg_cmt_hf};
-      g_bank_calc <= (reg_cmt_busy && hf_after(g_bank_diff)) ? !reg_act_bank : reg_act_bank;
+      g_bank_calc <= (reg_cmt_busy && g_bank_after) ? !reg_act_bank : reg_act_bank;
     end
   end
 
@@ -141,6 +143,9 @@ module cj_bld_gen (
       (g_straddle ? {g_tag_next[1:0], 5'd0} : {g_tag[1:0], g_pair_next}) : {g_tag[1:0], g_pair};
   assign gen_raddr_odd = {g_tag[1:0], g_pair};
 
+  wire [19:0] g_tl_hf_inc = hf_inc(tl_hf);
+  wire [19:0] g_hf_next_inc = hf_inc(g_hf_next);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       g_hf      <= 20'd0;
@@ -153,7 +158,7 @@ module cj_bld_gen (
       g_started <= 1'b0;
     end else if (!tl_active || tl_load) begin
       g_hf      <= tl_hf;
-      g_hf_next <= hf_inc(tl_hf);
+      g_hf_next <= g_tl_hf_inc;
       g_hfn     <= tl_hfn;
       g_x       <= 8'd0;
       g_off     <= 9'd0;
@@ -171,7 +176,7 @@ module cj_bld_gen (
           g_x   <= g_x + 8'd1;
           if (g_x == 8'hff) begin
             g_hf      <= g_hf_next;
-            g_hf_next <= hf_inc(g_hf_next);
+            g_hf_next <= g_hf_next_inc;
             g_bank    <= g_bank_calc;
             g_hfn     <= (g_hfn == CJ_HFN_MOD[7:0] - 8'd1) ? 8'd0 : g_hfn + 8'd1;
           end

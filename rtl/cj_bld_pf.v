@@ -73,24 +73,42 @@ module cj_bld_pf #(
     end
   endfunction
 
-  // SUBCHANNEL MAP COPY, one RAM per bank
-  wire                map_we;
+  // TABLE BUS INPUT STAGE
+  reg                map_we;
+  reg [         7:0] map_waddr;
+  reg [CJ_MAP_W-1:0] map_wdata;
+  reg                map_wbank;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_we <= 1'b0;
+    end else begin
+      map_we <= reg_tbl_we && (reg_tbl_link == LINK[1:0]) &&
+          (reg_tbl_addr[11:8] == MAP_WORD_BASE[11:8]);
+    end
+  end
+
+  always @(posedge clk) begin
+    map_waddr <= reg_tbl_addr[7:0];
+    map_wdata <= reg_tbl_wdata[CJ_MAP_W-1:0];
+    map_wbank <= reg_tbl_bank;
+  end
+
+  // SUBCHANNEL MAP COPY
+  // One RAM per bank, because a commit in progress reads both banks at once
   wire [CJ_MAP_W-1:0] map_rdata_b0;
   wire [CJ_MAP_W-1:0] map_rdata_b1;
   wire                m_load;
   reg  [         7:0] n_x;
-
-  assign map_we = reg_tbl_we && (reg_tbl_link == LINK[1:0]) &&
-                  (reg_tbl_addr[11:8] == MAP_WORD_BASE[11:8]);
 
   cj_ram_dp #(
       .DW(CJ_MAP_W),
       .AW(8)
   ) u_map_b0 (
       .clk  (clk),
-      .wen  (map_we && !reg_tbl_bank),
-      .waddr(reg_tbl_addr[7:0]),
-      .wdata(reg_tbl_wdata[CJ_MAP_W-1:0]),
+      .wen  (map_we && !map_wbank),
+      .waddr(map_waddr),
+      .wdata(map_wdata),
       .ren  (m_load),
       .raddr(n_x),
       .rdata(map_rdata_b0)
@@ -101,9 +119,9 @@ module cj_bld_pf #(
       .AW(8)
   ) u_map_b1 (
       .clk  (clk),
-      .wen  (map_we && reg_tbl_bank),
-      .waddr(reg_tbl_addr[7:0]),
-      .wdata(reg_tbl_wdata[CJ_MAP_W-1:0]),
+      .wen  (map_we && map_wbank),
+      .waddr(map_waddr),
+      .wdata(map_wdata),
       .ren  (m_load),
       .raddr(n_x),
       .rdata(map_rdata_b1)
@@ -193,6 +211,9 @@ module cj_bld_pf #(
 
   assign m_lag = m_bank_ctl ? cfg_lag_b1 : cfg_lag_b0;
 
+  wire        bk_after_axc = hf_after(bk_diff_axc);
+  wire        bk_after_ctl = hf_after(bk_diff_ctl);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bk_diff_axc <= 21'd0;
@@ -204,8 +225,8 @@ module cj_bld_pf #(
     end else begin
       bk_diff_axc <= {1'b0, m_hf} - {1'b0, reg_cmt_hf};
       bk_diff_ctl <= {1'b0, m_hf} - {1'b0, pf_switch_hf};
-      m_bank_axc  <= (reg_cmt_busy && hf_after(bk_diff_axc)) ? !reg_act_bank : reg_act_bank;
-      m_bank_ctl  <= (reg_cmt_busy && hf_after(bk_diff_ctl)) ? !reg_act_bank : reg_act_bank;
+      m_bank_axc  <= (reg_cmt_busy && bk_after_axc) ? !reg_act_bank : reg_act_bank;
+      m_bank_ctl  <= (reg_cmt_busy && bk_after_ctl) ? !reg_act_bank : reg_act_bank;
       m_hfl_diff  <= {1'b0, m_hf} - {13'd0, m_lag};
       m_hfl       <= m_hfl_diff[20] ? (m_hfl_diff[19:0] + CJ_HF_MOD) : m_hfl_diff[19:0];
     end

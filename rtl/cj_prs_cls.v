@@ -118,21 +118,29 @@ module cj_prs_cls (
   // STAGE 1: link match on the active bank
   reg [3:0] roe_hit_s1;
   reg [3:0] fc_hit_s1;
+  reg [3:0] roe_hit_c;
+  reg [3:0] fc_hit_c;
   integer l;
+
+  always @(*) begin
+    for (l = 0; l < CJ_LINKS; l = l + 1) begin
+      roe_hit_c[l] = cfg_egr_en[l] && hdr_long &&
+                     (hdr_etype == cfg_etype[16*l+:16]) &&
+                     (hdr_da == cfg_lmac[48*l+:48]) &&
+                     (hdr_type[7:6] == 2'b00) &&
+                     ((hdr_type[5:0] == CJ_PT_CTRL) || (hdr_type[5:0] == cfg_axc_pt[6*l+:6]));
+      fc_hit_c[l] = cfg_egr_en[l] && hdr_long &&
+                    (((hdr_sa ^ cfg_fsa[48*l+:48]) & cfg_fmask[48*l+:48]) == 48'd0);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       roe_hit_s1 <= 4'd0;
       fc_hit_s1  <= 4'd0;
     end else begin
-      for (l = 0; l < CJ_LINKS; l = l + 1) begin
-        roe_hit_s1[l] <= cfg_egr_en[l] && hdr_long &&
-                         (hdr_etype == cfg_etype[16*l+:16]) &&
-                         (hdr_da == cfg_lmac[48*l+:48]) &&
-                         (hdr_type[7:6] == 2'b00) &&
-                         ((hdr_type[5:0] == CJ_PT_CTRL) || (hdr_type[5:0] == cfg_axc_pt[6*l+:6]));
-        fc_hit_s1[l] <= cfg_egr_en[l] && hdr_long &&
-                        (((hdr_sa ^ cfg_fsa[48*l+:48]) & cfg_fmask[48*l+:48]) == 48'd0);
-      end
+      roe_hit_s1 <= roe_hit_c;
+      fc_hit_s1  <= fc_hit_c;
     end
   end
 
@@ -386,8 +394,25 @@ module cj_prs_cls (
     bank_s9     <= bank_c;
   end
 
+  // TABLE BUS INPUT STAGE
+  reg       map_we;
+  reg [8:0] map_waddr;
+  reg [8:0] map_wdata;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_we <= 1'b0;
+    end else begin
+      map_we <= reg_tbl_we && (reg_tbl_addr[11:6] == RXMAP_PAGE);
+    end
+  end
+
+  always @(posedge clk) begin
+    map_waddr <= {reg_tbl_link, reg_tbl_bank, reg_tbl_addr[5:0]};
+    map_wdata <= reg_tbl_wdata[8:0];
+  end
+
   // RECEIVED FLOW MAP, one copy per parser
-  wire       map_we = reg_tbl_we && (reg_tbl_addr[11:6] == RXMAP_PAGE);
   wire [8:0] map_rdata;
 
   cj_ram_dp #(
@@ -396,8 +421,8 @@ module cj_prs_cls (
   ) u_rxmap (
       .clk  (clk),
       .wen  (map_we),
-      .waddr({reg_tbl_link, reg_tbl_bank, reg_tbl_addr[5:0]}),
-      .wdata(reg_tbl_wdata[8:0]),
+      .waddr(map_waddr),
+      .wdata(map_wdata),
       .ren  (valid_s8 && roe_s8),
       .raddr({link_s8, bank_c, fid_s8}),
       .rdata(map_rdata)
