@@ -48,7 +48,7 @@ module cj_cwd #(
   `include "cj_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam ENTRIES = 512;  // two banks of 256
+  localparam MAP_AW = 9;  // two banks of 256
   localparam [11:0] MAP_WBASE = {CJ_L_MAP[13:2]};
   localparam CB_AW = 3;  // 8-entry output FIFO
   localparam CB_DEPTH = 1 << CB_AW;
@@ -62,41 +62,92 @@ module cj_cwd #(
   localparam E_HF_LSB = 70;
   localparam E_BANK = 90;
 
-  // SUBCHANNEL MAP
-  // Kept in flops because lookups and pending-bank readback can meet in
-  // one cycle while a commit is under way.
-  wire cwd_map_hit = (reg_tbl_link == LINK[1:0]) && (reg_tbl_addr[11:8] == MAP_WBASE[11:8]);
-  reg [CJ_MAP_W-1:0] cwd_map[0:ENTRIES-1];
-
-  integer i;
+  // TABLE BUS INPUT STAGE
+  reg        tbl_we_q;
+  reg        tbl_re_q;
+  reg [11:0] tbl_addr_q;
+  reg [CJ_MAP_W-1:0] tbl_wdata_q;
+  reg        tbl_bank_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (i = 0; i < ENTRIES; i = i + 1) begin
-        cwd_map[i] <= {CJ_MAP_W{1'b0}};
-      end
-    end else if (reg_tbl_we && cwd_map_hit) begin
-      cwd_map[{reg_tbl_bank, reg_tbl_addr[7:0]}] <= reg_tbl_wdata[CJ_MAP_W-1:0];
+      tbl_we_q <= 1'b0;
+      tbl_re_q <= 1'b0;
+    end else begin
+      tbl_we_q <= reg_tbl_we && (reg_tbl_link == LINK[1:0]);
+      tbl_re_q <= reg_tbl_re && (reg_tbl_link == LINK[1:0]);
     end
   end
 
-  // READBACK
-  reg                cwd_rd_s1;
-  reg [CJ_MAP_W-1:0] cwd_rd_entry_s1;
-  reg [        31:0] cwd_rd_data_s2;
-  reg [        31:0] cwd_rd_data_s3;
+  always @(posedge clk) begin
+    tbl_addr_q  <= reg_tbl_addr;
+    tbl_wdata_q <= reg_tbl_wdata[CJ_MAP_W-1:0];
+    tbl_bank_q  <= reg_tbl_bank;
+  end
+
+  // MAP CLEARING SWEEP
+  // Zeroes both map copies after reset. APB accesses are refused for far
+  // longer than the sweep after a core reset, so no table write is lost.
+  reg [MAP_AW:0] clr_cnt;
+  wire           clr_busy = !clr_cnt[MAP_AW];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cwd_rd_s1       <= 1'b0;
-      cwd_rd_entry_s1 <= {CJ_MAP_W{1'b0}};
-      cwd_rd_data_s2  <= 32'd0;
-      cwd_rd_data_s3  <= 32'd0;
+      clr_cnt <= {(MAP_AW + 1) {1'b0}};
+    end else if (clr_busy) begin
+      clr_cnt <= clr_cnt + 1'b1;
+    end
+  end
+
+  // SUBCHANNEL MAP
+  // Two copies written together: the lookup copy serves the datapath every
+  // beat and the readback copy serves the pending-bank reads, which can come
+  // in the same cycle as a lookup.
+  wire                cwd_map_hit = (tbl_addr_q[11:8] == MAP_WBASE[11:8]);
+  wire                map_we = clr_busy || (tbl_we_q && cwd_map_hit);
+  wire [  MAP_AW-1:0] map_waddr = clr_busy ? clr_cnt[MAP_AW-1:0] : {tbl_bank_q, tbl_addr_q[7:0]};
+  wire [CJ_MAP_W-1:0] map_wdata = clr_busy ? {CJ_MAP_W{1'b0}} : tbl_wdata_q;
+  wire                map_rb_re = tbl_re_q && cwd_map_hit;
+  wire [CJ_MAP_W-1:0] map_lookup;
+  wire [CJ_MAP_W-1:0] map_readback;
+
+  cj_ram_dp #(
+      .DW(CJ_MAP_W),
+      .AW(MAP_AW)
+  ) u_map (
+      .clk  (clk),
+      .wen  (map_we),
+      .waddr(map_waddr),
+      .wdata(map_wdata),
+      .ren  (trk_cw_valid),
+      .raddr({trk_cw_bank, trk_cw_x}),
+      .rdata(map_lookup)
+  );
+
+  cj_ram_dp #(
+      .DW(CJ_MAP_W),
+      .AW(MAP_AW)
+  ) u_map_rb (
+      .clk  (clk),
+      .wen  (map_we),
+      .waddr(map_waddr),
+      .wdata(map_wdata),
+      .ren  (map_rb_re),
+      .raddr({tbl_bank_q, tbl_addr_q[7:0]}),
+      .rdata(map_readback)
+  );
+
+  // READBACK
+  reg        cwd_rd_s2;
+  reg [31:0] cwd_rd_data_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cwd_rd_s2      <= 1'b0;
+      cwd_rd_data_s3 <= 32'd0;
     end else begin
-      cwd_rd_s1       <= reg_tbl_re && cwd_map_hit;
-      cwd_rd_entry_s1 <= cwd_map[{reg_tbl_bank, reg_tbl_addr[7:0]}];
-      cwd_rd_data_s2  <= cwd_rd_s1 ? {{(32 - CJ_MAP_W) {1'b0}}, cwd_rd_entry_s1} : 32'd0;
-      cwd_rd_data_s3  <= cwd_rd_data_s2;
+      cwd_rd_s2      <= map_rb_re;
+      cwd_rd_data_s3 <= cwd_rd_s2 ? {{(32 - CJ_MAP_W) {1'b0}}, map_readback} : 32'd0;
     end
   end
 
@@ -109,7 +160,7 @@ module cj_cwd #(
   reg [         4:0] cwd_y_s1;
   reg [        19:0] cwd_hf_s1;
   reg                cwd_bank_s1;
-  reg [CJ_MAP_W-1:0] cwd_entry_s1;
+  reg                cwd_clr_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,20 +169,23 @@ module cj_cwd #(
       cwd_y_s1     <= 5'd0;
       cwd_hf_s1    <= 20'd0;
       cwd_bank_s1  <= 1'b0;
-      cwd_entry_s1 <= {CJ_MAP_W{1'b0}};
+      cwd_clr_s1   <= 1'b1;
     end else begin
       cwd_valid_s1 <= trk_cw_valid && !trk_resync;
       cwd_mask_s1  <= trk_cw_mask;
       cwd_y_s1     <= trk_cw_y;
       cwd_hf_s1    <= trk_cw_hf;
       cwd_bank_s1  <= trk_cw_bank;
-      cwd_entry_s1 <= cwd_map[{trk_cw_bank, trk_cw_x}];
+      cwd_clr_s1   <= clr_busy;
     end
   end
 
   always @(posedge clk) begin
     cwd_data_s1 <= trk_cw_data;
   end
+
+  // An entry read during the sweep counts as class none
+  wire [CJ_MAP_W-1:0] cwd_entry_s1 = cwd_clr_s1 ? {CJ_MAP_W{1'b0}} : map_lookup;
 
   // LANE SELECTION
   // Marked lanes are contiguous, so lane j holds Y = y + j - lowest lane.
