@@ -136,20 +136,30 @@ module cj_reg_cnt (
   endgenerate
 
   // ERROR SUMMARIES
+  reg [CJ_LINKS-1:0] cnt_link_err_d;
+  reg [CJ_PORTS-1:0] cnt_port_err_d;
+  reg [CJ_PORTS-1:0] cnt_failover_d;
+
   integer e;
+  always @(*) begin
+    for (e = 0; e < CJ_LINKS; e = e + 1) begin
+      cnt_link_err_d[e] = |(cnt_lev_s1[CJ_LEV_N*e+:CJ_LEV_N] & ~LEV_INFO);
+    end
+    for (e = 0; e < CJ_PORTS; e = e + 1) begin
+      cnt_port_err_d[e] = |(cnt_pev_s1[CJ_PEV_N*e+:CJ_PEV_N] & PEV_ERR);
+      cnt_failover_d[e] = cnt_pev_s1[CJ_PEV_N*e+CJ_PEV_FAILOVER];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_link_err_q <= {CJ_LINKS{1'b0}};
       cnt_port_err_q <= {CJ_PORTS{1'b0}};
       cnt_failover_q <= {CJ_PORTS{1'b0}};
     end else begin
-      for (e = 0; e < CJ_LINKS; e = e + 1) begin
-        cnt_link_err_q[e] <= |(cnt_lev_s1[CJ_LEV_N*e+:CJ_LEV_N] & ~LEV_INFO);
-      end
-      for (e = 0; e < CJ_PORTS; e = e + 1) begin
-        cnt_port_err_q[e] <= |(cnt_pev_s1[CJ_PEV_N*e+:CJ_PEV_N] & PEV_ERR);
-        cnt_failover_q[e] <= cnt_pev_s1[CJ_PEV_N*e+CJ_PEV_FAILOVER];
-      end
+      cnt_link_err_q <= cnt_link_err_d;
+      cnt_port_err_q <= cnt_port_err_d;
+      cnt_failover_q <= cnt_failover_d;
     end
   end
 
