@@ -33,18 +33,39 @@ module cj_pkt_ftab #(
   localparam [11:0] FLOW_BASE = CJ_L_FLOW[13:2];
   localparam [10:0] PAY_MAX = 11'd1500;
 
-  integer i;
   integer j;
 
+  // TABLE BUS INPUT STAGE
+  reg        tbl_we_q;
+  reg        tbl_re_q;
+  reg [11:0] tbl_addr_q;
+  reg [31:0] tbl_wdata_q;
+  reg        tbl_bank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_we_q <= 1'b0;
+      tbl_re_q <= 1'b0;
+    end else begin
+      tbl_we_q <= reg_tbl_we && (reg_tbl_link == LINK[1:0]);
+      tbl_re_q <= reg_tbl_re && (reg_tbl_link == LINK[1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    tbl_addr_q  <= reg_tbl_addr;
+    tbl_wdata_q <= reg_tbl_wdata;
+    tbl_bank_q  <= reg_tbl_bank;
+  end
+
   // ADDRESS DECODE
-  wire [8:0] ft_widx = reg_tbl_addr[8:0];
-  wire ft_hit = (reg_tbl_link == LINK[1:0]) && (reg_tbl_addr[11:9] == FLOW_BASE[11:9]) &&
-      (ft_widx < WORDS[8:0]);
-  wire ft_we = reg_tbl_we && ft_hit;
-  wire ft_re = reg_tbl_re && ft_hit;
+  wire [8:0] ft_widx = tbl_addr_q[8:0];
+  wire ft_hit = (tbl_addr_q[11:9] == FLOW_BASE[11:9]) && (ft_widx < WORDS[8:0]);
+  wire ft_we = tbl_we_q && ft_hit;
+  wire ft_re = tbl_re_q && ft_hit;
   wire [5:0] ft_wflow = ft_widx[8:3];
   wire [2:0] ft_wword = ft_widx[2:0];
-  wire [9:0] ft_ram_addr = {reg_tbl_bank, ft_widx};
+  wire [9:0] ft_ram_addr = {tbl_bank_q, ft_widx};
 
   // READBACK COPY
   wire [31:0] ft_ram_rdata;
@@ -56,7 +77,7 @@ module cj_pkt_ftab #(
       .clk  (clk),
       .wen  (ft_we),
       .waddr(ft_ram_addr),
-      .wdata(reg_tbl_wdata),
+      .wdata(tbl_wdata_q),
       .ren  (ft_re),
       .raddr(ft_ram_addr),
       .rdata(ft_ram_rdata)
@@ -64,82 +85,89 @@ module cj_pkt_ftab #(
 
   // Words never written read as zero, so the RAM needs no clearing after reset.
   reg [2*WORDS-1:0] ft_written;
-  reg ft_rd_s1;
-  reg ft_rdok_s1;
-  reg [31:0] ft_rd_s2;
+  reg ft_rdok_s2;
   reg [31:0] ft_rd_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ft_written <= {(2 * WORDS) {1'b0}};
-      ft_rd_s1   <= 1'b0;
-      ft_rdok_s1 <= 1'b0;
-      ft_rd_s2   <= 32'd0;
+      ft_rdok_s2 <= 1'b0;
       ft_rd_s3   <= 32'd0;
     end else begin
       if (ft_we) begin
         ft_written[ft_ram_addr] <= 1'b1;
       end
-      ft_rd_s1   <= ft_re;
-      ft_rdok_s1 <= ft_re && ft_written[ft_ram_addr];
-      ft_rd_s2   <= (ft_rd_s1 && ft_rdok_s1) ? ft_ram_rdata : 32'd0;
-      ft_rd_s3   <= ft_rd_s2;
+      ft_rdok_s2 <= ft_re && ft_written[ft_ram_addr];
+      ft_rd_s3   <= ft_rdok_s2 ? ft_ram_rdata : 32'd0;
     end
   end
 
   assign pkt_tbl_rdata = ft_rd_s3;
 
   // FIELD COPIES
+  // Every flow's fields are read at once by the writer (the sequence start is
+  // loaded for all flows on a bank change), so they stay in flops.
   reg [71:0] ft_en_q;
   reg [71:0] ft_ts_q;
   reg [431:0] ft_id_q;
   reg [647:0] ft_cap_q;
   reg [2231:0] ft_seq_q;
-  reg [15:0] ft_khf_q;  // 8 bits at 8(2b+k)
+  reg [31:0] ft_khf_q;  // 8 bits at 8(2b+k)
   reg [43:0] ft_seg_q;
   reg [51:0] ft_vbytes_q;
 
-  wire [6:0] ft_slot = reg_tbl_bank ? (7'd36 + {1'b0, ft_wflow}) : {1'b0, ft_wflow};
+  wire [6:0] ft_slot = tbl_bank_q ? (7'd36 + {1'b0, ft_wflow}) : {1'b0, ft_wflow};
   wire ft_ctl = (ft_wflow == CJ_FLOW_VSD) || (ft_wflow == CJ_FLOW_CTRL);
-  wire [1:0] ft_cslot = {reg_tbl_bank, ft_wflow[0]};
+  wire [1:0] ft_cslot = {tbl_bank_q, ft_wflow[0]};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ft_en_q <= 72'd0;
-      ft_ts_q <= 72'd0;
-      ft_id_q <= 432'd0;
-      ft_cap_q <= 648'd0;
-      ft_seq_q <= 2232'd0;
-      ft_khf_q <= 16'd0;
-      ft_seg_q <= 44'd0;
-      ft_vbytes_q <= 52'd0;
-    end else if (ft_we) begin
-      for (i = 0; i < 72; i = i + 1) begin
-        if (ft_slot == i[6:0]) begin
+  genvar slot;
+  generate
+    for (slot = 0; slot < 72; slot = slot + 1) begin : g_slot
+      localparam [6:0] SLOT_ID = slot;
+      wire hit = ft_we && (ft_slot == SLOT_ID);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ft_en_q[slot]           <= 1'b0;
+          ft_ts_q[slot]           <= 1'b0;
+          ft_id_q[6*slot+:6]      <= 6'd0;
+          ft_cap_q[9*slot+:9]     <= 9'd0;
+          ft_seq_q[31*slot+:31]   <= 31'd0;
+        end else if (hit) begin
           if (ft_wword == 3'd0) begin
-            ft_en_q[i] <= reg_tbl_wdata[CJ_FL_EN];
-            ft_ts_q[i] <= reg_tbl_wdata[CJ_FL_TS];
-            ft_id_q[6*i+:6] <= reg_tbl_wdata[CJ_FL_ID_LSB+:6];
-            ft_cap_q[9*i+:9] <= reg_tbl_wdata[CJ_FL_CAP_LSB+:9];
+            ft_en_q[slot]       <= tbl_wdata_q[CJ_FL_EN];
+            ft_ts_q[slot]       <= tbl_wdata_q[CJ_FL_TS];
+            ft_id_q[6*slot+:6]  <= tbl_wdata_q[CJ_FL_ID_LSB+:6];
+            ft_cap_q[9*slot+:9] <= tbl_wdata_q[CJ_FL_CAP_LSB+:9];
           end
           if (ft_wword == 3'd1) begin
-            ft_seq_q[31*i+:31] <= reg_tbl_wdata[CJ_FL_SEQ_LSB+:31];
-          end
-        end
-      end
-      for (i = 0; i < 4; i = i + 1) begin
-        if (ft_ctl && (ft_cslot == i[1:0])) begin
-          if (ft_wword == 3'd5) begin
-            ft_khf_q[8*i+:8]   <= reg_tbl_wdata[CJ_FL_KHF_LSB+:8];
-            ft_seg_q[11*i+:11] <= reg_tbl_wdata[CJ_FL_SEG_LSB+:11];
-          end
-          if (ft_wword == 3'd6) begin
-            ft_vbytes_q[13*i+:13] <= reg_tbl_wdata[CJ_FL_VBYTES_LSB+:13];
+            ft_seq_q[31*slot+:31] <= tbl_wdata_q[CJ_FL_SEQ_LSB+:31];
           end
         end
       end
     end
-  end
+
+    for (slot = 0; slot < 4; slot = slot + 1) begin : g_cslot
+      localparam [1:0] SLOT_ID = slot;
+      wire hit = ft_we && ft_ctl && (ft_cslot == SLOT_ID);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ft_khf_q[8*slot+:8]      <= 8'd0;
+          ft_seg_q[11*slot+:11]    <= 11'd0;
+          ft_vbytes_q[13*slot+:13] <= 13'd0;
+        end else if (hit) begin
+          if (ft_wword == 3'd5) begin
+            ft_khf_q[8*slot+:8]   <= tbl_wdata_q[CJ_FL_KHF_LSB+:8];
+            ft_seg_q[11*slot+:11] <= tbl_wdata_q[CJ_FL_SEG_LSB+:11];
+          end
+          if (ft_wword == 3'd6) begin
+            ft_vbytes_q[13*slot+:13] <= tbl_wdata_q[CJ_FL_VBYTES_LSB+:13];
+          end
+        end
+      end
+    end
+  endgenerate
 
   // CONTROL FLOW PACKET LIMITS
   // The product is registered twice, which only matters for the pending bank.
