@@ -493,6 +493,11 @@ gives the reason.
      - ingress or egress enabled
      - slow C&M flow enabled and P_cm outside 64 to 1500, or an enabled
        container with N_bf·N_c above 12000 bits
+   * - 10
+     - SCM_SEGS
+     - ingress or egress enabled
+     - slow C&M flow enabled and the longest frame body (SCM [31:16]) above
+       32·P_cm, because reassembly holds at most 32 segments of a frame
    * - 7
      - SCM_TS
      - ingress or egress enabled
@@ -506,6 +511,11 @@ gives the reason.
      - RING
      - egress enabled
      - a ring ending beyond 64 KB, or two rings overlapping
+   * - 11
+     - PORT_GAP
+     - always
+     - the scheduler flags the pending bank of this link (``sch_gap_bad[L]``
+       high)
    * - 2
      - LABEL
      - always
@@ -521,6 +531,12 @@ and repeated until ING_HF, EGR_HF and the egress run state stay unchanged
 across it, so BUSY rises in the cycle after a comparison that saw ``h``
 ahead. A unit must choose its bank for label ``h`` no earlier than the cycle
 in which it presents ``h`` on its position output.
+
+The scheduler derives ``sch_gap_bad`` from the pending bank's tables and
+settles it within 64 core cycles of a table write or bank flip. Validation
+samples it once the container scan has drained, which is always more than 64
+cycles after the last table write. The top level ties ``sch_gap_bad`` low
+until the scheduler drives it, so PORT_GAP is never given yet.
 
 Validation does not compare the pending rings with those of the active bank
 that are still draining, and does not check V against the subchannel map.

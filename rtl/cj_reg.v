@@ -39,6 +39,7 @@ module cj_reg (
     input  wire [   3:0] bld_run,
     input  wire [   1:0] sch_port_failed,
     input  wire [   3:0] sch_link_port,
+    input  wire [   3:0] sch_gap_bad,
     input  wire [  95:0] lnk_ev,
     input  wire [   3:0] pkt_fev_valid,
     input  wire [  23:0] pkt_fev_flow,
@@ -254,8 +255,8 @@ module cj_reg (
   end
 
   // CONFIGURATION STORAGE
-  reg [4095:0] lcfg_b0;
-  reg [4095:0] lcfg_b1;
+  wire [4095:0] lcfg_b0;
+  wire [4095:0] lcfg_b1;
   reg [31:0] g_scratch;
   reg [CJ_IRQ_W-1:0] g_irq_status;
   reg [CJ_IRQ_W-1:0] g_irq_enable;
@@ -291,32 +292,43 @@ module cj_reg (
   wire eng_wr_glob = eng_wr_go && dec_glob;
   wire eng_w1c = eng_wr_glob && (dec_goff[11:2] == CJ_R_IRQ_STATUS[11:2]);
 
-  // Scalar words; a completed commit copies the new active bank into the new
-  // pending one, and an APB write in the same cycle wins.
-  integer k;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lcfg_b0 <= {4096{1'b0}};
-      lcfg_b1 <= {4096{1'b0}};
-    end else begin
-      for (k = 0; k < CJ_LINKS; k = k + 1) begin
-        if (cm_done[k]) begin
-          if (cm_act_bank[k]) begin
-            lcfg_b0[CJ_LCFG_W*k+:CJ_LCFG_W] <= lcfg_b1[CJ_LCFG_W*k+:CJ_LCFG_W];
-          end else begin
-            lcfg_b1[CJ_LCFG_W*k+:CJ_LCFG_W] <= lcfg_b0[CJ_LCFG_W*k+:CJ_LCFG_W];
+  // Scalar words. A completed commit copies the new active bank into the new
+  // pending one, and an APB write in the same cycle wins. Both banks are read
+  // whole by the link units, so they stay in flops.
+  genvar sl;
+  generate
+    for (sl = 0; sl < CJ_LINKS; sl = sl + 1) begin : g_scalar
+      localparam [1:0] LINK_ID = sl;
+      wire                 wr_here = eng_wr_scalar && (eng_link == LINK_ID);
+      reg  [CJ_LCFG_W-1:0] bank0;
+      reg  [CJ_LCFG_W-1:0] bank1;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bank0 <= {CJ_LCFG_W{1'b0}};
+          bank1 <= {CJ_LCFG_W{1'b0}};
+        end else begin
+          if (cm_done[sl]) begin
+            if (cm_act_bank[sl]) begin
+              bank0 <= bank1;
+            end else begin
+              bank1 <= bank0;
+            end
+          end
+          if (wr_here) begin
+            if (eng_pbank) begin
+              bank1[32*eng_word+:32] <= eng_wdata;
+            end else begin
+              bank0[32*eng_word+:32] <= eng_wdata;
+            end
           end
         end
       end
-      if (eng_wr_scalar) begin
-        if (eng_pbank) begin
-          lcfg_b1[CJ_LCFG_W*eng_link+32*eng_word+:32] <= eng_wdata;
-        end else begin
-          lcfg_b0[CJ_LCFG_W*eng_link+32*eng_word+:32] <= eng_wdata;
-        end
-      end
+
+      assign lcfg_b0[CJ_LCFG_W*sl+:CJ_LCFG_W] = bank0;
+      assign lcfg_b1[CJ_LCFG_W*sl+:CJ_LCFG_W] = bank1;
     end
-  end
+  endgenerate
 
   // Global registers and interrupt status
   wire [CJ_IRQ_W-1:0] irq_set = {
@@ -612,6 +624,7 @@ module cj_reg (
           .ing_hf(trk_ing_hf[20*l+:20]),
           .egr_hf(bld_egr_hf[20*l+:20]),
           .egr_run(bld_run[l]),
+          .sch_gap_bad(sch_gap_bad[l]),
           .cm_act_bank(cm_act_bank[l]),
           .cm_busy(cm_busy[l]),
           .cm_hf(cm_hf[20*l+:20]),

@@ -20,6 +20,7 @@ module cj_reg_commit #(
     input  wire [  19:0] ing_hf,
     input  wire [  19:0] egr_hf,
     input  wire          egr_run,
+    input  wire          sch_gap_bad,
     output wire          cm_act_bank,
     output wire          cm_busy,
     output wire [  19:0] cm_hf,
@@ -113,52 +114,84 @@ module cj_reg_commit #(
     end
   end
 
-  // SNOOP RAMS, cleared by the sweep after reset
-  reg  [ 5:0] sc_i;
-  reg  [ 5:0] sc_j;
-  wire [12:0] ram_cont0;
-  wire [11:0] ram_cont1;
-  wire [15:0] ram_ring;
-  wire        sc_issue = (cm_state == V_SCAN);
+  // SNOOP TABLE
+  // One entry per {bank, entity} holds {ring base, N_c, enable, first bit}.
+  // A snooped word is merged by a read-modify-write over two cycles. Table
+  // strobes come at least four cycles apart and never during a scan, because
+  // the access engine serves one APB access at a time and waits for the
+  // commit answer.
+  localparam ST_W = 41;
+  localparam ST_CONT0_LSB = 0;  // {enable, first bit}
+  localparam ST_NC_LSB = 13;
+  localparam ST_RING_LSB = 25;
 
-  cj_ram_dp #(
-      .DW(13),
-      .AW(6)
-  ) u_cont0 (
-      .clk  (clk),
-      .wen  (cm_init || (sn_axc && sn_fw[1:0] == 2'd0)),
-      .waddr(cm_init ? cm_init_addr[5:0] : {tbl_bank, sn_cont}),
-      .wdata(cm_init ? 13'd0 : {tbl_wdata[CJ_AX_EN], tbl_wdata[CJ_AX_FIRST_LSB+:12]}),
-      .ren  (sc_issue),
-      .raddr({cm_pbank, sc_j[4:0]}),
-      .rdata(ram_cont0)
-  );
+  reg  [     5:0] sc_i;
+  reg  [     5:0] sc_j;
+  wire            sc_issue = (cm_state == V_SCAN);
 
-  cj_ram_dp #(
-      .DW(12),
-      .AW(6)
-  ) u_cont1 (
-      .clk  (clk),
-      .wen  (cm_init || (sn_axc && sn_fw[1:0] == 2'd1)),
-      .waddr(cm_init ? cm_init_addr[5:0] : {tbl_bank, sn_cont}),
-      .wdata(cm_init ? 12'd0 : tbl_wdata[CJ_AX_NC_LSB+:12]),
-      .ren  (sc_issue),
-      .raddr({cm_pbank, sc_j[4:0]}),
-      .rdata(ram_cont1)
-  );
+  wire            sn_cont0 = sn_axc && (sn_fw[1:0] == 2'd0);
+  wire            sn_cont1 = sn_axc && (sn_fw[1:0] == 2'd1);
+  wire            sn_ring = sn_flow && (sn_fw == FW_RING);
+  wire            sn_rmw = sn_cont0 || sn_cont1 || sn_ring;
+  wire [     6:0] sn_entry = {tbl_bank, sn_ring ? sn_fl : {1'b0, sn_cont}};
 
+  reg             rmw_valid_s1;
+  reg  [     2:0] rmw_field_s1;  // {ring, N_c, first}
+  reg  [     6:0] rmw_entry_s1;
+  reg  [    15:0] rmw_data_s1;
+  wire [ST_W-1:0] st_rdata;
+  reg  [ST_W-1:0] st_merged;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_valid_s1 <= 1'b0;
+    end else begin
+      rmw_valid_s1 <= sn_rmw;
+    end
+  end
+
+  always @(posedge clk) begin
+    rmw_field_s1 <= {sn_ring, sn_cont1, sn_cont0};
+    rmw_entry_s1 <= sn_entry;
+    if (sn_ring) begin
+      rmw_data_s1 <= tbl_wdata[CJ_FL_RING_LSB+:16];
+    end else if (sn_cont1) begin
+      rmw_data_s1 <= {4'd0, tbl_wdata[CJ_AX_NC_LSB+:12]};
+    end else begin
+      rmw_data_s1 <= {3'd0, tbl_wdata[CJ_AX_EN], tbl_wdata[CJ_AX_FIRST_LSB+:12]};
+    end
+  end
+
+  always @(*) begin
+    st_merged = st_rdata;
+    if (rmw_field_s1[0]) begin
+      st_merged[ST_CONT0_LSB+:13] = rmw_data_s1[12:0];
+    end
+    if (rmw_field_s1[1]) begin
+      st_merged[ST_NC_LSB+:12] = rmw_data_s1[11:0];
+    end
+    if (rmw_field_s1[2]) begin
+      st_merged[ST_RING_LSB+:16] = rmw_data_s1;
+    end
+  end
+
+  // The sweep after reset clears every entry
   cj_ram_dp #(
-      .DW(16),
+      .DW(ST_W),
       .AW(7)
-  ) u_ring (
+  ) u_snoop (
       .clk  (clk),
-      .wen  (cm_init || (sn_flow && sn_fw == FW_RING)),
-      .waddr(cm_init ? cm_init_addr : {tbl_bank, sn_fl}),
-      .wdata(cm_init ? 16'd0 : tbl_wdata[CJ_FL_RING_LSB+:16]),
-      .ren  (sc_issue),
-      .raddr({cm_pbank, sc_j}),
-      .rdata(ram_ring)
+      .wen  (cm_init || rmw_valid_s1),
+      .waddr(cm_init ? cm_init_addr : rmw_entry_s1),
+      .wdata(cm_init ? {ST_W{1'b0}} : st_merged),
+      .ren  (sc_issue || sn_rmw),
+      .raddr(sn_rmw ? sn_entry : {cm_pbank, sc_j}),
+      .rdata(st_rdata)
   );
+
+  wire [12:0] ram_cont0 = st_rdata[ST_CONT0_LSB+:13];
+  wire [11:0] ram_cont1 = st_rdata[ST_NC_LSB+:12];
+  wire [15:0] ram_ring = st_rdata[ST_RING_LSB+:16];
 
   // PENDING SCALARS
   wire [4:0] pc_cwb = pend_cfg[CJ_LC_CWB_LSB+:5];
@@ -166,6 +199,7 @@ module cj_reg_commit #(
   wire [8:0] pc_nbf = {1'b0, pend_cfg[CJ_LC_NBF_M1_LSB+:8]} + 9'd1;
   wire [10:0] pc_win = {1'b0, pend_cfg[CJ_LC_WIN_M1_LSB+:10]} + 11'd1;
   wire [10:0] pc_pcm = pend_cfg[CJ_LC_PCM_LSB+:11];
+  wire [15:0] pc_scm_max = pend_cfg[CJ_LC_SCM_MAX_LSB+:16];
   wire pc_any = pend_cfg[CJ_LC_ING_EN] || pend_cfg[CJ_LC_EGR_EN];
   wire pc_egr = pend_cfg[CJ_LC_EGR_EN];
   wire [7:0] pc_lag = pend_cfg[CJ_LC_LAG_LSB+:8];
@@ -180,6 +214,7 @@ module cj_reg_commit #(
   reg ck_window;
   reg ck_payload;
   reg ck_scm_ts;
+  reg ck_segs;
   reg ck_axc;
   reg ck_ring;
   reg ck_any;
@@ -303,6 +338,17 @@ module cj_reg_commit #(
     end
   end
 
+  // SCHEDULER GAP FLAG
+  reg gap_bad_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_bad_q <= 1'b0;
+    end else begin
+      gap_bad_q <= sch_gap_bad;
+    end
+  end
+
   // LABEL ARITHMETIC
   // hf = BFN * 150 + HFN as shifts and adds, over two cycles.
   reg [11:0] lb_bfn;
@@ -353,7 +399,8 @@ module cj_reg_commit #(
   end
 
   // SEQUENCE
-  wire ck_early_fail = ck_format || ck_beats || ck_window || ck_payload || ck_scm_ts || ck_axc || ck_ring;
+  wire ck_early_fail = ck_format || ck_beats || ck_window || ck_payload || ck_segs ||
+      ck_scm_ts || ck_axc || ck_ring;
   reg [3:0] ck_reason;
 
   always @(*) begin
@@ -365,12 +412,17 @@ module cj_reg_commit #(
       ck_reason = CJ_REF_WINDOW;
     end else if (ck_payload) begin
       ck_reason = CJ_REF_PAYLOAD;
+    end else if (ck_segs) begin
+      ck_reason = CJ_REF_SCM_SEGS;
     end else if (ck_scm_ts) begin
       ck_reason = CJ_REF_SCM_TS;
     end else if (ck_axc) begin
       ck_reason = CJ_REF_AXC;
-    end else begin
+    end else if (ck_ring) begin
       ck_reason = CJ_REF_RING;
+    end else begin
+      // Only the scheduler gap flag is left
+      ck_reason = CJ_REF_PORT_GAP;
     end
   end
 
@@ -384,6 +436,7 @@ module cj_reg_commit #(
       ck_window       <= 1'b0;
       ck_payload      <= 1'b0;
       ck_scm_ts       <= 1'b0;
+      ck_segs     <= 1'b0;
       ck_axc          <= 1'b0;
       ck_ring         <= 1'b0;
       ck_any          <= 1'b0;
@@ -424,6 +477,7 @@ module cj_reg_commit #(
           ck_window  <= pc_egr && ({2'd0, pc_nbf} + 11'd2 > pc_win);
           ck_payload <= pc_any && sn_scm_en[cm_pbank] && (pc_pcm < PCM_MIN || pc_pcm > PCM_MAX);
           ck_scm_ts  <= pc_any && sn_scm_ts[cm_pbank];
+          ck_segs    <= pc_any && sn_scm_en[cm_pbank] && (pc_scm_max > {pc_pcm, 5'd0});
           ck_axc     <= 1'b0;
           ck_ring    <= 1'b0;
           sc_i       <= 6'd0;
@@ -444,9 +498,12 @@ module cj_reg_commit #(
           end
         end
 
+        // The scan lasts far longer than the 64 cycles the scheduler needs
+        // to settle its gap flag after the last table write, so the flag is
+        // sampled here.
         V_DRAIN: begin
           if (!p1_valid && !p2_valid && !p3_valid && !p4_valid) begin
-            cm_state <= ck_early_fail ? V_RESULT : V_SAMPLE;
+            cm_state <= (ck_early_fail || gap_bad_q) ? V_RESULT : V_SAMPLE;
           end
         end
 

@@ -421,6 +421,7 @@ module cj_roe_top (
       .bld_run          (bld_run),
       .sch_port_failed  (sch_port_failed),
       .sch_link_port    (sch_link_port),
+      .sch_gap_bad      (4'd0),
       .lnk_ev           (lnk_ev),
       .pkt_fev_valid    (pkt_fev_valid),
       .pkt_fev_flow     (pkt_fev_flow),

@@ -218,6 +218,8 @@
 #define CJ_REF_SCM_TS          7u
 #define CJ_REF_WINDOW          8u
 #define CJ_REF_FORMAT          9u
+#define CJ_REF_SCM_SEGS        10u
+#define CJ_REF_PORT_GAP        11u
 
 /* Linear hyperframe label BFN * 150 + HFN */
 #define CJ_HF_MOD              614400u
