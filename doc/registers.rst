@@ -493,6 +493,11 @@ gives the reason.
      - ingress or egress enabled
      - slow C&M flow enabled and P_cm outside 64 to 1500, or an enabled
        container with N_bf·N_c above 12000 bits
+   * - 10
+     - SCM_SEGS
+     - ingress or egress enabled
+     - slow C&M flow enabled and the longest frame body (SCM [31:16]) above
+       32·P_cm, because reassembly holds at most 32 segments of a frame
    * - 7
      - SCM_TS
      - ingress or egress enabled
@@ -516,6 +521,9 @@ gives the reason.
      - ingress enabled
      - the port gap check below fails for the primary port of the pending
        bank
+     - always
+     - the scheduler flags the pending bank of this link (``sch_gap_bad[L]``
+       high)
    * - 2
      - LABEL
      - always
@@ -588,6 +596,11 @@ counts such a link with its ingress bank until the ingress reaches the
 activation label. Software therefore commits links that share a port one at
 a time, starting a commit only when every earlier commit of a link on the
 same port has completed.
+The scheduler derives ``sch_gap_bad`` from the pending bank's tables and
+settles it within 64 core cycles of a table write or bank flip. Validation
+samples it once the container scan has drained, which is always more than 64
+cycles after the last table write. The top level ties ``sch_gap_bad`` low
+until the scheduler drives it, so PORT_GAP is never given yet.
 
 Validation does not compare the pending rings with those of the active bank
 that are still draining, and does not check V against the subchannel map.
