@@ -122,18 +122,49 @@
     return ((e - grid_origin[l] + POS_MOD) % POS_MOD) < cfg[l].axc_phase[c];
   endfunction
 
+  bit eg_skip[4];                 // link left out of the egress comparison
+  bit either_zero[4][longint];    // IQ area of this label may be data or all zeros
+  bit either_seen[4][longint];    // set when it came out as zeros
+  bit ctrl_dropped[4][longint];   // control segments lost on the way, by hyperframe * 8 + segment
+
+  // A control byte whose segment never arrived plays as zero
+  function automatic bit ctrl_segment_lost(int l, link_cfg c, int cls, longint p, int x, int y);
+    int f = (cls == CLS_VSD) ? 32 : 33;
+    int offset = y - c.map_y0[x];
+    int seg = 0;
+    for (int k = 0; k < x; k++) if (c.map_cls[k] == cls) offset += c.map_y1[k] - c.map_y0[k] + 1;
+    if (c.vbytes[f] > 1500) seg = offset / c.seg_bytes[f];
+    return ctrl_dropped[l].exists((p / 256) * 8 + seg);
+  endfunction
+
   // Expected egress bytes of label e; care marks the bytes that are compared
   function automatic void expect_bf(int l, longint e, output bf_bytes_t bytes, output bf_bytes_t care,
                                     output bit known);
     link_cfg c = cfg[l];
     int x = int'(e % 256);
     longint lagged = (e + POS_MOD - longint'(c.lag) * 256) % POS_MOD;
+    bit switching = cfg_switch_hf[l] >= 0;
+    link_cfg cc = c;
+    longint origin = grid_origin[l];
+    bit stuffed;
     bytes = '0;
     care = '0;
     known = src_bf[l].exists(e);
     if (!known) return;
+
+    // AxC switches at label h, VSD and Ctrl_AxC at h + L
+    if (switching) begin
+      c = cfg_at(l, e / 256);
+      cc = cfg_at(l, lagged / 256);
+      origin = origin_at(l, e / 256);
+    end
+    stuffed = c.has_stuffing();
     for (int y = 0; y < c.cwb; y++) begin
       int cls = (y >= c.map_y0[x] && y <= c.map_y1[x]) ? c.map_cls[x] : CLS_NONE;
+      if (switching && (cls == CLS_NONE || cls == CLS_VSD || cls == CLS_CTRL)) begin
+        cls = (y >= cc.map_y0[x] && y <= cc.map_y1[x]) ? cc.map_cls[x] : CLS_NONE;
+        if (cls != CLS_VSD && cls != CLS_CTRL) cls = CLS_NONE;
+      end
       care[8*y+:8] = 8'hFF;
       case (cls)
         CLS_SYNC, CLS_HFN, CLS_BFNL, CLS_BFNH: bytes[8*y+:8] = src_bf[l][e][8*y+:8];
@@ -143,6 +174,7 @@
           if (src_bf[l].exists(lagged) && !before_live(l, lagged)) bytes[8*y+:8] = src_bf[l][lagged][8*y+:8];
           else if (src_bf[l].exists(lagged)) bytes[8*y+:8] = 8'h00;
           else care[8*y+:8] = 8'h00;
+          if (ctrl_dropped[l].size() > 0 && ctrl_segment_lost(l, cc, cls, lagged, x, y)) bytes[8*y+:8] = 8'h00;
         end
         default: bytes[8*y+:8] = 8'h00;
       endcase
@@ -150,9 +182,17 @@
     for (int i = 0; i < c.iq_bits(); i++) begin
       int byte_index = c.cwb + i / 8;
       int bit_index = 7 - i % 8;
+      bit keep = switching ? c.iq_keep[i] : iq_keep[l][i];
+      int owner = switching ? c.iq_owner[i] : iq_owner[l][i];
+      bit value = 1'b0;
       care[8*byte_index+bit_index] = 1'b1;
-      bytes[8*byte_index+bit_index] = iq_keep[l][i] && !before_grid(l, e, iq_owner[l][i]) ?
-                                      src_bf[l][e][8*byte_index+bit_index] : 1'b0;
+      if (keep) begin
+        longint rel = (e - origin + 2 * POS_MOD) % POS_MOD;
+        bit carried = switching ? rel >= c.axc_phase[owner] || origin < 0 : !before_grid(l, e, owner);
+        if (carried) value = src_bf[l][e][8*byte_index+bit_index];
+        if (stuffed && c.stuffing_bit(owner, rel, i - c.axc_first[owner])) value = 1'b0;
+      end
+      bytes[8*byte_index+bit_index] = value;
     end
   endfunction
 
@@ -308,7 +348,13 @@
         end
       end
     end
-    if (!known || !eg_compare) return;
+    if (either_zero[l].exists(e)) begin
+      bf_bytes_t iq_mask = '1;
+      iq_mask = iq_mask << (8 * cfg[l].cwb);
+      either_seen[l][e] = (got & iq_mask) == '0;
+      if (either_seen[l][e]) care &= ~iq_mask;
+    end
+    if (!known || !eg_compare || eg_skip[l]) return;
     eg_compared[l]++;
     if (((got ^ bytes) & care) != '0) begin
       for (int j = 0; j < 16 * cfg[l].cwb; j++) begin
@@ -407,6 +453,12 @@
   int     fcm_idx[4];
   int     fco_frames[4];
   int     fco_ready_pct = 70;
+  int     fcm_pushed[4];
+  int     fcm_popped[4];
+  bit     fcm_err_at[4][int];   // frames sent with fci_error, by queue order
+  bit     fcm_cur_err[4];
+  bit     fcm_far_gaps[4];      // frames may be missing at the far framer
+  int     fcm_far_next[4];
 
   task automatic fcm_send(int l, bit [47:0] da, bit [47:0] sa, int nbytes);
     byte unsigned frame[$];
@@ -420,6 +472,20 @@
     while (padded.size() < 60) padded.push_back(8'h00);
     fcm_queue[l].push_back(frame);
     fcm_expect[l].push_back(padded);
+    fcm_pushed[l]++;
+  endtask
+
+  // A frame marked with fci_error on its eleventh byte, never expected on the wire
+  task automatic fcm_send_err(int l, bit [47:0] da, bit [47:0] sa, int nbytes);
+    byte unsigned frame[$];
+    for (int i = 0; i < 6; i++) frame.push_back(da[47-8*i-:8]);
+    for (int i = 0; i < 6; i++) frame.push_back(sa[47-8*i-:8]);
+    frame.push_back(8'h88);
+    frame.push_back(8'hB5);
+    while (frame.size() < nbytes) frame.push_back(8'($urandom));
+    fcm_err_at[l][fcm_pushed[l]] = 1;
+    fcm_queue[l].push_back(frame);
+    fcm_pushed[l]++;
   endtask
 
   always @(posedge clk) begin
@@ -430,10 +496,13 @@
       if (fcm_cur[l].size() == 0 && fcm_queue[l].size() > 0) begin
         fcm_cur[l] = fcm_queue[l].pop_front();
         fcm_idx[l] = 0;
+        fcm_cur_err[l] = fcm_err_at[l].exists(fcm_popped[l]);
+        fcm_popped[l]++;
       end
       if (fcm_cur[l].size() > 0 && $urandom_range(0, 1) == 1) begin
         fci_valid[l] <= 1'b1;
         fci_data[8*l+:8] <= fcm_cur[l][fcm_idx[l]];
+        if (fcm_cur_err[l] && fcm_idx[l] == 10) fci_error[l] <= 1'b1;
         fcm_idx[l]++;
         if (fcm_idx[l] == fcm_cur[l].size()) begin
           fci_last[l] <= 1'b1;
@@ -460,6 +529,16 @@
 
   function automatic void fcm_far_check(int l, byte unsigned got[$]);
     int index = fcm_far_base[l] + fco_frames[l] - 1;
+    if (fcm_far_gaps[l]) begin
+      for (int i = fcm_far_next[l]; i < fcm_expect[l].size(); i++) begin
+        if (got == fcm_expect[l][i]) begin
+          fcm_far_next[l] = i + 1;
+          return;
+        end
+      end
+      fail($sformatf("link %0d fast C&M frame of %0d bytes not sent or out of order", l, got.size()));
+      return;
+    end
     if (index >= fcm_expect[l].size()) begin
       fail($sformatf("link %0d fast C&M frame of %0d bytes not sent", l, got.size()));
       return;

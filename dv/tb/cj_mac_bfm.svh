@@ -4,7 +4,7 @@
     longint       due;
   } eth_frame_t;
 
-  typedef enum int {IMP_DROP, IMP_DUP, IMP_DELAY} impair_t;
+  typedef enum int {IMP_DROP, IMP_DUP, IMP_DELAY, IMP_DUP_LATE} impair_t;
 
   typedef struct {
     int      flow_id;
@@ -30,6 +30,8 @@
 
   // Port failure injection
   int           fail_mode[2];          // 1 link down mid-frame, 2 stall mid-frame, 3 stall on the last beat
+                                       // 4 link down on the first beat, 5 link down on a held last beat
+                                       // 6 link down in the middle of a fast C&M frame
   int           stall_cycles[2];
   longint       stall_until[2];
   longint       fail_cycle[2];
@@ -56,11 +58,17 @@
       // Failure triggers look at the beat shown in this cycle
       if (fail_mode[p] != 0 && tx_tvalid[p]) begin
         bit mid;
+        bit first_beat;
+        bit fcm_mid;
         mid = tx_beats[p] >= 2 && !tx_tlast[p];
-        if ((fail_mode[p] == 1 && mid) || (fail_mode[p] == 2 && mid) || (fail_mode[p] == 3 && tx_tlast[p] && !tx_tready[p])) begin
+        first_beat = tx_beats[p] == 0 && !tx_tlast[p];
+        fcm_mid = mid && tx_cur[p].data.size() >= 6 && tx_cur[p].data[0] == 8'h02 && tx_cur[p].data[1] == 8'hBB;
+        if ((fail_mode[p] == 1 && mid) || (fail_mode[p] == 2 && mid) || (fail_mode[p] == 3 && tx_tlast[p] && !tx_tready[p]) ||
+            (fail_mode[p] == 4 && first_beat) || (fail_mode[p] == 5 && tx_tlast[p] && !tx_tready[p]) ||
+            (fail_mode[p] == 6 && fcm_mid)) begin
           $display("port %0d: failure %0d injected at beat %0d", p, fail_mode[p], tx_beats[p]);
           fail_cycle[p] = longint'(cycle);
-          if (fail_mode[p] == 1) eth_link_up[p] <= 1'b0;
+          if (fail_mode[p] == 1 || fail_mode[p] >= 4) eth_link_up[p] <= 1'b0;
           else begin
             stall_until[p] = longint'(cycle) + stall_cycles[p];
             stalled = 1;
@@ -96,10 +104,12 @@
     int extra = (loop_jitter > 0) ? $urandom_range(0, loop_jitter) : 0;
     int flow_id = -1;
     int seq = -1;
+    int dup_extra = -1;   // delay of the second copy for IMP_DUP_LATE
     if (data.size() >= 24 && {data[12], data[13]} == 16'(cfg[0].etype)) begin
       flow_id = data[15] & 8'h3F;
       seq = {data[16] & 8'h7F, data[17], data[18], data[19]};
     end
+    rx_err_hook(p, data, flow_id, seq);
     foreach (rules[i]) begin
       if (rules[i].flow_id == flow_id && rules[i].seq == seq) begin
         $display("port %0d: %s flow_id %0d sequence %0d", p, rules[i].action.name(), flow_id, seq);
@@ -107,20 +117,38 @@
           IMP_DROP: copies = 0;
           IMP_DUP: copies = 2;
           IMP_DELAY: extra += rules[i].extra;
+          IMP_DUP_LATE: begin
+            copies = 2;
+            dup_extra = rules[i].extra;
+          end
         endcase
       end
     end
     if (loss_permille > 0 && $urandom_range(0, 999) < loss_permille) copies = 0;
     if (dup_permille > 0 && $urandom_range(0, 999) < dup_permille) copies++;
-    if (copies == 0) loop_dropped[p]++;
+    if (copies == 0) begin
+      loop_dropped[p]++;
+      note_dropped(data);
+    end
     if (copies > 1) loop_duplicated[p]++;
     f.data = data;
     for (int c = 0; c < copies; c++) begin
       int at = loop_q[p].size();
-      f.due = longint'(cycle) + loop_delay + extra + 40 * c;
+      f.due = longint'(cycle) + loop_delay + extra + ((c > 0 && dup_extra >= 0) ? dup_extra : 40 * c);
       while (at > 0 && loop_q[p][at-1].due > f.due) at--;
       loop_q[p].insert(at, f);
     end
+  endfunction
+
+  function automatic void note_dropped(byte unsigned d[$]);
+    int l = roe_link(d);
+    int f;
+    longint p;
+    if (l < 0 || d.size() < 25 || d[14][5:0] != 0) return;
+    f = local_flow(l, d[15] & 8'h3F);
+    if (f != 32 && f != 33) return;
+    p = d[16][7] ? longint'({d[16] & 8'h7F, d[17], d[18], d[19]}) : source_pos(l, d[20], 0);
+    if (p >= 0) ctrl_dropped[l][(p / 256) * 8 + d[21]] = 1;
   endfunction
 
   // RX side: frames from the loop queue, one beat per cycle
@@ -129,18 +157,104 @@
   bit         rx_busy[2];
   bit         rx_hold;   // freezes the far end before counters are read
 
+  // Malformed frames injected ahead of the loop queue
+  typedef enum int {RXE_NONE, RXE_FCS, RXE_TUSER, RXE_RUNT, RXE_LONG, RXE_ETYPE, RXE_DA, RXE_FLOW_ID, RXE_VER,
+                    RXE_PKT_TYPE, RXE_LENGTH, RXE_KEEP_ZERO, RXE_KEEP_HOLE} rx_err_t;
+  eth_frame_t rx_err_q[2][$];
+  rx_err_t    rx_err_kind_q[2][$];
+  rx_err_t    rx_cur_err[2];
+  int         rx_beat[2];
+  bit         rx_tail[2];         // empty closing beat still to send
+  rx_err_t    rx_err_plan[$];     // corruptions still to apply, one per chosen frame
+  int         rx_err_flow_id = -1;
+  int         rx_err_every = 4;
+  int         rx_err_done[13];
+
+  function automatic void put_fcs(ref byte unsigned d[$]);
+    byte unsigned body[$];
+    bit [31:0] fcs;
+    for (int i = 0; i < d.size() - 4; i++) body.push_back(d[i]);
+    fcs = crc32(body);
+    for (int b = 0; b < 4; b++) d[d.size()-4+b] = fcs[8*b+:8];
+  endfunction
+
+  // A corrupted copy of a good frame goes just ahead of it
+  function automatic void rx_err_hook(int p, byte unsigned data[$], int flow_id, int seq);
+    eth_frame_t bad;
+    rx_err_t kind;
+    if (rx_err_plan.size() == 0 || flow_id != rx_err_flow_id || seq % rx_err_every != 0) return;
+    kind = rx_err_plan.pop_front();
+    bad.data = data;
+    case (kind)
+      RXE_FCS: bad.data[bad.data.size()-1] ^= 8'h5A;
+      RXE_RUNT: begin
+        while (bad.data.size() > 40) void'(bad.data.pop_back());
+        put_fcs(bad.data);
+      end
+      RXE_LONG: begin
+        while (bad.data.size() < 1540) bad.data.insert(bad.data.size() - 4, 8'($urandom));
+        put_fcs(bad.data);
+      end
+      RXE_ETYPE: begin
+        bad.data[12] = 8'h88;
+        bad.data[13] = 8'hB6;
+        put_fcs(bad.data);
+      end
+      RXE_DA: begin
+        bad.data[5] ^= 8'h40;
+        put_fcs(bad.data);
+      end
+      RXE_FLOW_ID: begin
+        bad.data[15] = (bad.data[15] & 8'hC0) | 8'd61;
+        put_fcs(bad.data);
+      end
+      RXE_VER: begin
+        bad.data[14] = bad.data[14] | 8'h40;
+        put_fcs(bad.data);
+      end
+      RXE_PKT_TYPE: begin
+        bad.data[14] = (bad.data[14] & 8'hC0) | 8'h07;
+        put_fcs(bad.data);
+      end
+      RXE_LENGTH: begin
+        for (int i = 0; i < 8; i++) bad.data.delete(24);
+        put_fcs(bad.data);
+      end
+      default: ;
+    endcase
+    bad.due = longint'(cycle) + loop_delay - 1;
+    rx_err_q[p].push_back(bad);
+    rx_err_kind_q[p].push_back(kind);
+    rx_err_done[int'(kind)]++;
+    $display("port %0d: %s copy of flow_id %0d sequence %0d", p, kind.name(), flow_id, seq);
+  endfunction
+
   always @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
       rx_tvalid[p] <= 1'b0;
       rx_tlast[p] <= 1'b0;
       rx_tuser[p] <= 1'b0;
-      if (!rx_busy[p] && !rx_hold && loop_q[p].size() > 0 && loop_q[p][0].due <= longint'(cycle)) begin
-        rx_cur[p] = loop_q[p].pop_front();
+      if (rx_tail[p] && rx_tready[p]) begin
+        rx_tdata[64*p+:64] <= '0;
+        rx_tkeep[8*p+:8] <= 8'h00;
+        rx_tvalid[p] <= 1'b1;
+        rx_tlast[p] <= 1'b1;
+        rx_tail[p] = 0;
+      end else if (!rx_busy[p] && !rx_hold && rx_err_q[p].size() > 0 && rx_err_q[p][0].due <= longint'(cycle)) begin
+        rx_cur[p] = rx_err_q[p].pop_front();
+        rx_cur_err[p] = rx_err_kind_q[p].pop_front();
         rx_idx[p] = 0;
+        rx_beat[p] = 0;
+        rx_busy[p] = 1;
+      end else if (!rx_busy[p] && !rx_hold && loop_q[p].size() > 0 && loop_q[p][0].due <= longint'(cycle)) begin
+        rx_cur[p] = loop_q[p].pop_front();
+        rx_cur_err[p] = RXE_NONE;
+        rx_idx[p] = 0;
+        rx_beat[p] = 0;
         rx_busy[p] = 1;
         model_rx(p, rx_cur[p].data);
       end
-      if (rx_busy[p] && rx_tready[p]) begin
+      if (rx_busy[p] && rx_tready[p] && !rx_tail[p]) begin
         bit [63:0] data;
         bit [7:0] keep;
         data = '0;
@@ -155,8 +269,12 @@
         rx_tdata[64*p+:64] <= data;
         rx_tkeep[8*p+:8] <= keep;
         rx_tvalid[p] <= 1'b1;
+        if (rx_cur_err[p] == RXE_TUSER && rx_beat[p] == 2) rx_tuser[p] <= 1'b1;
+        rx_beat[p]++;
         if (rx_idx[p] >= rx_cur[p].data.size()) begin
-          rx_tlast[p] <= 1'b1;
+          if (rx_cur_err[p] == RXE_KEEP_HOLE) rx_tkeep[8*p+:8] <= keep & 8'hFD;
+          if (rx_cur_err[p] == RXE_KEEP_ZERO) rx_tail[p] = 1;
+          else rx_tlast[p] <= 1'b1;
           rx_busy[p] = 0;
         end
       end
@@ -166,6 +284,9 @@
   function automatic void loop_flush();
     for (int p = 0; p < 2; p++) begin
       loop_q[p].delete();
+      rx_err_q[p].delete();
+      rx_err_kind_q[p].delete();
+      rx_tail[p] = 0;
       rx_busy[p] = 0;
       tx_cur[p].data.delete();
       tx_beats[p] = 0;

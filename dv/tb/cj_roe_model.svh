@@ -4,10 +4,15 @@
   int     mdl_pkts[4][36];
   int     mdl_seq_gaps[4][36];
   bit     allow_seq_gaps = 0;
+  bit     allow_gaps_link[4];
+  longint mdl_seq_skipped[4][36];   // sequence numbers missing on the wire
+  bit     mdl_new_side[4][36];      // last packet of the flow was under cfg_new
   int     scm_idx[4];
   int     scm_off[4];
   bit     scm_sync_lost[4];
   int     fcm_tx_idx[4];
+  int     fcm_tx_skipped[4];   // expected fast C&M frames that never reached the wire
+  int     fcm_tx_seen[4];
   int     mdl_frames;
   int     mdl_e_set[4];        // AxC and control packets seen with E set
 
@@ -33,6 +38,9 @@
 
   function automatic int local_flow(int l, int flow_id);
     for (int f = 0; f < 36; f++) if (cfg[l].flow_en[f] && cfg[l].flow_id[f] == flow_id) return f;
+    if (cfg_new[l] != null) begin
+      for (int f = 0; f < 36; f++) if (cfg_new[l].flow_en[f] && cfg_new[l].flow_id[f] == flow_id) return f;
+    end
     return -1;
   endfunction
 
@@ -62,11 +70,12 @@
 
   // Control word bytes of one class over a hyperframe, ascending X and Y
   function automatic bit ctrl_bytes(int l, int cls, longint hf, ref byte unsigned bytes[$]);
+    link_cfg c = cfg_at(l, hf % HF_MOD);
     for (int x = 0; x < 256; x++) begin
       longint p = (hf * 256 + x) % POS_MOD;
-      if (cfg[l].map_cls[x] != cls) continue;
+      if (c.map_cls[x] != cls) continue;
       if (!src_bf[l].exists(p)) return 0;
-      for (int y = cfg[l].map_y0[x]; y <= cfg[l].map_y1[x]; y++) bytes.push_back(src_bf[l][p][8*y+:8]);
+      for (int y = c.map_y0[x]; y <= c.map_y1[x]; y++) bytes.push_back(src_bf[l][p][8*y+:8]);
     end
     return 1;
   endfunction
@@ -122,7 +131,8 @@
     if (!t_bit) begin
       longint expected = (mdl_seq_next[l][f] < 0) ? longint'(cfg[l].flow_seq[f]) : mdl_seq_next[l][f];
       if (seq_ts != expected) begin
-        if (allow_seq_gaps) mdl_seq_gaps[l][f]++;
+        mdl_seq_skipped[l][f] += (seq_ts - expected + (64'd1 << 31)) % (64'd1 << 31);
+        if (allow_seq_gaps || allow_gaps_link[l]) mdl_seq_gaps[l][f]++;
         else fail($sformatf("link %0d flow %0d sequence %0d, expected %0d", l, f, seq_ts, expected));
       end
       mdl_seq_next[l][f] = (seq_ts + 1) % (64'd1 << 31);
@@ -136,20 +146,19 @@
 
   function automatic void model_axc(int l, int f, bit s_bit, bit e_bit, bit t_bit, longint ts, bit [31:0] ext,
                                     byte unsigned payload[$]);
-    int nbf = cfg[l].nbf;
-    int nc = cfg[l].axc_nc[f];
-    int nbytes = (nbf * nc + 7) / 8;
+    link_cfg c = cfg[l];
+    int nbf;
+    int nc;
+    int nbytes;
     int hfn = ext[31:24];
     int x = ext[23:16];
     longint p;
+    longint origin;
     bit contains_start = 0;
+    bit stuffed;
     byte unsigned expected[$];
     if (e_bit) mdl_e_set[l]++;
     if (ext[15:6] != 0) fail($sformatf("link %0d flow %0d extended header 0x%08x", l, f, ext));
-    if (payload.size() != nbytes) begin
-      fail($sformatf("link %0d flow %0d payload %0d bytes, expected %0d", l, f, payload.size(), nbytes));
-      return;
-    end
     if (hfn >= 150) begin
       fail($sformatf("link %0d flow %0d HFN %0d", l, f, hfn));
       return;
@@ -160,16 +169,36 @@
       fail($sformatf("link %0d flow %0d packet at HFN %0d X %0d has no source basic frame", l, f, hfn, x));
       return;
     end
+    c = cfg_at(l, p / 256);
+    origin = origin_at(l, p / 256);
+    stuffed = c.has_stuffing();
+    nbf = c.nbf;
+    nc = c.axc_nc[f];
+    nbytes = (nbf * nc + 7) / 8;
+    if (!c.axc_en[f]) begin
+      fail($sformatf("link %0d flow %0d packet at HFN %0d X %0d for a disabled container", l, f, hfn, x));
+      return;
+    end
+    if (payload.size() != nbytes) begin
+      fail($sformatf("link %0d flow %0d payload %0d bytes, expected %0d", l, f, payload.size(), nbytes));
+      return;
+    end
+
+    // A flow starts a new grid under a newly committed configuration
+    if (cfg_switch_hf[l] >= 0 && mdl_new_side[l][f] != switched_at(l, p / 256)) begin
+      mdl_new_side[l][f] = switched_at(l, p / 256);
+      mdl_pos_next[l][f] = -1;
+    end
 
     // Packet grid and continuity
-    if (mdl_pos_next[l][f] >= 0 && p != mdl_pos_next[l][f] && !allow_seq_gaps) begin
+    if (mdl_pos_next[l][f] >= 0 && p != mdl_pos_next[l][f] && !allow_seq_gaps && !allow_gaps_link[l]) begin
       fail($sformatf("link %0d flow %0d packet at %0d, expected %0d", l, f, p, mdl_pos_next[l][f]));
     end
-    if (grid_origin[l] >= 0) begin
-      longint offset = (p - grid_origin[l] - cfg[l].axc_phase[f] + 2 * POS_MOD) % POS_MOD;
+    if (origin >= 0) begin
+      longint offset = (p - origin - c.axc_phase[f] + 2 * POS_MOD) % POS_MOD;
       if (offset % nbf != 0) fail($sformatf("link %0d flow %0d packet at X %0d off the grid", l, f, x));
       if (mdl_pos_next[l][f] < 0 && offset != 0) begin
-        fail($sformatf("link %0d flow %0d first packet at X %0d, expected X %0d", l, f, x, cfg[l].axc_phase[f]));
+        fail($sformatf("link %0d flow %0d first packet at X %0d, expected X %0d", l, f, x, c.axc_phase[f]));
       end
     end
     mdl_pos_next[l][f] = (p + nbf) % POS_MOD;
@@ -184,9 +213,10 @@
         return;
       end
       for (int i = 0; i < nc; i++) begin
-        int src_bit = cfg[l].axc_first[f] + i;
+        int src_bit = c.axc_first[f] + i;
         int dst_bit = k * nc + i;
-        expected[dst_bit/8][7-dst_bit%8] = src_bf[l][q][8*(cfg[l].cwb+src_bit/8)+7-src_bit%8];
+        expected[dst_bit/8][7-dst_bit%8] = src_bf[l][q][8*(c.cwb+src_bit/8)+7-src_bit%8];
+        if (stuffed && c.stuffing_bit(f, (q - origin + 2 * POS_MOD) % POS_MOD, i)) expected[dst_bit/8][7-dst_bit%8] = 1'b0;
       end
     end
     if (s_bit != contains_start) fail($sformatf("link %0d flow %0d S=%0d at HFN %0d X %0d", l, f, s_bit, hfn, x));
@@ -204,7 +234,8 @@
   function automatic void model_ctrl(int l, int f, bit s_bit, bit e_bit, bit t_bit, longint ts, bit [31:0] ext,
                                      byte unsigned payload[$]);
     int cls = (f == 32) ? CLS_VSD : CLS_CTRL;
-    int v = cfg[l].vbytes[f];
+    link_cfg c = cfg[l];
+    int v;
     int hfn = ext[31:24];
     int seg = ext[23:16];
     longint p = source_pos(l, hfn, 0);
@@ -220,8 +251,10 @@
     end
     if (t_bit && (p / 256) % 150 != hfn) fail($sformatf("link %0d flow %0d timestamp %0d against HFN %0d", l, f, ts, hfn));
     hf = p / 256;
+    c = cfg_at(l, hf);
+    v = c.vbytes[f];
     if (v > 1500) begin
-      int size = cfg[l].seg_bytes[f];
+      int size = c.seg_bytes[f];
       if (!ctrl_bytes(l, cls, hf, source)) begin
         fail($sformatf("link %0d flow %0d hyperframe %0d not sent yet", l, f, hf));
         return;
@@ -230,7 +263,11 @@
       if (s_bit != (seg == 0)) fail($sformatf("link %0d flow %0d S=%0d on segment %0d", l, f, s_bit, seg));
     end else begin
       if (seg != 0) fail($sformatf("link %0d flow %0d segment %0d with one packet per hyperframe", l, f, seg));
-      for (int k = 0; k < cfg[l].khf[f]; k++) begin
+      if (cfg_switch_hf[l] >= 0 && mdl_new_side[l][f] != switched_at(l, hf)) begin
+        mdl_new_side[l][f] = switched_at(l, hf);
+        mdl_pos_next[l][f] = -1;
+      end
+      for (int k = 0; k < c.khf[f]; k++) begin
         if (!ctrl_bytes(l, cls, hf + k, source)) begin
           fail($sformatf("link %0d flow %0d hyperframe %0d not sent yet", l, f, hf + k));
           return;
@@ -238,10 +275,10 @@
       end
       expected = source;
       if (!s_bit) fail($sformatf("link %0d flow %0d S clear on a packet that starts a hyperframe", l, f));
-      if (mdl_pos_next[l][f] >= 0 && p != mdl_pos_next[l][f] && !allow_seq_gaps) begin
+      if (mdl_pos_next[l][f] >= 0 && p != mdl_pos_next[l][f] && !allow_seq_gaps && !allow_gaps_link[l]) begin
         fail($sformatf("link %0d flow %0d packet at hyperframe %0d, expected %0d", l, f, hf, mdl_pos_next[l][f] / 256));
       end
-      mdl_pos_next[l][f] = (p + 256 * cfg[l].khf[f]) % POS_MOD;
+      mdl_pos_next[l][f] = (p + 256 * c.khf[f]) % POS_MOD;
     end
     if (payload.size() != expected.size()) begin
       fail($sformatf("link %0d flow %0d payload %0d bytes, expected %0d", l, f, payload.size(), expected.size()));
@@ -310,6 +347,17 @@
       if (fcm_tx_idx[l] < fcm_expect[l].size() && fcm_expect[l][fcm_tx_idx[l]] == d) begin
         fcm_tx_idx[l]++;
         return;
+      end
+    end
+    for (int l = 0; l < 4; l++) begin
+      if (!fcm_far_gaps[l]) continue;
+      for (int i = fcm_tx_idx[l]; i < fcm_expect[l].size(); i++) begin
+        if (fcm_expect[l][i] == d) begin
+          fcm_tx_skipped[l] += i - fcm_tx_idx[l];
+          fcm_tx_idx[l] = i + 1;
+          fcm_tx_seen[l]++;
+          return;
+        end
       end
     end
     fail($sformatf("port %0d frame of %0d bytes is neither RoE nor an expected fast C&M frame", p, d.size()));

@@ -125,6 +125,13 @@ package cj_tb_pkg;
     bit [47:0] fmask = '1;
     int        fcm_rate = 'hFFFF;
     int        fcm_burst = 'hFFFF;
+    int        axc_blk_log2[32];    // method 1 block, log2 of basic frames
+    int        axc_nst[32];         // method 1 stuffing bits per block
+    bit        axc_m3[32];
+    int        axc_m3_bits[32];
+    bit [255:0] axc_mask[32];
+    bit        iq_keep[2400];
+    int        iq_owner[2400];
 
     function new(int link_index);
       link = link_index;
@@ -193,6 +200,34 @@ package cj_tb_pkg;
 
     function int iq_bits();
       return 15 * cwb * 8;
+    endfunction
+
+    // IQ bit ownership of this configuration
+    function void build_iq_map();
+      foreach (iq_keep[i]) iq_keep[i] = 1'b0;
+      for (int a = 0; a < 32; a++) begin
+        if (!axc_en[a]) continue;
+        for (int i = 0; i < axc_nc[a]; i++) begin
+          iq_keep[axc_first[a]+i] = 1'b1;
+          iq_owner[axc_first[a]+i] = a;
+        end
+      end
+    endfunction
+
+    function bit has_stuffing();
+      for (int a = 0; a < 32; a++) if (axc_en[a] && (axc_m3[a] || axc_nst[a] > 0)) return 1;
+      return 0;
+    endfunction
+
+    // Bit i of container a in the basic frame rel frames after the grid origin
+    function bit stuffing_bit(int a, longint rel, int i);
+      if (axc_m3[a]) return axc_mask[a][rel%256] && i >= axc_nc[a] - axc_m3_bits[a];
+      if (axc_nst[a] > 0) begin
+        longint block = longint'(1) << axc_blk_log2[a];
+        longint t = (rel % block) * axc_nc[a] + i;
+        return t >= block * axc_nc[a] - axc_nst[a];
+      end
+      return 0;
     endfunction
   endclass
 

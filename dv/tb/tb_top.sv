@@ -185,6 +185,24 @@ module tb_top;
   int      iq_owner[4][2400];
   longint  grid_origin[4] = '{-1, -1, -1, -1};   // X=0 of the activation hyperframe
 
+  // Configuration committed in mid-traffic, active from hyperframe cfg_switch_hf
+  link_cfg cfg_new[4];
+  longint  cfg_switch_hf[4] = '{-1, -1, -1, -1};
+  longint  grid_origin_new[4];
+
+  function automatic bit switched_at(int l, longint hf);
+    if (cfg_switch_hf[l] < 0) return 0;
+    return ((hf - cfg_switch_hf[l] + 2 * HF_MOD) % HF_MOD) < HF_MOD / 2;
+  endfunction
+
+  function automatic link_cfg cfg_at(int l, longint hf);
+    return switched_at(l, hf) ? cfg_new[l] : cfg[l];
+  endfunction
+
+  function automatic longint origin_at(int l, longint hf);
+    return switched_at(l, hf) ? grid_origin_new[l] : grid_origin[l];
+  endfunction
+
   function automatic int lbase(int l);
     return A_LINK0 + l * A_LINK_STRIDE;
   endfunction
@@ -193,8 +211,9 @@ module tb_top;
   `include "cj_mac_bfm.svh"
   `include "cj_roe_model.svh"
 
-  task automatic program_link(int l);
-    link_cfg c = cfg[l];
+  // A configuration passed in goes to the pending bank and leaves the model's own maps alone
+  task automatic program_link(int l, link_cfg next = null);
+    link_cfg c = (next == null) ? cfg[l] : next;
     bit [1023:0] v = '0;
     v[0] = c.ing_en;
     v[1] = c.egr_en;
@@ -230,10 +249,11 @@ module tb_top;
       wr(lbase(l) + L_MAP + 4 * x, 32'(c.map_cls[x] | (c.map_y0[x] << 4) | (c.map_y1[x] << 9)));
     end
     for (int a = 0; a < 32; a++) begin
-      wr(lbase(l) + L_AXC + 16 * a, 32'(c.axc_en[a] | (c.axc_first[a] << 16)));
+      wr(lbase(l) + L_AXC + 16 * a, 32'(c.axc_en[a] | (c.axc_m3[a] << 1) | (c.axc_first[a] << 16)));
       wr(lbase(l) + L_AXC + 16 * a + 4, 32'(c.axc_nc[a] | (c.axc_phase[a] << 16)));
-      wr(lbase(l) + L_AXC + 16 * a + 8, 32'h0);
-      wr(lbase(l) + L_AXC + 16 * a + 12, 32'h0);
+      wr(lbase(l) + L_AXC + 16 * a + 8, 32'(c.axc_blk_log2[a] | (c.axc_nst[a] << 16)));
+      wr(lbase(l) + L_AXC + 16 * a + 12, 32'(c.axc_m3_bits[a]));
+      if (c.axc_m3[a]) for (int w = 0; w < 8; w++) wr(lbase(l) + L_MASK + 32 * a + 4 * w, c.axc_mask[a][32*w+:32]);
     end
     for (int f = 0; f < 36; f++) begin
       wr(lbase(l) + L_FLOW + 32 * f, 32'(c.flow_en[f] | (c.flow_ts[f] << 1) | (c.flow_id[f] << 2)));
@@ -249,6 +269,8 @@ module tb_top;
       for (int f = 0; f < 36; f++) if (c.flow_en[f] && c.flow_id[f] == id) local_flow = f;
       wr(lbase(l) + L_RXMAP + 4 * id, (local_flow >= 0) ? 32'(local_flow | 'h100) : 32'h0);
     end
+    c.build_iq_map();
+    if (next != null) return;
     foreach (iq_keep[l][i]) iq_keep[l][i] = 1'b0;
     for (int a = 0; a < 32; a++) begin
       if (c.axc_en[a]) begin
