@@ -46,14 +46,16 @@ known-issues list names every one that fails.
      - high
      - Held beat, closing beat from registers, the requeued descriptor owns
        the pages.
-     - ``port_fail_link``, ``port_fail_stall``, free-list assertion in
-       ``cj_pkt_sva``
+     - ``port_fail_link``, ``port_fail_stall``, ``port_fail_load_first``,
+       ``port_fail_load_mid``, ``port_fail_load_fcm``, free-list assertion
+       in ``cj_pkt_sva``
    * - 5
      - Four links on one port after a failover starved control flows and
        exhausted the TX buffer.
      - high
      - Class order with tokens, per-flow page caps, programmed shedding.
-     - Failover under full load (not written yet)
+     - ``port_fail_load_mid``, ``port_fail_load_bp``,
+       ``port_fail_load_shed``
    * - 6
      - At the BFN wrap a packet at BFN 0 was judged late or early, and a T=0
        anchor produced BFN 4096.
@@ -66,15 +68,15 @@ known-issues list names every one that fails.
      - high
      - Accept only after the furthest fetched position, lap-tagged validity,
        the reader empties what it reads.
-     - Murphi models (``make model``); directed edge test not written yet
+     - Murphi models (``make model``), ``window_late``, ``window_early``,
+       ``window_dup``
    * - 8
      - After a table change new-format packets were written into the old
        ring, and VSD of the lag hyperframes was packed under the old map.
      - high
      - Bank per packet by position, reader switches at h and h + L, changed
        rings do not overlap draining ones.
-     - Container table change on one link under full load (not written
-       yet)
+     - ``cfg_change_axc``, ``cfg_change_stuff``, ``cfg_change_map``
    * - 9
      - Slow C&M with T=1 let a duplicated or lost segment through with a
        fresh FCS.
@@ -112,15 +114,15 @@ known-issues list names every one that fails.
      - high
      - Every AxC packet carries the HFN and X of its first basic frame, so
        its position needs no anchor.
-     - Header fields of every packet in the reference model; the table
-       change test is not written yet
+     - Header fields of every packet in the reference model,
+       ``cfg_change_axc``
    * - 15
      - A port stalled on the last beat of a frame, was failed, and later
        completed that frame, so its pages were freed twice.
      - high
      - A held beat with ``tlast`` counts as sent: no requeue, no closing
        beat, pages freed once when the failure is declared.
-     - ``port_fail_last``
+     - ``port_fail_last``, ``port_fail_load_last``
    * - 16
      - A burst released after 40 us of delay needs 63 playout RAM accesses
        in 57 cycles on one port, and the RX buffer overflows.
@@ -139,8 +141,7 @@ known-issues list names every one that fails.
      - medium
      - A hyperframe may span segments, with the segment index in the
        extended header and validity per segment.
-     - ``vsd_ctrl`` covers VSD and Ctrl_AxC; 1520 bytes per hyperframe is
-       not tested yet
+     - ``vsd_ctrl``, and ``vsd_big`` at 1520 bytes per hyperframe
    * - 19
      - With two 10 Gb/s links per port every long control frame is forced
        out by its maximum wait and delays several AxC packets past 200

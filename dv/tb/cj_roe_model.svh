@@ -114,7 +114,9 @@
       return;
     end
     if (d[14][5:0] != ((f < 32) ? cfg[l].axc_pt : 0)) fail($sformatf("link %0d flow %0d pkt_type 0x%02x", l, f, d[14][5:0]));
-    if (t_bit != cfg[l].flow_ts[f]) fail($sformatf("link %0d flow %0d T=%0d", l, f, t_bit));
+    if (t_bit != ((cfg[l].flow_en[f] || cfg_new[l] == null) ? cfg[l].flow_ts[f] : cfg_new[l].flow_ts[f])) begin
+      fail($sformatf("link %0d flow %0d T=%0d", l, f, t_bit));
+    end
     if (pad != 0 && d.size() != 60) fail($sformatf("link %0d flow %0d pad %0d in %0d bytes", l, f, pad, d.size()));
     first = (f < 32) ? 24 : 25;
     if (first + pad > d.size()) begin

@@ -18,6 +18,18 @@
     cfg[l].port_bak = 1 - l / 2;
     for (int c = 0; c < containers; c++) axc_flow(l, c, 32, 32 * c, 0, c % 2, c + 1);
     scm_flow(l, 0);
+    scm_map(l);
+  endfunction
+
+  // Slow C&M on every byte of X 1..15 in each column, 240 bytes per hyperframe
+  function automatic void scm_map(int l);
+    for (int xs = 0; xs < 4; xs++) begin
+      for (int k = 1; k < 16; k++) begin
+        cfg[l].map_cls[64*xs+k] = CLS_SCM;
+        cfg[l].map_y0[64*xs+k] = 0;
+        cfg[l].map_y1[64*xs+k] = cfg[l].cwb - 1;
+      end
+    end
   endfunction
 
   // VSD and Ctrl_AxC on four bytes of X first..first+3 in every column
@@ -110,6 +122,7 @@
     cfg[0].delay = delay_cycles(48);
     for (int c = 0; c < 4; c++) axc_flow(0, c, 32, 32 * c, 0, c % 2, c + 1);
     scm_flow(0, 0);
+    scm_map(0);
     if (kind == "map") ctrl_map(cfg[0], 16, 4, 20, 4, 4);
     if (kind == "stuff") begin
       cfg[0].axc_blk_log2[0] = 2;
@@ -317,6 +330,55 @@
     if (value != tx_frames[0]) fail($sformatf("port 0 TX_FRAMES counter %0d, MAC took %0d", value, tx_frames[0]));
     port_counter(1, PEV_TX_FRAMES, value);
     if (value != tx_frames[1]) fail($sformatf("port 1 TX_FRAMES counter %0d, MAC took %0d", value, tx_frames[1]));
+  endtask
+
+  // PORT FAILURE INSIDE A FAST C&M FRAME, ONE LINK
+  task automatic test_port_fail_fcm();
+    bit [31:0] value;
+    int sizes[] = '{1000, 64, 1514, 300, 61, 800};
+    bf_period_milli = 40000;
+    cfg[0].default_map();
+    cfg[0].delay = delay_cycles(48);
+    axc_flow(0, 0, 32, 0, 0, 0, 1);
+    axc_flow(0, 1, 64, 32, 4, 0, 2);
+    scm_flow(0, 0);
+    scm_map(0);
+    cfg[0].flow_en[35] = 1;
+    cfg[0].flow_id[35] = 35;
+    global_setup();
+    start_link(0, 0, 0);
+    run_hyperframes(0, 1);
+    scm_enable[0] = 1;
+    for (int i = 0; i < 6; i++) foreach (sizes[k]) fcm_send(0, 48'h02_BB_00_00_00_01, cfg[0].fsa, sizes[k]);
+    fail_mode[0] = 6;
+    for (int i = 0; i < 200000 && fail_mode[0] != 0; i++) @(posedge clk);
+    if (fail_mode[0] != 0) begin
+      fail("no fast C&M frame on port 0 to fail in");
+      return;
+    end
+    run_hyperframes(0, 1);
+    if (tx_aborts[0] != 1) fail($sformatf("%0d aborted frames on port 0", tx_aborts[0]));
+
+    // Restore port 0 and finish the queue there
+    eth_link_up[0] <= 1'b1;
+    repeat (100) @(posedge clk);
+    wr(R_PORT_CTRL, 32'h3 | 32'h4);
+    for (int i = 0; i < 300000 && fco_frames[0] < fcm_expect[0].size(); i++) @(posedge clk);
+    scm_enable[0] = 0;
+    run_hyperframes(0, 1);
+    check_scm_link(0, 3);
+    $display("link 0: %0d fast C&M frames on the wire, %0d at the far framer of %0d", fcm_tx_idx[0], fco_frames[0],
+             fcm_expect[0].size());
+    if (fcm_tx_idx[0] != fcm_expect[0].size() || fco_frames[0] != fcm_expect[0].size()) fail("fast C&M frames lost");
+    freeze_far_end();
+    check_link(0, 512);
+    check_flow_counters(0, 0, 0);
+    check_flow_counters(0, 1, 4);
+    expect_port_counter(0, PEV_FAILOVER, 1, "FAILOVER");
+    expect_port_counter(0, PEV_TX_ABORT, 1, "TX_ABORT");
+    expect_link_counter(0, LEV_FCO_CRC, 0, "FCO_CRC");
+    rd(R_PORT_STATUS, value);
+    if (value[1:0] != 2'b00 || value[4] != 1'b0) fail($sformatf("PORT_STATUS 0x%08x after the restore", value));
   endtask
 
   // ETHERNET ERRORS AT THE PARSER
@@ -906,6 +968,7 @@
       "port_fail_load_bp": test_port_fail_load(1, 1);
       "port_fail_load_shed": test_port_fail_load(1, 2);
       "port_fail_load_fcm": test_port_fail_load(6, 3);
+      "port_fail_fcm": test_port_fail_fcm();
       "eth_err": test_eth_err(0);
       "eth_err_malformed": test_eth_err(1);
       "window_late": test_window("late");
