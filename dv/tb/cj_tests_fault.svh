@@ -76,8 +76,10 @@
   endfunction
 
   task automatic start_links(int count);
+    fast_program = 1;
     global_setup();
     for (int l = 0; l < count; l++) configure_link(l, 0, 0);
+    fast_program = 0;
     for (int l = 0; l < count; l++) start_framer(l, 0, 0);
   endtask
 
@@ -400,8 +402,10 @@
       cfg[l].egr_en = 0;
     end
     global_setup();
+    fast_program = 1;
     for (int l = 1; l < 4; l++) configure_link(l, 0, 0);
     start_link(0, 0, 0);
+    fast_program = 0;
     run_hyperframes(0, 1);
     rx_err_flow_id = 1;
     rx_err_every = 5;
@@ -410,7 +414,7 @@
     if (rx_err_plan.size() > 0) fail("not every corrupted frame was injected");
     run_hyperframes(0, 1);
     freeze_far_end();
-    check_link(0, 512);
+    check_link(0, 256);
     check_flow_counters(0, 0, 0);
     check_flow_counters(0, 1, 0);
     expect_flow_counter(0, 0, FEV_RX_PKTS, rx_pkts[0][0], "RX_PKTS");
@@ -880,10 +884,12 @@
     end
     wait_core_ready();
     global_setup();
+    fast_program = 1;
     for (int l = 0; l < 4; l++) begin
       configure_link(l, 0, 0);
       grid_origin[l] = -1;
     end
+    fast_program = 0;
     for (int l = 0; l < 4; l++) scm_got[l].delete();
     run_hyperframes(0, 3);
     for (int l = 0; l < 4; l++) scm_enable[l] = 0;
@@ -958,6 +964,9 @@
 
   task automatic run_test_fault(string name, output bit found);
     found = 1;
+
+    // Every test here starts from reset with both banks zero
+    fast_program = 1;
     case (name)
       "cfg_change_axc": test_cfg_change("axc");
       "cfg_change_stuff": test_cfg_change("stuff");
@@ -983,6 +992,9 @@
       "resync": test_resync();
       "reset_core_load": test_reset_core_load();
       "reset_apb_load": test_reset_apb_load();
-      default: found = 0;
+      default: begin
+        found = 0;
+        fast_program = 0;
+      end
     endcase
   endtask

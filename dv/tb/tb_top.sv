@@ -212,6 +212,15 @@ module tb_top;
   `include "cj_mac_bfm.svh"
   `include "cj_roe_model.svh"
 
+  // With fast_program set, zero table words are not written. Only valid while the pending bank
+  // is still all zero, as it is for the first configuration after a core reset.
+  bit fast_program = 0;
+
+  task automatic wr_table(input int addr, input bit [31:0] data);
+    if (fast_program && data == 0) return;
+    wr(addr, data);
+  endtask
+
   // A configuration passed in goes to the pending bank and leaves the model's own maps alone
   task automatic program_link(int l, link_cfg next = null);
     link_cfg c = (next == null) ? cfg[l] : next;
@@ -247,16 +256,17 @@ module tb_top;
     for (int y = 0; y < 20; y++) v[640+8*y+:8] = c.sync[y];
     for (int w = 0; w < 32; w++) wr(lbase(l) + 4 * w, v[32*w+:32]);
     for (int x = 0; x < 256; x++) begin
-      wr(lbase(l) + L_MAP + 4 * x, 32'(c.map_cls[x] | (c.map_y0[x] << 4) | (c.map_y1[x] << 9)));
+      wr_table(lbase(l) + L_MAP + 4 * x, 32'(c.map_cls[x] | (c.map_y0[x] << 4) | (c.map_y1[x] << 9)));
     end
     for (int a = 0; a < 32; a++) begin
-      wr(lbase(l) + L_AXC + 16 * a, 32'(c.axc_en[a] | (c.axc_m3[a] << 1) | (c.axc_first[a] << 16)));
-      wr(lbase(l) + L_AXC + 16 * a + 4, 32'(c.axc_nc[a] | (c.axc_phase[a] << 16)));
-      wr(lbase(l) + L_AXC + 16 * a + 8, 32'(c.axc_blk_log2[a] | (c.axc_nst[a] << 16)));
-      wr(lbase(l) + L_AXC + 16 * a + 12, 32'(c.axc_m3_bits[a]));
+      wr_table(lbase(l) + L_AXC + 16 * a, 32'(c.axc_en[a] | (c.axc_m3[a] << 1) | (c.axc_first[a] << 16)));
+      wr_table(lbase(l) + L_AXC + 16 * a + 4, 32'(c.axc_nc[a] | (c.axc_phase[a] << 16)));
+      wr_table(lbase(l) + L_AXC + 16 * a + 8, 32'(c.axc_blk_log2[a] | (c.axc_nst[a] << 16)));
+      wr_table(lbase(l) + L_AXC + 16 * a + 12, 32'(c.axc_m3_bits[a]));
       if (c.axc_m3[a]) for (int w = 0; w < 8; w++) wr(lbase(l) + L_MASK + 32 * a + 4 * w, c.axc_mask[a][32*w+:32]);
     end
     for (int f = 0; f < 36; f++) begin
+      if (fast_program && !c.flow_en[f]) continue;
       wr(lbase(l) + L_FLOW + 32 * f, 32'(c.flow_en[f] | (c.flow_ts[f] << 1) | (c.flow_id[f] << 2)));
       wr(lbase(l) + L_FLOW + 32 * f + 4, 32'(c.flow_seq[f]));
       wr(lbase(l) + L_FLOW + 32 * f + 8, 32'h0100_0100);
@@ -268,7 +278,7 @@ module tb_top;
     for (int id = 0; id < 64; id++) begin
       int local_flow = -1;
       for (int f = 0; f < 36; f++) if (c.flow_en[f] && c.flow_id[f] == id) local_flow = f;
-      wr(lbase(l) + L_RXMAP + 4 * id, (local_flow >= 0) ? 32'(local_flow | 'h100) : 32'h0);
+      wr_table(lbase(l) + L_RXMAP + 4 * id, (local_flow >= 0) ? 32'(local_flow | 'h100) : 32'h0);
     end
     c.build_iq_map();
     if (next != null) return;
