@@ -8,7 +8,14 @@
   int     scm_gap[4];
   frame_t scm_directed[4][$];
   int     scm_directed_bits[4][$];
+  int     scm_directed_kind[4][$];
   bit     scm_got[4][int];    // source frames seen again at the far framer
+
+  // Faulty frames are not expected at the far end; an aborted frame ends after half its bits
+  localparam int SCM_GOOD = 0;
+  localparam int SCM_BAD_FCS = 1;
+  localparam int SCM_ABORT = 2;
+  localparam int SCM_LONG = 3;   // well formed, but beyond the programmed maximum
 
   task automatic scm_send(int l, int nbits);
     byte unsigned body[$];
@@ -17,9 +24,15 @@
     if (nbits % 8 != 0) body[nbytes-1] &= 8'(8'hFF << (8 - nbits % 8));
     scm_directed[l].push_back(body);
     scm_directed_bits[l].push_back(nbits);
+    scm_directed_kind[l].push_back(SCM_GOOD);
   endtask
 
-  function automatic void hdlc_queue_frame(int l, byte unsigned body[$], int nbits);
+  task automatic scm_send_faulty(int l, int nbits, int kind);
+    scm_send(l, nbits);
+    scm_directed_kind[l][$] = kind;
+  endtask
+
+  function automatic void hdlc_queue_frame(int l, byte unsigned body[$], int nbits, int kind = 0);
     bit bits[$];
     bit [15:0] crc;
     int ones = 0;
@@ -32,7 +45,9 @@
       else bits.push_back(body[byte_index][bit_index+shift]);
     end
     crc = ~crc16_bits(bits);
-    for (int b = 0; b < 16; b++) bits.push_back(crc[b]);
+    if (kind == SCM_BAD_FCS) crc ^= 16'h0001;
+    if (kind == SCM_ABORT) bits = bits[0:nbits/2];
+    else for (int b = 0; b < 16; b++) bits.push_back(crc[b]);
     foreach (bits[i]) begin
       scm_line[l].push_back(bits[i]);
       ones = bits[i] ? ones + 1 : 0;
@@ -41,6 +56,7 @@
         ones = 0;
       end
     end
+    if (kind == SCM_ABORT) for (int b = 0; b < 8; b++) scm_line[l].push_back(1'b1);
     for (int b = 0; b < 8; b++) scm_line[l].push_back(8'h7E >> b);
   endfunction
 
@@ -50,10 +66,13 @@
       if (scm_enable[l] && scm_directed[l].size() > 0) begin
         byte unsigned body[$] = scm_directed[l].pop_front();
         int nbits = scm_directed_bits[l].pop_front();
+        int kind = (scm_directed_kind[l].size() > 0) ? scm_directed_kind[l].pop_front() : SCM_GOOD;
         for (int b = 0; b < 8; b++) scm_line[l].push_back(8'h7E >> b);
-        hdlc_queue_frame(l, body, nbits);
-        scm_sent[l].push_back(body);
-        scm_sent_bits[l].push_back(nbits);
+        hdlc_queue_frame(l, body, nbits, kind);
+        if (kind == SCM_GOOD) begin
+          scm_sent[l].push_back(body);
+          scm_sent_bits[l].push_back(nbits);
+        end
       end else if (scm_enable[l] && scm_random[l] && scm_gap[l] == 0) begin
         byte unsigned body[$];
         int nbytes = 2 + $urandom_range(0, 150);
@@ -122,6 +141,21 @@
     return ((e - grid_origin[l] + POS_MOD) % POS_MOD) < cfg[l].axc_phase[c];
   endfunction
 
+  // Containers of the bank in use at label e; iq_switch is the first label of the new bank
+  bit     iq_keep_old[4][2400];
+  int     iq_owner_old[4][2400];
+  longint iq_switch[4] = '{-1, -1, -1, -1};
+  bit     axc_gone[4][longint];    // key position * 32 + container
+
+  function automatic bit iq_expected(int l, longint e, int i);
+    bit old = iq_switch[l] >= 0 && ((e - iq_switch[l] + POS_MOD) % POS_MOD) >= POS_MOD / 2;
+    bit keep = old ? iq_keep_old[l][i] : iq_keep[l][i];
+    int owner = old ? iq_owner_old[l][i] : iq_owner[l][i];
+    if (!keep) return 0;
+    if (axc_gone[l].exists(e * 32 + owner)) return 0;
+    return !before_grid(l, e, owner);
+  endfunction
+
   // Expected egress bytes of label e; care marks the bytes that are compared
   function automatic void expect_bf(int l, longint e, output bf_bytes_t bytes, output bf_bytes_t care,
                                     output bit known);
@@ -151,8 +185,7 @@
       int byte_index = c.cwb + i / 8;
       int bit_index = 7 - i % 8;
       care[8*byte_index+bit_index] = 1'b1;
-      bytes[8*byte_index+bit_index] = iq_keep[l][i] && !before_grid(l, e, iq_owner[l][i]) ?
-                                      src_bf[l][e][8*byte_index+bit_index] : 1'b0;
+      bytes[8*byte_index+bit_index] = iq_expected(l, e, i) ? src_bf[l][e][8*byte_index+bit_index] : 1'b0;
     end
   endfunction
 
@@ -163,6 +196,7 @@
   longint  fr_acc[4];
   int      bf_period_milli = 149740;   // core cycles per basic frame times 1000
   longint  ingress_bf_count[4];
+  bit      fr_glitch[4];   // next beat carries a wrong offset
 
   always @(posedge clk) begin
     for (int l = 0; l < 4; l++) begin
@@ -181,7 +215,8 @@
           fr_acc[l] -= longint'(bf_period_milli) * bb;
           fi_hfn[8*l+:8] <= 8'((p / 256) % 150);
           fi_bf[8*l+:8] <= 8'(p % 256);
-          fi_offset[9*l+:9] <= 9'(fr_off[l]);
+          fi_offset[9*l+:9] <= 9'(fr_off[l]) ^ (fr_glitch[l] ? 9'h008 : 9'h000);
+          fr_glitch[l] = 0;
           for (int j = 0; j < bb; j++) begin
             if (fr_off[l] == 0 && !src_bf[l].exists(fr_pos[l])) begin
               src_bf[l][fr_pos[l]] = make_bf(l, fr_pos[l]);
@@ -403,6 +438,8 @@
   frame_t fcm_queue[4][$];    // frames waiting for the fci port
   frame_t fcm_expect[4][$];   // padded frames expected on the wire and at the far framer
   frame_t fcm_cur[4];
+  bit     fcm_bad_q[4][$];    // fci_error on the last byte, one flag per queued frame
+  bit     fcm_cur_bad[4];
   frame_t fco_cur[4];
   int     fcm_idx[4];
   int     fco_frames[4];
@@ -419,7 +456,14 @@
     padded = frame;
     while (padded.size() < 60) padded.push_back(8'h00);
     fcm_queue[l].push_back(frame);
+    fcm_bad_q[l].push_back(1'b0);
     fcm_expect[l].push_back(padded);
+  endtask
+
+  task automatic fcm_send_bad(int l, bit [47:0] da, bit [47:0] sa, int nbytes);
+    fcm_send(l, da, sa, nbytes);
+    void'(fcm_expect[l].pop_back());
+    fcm_bad_q[l][$] = 1'b1;
   endtask
 
   always @(posedge clk) begin
@@ -429,6 +473,7 @@
       fci_error[l] <= 1'b0;
       if (fcm_cur[l].size() == 0 && fcm_queue[l].size() > 0) begin
         fcm_cur[l] = fcm_queue[l].pop_front();
+        fcm_cur_bad[l] = (fcm_bad_q[l].size() > 0) ? fcm_bad_q[l].pop_front() : 1'b0;
         fcm_idx[l] = 0;
       end
       if (fcm_cur[l].size() > 0 && $urandom_range(0, 1) == 1) begin
@@ -437,6 +482,7 @@
         fcm_idx[l]++;
         if (fcm_idx[l] == fcm_cur[l].size()) begin
           fci_last[l] <= 1'b1;
+          fci_error[l] <= fcm_cur_bad[l];
           fcm_cur[l].delete();
         end
       end

@@ -2,9 +2,10 @@
   typedef struct {
     byte unsigned data[$];
     longint       due;
+    bit           tuser;     // rx_tuser on the last beat
   } eth_frame_t;
 
-  typedef enum int {IMP_DROP, IMP_DUP, IMP_DELAY} impair_t;
+  typedef enum int {IMP_DROP, IMP_DUP, IMP_DELAY, IMP_FLIP_S, IMP_EARLY_COPY, IMP_LATE_COPY, IMP_LOSE_LATE} impair_t;
 
   typedef struct {
     int      flow_id;
@@ -27,6 +28,10 @@
   int           tx_beats[2];
   int           pcap_fd[2];
   int           ready_pct[2] = '{100, 100};
+  longint       tx_bytes[2];
+  int           rx_frames_in[2];
+  longint       rx_bytes_in[2];
+  bit           mark_gone_on_drop = 0;   // a dropped AxC packet is expected as zeros at egress
 
   // Port failure injection
   int           fail_mode[2];          // 1 link down mid-frame, 2 stall mid-frame, 3 stall on the last beat
@@ -77,6 +82,7 @@
     int n = tx_cur[p].data.size();
     bit [31:0] fcs;
     tx_frames[p]++;
+    tx_bytes[p] += n;
     if (n < 64) begin
       fail($sformatf("port %0d frame of %0d bytes", p, n));
       return;
@@ -104,9 +110,28 @@
       if (rules[i].flow_id == flow_id && rules[i].seq == seq) begin
         $display("port %0d: %s flow_id %0d sequence %0d", p, rules[i].action.name(), flow_id, seq);
         case (rules[i].action)
-          IMP_DROP: copies = 0;
+          IMP_DROP: begin
+            copies = 0;
+            if (mark_gone_on_drop) mark_gone(data);
+          end
           IMP_DUP: copies = 2;
           IMP_DELAY: extra += rules[i].extra;
+          IMP_FLIP_S: begin
+            data[15] ^= 8'h80;
+            refresh_fcs(data);
+          end
+          IMP_EARLY_COPY, IMP_LATE_COPY: begin
+            eth_frame_t c;
+            c.data = data;
+            c.data[20] = 8'((c.data[20] + ((rules[i].action == IMP_EARLY_COPY) ? 1 : 149)) % 150);
+            refresh_fcs(c.data);
+            c.due = longint'(cycle) + loop_delay + 20;
+            loop_insert(p, c);
+          end
+          IMP_LOSE_LATE: begin
+            extra += rules[i].extra;
+            mark_gone(data);
+          end
         endcase
       end
     end
@@ -121,6 +146,34 @@
       while (at > 0 && loop_q[p][at-1].due > f.due) at--;
       loop_q[p].insert(at, f);
     end
+  endfunction
+
+  function automatic void loop_insert(int p, eth_frame_t f);
+    int at = loop_q[p].size();
+    while (at > 0 && loop_q[p][at-1].due > f.due) at--;
+    loop_q[p].insert(at, f);
+  endfunction
+
+  // FCS over the frame without its last four bytes
+  function automatic void refresh_fcs(ref byte unsigned data[$]);
+    byte unsigned body[$];
+    bit [31:0] fcs;
+    for (int i = 0; i < data.size() - 4; i++) body.push_back(data[i]);
+    fcs = crc32(body);
+    for (int i = 0; i < 4; i++) data[data.size()-4+i] = fcs[8*i+:8];
+  endfunction
+
+  // Basic frames of a T=0 AxC packet that will be played as zeros
+  function automatic void mark_gone(byte unsigned data[$]);
+    int l = roe_link(data);
+    int f;
+    longint p;
+    if (l < 0 || data[14][5:0] != cfg[l].axc_pt || data[16][7]) return;
+    f = local_flow(l, data[15] & 8'h3F);
+    if (f < 0 || f >= 32) return;
+    p = source_pos(l, data[20], data[21]);
+    if (p < 0) return;
+    for (int k = 0; k < cfg[l].nbf; k++) axc_gone[l][((p + k) % POS_MOD) * 32 + f] = 1;
   endfunction
 
   // RX side: frames from the loop queue, one beat per cycle
@@ -138,6 +191,8 @@
         rx_cur[p] = loop_q[p].pop_front();
         rx_idx[p] = 0;
         rx_busy[p] = 1;
+        rx_frames_in[p]++;
+        rx_bytes_in[p] += rx_cur[p].data.size();
         model_rx(p, rx_cur[p].data);
       end
       if (rx_busy[p] && rx_tready[p]) begin
@@ -157,6 +212,7 @@
         rx_tvalid[p] <= 1'b1;
         if (rx_idx[p] >= rx_cur[p].data.size()) begin
           rx_tlast[p] <= 1'b1;
+          rx_tuser[p] <= rx_cur[p].tuser;
           rx_busy[p] = 0;
         end
       end

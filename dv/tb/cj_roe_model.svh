@@ -16,6 +16,8 @@
   int     rx_pkts[4][36];
   int     exp_gap[4][36];
   int     exp_ooo[4][36];
+  int     rx_all_pkts[4][36];   // classified arrivals, T=1 included
+  longint mdl_first_pos[4][36];
 
   function automatic void model_reset(int l);
     for (int f = 0; f < 36; f++) begin
@@ -27,6 +29,8 @@
       rx_pkts[l][f] = 0;
       exp_gap[l][f] = 0;
       exp_ooo[l][f] = 0;
+      rx_all_pkts[l][f] = 0;
+      mdl_first_pos[l][f] = -1;
     end
     grid_origin[l] = -1;
   endfunction
@@ -173,6 +177,7 @@
       end
     end
     mdl_pos_next[l][f] = (p + nbf) % POS_MOD;
+    if (mdl_first_pos[l][f] < 0) mdl_first_pos[l][f] = p;
 
     // Payload bits
     for (int i = 0; i < nbytes; i++) expected.push_back(8'h00);
@@ -321,8 +326,11 @@
     int f;
     longint seq;
     longint ahead;
-    if (l < 0 || d[16][7]) return;
+    if (l < 0 || d[14][7:6] != 0) return;
     f = local_flow(l, d[15] & 8'h3F);
+    if (f >= 0 && d[14][5:0] != ((f < 32) ? cfg[l].axc_pt : 0)) return;
+    if (f >= 0) rx_all_pkts[l][f]++;
+    if (d[16][7]) return;
     if (f < 0) return;
     seq = {d[16] & 8'h7F, d[17], d[18], d[19]};
     rx_pkts[l][f]++;

@@ -125,6 +125,8 @@ package cj_tb_pkg;
     bit [47:0] fmask = '1;
     int        fcm_rate = 'hFFFF;
     int        fcm_burst = 'hFFFF;
+    int        fcm_rate_egr = -1;     // -1 takes the ingress policer values
+    int        fcm_burst_egr = -1;
 
     function new(int link_index);
       link = link_index;

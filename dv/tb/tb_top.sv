@@ -222,8 +222,8 @@ module tb_top;
     v[560+:8] = 8'(c.start_hfn);
     v[576+:16] = 16'(c.fcm_rate);
     v[592+:16] = 16'(c.fcm_burst);
-    v[608+:16] = 16'(c.fcm_rate);
-    v[624+:16] = 16'(c.fcm_burst);
+    v[608+:16] = 16'((c.fcm_rate_egr >= 0) ? c.fcm_rate_egr : c.fcm_rate);
+    v[624+:16] = 16'((c.fcm_burst_egr >= 0) ? c.fcm_burst_egr : c.fcm_burst);
     for (int y = 0; y < 20; y++) v[640+8*y+:8] = c.sync[y];
     for (int w = 0; w < 32; w++) wr(lbase(l) + 4 * w, v[32*w+:32]);
     for (int x = 0; x < 256; x++) begin
