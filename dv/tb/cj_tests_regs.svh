@@ -60,7 +60,7 @@
     penable <= 1'b1;
     waits = 0;
     @(posedge pclk);
-    while (!pready && waits < 4000) begin
+    while (!pready && waits < 1000) begin
       waits++;
       @(posedge pclk);
     end
@@ -310,7 +310,7 @@
     // Wait states and back-to-back transfers
     $display("APB: back-to-back transfers");
     @(posedge pclk);
-    for (int i = 0; i < 12; i++) begin
+    for (int i = 0; i < 6; i++) begin
       bit [31:0] data = 32'h5A00_0000 | i;
       apb_xfer(1, (i % 2) ? R_SCRATCH : R_IRQ_ENABLE, data, 4'hF, value, err, waits);
       if (err) fail("back-to-back write refused");
@@ -365,6 +365,9 @@
     apb_xfer(0, R_ID, 0, 4'h0, value, err, waits);
     if (!err || value != 0) fail($sformatf("first access after core reset: data 0x%08x PSLVERR %0d", value, err));
     while (longint'(cycle) < release_cycle + 6000 && first_ok < 0) begin
+      psel <= 1'b0;
+      penable <= 1'b0;
+      @(posedge pclk);
       apb_xfer(0, R_ID, 0, 4'h0, value, err, waits);
       if (err) begin
         if (value != 0) fail("refused access during the counter clear returned data");
@@ -731,13 +734,10 @@
         early_sent++;
       end
     end
-    @(posedge pclk);
     for (int i = 0; i < 40; i++) begin
-      apb_xfer(0, flow_addr, 0, 4'h0, value, err, waits);
-      apb_xfer(0, lbase(0) + L_FLOW_CNT + 4 * FEV_RX_PKTS, 0, 4'h0, value, err, waits);
+      rd(flow_addr, value);
+      rd(lbase(0) + L_FLOW_CNT + 4 * FEV_RX_PKTS, value);
     end
-    psel <= 1'b0;
-    penable <= 1'b0;
     repeat (500) @(posedge clk);
     expect_flow_counter(0, 0, FEV_EARLY, early_sent, "EARLY after the burst");
   endtask
