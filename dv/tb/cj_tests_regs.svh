@@ -762,7 +762,7 @@
     start_link(0, 0, 0);
     run_hyperframes(0, 5);
     freeze_far_end();
-    check_link(0, 1024);
+    check_link(0, 768);
 
     // Flow 0, T=0
     expect_flow_counter(0, 0, FEV_TX_PKTS, mdl_pkts[0][0], "TX_PKTS");
@@ -1184,7 +1184,7 @@
       iq_keep_old[0][i] = iq_keep[0][i];
       iq_owner_old[0][i] = iq_owner[0][i];
     end
-    iq_switch[0] = (fr_pos[0] + POS_MOD / 2 - 1) % POS_MOD;
+    iq_switch[0] = (fr_pos[0] + POS_MOD / 4) % POS_MOD;
     axc_flow(0, 1, 24, 32, 0, 0, 2);
     cfg[0].alloc_rings();
     update_iq_keep(0);
