@@ -83,12 +83,12 @@
   endtask
 
   // Write ones and read back; words that keep bits outside their fields are listed together
-  task automatic check_width(int addr, bit [31:0] mask, string name, ref string wide);
+  task automatic check_width(int addr, bit [31:0] mask, string name, ref string wide, ref string narrow);
     bit [31:0] value;
     wr(addr, 32'hFFFF_FFFF);
     rd(addr, value);
     if (value & ~mask) wide = {wide, $sformatf(" %s=0x%08x", name, value)};
-    if ((value & mask) != mask) fail($sformatf("%s reads 0x%08x after writing ones, fields 0x%08x", name, value, mask));
+    if ((value & mask) != mask) narrow = {narrow, $sformatf(" %s=0x%08x", name, value)};
   endtask
 
   task automatic expect_slverr(bit write, int addr, bit [31:0] data, bit [3:0] strb, string name);
@@ -227,12 +227,14 @@
       bit [31:0] mask[] = '{32'hFFFF_FFFF, 32'h000F_FFFF, 32'h0000_0003, 32'h00FF_FFFF, 32'h0000_FFFF, 32'h0000_FFFF,
                             32'h0000_00FF, 32'h0000_FFFF, 32'h00FF_FFFF};
       string wide = "";
+      string narrow = "";
       foreach (addr[i]) begin
-        check_width(addr[i], mask[i], $sformatf("0x%03x", addr[i]), wide);
+        check_width(addr[i], mask[i], $sformatf("0x%03x", addr[i]), wide, narrow);
         if (addr[i] != R_PORT_CTRL) wr(addr[i], 32'h0);
       end
       wr(R_GCFG7, 32'hA5A5_0F0F);
       if (wide != "") fail($sformatf("global reserved bits do not read as zero:%s", wide));
+      if (narrow != "") fail($sformatf("global fields do not hold ones:%s", narrow));
     end
     expect_reg(R_PORT_STATUS, 0, "PORT_STATUS with both ports enabled");
 
@@ -245,9 +247,11 @@
                               32'hFFFF_FFFF, 32'h0000_0FFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
                               32'hFFFF_FFFF, 32'hFFFF_FFFF};
       string wide = "";
-      for (int w = 0; w < 32; w++) check_width(lbase(1) + 4 * w, mask[w], $sformatf("%0d", w), wide);
+      string narrow = "";
+      for (int w = 0; w < 32; w++) check_width(lbase(1) + 4 * w, mask[w], $sformatf("%0d", w), wide, narrow);
       for (int w = 0; w < 32; w++) wr(lbase(1) + 4 * w, 32'h0);
       if (wide != "") fail($sformatf("scalar word reserved bits do not read as zero:%s", wide));
+      if (narrow != "") fail($sformatf("scalar word fields do not hold ones:%s", narrow));
     end
 
     // Field widths of the table words
@@ -260,11 +264,13 @@
                             32'h0001_FFFF, 32'h7FFF_FFFF, 32'hFFFF_FFFF, 32'h0000_FFFF, 32'h0000_FFFF, 32'h07FF_00FF,
                             32'h00FF_1FFF, 32'h0000_013F};
       string wide = "";
+      string narrow = "";
       foreach (addr[i]) begin
-        check_width(lbase(2) + addr[i], mask[i], $sformatf("0x%04x", addr[i]), wide);
+        check_width(lbase(2) + addr[i], mask[i], $sformatf("0x%04x", addr[i]), wide, narrow);
         wr(lbase(2) + addr[i], 32'h0);
       end
       if (wide != "") fail($sformatf("table word reserved bits do not read as zero:%s", wide));
+      if (narrow != "") fail($sformatf("table word fields do not hold ones:%s", narrow));
     end
 
     // Unlisted addresses, read-only registers, byte writes
@@ -310,26 +316,44 @@
     // Wait states and back-to-back transfers
     $display("APB: back-to-back transfers");
     @(posedge pclk);
-    for (int i = 0; i < 6; i++) begin
-      bit [31:0] data = 32'h5A00_0000 | i;
-      apb_xfer(1, (i % 2) ? R_SCRATCH : R_IRQ_ENABLE, data, 4'hF, value, err, waits);
-      if (err) fail("back-to-back write refused");
-      min_waits = (waits < min_waits) ? waits : min_waits;
-      max_waits = (waits > max_waits) ? waits : max_waits;
-      apb_xfer(0, (i % 2) ? R_SCRATCH : R_IRQ_ENABLE, 0, 4'h0, value, err, waits);
-      if (err || value != ((i % 2) ? data : (data & 32'h000F_FFFF))) begin
-        fail($sformatf("back-to-back read %0d returned 0x%08x, PSLVERR %0d", i, value, err));
+    begin
+      string wrong = "";
+      for (int i = 0; i < 6; i++) begin
+        bit [31:0] data = 32'h5A00_0000 | i;
+        apb_xfer(1, (i % 2) ? R_SCRATCH : R_IRQ_ENABLE, data, 4'hF, value, err, waits);
+        if (err || waits >= 1000) wrong = {wrong, $sformatf(" write%0d", i)};
+        min_waits = (waits < min_waits) ? waits : min_waits;
+        max_waits = (waits > max_waits) ? waits : max_waits;
+        apb_xfer(0, (i % 2) ? R_SCRATCH : R_IRQ_ENABLE, 0, 4'h0, value, err, waits);
+        if (err || value != ((i % 2) ? data : (data & 32'h000F_FFFF))) wrong = {wrong, $sformatf(" read%0d=0x%08x", i, value)};
+        min_waits = (waits < min_waits) ? waits : min_waits;
+        max_waits = (waits > max_waits) ? waits : max_waits;
+        apb_xfer(0, 'h00018, 0, 4'h0, value, err, waits);
+        if (!err || value != 0) wrong = {wrong, $sformatf(" unlisted%0d", i)};
+        apb_xfer(0, R_ID, 0, 4'h0, value, err, waits);
+        if (err || value != ID_VALUE) wrong = {wrong, $sformatf(" id%0d=0x%08x", i, value)};
       end
-      min_waits = (waits < min_waits) ? waits : min_waits;
-      max_waits = (waits > max_waits) ? waits : max_waits;
-      apb_xfer(0, 'h00018, 0, 4'h0, value, err, waits);
-      if (!err || value != 0) fail("back-to-back access to an unlisted address not refused");
-      apb_xfer(0, R_ID, 0, 4'h0, value, err, waits);
-      if (err || value != ID_VALUE) fail($sformatf("back-to-back ID read after a refusal returned 0x%08x", value));
+      if (wrong != "") fail($sformatf("back-to-back transfers wrong or hung:%s", wrong));
     end
     psel <= 1'b0;
     penable <= 1'b0;
     $display("APB wait states per access: %0d to %0d", min_waits, max_waits);
+
+    // Each pair of directions once, back to back after an idle cycle
+    for (int pair = 0; pair < 4; pair++) begin
+      bit first_write = pair[1];
+      bit second_write = pair[0];
+      int first_waits;
+      repeat (2) @(posedge pclk);
+      apb_xfer(first_write, R_SCRATCH, 32'h0600_0000 | pair, 4'hF, value, err, first_waits);
+      apb_xfer(second_write, R_SCRATCH, 32'h0700_0000 | pair, 4'hF, value, err, waits);
+      psel <= 1'b0;
+      penable <= 1'b0;
+      $display("APB pair %s then %s: %0d and %0d wait states", first_write ? "write" : "read", second_write ? "write" : "read",
+               first_waits, waits);
+      if (first_waits >= 1000 || waits >= 1000) fail($sformatf("APB %s after %s back to back did not complete",
+                                                               second_write ? "write" : "read", first_write ? "write" : "read"));
+    end
     wr(R_IRQ_ENABLE, 32'h0);
 
     regs_core_reset_steps();
