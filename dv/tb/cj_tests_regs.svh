@@ -339,6 +339,24 @@
     penable <= 1'b0;
     $display("APB wait states per access: %0d to %0d", min_waits, max_waits);
 
+    // Longer runs: plain reads, and transfers after a refused one
+    begin
+      int run_addr[] = '{R_SCRATCH, R_SCRATCH, R_SCRATCH, R_SCRATCH, R_SCRATCH, R_SCRATCH, 'h00018, R_ID, R_SCRATCH, R_ID,
+                         R_SCRATCH};
+      bit run_write[] = '{0, 0, 0, 0, 0, 0, 0, 0, 1, 0, 0};
+      string hung = "";
+      repeat (2) @(posedge pclk);
+      foreach (run_addr[i]) begin
+        apb_xfer(run_write[i], run_addr[i], 32'h0800_0000 | i, 4'hF, value, err, waits);
+        if (waits >= 1000) hung = {hung, $sformatf(" %0d", i)};
+      end
+      psel <= 1'b0;
+      penable <= 1'b0;
+      $display("APB run of %0d transfers (six reads, refused read, read, write, read, read): hung at%s", run_addr.size(),
+               (hung == "") ? " none" : hung);
+      if (hung != "") fail($sformatf("back-to-back run hung at transfers%s", hung));
+    end
+
     // Each pair of directions once, back to back after an idle cycle
     for (int pair = 0; pair < 4; pair++) begin
       bit first_write = pair[1];
