@@ -132,6 +132,8 @@ package cj_tb_pkg;
     bit [255:0] axc_mask[32];
     bit        iq_keep[2400];
     int        iq_owner[2400];
+    int        fcm_rate_egr = -1;     // -1 takes the ingress policer values
+    int        fcm_burst_egr = -1;
 
     function new(int link_index);
       link = link_index;

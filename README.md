@@ -74,6 +74,7 @@ with the test that shows it:
 | HDLC receive and transmit against a bit-serial model, both bit orders; slow C&M reassembly of whole runs from the first segment, frames of 32 and 33 segments, reset in mid-frame, a third frame overtaking the first, lost and late segments, idle jumps and restarts of the sequence number, and its wrap | `unit_hdlc` |
 | Receive buffer drop rules (FCS, `tuser`, `tkeep` faults, runts, oversize), each followed by a good frame | `unit_rxq` |
 | Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
+| Statistics and interrupts read through APB: link, port and flow counters driven by their events, interrupt causes with mask and W1C, commit at the activation label with its refusal reasons, APB access rules and resets | `regs_apb`, `regs_irq`, `regs_cnt_flow`, `regs_cnt_link`, `regs_shed`, `regs_rx_overflow`, `regs_commit`, `regs_tables` |
 
 `make test` prints the result of every test. A test that fails on the design
 would stay in the suite and be named in `dv/known_issues.txt`; none is listed
