@@ -46,6 +46,8 @@ def build(bench, build_dir):
     for src in sources:
         src = src.replace("${CJ_ROOT}", ROOT)
         cmd += src.split() if src.startswith("-") else [src]
+    # Extra Verilator options last, for example "-CFLAGS -O0" for a quick build
+    cmd += shlex.split(os.environ.get("CJ_VERILATOR_FLAGS", ""))
     log = os.path.join(out_dir, "build.log")
     start = time.time()
     with open(log, "w") as handle:
@@ -108,11 +110,13 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--no-build", action="store_true",
                         help="run the executables already in the build folder")
+    parser.add_argument("--list", default=os.path.join("dv", "tests.txt"),
+                        help="test list, relative to the project root")
     parser.add_argument("tests", nargs="*")
     opts = parser.parse_args()
 
     benches = read_list(os.path.join(ROOT, "dv", "benches.txt"))
-    tests = read_list(os.path.join(ROOT, "dv", "tests.txt"))
+    tests = read_list(os.path.join(ROOT, opts.list))
     known = read_known(os.path.join(ROOT, "dv", "known_issues.txt"))
     if opts.tests:
         tests = [t for t in tests if t[0] in opts.tests]
