@@ -125,6 +125,11 @@ package cj_tb_pkg;
     bit [47:0] fmask = '1;
     int        fcm_rate = 'hFFFF;
     int        fcm_burst = 'hFFFF;
+    bit         axc_m3[32];      // method 3 stuffing
+    int         axc_blk[32];     // method 1 block, log2 of basic frames
+    int         axc_trail[32];   // method 1 trailing stuffing bits per block
+    int         axc_sbits[32];   // method 3 stuffing sample bits
+    bit [255:0] axc_mask[32];
 
     function new(int link_index);
       link = link_index;
@@ -189,6 +194,15 @@ package cj_tb_pkg;
         map_y0[1+64*xs] = 0;
         map_y1[1+64*xs] = (cwb > 1) ? 1 : 0;
       end
+    endfunction
+
+    // Container bit i at X = x is stuffing; method 1 blocks of up to 256 basic frames start at X = 0
+    function bit stuffed(int c, int x, int i);
+      int blk;
+      if (axc_m3[c]) return axc_mask[c][x] && i >= axc_nc[c] - axc_sbits[c];
+      if (axc_trail[c] == 0) return 0;
+      blk = 1 << axc_blk[c];
+      return (x % blk) * axc_nc[c] + i >= blk * axc_nc[c] - axc_trail[c];
     endfunction
 
     function int iq_bits();

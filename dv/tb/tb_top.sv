@@ -193,9 +193,16 @@ module tb_top;
   `include "cj_mac_bfm.svh"
   `include "cj_roe_model.svh"
 
+  function automatic void queue_write(ref int addr[$], ref bit [31:0] data[$], input int a, input bit [31:0] d);
+    addr.push_back(a);
+    data.push_back(d);
+  endfunction
+
   task automatic program_link(int l);
     link_cfg c = cfg[l];
     bit [1023:0] v = '0;
+    int addr[$];
+    bit [31:0] data[$];
     v[0] = c.ing_en;
     v[1] = c.egr_en;
     v[2] = c.timed;
@@ -225,30 +232,34 @@ module tb_top;
     v[608+:16] = 16'(c.fcm_rate);
     v[624+:16] = 16'(c.fcm_burst);
     for (int y = 0; y < 20; y++) v[640+8*y+:8] = c.sync[y];
-    for (int w = 0; w < 32; w++) wr(lbase(l) + 4 * w, v[32*w+:32]);
+    for (int w = 0; w < 32; w++) queue_write(addr, data, lbase(l) + 4 * w, v[32*w+:32]);
     for (int x = 0; x < 256; x++) begin
-      wr(lbase(l) + L_MAP + 4 * x, 32'(c.map_cls[x] | (c.map_y0[x] << 4) | (c.map_y1[x] << 9)));
+      queue_write(addr, data, lbase(l) + L_MAP + 4 * x, 32'(c.map_cls[x] | (c.map_y0[x] << 4) | (c.map_y1[x] << 9)));
     end
     for (int a = 0; a < 32; a++) begin
-      wr(lbase(l) + L_AXC + 16 * a, 32'(c.axc_en[a] | (c.axc_first[a] << 16)));
-      wr(lbase(l) + L_AXC + 16 * a + 4, 32'(c.axc_nc[a] | (c.axc_phase[a] << 16)));
-      wr(lbase(l) + L_AXC + 16 * a + 8, 32'h0);
-      wr(lbase(l) + L_AXC + 16 * a + 12, 32'h0);
+      queue_write(addr, data, lbase(l) + L_AXC + 16 * a, 32'(c.axc_en[a] | (c.axc_m3[a] << 1) | (c.axc_first[a] << 16)));
+      queue_write(addr, data, lbase(l) + L_AXC + 16 * a + 4, 32'(c.axc_nc[a] | (c.axc_phase[a] << 16)));
+      queue_write(addr, data, lbase(l) + L_AXC + 16 * a + 8, 32'(c.axc_blk[a] | (c.axc_trail[a] << 16)));
+      queue_write(addr, data, lbase(l) + L_AXC + 16 * a + 12, 32'(c.axc_sbits[a]));
+      if (c.axc_m3[a]) for (int w = 0; w < 8; w++) queue_write(addr, data, lbase(l) + L_MASK + 32 * a + 4 * w, c.axc_mask[a][32*w+:32]);
     end
     for (int f = 0; f < 36; f++) begin
-      wr(lbase(l) + L_FLOW + 32 * f, 32'(c.flow_en[f] | (c.flow_ts[f] << 1) | (c.flow_id[f] << 2)));
-      wr(lbase(l) + L_FLOW + 32 * f + 4, 32'(c.flow_seq[f]));
-      wr(lbase(l) + L_FLOW + 32 * f + 8, 32'h0100_0100);
-      wr(lbase(l) + L_FLOW + 32 * f + 12, 32'd4000);
-      wr(lbase(l) + L_FLOW + 32 * f + 16, 32'(c.ring_base[f]));
-      wr(lbase(l) + L_FLOW + 32 * f + 20, 32'(c.khf[f] | (c.seg_bytes[f] << 16)));
-      wr(lbase(l) + L_FLOW + 32 * f + 24, 32'(c.vbytes[f] | (c.ring_hf[f] << 16)));
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f, 32'(c.flow_en[f] | (c.flow_ts[f] << 1) | (c.flow_id[f] << 2)));
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 4, 32'(c.flow_seq[f]));
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 8, 32'h0100_0100);
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 12, 32'd4000);
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 16, 32'(c.ring_base[f]));
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 20, 32'(c.khf[f] | (c.seg_bytes[f] << 16)));
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 24, 32'(c.vbytes[f] | (c.ring_hf[f] << 16)));
     end
     for (int id = 0; id < 64; id++) begin
       int local_flow = -1;
       for (int f = 0; f < 36; f++) if (c.flow_en[f] && c.flow_id[f] == id) local_flow = f;
-      wr(lbase(l) + L_RXMAP + 4 * id, (local_flow >= 0) ? 32'(local_flow | 'h100) : 32'h0);
+      queue_write(addr, data, lbase(l) + L_RXMAP + 4 * id, (local_flow >= 0) ? 32'(local_flow | 'h100) : 32'h0);
     end
+
+    // One write loop keeps the compiled test sequence small
+    foreach (addr[i]) wr(addr[i], data[i]);
     foreach (iq_keep[l][i]) iq_keep[l][i] = 1'b0;
     for (int a = 0; a < 32; a++) begin
       if (c.axc_en[a]) begin
