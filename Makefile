@@ -11,7 +11,7 @@ JOBS    ?= $(shell nproc)
 # Mutant rows of these tests run; empty means every row
 MUTANT_TESTS ?=
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants model formal synth pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test test-long mutants model formal synth pnr clean
 
 all: lint elab test
 
@@ -29,6 +29,9 @@ elab:
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS)
+
+test-long:
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --timeout 5400 --list dv/tests_long.txt
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --tests "$(MUTANT_TESTS)"

@@ -128,6 +128,7 @@
     link_cfg c = cfg[l];
     int x = int'(e % 256);
     longint lagged = (e + POS_MOD - longint'(c.lag) * 256) % POS_MOD;
+    bf_bytes_t source;
     bytes = '0;
     care = '0;
     known = src_bf[l].exists(e);
@@ -140,19 +141,23 @@
         CLS_SCM: care[8*y+:8] = 8'h00;
         CLS_VSD, CLS_CTRL: begin
           // Hyperframes before the link went live carry no control bytes
-          if (src_bf[l].exists(lagged) && !before_live(l, lagged)) bytes[8*y+:8] = src_bf[l][lagged][8*y+:8];
+          if (src_bf[l].exists(lagged) && !before_live(l, lagged) && !load_lost(l, (cls == CLS_VSD) ? 32 : 33, lagged))
+            bytes[8*y+:8] = src_bf[l][lagged][8*y+:8];
           else if (src_bf[l].exists(lagged)) bytes[8*y+:8] = 8'h00;
           else care[8*y+:8] = 8'h00;
         end
         default: bytes[8*y+:8] = 8'h00;
       endcase
     end
+    source = src_bf[l][e];
     for (int i = 0; i < c.iq_bits(); i++) begin
       int byte_index = c.cwb + i / 8;
       int bit_index = 7 - i % 8;
+      int owner = iq_owner[l][i];
       care[8*byte_index+bit_index] = 1'b1;
-      bytes[8*byte_index+bit_index] = iq_keep[l][i] && !before_grid(l, e, iq_owner[l][i]) ?
-                                      src_bf[l][e][8*byte_index+bit_index] : 1'b0;
+      bytes[8*byte_index+bit_index] = iq_keep[l][i] && !before_grid(l, e, owner) &&
+                                      !c.stuffed(owner, x, i - c.axc_first[owner]) && !load_lost(l, owner, e) ?
+                                      source[8*byte_index+bit_index] : 1'b0;
     end
   endfunction
 
@@ -163,6 +168,7 @@
   longint  fr_acc[4];
   int      bf_period_milli = 149740;   // core cycles per basic frame times 1000
   longint  ingress_bf_count[4];
+  bf_bytes_t fr_cur[4];                // basic frame being sent
 
   always @(posedge clk) begin
     for (int l = 0; l < 4; l++) begin
@@ -183,12 +189,17 @@
           fi_bf[8*l+:8] <= 8'(p % 256);
           fi_offset[9*l+:9] <= 9'(fr_off[l]);
           for (int j = 0; j < bb; j++) begin
-            if (fr_off[l] == 0 && !src_bf[l].exists(fr_pos[l])) begin
-              src_bf[l][fr_pos[l]] = make_bf(l, fr_pos[l]);
-              src_time[l][fr_pos[l]] = longint'(cycle);
-              ingress_bf_count[l]++;
+            if (fr_off[l] == 0) begin
+              if (!src_bf[l].exists(fr_pos[l])) begin
+                src_bf[l][fr_pos[l]] = make_bf(l, fr_pos[l]);
+                src_time[l][fr_pos[l]] = longint'(cycle);
+                ingress_bf_count[l]++;
+              end
+              fr_cur[l] = src_bf[l][fr_pos[l]];
+            end else if (j == 0) begin
+              fr_cur[l] = src_bf[l][fr_pos[l]];
             end
-            beat[8*j+:8] = src_bf[l][fr_pos[l]][8*fr_off[l]+:8];
+            beat[8*j+:8] = fr_cur[l][8*fr_off[l]+:8];
             fr_off[l]++;
             if (fr_off[l] == bf_len) begin
               fr_off[l] = 0;

@@ -96,6 +96,7 @@
     int extra = (loop_jitter > 0) ? $urandom_range(0, loop_jitter) : 0;
     int flow_id = -1;
     int seq = -1;
+    int to_port = p;
     if (data.size() >= 24 && {data[12], data[13]} == 16'(cfg[0].etype)) begin
       flow_id = data[15] & 8'h3F;
       seq = {data[16] & 8'h7F, data[17], data[18], data[19]};
@@ -112,14 +113,15 @@
     end
     if (loss_permille > 0 && $urandom_range(0, 999) < loss_permille) copies = 0;
     if (dup_permille > 0 && $urandom_range(0, 999) < dup_permille) copies++;
+    load_impair(p, data, copies, extra, to_port);
     if (copies == 0) loop_dropped[p]++;
     if (copies > 1) loop_duplicated[p]++;
     f.data = data;
     for (int c = 0; c < copies; c++) begin
-      int at = loop_q[p].size();
+      int at = loop_q[to_port].size();
       f.due = longint'(cycle) + loop_delay + extra + 40 * c;
-      while (at > 0 && loop_q[p][at-1].due > f.due) at--;
-      loop_q[p].insert(at, f);
+      while (at > 0 && loop_q[to_port][at-1].due > f.due) at--;
+      loop_q[to_port].insert(at, f);
     end
   endfunction
 

@@ -144,6 +144,7 @@
     longint p;
     bit contains_start = 0;
     byte unsigned expected[$];
+    bf_bytes_t source;
     if (e_bit) mdl_e_set[l]++;
     if (ext[15:6] != 0) fail($sformatf("link %0d flow %0d extended header 0x%08x", l, f, ext));
     if (payload.size() != nbytes) begin
@@ -183,10 +184,12 @@
         fail($sformatf("link %0d flow %0d basic frame %0d of the packet not sent yet", l, f, k));
         return;
       end
+      source = src_bf[l][q];
       for (int i = 0; i < nc; i++) begin
         int src_bit = cfg[l].axc_first[f] + i;
         int dst_bit = k * nc + i;
-        expected[dst_bit/8][7-dst_bit%8] = src_bf[l][q][8*(cfg[l].cwb+src_bit/8)+7-src_bit%8];
+        expected[dst_bit/8][7-dst_bit%8] = cfg[l].stuffed(f, int'(q % 256), i) ? 1'b0 :
+                                           source[8*(cfg[l].cwb+src_bit/8)+7-src_bit%8];
       end
     end
     if (s_bit != contains_start) fail($sformatf("link %0d flow %0d S=%0d at HFN %0d X %0d", l, f, s_bit, hfn, x));

@@ -1,8 +1,929 @@
   // FULL-LOAD, RANDOM-CONFIGURATION AND TARGET TESTS
 
+  localparam int HF_BF = 256;
+
+  function automatic int imin(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic int imax(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // INGRESS END TIMES
+  // Cycle in which the DUT takes the last byte of each basic frame, by HFN*256+X
+  longint ld_in_end[4][int];
+
+  always @(posedge clk) begin
+    for (int l = 0; l < 4 && rst_n; l++) begin
+      if (fi_valid[l]) begin
+        int offset = fi_offset[9*l+:9];
+        if (offset + cfg[l].beat_bytes >= 16 * cfg[l].cwb) begin
+          ld_in_end[l][int'(fi_hfn[8*l+:8]) * 256 + int'(fi_bf[8*l+:8])] = longint'(cycle);
+        end
+      end
+    end
+  end
+
+  // TRANSMIT MONITOR: latency and payload rate
+  bit     ld_lat_on;                  // compare every AxC packet against its latency target
+  longint ld_tx_start[2];
+  int     ld_tx_count[2];
+  bit [7:0] ld_tx_head[2][24];
+  longint ld_lat_worst[2];
+  longint ld_lat_excess[2];           // worst latency above the packet's own target
+  int     ld_lat_pkts[2];
+  int     ld_lat_missed[2];
+  longint ld_tx_payload[4];           // AxC payload bytes of the measured span
+  longint ld_tx_axc[4];
+  longint ld_rate_from = -1;
+  longint ld_rate_to = -1;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < 2 && rst_n; p++) begin
+      if (tx_tvalid[p] && tx_tready[p]) begin
+        if (ld_tx_count[p] == 0) ld_tx_start[p] = longint'(cycle);
+        for (int j = 0; j < 8; j++) begin
+          if (tx_tkeep[8*p+j]) begin
+            if (ld_tx_count[p] < 24) ld_tx_head[p][ld_tx_count[p]] = tx_tdata[64*p+8*j+:8];
+            ld_tx_count[p]++;
+          end
+        end
+        if (tx_tlast[p]) begin
+          if (!tx_tuser[p]) ld_tx_frame(p, ld_tx_count[p]);
+          ld_tx_count[p] = 0;
+        end
+      end
+    end
+  end
+
+  function automatic void ld_tx_frame(int p, int length);
+    byte unsigned head[$];
+    int l;
+    int f;
+    int hfn;
+    int x;
+    int key;
+    int nbf;
+    longint latency;
+    longint target;
+    if (length < 24) return;
+    for (int i = 0; i < 24; i++) head.push_back(ld_tx_head[p][i]);
+    l = roe_link(head);
+    if (l < 0 || head[14][5:0] != cfg[l].axc_pt) return;
+    f = local_flow(l, head[15] & 8'h3F);
+    if (f < 0 || f >= 32) return;
+    nbf = cfg[l].nbf;
+    if (ld_rate_from >= 0 && longint'(cycle) >= ld_rate_from && (ld_rate_to < 0 || longint'(cycle) < ld_rate_to)) begin
+      ld_tx_payload[l] += (nbf * cfg[l].axc_nc[f] + 7) / 8;
+      ld_tx_axc[l]++;
+    end
+    if (!ld_lat_on) return;
+    hfn = head[20];
+    x = head[21];
+    key = (hfn * 256 + x + nbf - 1) % 38400;
+    if (!ld_in_end[l].exists(key)) begin
+      fail($sformatf("link %0d flow %0d packet at HFN %0d X %0d has no ingress time", l, f, hfn, x));
+      return;
+    end
+    latency = ld_tx_start[p] - ld_in_end[l][key];
+    target = longint'(nbf) * bf_period_milli / 1000 + 200;
+    ld_lat_pkts[p]++;
+    if (latency > ld_lat_worst[p]) ld_lat_worst[p] = latency;
+    if (ld_lat_pkts[p] == 1 || latency - target > ld_lat_excess[p]) ld_lat_excess[p] = latency - target;
+    if (latency > target) begin
+      ld_lat_missed[p]++;
+      if (ld_lat_missed[p] <= 5) begin
+        fail($sformatf("port %0d link %0d flow %0d packet at HFN %0d X %0d: latency %0d cycles, target %0d", p, l, f,
+                       hfn, x, latency, target));
+      end
+    end
+  endfunction
+
+  // RECEIVE MONITOR: packets per flow and cycles where both ports carry one link
+  int     ld_rx_count[2];
+  bit [7:0] ld_rx_head[2][24];
+  int     ld_rx_link[2] = '{-1, -1};
+  int     ld_rx_pkts[4][36];
+  int     ld_rx_frames[2];
+  longint ld_both_cycles[4];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < 2 && rst_n; p++) begin
+      if (rx_tvalid[p] && rx_tready[p]) begin
+        for (int j = 0; j < 8; j++) begin
+          if (rx_tkeep[8*p+j]) begin
+            if (ld_rx_count[p] < 24) ld_rx_head[p][ld_rx_count[p]] = rx_tdata[64*p+8*j+:8];
+            ld_rx_count[p]++;
+          end
+        end
+        if (ld_rx_link[p] < 0 && ld_rx_count[p] >= 16) ld_rx_link[p] = ld_rx_link_of(p);
+      end
+    end
+    if (rst_n && rx_tvalid == 2'b11 && ld_rx_link[0] >= 0 && ld_rx_link[0] == ld_rx_link[1]) ld_both_cycles[ld_rx_link[0]]++;
+    for (int p = 0; p < 2 && rst_n; p++) begin
+      if (rx_tvalid[p] && rx_tready[p] && rx_tlast[p]) begin
+        ld_rx_frames[p]++;
+        if (ld_rx_link[p] >= 0 && ld_rx_count[p] >= 24) begin
+          int f = local_flow(ld_rx_link[p], ld_rx_head[p][15] & 8'h3F);
+          if (f >= 0) ld_rx_pkts[ld_rx_link[p]][f]++;
+        end
+        ld_rx_count[p] = 0;
+        ld_rx_link[p] = -1;
+      end
+    end
+  end
+
+  function automatic int ld_rx_link_of(int p);
+    byte unsigned head[$];
+    for (int i = 0; i < 24; i++) head.push_back(ld_rx_head[p][i]);
+    return roe_link(head);
+  endfunction
+
+  // NETWORK IMPAIRMENTS
+  // Loss and duplication of AxC, VSD and Ctrl_AxC packets, kept per position so
+  // that the egress check expects zeros and the LOST and DUP counters are known
+  bit     ld_impair_on;
+  bit     ld_any_lost;
+  int     ld_loss_permille;
+  int     ld_dup_permille;
+  bit     ld_cross;                   // odd flow_ids of a link arrive on the other port
+  bit     ld_hold_on;                 // burst: hold every RoE frame until the release cycle
+  longint ld_hold_from;
+  longint ld_hold_until;
+  longint ld_release_at[2];
+  bit     ld_jitter_roe_only;         // fast and slow C&M keep the fixed loop delay
+  bit     ld_lost_pos[4][36][longint];
+  int     ld_lost_units[4][36];
+  int     ld_dup_count[4][36];
+  int     ld_held[2];
+
+  function automatic bit load_lost(int l, int f, longint e);
+    if (!ld_any_lost) return 0;
+    if (f >= 32) return ld_lost_pos[l][f].exists(e / 256);
+    return ld_lost_pos[l][f].exists(e);
+  endfunction
+
+  function automatic void load_impair(int p, byte unsigned data[$], inout int copies, inout int extra, inout int to_port);
+    int l = roe_link(data);
+    int f = -1;
+    if (l >= 0) f = local_flow(l, data[15] & 8'h3F);
+    if (ld_jitter_roe_only && (l < 0 || f >= 34)) extra = 0;
+    if (l < 0 || f < 0) return;
+    if (ld_cross && data[15][0]) to_port = 1 - p;
+    if (ld_hold_on && longint'(cycle) >= ld_hold_from && longint'(cycle) < ld_hold_until) begin
+      // Release the held frames back to back at 25 Gb/s, 5.43 bytes per cycle with the 20-byte gap
+      int q = to_port;
+      if (ld_release_at[q] < ld_hold_until) ld_release_at[q] = ld_hold_until;
+      extra = int'(ld_release_at[q] - longint'(cycle) - loop_delay);
+      ld_release_at[q] += (data.size() + 20) * 100 / 543 + 1;
+      ld_held[q]++;
+    end
+    if (!ld_impair_on || f >= 34) return;
+    if (ld_loss_permille > 0 && $urandom_range(0, 999) < ld_loss_permille) begin
+      ld_note_lost(l, f, data);
+      copies = 0;
+    end else if (ld_dup_permille > 0 && $urandom_range(0, 999) < ld_dup_permille) begin
+      ld_dup_count[l][f]++;
+      copies = 2;
+    end
+  endfunction
+
+  function automatic void ld_note_lost(int l, int f, byte unsigned d[$]);
+    bit t_bit = d[16][7];
+    longint ts = {d[16] & 8'h7F, d[17], d[18], d[19]};
+    int hfn = d[20];
+    int x = d[21];
+    ld_any_lost = 1;
+    if (f < 32) begin
+      longint p = t_bit ? ts : source_pos(l, hfn, x);
+      for (int k = 0; k < cfg[l].nbf; k++) ld_lost_pos[l][f][(p + k) % POS_MOD] = 1;
+      ld_lost_units[l][f] += cfg[l].nbf;
+    end else begin
+      longint hf = (t_bit ? ts : source_pos(l, hfn, 0)) / 256;
+      for (int k = 0; k < cfg[l].khf[f]; k++) ld_lost_pos[l][f][(hf + k) % HF_MOD] = 1;
+      ld_lost_units[l][f] += cfg[l].khf[f];
+    end
+  endfunction
+
+  // RANDOM LINK CONFIGURATION
+  int ld_jitter = 0;                  // largest extra network delay, cycles
+  int ld_scm_frames[4];
+
+  // Latency allowance of a packet before the playout reader needs it: the
+  // latency target, the loop delay, a long control frame and the writer
+  function automatic int ld_transit_bf(int jitter);
+    return (1200 + jitter) * 1000 / bf_period_milli + 1;
+  endfunction
+
+  function automatic void rand_map(int l);
+    link_cfg c = cfg[l];
+    c.default_map();
+    for (int x = 1; x < 256; x++) begin
+      int r;
+      if (x % 64 == 0) continue;
+      r = $urandom_range(0, 99);
+      c.map_cls[x] = (r < 12) ? CLS_SCM : (r < 22) ? CLS_VSD : (r < 32) ? CLS_CTRL : (r < 38) ? CLS_FCM : CLS_NONE;
+      c.map_y0[x] = $urandom_range(0, c.cwb - 1);
+      c.map_y1[x] = $urandom_range(c.map_y0[x], c.cwb - 1);
+    end
+  endfunction
+
+  // One control flow: hyperframes per packet or segment size so that every packet holds 64 to 1500 bytes
+  function automatic void rand_ctrl_flow(int l, int f);
+    link_cfg c = cfg[l];
+    int v = c.class_bytes((f == 32) ? CLS_VSD : CLS_CTRL);
+    c.flow_en[f] = v > 0;
+    c.vbytes[f] = v;
+    c.khf[f] = 1;
+    c.seg_bytes[f] = 1500;
+    c.flow_ts[f] = $urandom_range(0, 1);
+    if (v == 0) return;
+    if (v < 64) c.khf[f] = (63 + v) / v;
+    else if (v <= 1500) c.khf[f] = $urandom_range(1, imin(3, 1500 / v));
+    else begin
+      int seg;
+      do begin
+        int nseg = $urandom_range((v + 1499) / 1500, 8);
+        seg = (v + nseg - 1) / nseg;
+      end while (v - (v - 1) / seg * seg < 64 || seg > 1500 || v > 8 * seg);
+      c.seg_bytes[f] = seg;
+    end
+  endfunction
+
+  // Draws one link; returns the AxC bits per basic frame carried
+  function automatic int rand_link(int l, int jitter);
+    link_cfg c = cfg[l];
+    int area;
+    int used = 0;
+    int count;
+    int max_nc = 0;
+    int sum_nc = 0;
+    int cap;
+    int ctrl_bytes;
+    int ring_max;
+    int transit;
+    int hf_cycles = bf_period_milli * HF_BF / 1000;
+    int lag;
+    int delay_bf;
+    c.beat_bytes = $urandom_range(1, 8);
+    c.cwb = $urandom_range(1, imin(20, 149 * c.beat_bytes / 16));
+    c.msb_first = $urandom_range(0, 1);
+    c.port_pri = $urandom_range(0, 1);
+    c.port_bak = 1 - c.port_pri;
+
+    // Containers packed from bit 0 with small gaps
+    area = c.iq_bits();
+    count = $urandom_range(1, imin(32, area / 8));
+    for (int a = 0; a < count; a++) begin
+      int room = area - used - 8 * (count - a - 1);
+      int width;
+      int samples;
+      int nc;
+      int gap;
+      width = $urandom_range(4, imin(24, room / 2));
+      samples = $urandom_range(1, imax(1, imin(3, room / (2 * width))));
+      nc = 2 * width * samples;
+      gap = (room > nc && $urandom_range(0, 3) == 0) ? $urandom_range(0, imin(16, room - nc)) : 0;
+      axc_flow(l, a, nc, used + gap, 0, $urandom_range(0, 1), 0);
+      used += gap + nc;
+      max_nc = imax(max_nc, nc);
+      sum_nc += nc;
+      case ($urandom_range(0, 2))
+        1: begin
+          c.axc_blk[a] = $urandom_range(0, 8);
+          c.axc_trail[a] = $urandom_range(1, imin(2 * width, (1 << c.axc_blk[a]) * nc - 1));
+        end
+        2: if (samples > 1) begin
+          c.axc_m3[a] = 1;
+          c.axc_sbits[a] = 2 * width;
+          for (int w = 0; w < 8; w++) c.axc_mask[a][32*w+:32] = $urandom;
+        end
+        default: ;
+      endcase
+    end
+
+    // Subchannel map and control flows
+    rand_map(l);
+    rand_ctrl_flow(l, 32);
+    rand_ctrl_flow(l, 33);
+    if (c.class_bytes(CLS_SCM) > 0) scm_flow(l, $urandom_range(0, 'h7FFF_FFFF));
+    c.pcm = $urandom_range(64, 1500);
+    c.flow_en[35] = 1;
+    c.flow_id[35] = 35;
+    lag = imax(c.khf[32], c.khf[33]) + 1;
+    c.lag = lag;
+
+    // N_bf from one basic frame up to 1500-byte payloads, then window and delay
+    cap = imin(256, 12000 / max_nc);
+    case ($urandom_range(0, 3))
+      0: c.nbf = 1;
+      1: c.nbf = cap;
+      default: c.nbf = $urandom_range(1, cap);
+    endcase
+    transit = ld_transit_bf(jitter);
+    forever begin
+      ctrl_bytes = 0;
+      for (int f = 32; f < 34; f++) begin
+        // Ring slots: the lag, the packet, the delay in hyperframes and one spare
+        c.ring_hf[f] = lag + c.khf[f] + 2 + (1024 * bf_period_milli / 1000 + hf_cycles - 1) / hf_cycles;
+        if (c.flow_en[f]) ctrl_bytes += (c.ring_hf[f] * c.vbytes[f] + 7) / 8 * 8;
+      end
+      ring_max = imin(1024, (65536 - ctrl_bytes - 8 * count) * 8 / sum_nc);
+      if (ring_max >= c.nbf + transit + 8 || c.nbf == 1) break;
+      c.nbf = imax(1, c.nbf / 2);
+    end
+    if (ring_max < c.nbf + transit + 8) return -1;
+    c.win = $urandom_range(c.nbf + transit + 8, ring_max);
+    delay_bf = $urandom_range(c.nbf + transit + 4, c.win - 3);
+    c.delay = delay_cycles(delay_bf) + $urandom_range(0, bf_period_milli / 1000 - 1);
+    for (int a = 0; a < count; a++) c.axc_phase[a] = $urandom_range(0, c.nbf - 1);
+
+    // Distinct flow_ids on the wire
+    begin
+      int ids[64];
+      foreach (ids[i]) ids[i] = i;
+      for (int i = 63; i > 0; i--) begin
+        int j = $urandom_range(0, i);
+        int t = ids[i];
+        ids[i] = ids[j];
+        ids[j] = t;
+      end
+      for (int f = 0; f < 36; f++) c.flow_id[f] = ids[f];
+    end
+    return sum_nc;
+  endfunction
+
+  function automatic void print_link(int l);
+    link_cfg c = cfg[l];
+    int count = 0;
+    for (int a = 0; a < 32; a++) count += c.axc_en[a];
+    $display("link %0d: B %0d T %0d, %0d containers, N_bf %0d, D %0d, delay %0d cycles, lag %0d, ports %0d/%0d",
+             l, 8 * c.beat_bytes, 8 * c.cwb, count, c.nbf, c.win, c.delay, c.lag, c.port_pri, c.port_bak);
+    for (int a = 0; a < 32; a++) begin
+      if (!c.axc_en[a]) continue;
+      $display("  container %0d: first %0d N_c %0d phase %0d T %0d method %s", a, c.axc_first[a], c.axc_nc[a],
+               c.axc_phase[a], c.flow_ts[a],
+               c.axc_m3[a] ? $sformatf("3 (%0d bits)", c.axc_sbits[a]) :
+               (c.axc_trail[a] > 0) ? $sformatf("1 (%0d of 2^%0d)", c.axc_trail[a], c.axc_blk[a]) : "none");
+    end
+    for (int f = 32; f < 34; f++) begin
+      if (c.flow_en[f]) $display("  flow %0d: V %0d K_hf %0d SEG %0d ring %0d T %0d", f, c.vbytes[f], c.khf[f],
+                                 c.seg_bytes[f], c.ring_hf[f], c.flow_ts[f]);
+    end
+    $display("  slow C&M %0d bytes per hyperframe, P_cm %0d, MSB first %0d", c.class_bytes(CLS_SCM), c.pcm, c.msb_first);
+  endfunction
+
+  // Directed slow C&M frames that fit the line in the given number of hyperframes
+  task automatic ld_queue_scm(int l, int hyperframes);
+    int budget = cfg[l].class_bytes(CLS_SCM) * hyperframes / 2;
+    if (!cfg[l].flow_en[34]) return;
+    scm_random[l] = 0;
+    while (budget > 24) begin
+      int nbits = $urandom_range(3 * 8, imin(150, budget - 8) * 8);
+      scm_send(l, nbits);
+      ld_scm_frames[l]++;
+      budget -= nbits / 8 + 8;
+    end
+  endtask
+
+  // CHECKS AFTER A LOAD RUN
+  task automatic check_load_flow(int l, int f, int lost, int dup);
+    int    codes[9] = '{FEV_TX_PKTS, FEV_TX_DROP, FEV_RX_PKTS, FEV_LATE, FEV_EARLY, FEV_DUP, FEV_ALIGN, FEV_LOST, FEV_SEQ_GAP};
+    string names[9] = '{"TX_PKTS", "TX_DROP", "RX_PKTS", "LATE", "EARLY", "DUP", "ALIGN", "LOST", "SEQ_GAP"};
+    int    expected[9] = '{mdl_pkts[l][f], 0, ld_rx_pkts[l][f], 0, 0, dup, 0, lost, exp_gap[l][f]};
+    for (int i = 0; i < 9; i++) begin
+      bit [31:0] value;
+      if (expected[i] < 0) continue;
+      flow_counter(l, f, codes[i], value);
+      if (value != expected[i]) fail($sformatf("link %0d flow %0d %s counter %0d, expected %0d", l, f, names[i], value, expected[i]));
+    end
+    expect_flow_counter(l, f, FEV_OOO, exp_ooo[l][f], "OOO");
+  endtask
+
+  task automatic check_load_link(int l, int min_compared, int fcm_frames);
+    int zero[14] = '{LEV_TRK_RESYNC, 1, 2, LEV_HDI_CRC, 5, 6, LEV_FCI_ERROR, LEV_FCI_POLICE, LEV_PKT_NOPAGE, 11,
+                     LEV_PKT_SHED, LEV_FCO_CRC, LEV_FCO_POLICE, 16};
+    int matched = check_scm(l);
+    check_link(l, min_compared);
+    $display("link %0d: egress delay %0d cycles against %0d programmed, variation %0d cycles", l, delay_min[l],
+             cfg[l].delay, delay_max[l] - delay_min[l]);
+    for (int f = 0; f < 32; f++) begin
+      if (cfg[l].flow_en[f]) check_load_flow(l, f, cfg[l].axc_phase[f] + ld_lost_units[l][f], ld_dup_count[l][f]);
+    end
+    for (int f = 32; f < 34; f++) begin
+      if (cfg[l].flow_en[f]) check_load_flow(l, f, cfg[l].lag + ld_lost_units[l][f], ld_dup_count[l][f]);
+    end
+    if (cfg[l].flow_en[34]) check_load_flow(l, 34, -1, -1);
+    foreach (zero[i]) expect_link_counter(l, zero[i], 0, $sformatf("event %0d", zero[i]));
+    expect_link_counter(l, LEV_HDI_FRAMES, scm_sent[l].size(), "HDI_FRAMES");
+    expect_link_counter(l, LEV_HDO_FRAMES, scm_sent[l].size(), "HDO_FRAMES");
+    expect_link_counter(l, LEV_HDO_REASM, 0, "HDO_REASM");
+    expect_link_counter(l, LEV_HDO_DUP, 0, "HDO_DUP");
+    expect_link_counter(l, LEV_FCI_FRAMES, fcm_frames, "FCI_FRAMES");
+    expect_link_counter(l, LEV_FCO_FRAMES, fcm_frames, "FCO_FRAMES");
+    expect_link_counter(l, 23, 0, "CMT_REFUSED");
+    $display("link %0d: %0d of %0d HDLC frames at the far framer, %0d fast C&M frames", l, matched, scm_sent[l].size(),
+             fco_frames[l]);
+    if (matched != scm_sent[l].size()) fail($sformatf("link %0d: %0d HDLC frames of %0d reached the far framer", l,
+                                                      matched, scm_sent[l].size()));
+    if (fco_frames[l] != fcm_frames) fail($sformatf("link %0d: %0d fast C&M frames of %0d reached the far framer", l,
+                                                    fco_frames[l], fcm_frames));
+  endtask
+
+  task automatic check_load_ports();
+    for (int p = 0; p < 2; p++) begin
+      int    codes[8] = '{PEV_RX_FRAMES, PEV_RX_CRC, 3, PEV_RX_UNKNOWN, 5, PEV_RX_BAD_HDR, PEV_TX_FRAMES, PEV_TX_ABORT};
+      string names[8] = '{"RX_FRAMES", "RX_CRC", "RX_MAC_ERR", "RX_UNKNOWN", "RX_OVERFLOW", "RX_BAD_HDR", "TX_FRAMES",
+                          "TX_ABORT"};
+      int    expected[8] = '{ld_rx_frames[p], 0, 0, 0, 0, 0, tx_frames[p], 0};
+      for (int i = 0; i < 8; i++) begin
+        bit [31:0] value;
+        port_counter(p, codes[i], value);
+        if (value != expected[i]) fail($sformatf("port %0d %s counter %0d, expected %0d", p, names[i], value, expected[i]));
+      end
+    end
+  endtask
+
+  task automatic expect_egress_running(bit [3:0] links);
+    bit [31:0] value;
+    rd(R_GSTATUS, value);
+    if (value[3:0] != links) fail($sformatf("GSTATUS egress running 0x%01x, expected 0x%01x", value[3:0], links));
+  endtask
+
+  // COMMIT REFUSALS
+  // Reason of the first failing rule, in the order of the commit table
+  function automatic int expected_reason(link_cfg c, int h_hfn, bit ingress_active, int ing_hf, bit egress_running,
+                                         int egr_hf, int h);
+    bit on = c.ing_en || c.egr_en;
+    int area = 120 * c.cwb;
+    longint lo[$];
+    longint hi[$];
+    if (on && (c.cwb == 0 || c.cwb > 20)) return 9;
+    if (on && 16 * c.cwb > 149 * c.beat_bytes) return 3;
+    if (c.egr_en && c.nbf > c.win - 2) return 8;
+    if (on) begin
+      if (c.flow_en[34] && (c.pcm < 64 || c.pcm > 1500)) return 6;
+      for (int a = 0; a < 32; a++) if (c.axc_en[a] && c.nbf * c.axc_nc[a] > 12000) return 6;
+    end
+    if (on && c.flow_ts[34]) return 7;
+    if (on) begin
+      for (int a = 0; a < 32; a++) begin
+        if (!c.axc_en[a]) continue;
+        if (c.axc_nc[a] == 0 || c.axc_first[a] + c.axc_nc[a] > area) return 4;
+        for (int b = 0; b < a; b++) begin
+          if (c.axc_en[b] && c.axc_first[a] < c.axc_first[b] + c.axc_nc[b] && c.axc_first[b] < c.axc_first[a] + c.axc_nc[a]) return 4;
+        end
+      end
+    end
+    if (c.egr_en) begin
+      for (int f = 0; f < 34; f++) begin
+        longint bits = 0;
+        if (f < 32 && c.axc_en[f]) bits = longint'(c.win) * c.axc_nc[f];
+        if (f >= 32 && c.flow_en[f] && c.vbytes[f] > 0 && c.ring_hf[f] > 0) bits = 8 * longint'(c.ring_hf[f]) * c.vbytes[f];
+        if (bits == 0) continue;
+        lo.push_back(8 * longint'(c.ring_base[f]));
+        hi.push_back(8 * longint'(c.ring_base[f]) + bits);
+        if (hi[$] > 65536 * 8) return 5;
+      end
+      foreach (lo[i]) for (int j = 0; j < i; j++) if (lo[i] < hi[j] && lo[j] < hi[i]) return 5;
+    end
+    if (h_hfn > 149) return 2;
+    if (ingress_active && !((h - ing_hf + HF_MOD) % HF_MOD inside {[1:307199]})) return 2;
+    if (egress_running && !((h - egr_hf + HF_MOD) % HF_MOD inside {[1:307199]})) return 2;
+    return 0;
+  endfunction
+
+  // Breaks one rule of a valid configuration
+  function automatic void break_rule(int l, int rule);
+    link_cfg c = cfg[l];
+    int a = 0;
+    int b = 0;
+    for (int i = 0; i < 32; i++) if (c.axc_en[i]) a = i;
+    for (int i = 0; i < 32; i++) if (c.axc_en[i] && i != a) b = i;
+    case (rule)
+      0: c.cwb = $urandom_range(0, 1) ? 0 : $urandom_range(21, 31);
+      1: begin
+        c.beat_bytes = $urandom_range(1, 2);
+        c.cwb = $urandom_range(149 * c.beat_bytes / 16 + 1, 20);
+      end
+      2: c.win = $urandom_range(1, c.nbf + 1);
+      3: begin
+        c.flow_en[34] = 1;
+        c.pcm = $urandom_range(0, 1) ? $urandom_range(0, 63) : $urandom_range(1501, 2047);
+      end
+      4: begin
+        c.nbf = 256;
+        c.axc_nc[a] = imax(c.axc_nc[a], 47);
+      end
+      5: begin
+        c.flow_en[34] = 1;
+        c.flow_ts[34] = 1;
+      end
+      6: c.axc_nc[a] = 0;
+      7: c.axc_first[a] = 120 * c.cwb - c.axc_nc[a] + $urandom_range(1, 8);
+      8: if (b != a) c.axc_first[b] = c.axc_first[a] + $urandom_range(0, c.axc_nc[a] - 1);
+      9: c.ring_base[a] = 65536 - 8;
+      10: if (b != a) c.ring_base[b] = c.ring_base[a];
+      default: ;
+    endcase
+  endfunction
+
+  // Scalar words, containers and flows; validation does not read the map
+  task automatic ld_program_light(int l);
+    link_cfg c = cfg[l];
+    bit [1023:0] v = '0;
+    int addr[$];
+    bit [31:0] data[$];
+    v[0] = c.ing_en;
+    v[1] = c.egr_en;
+    v[4] = 1'(c.port_pri);
+    v[5] = 1'(c.port_bak);
+    v[32+:3] = 3'(c.beat_bytes - 1);
+    v[40+:5] = 5'(c.cwb);
+    v[64+:8] = 8'(c.nbf - 1);
+    v[80+:10] = 10'(c.win - 1);
+    v[96+:8] = 8'(c.lag);
+    v[128+:11] = 11'(c.pcm);
+    v[144+:16] = 16'(c.scm_max);
+    v[160+:16] = 16'(c.etype);
+    v[176+:6] = 6'(c.axc_pt);
+    for (int w = 0; w < 26; w++) queue_write(addr, data, lbase(l) + 4 * w, v[32*w+:32]);
+    for (int a = 0; a < 32; a++) begin
+      queue_write(addr, data, lbase(l) + L_AXC + 16 * a, 32'(c.axc_en[a] | (c.axc_m3[a] << 1) | (c.axc_first[a] << 16)));
+      queue_write(addr, data, lbase(l) + L_AXC + 16 * a + 4, 32'(c.axc_nc[a] | (c.axc_phase[a] << 16)));
+    end
+    for (int f = 0; f < 36; f++) begin
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f, 32'(c.flow_en[f] | (c.flow_ts[f] << 1) | (c.flow_id[f] << 2)));
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 16, 32'(c.ring_base[f]));
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 20, 32'(c.khf[f] | (c.seg_bytes[f] << 16)));
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 24, 32'(c.vbytes[f] | (c.ring_hf[f] << 16)));
+    end
+    foreach (addr[i]) wr(addr[i], data[i]);
+  endtask
+
+  task automatic ld_commit(int l, int bfn, int hfn, output bit [31:0] status);
+    wr(lbase(l) + L_COMMIT, 32'h8000_0000 | (hfn << 16) | bfn);
+    rd(lbase(l) + L_STATUS, status);
+  endtask
+
+  task automatic test_load_refuse();
+    int seed = 1;
+    int refused[4];
+    int reasons[10];
+    bit [31:0] status;
+    bit [31:0] value;
+    bit [31:0] ing_hf;
+    bit ingress_active[4];
+    int trials = 24;
+    void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("TRIALS=%d", trials));
+    void'($urandom(seed));
+    global_setup();
+    for (int trial = 0; trial < trials + 4; trial++) begin
+      int l = trial % 4;
+      int rules = $urandom_range(0, 2);
+      int hfn = $urandom_range(0, 149);
+      int bfn = $urandom_range(0, 4095);
+      int expect_code;
+      bit [31:0] egr_hf;
+      cfg[l] = new(l);
+      while (rand_link(l, 0) < 0) cfg[l] = new(l);
+      cfg[l].alloc_rings();
+      // A valid commit with ingress on stays busy, so it comes once per link at the end
+      if (trial < trials) begin
+        for (int r = 0; r < rules; r++) break_rule(l, $urandom_range(0, 10));
+        if ($urandom_range(0, 7) == 0) cfg[l].egr_en = 0;
+        if ($urandom_range(0, 7) == 0) hfn = $urandom_range(150, 255);
+        cfg[l].ing_en = 0;
+      end
+      ld_program_light(l);
+      rd(lbase(l) + 'h94, ing_hf);
+      rd(lbase(l) + 'h98, egr_hf);
+      rd(lbase(l) + L_STATUS, status);
+      if (status[8]) fail($sformatf("trial %0d link %0d: STATUS.EGR_RUN set with no framer running", trial, l));
+      expect_code = expected_reason(cfg[l], hfn, ingress_active[l], ing_hf[19:0], 0, egr_hf[19:0], bfn * 150 + hfn);
+      ld_commit(l, bfn, hfn, status);
+      reasons[expect_code]++;
+      if (expect_code == 0) begin
+        if (status[2]) fail($sformatf("trial %0d link %0d: commit refused with reason %0d, expected accepted", trial, l,
+                                      status[7:4]));
+        for (int i = 0; i < 200 && status[0]; i++) rd(lbase(l) + L_STATUS, status);
+        if (status[0]) fail($sformatf("trial %0d link %0d: accepted commit still busy", trial, l));
+        ingress_active[l] = cfg[l].ing_en;
+      end else begin
+        refused[l]++;
+        if (!status[2] || status[7:4] != expect_code) begin
+          fail($sformatf("trial %0d link %0d: STATUS 0x%03x, expected refusal with reason %0d", trial, l, status,
+                         expect_code));
+        end
+      end
+    end
+
+    // Busy: a commit waiting for a label the stopped ingress never reaches, then another one
+    for (int l = 0; l < 4; l++) begin
+      if (!ingress_active[l]) continue;
+      rd(lbase(l) + 'h94, ing_hf);
+      begin
+        int h = (ing_hf[19:0] + 5) % HF_MOD;
+        ld_commit(l, h / 150, h % 150, status);
+        if (status[2] || !status[0]) fail($sformatf("link %0d: commit ahead of ING_HF %0d gave STATUS 0x%03x", l,
+                                                    ing_hf[19:0], status));
+        ld_commit(l, h / 150, h % 150, status);
+      end
+      refused[l]++;
+      reasons[1]++;
+      if (!status[2] || status[7:4] != 1) fail($sformatf("link %0d: second commit gave STATUS 0x%03x, expected BUSY", l, status));
+      begin
+        bit err;
+        apb_write(lbase(l) + L_MAP + 4, 32'h5, err);
+        if (!err) fail($sformatf("link %0d: table write accepted while a commit is busy", l));
+      end
+    end
+    rd(R_GSTATUS, value);
+    if (value[3:0] != 0) fail($sformatf("GSTATUS 0x%02x shows an egress timeline with no framer running", value));
+    for (int r = 0; r < 10; r++) if (reasons[r] > 0) $display("reason %0d: %0d commits", r, reasons[r]);
+    for (int l = 0; l < 4; l++) expect_link_counter(l, 23, refused[l], "CMT_REFUSED");
+    rd('h010, value);
+    for (int l = 0; l < 4; l++) if (refused[l] > 0 && !value[4+l]) fail($sformatf("IRQ_STATUS 0x%05x without COMMIT_REF of link %0d", value, l));
+  endtask
+
+  // FULL LOAD: FOUR LINKS AT 10 GB/S, TWO PER PORT
+  // Every byte of the IQ area in 32 containers of 75 bits, slow C&M, VSD,
+  // Ctrl_AxC and fast C&M positions in the map
+  function automatic void full_link(int l, int nbf, int vsd_words, int win, int delay_bf);
+    link_cfg c = cfg[l];
+    c.cwb = 20;
+    c.beat_bytes = 8;
+    c.port_pri = l / 2;
+    c.port_bak = 1 - l / 2;
+    c.nbf = nbf;
+    c.win = win;
+    c.delay = delay_cycles(delay_bf);
+    c.default_map();
+    for (int xs = 0; xs < 4; xs++) begin
+      for (int ns = 1; ns < 64; ns++) begin
+        int x = 64 * xs + ns;
+        if (ns < 8) c.map_cls[x] = CLS_SCM;
+        else if (ns < 12) c.map_cls[x] = CLS_FCM;
+        else if (ns < 12 + vsd_words) c.map_cls[x] = CLS_VSD;
+        else if (ns < 20 + vsd_words) c.map_cls[x] = CLS_CTRL;
+        c.map_y0[x] = 0;
+        c.map_y1[x] = c.cwb - 1;
+      end
+    end
+    for (int a = 0; a < 32; a++) axc_flow(l, a, 75, 75 * a, (a * nbf / 32 + 7 * l) % nbf, a % 2, a);
+    for (int f = 32; f < 34; f++) begin
+      int v = c.class_bytes((f == 32) ? CLS_VSD : CLS_CTRL);
+      c.flow_en[f] = 1;
+      c.flow_id[f] = f;
+      c.flow_ts[f] = f - 32;
+      c.vbytes[f] = v;
+      c.khf[f] = 1;
+      c.seg_bytes[f] = (v > 1500) ? 1500 : v;
+      c.ring_hf[f] = 4;
+    end
+    c.lag = 2;
+    c.pcm = 64;
+    scm_flow(l, 1000 * l);
+    c.flow_en[35] = 1;
+    c.flow_id[35] = 35;
+  endfunction
+
+  // Test settings filled by the setup functions below
+  int     ld_links;
+  int     ld_bfn[4];
+  int     ld_hfn[4];
+  int     ld_fcm_frames[4];
+  int     ld_fcm_bytes;               // zero draws sizes from 60 to 1514
+  int     ld_min_compared;
+  int     ld_phase_hf[4];             // hyperframes: before C&M, with C&M, after, tail
+  bit     ld_impair;
+  bit     ld_hold;
+  bit     ld_figures;
+
+  function automatic void setup_full(string variant);
+    bit long_frames = variant == "long";
+    bit jitter = variant == "jitter";
+    int nbf = 28;
+    int delay_bf;
+    int win;
+    if ($value$plusargs("NBF=%d", nbf)) $display("N_bf %0d from the command line", nbf);
+    if (jitter) begin
+      // 40 us of variation needs the window and delay near the ring limit
+      ld_jitter = 23000;
+      delay_bf = nbf + ld_transit_bf(ld_jitter) + 4;
+      win = delay_bf + 6;
+    end else begin
+      delay_bf = nbf + 16;
+      win = delay_bf + 20;
+    end
+    for (int l = 0; l < 4; l++) begin
+      full_link(l, nbf, long_frames ? 30 : 8, win, delay_bf);
+      ld_fcm_frames[l] = 4;
+    end
+    ld_fcm_bytes = long_frames ? 1514 : 0;
+    ld_links = 4;
+    ld_min_compared = 512;
+    ld_phase_hf = '{1, 3, 1, jitter ? 1 : 0};
+    ld_lat_on = !jitter;
+    ld_cross = variant == "cross";
+    ld_impair = jitter;
+    ld_figures = 1;
+  endfunction
+
+  // Random configurations on all four links
+  function automatic void setup_rand();
+    int seed = 1;
+    int longest = 0;
+    void'($value$plusargs("SEED=%d", seed));
+    void'($urandom(seed));
+    $display("seed %0d", seed);
+    for (int l = 0; l < 4; l++) begin
+      while (rand_link(l, 0) < 0) cfg[l] = new(l);
+      longest = imax(longest, cfg[l].delay);
+      ld_bfn[l] = $urandom_range(0, 4095);
+      ld_hfn[l] = $urandom_range(0, 149);
+      ld_fcm_frames[l] = $urandom_range(1, 3);
+    end
+    ld_links = 4;
+    ld_min_compared = 256;
+    ld_phase_hf = '{1, 2 + longest / (bf_period_milli * HF_BF / 1000), 1, 0};
+  endfunction
+
+  // One 10 Gb/s link per port; the network holds its packets for 40 us and
+  // then releases them at port rate
+  function automatic void setup_burst();
+    int nbf = 28;
+    int delay_bf;
+    ld_jitter = 23000;
+    delay_bf = nbf + ld_transit_bf(ld_jitter) + 4;
+    for (int l = 0; l < 2; l++) begin
+      full_link(l, nbf, 8, delay_bf + 6, delay_bf);
+      cfg[l].port_pri = l;
+      cfg[l].port_bak = 1 - l;
+      for (int f = 32; f < 35; f++) cfg[l].flow_en[f] = 0;
+      for (int x = 0; x < 256; x++) if (cfg[l].map_cls[x] >= CLS_SCM) cfg[l].map_cls[x] = CLS_NONE;
+    end
+    ld_links = 2;
+    ld_min_compared = 512;
+    ld_phase_hf = '{2, 2, 0, 0};
+    ld_hold = 1;
+  endfunction
+
+  // VSD of 2000 bytes and Ctrl_AxC of 1600 bytes per hyperframe in seven
+  // segments each, with rings of three hyperframes so that the slots wrap often
+  function automatic void setup_segments();
+    bf_period_milli = 40000;
+    cfg[0].cwb = 20;
+    cfg[0].beat_bytes = 8;
+    cfg[0].default_map();
+    for (int xs = 0; xs < 4; xs++) begin
+      for (int ns = 16; ns < 61; ns++) begin
+        cfg[0].map_cls[64*xs+ns] = (ns < 41) ? CLS_VSD : CLS_CTRL;
+        cfg[0].map_y0[64*xs+ns] = 0;
+        cfg[0].map_y1[64*xs+ns] = 19;
+      end
+    end
+    cfg[0].delay = delay_cycles(48);
+    cfg[0].lag = 2;
+    axc_flow(0, 0, 64, 0, 0, 0, 1);
+    for (int f = 32; f < 34; f++) begin
+      cfg[0].flow_en[f] = 1;
+      cfg[0].flow_id[f] = f;
+      cfg[0].vbytes[f] = cfg[0].class_bytes((f == 32) ? CLS_VSD : CLS_CTRL);
+      cfg[0].seg_bytes[f] = (f == 32) ? 300 : 256;
+      cfg[0].khf[f] = 1;
+      cfg[0].ring_hf[f] = 3;
+    end
+    ld_links = 1;
+    ld_min_compared = 2048;
+    ld_phase_hf = '{9, 0, 0, 0};
+  endfunction
+
+  // Short two-port case at a compressed basic-frame period: odd flow_ids of
+  // every link come back on the other port
+  function automatic void setup_cross();
+    bf_period_milli = 40000;
+    for (int l = 0; l < 4; l++) begin
+      cfg[l].cwb = 4;
+      cfg[l].beat_bytes = 8;
+      cfg[l].default_map();
+      cfg[l].nbf = 16;
+      cfg[l].delay = delay_cycles(40);
+      cfg[l].port_pri = l % 2;
+      cfg[l].port_bak = 1 - l % 2;
+      for (int a = 0; a < 8; a++) axc_flow(l, a, 60, 60 * a, (2 * a + 5 * l) % 16, a % 2, 8 * l + a);
+    end
+    ld_links = 4;
+    ld_min_compared = 512;
+    ld_phase_hf = '{1, 3, 1, 0};
+    ld_cross = 1;
+    ld_figures = 1;
+  endfunction
+
+  function automatic void print_figures(longint span);
+    for (int l = 0; l < ld_links; l++) begin
+      real gbps = real'(ld_tx_payload[l]) * 8.0 / (real'(span) * CLK_PS / 1000.0);
+      longint due = longint'(span) * 1000 / bf_period_milli / cfg[l].nbf * 32 - 64;
+      $display("link %0d: %0d AxC packets, %0d payload bytes in %0d cycles, %0.3f Gb/s of AxC payload", l,
+               ld_tx_axc[l], ld_tx_payload[l], span, gbps);
+      if (ld_tx_axc[l] < due) fail($sformatf("link %0d: %0d AxC packets in the span, below the line rate", l, ld_tx_axc[l]));
+    end
+    if (ld_lat_on) begin
+      for (int p = 0; p < 2; p++) begin
+        $display("port %0d: %0d AxC packets, worst latency %0d cycles from the last ingress beat, worst margin %0d cycles, %0d missed",
+                 p, ld_lat_pkts[p], ld_lat_worst[p], -ld_lat_excess[p], ld_lat_missed[p]);
+        if (ld_lat_pkts[p] == 0) fail($sformatf("port %0d: no AxC packet measured", p));
+      end
+    end
+    if (ld_cross) begin
+      for (int l = 0; l < ld_links; l++) begin
+        $display("link %0d: %0d cycles with both ports delivering its packets", l, ld_both_cycles[l]);
+        if (ld_both_cycles[l] == 0) fail($sformatf("link %0d never arrived on both ports at once", l));
+      end
+    end
+    for (int l = 0; l < ld_links; l++) begin
+      int lost = 0;
+      int dup = 0;
+      for (int f = 0; f < 34; f++) begin
+        lost += ld_lost_units[l][f];
+        dup += ld_dup_count[l][f];
+      end
+      if (ld_impair) $display("link %0d: %0d basic frames or hyperframes lost, %0d packets duplicated", l, lost, dup);
+    end
+    for (int p = 0; p < 2; p++) if (ld_hold) $display("port %0d: %0d frames held for 40 us and released at 25 Gb/s", p, ld_held[p]);
+  endfunction
+
+  // Every traffic test runs through this one sequence
+  task automatic load_test(string kind);
+    longint span;
+    bit [3:0] running = 0;
+    case (kind)
+      "rand": setup_rand();
+      "burst": setup_burst();
+      "segments": setup_segments();
+      "cross_short": setup_cross();
+      default: setup_full(kind);
+    endcase
+    for (int l = 0; l < ld_links; l++) print_link(l);
+    ld_jitter_roe_only = 1;
+    loop_jitter = ld_hold ? 0 : ld_jitter;
+    global_setup();
+    for (int l = 0; l < ld_links; l++) configure_link(l, ld_bfn[l], ld_hfn[l]);
+    expect_egress_running(4'h0);
+    for (int l = 0; l < ld_links; l++) start_framer(l, ld_bfn[l], ld_hfn[l]);
+
+    // Live after one hyperframe, then slow and fast C&M and the network impairments
+    run_hyperframes(0, ld_phase_hf[0]);
+    ld_rate_from = longint'(cycle) + 4000;
+    for (int l = 0; l < ld_links; l++) begin
+      scm_enable[l] = 1;
+      if (kind == "rand") ld_queue_scm(l, 2);
+      for (int i = 0; i < ld_fcm_frames[l]; i++) begin
+        fcm_send(l, 48'h02_BB_00_00_00_01, cfg[l].fsa, (ld_fcm_bytes > 0) ? ld_fcm_bytes : $urandom_range(60, 1514));
+      end
+    end
+    if (ld_impair) begin
+      ld_loss_permille = 8;
+      ld_dup_permille = 8;
+      ld_impair_on = 1;
+    end
+    if (ld_hold) begin
+      ld_hold_from = longint'(cycle);
+      ld_hold_until = ld_hold_from + ld_jitter;
+      ld_hold_on = 1;
+    end
+    run_hyperframes(0, ld_phase_hf[1]);
+    ld_impair_on = 0;
+    for (int l = 0; l < ld_links; l++) scm_enable[l] = 0;
+    run_hyperframes(0, ld_phase_hf[2]);
+    ld_rate_to = longint'(cycle);
+    span = ld_rate_to - ld_rate_from;
+    run_hyperframes(0, ld_phase_hf[3]);
+    freeze_far_end();
+
+    if (ld_figures) print_figures(span);
+    for (int l = 0; l < ld_links; l++) begin
+      check_load_link(l, ld_min_compared, ld_fcm_frames[l]);
+      running[l] = 1;
+    end
+    check_load_ports();
+    expect_egress_running(running);
+  endtask
+
   task automatic run_test_load(string name, output bit found);
     found = 1;
     case (name)
+      "load_rand": load_test("rand");
+      "load_refuse": test_load_refuse();
+      "load_full": load_test("");
+      "load_full_cross": load_test("cross");
+      "load_full_long": load_test("long");
+      "load_jitter": load_test("jitter");
+      "load_burst": load_test("burst");
+      "load_segments": load_test("segments");
+      "load_cross": load_test("cross_short");
       default: found = 0;
     endcase
   endtask
