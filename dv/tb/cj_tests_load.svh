@@ -17,8 +17,7 @@
   always @(posedge clk) begin
     for (int l = 0; l < 4 && rst_n; l++) begin
       if (fi_valid[l]) begin
-        int offset = fi_offset[9*l+:9];
-        if (offset + cfg[l].beat_bytes >= 16 * cfg[l].cwb) begin
+        if (int'(fi_offset[9*l+:9]) + cfg[l].beat_bytes >= 16 * cfg[l].cwb) begin
           ld_in_end[l][int'(fi_hfn[8*l+:8]) * 256 + int'(fi_bf[8*l+:8])] = longint'(cycle);
         end
       end
@@ -124,15 +123,17 @@
     for (int p = 0; p < 2 && rst_n; p++) begin
       if (rx_tvalid[p] && rx_tready[p] && rx_tlast[p]) begin
         ld_rx_frames[p]++;
-        if (ld_rx_link[p] >= 0 && ld_rx_count[p] >= 24) begin
-          int f = local_flow(ld_rx_link[p], ld_rx_head[p][15] & 8'h3F);
-          if (f >= 0) ld_rx_pkts[ld_rx_link[p]][f]++;
-        end
+        if (ld_rx_link[p] >= 0 && ld_rx_count[p] >= 24) ld_rx_count_flow(p);
         ld_rx_count[p] = 0;
         ld_rx_link[p] = -1;
       end
     end
   end
+
+  function automatic void ld_rx_count_flow(int p);
+    int f = local_flow(ld_rx_link[p], ld_rx_head[p][15] & 8'h3F);
+    if (f >= 0) ld_rx_pkts[ld_rx_link[p]][f]++;
+  endfunction
 
   function automatic int ld_rx_link_of(int p);
     byte unsigned head[$];
