@@ -65,7 +65,7 @@
     for (int x = 0; x < 256; x++) begin
       longint p = (hf * 256 + x) % POS_MOD;
       if (cfg[l].map_cls[x] != cls) continue;
-      if (!src_bf[l].exists(p)) return 0;
+      if (!src_bf[l].exists(p)) return 0;   // the bytes before it are kept
       for (int y = cfg[l].map_y0[x]; y <= cfg[l].map_y1[x]; y++) bytes.push_back(src_bf[l][p][8*y+:8]);
     end
     return 1;
@@ -225,7 +225,8 @@
     hf = p / 256;
     if (v > 1500) begin
       int size = cfg[l].seg_bytes[f];
-      if (!ctrl_bytes(l, cls, hf, source)) begin
+      // A segment leaves once its own bytes are in, before the hyperframe ends
+      if (!ctrl_bytes(l, cls, hf, source) && source.size() < v && source.size() < (seg + 1) * size) begin
         fail($sformatf("link %0d flow %0d hyperframe %0d not sent yet", l, f, hf));
         return;
       end

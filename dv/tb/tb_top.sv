@@ -120,11 +120,12 @@ module tb_top;
 
   // CHECK BOOKKEEPING
   int errors = 0;
+  int error_limit = 20;   // +ERROR_LIMIT=n prints more
   string test_name;
 
   function automatic void fail(string msg);
     errors++;
-    if (errors <= 20) $display("ERROR @%0d: %s", cycle, msg);
+    if (errors <= error_limit) $display("ERROR @%0d: %s", cycle, msg);
   endfunction
 
   // TIME OF DAY
@@ -382,6 +383,7 @@ module tb_top;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "loopback";
+    void'($value$plusargs("ERROR_LIMIT=%d", error_limit));
     for (int l = 0; l < 4; l++) cfg[l] = new(l);
     for (int l = 0; l < 4; l++) for (int h = 0; h < 150; h++) last_bfn_of_hfn[l][h] = 0;
     for (int l = 0; l < 4; l++) model_reset(l);
