@@ -136,36 +136,59 @@ module tb_top;
   end
 
   // APB BFM
+  // One process drives the bus and the access tasks hand it their request.
+  // Every call of a task is compiled inline into the test sequence, so keeping
+  // the bus cycle in one place keeps that sequence small enough to optimise.
+  bit        apb_req = 1'b0;
+  bit        apb_ack = 1'b0;
+  bit        apb_req_write;
+  int        apb_req_addr;
+  bit [31:0] apb_req_data;
+  bit [31:0] apb_rsp_data;
+  bit        apb_rsp_err;
+
+  initial begin
+    forever begin
+      wait (apb_req);
+      @(posedge pclk);
+      psel <= 1'b1;
+      penable <= 1'b0;
+      pwrite <= apb_req_write;
+      paddr <= 18'(apb_req_addr);
+      if (apb_req_write) pwdata <= apb_req_data;
+      pstrb <= apb_req_write ? 4'hF : 4'h0;
+      @(posedge pclk);
+      penable <= 1'b1;
+      do @(posedge pclk); while (!pready);
+      apb_rsp_data = prdata;
+      apb_rsp_err = pslverr;
+      psel <= 1'b0;
+      penable <= 1'b0;
+      apb_req = 1'b0;
+      apb_ack = 1'b1;
+    end
+  end
+
+  task automatic apb_access(input bit write, input int addr, input bit [31:0] data, output bit [31:0] rdata,
+                            output bit err);
+    wait (!apb_req && !apb_ack);
+    apb_req_write = write;
+    apb_req_addr = addr;
+    apb_req_data = data;
+    apb_req = 1'b1;
+    wait (apb_ack);
+    rdata = apb_rsp_data;
+    err = apb_rsp_err;
+    apb_ack = 1'b0;
+  endtask
+
   task automatic apb_write(input int addr, input bit [31:0] data, output bit err);
-    @(posedge pclk);
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= 1'b1;
-    paddr <= 18'(addr);
-    pwdata <= data;
-    pstrb <= 4'hF;
-    @(posedge pclk);
-    penable <= 1'b1;
-    do @(posedge pclk); while (!pready);
-    err = pslverr;
-    psel <= 1'b0;
-    penable <= 1'b0;
+    bit [31:0] unused;
+    apb_access(1'b1, addr, data, unused, err);
   endtask
 
   task automatic apb_read(input int addr, output bit [31:0] data, output bit err);
-    @(posedge pclk);
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= 1'b0;
-    paddr <= 18'(addr);
-    pstrb <= 4'h0;
-    @(posedge pclk);
-    penable <= 1'b1;
-    do @(posedge pclk); while (!pready);
-    data = prdata;
-    err = pslverr;
-    psel <= 1'b0;
-    penable <= 1'b0;
+    apb_access(1'b0, addr, 32'h0, data, err);
   endtask
 
   task automatic wr(input int addr, input bit [31:0] data);
