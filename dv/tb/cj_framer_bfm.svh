@@ -196,7 +196,8 @@
         CLS_SCM: care[8*y+:8] = 8'h00;
         CLS_VSD, CLS_CTRL: begin
           // Hyperframes before the link went live carry no control bytes
-          if (src_bf[l].exists(lagged) && !before_live(l, lagged)) bytes[8*y+:8] = src_bf[l][lagged][8*y+:8];
+          if (src_bf[l].exists(lagged) && !before_live(l, lagged) && !load_lost(l, (cls == CLS_VSD) ? 32 : 33, lagged))
+            bytes[8*y+:8] = src_bf[l][lagged][8*y+:8];
           else if (src_bf[l].exists(lagged)) bytes[8*y+:8] = 8'h00;
           else care[8*y+:8] = 8'h00;
           if (ctrl_dropped[l].size() > 0 && ctrl_segment_lost(l, cc, cls, lagged, x, y)) bytes[8*y+:8] = 8'h00;
@@ -204,6 +205,7 @@
         default: bytes[8*y+:8] = 8'h00;
       endcase
     end
+    source = src_bf[l][e];
     for (int i = 0; i < c.iq_bits(); i++) begin
       int byte_index = c.cwb + i / 8;
       int bit_index = 7 - i % 8;
@@ -218,7 +220,7 @@
         keep = iq_keep_old[l][i];
         owner = iq_owner_old[l][i];
       end
-      if (keep && !axc_gone[l].exists(e * 32 + owner)) begin
+      if (keep && !axc_gone[l].exists(e * 32 + owner) && !load_lost(l, owner, e)) begin
         longint rel = (e - origin + 2 * POS_MOD) % POS_MOD;
         bit carried = switching ? rel >= c.axc_phase[owner] || origin < 0 : !before_grid(l, e, owner);
         if (carried) value = src_bf[l][e][8*byte_index+bit_index];
@@ -236,6 +238,7 @@
   int      bf_period_milli = 149740;   // core cycles per basic frame times 1000
   longint  ingress_bf_count[4];
   bit      fr_glitch[4];   // next beat carries a wrong offset
+  bf_bytes_t fr_cur[4];                // basic frame being sent
 
   always @(posedge clk) begin
     for (int l = 0; l < 4; l++) begin
@@ -257,12 +260,17 @@
           fi_offset[9*l+:9] <= 9'(fr_off[l]) ^ (fr_glitch[l] ? 9'h008 : 9'h000);
           fr_glitch[l] = 0;
           for (int j = 0; j < bb; j++) begin
-            if (fr_off[l] == 0 && !src_bf[l].exists(fr_pos[l])) begin
-              src_bf[l][fr_pos[l]] = make_bf(l, fr_pos[l]);
-              src_time[l][fr_pos[l]] = longint'(cycle);
-              ingress_bf_count[l]++;
+            if (fr_off[l] == 0) begin
+              if (!src_bf[l].exists(fr_pos[l])) begin
+                src_bf[l][fr_pos[l]] = make_bf(l, fr_pos[l]);
+                src_time[l][fr_pos[l]] = longint'(cycle);
+                ingress_bf_count[l]++;
+              end
+              fr_cur[l] = src_bf[l][fr_pos[l]];
+            end else if (j == 0) begin
+              fr_cur[l] = src_bf[l][fr_pos[l]];
             end
-            beat[8*j+:8] = src_bf[l][fr_pos[l]][8*fr_off[l]+:8];
+            beat[8*j+:8] = fr_cur[l][8*fr_off[l]+:8];
             fr_off[l]++;
             if (fr_off[l] == bf_len) begin
               fr_off[l] = 0;

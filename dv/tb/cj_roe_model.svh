@@ -163,6 +163,7 @@
     bit contains_start = 0;
     bit stuffed;
     byte unsigned expected[$];
+    bf_bytes_t source;
     if (e_bit) mdl_e_set[l]++;
     if (ext[15:6] != 0) fail($sformatf("link %0d flow %0d extended header 0x%08x", l, f, ext));
     if (hfn >= 150) begin
@@ -219,10 +220,11 @@
         fail($sformatf("link %0d flow %0d basic frame %0d of the packet not sent yet", l, f, k));
         return;
       end
+      source = src_bf[l][q];
       for (int i = 0; i < nc; i++) begin
         int src_bit = c.axc_first[f] + i;
         int dst_bit = k * nc + i;
-        expected[dst_bit/8][7-dst_bit%8] = src_bf[l][q][8*(c.cwb+src_bit/8)+7-src_bit%8];
+        expected[dst_bit/8][7-dst_bit%8] = source[8*(c.cwb+src_bit/8)+7-src_bit%8];
         if (stuffed && c.stuffing_bit(f, (q - origin + 2 * POS_MOD) % POS_MOD, i)) expected[dst_bit/8][7-dst_bit%8] = 1'b0;
       end
     end
@@ -262,7 +264,8 @@
     v = c.vbytes[f];
     if (v > 1500) begin
       int size = c.seg_bytes[f];
-      if (!ctrl_bytes(l, cls, hf, source)) begin
+      // A segment leaves once its own bytes are in, before the hyperframe ends
+      if (!ctrl_bytes(l, cls, hf, source) && source.size() < v && source.size() < (seg + 1) * size) begin
         fail($sformatf("link %0d flow %0d hyperframe %0d not sent yet", l, f, hf));
         return;
       end

@@ -136,36 +136,59 @@ module tb_top;
   end
 
   // APB BFM
+  // One process drives the bus and the access tasks hand it their request.
+  // Every call of a task is compiled inline into the test sequence, so keeping
+  // the bus cycle in one place keeps that sequence small enough to optimise.
+  bit        apb_req = 1'b0;
+  bit        apb_ack = 1'b0;
+  bit        apb_req_write;
+  int        apb_req_addr;
+  bit [31:0] apb_req_data;
+  bit [31:0] apb_rsp_data;
+  bit        apb_rsp_err;
+
+  initial begin
+    forever begin
+      wait (apb_req);
+      @(posedge pclk);
+      psel <= 1'b1;
+      penable <= 1'b0;
+      pwrite <= apb_req_write;
+      paddr <= 18'(apb_req_addr);
+      if (apb_req_write) pwdata <= apb_req_data;
+      pstrb <= apb_req_write ? 4'hF : 4'h0;
+      @(posedge pclk);
+      penable <= 1'b1;
+      do @(posedge pclk); while (!pready);
+      apb_rsp_data = prdata;
+      apb_rsp_err = pslverr;
+      psel <= 1'b0;
+      penable <= 1'b0;
+      apb_req = 1'b0;
+      apb_ack = 1'b1;
+    end
+  end
+
+  task automatic apb_access(input bit write, input int addr, input bit [31:0] data, output bit [31:0] rdata,
+                            output bit err);
+    wait (!apb_req && !apb_ack);
+    apb_req_write = write;
+    apb_req_addr = addr;
+    apb_req_data = data;
+    apb_req = 1'b1;
+    wait (apb_ack);
+    rdata = apb_rsp_data;
+    err = apb_rsp_err;
+    apb_ack = 1'b0;
+  endtask
+
   task automatic apb_write(input int addr, input bit [31:0] data, output bit err);
-    @(posedge pclk);
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= 1'b1;
-    paddr <= 18'(addr);
-    pwdata <= data;
-    pstrb <= 4'hF;
-    @(posedge pclk);
-    penable <= 1'b1;
-    do @(posedge pclk); while (!pready);
-    err = pslverr;
-    psel <= 1'b0;
-    penable <= 1'b0;
+    bit [31:0] unused;
+    apb_access(1'b1, addr, data, unused, err);
   endtask
 
   task automatic apb_read(input int addr, output bit [31:0] data, output bit err);
-    @(posedge pclk);
-    psel <= 1'b1;
-    penable <= 1'b0;
-    pwrite <= 1'b0;
-    paddr <= 18'(addr);
-    pstrb <= 4'h0;
-    @(posedge pclk);
-    penable <= 1'b1;
-    do @(posedge pclk); while (!pready);
-    data = prdata;
-    err = pslverr;
-    psel <= 1'b0;
-    penable <= 1'b0;
+    apb_access(1'b0, addr, 32'h0, data, err);
   endtask
 
   task automatic wr(input int addr, input bit [31:0] data);
@@ -216,15 +239,22 @@ module tb_top;
   // is still all zero, as it is for the first configuration after a core reset.
   bit fast_program = 0;
 
-  task automatic wr_table(input int addr, input bit [31:0] data);
-    if (fast_program && data == 0) return;
-    wr(addr, data);
-  endtask
+  function automatic void queue_write(ref int addr[$], ref bit [31:0] data[$], input int a, input bit [31:0] d);
+    addr.push_back(a);
+    data.push_back(d);
+  endfunction
+
+  function automatic void queue_table(ref int addr[$], ref bit [31:0] data[$], input int a, input bit [31:0] d);
+    if (fast_program && d == 0) return;
+    queue_write(addr, data, a, d);
+  endfunction
 
   // A configuration passed in goes to the pending bank and leaves the model's own maps alone
   task automatic program_link(int l, link_cfg next = null);
     link_cfg c = (next == null) ? cfg[l] : next;
     bit [1023:0] v = '0;
+    int addr[$];
+    bit [31:0] data[$];
     v[0] = c.ing_en;
     v[1] = c.egr_en;
     v[2] = c.timed;
@@ -254,32 +284,35 @@ module tb_top;
     v[608+:16] = 16'((c.fcm_rate_egr >= 0) ? c.fcm_rate_egr : c.fcm_rate);
     v[624+:16] = 16'((c.fcm_burst_egr >= 0) ? c.fcm_burst_egr : c.fcm_burst);
     for (int y = 0; y < 20; y++) v[640+8*y+:8] = c.sync[y];
-    for (int w = 0; w < 32; w++) wr(lbase(l) + 4 * w, v[32*w+:32]);
+    for (int w = 0; w < 32; w++) queue_write(addr, data, lbase(l) + 4 * w, v[32*w+:32]);
     for (int x = 0; x < 256; x++) begin
-      wr_table(lbase(l) + L_MAP + 4 * x, 32'(c.map_cls[x] | (c.map_y0[x] << 4) | (c.map_y1[x] << 9)));
+      queue_table(addr, data, lbase(l) + L_MAP + 4 * x, 32'(c.map_cls[x] | (c.map_y0[x] << 4) | (c.map_y1[x] << 9)));
     end
     for (int a = 0; a < 32; a++) begin
-      wr_table(lbase(l) + L_AXC + 16 * a, 32'(c.axc_en[a] | (c.axc_m3[a] << 1) | (c.axc_first[a] << 16)));
-      wr_table(lbase(l) + L_AXC + 16 * a + 4, 32'(c.axc_nc[a] | (c.axc_phase[a] << 16)));
-      wr_table(lbase(l) + L_AXC + 16 * a + 8, 32'(c.axc_blk_log2[a] | (c.axc_nst[a] << 16)));
-      wr_table(lbase(l) + L_AXC + 16 * a + 12, 32'(c.axc_m3_bits[a]));
-      if (c.axc_m3[a]) for (int w = 0; w < 8; w++) wr(lbase(l) + L_MASK + 32 * a + 4 * w, c.axc_mask[a][32*w+:32]);
+      queue_table(addr, data, lbase(l) + L_AXC + 16 * a, 32'(c.axc_en[a] | (c.axc_m3[a] << 1) | (c.axc_first[a] << 16)));
+      queue_table(addr, data, lbase(l) + L_AXC + 16 * a + 4, 32'(c.axc_nc[a] | (c.axc_phase[a] << 16)));
+      queue_table(addr, data, lbase(l) + L_AXC + 16 * a + 8, 32'(c.axc_blk_log2[a] | (c.axc_nst[a] << 16)));
+      queue_table(addr, data, lbase(l) + L_AXC + 16 * a + 12, 32'(c.axc_m3_bits[a]));
+      if (c.axc_m3[a]) for (int w = 0; w < 8; w++) queue_write(addr, data, lbase(l) + L_MASK + 32 * a + 4 * w, c.axc_mask[a][32*w+:32]);
     end
     for (int f = 0; f < 36; f++) begin
       if (fast_program && !c.flow_en[f]) continue;
-      wr(lbase(l) + L_FLOW + 32 * f, 32'(c.flow_en[f] | (c.flow_ts[f] << 1) | (c.flow_id[f] << 2)));
-      wr(lbase(l) + L_FLOW + 32 * f + 4, 32'(c.flow_seq[f]));
-      wr(lbase(l) + L_FLOW + 32 * f + 8, 32'h0100_0100);
-      wr(lbase(l) + L_FLOW + 32 * f + 12, 32'd4000);
-      wr(lbase(l) + L_FLOW + 32 * f + 16, 32'(c.ring_base[f]));
-      wr(lbase(l) + L_FLOW + 32 * f + 20, 32'(c.khf[f] | (c.seg_bytes[f] << 16)));
-      wr(lbase(l) + L_FLOW + 32 * f + 24, 32'(c.vbytes[f] | (c.ring_hf[f] << 16)));
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f, 32'(c.flow_en[f] | (c.flow_ts[f] << 1) | (c.flow_id[f] << 2)));
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 4, 32'(c.flow_seq[f]));
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 8, 32'h0100_0100);
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 12, 32'd4000);
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 16, 32'(c.ring_base[f]));
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 20, 32'(c.khf[f] | (c.seg_bytes[f] << 16)));
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 24, 32'(c.vbytes[f] | (c.ring_hf[f] << 16)));
     end
     for (int id = 0; id < 64; id++) begin
       int local_flow = -1;
       for (int f = 0; f < 36; f++) if (c.flow_en[f] && c.flow_id[f] == id) local_flow = f;
-      wr_table(lbase(l) + L_RXMAP + 4 * id, (local_flow >= 0) ? 32'(local_flow | 'h100) : 32'h0);
+      queue_table(addr, data, lbase(l) + L_RXMAP + 4 * id, (local_flow >= 0) ? 32'(local_flow | 'h100) : 32'h0);
     end
+
+    // One write loop keeps the compiled test sequence small
+    foreach (addr[i]) wr(addr[i], data[i]);
     c.build_iq_map();
     if (next != null) return;
     foreach (iq_keep[l][i]) iq_keep[l][i] = 1'b0;
