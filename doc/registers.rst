@@ -133,7 +133,9 @@ Global registers
      - PORT_STATUS
      - RO
      - 0
-     - [1:0] port failed; [7:4] port now carrying link ``L`` (bit ``4+L``)
+     - [1:0] port failed (a failure declared and not yet restored; a
+       disabled port is not failed); [7:4] port now carrying link ``L``
+       (bit ``4+L``)
 
 The eight words from ``0x040`` to ``0x05C`` form the global configuration
 vector (word ``i`` is bits ``[32i+31:32i]``). The restore bits of PORT_CTRL

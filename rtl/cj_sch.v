@@ -739,7 +739,7 @@ module cj_sch (
   endgenerate
 
   assign sch_pev_len     = ev_len_q;
-  assign sch_port_failed = failed_q;
+  assign sch_port_failed = fail_sticky;
   assign sch_link_port   = link_port_q;
   assign sch_shed        = shed_q;
 

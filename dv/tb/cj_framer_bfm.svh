@@ -172,6 +172,7 @@
     link_cfg cc = c;
     longint origin = grid_origin[l];
     bit stuffed;
+    bf_bytes_t source;
     bytes = '0;
     care = '0;
     known = src_bf[l].exists(e);
@@ -223,7 +224,7 @@
       if (keep && !axc_gone[l].exists(e * 32 + owner) && !load_lost(l, owner, e)) begin
         longint rel = (e - origin + 2 * POS_MOD) % POS_MOD;
         bit carried = switching ? rel >= c.axc_phase[owner] || origin < 0 : !before_grid(l, e, owner);
-        if (carried) value = src_bf[l][e][8*byte_index+bit_index];
+        if (carried) value = source[8*byte_index+bit_index];
         if (stuffed && c.stuffing_bit(owner, rel, i - c.axc_first[owner])) value = 1'b0;
       end
       bytes[8*byte_index+bit_index] = value;

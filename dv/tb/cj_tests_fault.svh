@@ -102,10 +102,10 @@
     if (matched == 0 || matched < scm_sent[l].size() - slack) fail($sformatf("link %0d HDLC frames lost", l));
   endtask
 
-  task automatic expect_port_counter(int p, int index, int expected, string name);
+  task automatic expect_port_counter(int p, int index, longint expected, string name);
     bit [31:0] value;
     port_counter(p, index, value);
-    if (value != expected) fail($sformatf("port %0d %s counter %0d, expected %0d", p, name, value, expected));
+    if (value != 32'(expected)) fail($sformatf("port %0d %s counter %0d, expected %0d", p, name, value, expected));
   endtask
 
   // CONTAINER TABLE CHANGE ON ONE LINK

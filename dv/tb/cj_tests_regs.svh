@@ -2,14 +2,11 @@
 
   // REGISTER MAP ADDITIONS
   localparam int R_VERSION      = 'h004;
-  localparam int R_IRQ_STATUS   = 'h010;
   localparam int R_IRQ_ENABLE   = 'h014;
-  localparam int R_SHED         = 'h050;
   localparam int R_GCFG7        = 'h05C;
   localparam int L_TOD_NS       = 'h088;
   localparam int L_TOD_S        = 'h08C;
   localparam int L_TOD_HF       = 'h090;
-  localparam int L_ING_HF       = 'h094;
   localparam int L_EGR_HF       = 'h098;
   localparam int VERSION_VALUE  = 'h0001_0000;
 
@@ -100,12 +97,6 @@
     if (!err) fail($sformatf("%s %s 0x%05x completed without PSLVERR", name, write ? "write" : "read", addr));
     if (value != 0) fail($sformatf("%s %s 0x%05x returned 0x%08x with PSLVERR", name, write ? "write" : "read", addr,
                                    value));
-  endtask
-
-  task automatic expect_port_counter(int p, int index, longint expected, string name);
-    bit [31:0] value;
-    port_counter(p, index, value);
-    if (value != 32'(expected)) fail($sformatf("port %0d %s counter %0d, expected %0d", p, name, value, expected));
   endtask
 
   // CRAFTED FRAMES ON THE RX PORTS
