@@ -21,6 +21,7 @@ package cj_tb_pkg;
   localparam int R_PORT1_RATE  = 'h04C;
   localparam int R_BF_CYCLES   = 'h054;
   localparam int R_REORDER     = 'h058;
+  localparam int R_GUARD       = 'h05C;
   localparam int A_PORT_CNT    = 'h100;
 
   // MAP CLASSES
