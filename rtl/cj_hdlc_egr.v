@@ -148,7 +148,7 @@ module cj_hdlc_egr #(
       (hf_k_any && ((rs_map & hf_k_mask) == hf_k_mask) && !hf_e_below_k));
   wire [SEGS-1:0] rs_map_inc = rs_map + {{(SEGS - 1) {1'b0}}, 1'b1};
   wire rs_hole = (rs_map != {SEGS{1'b0}}) && ((rs_map_inc & rs_map) != {SEGS{1'b0}});
-  wire rs_expired = rs_hole && (rs_timer >= reg_reorder_wait);
+  reg  rs_expired;  // one cycle late, which keeps the wait compare off the head move
 
   wire [SEG_AW-1:0] hf_e_abs = rs_f0[SEG_AW-1:0] + hf_e_idx;
   wire [10:0] hf_last_bytes = el_bytes[hf_e_abs];
@@ -195,10 +195,12 @@ module cj_hdlc_egr #(
       dc_dirty    <= 1'b1;
       dc_complete <= 1'b0;
       dc_broken   <= 1'b0;
+      rs_expired  <= 1'b0;
     end else begin
       dc_dirty    <= rs_move || !rs_idle;
       dc_complete <= hf_complete;
       dc_broken   <= hf_broken;
+      rs_expired  <= rs_hole && (rs_timer >= reg_reorder_wait);
     end
   end
 
