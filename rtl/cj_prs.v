@@ -477,6 +477,7 @@ module cj_prs (
   wire        rb_we = reg_tbl_we && (reg_tbl_addr[11:6] == RXMAP_PAGE);
   wire        rb_hit = reg_tbl_re && (reg_tbl_addr[11:6] == RXMAP_PAGE);
   wire [ 8:0] rb_rdata;
+  wire [ 8:0] rb_wdata = {reg_tbl_wdata[8], 2'b00, reg_tbl_wdata[5:0]};  // bits 7:6 are reserved
   reg         rb_hit_s1;
   reg         rb_hit_s2;
   reg  [ 8:0] rb_data_s2;
@@ -489,7 +490,7 @@ module cj_prs (
       .clk  (clk),
       .wen  (rb_we),
       .waddr({reg_tbl_link, reg_tbl_bank, reg_tbl_addr[5:0]}),
-      .wdata(reg_tbl_wdata[8:0]),
+      .wdata(rb_wdata),
       .ren  (rb_hit),
       .raddr({reg_tbl_link, reg_tbl_bank, reg_tbl_addr[5:0]}),
       .rdata(rb_rdata)
