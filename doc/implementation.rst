@@ -234,11 +234,19 @@ synthesized netlist, with ideal clocks, no wires and no buffering.
      -
      -
 
-The largest parts of ``cj_link`` are ``u_hdlc_egr`` (190,718 cells, 25,775
+The largest parts of ``cj_link`` were ``u_hdlc_egr`` (190,718 cells, 25,775
 um2, mostly its 32 transmit lanes of 512 x 8 bits in flops), ``u_pob`` (36,655
 um2, mostly macros) and ``u_pkt.u_buf`` (27,910 um2, macros). In ``cj_sch``
 the four ``cj_sch_queue`` instances take 45,000 cells each, and in ``cj_reg``
-the four ``cj_reg_commit`` instances take 25,500 cells each. The per-module
+the four ``cj_reg_commit`` instances take 25,500 cells each.
+
+The slow C&M transmit ring has since moved into two ``cj_ram_dpm`` banks.
+Synthesized alone from the same config and SDC, ``cj_hdlc_egr`` then takes
+13,829 cells and 2,891 um2 (four ``fakeregfile_128x64``), with a worst setup
+slack of -68.9 ps on 11 endpoints, all on the path from the reorder wait
+through the head move. That path has since been cut by a register, and the
+unit has not been synthesized again. The cj_link figures above predate the
+change. The per-module
 figures are in ``build/syn/<unit>/unit_area.rpt``.
 
 Worst setup paths
