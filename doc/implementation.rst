@@ -241,12 +241,11 @@ the four ``cj_sch_queue`` instances take 45,000 cells each, and in ``cj_reg``
 the four ``cj_reg_commit`` instances take 25,500 cells each.
 
 The slow C&M transmit ring has since moved into two ``cj_ram_dpm`` banks.
-Synthesized alone from the same config and SDC, ``cj_hdlc_egr`` then takes
-13,829 cells and 2,891 um2 (four ``fakeregfile_128x64``), with a worst setup
-slack of -68.9 ps on 11 endpoints, all on the path from the reorder wait
-through the head move. That path has since been cut by a register, and the
-unit has not been synthesized again. The cj_link figures above predate the
-change. The per-module
+Synthesized alone from the same config and SDC, ``cj_hdlc_egr`` now takes
+13,559 cells and 2,871 um2 (four ``fakeregfile_128x64``), and its worst setup
+slack at the slow corner after synthesis is +65.0 ps with no failing
+endpoint. Layout of the unit has not been run. The cj_link figures above
+predate the change. The per-module
 figures are in ``build/syn/<unit>/unit_area.rpt``.
 
 Worst setup paths
