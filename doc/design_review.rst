@@ -149,8 +149,8 @@ known-issues list names every one that fails.
      - The guard band now works on AxC slack: a non-AxC frame may start up
        to S cycles before the next close, and the port gap check refuses
        placements that leave no gap for it. Reviewed again, see below.
-     - Guard assertions in ``cj_sch_sva``; latency test with live control
-       flows not written yet
+     - Guard assertions in ``cj_sch_sva``, ``unit_sch_gap``; latency test
+       with live control flows not written yet
 
 Changed architecture
 --------------------
@@ -178,7 +178,8 @@ says before the RTL was written.
        placement of the runs and needs room for one gap per run. The
        specification says that the latency budget between links needs
        aligned framers or an allowance in A.
-     - Not written yet
+     - ``unit_sch_gap`` (a third link on the port leaves no room for three
+       gaps)
    * - 19.2
      - Two commits in flight on one port were each checked against the
        other's old bank, and the port ended with six 1528-byte packets in a
@@ -195,28 +196,29 @@ says before the RTL was written.
      - medium
      - Every run must fit in its period, and the free time must reach k
        times ``max(G, 0)``.
-     - Not written yet
+     - ``unit_sch_gap`` (twelve and six 200-bit containers at N_bf 1)
    * - 19.4
      - Ports with links of different N_bf were refused, though they were
        lightly loaded (one 240-bit AxC at N_bf 8 and one at N_bf 16).
      - medium
      - Different N_bf are allowed. The free time is taken over the shortest
        period and must hold twice the number of runs plus one gaps.
-     - Not written yet
+     - ``unit_sch_gap`` (N_bf 8 and 16 on one port)
    * - 19.5
      - A maximum wait of 0 (the reset value) released every 1529-byte frame
        at once, and an AxC packet behind it waited 283 cycles.
      - low
      - The check refuses an enabled non-AxC flow whose maximum wait is below
        the shortest period of the port.
-     - Not written yet
+     - ``unit_sch_gap`` (VSD maximum wait 0 on the other link)
    * - 19.6
      - The commit logic could read the check result before the pass over a
        table written just before COMMIT had finished.
      - low
      - The commit logic reads the result 128 or more cycles after it takes
        the COMMIT write.
-     - Not written yet
+     - ``unit_sch_gap`` checks every result 64 cycles after the last table
+       write; the commit logic side is not tested yet
    * - 19.7
      - The port time left out the preamble and gap, so a 1529-byte frame
        took 285.0 cycles instead of 282.8.
