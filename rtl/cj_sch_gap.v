@@ -519,7 +519,7 @@ module cj_sch_gap (
     end else begin
       any_c2  <= |has_c1;
       bad_c2  <= |bad_phase_c1 || |overrun_c1 || wait_short;
-      free_c2 <= {2'b00, period_min} - {{(FREE_W - TIME_W - 2) {1'b0}}, len_sum};
+      free_c2 <= {2'b00, period_min} - len_sum;
       need_c2 <= gaps * gap_pos;
     end
   end
