@@ -9,6 +9,12 @@
   localparam int PCNT_RX_OVERFLOW = 5;
 
   // COMMON STEPS
+  // The playout buffer sweeps its validity RAM for 32768 cycles after reset and its reader
+  // waits meanwhile, so egress started earlier underruns. Fast programming can get there first.
+  task automatic wait_sweep(longint released);
+    while (longint'(cycle) < released + 33000) @(posedge clk);
+  endtask
+
   // Six or eight containers of 32 bits and slow C&M, each link on its own port pair
   function automatic void busy_link(int l, int containers, int nbf);
     cfg[l].default_map();
@@ -702,6 +708,7 @@
     rst_n <= 1'b1;
     repeat (10) @(posedge clk);
     wait_core_ready();
+    wait_sweep(longint'(cycle));
     global_setup();
     wr(R_REORDER, 32'd8000);
     cfg[0].flow_seq[34] = 200;
@@ -846,6 +853,7 @@
     bit [31:0] data;
     bit err;
     int rise = -1;
+    longint released;
     bf_period_milli = 40000;
     for (int l = 0; l < 4; l++) busy_link(l, 4, 8);
     start_links(4);
@@ -872,6 +880,7 @@
     // rx_tready rises three edges after rst_n: two synchronizer flops and its own register
     @(posedge clk);
     rst_n <= 1'b1;
+    released = longint'(cycle);
     for (int i = 1; i <= 6 && rise < 0; i++) begin
       @(posedge clk);
       #1;
@@ -887,6 +896,7 @@
     wait_core_ready();
     global_setup();
     fast_program = 1;
+    wait_sweep(released);
     for (int l = 0; l < 4; l++) begin
       configure_link(l, 0, 0);
       grid_origin[l] = -1;
@@ -969,6 +979,7 @@
 
     // Every test here starts from reset with both banks zero
     fast_program = 1;
+    wait_sweep(0);
     case (name)
       "cfg_change_axc": test_cfg_change("axc");
       "cfg_change_stuff": test_cfg_change("stuff");
