@@ -809,6 +809,10 @@
     bf_period_milli = 40000;
     cfg[0].default_map();
     cfg[0].delay = delay_cycles(40);
+
+    // Egress keeps its timeline, so after a jump of 37 the source runs 77 basic frames ahead
+    // of it. D must cover that or every later packet is dropped as early.
+    cfg[0].win = 128;
     axc_flow(0, 0, 32, 0, 0, 0, 1);
     axc_flow(0, 1, 48, 32, 0, 1, 2);
     global_setup();
