@@ -125,7 +125,7 @@
   bit eg_skip[4];                 // link left out of the egress comparison
   bit either_zero[4][longint];    // IQ area of this label may be data or all zeros
   bit either_seen[4][longint];    // set when it came out as zeros
-  bit ctrl_dropped[4][longint];   // control segments lost on the way, by hyperframe * 8 + segment
+  bit ctrl_dropped[4][longint];   // control segments lost on the way, by (hyperframe * 8 + segment) * 2 + flow - 32
 
   // A control byte whose segment never arrived plays as zero
   function automatic bit ctrl_segment_lost(int l, link_cfg c, int cls, longint p, int x, int y);
@@ -134,7 +134,7 @@
     int seg = 0;
     for (int k = 0; k < x; k++) if (c.map_cls[k] == cls) offset += c.map_y1[k] - c.map_y0[k] + 1;
     if (c.vbytes[f] > 1500) seg = offset / c.seg_bytes[f];
-    return ctrl_dropped[l].exists((p / 256) * 8 + seg);
+    return ctrl_dropped[l].exists(((p / 256) * 8 + seg) * 2 + f - 32);
   endfunction
 
   // Expected egress bytes of label e; care marks the bytes that are compared

@@ -148,7 +148,7 @@
     f = local_flow(l, d[15] & 8'h3F);
     if (f != 32 && f != 33) return;
     p = d[16][7] ? longint'({d[16] & 8'h7F, d[17], d[18], d[19]}) : source_pos(l, d[20], 0);
-    if (p >= 0) ctrl_dropped[l][(p / 256) * 8 + d[21]] = 1;
+    if (p >= 0) ctrl_dropped[l][((p / 256) * 8 + d[21]) * 2 + f - 32] = 1;
   endfunction
 
   // RX side: frames from the loop queue, one beat per cycle

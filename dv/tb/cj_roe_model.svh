@@ -69,10 +69,12 @@
   endfunction
 
   // Control word bytes of one class over a hyperframe, ascending X and Y
-  function automatic bit ctrl_bytes(int l, int cls, longint hf, ref byte unsigned bytes[$]);
+  // A segment only needs the bytes up to its end, given as need
+  function automatic bit ctrl_bytes(int l, int cls, longint hf, ref byte unsigned bytes[$], input int need = -1);
     link_cfg c = cfg_at(l, hf % HF_MOD);
     for (int x = 0; x < 256; x++) begin
       longint p = (hf * 256 + x) % POS_MOD;
+      if (need >= 0 && bytes.size() >= need) return 1;
       if (c.map_cls[x] != cls) continue;
       if (!src_bf[l].exists(p)) return 0;
       for (int y = c.map_y0[x]; y <= c.map_y1[x]; y++) bytes.push_back(src_bf[l][p][8*y+:8]);
@@ -257,7 +259,7 @@
     v = c.vbytes[f];
     if (v > 1500) begin
       int size = c.seg_bytes[f];
-      if (!ctrl_bytes(l, cls, hf, source)) begin
+      if (!ctrl_bytes(l, cls, hf, source, ((seg + 1) * size < v) ? (seg + 1) * size : v)) begin
         fail($sformatf("link %0d flow %0d hyperframe %0d not sent yet", l, f, hf));
         return;
       end
