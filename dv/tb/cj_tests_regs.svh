@@ -1066,6 +1066,10 @@
     end
     if (longint'(cycle) - start > 20000) fail("frames sent too late to meet the playout buffer clear");
     repeat (34000) @(posedge clk);
+    for (int c = 0; c < 10; c++) begin
+      flow_counter(0, 0, c, value);
+      $display("link 0 flow 0 counter code %0d: %0d", c, value);
+    end
     expect_port_counter(0, PEV_RX_OVERFLOW, frames - 4, "RX_OVERFLOW");
     expect_flow_counter(0, 0, FEV_RX_PKTS, 4, "RX_PKTS");
     expect_flow_counter(0, 0, FEV_EARLY, 4, "EARLY");
