@@ -1347,6 +1347,57 @@
     if (value[3:0] != 0 || value[19:16] != 0) fail($sformatf("IRQ_STATUS 0x%05x, error causes after a clean run", value));
   endtask
 
+  // SHORT RUN: COUNTED REFUSAL, CRC ERROR AND A COMMIT ACROSS THE BFN WRAP
+  task automatic test_regs_commit_wrap();
+    bit [31:0] status;
+    bit [31:0] ing_hf;
+    bit [1023:0] v;
+    bit [31:0] fmt_ok;
+    int h = 1;
+    bf_period_milli = 40000;
+    fast_link(0);
+    cfg[0].lag = 0;
+    cfg[0].alloc_rings();
+    global_setup();
+
+    // Tables are zero after reset, so only the nonzero words are written
+    v = link_vector(0);
+    fmt_ok = v[32+:32];
+    for (int w = 0; w < 26; w++) wr(lbase(0) + 4 * w, v[32*w+:32]);
+    write_nonzero_tables(0);
+    update_iq_keep(0);
+    commit_link(0, 4095, 147);
+    start_framer(0, 4095, 147);
+    run_hyperframes(0, 1);
+
+    wr(lbase(0) + 4, 32'h7);
+    wr(lbase(0) + L_COMMIT, 32'h8000_0000 | (1 << 16));
+    expect_status(0, 0, 1, REF_FORMAT, "after a commit with T/8 = 0");
+    wr(lbase(0) + 4, fmt_ok);
+    expect_link_counter(0, LEV_CMT_REFUSED, 1, "CMT_REFUSED");
+    crc_error_frame(1, longint'(cycle));
+    repeat (300) @(posedge clk);
+    expect_port_counter(1, PEV_RX_CRC, 1, "RX_CRC");
+    expect_irq_status(32'h2110, "after a refused commit and a CRC error");
+
+    // The pending tables are still zero and are written again before the commit
+    write_nonzero_tables(0);
+    rd(lbase(0) + L_ING_HF, ing_hf);
+    $display("commit issued at ING_HF %0d for label %0d", ing_hf, h);
+    if (ing_hf < HF_MOD - 20) fail($sformatf("setup too slow, ING_HF %0d is not just before the wrap", ing_hf));
+    grid_origin[0] = longint'(h) * 256;
+    wr(lbase(0) + L_COMMIT, 32'h8000_0000 | (h << 16));
+    expect_status(0, 1, 0, 0, "after a commit across the BFN wrap");
+    status = 1;
+    for (int i = 0; i < 3000 && status[0]; i++) rd(lbase(0) + L_STATUS, status);
+    rd(lbase(0) + L_ING_HF, ing_hf);
+    if (status[0] || status[1] != 1'b0) fail($sformatf("commit across the wrap ended with STATUS 0x%03x", status));
+    else if (!hf_at_or_after(ing_hf, h)) fail($sformatf("commit completed at ING_HF %0d, before label %0d", ing_hf, h));
+    freeze_far_end();
+    check_link(0, 256);
+    check_flow_counters(0, 0, 0);
+  endtask
+
   // TABLE WORDS THROUGH THE TABLE BUS WHILE ALL LINKS RUN
   task automatic test_regs_tables();
     int table_base[] = '{L_MAP, L_AXC, L_MASK, L_FLOW, L_RXMAP};
@@ -1425,6 +1476,7 @@
       "regs_rx_overflow": test_regs_rx_overflow();
       "regs_commit": test_regs_commit();
       "regs_tables": test_regs_tables();
+      "regs_commit_wrap": test_regs_commit_wrap();
       default: found = 0;
     endcase
   endtask
