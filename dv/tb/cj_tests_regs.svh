@@ -1322,6 +1322,8 @@
       refuse_case("label behind ING_HF", REF_LABEL, '{fmt}, '{fmt_ok}, (ing_hf + HF_MOD - 2) % HF_MOD);
       rd(lbase(0) + L_ING_HF, ing_hf);
       refuse_case("label at ING_HF", REF_LABEL, '{fmt}, '{fmt_ok}, ing_hf);
+      rd(lbase(0) + L_ING_HF, ing_hf);
+      refuse_case("label 400000 past ING_HF", REF_LABEL, '{fmt}, '{fmt_ok}, (ing_hf + 400000) % HF_MOD);
       refuse_case("FORMAT before WINDOW", REF_FORMAT, '{fmt, nbf}, '{fmt_ok & ~32'h1F00, 32'(62 | (63 << 16))});
       refuse_case("SCM_TS before AXC", REF_SCM_TS, '{flow34, c0w1}, '{32'(3 | (34 << 2)), 32'd0});
       refuse_case("WINDOW before RING", REF_WINDOW, '{nbf, L_FLOW + 16}, '{32'(62 | (63 << 16)), 32'hFFF8});
@@ -1393,6 +1395,11 @@
     rd(lbase(0) + L_ING_HF, ing_hf);
     if (status[0] || status[1] != 1'b0) fail($sformatf("commit across the wrap ended with STATUS 0x%03x", status));
     else if (!hf_at_or_after(ing_hf, h)) fail($sformatf("commit completed at ING_HF %0d, before label %0d", ing_hf, h));
+
+    // A label numerically far ahead lies behind ING_HF modulo 614400
+    h = (ing_hf + 400000) % HF_MOD;
+    wr(lbase(0) + L_COMMIT, 32'h8000_0000 | ((h % 150) << 16) | (h / 150));
+    expect_status(0, 0, 1, REF_LABEL, $sformatf("after a commit for label %0d at ING_HF %0d", h, ing_hf));
     freeze_far_end();
     check_link(0, 256);
     check_flow_counters(0, 0, 0);
