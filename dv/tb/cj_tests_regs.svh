@@ -1381,6 +1381,12 @@
     repeat (300) @(posedge clk);
     expect_port_counter(1, PEV_RX_CRC, 1, "RX_CRC");
     expect_irq_status(32'h2110, "after a refused commit and a CRC error");
+    expect_irq(0, "with every cause masked");
+    wr(R_IRQ_ENABLE, 32'h000F_FFFF);
+    expect_irq(1, "with every cause enabled");
+    wr(R_IRQ_STATUS, 32'h2110);
+    expect_irq(0, "after clearing every cause");
+    wr(R_IRQ_ENABLE, 32'h0);
 
     // The pending tables are still zero and are written again before the commit
     write_nonzero_tables(0);
@@ -1425,6 +1431,7 @@
       for (int l = 0; l < 4; l++) begin
         int addr[$];
         bit [31:0] data[$];
+        bit [31:0] field[$];
         foreach (table_base[t]) begin
           for (int i = 0; i < 6; i++) begin
             int word = $urandom_range(0, table_words[t] - 1);
@@ -1446,20 +1453,26 @@
             endcase
             addr.push_back(lbase(l) + table_base[t] + 4 * word);
             data.push_back(value & mask);
+            field.push_back(mask);
             wr(addr[$], value);
           end
         end
         for (int w = 26; w < 32; w++) begin
           addr.push_back(lbase(l) + 4 * w);
           data.push_back($urandom);
+          field.push_back(32'hFFFF_FFFF);
           wr(addr[$], data[$]);
         end
 
-        // A later write to the same word wins, so compare the last one
+        // A later write to the same word wins, so compare the last one; reserved bits are left to regs_apb
         foreach (addr[i]) begin
           bit last_write = 1;
+          bit [31:0] value;
           for (int j = i + 1; j < addr.size(); j++) if (addr[j] == addr[i]) last_write = 0;
-          if (last_write) expect_reg(addr[i], data[i], $sformatf("link %0d pending word 0x%04x", l, addr[i] - lbase(l)));
+          if (!last_write) continue;
+          rd(addr[i], value);
+          if ((value & field[i]) != data[i]) fail($sformatf("link %0d pending word 0x%04x reads 0x%08x, fields 0x%08x", l,
+                                                            addr[i] - lbase(l), value, data[i]));
         end
       end
     end
