@@ -73,11 +73,10 @@ with the test that shows it:
 | Gather bit-exact at T=160/B=64 with 32 containers of 75 bits and N_bf=27, T=128/B=16, method 1 and 3 stuffing | `unit_axg` |
 | HDLC receive and transmit against a bit-serial model, both bit orders | `unit_hdlc` |
 | Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
-| Statistics and interrupts read through APB: link, port and flow counters driven by their events, interrupt causes with mask and W1C, commit at the activation label with its refusal reasons, APB access rules and resets | `regs_irq`, `regs_cnt_flow`, `regs_cnt_link`, `regs_shed`, `regs_rx_overflow`, `regs_commit`, `regs_tables`; `regs_apb` fails, see `dv/known_issues.txt` |
+| Statistics and interrupts read through APB: link, port and flow counters driven by their events, interrupt causes with mask and W1C, commit at the activation label with its refusal reasons, APB access rules and resets | `regs_irq`, `regs_cnt_flow`, `regs_cnt_link`, `regs_shed`, `regs_rx_overflow`, `regs_commit`, `regs_commit_wrap`, `regs_tables`; `regs_apb` fails, see `dv/known_issues.txt` |
 
 `make test` prints the result of every test. A test that fails on the design
-would stay in the suite and be named in `dv/known_issues.txt`; none is listed
-today.
+stays in the suite and is named in `dv/known_issues.txt` with its reason.
 
 ## Measured results
 
