@@ -1372,22 +1372,6 @@
     start_framer(0, 4095, 147);
     run_hyperframes(0, 1);
 
-    wr(lbase(0) + 4, 32'h7);
-    wr(lbase(0) + L_COMMIT, 32'h8000_0000 | (1 << 16));
-    expect_status(0, 0, 1, REF_FORMAT, "after a commit with T/8 = 0");
-    wr(lbase(0) + 4, fmt_ok);
-    expect_link_counter(0, LEV_CMT_REFUSED, 1, "CMT_REFUSED");
-    crc_error_frame(1, longint'(cycle));
-    repeat (300) @(posedge clk);
-    expect_port_counter(1, PEV_RX_CRC, 1, "RX_CRC");
-    expect_irq_status(32'h2110, "after a refused commit and a CRC error");
-    expect_irq(0, "with every cause masked");
-    wr(R_IRQ_ENABLE, 32'h000F_FFFF);
-    expect_irq(1, "with every cause enabled");
-    wr(R_IRQ_STATUS, 32'h2110);
-    expect_irq(0, "after clearing every cause");
-    wr(R_IRQ_ENABLE, 32'h0);
-
     // The pending tables are still zero and are written again before the commit
     write_nonzero_tables(0);
     rd(lbase(0) + L_ING_HF, ing_hf);
@@ -1406,6 +1390,23 @@
     h = (ing_hf + 400000) % HF_MOD;
     wr(lbase(0) + L_COMMIT, 32'h8000_0000 | ((h % 150) << 16) | (h / 150));
     expect_status(0, 0, 1, REF_LABEL, $sformatf("after a commit for label %0d at ING_HF %0d", h, ing_hf));
+
+    // Counted refusal and CRC error, flagged on irq
+    wr(lbase(0) + 4, 32'h7);
+    wr(lbase(0) + L_COMMIT, 32'h8000_0000 | (1 << 16));
+    expect_status(0, 0, 1, REF_FORMAT, "after a commit with T/8 = 0");
+    wr(lbase(0) + 4, fmt_ok);
+    expect_link_counter(0, LEV_CMT_REFUSED, 2, "CMT_REFUSED");
+    crc_error_frame(1, longint'(cycle));
+    repeat (300) @(posedge clk);
+    expect_port_counter(1, PEV_RX_CRC, 1, "RX_CRC");
+    expect_irq_status(32'h2110, "after refused commits and a CRC error");
+    expect_irq(0, "with every cause masked");
+    wr(R_IRQ_ENABLE, 32'h000F_FFFF);
+    expect_irq(1, "with every cause enabled");
+    wr(R_IRQ_STATUS, 32'h2110);
+    expect_irq(0, "after clearing every cause");
+    wr(R_IRQ_ENABLE, 32'h0);
     freeze_far_end();
     check_link(0, 256);
     check_flow_counters(0, 0, 0);
