@@ -1057,6 +1057,10 @@
     end
     if (longint'(cycle) - start > 20000) fail("frames sent too late to meet the playout buffer clear");
     repeat (34000) @(posedge clk);
+    for (int c = 0; c < 10; c++) begin
+      flow_counter(0, 0, c, value);
+      $display("link 0 flow 0 counter code %0d: %0d", c, value);
+    end
     expect_port_counter(0, PEV_RX_OVERFLOW, frames - 4, "RX_OVERFLOW");
     expect_flow_counter(0, 0, FEV_RX_PKTS, 4, "RX_PKTS");
     expect_flow_counter(0, 0, FEV_EARLY, 4, "EARLY");
@@ -1309,6 +1313,8 @@
       refuse_case("label behind ING_HF", REF_LABEL, '{fmt}, '{fmt_ok}, (ing_hf + HF_MOD - 2) % HF_MOD);
       rd(lbase(0) + L_ING_HF, ing_hf);
       refuse_case("label at ING_HF", REF_LABEL, '{fmt}, '{fmt_ok}, ing_hf);
+      rd(lbase(0) + L_ING_HF, ing_hf);
+      refuse_case("label 400000 past ING_HF", REF_LABEL, '{fmt}, '{fmt_ok}, (ing_hf + 400000) % HF_MOD);
       refuse_case("FORMAT before WINDOW", REF_FORMAT, '{fmt, nbf}, '{fmt_ok & ~32'h1F00, 32'(62 | (63 << 16))});
       refuse_case("SCM_TS before AXC", REF_SCM_TS, '{flow34, c0w1}, '{32'(3 | (34 << 2)), 32'd0});
       refuse_case("WINDOW before RING", REF_WINDOW, '{nbf, L_FLOW + 16}, '{32'(62 | (63 << 16)), 32'hFFF8});
@@ -1334,6 +1340,69 @@
     if (value[3:0] != 0 || value[19:16] != 0) fail($sformatf("IRQ_STATUS 0x%05x, error causes after a clean run", value));
   endtask
 
+  // SHORT RUN: COUNTED REFUSAL, CRC ERROR AND A COMMIT ACROSS THE BFN WRAP
+  task automatic test_regs_commit_wrap();
+    bit [31:0] status;
+    bit [31:0] ing_hf;
+    bit [1023:0] v;
+    bit [31:0] fmt_ok;
+    int h = 1;
+    bf_period_milli = 40000;
+    fast_link(0);
+    cfg[0].lag = 0;
+    cfg[0].alloc_rings();
+    global_setup();
+
+    // Tables are zero after reset, so only the nonzero words are written
+    v = link_vector(0);
+    fmt_ok = v[32+:32];
+    for (int w = 0; w < 26; w++) wr(lbase(0) + 4 * w, v[32*w+:32]);
+    write_nonzero_tables(0);
+    update_iq_keep(0);
+    commit_link(0, 4095, 147);
+    start_framer(0, 4095, 147);
+    run_hyperframes(0, 1);
+
+    // The pending tables are still zero and are written again before the commit
+    write_nonzero_tables(0);
+    rd(lbase(0) + L_ING_HF, ing_hf);
+    $display("commit issued at ING_HF %0d for label %0d", ing_hf, h);
+    if (ing_hf < HF_MOD - 20) fail($sformatf("setup too slow, ING_HF %0d is not just before the wrap", ing_hf));
+    grid_origin[0] = longint'(h) * 256;
+    wr(lbase(0) + L_COMMIT, 32'h8000_0000 | (h << 16));
+    expect_status(0, 1, 0, 0, "after a commit across the BFN wrap");
+    status = 1;
+    for (int i = 0; i < 3000 && status[0]; i++) rd(lbase(0) + L_STATUS, status);
+    rd(lbase(0) + L_ING_HF, ing_hf);
+    if (status[0] || status[1] != 1'b0) fail($sformatf("commit across the wrap ended with STATUS 0x%03x", status));
+    else if (!hf_at_or_after(ing_hf, h)) fail($sformatf("commit completed at ING_HF %0d, before label %0d", ing_hf, h));
+
+    // A label numerically far ahead lies behind ING_HF modulo 614400
+    h = (ing_hf + 400000) % HF_MOD;
+    wr(lbase(0) + L_COMMIT, 32'h8000_0000 | ((h % 150) << 16) | (h / 150));
+    expect_status(0, 0, 1, REF_LABEL, $sformatf("after a commit for label %0d at ING_HF %0d", h, ing_hf));
+
+    // Counted refusal and CRC error, flagged on irq
+    wr(lbase(0) + 4, 32'h7);
+    wr(lbase(0) + L_COMMIT, 32'h8000_0000 | (1 << 16));
+    expect_status(0, 0, 1, REF_FORMAT, "after a commit with T/8 = 0");
+    wr(lbase(0) + 4, fmt_ok);
+    expect_link_counter(0, LEV_CMT_REFUSED, 2, "CMT_REFUSED");
+    crc_error_frame(1, longint'(cycle));
+    repeat (300) @(posedge clk);
+    expect_port_counter(1, PEV_RX_CRC, 1, "RX_CRC");
+    expect_irq_status(32'h2110, "after refused commits and a CRC error");
+    expect_irq(0, "with every cause masked");
+    wr(R_IRQ_ENABLE, 32'h000F_FFFF);
+    expect_irq(1, "with every cause enabled");
+    wr(R_IRQ_STATUS, 32'h2110);
+    expect_irq(0, "after clearing every cause");
+    wr(R_IRQ_ENABLE, 32'h0);
+    freeze_far_end();
+    check_link(0, 256);
+    check_flow_counters(0, 0, 0);
+  endtask
+
   // TABLE WORDS THROUGH THE TABLE BUS WHILE ALL LINKS RUN
   task automatic test_regs_tables();
     int table_base[] = '{L_MAP, L_AXC, L_MASK, L_FLOW, L_RXMAP};
@@ -1354,6 +1423,7 @@
       for (int l = 0; l < 4; l++) begin
         int addr[$];
         bit [31:0] data[$];
+        bit [31:0] field[$];
         foreach (table_base[t]) begin
           for (int i = 0; i < 6; i++) begin
             int word = $urandom_range(0, table_words[t] - 1);
@@ -1375,20 +1445,26 @@
             endcase
             addr.push_back(lbase(l) + table_base[t] + 4 * word);
             data.push_back(value & mask);
+            field.push_back(mask);
             wr(addr[$], value);
           end
         end
         for (int w = 26; w < 32; w++) begin
           addr.push_back(lbase(l) + 4 * w);
           data.push_back($urandom);
+          field.push_back(32'hFFFF_FFFF);
           wr(addr[$], data[$]);
         end
 
-        // A later write to the same word wins, so compare the last one
+        // A later write to the same word wins, so compare the last one; reserved bits are left to regs_apb
         foreach (addr[i]) begin
           bit last_write = 1;
+          bit [31:0] value;
           for (int j = i + 1; j < addr.size(); j++) if (addr[j] == addr[i]) last_write = 0;
-          if (last_write) expect_reg(addr[i], data[i], $sformatf("link %0d pending word 0x%04x", l, addr[i] - lbase(l)));
+          if (!last_write) continue;
+          rd(addr[i], value);
+          if ((value & field[i]) != data[i]) fail($sformatf("link %0d pending word 0x%04x reads 0x%08x, fields 0x%08x", l,
+                                                            addr[i] - lbase(l), value, data[i]));
         end
       end
     end
@@ -1412,6 +1488,7 @@
       "regs_rx_overflow": test_regs_rx_overflow();
       "regs_commit": test_regs_commit();
       "regs_tables": test_regs_tables();
+      "regs_commit_wrap": test_regs_commit_wrap();
       default: found = 0;
     endcase
   endtask
