@@ -1,4 +1,4 @@
-// APB4 slave front end on pclk, handing each access to the core through a toggle handshake.
+// APB4 slave on pclk, handing each access to the core over a toggle handshake.
 
 module cj_reg_apb (
     input  wire        pclk,
@@ -25,8 +25,9 @@ module cj_reg_apb (
   localparam [3:0] APB_STRB_ALL = 4'hF;
 
   // STATE
-  reg         apb_wait;
-  reg         apb_done;
+  reg         apb_wait;  // request handed to the core, answer pending
+  reg         apb_done;  // drives pready
+  reg         apb_known;  // core has reported ready since the APB reset
   reg         apb_tog;
   reg         apb_write_q;
   reg  [17:0] apb_addr_q;
@@ -37,8 +38,16 @@ module cj_reg_apb (
   wire [ 1:0] apb_from_core;
   wire        apb_ack_p;
   wire        apb_core_ready_p;
-  wire        apb_access;
+  wire        apb_open;
   wire        apb_bad_strb;
+  wire        apb_refuse;
+  wire        apb_start;
+
+  // Every transfer is taken in its SETUP phase, or in ACCESS when presetn cut
+  // the SETUP phase, so penable decides nothing
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        apb_penable_unused = penable;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // CORE STATUS INTO PCLK
   cj_sync #(
@@ -53,22 +62,33 @@ module cj_reg_apb (
   assign apb_ack_p        = apb_from_core[0];
   assign apb_core_ready_p = apb_from_core[1];
 
-  assign apb_access       = psel && penable && !apb_wait && !apb_done;
+  // ACCESS DECISION
+  // A transfer is taken in its SETUP phase, so a refusal shows pready in the
+  // first access cycle. The bridge also takes a transfer first seen in its
+  // ACCESS phase, which happens when presetn cut the SETUP phase.
+  assign apb_open         = psel && !apb_wait && !apb_done;
   assign apb_bad_strb     = pwrite && (pstrb != APB_STRB_ALL);
+  assign apb_refuse       = apb_open && (apb_bad_strb || (apb_known && !apb_core_ready_p));
+  assign apb_start        = apb_open && !apb_bad_strb && apb_core_ready_p;
 
   // ACCESS SEQUENCE
-  // While the core is down or clearing its counters every access fails at
-  // once, and the toggle is parked at zero to match the core handshake reset.
+  // Until the core has reported ready once after an APB reset, a low ready
+  // only means that the core has not yet seen the reset end, so the transfer
+  // is held instead of refused. After that, low ready means core reset or
+  // counter clear, and the request bit is parked at zero to match the core.
   always @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
       apb_wait    <= 1'b0;
       apb_done    <= 1'b0;
+      apb_known   <= 1'b0;
       apb_tog     <= 1'b0;
       apb_rdata_q <= 32'd0;
       apb_err_q   <= 1'b0;
     end else begin
       apb_done <= 1'b0;
-      if (!apb_core_ready_p) begin
+      if (apb_core_ready_p) begin
+        apb_known <= 1'b1;
+      end else begin
         apb_tog <= 1'b0;
       end
 
@@ -84,27 +104,24 @@ module cj_reg_apb (
           apb_rdata_q <= core_err ? 32'd0 : core_rdata;
           apb_err_q   <= core_err;
         end
-      end else if (apb_access) begin
-        if (apb_bad_strb || !apb_core_ready_p) begin
-          apb_done    <= 1'b1;
-          apb_rdata_q <= 32'd0;
-          apb_err_q   <= 1'b1;
-        end else begin
-          apb_wait <= 1'b1;
-          apb_tog  <= ~apb_tog;
-        end
+      end else if (apb_refuse) begin
+        apb_done    <= 1'b1;
+        apb_rdata_q <= 32'd0;
+        apb_err_q   <= 1'b1;
+      end else if (apb_start) begin
+        apb_wait <= 1'b1;
+        apb_tog  <= ~apb_tog;
       end
     end
   end
 
   // REQUEST PAYLOAD
   // Held from the toggle until the answer, so the core samples it stable.
-  always @(posedge pclk or negedge presetn) begin
-    if (!presetn) begin
-      apb_write_q <= 1'b0;
-      apb_addr_q  <= 18'd0;
-      apb_wdata_q <= 32'd0;
-    end else if (apb_access && !apb_bad_strb && apb_core_ready_p) begin
+  // These flops have no reset on purpose. A toggle sent just before presetn
+  // falls can still be in the core synchronizer, and the core must then read
+  // the payload that came with it, never a half-cleared one.
+  always @(posedge pclk) begin
+    if (apb_start) begin
       apb_write_q <= pwrite;
       apb_addr_q  <= paddr;
       apb_wdata_q <= pwdata;
