@@ -1,0 +1,508 @@
+// Unit testbench of the APB bridge against a core model of the handshake contract
+
+`timescale 1ps / 1ps
+
+module tb_apb;
+
+  localparam int WORDS = 16;
+  localparam int CLEAR_CYCLES = 300;  // core counter clear, shortened
+  localparam int HANG_LIMIT = 4000;  // pclk cycles errors_at_start an access counts as hung
+  localparam logic [17:0] ADDR_BAD = 18'h3FF00;  // unlisted, the core answers with an error
+
+  // CLOCKS AND RESETS
+  int unsigned pclk_ps = 10000;
+  int unsigned clk_ps = 1740;
+
+  logic pclk = 1'b0;
+  logic clk = 1'b0;
+  logic presetn = 1'b0;
+  logic rst_n = 1'b0;
+  wire  apb_rst_n;
+  wire  core_rst_n;
+
+  initial begin
+    void'($value$plusargs("PCLK_PS=%d", pclk_ps));
+    void'($value$plusargs("CLK_PS=%d", clk_ps));
+  end
+
+  always #(pclk_ps / 2) pclk = ~pclk;
+  always #(clk_ps / 2) clk = ~clk;
+
+  cj_rst_sync u_apb_rst (
+      .clk      (pclk),
+      .arst_n   (presetn),
+      .rst_n_out(apb_rst_n)
+  );
+
+  cj_rst_sync u_core_rst (
+      .clk      (clk),
+      .arst_n   (rst_n),
+      .rst_n_out(core_rst_n)
+  );
+
+  // DUT
+  logic        psel = 1'b0;
+  logic        penable = 1'b0;
+  logic        pwrite = 1'b0;
+  logic [17:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [ 3:0] pstrb = '0;
+  wire         pready;
+  wire  [31:0] prdata;
+  wire         pslverr;
+  wire         req_tog;
+  wire         req_write;
+  wire  [17:0] req_addr;
+  wire  [31:0] req_wdata;
+  logic        core_ack = 1'b0;
+  wire         core_ready;
+  logic [31:0] core_rdata = '0;
+  logic        core_err = 1'b0;
+
+  cj_reg_apb dut (
+      .pclk         (pclk),
+      .presetn      (apb_rst_n),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pready       (pready),
+      .prdata       (prdata),
+      .pslverr      (pslverr),
+      .apb_req_tog  (req_tog),
+      .apb_req_write(req_write),
+      .apb_req_addr (req_addr),
+      .apb_req_wdata(req_wdata),
+      .core_ack_tog (core_ack),
+      .core_ready   (core_ready),
+      .core_rdata   (core_rdata),
+      .core_err     (core_err)
+  );
+
+  // CORE MODEL
+  // Built from the bridge rules of the register chapter: the APB reset reaches
+  // the core through an asynchronously cleared synchronizer, the core forces
+  // both parities to zero while it sees the APB side in reset, and it reports
+  // ready only when it is up and has seen the APB side leave reset.
+  wire  alive_raw;
+  wire  alive;
+  wire  req_seen;
+  logic core_up = 1'b0;
+  int   clear_count = 0;
+
+  cj_sync #(
+      .WIDTH(1)
+  ) u_alive (
+      .clk  (clk),
+      .rst_n(apb_rst_n),
+      .d    (1'b1),
+      .q    (alive_raw)
+  );
+
+  cj_sync #(
+      .WIDTH(2)
+  ) u_req (
+      .clk  (clk),
+      .rst_n(core_rst_n),
+      .d    ({alive_raw, req_tog}),
+      .q    ({alive, req_seen})
+  );
+
+  assign core_ready = alive_raw && alive && core_up;
+
+  typedef struct {
+    bit          write;
+    logic [17:0] addr;
+    logic [31:0] wdata;
+  } op_t;
+
+  logic [31:0] core_mem[WORDS];
+  logic        core_last = 1'b0;
+  logic        core_busy = 1'b0;
+  op_t         core_op;
+  int          core_delay = 0;
+  int          lat_min = 1;
+  int          lat_max = 12;
+  op_t         exec_q[$];  // every access the core carried out, in order
+
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      core_up     <= 1'b0;
+      clear_count <= 0;
+      core_last   <= 1'b0;
+      core_ack    <= 1'b0;
+      core_busy   <= 1'b0;
+      core_rdata  <= '0;
+      core_err    <= 1'b0;
+      for (int i = 0; i < WORDS; i++) core_mem[i] <= '0;
+    end else begin
+      if (!core_up) begin
+        clear_count <= clear_count + 1;
+        if (clear_count == CLEAR_CYCLES - 1) core_up <= 1'b1;
+      end
+
+      if (!core_busy) begin
+        if (alive && core_up && req_seen != core_last) begin
+          core_last  <= req_seen;
+          core_busy  <= 1'b1;
+          core_op    <= '{req_write, req_addr, req_wdata};
+          core_delay <= $urandom_range(lat_max, lat_min);
+        end
+      end else if (core_delay != 0) begin
+        core_delay <= core_delay - 1;
+      end else begin
+        exec_q.push_back(core_op);
+        if (core_op.addr == ADDR_BAD) begin
+          core_err   <= 1'b1;
+          core_rdata <= '0;
+        end else begin
+          core_err   <= 1'b0;
+          core_rdata <= core_op.write ? 32'd0 : core_mem[core_op.addr[5:2]];
+          if (core_op.write) core_mem[core_op.addr[5:2]] <= core_op.wdata;
+        end
+        core_ack  <= core_last;
+        core_busy <= 1'b0;
+      end
+
+      if (!alive) begin
+        core_last <= 1'b0;
+        core_ack  <= 1'b0;
+      end
+    end
+  end
+
+  // SCOREBOARD
+  int          errors = 0;
+  int          transfers = 0;
+  int          refused = 0;
+  int          worst_wait = 0;
+  logic [31:0] shadow[WORDS];
+  logic [31:0] wdata_next = 32'h1000_0001;
+  bit          cut_pending = 1'b0;  // an access cut by an APB reset may still run in the core
+  op_t         cut_op;
+
+  task automatic fail(input string text);
+    errors++;
+    $display("ERROR at %0t ps: %s", $time, text);
+  endtask
+
+  function automatic bit same_op(op_t a, op_t b);
+    return a.write == b.write && a.addr == b.addr && (!a.write || a.wdata == b.wdata);
+  endfunction
+
+  // Compare what the core carried out during one access with what was asked.
+  // The access cut by an APB reset may appear once ahead of the next access.
+  task automatic check_execs(input op_t op, input bit expect_exec);
+    if (cut_pending && exec_q.size() > (expect_exec ? 1 : 0) && same_op(exec_q[0], cut_op)) begin
+      if (cut_op.write) shadow[cut_op.addr[5:2]] = cut_op.wdata;
+      void'(exec_q.pop_front());
+    end
+    cut_pending = 1'b0;
+    if (expect_exec) begin
+      if (exec_q.size() != 1) begin
+        fail($sformatf("%0d core accesses for one APB access", exec_q.size()));
+        foreach (exec_q[i]) $display("  core access %0d: write %0d addr 0x%05x", i, exec_q[i].write, exec_q[i].addr);
+        $display("  asked: write %0d addr 0x%05x, cut %0d write %0d addr 0x%05x", op.write, op.addr, cut_pending, cut_op.write, cut_op.addr);
+      end
+      else if (!same_op(exec_q[0], op)) fail("core carried out a different access");
+    end else if (exec_q.size() != 0) begin
+      fail($sformatf("refused access reached the core %0d times", exec_q.size()));
+    end
+    exec_q.delete();
+  endtask
+
+  // APB MASTER
+  // Called right after a pclk edge. With hold set, psel stays high and the
+  // next SETUP phase follows in the next cycle.
+  logic [31:0] last_rdata;
+  bit          last_err;
+  int          last_waits;
+  bit          last_hung;
+
+  task automatic apb_xfer(input bit write, input logic [17:0] addr, input logic [31:0] data,
+                          input logic [3:0] strb, input bit hold);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= write ? data : 32'hDEAD_BEEF;
+    pstrb   <= write ? strb : 4'h0;
+    @(posedge pclk);
+    penable    <= 1'b1;
+    last_waits = 0;
+    last_hung  = 1'b0;
+    forever begin
+      @(posedge pclk);
+      if (pready) break;
+      last_waits++;
+      if (last_waits == HANG_LIMIT) begin
+        last_hung = 1'b1;
+        break;
+      end
+    end
+    last_rdata = prdata;
+    last_err   = pslverr;
+    penable <= 1'b0;
+    if (!hold || last_hung) psel <= 1'b0;
+    transfers++;
+    if (last_waits > worst_wait && !last_hung) worst_wait = last_waits;
+  endtask
+
+  task automatic idle(input int cycles);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    repeat (cycles) @(posedge pclk);
+  endtask
+
+  // One checked access with the core up: a read returns the shadow word, a
+  // write updates it, the unlisted address and a partial write fail.
+  task automatic access(input bit write, input int word, input bit bad_addr, input bit bad_strb,
+                        input bit hold);
+    op_t         op;
+    logic [17:0] addr = bad_addr ? ADDR_BAD : 18'(word * 4);
+    logic [31:0] data = wdata_next;
+    wdata_next = wdata_next + 32'h0001_0003;
+    op = '{write, addr, data};
+    apb_xfer(write, addr, data, bad_strb ? 4'h3 : 4'hF, hold);
+    if (last_hung) begin
+      fail($sformatf("%s of 0x%05x hung", write ? "write" : "read", addr));
+      return;
+    end
+    check_execs(op, !bad_strb);
+    if (bad_strb || bad_addr) begin
+      if (!last_err) fail($sformatf("access to 0x%05x not refused", addr));
+      if (last_rdata != 0) fail("refused access returned data");
+      if (bad_strb) refused++;
+    end else if (last_err) begin
+      fail($sformatf("%s of 0x%05x refused", write ? "write" : "read", addr));
+    end else if (write) begin
+      shadow[word] = data;
+    end else if (last_rdata != shadow[word]) begin
+      fail($sformatf("read of word %0d gave 0x%08x, expected 0x%08x", word, last_rdata,
+                     shadow[word]));
+    end
+  endtask
+
+  task automatic random_traffic(input int count, input int gap_percent);
+    for (int n = 0; n < count; n++) begin
+      int kind = $urandom_range(99, 0);
+      bit write = $urandom_range(1, 0);
+      bit hold = $urandom_range(99, 0) >= gap_percent;
+      access(write, $urandom_range(WORDS - 1, 0), kind < 8, write && kind >= 96, hold);
+      if (!hold) idle($urandom_range(3, 1));
+    end
+    idle(1);
+  endtask
+
+  // With the core in reset or clearing, an access completes in its first
+  // access cycle with an error and zero data.
+  task automatic refused_at_once(input bit write, input int word, input bit hold);
+    op_t op;
+    op = '{write, 18'(word * 4), wdata_next};
+    apb_xfer(write, op.addr, op.wdata, 4'hF, hold);
+    check_execs(op, 1'b0);
+    if (last_hung) fail("access hung with the core down");
+    else if (!last_err || last_rdata != 0) fail("access not refused with the core down");
+    else if (last_waits != 0) fail($sformatf("refusal took %0d wait states", last_waits));
+    refused++;
+  endtask
+
+  task automatic wait_core_up();
+    int guard = 0;
+    while (!(core_up && alive) && guard < 100000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard == 100000) fail("core model never came up");
+    repeat (4) @(posedge pclk);
+  endtask
+
+  task automatic core_reset(input int cycles);
+    rst_n <= 1'b0;
+    for (int i = 0; i < WORDS; i++) shadow[i] = '0;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Start an access and pull presetn while it waits for the core. The access
+  // is left to the core and the next one starts in the first cycle after the
+  // reset ends.
+  task automatic apb_reset_in_access(input bit write, input int word, input int phase,
+                                     input int low_cycles);
+    cut_op = '{write, 18'(word * 4), wdata_next};
+    wdata_next = wdata_next + 32'h0001_0003;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= cut_op.addr;
+    pwdata  <= cut_op.wdata;
+    pstrb   <= 4'hF;
+    @(posedge pclk);
+    if (phase > 0) begin
+      penable <= 1'b1;
+      repeat (phase) @(posedge pclk);
+    end
+    presetn <= 1'b0;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    cut_pending = 1'b1;
+    repeat (low_cycles) @(posedge pclk);
+    presetn <= 1'b1;
+  endtask
+
+  // TESTS
+  task automatic run_all();
+    int errors_at_start;
+
+    // Power-up
+    presetn <= 1'b0;
+    rst_n   <= 1'b0;
+    for (int i = 0; i < WORDS; i++) shadow[i] = '0;
+    repeat (4) @(posedge pclk);
+    repeat (4) @(posedge clk);
+    presetn <= 1'b1;
+    rst_n   <= 1'b1;
+    @(posedge pclk);
+    wait_core_up();
+    @(posedge pclk);
+
+    // Back-to-back, short and long core answers
+    $display("back-to-back traffic");
+    errors_at_start = errors;
+    lat_min = 0;
+    lat_max = 3;
+    random_traffic(300, 0);
+    lat_min = 5;
+    lat_max = 40;
+    random_traffic(200, 0);
+    for (int rep = 0; rep < 20; rep++) begin
+      access(1'b1, 5, 1'b0, 1'b0, 1'b1);
+      access(1'b0, 5, 1'b0, 1'b0, 1'b1);
+      access(1'b0, 6, 1'b1, 1'b0, 1'b1);
+      access(1'b0, 0, 1'b0, 1'b0, 1'b1);
+      access(1'b1, 2, 1'b0, 1'b0, 1'b1);
+      access(1'b0, 2, 1'b0, 1'b0, 1'b1);
+      access(1'b0, 6, 1'b1, 1'b0, 1'b1);
+      access(1'b0, 0, 1'b0, 1'b0, 1'b1);
+    end
+    idle(2);
+    $display("  %s", errors == errors_at_start ? "ok" : "errors");
+
+    // Mixed gaps
+    $display("traffic with gaps");
+    errors_at_start = errors;
+    lat_min = 0;
+    lat_max = 20;
+    random_traffic(300, 50);
+    $display("  %s", errors == errors_at_start ? "ok" : "errors");
+
+    // Core reset alone
+    $display("core reset alone");
+    errors_at_start = errors;
+    lat_min = 60;
+    lat_max = 60;
+    access(1'b1, 3, 1'b0, 1'b0, 1'b0);
+    fork
+      begin
+        op_t op;
+        op = '{1'b1, 18'(3 * 4), wdata_next};
+        apb_xfer(1'b1, op.addr, op.wdata, 4'hF, 1'b0);
+        if (last_hung) fail("access in flight hung at core reset");
+        else if (!last_err || last_rdata != 0) fail("access in flight at core reset not refused");
+        exec_q.delete();
+      end
+      begin
+        repeat (20) @(posedge clk);
+        core_reset(10);
+      end
+    join
+    idle(1);
+    refused_at_once(1'b0, 0, 1'b1);
+    refused_at_once(1'b1, 2, 1'b1);
+    refused_at_once(1'b0, 2, 1'b0);
+    idle(1);
+    refused_at_once(1'b1, 2, 1'b0);
+    rst_n <= 1'b1;
+    repeat (10) @(posedge clk);
+    @(posedge pclk);
+    refused_at_once(1'b0, 2, 1'b1);
+    refused_at_once(1'b1, 2, 1'b0);
+    wait_core_up();
+    lat_min = 0;
+    lat_max = 8;
+    access(1'b0, 2, 1'b0, 1'b0, 1'b1);
+    access(1'b0, 3, 1'b0, 1'b0, 1'b1);
+    random_traffic(100, 0);
+    $display("  %s", errors == errors_at_start ? "ok" : "errors");
+
+    // APB reset alone, cutting a long core access in its ACCESS phase, in its
+    // SETUP phase and in its last cycle
+    $display("APB reset alone");
+    errors_at_start = errors;
+    for (int rep = 0; rep < 24; rep++) begin
+      bit write = rep[0];
+      int phase = rep % 3;
+      int low = (rep / 3) % 4 + 1;
+      lat_min = rep < 12 ? 30 : 0;
+      lat_max = rep < 12 ? 30 : 4;
+      apb_reset_in_access(write, 7, phase, low);
+      access(rep[1], 7, 1'b0, 1'b0, 1'b1);
+      access(1'b0, 7, 1'b0, 1'b0, 1'b1);
+      random_traffic(10, 0);
+    end
+    $display("  %s", errors == errors_at_start ? "ok" : "errors");
+
+    // The first access after the APB reset with the core idle
+    $display("first access after APB reset");
+    errors_at_start = errors;
+    lat_min = 2;
+    lat_max = 6;
+    for (int rep = 0; rep < 6; rep++) begin
+      presetn <= 1'b0;
+      repeat (3) @(posedge pclk);
+      presetn <= 1'b1;
+      access(rep[0], 4, 1'b0, 1'b0, 1'b1);
+      access(1'b0, 4, 1'b0, 1'b0, 1'b0);
+      idle(2);
+    end
+    $display("  %s", errors == errors_at_start ? "ok" : "errors");
+
+    // APB reset during a core reset: the first access waits for the core
+    $display("APB reset during core reset");
+    errors_at_start = errors;
+    core_reset(5);
+    presetn <= 1'b0;
+    repeat (3) @(posedge pclk);
+    presetn <= 1'b1;
+    fork
+      access(1'b0, 1, 1'b0, 1'b0, 1'b0);
+      begin
+        repeat (200) @(posedge clk);
+        rst_n <= 1'b1;
+      end
+    join
+    idle(1);
+    wait_core_up();
+    random_traffic(50, 20);
+    $display("  %s", errors == errors_at_start ? "ok" : "errors");
+  endtask
+
+  initial begin
+    $display("pclk %0d ps, clk %0d ps", pclk_ps, clk_ps);
+    run_all();
+    $display("%0d transfers, %0d refused, longest wait %0d pclk cycles", transfers, refused,
+             worst_wait);
+    if (errors == 0) $display("PASS");
+    else $display("FAIL");
+    $finish;
+  end
+
+  initial begin
+    #(64'd4_000_000_000);
+    $display("time limit reached");
+    $display("FAIL");
+    $finish;
+  end
+
+endmodule
