@@ -216,3 +216,75 @@ bind cj_reg cj_reg_sva u_cj_reg_sva (
     .eng_last         (eng_last),
     .eng_state        (eng_state)
 );
+
+// Checker for the APB side of the bridge, bound into cj_reg_apb.
+
+module cj_reg_apb_sva (
+    input logic        pclk,
+    input logic        presetn,
+    input logic        psel,
+    input logic        penable,
+    input logic        pready,
+    input logic        pslverr,
+    input logic        apb_wait,
+    input logic        apb_done,
+    input logic        apb_known,
+    input logic        apb_tog,
+    input logic        apb_start,
+    input logic        apb_bad_strb,
+    input logic        apb_ack_p,
+    input logic        apb_core_ready_p,
+    input logic        apb_write_q,
+    input logic [17:0] apb_addr_q,
+    input logic [31:0] apb_wdata_q
+);
+
+  // APB
+  a_bridge_pready_in_access :
+  assert property (@(posedge pclk) disable iff (!presetn) pready |-> psel && penable);
+  a_bridge_refuse_at_once :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      psel && !penable && !apb_wait && !apb_done && apb_known && !apb_core_ready_p |=> pready && pslverr);
+  a_bridge_no_refusal_unknown :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      pslverr && !$past(apb_known) |-> $past(apb_bad_strb));
+
+  // Request
+  a_bridge_toggle_on_start :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      $changed(apb_tog) |-> $past(apb_start) || (!$past(apb_core_ready_p) && !apb_tog));
+  a_bridge_start_when_ready :
+  assert property (@(posedge pclk) disable iff (!presetn) apb_start |-> apb_core_ready_p && !apb_wait);
+  a_bridge_payload_held :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      apb_wait && $past(apb_wait) |-> $stable({apb_write_q, apb_addr_q, apb_wdata_q}));
+
+  // Answer
+  a_bridge_answer_parity :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      $past(apb_wait) && !apb_wait && !pslverr |-> pready && $past(apb_ack_p == apb_tog));
+  a_bridge_answer_in_time :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      apb_wait && apb_core_ready_p && apb_ack_p == apb_tog |=> pready);
+
+endmodule
+
+bind cj_reg_apb cj_reg_apb_sva u_cj_reg_apb_sva (
+    .pclk            (pclk),
+    .presetn         (presetn),
+    .psel            (psel),
+    .penable         (penable),
+    .pready          (pready),
+    .pslverr         (pslverr),
+    .apb_wait        (apb_wait),
+    .apb_done        (apb_done),
+    .apb_known       (apb_known),
+    .apb_tog         (apb_tog),
+    .apb_start       (apb_start),
+    .apb_bad_strb    (apb_bad_strb),
+    .apb_ack_p       (apb_ack_p),
+    .apb_core_ready_p(apb_core_ready_p),
+    .apb_write_q     (apb_write_q),
+    .apb_addr_q      (apb_addr_q),
+    .apb_wdata_q     (apb_wdata_q)
+);
