@@ -42,6 +42,13 @@ APB reset alone:
 - A core-side access already under way completes inside the core (a write
   takes effect) and its answer is dropped. The first access after
   ``presetn`` rises is answered with its own data.
+- An access that ``presetn`` cuts before the core has taken its request is
+  carried out once or not at all, with its own address and data.
+- The APB side cannot tell a core in reset from a core that has not yet seen
+  the end of the APB reset. If the core is in reset or clearing its counters
+  when ``presetn`` rises, the first access waits with ``pready`` low until the
+  core has finished clearing, and is then answered with its own data. Later
+  accesses follow the core reset rules above.
 
 Ports
 -----

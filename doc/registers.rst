@@ -567,7 +567,9 @@ The core reset ``rst_n`` clears every register, both banks, the tables and
 all counters. After it is released the core clears the per-flow counter RAM
 for 4096 core cycles. While the core is in reset or clearing, every APB access
 completes at once with ``PSLVERR`` and zero read data, and an access that was
-waiting for the core when the core reset asserted completes the same way.
+waiting for the core when the core reset asserted completes the same way. The
+one exception is the first access after an APB reset, which waits for the core
+as described under the APB reset in the interface chapter.
 
 The APB reset ``presetn`` resets only the APB side. An access already handed
 to the core finishes inside the core and its answer is discarded, and a
@@ -588,4 +590,7 @@ of the two clocks:
   forced its parities, so a stale acknowledge still in the synchronizer
   cannot complete the next access;
 - while the core is not ready the APB side parks its request bit at zero,
-  which matches the core parity after a core reset.
+  which matches the core parity after a core reset;
+- after its own reset the APB side holds an access while the core is not
+  ready, and only once it has seen the core ready does a low ready mean core
+  reset or clearing.
