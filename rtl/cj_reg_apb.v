@@ -43,10 +43,8 @@ module cj_reg_apb (
   wire        apb_refuse;
   wire        apb_start;
 
-  // Every transfer is taken in its SETUP phase, or in ACCESS when presetn cut
-  // the SETUP phase, so penable decides nothing
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        apb_penable_unused = penable;
+  wire        apb_penable_unused = penable;  // transfers are taken on psel alone
   /* verilator lint_on UNUSEDSIGNAL */
 
   // CORE STATUS INTO PCLK
