@@ -621,9 +621,11 @@
       end
     end
 
-    // Busy: a commit waiting for a label the stopped ingress never reaches, then another one
+    // Busy: a commit waiting for a label the stopped ingress never reaches, then another one.
+    // The pending tables are those of two commits ago, so they are written again first.
     for (int l = 0; l < 4; l++) begin
       if (!ingress_active[l]) continue;
+      ld_program_light(l);
       rd(lbase(l) + 'h94, ing_hf);
       begin
         int h = (ing_hf[19:0] + 5) % HF_MOD;
