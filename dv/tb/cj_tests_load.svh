@@ -775,7 +775,8 @@
   endfunction
 
   // VSD of 2000 bytes and Ctrl_AxC of 1600 bytes per hyperframe in seven
-  // segments each, with rings of three hyperframes so that the slots wrap often
+  // segments each. A segment leaves before its hyperframe ends, so the ring
+  // holds the lag, the hyperframe in progress and two more.
   function automatic void setup_segments();
     bf_period_milli = 40000;
     cfg[0].cwb = 20;
@@ -797,7 +798,7 @@
       cfg[0].vbytes[f] = cfg[0].class_bytes((f == 32) ? CLS_VSD : CLS_CTRL);
       cfg[0].seg_bytes[f] = (f == 32) ? 300 : 256;
       cfg[0].khf[f] = 1;
-      cfg[0].ring_hf[f] = 3;
+      cfg[0].ring_hf[f] = 5;
     end
     ld_links = 1;
     ld_min_compared = 2048;
