@@ -10,19 +10,37 @@
     return (a > b) ? a : b;
   endfunction
 
-  // INGRESS END TIMES
-  // Cycle in which the DUT takes the last byte of each basic frame, by HFN*256+X
-  longint ld_in_end[4][int];
+  // INGRESS BEAT TIMES
+  // Offset and cycle of every beat that starts in a basic frame, by HFN*256+X
+  int     ld_in_off[4][int][$];
+  longint ld_in_cyc[4][int][$];
 
   always @(posedge clk) begin
     for (int l = 0; l < 4 && rst_n; l++) begin
-      if (fi_valid[l]) begin
-        if (int'(fi_offset[9*l+:9]) + cfg[l].beat_bytes >= 16 * cfg[l].cwb) begin
-          ld_in_end[l][int'(fi_hfn[8*l+:8]) * 256 + int'(fi_bf[8*l+:8])] = longint'(cycle);
-        end
-      end
+      if (fi_valid[l]) ld_in_note(l, int'(fi_hfn[8*l+:8]) * 256 + int'(fi_bf[8*l+:8]), int'(fi_offset[9*l+:9]));
     end
   end
+
+  function automatic void ld_in_note(int l, int key, int offset);
+    if (offset < cfg[l].beat_bytes || !ld_in_off[l].exists(key)) begin
+      ld_in_off[l][key] = {};
+      ld_in_cyc[l][key] = {};
+    end
+    ld_in_off[l][key].push_back(offset);
+    ld_in_cyc[l][key].push_back(longint'(cycle));
+  endfunction
+
+  // Cycle in which the DUT took byte b of a basic frame; -1 when unknown
+  function automatic longint ld_in_byte(int l, int key, int b);
+    if (!ld_in_off[l].exists(key)) return -1;
+    for (int i = ld_in_off[l][key].size() - 1; i >= 0; i--) begin
+      if (ld_in_off[l][key][i] <= b) return ld_in_cyc[l][key][i];
+    end
+    // The byte came in the last beat of the basic frame before
+    key = (key + 38400 - 1) % 38400;
+    if (!ld_in_cyc[l].exists(key) || ld_in_cyc[l][key].size() == 0) return -1;
+    return ld_in_cyc[l][key][$];
+  endfunction
 
   // TRANSMIT MONITOR: latency and payload rate
   bit     ld_lat_on;                  // compare every AxC packet against its latency target
@@ -66,6 +84,7 @@
     int nbf;
     longint latency;
     longint target;
+    longint taken;
     if (length < 24) return;
     for (int i = 0; i < 24; i++) head.push_back(ld_tx_head[p][i]);
     l = roe_link(head);
@@ -80,12 +99,14 @@
     if (!ld_lat_on) return;
     hfn = head[20];
     x = head[21];
+    // From the beat that carried the container's last bit in the packet's last basic frame
     key = (hfn * 256 + x + nbf - 1) % 38400;
-    if (!ld_in_end[l].exists(key)) begin
+    taken = ld_in_byte(l, key, cfg[l].cwb + (cfg[l].axc_first[f] + cfg[l].axc_nc[f] - 1) / 8);
+    if (taken < 0 || taken > ld_tx_start[p]) begin
       fail($sformatf("link %0d flow %0d packet at HFN %0d X %0d has no ingress time", l, f, hfn, x));
       return;
     end
-    latency = ld_tx_start[p] - ld_in_end[l][key];
+    latency = ld_tx_start[p] - taken;
     target = longint'(nbf) * bf_period_milli / 1000 + 200;
     ld_lat_pkts[p]++;
     if (latency > ld_lat_worst[p]) ld_lat_worst[p] = latency;
