@@ -192,7 +192,12 @@
     if (l >= 0) f = local_flow(l, data[15] & 8'h3F);
     if (ld_jitter_roe_only && (l < 0 || f >= 34)) extra = 0;
     if (l < 0 || f < 0) return;
-    if (ld_cross && data[15][0]) to_port = 1 - p;
+    // A frame sent to the other port arrives 20 cycles early, so that it overlaps
+    // the frame before it, which left the same port just before
+    if (ld_cross && data[15][0]) begin
+      to_port = 1 - p;
+      extra -= 20;
+    end
     if (ld_hold_on && longint'(cycle) >= ld_hold_from && longint'(cycle) < ld_hold_until) begin
       // Release the held frames back to back at 25 Gb/s, 5.43 bytes per cycle with the 20-byte gap
       int q = to_port;
@@ -273,6 +278,15 @@
     end
   endfunction
 
+  // AxC bytes on the wire per basic frame
+  function automatic real ld_wire_bytes(int l);
+    real total = 0;
+    for (int a = 0; a < 32; a++) begin
+      if (cfg[l].axc_en[a]) total += real'(imax(64, 28 + (cfg[l].nbf * cfg[l].axc_nc[a] + 7) / 8) + 20) / cfg[l].nbf;
+    end
+    return total;
+  endfunction
+
   // Draws one link; returns the AxC bits per basic frame carried
   function automatic int rand_link(int l, int jitter);
     link_cfg c = cfg[l];
@@ -291,7 +305,8 @@
     c.beat_bytes = $urandom_range(1, 8);
     c.cwb = $urandom_range(1, imin(20, 149 * c.beat_bytes / 16));
     c.msb_first = $urandom_range(0, 1);
-    c.port_pri = $urandom_range(0, 1);
+    // Links 2 and 3 take the other port of links 0 and 1, so every port carries two
+    c.port_pri = (l < 2) ? $urandom_range(0, 1) : 1 - cfg[l-2].port_pri;
     c.port_bak = 1 - c.port_pri;
 
     // Containers packed from bit 0 with small gaps
@@ -343,6 +358,8 @@
       1: c.nbf = cap;
       default: c.nbf = $urandom_range(1, cap);
     endcase
+    // Half a 25 Gb/s port per link: frames of at least 64 bytes plus 20 bytes of gap
+    while (c.nbf < cap && ld_wire_bytes(l) > 5.43 * bf_period_milli / 1000 / 2 * 0.85) c.nbf++;
     transit = ld_transit_bf(jitter);
     forever begin
       ctrl_bytes = 0;
@@ -438,6 +455,7 @@
     end
     if (cfg[l].flow_en[34]) check_load_flow(l, 34, -1, -1);
     foreach (zero[i]) expect_link_counter(l, zero[i], 0, $sformatf("event %0d", zero[i]));
+    if (!cfg[l].flow_en[34]) scm_sent[l].delete();
     expect_link_counter(l, LEV_HDI_FRAMES, scm_sent[l].size(), "HDI_FRAMES");
     expect_link_counter(l, LEV_HDO_FRAMES, scm_sent[l].size(), "HDO_FRAMES");
     expect_link_counter(l, LEV_HDO_REASM, 0, "HDO_REASM");
@@ -850,7 +868,10 @@
   function automatic void print_figures(longint span);
     for (int l = 0; l < ld_links; l++) begin
       real gbps = real'(ld_tx_payload[l]) * 8.0 / (real'(span) * CLK_PS / 1000.0);
-      longint due = longint'(span) * 1000 / bf_period_milli / cfg[l].nbf * 32 - 64;
+      int containers = 0;
+      longint due;
+      for (int a = 0; a < 32; a++) containers += cfg[l].axc_en[a];
+      due = longint'(span) * 1000 / bf_period_milli / cfg[l].nbf * containers - 2 * containers;
       $display("link %0d: %0d AxC packets, %0d payload bytes in %0d cycles, %0.3f Gb/s of AxC payload", l,
                ld_tx_axc[l], ld_tx_payload[l], span, gbps);
       if (ld_tx_axc[l] < due) fail($sformatf("link %0d: %0d AxC packets in the span, below the line rate", l, ld_tx_axc[l]));
@@ -903,7 +924,7 @@
     run_hyperframes(0, ld_phase_hf[0]);
     ld_rate_from = longint'(cycle) + 4000;
     for (int l = 0; l < ld_links; l++) begin
-      scm_enable[l] = 1;
+      scm_enable[l] = cfg[l].flow_en[34];
       if (kind == "rand") ld_queue_scm(l, 2);
       for (int i = 0; i < ld_fcm_frames[l]; i++) begin
         fcm_send(l, 48'h02_BB_00_00_00_01, cfg[l].fsa, (ld_fcm_bytes > 0) ? ld_fcm_bytes : $urandom_range(60, 1514));

@@ -51,6 +51,7 @@ what it needs, runs that command and then `make mutants`.
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the whole top level, warnings are errors |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | builds and runs the benches of `dv/benches.txt` with the tests of `dv/tests.txt` |
+| `make test-long` | runs the longer seeds and the payload sweep of `dv/tests_long.txt` on the same benches |
 | `make mutants` | applies each row of the mutant table to a copy of the RTL and runs the test named in the row |
 | `make model` | Murphi models of the playout buffer (outside CI, needs the Debian package `rumur`) |
 | `make formal` | SymbiYosys proofs (outside CI for now) |
@@ -73,10 +74,19 @@ with the test that shows it:
 | Gather bit-exact at T=160/B=64 with 32 containers of 75 bits and N_bf=27, T=128/B=16, method 1 and 3 stuffing | `unit_axg` |
 | HDLC receive and transmit against a bit-serial model, both bit orders | `unit_hdlc` |
 | Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
+| Random link configurations on fixed seeds: word and beat width, containers with method 1 and 3 stuffing, N_bf, phases, T, subchannel map, window, delay and ports per link | `load_rand_s1` to `load_rand_s3` (more seeds in `make test-long`) |
+| Commit validation against the refusal table, including BUSY | `load_refuse_s1` |
+| Four links at 10 Gb/s with throughput and latency figures, long control frames, packets of one link on both ports at once | `load_full`, `load_full_long`, `load_cross`, `load_full_cross` |
+| 40 us of delay variation with loss and duplication, and a 40 us burst | `load_jitter`, `load_burst` |
+| VSD and Ctrl_AxC cut into seven segments per hyperframe | `load_segments` |
 
 `make test` prints the result of every test. A test that fails on the design
-would stay in the suite and be named in `dv/known_issues.txt`; none is listed
-today.
+stays in the suite and is named in `dv/known_issues.txt` with its reason.
+
+The top-level bench is built with the model at `-O1`, except the file that
+holds the compiled test sequence, which is built at `-O0` because it is one
+very large function. `CJ_VERILATOR_FLAGS="-CFLAGS -O0"` in the environment
+builds everything at `-O0`, which is quicker to build and slower to run.
 
 ## Measured results
 
@@ -103,8 +113,8 @@ Synthesis on ASAP7 at the WC corner, unit by unit, before any buffering
 
 | Item | Reason |
 |---|---|
-| target measurements | the throughput, delay-variation and latency tests are not written |
-| tests not written | failover under full load, a container table change under load, a burst after 40 us of delay, VSD over 1500 bytes per hyperframe, a late packet at the window edge |
+| target measurements | the throughput, delay-variation and latency tests are written, but none of them runs to its end on today's design (see `dv/known_issues.txt`) |
+| tests not written | failover under full load, a container table change under load, a late packet at the window edge |
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the queue proof is bounded at 10 cycles; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
 | timing and area | timing at 575 MHz is not met in synthesis, partly from unbuffered nets; whole-top synthesis ran out of memory, so it is run unit by unit; `make pnr` has not been run |
