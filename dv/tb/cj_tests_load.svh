@@ -856,7 +856,8 @@
       cfg[l].delay = delay_cycles(40);
       cfg[l].port_pri = l % 2;
       cfg[l].port_bak = 1 - l % 2;
-      for (int a = 0; a < 8; a++) axc_flow(l, a, 60, 60 * a, (2 * a + 5 * l) % 16, a % 2, 8 * l + a);
+      // Pairs of containers share a phase, so their packets leave back to back
+      for (int a = 0; a < 8; a++) axc_flow(l, a, 60, 60 * a, (a / 2 * 4 + 5 * l) % 16, a % 2, 8 * l + a);
     end
     ld_links = 4;
     ld_min_compared = 512;
