@@ -99,6 +99,29 @@ within one beat interval of its first value in every top-level test (for
 example 4025 to 4026 cycles over 996 basic frames in `loopback`), the beat
 interval being set by the framer's pull cadence.
 
+Simulation speed of the top-level bench, `loopback` (403 us, 231,600 cycles)
+started at the same time from both builds on a shared, loaded machine:
+
+| Build | Wall time | Cycles per second |
+|---|---|---|
+| everything at `-O0` (before) | 628 s | 369 |
+| model at `-O1`, test sequence at `-O0` (now) | 93 s | 2,484 |
+
+The speed-up is 6.7 times. The bench build took 331 to 644 s on that machine.
+
+Load tests as run on today's design (logs of one run each):
+
+| Test | Result |
+|---|---|
+| `load_refuse_s1` | passes, 28 commits with reasons 0, 1, 3 to 9 as the refusal table predicts |
+| `load_rand_s1`, `load_rand_s2` | stop on the playout buffer assertions `a_val_read_single` and `a_val_write_single` |
+| `load_segments` | stops on `a_val_write_single` about one hyperframe after egress starts |
+| `load_full` | stops on `a_val_read_single` 0.7 hyperframe after egress starts, before any figure is printed |
+
+The throughput, latency and delay-variation figures of the target tests are
+printed at the end of each run, so none is available until the playout
+buffer assertions are fixed.
+
 Synthesis on ASAP7 at the WC corner, unit by unit, before any buffering
 (`make -C syn synth-<unit>`, see `doc/implementation.rst`):
 
