@@ -116,7 +116,11 @@ Load tests as run on today's design (logs of one run each):
 | `load_refuse_s1` | passes, 28 commits with reasons 0, 1, 3 to 9 as the refusal table predicts |
 | `load_rand_s1`, `load_rand_s2` | stop on the playout buffer assertions `a_val_read_single` and `a_val_write_single` |
 | `load_segments` | stops on `a_val_write_single` about one hyperframe after egress starts |
-| `load_full` | stops on `a_val_read_single` 0.7 hyperframe after egress starts, before any figure is printed |
+| `load_rand_s3` | stops on `a_val_read_single`; the first packets of one link were played as zeros before that |
+| `load_full`, `load_full_cross` | stop on `a_val_read_single` 0.7 hyperframe after egress starts, before any figure is printed |
+| `load_full_long` | AxC data of one container missing from HFN 1 X 164 of link 2, then `a_val_read_single` |
+| `load_jitter` | stops on `a_val_read_single` on link 3 |
+| `load_burst` | AxC basic frames of both links played as zeros at the end of the first egress hyperframe, around the release of the held packets |
 
 The throughput, latency and delay-variation figures of the target tests are
 printed at the end of each run, so none is available until the playout
