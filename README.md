@@ -114,6 +114,7 @@ Load tests as run on today's design (logs of one run each):
 | Test | Result |
 |---|---|
 | `load_refuse_s1` | passes, 28 commits with reasons 0, 1, 3 to 9 as the refusal table predicts |
+| `load_cross` | passes; both ports carry packets of the same link in about 4,250 cycles per link |
 | `load_rand_s1`, `load_rand_s2` | stop on the playout buffer assertions `a_val_read_single` and `a_val_write_single` |
 | `load_segments` | stops on `a_val_write_single` about one hyperframe after egress starts |
 | `load_rand_s3` | stops on `a_val_read_single`; the first packets of one link were played as zeros before that |
