@@ -74,11 +74,8 @@ with the test that shows it:
 | Gather bit-exact at T=160/B=64 with 32 containers of 75 bits and N_bf=27, T=128/B=16, method 1 and 3 stuffing | `unit_axg` |
 | HDLC receive and transmit against a bit-serial model, both bit orders | `unit_hdlc` |
 | Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
-| Random link configurations on fixed seeds: word and beat width, containers with method 1 and 3 stuffing, N_bf, phases, T, subchannel map, window, delay and ports per link | `load_rand_s1` to `load_rand_s3` (more seeds in `make test-long`) |
 | Commit validation against the refusal table, including BUSY | `load_refuse_s1` |
-| Four links at 10 Gb/s with throughput and latency figures, long control frames, packets of one link on both ports at once | `load_full`, `load_full_long`, `load_cross`, `load_full_cross` |
-| 40 us of delay variation with loss and duplication, and a 40 us burst | `load_jitter`, `load_burst` |
-| VSD and Ctrl_AxC cut into seven segments per hyperframe | `load_segments` |
+| Packets of one link arriving on both ports in the same cycles | `load_cross` |
 
 `make test` prints the result of every test. A test that fails on the design
 stays in the suite and is named in `dv/known_issues.txt` with its reason.
@@ -109,7 +106,14 @@ started at the same time from both builds on a shared, loaded machine:
 
 The speed-up is 6.7 times. The bench build took 331 to 644 s on that machine.
 
-Load tests as run on today's design (logs of one run each):
+The other load tests draw random link configurations on fixed seeds
+(`load_rand_s*`: word and beat width, containers with method 1 and 3
+stuffing, N_bf, phases, T, subchannel map, window, delay and ports per
+link), run four links at 10 Gb/s with throughput and latency figures
+(`load_full*`), add 40 us of delay variation with loss and duplication
+(`load_jitter`) or a 40 us burst (`load_burst`), and cut VSD and Ctrl_AxC
+into seven segments per hyperframe (`load_segments`). As run on today's
+design (one run each):
 
 | Test | Result |
 |---|---|
