@@ -87,9 +87,10 @@ builds everything at `-O0`, which is quicker to build and slower to run.
 
 ## Measured results
 
-No target figure has been measured yet: throughput with four links at
-10 Gb/s, egress delay under 40 us of delay variation and reordering, and
-ingress-to-wire latency need tests that are not written. What `make test`
+No target figure has been measured yet. The tests for throughput with four
+links at 10 Gb/s, egress delay under 40 us of delay variation and
+reordering, and ingress-to-wire latency are written, but on today's design
+they stop before they print a figure (see the table below). What `make test`
 checks today is that no egress beat ever slips from its label, and that the
 time from a basic frame's first ingress byte to its first egress byte stays
 within one beat interval of its first value in every top-level test (for
@@ -106,7 +107,7 @@ started at the same time from both builds on a shared, loaded machine:
 
 The speed-up is 6.7 times. The bench build took 331 to 644 s on that machine.
 
-The other load tests draw random link configurations on fixed seeds
+The load tests draw random link configurations on fixed seeds
 (`load_rand_s*`: word and beat width, containers with method 1 and 3
 stuffing, N_bf, phases, T, subchannel map, window, delay and ports per
 link), run four links at 10 Gb/s with throughput and latency figures
@@ -120,12 +121,12 @@ design (one run each):
 | `load_refuse_s1` | passes, 28 commits with reasons 0, 1, 3 to 9 as the refusal table predicts |
 | `load_cross` | passes; both ports carry packets of the same link in about 4,250 cycles per link |
 | `load_rand_s1`, `load_rand_s2` | stop on the playout buffer assertions `a_val_read_single` and `a_val_write_single` |
-| `load_segments` | stops on `a_val_write_single` about one hyperframe after egress starts |
+| `load_segments` | stops on `a_val_write_single` shortly after egress starts |
 | `load_rand_s3` | stops on `a_val_read_single`; the first packets of one link were played as zeros before that |
 | `load_full`, `load_full_cross` | stop on `a_val_read_single` 0.7 hyperframe after egress starts, before any figure is printed |
 | `load_full_long` | AxC data of one container missing from HFN 1 X 164 of link 2, then `a_val_read_single` |
 | `load_jitter` | stops on `a_val_read_single` on link 3 |
-| `load_burst` | AxC basic frames of both links played as zeros at the end of the first egress hyperframe, around the release of the held packets |
+| `load_burst` | RX_OVERFLOW 94 on port 0 and 93 on port 1 after the release of the held packets, and 435 basic frames of the next egress hyperframe with IQ played as zeros |
 
 The throughput, latency and delay-variation figures of the target tests are
 printed at the end of each run, so none is available until the playout
