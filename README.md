@@ -158,5 +158,5 @@ Synthesis on ASAP7 at the WC corner, unit by unit, before any buffering
 | slow C&M reassembly | segments of a third frame, or 32 or more numbers ahead, drop the frame in progress at once |
 | receive FIFO | a last beat with `tkeep` all zero would be stored as a word of no bytes and misalign the next frame; the interface requires contiguous `tkeep` from lane 0, but this is not checked |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
-| surviving mutants | ten rows of `dv/mutants/mutants.tsv` survive every test run against them (`dv/mutants/survivors.tsv`); each needs a new test, and `make mutants` reports them without failing; two more are waived with reasons in `dv/mutants/waived.tsv` |
+| surviving mutants | nine rows of `dv/mutants/mutants.tsv` survive every test run against them (`dv/mutants/survivors.tsv`); each needs a new test, and `make mutants` reports them without failing; two more are waived with reasons in `dv/mutants/waived.tsv` |
 | elaboration | Yosys warns about loop and function variables inside reset blocks of several units; the check itself passes |
