@@ -10,19 +10,37 @@
     return (a > b) ? a : b;
   endfunction
 
-  // INGRESS END TIMES
-  // Cycle in which the DUT takes the last byte of each basic frame, by HFN*256+X
-  longint ld_in_end[4][int];
+  // INGRESS BEAT TIMES
+  // Offset and cycle of every beat that starts in a basic frame, by HFN*256+X
+  int     ld_in_off[4][int][$];
+  longint ld_in_cyc[4][int][$];
 
   always @(posedge clk) begin
     for (int l = 0; l < 4 && rst_n; l++) begin
-      if (fi_valid[l]) begin
-        if (int'(fi_offset[9*l+:9]) + cfg[l].beat_bytes >= 16 * cfg[l].cwb) begin
-          ld_in_end[l][int'(fi_hfn[8*l+:8]) * 256 + int'(fi_bf[8*l+:8])] = longint'(cycle);
-        end
-      end
+      if (fi_valid[l]) ld_in_note(l, int'(fi_hfn[8*l+:8]) * 256 + int'(fi_bf[8*l+:8]), int'(fi_offset[9*l+:9]));
     end
   end
+
+  function automatic void ld_in_note(int l, int key, int offset);
+    if (offset < cfg[l].beat_bytes || !ld_in_off[l].exists(key)) begin
+      ld_in_off[l][key] = {};
+      ld_in_cyc[l][key] = {};
+    end
+    ld_in_off[l][key].push_back(offset);
+    ld_in_cyc[l][key].push_back(longint'(cycle));
+  endfunction
+
+  // Cycle in which the DUT took byte b of a basic frame; -1 when unknown
+  function automatic longint ld_in_byte(int l, int key, int b);
+    if (!ld_in_off[l].exists(key)) return -1;
+    for (int i = ld_in_off[l][key].size() - 1; i >= 0; i--) begin
+      if (ld_in_off[l][key][i] <= b) return ld_in_cyc[l][key][i];
+    end
+    // The byte came in the last beat of the basic frame before
+    key = (key + 38400 - 1) % 38400;
+    if (!ld_in_cyc[l].exists(key) || ld_in_cyc[l][key].size() == 0) return -1;
+    return ld_in_cyc[l][key][$];
+  endfunction
 
   // TRANSMIT MONITOR: latency and payload rate
   bit     ld_lat_on;                  // compare every AxC packet against its latency target
@@ -66,6 +84,7 @@
     int nbf;
     longint latency;
     longint target;
+    longint taken;
     if (length < 24) return;
     for (int i = 0; i < 24; i++) head.push_back(ld_tx_head[p][i]);
     l = roe_link(head);
@@ -80,12 +99,14 @@
     if (!ld_lat_on) return;
     hfn = head[20];
     x = head[21];
+    // From the beat that carried the container's last bit in the packet's last basic frame
     key = (hfn * 256 + x + nbf - 1) % 38400;
-    if (!ld_in_end[l].exists(key)) begin
+    taken = ld_in_byte(l, key, cfg[l].cwb + (cfg[l].axc_first[f] + cfg[l].axc_nc[f] - 1) / 8);
+    if (taken < 0 || taken > ld_tx_start[p]) begin
       fail($sformatf("link %0d flow %0d packet at HFN %0d X %0d has no ingress time", l, f, hfn, x));
       return;
     end
-    latency = ld_tx_start[p] - ld_in_end[l][key];
+    latency = ld_tx_start[p] - taken;
     target = longint'(nbf) * bf_period_milli / 1000 + 200;
     ld_lat_pkts[p]++;
     if (latency > ld_lat_worst[p]) ld_lat_worst[p] = latency;
@@ -171,7 +192,12 @@
     if (l >= 0) f = local_flow(l, data[15] & 8'h3F);
     if (ld_jitter_roe_only && (l < 0 || f >= 34)) extra = 0;
     if (l < 0 || f < 0) return;
-    if (ld_cross && data[15][0]) to_port = 1 - p;
+    // A frame sent to the other port arrives 20 cycles early, so that it overlaps
+    // the frame before it, which left the same port just before
+    if (ld_cross && data[15][0]) begin
+      to_port = 1 - p;
+      extra -= 20;
+    end
     if (ld_hold_on && longint'(cycle) >= ld_hold_from && longint'(cycle) < ld_hold_until) begin
       // Release the held frames back to back at 25 Gb/s, 5.43 bytes per cycle with the 20-byte gap
       int q = to_port;
@@ -252,6 +278,15 @@
     end
   endfunction
 
+  // AxC bytes on the wire per basic frame
+  function automatic real ld_wire_bytes(int l);
+    real total = 0;
+    for (int a = 0; a < 32; a++) begin
+      if (cfg[l].axc_en[a]) total += real'(imax(64, 28 + (cfg[l].nbf * cfg[l].axc_nc[a] + 7) / 8) + 20) / cfg[l].nbf;
+    end
+    return total;
+  endfunction
+
   // Draws one link; returns the AxC bits per basic frame carried
   function automatic int rand_link(int l, int jitter);
     link_cfg c = cfg[l];
@@ -270,7 +305,8 @@
     c.beat_bytes = $urandom_range(1, 8);
     c.cwb = $urandom_range(1, imin(20, 149 * c.beat_bytes / 16));
     c.msb_first = $urandom_range(0, 1);
-    c.port_pri = $urandom_range(0, 1);
+    // Links 2 and 3 take the other port of links 0 and 1, so every port carries two
+    c.port_pri = (l < 2) ? $urandom_range(0, 1) : 1 - cfg[l-2].port_pri;
     c.port_bak = 1 - c.port_pri;
 
     // Containers packed from bit 0 with small gaps
@@ -322,6 +358,8 @@
       1: c.nbf = cap;
       default: c.nbf = $urandom_range(1, cap);
     endcase
+    // Half a 25 Gb/s port per link: frames of at least 64 bytes plus 20 bytes of gap
+    while (c.nbf < cap && ld_wire_bytes(l) > 5.43 * bf_period_milli / 1000 / 2 * 0.85) c.nbf++;
     transit = ld_transit_bf(jitter);
     forever begin
       ctrl_bytes = 0;
@@ -417,6 +455,7 @@
     end
     if (cfg[l].flow_en[34]) check_load_flow(l, 34, -1, -1);
     foreach (zero[i]) expect_link_counter(l, zero[i], 0, $sformatf("event %0d", zero[i]));
+    if (!cfg[l].flow_en[34]) scm_sent[l].delete();
     expect_link_counter(l, LEV_HDI_FRAMES, scm_sent[l].size(), "HDI_FRAMES");
     expect_link_counter(l, LEV_HDO_FRAMES, scm_sent[l].size(), "HDO_FRAMES");
     expect_link_counter(l, LEV_HDO_REASM, 0, "HDO_REASM");
@@ -621,9 +660,11 @@
       end
     end
 
-    // Busy: a commit waiting for a label the stopped ingress never reaches, then another one
+    // Busy: a commit waiting for a label the stopped ingress never reaches, then another one.
+    // The pending tables are those of two commits ago, so they are written again first.
     for (int l = 0; l < 4; l++) begin
       if (!ingress_active[l]) continue;
+      ld_program_light(l);
       rd(lbase(l) + 'h94, ing_hf);
       begin
         int h = (ing_hf[19:0] + 5) % HF_MOD;
@@ -773,7 +814,8 @@
   endfunction
 
   // VSD of 2000 bytes and Ctrl_AxC of 1600 bytes per hyperframe in seven
-  // segments each, with rings of three hyperframes so that the slots wrap often
+  // segments each. A segment leaves before its hyperframe ends, so the ring
+  // holds the lag, the hyperframe in progress and two more.
   function automatic void setup_segments();
     bf_period_milli = 40000;
     cfg[0].cwb = 20;
@@ -795,7 +837,7 @@
       cfg[0].vbytes[f] = cfg[0].class_bytes((f == 32) ? CLS_VSD : CLS_CTRL);
       cfg[0].seg_bytes[f] = (f == 32) ? 300 : 256;
       cfg[0].khf[f] = 1;
-      cfg[0].ring_hf[f] = 3;
+      cfg[0].ring_hf[f] = 5;
     end
     ld_links = 1;
     ld_min_compared = 2048;
@@ -814,7 +856,8 @@
       cfg[l].delay = delay_cycles(40);
       cfg[l].port_pri = l % 2;
       cfg[l].port_bak = 1 - l % 2;
-      for (int a = 0; a < 8; a++) axc_flow(l, a, 60, 60 * a, (2 * a + 5 * l) % 16, a % 2, 8 * l + a);
+      // Pairs of containers share a phase, so their packets leave back to back
+      for (int a = 0; a < 8; a++) axc_flow(l, a, 60, 60 * a, (a / 2 * 4 + 5 * l) % 16, a % 2, 8 * l + a);
     end
     ld_links = 4;
     ld_min_compared = 512;
@@ -826,7 +869,10 @@
   function automatic void print_figures(longint span);
     for (int l = 0; l < ld_links; l++) begin
       real gbps = real'(ld_tx_payload[l]) * 8.0 / (real'(span) * CLK_PS / 1000.0);
-      longint due = longint'(span) * 1000 / bf_period_milli / cfg[l].nbf * 32 - 64;
+      int containers = 0;
+      longint due;
+      for (int a = 0; a < 32; a++) containers += cfg[l].axc_en[a];
+      due = longint'(span) * 1000 / bf_period_milli / cfg[l].nbf * containers - 2 * containers;
       $display("link %0d: %0d AxC packets, %0d payload bytes in %0d cycles, %0.3f Gb/s of AxC payload", l,
                ld_tx_axc[l], ld_tx_payload[l], span, gbps);
       if (ld_tx_axc[l] < due) fail($sformatf("link %0d: %0d AxC packets in the span, below the line rate", l, ld_tx_axc[l]));
@@ -879,7 +925,7 @@
     run_hyperframes(0, ld_phase_hf[0]);
     ld_rate_from = longint'(cycle) + 4000;
     for (int l = 0; l < ld_links; l++) begin
-      scm_enable[l] = 1;
+      scm_enable[l] = cfg[l].flow_en[34];
       if (kind == "rand") ld_queue_scm(l, 2);
       for (int i = 0; i < ld_fcm_frames[l]; i++) begin
         fcm_send(l, 48'h02_BB_00_00_00_01, cfg[l].fsa, (ld_fcm_bytes > 0) ? ld_fcm_bytes : $urandom_range(60, 1514));

@@ -51,6 +51,7 @@ what it needs, runs that command and then `make mutants`.
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the whole top level, warnings are errors |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | builds and runs the benches of `dv/benches.txt` with the tests of `dv/tests.txt` |
+| `make test-long` | runs the longer seeds and the payload sweep of `dv/tests_long.txt` on the same benches |
 | `make mutants` | applies each row of the mutant table to a copy of the RTL and runs the test named in the row |
 | `make model` | Murphi models of the playout buffer (outside CI, needs the Debian package `rumur`) |
 | `make formal` | SymbiYosys proofs (outside CI for now) |
@@ -78,12 +79,23 @@ with the test that shows it:
 
 `make test` prints the result of every test. A test that fails on the design
 stays in the suite and is named in `dv/known_issues.txt` with its reason.
+| Commit validation against the refusal table, including BUSY | `load_refuse_s1` |
+| Packets of one link arriving on both ports in the same cycles | `load_cross` |
+
+`make test` prints the result of every test. A test that fails on the design
+stays in the suite and is named in `dv/known_issues.txt` with its reason.
+
+The top-level bench is built with the model at `-O1`, except the file that
+holds the compiled test sequence, which is built at `-O0` because it is one
+very large function. `CJ_VERILATOR_FLAGS="-CFLAGS -O0"` in the environment
+builds everything at `-O0`, which is quicker to build and slower to run.
 
 ## Measured results
 
-No target figure has been measured yet: throughput with four links at
-10 Gb/s, egress delay under 40 us of delay variation and reordering, and
-ingress-to-wire latency need tests that are not written. What `make test`
+No target figure has been measured yet. The tests for throughput with four
+links at 10 Gb/s, egress delay under 40 us of delay variation and
+reordering, and ingress-to-wire latency are written, but on today's design
+they stop before they print a figure (see the table below). What `make test`
 checks today is that no egress beat ever slips from its label, and that the
 time from a basic frame's first ingress byte to its first egress byte stays
 within one beat interval of its first value in every top-level test (for
@@ -94,6 +106,40 @@ The playout unit testbench measures the writer with packets queued at once
 and the reader running: 40.4 cycles per 256-byte packet and 198.9 cycles
 per 1500-byte packet, against 55.9 and 284.8 cycles between packets at one
 port's line rate, and 49.8 cycles per 256-byte packet of 128 slots.
+Simulation speed of the top-level bench, `loopback` (403 us, 231,600 cycles)
+started at the same time from both builds on a shared, loaded machine:
+
+| Build | Wall time | Cycles per second |
+|---|---|---|
+| everything at `-O0` (before) | 628 s | 369 |
+| model at `-O1`, test sequence at `-O0` (now) | 93 s | 2,484 |
+
+The speed-up is 6.7 times. The bench build took 331 to 644 s on that machine.
+
+The load tests draw random link configurations on fixed seeds
+(`load_rand_s*`: word and beat width, containers with method 1 and 3
+stuffing, N_bf, phases, T, subchannel map, window, delay and ports per
+link), run four links at 10 Gb/s with throughput and latency figures
+(`load_full*`), add 40 us of delay variation with loss and duplication
+(`load_jitter`) or a 40 us burst (`load_burst`), and cut VSD and Ctrl_AxC
+into seven segments per hyperframe (`load_segments`). As run on today's
+design (one run each):
+
+| Test | Result |
+|---|---|
+| `load_refuse_s1` | passes, 28 commits with reasons 0, 1, 3 to 9 as the refusal table predicts |
+| `load_cross` | passes; both ports carry packets of the same link in about 4,250 cycles per link |
+| `load_rand_s1`, `load_rand_s2` | stop on the playout buffer assertions `a_val_read_single` and `a_val_write_single` |
+| `load_segments` | stops on `a_val_write_single` shortly after egress starts |
+| `load_rand_s3` | stops on `a_val_read_single`; the first packets of one link were played as zeros before that |
+| `load_full`, `load_full_cross` | stop on `a_val_read_single` 0.7 hyperframe after egress starts, before any figure is printed |
+| `load_full_long` | AxC data of one container missing from HFN 1 X 164 of link 2, then `a_val_read_single` |
+| `load_jitter` | stops on `a_val_read_single` on link 3 |
+| `load_burst` | RX_OVERFLOW 94 on port 0 and 93 on port 1 after the release of the held packets, and 435 basic frames of the next egress hyperframe with IQ played as zeros |
+
+The throughput, latency and delay-variation figures of the target tests are
+printed at the end of each run, so none is available until the playout
+buffer assertions are fixed.
 
 Synthesis on ASAP7 at the WC corner, unit by unit, before any buffering
 (`make -C syn synth-<unit>`, see `doc/implementation.rst`):
@@ -111,6 +157,8 @@ Synthesis on ASAP7 at the WC corner, unit by unit, before any buffering
 |---|---|
 | target measurements | the throughput, delay-variation and latency tests are not written |
 | tests not written | failover under full load, a container table change under load, VSD over 1500 bytes per hyperframe; a burst after 40 us of delay and packets at the window edges run only in the playout unit testbench |
+| target measurements | the throughput, delay-variation and latency tests are written, but none of them runs to its end on today's design (see `dv/known_issues.txt`) |
+| tests not written | failover under full load, a container table change under load, a late packet at the window edge |
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the queue proof is bounded at 10 cycles; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
 | timing and area | timing at 575 MHz is not met in synthesis, partly from unbuffered nets; whole-top synthesis ran out of memory, so it is run unit by unit; `make pnr` has not been run |
@@ -123,5 +171,5 @@ Synthesis on ASAP7 at the WC corner, unit by unit, before any buffering
 | slow C&M reassembly | segments of a third frame, or 32 or more numbers ahead, drop the frame in progress at once |
 | receive FIFO | a last beat with `tkeep` all zero would be stored as a word of no bytes and misalign the next frame; the interface requires contiguous `tkeep` from lane 0, but this is not checked |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
-| surviving mutants | ten rows of `dv/mutants/mutants.tsv` survive every test run against them (`dv/mutants/survivors.tsv`); each needs a new test, and `make mutants` reports them without failing; two more are waived with reasons in `dv/mutants/waived.tsv` |
+| surviving mutants | nine rows of `dv/mutants/mutants.tsv` survive every test run against them (`dv/mutants/survivors.tsv`); each needs a new test, and `make mutants` reports them without failing; two more are waived with reasons in `dv/mutants/waived.tsv` |
 | elaboration | Yosys warns about loop and function variables inside reset blocks of several units; the check itself passes |
