@@ -566,7 +566,9 @@ wrap. Nothing else clears them.
 
 Link and port events can all occur in every cycle and are counted in
 registers. Per-flow events come from nine sources (the packetizers and
-playout buffers of the four links, and the parser) with valid and ready. One
+playout buffers of the four links, and the parser) with valid and ready. Each
+source feeds a two-entry queue, and its ready is high whenever that queue has
+room and the core is out of reset, whatever the other sources do. One queued
 event is taken per cycle in round-robin order and counted in a RAM by a
 read-modify-write pipeline that forwards results between back-to-back events
 on the same counter. A read of a per-flow counter takes the place of one

@@ -68,6 +68,39 @@ module cj_pkt_page (
       .rdata(nx_rdata)
   );
 
+  // FREE REQUEST QUEUES
+  // Two entries per engine give a ready from flops only, so the walk
+  // arbitration never reaches back to the scheduler in the same cycle.
+  wire [ 1:0] fq_empty;
+  wire [ 1:0] fq_full;
+  wire [15:0] fq_page;
+  wire [ 2:0] wk_gnt;
+
+  genvar e;
+  generate
+    for (e = 0; e < 2; e = e + 1) begin : g_free_queue
+      cj_fifo #(
+          .DW(CJ_PAGE_W),
+          .AW(1)
+      ) u_queue (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .clr  (1'b0),
+          .push (sch_free_valid[e] && pg_run),
+          .din  (sch_free_page[8*e+:8]),
+          .pop  (wk_gnt[e]),
+          .dout (fq_page[8*e+:8]),
+          .empty(fq_empty[e]),
+          .full (fq_full[e]),
+          /* verilator lint_off PINCONNECTEMPTY */
+          .count()
+          /* verilator lint_on PINCONNECTEMPTY */
+      );
+    end
+  endgenerate
+
+  assign pkt_free_ready = {2{pg_run}} & ~fq_full;
+
   // RELEASE WALK
   reg wk_busy;
   reg [7:0] wk_page;
@@ -75,7 +108,7 @@ module cj_pkt_page (
   wire [5:0] wk_owner = wk_rdata[14:9];
   wire wk_end = wk_rdata[8];
   wire [7:0] wk_next = wk_rdata[7:0];
-  wire [2:0] wk_req = {dr_valid, sch_free_valid};
+  wire [2:0] wk_req = {dr_valid, ~fq_empty};
   reg [1:0] wk_pick;
 
   always @(*) begin
@@ -88,13 +121,13 @@ module cj_pkt_page (
   end
 
   wire wk_accept = pg_run && !wk_busy && (wk_req != 3'd0);
-  wire [2:0] wk_gnt = wk_accept ? (3'd1 << wk_pick) : 3'd0;
+  assign wk_gnt = wk_accept ? (3'd1 << wk_pick) : 3'd0;
   reg [7:0] wk_new_page;
 
   always @(*) begin
     case (wk_pick)
-      2'd0: wk_new_page = sch_free_page[7:0];
-      2'd1: wk_new_page = sch_free_page[15:8];
+      2'd0: wk_new_page = fq_page[7:0];
+      2'd1: wk_new_page = fq_page[15:8];
       default: wk_new_page = dr_page;
     endcase
   end
@@ -103,7 +136,6 @@ module cj_pkt_page (
   wire wk_more = wk_busy && !wk_end;
   assign wk_ren = wk_accept || wk_more;
   assign wk_raddr = wk_more ? wk_next : wk_new_page;
-  assign pkt_free_ready = wk_gnt[1:0];
   assign dr_ready = wk_gnt[2];
 
   // FREE LIST

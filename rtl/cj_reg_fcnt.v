@@ -81,13 +81,65 @@ module cj_reg_fcnt (
   assign fc_src_addr[FC_AW*SRC_PRS+:FC_AW] = {fc_prs_gflow, prs_fev_code};
   assign fc_src_link[CJ_LINK_W*SRC_PRS+:CJ_LINK_W] = fc_prs_link;
 
+  // SOURCE QUEUES
+  // Two entries per source give a ready that depends on flops only, so no
+  // path runs from one source valid to another source ready, and a lone
+  // source still moves one event per cycle.
+  localparam SQ_W = FC_AW + CJ_LINK_W;
+
+  wire [SRC_N-1:0] sq_full;
+  wire [SRC_N-1:0] sq_empty;
+  wire [SRC_N-1:0] sq_valid = ~sq_empty;
+  wire [SRC_N*SQ_W-1:0] sq_head;
+  reg  [SRC_N-1:0] fc_grant;
+
+  // Nothing is taken while the core is in reset
+  reg fc_live;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fc_live <= 1'b0;
+    end else begin
+      fc_live <= 1'b1;
+    end
+  end
+
+  wire [SRC_N-1:0] sq_ready = {SRC_N{fc_live}} & ~sq_full;
+
+  genvar q;
+  generate
+    for (q = 0; q < SRC_N; q = q + 1) begin : g_queue
+      cj_fifo #(
+          .DW(SQ_W),
+          .AW(1)
+      ) u_skid (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .clr  (1'b0),
+          .push (fc_src_valid[q] && sq_ready[q]),
+          .din  ({fc_src_link[CJ_LINK_W*q+:CJ_LINK_W], fc_src_addr[FC_AW*q+:FC_AW]}),
+          .pop  (fc_grant[q]),
+          .dout (sq_head[SQ_W*q+:SQ_W]),
+          .empty(sq_empty[q]),
+          .full (sq_full[q]),
+          /* verilator lint_off PINCONNECTEMPTY */
+          .count()
+          /* verilator lint_on PINCONNECTEMPTY */
+      );
+    end
+  endgenerate
+
+  assign reg_pkt_fev_ready = sq_ready[CJ_LINKS-1:0];
+  assign reg_pob_fev_ready = sq_ready[2*CJ_LINKS-1:CJ_LINKS];
+  assign reg_prs_fev_ready = sq_ready[SRC_PRS];
+
   // ROUND ROBIN
-  // The APB read and the clearing sweep take the slot outright; sources hold.
+  // The APB read and the clearing sweep take the slot outright, and the
+  // queued events wait.
   reg     [SRC_W-1:0] fc_rr;
   reg     [SRC_W-1:0] fc_pick;
   reg                 fc_found;
   reg     [SRC_W-1:0] fc_probe;
-  reg     [SRC_N-1:0] fc_grant;
   wire                fc_hold;
   integer             o;
 
@@ -101,7 +153,7 @@ module cj_reg_fcnt (
       if (fc_probe >= SRC_N) begin
         fc_probe = fc_probe - SRC_N[SRC_W-1:0];
       end
-      if (!fc_found && fc_src_valid[fc_probe]) begin
+      if (!fc_found && sq_valid[fc_probe]) begin
         fc_found = 1'b1;
         fc_pick  = fc_probe;
       end
@@ -116,10 +168,6 @@ module cj_reg_fcnt (
       fc_rr <= (fc_pick == SRC_N - 1) ? {SRC_W{1'b0}} : fc_pick + 1'b1;
     end
   end
-
-  assign reg_pkt_fev_ready = fc_grant[CJ_LINKS-1:0];
-  assign reg_pob_fev_ready = fc_grant[2*CJ_LINKS-1:CJ_LINKS];
-  assign reg_prs_fev_ready = fc_grant[SRC_PRS];
 
   // PIPELINE
   // s1 issues the RAM read, s2 adds, s3 writes back, s4 keeps the last write
@@ -147,9 +195,9 @@ module cj_reg_fcnt (
   wire [CJ_LINK_W-1:0] fc_pick_link;
   wire                 fc_pick_err;
 
-  assign fc_pick_addr = fc_src_addr[FC_AW*fc_pick+:FC_AW];
+  assign fc_pick_addr = sq_head[SQ_W*fc_pick+:FC_AW];
   assign fc_pick_code = fc_pick_addr[CJ_FEV_W-1:0];
-  assign fc_pick_link = fc_src_link[CJ_LINK_W*fc_pick+:CJ_LINK_W];
+  assign fc_pick_link = sq_head[SQ_W*fc_pick+FC_AW+:CJ_LINK_W];
   assign fc_pick_err  = (fc_pick_code != CJ_FEV_TX_PKTS) && (fc_pick_code != CJ_FEV_RX_PKTS);
 
   always @(posedge clk or negedge rst_n) begin

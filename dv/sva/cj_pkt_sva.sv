@@ -60,6 +60,7 @@ module cj_pkt_sva (
     input logic         pg_avail,
     input logic [  7:0] pg_page,
     input logic         wk_free,
+    input logic         pg_run,
     input logic [  7:0] wk_page,
     input logic [  8:0] pg_free_cnt,
     input logic [  8:0] fl_cnt,
@@ -136,8 +137,11 @@ module cj_pkt_sva (
   assert property (pkt_rd_valid[1] |-> $past(pkt_rd_gnt[1], 2));
   a_port_one :
   assert property (!(bf_write && bf_read));
-  a_free_req :
-  assert property ((pkt_free_ready & ~sch_free_valid) == 2'b00);
+  // Frees wait in two-entry queues, so ready falls only after a taken free
+  a_free_ready_fall0 :
+  assert property ($fell(pkt_free_ready[0]) |-> $past(sch_free_valid[0]) || $past(!pg_run));
+  a_free_ready_fall1 :
+  assert property ($fell(pkt_free_ready[1]) |-> $past(sch_free_valid[1]) || $past(!pg_run));
 
   // QUEUES
   a_fq_over :
@@ -198,9 +202,9 @@ module cj_pkt_sva (
   a_read_taken1 :
   assert property (pkt_rd_gnt[1] |-> sv_taken[sch_rd_addr[23:16]]);
   a_rel_taken0 :
-  assert property (pkt_free_ready[0] |-> sv_taken[sch_free_page[7:0]]);
+  assert property (sch_free_valid[0] && pkt_free_ready[0] |-> sv_taken[sch_free_page[7:0]]);
   a_rel_taken1 :
-  assert property (pkt_free_ready[1] |-> sv_taken[sch_free_page[15:8]]);
+  assert property (sch_free_valid[1] && pkt_free_ready[1] |-> sv_taken[sch_free_page[15:8]]);
   a_drop_taken :
   assert property (dr_valid |-> sv_taken[dr_page]);
 
@@ -294,6 +298,7 @@ bind cj_pkt cj_pkt_sva u_cj_pkt_sva (
     .pg_avail         (pg_avail),
     .pg_page          (pg_page),
     .wk_free          (u_page.wk_free),
+    .pg_run           (u_page.pg_run),
     .wk_page          (u_page.wk_page),
     .pg_free_cnt      (u_page.pg_free_cnt),
     .fl_cnt           (u_page.fl_cnt),

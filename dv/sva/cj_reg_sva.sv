@@ -37,6 +37,7 @@ module cj_reg_sva (
     input logic          init_done,
     input logic          fc_rd_req,
     input logic          fc_rd_valid,
+    input logic [   8:0] fc_grant,
     input logic          apb_alive,
     input logic          eng_ack,
     input logic          eng_last,
@@ -89,10 +90,18 @@ module cj_reg_sva (
       ) && $stable(
           pob_fev_code[4*l+:4]
       ));
-      a_pkt_ready_valid :
-      assert property (@(posedge clk) disable iff (!rst_n) reg_pkt_fev_ready[l] |-> pkt_fev_valid[l]);
-      a_pob_ready_valid :
-      assert property (@(posedge clk) disable iff (!rst_n) reg_pob_fev_ready[l] |-> pob_fev_valid[l]);
+      a_pkt_ready_falls_on_push :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          reg_pkt_fev_ready[l]
+      ) |-> $past(
+          pkt_fev_valid[l]
+      ));
+      a_pob_ready_falls_on_push :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          reg_pob_fev_ready[l]
+      ) |-> $past(
+          pob_fev_valid[l]
+      ));
       a_pkt_flow_range :
       assert property (@(posedge clk) disable iff (!rst_n) pkt_fev_valid[l] |-> pkt_fev_flow[6*l+:6] < 6'd36);
       a_pob_flow_range :
@@ -141,17 +150,18 @@ module cj_reg_sva (
   ) && $stable(
       prs_fev_code
   ));
-  a_prs_ready_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_prs_fev_ready |-> prs_fev_valid);
+  a_prs_ready_falls_on_push :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      reg_prs_fev_ready
+  ) |-> $past(
+      prs_fev_valid
+  ));
   a_prs_flow_range :
   assert property (@(posedge clk) disable iff (!rst_n) prs_fev_valid |-> prs_fev_flow < 8'd144);
   a_one_event_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {reg_prs_fev_ready, reg_pob_fev_ready, reg_pkt_fev_ready}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fc_grant));
   a_no_event_in_clear :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !init_done |-> !reg_prs_fev_ready && reg_pob_fev_ready == 4'd0 && reg_pkt_fev_ready == 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> fc_grant == 9'd0);
   a_counter_read_answer :
   assert property (@(posedge clk) disable iff (!rst_n) fc_rd_req && init_done |-> ##3 fc_rd_valid);
 
@@ -163,6 +173,9 @@ module cj_reg_sva (
   a_tbl_pending_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       reg_tbl_we || reg_tbl_re |-> reg_tbl_bank == !reg_act_bank[reg_tbl_link]);
+  // The commit snoop merges a table word over two cycles
+  a_tbl_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_tbl_we |=> !reg_tbl_we [* 3]);
   a_tbl_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) reg_tbl_we |-> !reg_cmt_busy[reg_tbl_link]);
 
@@ -211,6 +224,7 @@ bind cj_reg cj_reg_sva u_cj_reg_sva (
     .init_done        (init_done),
     .fc_rd_req        (fc_rd_req),
     .fc_rd_valid      (fc_rd_valid),
+    .fc_grant         (u_fcnt.fc_grant),
     .apb_alive        (apb_alive),
     .eng_ack          (eng_ack),
     .eng_last         (eng_last),
