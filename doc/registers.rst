@@ -128,7 +128,7 @@ Global registers
      - GCFG7
      - RW
      - 0
-     - reserved configuration word
+     - reserved configuration word, holds what is written
    * - ``0x060``
      - PORT_STATUS
      - RO

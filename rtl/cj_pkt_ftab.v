@@ -68,6 +68,22 @@ module cj_pkt_ftab #(
   wire [9:0] ft_ram_addr = {tbl_bank_q, ft_widx};
 
   // READBACK COPY
+  // Reserved bits are dropped on the write so that they read as zero
+  reg [31:0] ft_mask;
+
+  always @(*) begin
+    case (ft_wword)
+      3'd0:    ft_mask = 32'h0001_FFFF;
+      3'd1:    ft_mask = 32'h7FFF_FFFF;
+      3'd2:    ft_mask = 32'hFFFF_FFFF;
+      3'd3:    ft_mask = 32'h0000_FFFF;
+      3'd4:    ft_mask = 32'h0000_FFFF;
+      3'd5:    ft_mask = 32'h07FF_00FF;
+      3'd6:    ft_mask = 32'h00FF_1FFF;
+      default: ft_mask = 32'h0000_0000;
+    endcase
+  end
+
   wire [31:0] ft_ram_rdata;
 
   cj_ram_dp #(
@@ -77,7 +93,7 @@ module cj_pkt_ftab #(
       .clk  (clk),
       .wen  (ft_we),
       .waddr(ft_ram_addr),
-      .wdata(tbl_wdata_q),
+      .wdata(tbl_wdata_q & ft_mask),
       .ren  (ft_re),
       .raddr(ft_ram_addr),
       .rdata(ft_ram_rdata)

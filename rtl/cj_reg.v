@@ -292,6 +292,43 @@ module cj_reg (
   wire eng_wr_glob = eng_wr_go && dec_glob;
   wire eng_w1c = eng_wr_glob && (dec_goff[11:2] == CJ_R_IRQ_STATUS[11:2]);
 
+  // WRITABLE FIELDS
+  // Reserved bits are dropped on the write so that they read as zero. Scalar
+  // words 26 to 31 and GCFG7 have no fields and keep the whole word.
+  reg [31:0] scalar_mask;
+  reg [31:0] gcfg_mask;
+
+  always @(*) begin
+    case (eng_word)
+      5'd0:    scalar_mask = 32'h0000_003F;
+      5'd1:    scalar_mask = 32'h0000_1F07;
+      5'd2:    scalar_mask = 32'h03FF_00FF;
+      5'd3:    scalar_mask = 32'h0000_00FF;
+      5'd4:    scalar_mask = 32'hFFFF_07FF;
+      5'd5:    scalar_mask = 32'h003F_FFFF;
+      5'd7:    scalar_mask = 32'h0000_FFFF;
+      5'd9:    scalar_mask = 32'h0000_FFFF;
+      5'd11:   scalar_mask = 32'h0000_FFFF;
+      5'd13:   scalar_mask = 32'h0000_FFFF;
+      5'd17:   scalar_mask = 32'h00FF_0FFF;
+      5'd25:   scalar_mask = 32'h0000_0FFF;
+      default: scalar_mask = 32'hFFFF_FFFF;
+    endcase
+
+    case (dec_goff[4:2])
+      3'd0:    gcfg_mask = 32'h0000_000F;
+      3'd1:    gcfg_mask = 32'h00FF_FFFF;
+      3'd2:    gcfg_mask = 32'h0000_FFFF;
+      3'd3:    gcfg_mask = 32'h0000_FFFF;
+      3'd4:    gcfg_mask = 32'h0000_00FF;
+      3'd5:    gcfg_mask = 32'h0000_FFFF;
+      3'd6:    gcfg_mask = 32'h00FF_FFFF;
+      default: gcfg_mask = 32'hFFFF_FFFF;
+    endcase
+  end
+
+  wire [31:0] scalar_wdata = eng_wdata & scalar_mask;
+
   // Scalar words. A completed commit copies the new active bank into the new
   // pending one, and an APB write in the same cycle wins. Both banks are read
   // whole by the link units, so they stay in flops.
@@ -317,9 +354,9 @@ module cj_reg (
           end
           if (wr_here) begin
             if (eng_pbank) begin
-              bank1[32*eng_word+:32] <= eng_wdata;
+              bank1[32*eng_word+:32] <= scalar_wdata;
             end else begin
-              bank0[32*eng_word+:32] <= eng_wdata;
+              bank0[32*eng_word+:32] <= scalar_wdata;
             end
           end
         end
@@ -356,7 +393,7 @@ module cj_reg (
           g_irq_enable <= eng_wdata[CJ_IRQ_W-1:0];
         end
         if (dec_goff >= CJ_R_PORT_CTRL && dec_goff < G_GCFG_END) begin
-          g_cfg[32*dec_goff[4:2]+:32] <= eng_wdata;
+          g_cfg[32*dec_goff[4:2]+:32] <= eng_wdata & gcfg_mask;
         end
       end
     end
