@@ -565,6 +565,126 @@
     check_flow_counters(0, 0, 0);
   endtask
 
+  // COMMIT REFUSAL AND READBACK
+  localparam int R_IRQ_STATUS_ADDR = 'h010;
+  localparam int LEV_CMT_REFUSED_IDX = 23;
+  localparam int REF_SCM_SEGS = 10;
+
+  // Write COMMIT with GO and check the outcome in STATUS, IRQ_STATUS and the counter
+  task automatic expect_commit(int l, int reason, int refusals);
+    bit [31:0] status;
+    bit [31:0] irq_status;
+    bit [31:0] count;
+    wr(lbase(l) + L_COMMIT, 32'h8000_0000);
+    rd(lbase(l) + L_STATUS, status);
+    if (reason == 0 && status[2]) begin
+      fail($sformatf("link %0d commit refused, reason %0d", l, status[7:4]));
+    end
+    if (reason != 0 && (!status[2] || status[7:4] != 4'(reason))) begin
+      fail($sformatf("link %0d STATUS 0x%08x, expected refusal reason %0d", l, status, reason));
+    end
+    rd(R_IRQ_STATUS_ADDR, irq_status);
+    if (irq_status[4+l] != (reason != 0)) begin
+      fail($sformatf("IRQ_STATUS 0x%08x after a commit of link %0d", irq_status, l));
+    end
+    wr(R_IRQ_STATUS_ADDR, irq_status);
+    link_counter(l, LEV_CMT_REFUSED_IDX, count);
+    if (count != refusals) fail($sformatf("link %0d CMT_REFUSED %0d, expected %0d", l, count, refusals));
+  endtask
+
+  // Slow C&M body over 32 segments, then the same bank with the limit met
+  task automatic test_cmt_refuse();
+    cfg[0].default_map();
+    axc_flow(0, 0, 32, 0, 0, 0, 5);
+    scm_flow(0, 0);
+    cfg[0].pcm = 64;
+    cfg[0].scm_max = 32 * 64 + 1;
+    global_setup();
+    cfg[0].alloc_rings();
+    program_link(0);
+    expect_commit(0, REF_SCM_SEGS, 1);
+
+    cfg[0].scm_max = 32 * 64;
+    wr(lbase(0) + 16, 32'(cfg[0].pcm | (cfg[0].scm_max << 16)));
+    expect_commit(0, 0, 1);
+  endtask
+
+  // Write all ones and a pattern to configuration and table words of link 1, read back
+  task automatic check_readback(int addr, bit [31:0] mask);
+    bit [31:0] value;
+    wr(addr, 32'hFFFF_FFFF);
+    rd(addr, value);
+    if (value != mask) fail($sformatf("0x%05x reads 0x%08x after all ones, expected 0x%08x", addr, value, mask));
+    wr(addr, 32'h5A5A_A5A5);
+    rd(addr, value);
+    if (value != (32'h5A5A_A5A5 & mask)) begin
+      fail($sformatf("0x%05x reads 0x%08x, expected 0x%08x", addr, value, 32'h5A5A_A5A5 & mask));
+    end
+  endtask
+
+  task automatic test_tbl_readback();
+    bit [31:0] scalar_mask[32] = '{
+        'h3F, 'h1F07, 'h03FF_00FF, 'hFF, 'hFFFF_07FF, 'h003F_FFFF, '1, 'hFFFF, '1, 'hFFFF, '1, 'hFFFF,
+        '1, 'hFFFF, '1, '1, '1, 'h00FF_0FFF, '1, '1, '1, '1, '1, '1, '1, 'hFFF, '1, '1, '1, '1, '1, '1};
+    bit [31:0] axc_mask[4] = '{'h0FFF_0003, 'h00FF_0FFF, 'h0FFF_000F, 'h3F};
+    bit [31:0] flow_mask[8] = '{'h0001_FFFF, 'h7FFF_FFFF, '1, 'hFFFF, 'hFFFF, 'h07FF_00FF, 'h00FF_1FFF, 0};
+    bit [31:0] gcfg_mask[7] = '{'hF, 'h00FF_FFFF, 'hFFFF, 'hFFFF, 'hFF, 'hFFFF, 'h00FF_FFFF};
+    for (int w = 0; w < 32; w++) check_readback(lbase(1) + 4 * w, scalar_mask[w]);
+    for (int x = 0; x < 256; x += 51) check_readback(lbase(1) + L_MAP + 4 * x, 'h3FFF);
+    for (int a = 0; a < 32; a += 7) begin
+      for (int w = 0; w < 4; w++) check_readback(lbase(1) + L_AXC + 16 * a + 4 * w, axc_mask[w]);
+    end
+    for (int w = 0; w < 8; w++) check_readback(lbase(1) + L_MASK + 4 * w, '1);
+    for (int f = 0; f < 36; f += 5) begin
+      for (int w = 0; w < 8; w++) check_readback(lbase(1) + L_FLOW + 32 * f + 4 * w, flow_mask[w]);
+    end
+    // PORT_CTRL is left out because its restore bits clear themselves
+    for (int w = 1; w < 7; w++) check_readback(R_PORT_CTRL + 4 * w, gcfg_mask[w]);
+  endtask
+
+  // APB transfers back to back, psel held high and each setup right after pready
+  task automatic apb_b2b_access(input int addr, input bit write, input bit [31:0] data,
+                                output bit [31:0] rdata, output bit err);
+    int wait_cycles = 0;
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= 18'(addr);
+    pwdata <= data;
+    pstrb <= write ? 4'hF : 4'h0;
+    @(posedge pclk);
+    penable <= 1'b1;
+    do begin
+      @(posedge pclk);
+      wait_cycles++;
+    end while (!pready && wait_cycles < 4000);
+    if (!pready) fail($sformatf("no pready for the access to 0x%05x", addr));
+    rdata = prdata;
+    err = pslverr;
+  endtask
+
+  task automatic test_apb_b2b();
+    bit [31:0] value;
+    bit err;
+    @(posedge pclk);
+    for (int n = 0; n < 300 && errors == 0; n++) begin
+      apb_b2b_access(R_IRQ_STATUS_ADDR + 4, 1, 32'(n), value, err);
+      apb_b2b_access(R_IRQ_STATUS_ADDR + 4, 0, 0, value, err);
+      if (err || value != (32'(n) & 32'hF_FFFF)) fail($sformatf("IRQ_ENABLE reads 0x%08x in round %0d", value, n));
+      apb_b2b_access('h018, 0, 0, value, err);
+      if (!err) fail("read of an unlisted address completed without PSLVERR");
+      apb_b2b_access(R_ID, 0, 0, value, err);
+      if (err || value != 32'h434A_5245) fail($sformatf("ID reads 0x%08x in round %0d", value, n));
+      apb_b2b_access(R_SCRATCH, 1, ~32'(n), value, err);
+      apb_b2b_access(R_SCRATCH, 0, 0, value, err);
+      if (err || value != ~32'(n)) fail($sformatf("SCRATCH reads 0x%08x in round %0d", value, n));
+      apb_b2b_access(lbase(0) + L_FLOW_CNT + 'h1C, 0, 0, value, err);
+      if (err) fail("flow counter read refused");
+    end
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "loopback": test_loopback(0);
@@ -589,6 +709,9 @@
       "port_fail_stall": test_port_fail(2);
       "port_fail_last": test_port_fail(3);
       "timed_start": test_timed_start();
+      "cmt_refuse": test_cmt_refuse();
+      "tbl_readback": test_tbl_readback();
+      "apb_b2b": test_apb_b2b();
       default: begin
         bit found = 0;
         run_test_load(name, found);
