@@ -82,6 +82,11 @@ address is read and written in the same cycle, as the behavioural model does.
      - 4
      - ``fakeregfile_128x64``, 2 words a row
      - 4
+   * - ``cj_cwd`` ``u_map``, ``u_map_rb``
+     - 512 x 14
+     - 8
+     - ``fakeregfile_128x64``, 4 words a row
+     - 1
    * - ``cj_axg_cfg`` ``u_mask``, ``cj_sch`` ``u_rate_ram``
      - 512 x 32
      - 5
@@ -97,6 +102,11 @@ address is read and written in the same cycle, as the behavioural model does.
      - 4
      - ``fakeregfile_64x64``, 4 wide
      - 4
+   * - ``cj_reg_commit`` ``u_snoop``
+     - 128 x 41
+     - 4
+     - ``fakeregfile_128x64``
+     - 1
    * - ``cj_bld`` slot RAMs
      - 128 x 64
      - 8
@@ -113,10 +123,25 @@ address is read and written in the same cycle, as the behavioural model does.
      - ``fakeregfile_128x64``, 4 words a row
      - 1
 
-In all, the design uses 64 ``fakeram7_2048x39``, 174 ``fakeregfile_128x64`` and
+In all, the design uses 64 ``fakeram7_2048x39``, 186 ``fakeregfile_128x64`` and
 16 ``fakeregfile_64x64``. The remaining arrays (the HDLC transmit lanes at
 exactly 4,096 bits, page lists, container tables and small queues) stay in
 flops.
+
+The subchannel map is kept twice in ``cj_cwd`` because a lookup and a
+pending-bank readback can come in the same cycle and the register file has one
+read port. The commit snoop table merges each table word into its entry by a
+read-modify-write. Some arrays stay in flops although their units read them
+one entry at a time elsewhere, because another reader takes many entries in
+one cycle:
+
+- the scalar banks in ``cj_reg`` (4,096 bits each), read whole by every link;
+- the flow field copies in ``cj_pkt_ftab`` (sequence starts 2,232 bits), all
+  loaded into the writer on a bank change;
+- the container table in ``cj_axg_cfg`` (5,760 bits with its derived
+  fields), because the fields of every container feed the gather at once;
+- the builder copy of the subchannel map (``cj_bld_pf``, two 3,584-bit
+  arrays), because both banks are read in one cycle during a commit.
 
 Constraints
 -----------

@@ -91,7 +91,7 @@ module cj_pkt_wr (
   reg [7:0] st_cur[0:CJ_FLOWS-1];
   reg [CJ_FLOWS-1:0] st_bank;
   reg [CJ_FLOWS-1:0] st_s;
-  reg [30:0] st_seq[0:CJ_FLOWS-1];
+  reg [30:0] st_seq[0:CJ_FLOWS-1];  // flops, since every flow can load its start in one cycle
   reg [CJ_FLOWS-1:0] st_en_prev;
 
   // PAYLOAD STATE RAM
