@@ -66,6 +66,7 @@ module cj_pkt_ftab #(
   wire [5:0] ft_wflow = ft_widx[8:3];
   wire [2:0] ft_wword = ft_widx[2:0];
   wire [9:0] ft_ram_addr = {tbl_bank_q, ft_widx};
+  wire [9:0] ft_wr_index = tbl_bank_q ? (WORDS[9:0] + {1'b0, ft_widx}) : {1'b0, ft_widx};
 
   // READBACK COPY
   // Reserved bits are dropped on the write so that they read as zero
@@ -111,9 +112,9 @@ module cj_pkt_ftab #(
       ft_rd_s3   <= 32'd0;
     end else begin
       if (ft_we) begin
-        ft_written[ft_ram_addr] <= 1'b1;
+        ft_written[ft_wr_index] <= 1'b1;
       end
-      ft_rdok_s2 <= ft_re && ft_written[ft_ram_addr];
+      ft_rdok_s2 <= ft_re && ft_written[ft_wr_index];
       ft_rd_s3   <= ft_rdok_s2 ? ft_ram_rdata : 32'd0;
     end
   end
