@@ -496,8 +496,8 @@ gives the reason.
    * - 10
      - SCM_SEGS
      - ingress or egress enabled
-     - slow C&M flow enabled and the longest frame body (SCM [31:16]) above
-       32·P_cm, because reassembly holds at most 32 segments of a frame
+     - slow C&M flow enabled and ceil(longest/P_cm)·P_cm above 2048, the
+       reassembly places of a frame (longest is SCM [31:16])
    * - 7
      - SCM_TS
      - ingress or egress enabled
@@ -535,8 +535,7 @@ in which it presents ``h`` on its position output.
 The scheduler derives ``sch_gap_bad`` from the pending bank's tables and
 settles it within 64 core cycles of a table write or bank flip. Validation
 samples it once the container scan has drained, which is always more than 64
-cycles after the last table write. The top level ties ``sch_gap_bad`` low
-until the scheduler drives it, so PORT_GAP is never given yet.
+cycles after the last table write.
 
 Validation does not compare the pending rings with those of the active bank
 that are still draining, and does not check V against the subchannel map.

@@ -49,6 +49,7 @@ module cj_reg_commit #(
   localparam [4:0] CWB_MAX = CJ_CWB_MAX;
   localparam [10:0] PCM_MIN = 11'd64;
   localparam [10:0] PCM_MAX = 11'd1500;
+  localparam [11:0] REASM_BYTES = 12'd2048;  // reassembly places of one slow C&M frame
   localparam [20:0] PAY_MAX_BITS = 21'd12000;
   localparam [19:0] HFN_MAX = 20'd149;
 
@@ -215,6 +216,11 @@ module cj_reg_commit #(
   reg ck_payload;
   reg ck_scm_ts;
   reg ck_segs;
+  reg seg_en;
+  reg seg_done;
+  reg [11:0] seg_acc;
+  reg [15:0] seg_longest;
+  wire [12:0] seg_next = {1'b0, seg_acc} + {2'd0, pc_pcm};
   reg ck_axc;
   reg ck_ring;
   reg ck_any;
@@ -399,6 +405,7 @@ module cj_reg_commit #(
   end
 
   // SEQUENCE
+  wire seg_fail = seg_en && ({4'd0, seg_longest} > {8'd0, seg_acc});
   wire ck_early_fail = ck_format || ck_beats || ck_window || ck_payload || ck_segs ||
       ck_scm_ts || ck_axc || ck_ring;
   reg [3:0] ck_reason;
@@ -437,6 +444,10 @@ module cj_reg_commit #(
       ck_payload      <= 1'b0;
       ck_scm_ts       <= 1'b0;
       ck_segs     <= 1'b0;
+      seg_en      <= 1'b0;
+      seg_done    <= 1'b0;
+      seg_acc     <= 12'd0;
+      seg_longest <= 16'd0;
       ck_axc          <= 1'b0;
       ck_ring         <= 1'b0;
       ck_any          <= 1'b0;
@@ -477,7 +488,11 @@ module cj_reg_commit #(
           ck_window  <= pc_egr && ({2'd0, pc_nbf} + 11'd2 > pc_win);
           ck_payload <= pc_any && sn_scm_en[cm_pbank] && (pc_pcm < PCM_MIN || pc_pcm > PCM_MAX);
           ck_scm_ts  <= pc_any && sn_scm_ts[cm_pbank];
-          ck_segs    <= pc_any && sn_scm_en[cm_pbank] && (pc_scm_max > {pc_pcm, 5'd0});
+          ck_segs    <= 1'b0;
+          seg_en     <= pc_any && sn_scm_en[cm_pbank] && (pc_pcm >= PCM_MIN);
+          seg_done   <= 1'b0;
+          seg_acc    <= {1'b0, pc_pcm};
+          seg_longest <= pc_scm_max;
           ck_axc     <= 1'b0;
           ck_ring    <= 1'b0;
           sc_i       <= 6'd0;
@@ -485,7 +500,17 @@ module cj_reg_commit #(
           cm_state   <= V_SCAN;
         end
 
+        // The largest multiple of P_cm within the reassembly places is found
+        // by adding P_cm once a cycle. It takes at most 32 steps, far fewer
+        // than the scan, and the longest body is compared with it after.
         V_SCAN: begin
+          if (!seg_done) begin
+            if (seg_next <= {1'b0, REASM_BYTES}) begin
+              seg_acc <= seg_next[11:0];
+            end else begin
+              seg_done <= 1'b1;
+            end
+          end
           if (sc_j == ENT_LAST) begin
             if (sc_i == ENT_LAST) begin
               cm_state <= V_DRAIN;
@@ -503,7 +528,8 @@ module cj_reg_commit #(
         // sampled here.
         V_DRAIN: begin
           if (!p1_valid && !p2_valid && !p3_valid && !p4_valid) begin
-            cm_state <= (ck_early_fail || gap_bad_q) ? V_RESULT : V_SAMPLE;
+            ck_segs  <= seg_fail;
+            cm_state <= (ck_early_fail || seg_fail || gap_bad_q) ? V_RESULT : V_SAMPLE;
           end
         end
 

@@ -147,7 +147,7 @@ localparam [3:0] CJ_REF_PAYLOAD    = 4'd6;        // payload size out of range
 localparam [3:0] CJ_REF_SCM_TS     = 4'd7;        // T=1 on slow C&M
 localparam [3:0] CJ_REF_WINDOW     = 4'd8;        // N_bf does not fit the window
 localparam [3:0] CJ_REF_FORMAT     = 4'd9;        // word width or T out of range
-localparam [3:0] CJ_REF_SCM_SEGS   = 4'd10;       // longest slow C&M body over 32 segments
+localparam [3:0] CJ_REF_SCM_SEGS   = 4'd10;       // longest slow C&M body does not fit the reassembly places
 localparam [3:0] CJ_REF_PORT_GAP   = 4'd11;       // scheduler flags the pending bank (sch_gap_bad)
 
 // SUBCHANNEL MAP word (entry X at CJ_L_MAP + 4X) follows CJ_MAP_* of cj_defs.vh
