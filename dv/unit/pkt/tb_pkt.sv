@@ -802,7 +802,8 @@ module tb_pkt;
     flow_setup(34, 1'b1, 1'b1, 9'd0, 31'h7FFF_FFF0);
     flow_setup(35, 1'b1, 1'b0, 9'd0, 31'd0);
     tbl_write(7, 3, 32'hDEAD_BEEF);
-    tbl_check(LINK, FLOW_WORD0 + 12'(8 * 7 + 3), 32'hDEAD_BEEF);
+    // Word 3 holds only the maximum wait in [15:0], so [31:16] read as zero
+    tbl_check(LINK, FLOW_WORD0 + 12'(8 * 7 + 3), 32'h0000_BEEF);
     tbl_check(LINK, FLOW_WORD0 + 12'(8 * 33 + 5), {5'd0, 11'(CTL_SEG), 8'd0, 8'd1});
     tbl_check(LINK, FLOW_WORD0 + 12'(8 * 9 + 4), 32'd0);
     tbl_check((LINK + 1) % 4, FLOW_WORD0 + 12'(8 * 7 + 3), 32'd0);
