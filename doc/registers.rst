@@ -129,6 +129,7 @@ Global registers
      - RW
      - 0
      - [7:0] allowed AxC wait A of the guard band, core cycles
+     - reserved configuration word, holds what is written
    * - ``0x060``
      - PORT_STATUS
      - RO
@@ -498,8 +499,8 @@ gives the reason.
    * - 10
      - SCM_SEGS
      - ingress or egress enabled
-     - slow C&M flow enabled and the longest frame body (SCM [31:16]) above
-       32·P_cm, because reassembly holds at most 32 segments of a frame
+     - slow C&M flow enabled and ceil(longest/P_cm)·P_cm above 2048, the
+       reassembly places of a frame (longest is SCM [31:16])
    * - 7
      - SCM_TS
      - ingress or egress enabled
@@ -601,8 +602,7 @@ same port has completed.
 The scheduler derives ``sch_gap_bad`` from the pending bank's tables and
 settles it within 64 core cycles of a table write or bank flip. Validation
 samples it once the container scan has drained, which is always more than 64
-cycles after the last table write. The top level ties ``sch_gap_bad`` low
-until the scheduler drives it, so PORT_GAP is never given yet.
+cycles after the last table write.
 
 Validation does not compare the pending rings with those of the active bank
 that are still draining, and does not check V against the subchannel map.
@@ -658,7 +658,9 @@ counters. The rules that raise them are in the interface chapter.
 
 Link and port events can all occur in every cycle and are counted in
 registers. Per-flow events come from nine sources (the packetizers and
-playout buffers of the four links, and the parser) with valid and ready. One
+playout buffers of the four links, and the parser) with valid and ready. Each
+source feeds a two-entry queue, and its ready is high whenever that queue has
+room and the core is out of reset, whatever the other sources do. One queued
 event is taken per cycle in round-robin order and counted in a RAM by a
 read-modify-write pipeline that forwards results between back-to-back events
 on the same counter. A read of a per-flow counter takes the place of one

@@ -66,8 +66,25 @@ module cj_pkt_ftab #(
   wire [5:0] ft_wflow = ft_widx[8:3];
   wire [2:0] ft_wword = ft_widx[2:0];
   wire [9:0] ft_ram_addr = {tbl_bank_q, ft_widx};
+  wire [9:0] ft_wr_index = tbl_bank_q ? (WORDS[9:0] + {1'b0, ft_widx}) : {1'b0, ft_widx};
 
   // READBACK COPY
+  // Reserved bits are dropped on the write so that they read as zero
+  reg [31:0] ft_mask;
+
+  always @(*) begin
+    case (ft_wword)
+      3'd0:    ft_mask = 32'h0001_FFFF;
+      3'd1:    ft_mask = 32'h7FFF_FFFF;
+      3'd2:    ft_mask = 32'hFFFF_FFFF;
+      3'd3:    ft_mask = 32'h0000_FFFF;
+      3'd4:    ft_mask = 32'h0000_FFFF;
+      3'd5:    ft_mask = 32'h07FF_00FF;
+      3'd6:    ft_mask = 32'h00FF_1FFF;
+      default: ft_mask = 32'h0000_0000;
+    endcase
+  end
+
   wire [31:0] ft_ram_rdata;
 
   cj_ram_dp #(
@@ -77,7 +94,7 @@ module cj_pkt_ftab #(
       .clk  (clk),
       .wen  (ft_we),
       .waddr(ft_ram_addr),
-      .wdata(tbl_wdata_q),
+      .wdata(tbl_wdata_q & ft_mask),
       .ren  (ft_re),
       .raddr(ft_ram_addr),
       .rdata(ft_ram_rdata)
@@ -95,9 +112,9 @@ module cj_pkt_ftab #(
       ft_rd_s3   <= 32'd0;
     end else begin
       if (ft_we) begin
-        ft_written[ft_ram_addr] <= 1'b1;
+        ft_written[ft_wr_index] <= 1'b1;
       end
-      ft_rdok_s2 <= ft_re && ft_written[ft_ram_addr];
+      ft_rdok_s2 <= ft_re && ft_written[ft_wr_index];
       ft_rd_s3   <= ft_rdok_s2 ? ft_ram_rdata : 32'd0;
     end
   end
