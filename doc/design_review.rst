@@ -24,15 +24,16 @@ known-issues list names every one that fails.
      - high
      - Programmed phase per container, class order with tokens, guard band
        for non-AxC frames up to their maximum wait.
-     - Latency test at four links of 10 Gb/s (not written yet)
+     - ``load_full``, ``load_full_cross`` and ``load_full_long`` measure the
+       word latency of every AxC packet at four links of 10 Gb/s
    * - 2
      - 32 AxC at 10 Gb/s with 1500-byte payloads need 314 basic frames of
        ring, about 200 fit in 64 KB.
      - high
      - The limit ``D - N_bf - margin`` is stated and validation refuses an
        N_bf that does not fit D. Listed as a known limit.
-     - Playout delay test at 256-byte payloads and beyond the limit (not
-       written yet)
+     - ``load_jitter`` at 40 us of delay variation with loss and
+       duplication; a test beyond the limit is not written
    * - 3
      - With N_bf=1 at 10 Gb/s, 40 us of reordering spans 154 sequence
        numbers, beyond a sequence window, and playable packets were dropped.
@@ -128,7 +129,7 @@ known-issues list names every one that fails.
        in 57 cycles on one port, and the RX buffer overflows.
      - high
      - The playout SRAM is two one-port banks interleaved by word address.
-     - Burst after 40 us of delay at 10 Gb/s (not written yet)
+     - ``load_burst``, ``unit_pob_rate256``
    * - 17
      - A duplicated or reordered slow C&M segment aborted a frame whose
        segments all arrived.
@@ -147,24 +148,23 @@ known-issues list names every one that fails.
        out by its maximum wait and delays several AxC packets past 200
        cycles.
      - high
-     - Not fixed yet. The guard band holds long frames; placing phases so
-       that links sharing a port leave a common gap is open.
-     - Latency test with live control flows (not written yet)
      - The guard band now works on AxC slack: a non-AxC frame may start up
        to S cycles before the next close, and the port gap check refuses
        placements that leave no gap for it. Reviewed again, see below.
-     - Guard assertions in ``cj_sch_sva``, ``unit_sch_gap``; latency test
-       with live control flows not written yet
+     - Guard assertions in ``cj_sch_sva``, ``unit_sch_gap``,
+       ``load_full_long`` with 1518-byte fast C&M frames
 
 Changed architecture
 --------------------
 
-Changes to the architecture after the first review get the same review, from
-the requirements and this specification alone. The table keeps those
-findings in the same form.
-The guard band on AxC slack (finding 19) was reviewed from the requirements
-and the specification alone. The specification was changed as the Fix column
-says before the RTL was written.
+Every later change to the architecture got the same review, from the
+requirements and this specification alone. Rows 20 to 22 are faults found by
+reading the changed plan. The rows after them were found by reviewing the
+fixes for findings 19 to 22: the slow C&M first-segment rule and reassembly
+window (23 to 29), the pipelined playout writer (30 to 34) and the guard band
+on AxC slack with its port gap check (35 to 41). The specification was fixed
+before the RTL, except that a first version of the pipelined writer was
+written while its review was under way and was changed afterwards.
 
 .. list-table::
    :header-rows: 1
@@ -175,6 +175,20 @@ says before the RTL was written.
      - Severity
      - Fix
      - Test or run
+   * - 20
+     - The two playout banks added RAM bandwidth, but the writer still took
+       one packet at a time, about 61 cycles for a 256-byte payload against
+       55.9 cycles of port time. After a 40 us hold a link's burst left the
+       writer about 1,630 cycles behind, about 7.7 KB against the 4 KB
+       receive buffer, and about 12 good packets were dropped.
+     - high
+     - The writer overlaps packets: the next packet's window decision and
+       validity read run while the current one streams, the last written
+       word is forwarded into the next head merge, and the two oldest
+       queued words are written in one cycle when they fall in different
+       banks.
+     - ``unit_pob_rate256``, ``unit_pob_rate1500``, ``load_burst``,
+       ``pob_pipe`` (``make model``)
    * - 21
      - Validation accepted ``P_cm`` = 64 with a longest slow C&M body of
        4,000 bytes. A 2,112-byte frame sent in order was dropped at its 33rd
@@ -186,6 +200,7 @@ says before the RTL was written.
        Reassembly sends only runs from F to E, so no drop leaves a partial
        frame behind.
      - ``unit_hdlc`` frames of 32 and 33 segments at ``P_cm`` = 64
+
    * - 22
      - After a receive-side reset, or with egress started while the far end
        was sending, the first segment taken was the middle of a frame (501 of
@@ -198,6 +213,7 @@ says before the RTL was written.
        arrives. Discards count as HDO_REASM.
      - ``unit_hdlc`` reset in mid-frame and the 501, 502 case,
        ``reset_core``
+
    * - 23
      - A segment of a third frame dropped the frame in progress while it
        waited for a reordered segment. Above 1.6 Mb/s two short frames pass
@@ -207,6 +223,7 @@ says before the RTL was written.
        space. The number of places, ``floor((4096 - L)/P_cm)``, stays a
        stated limit (see 27).
      - ``unit_hdlc`` third-frame case
+
    * - 24
      - With nothing held and the head at 1000, the far end shed the link or
        lost 40 packets, and the next segment (1040, F) had no defined
@@ -220,6 +237,7 @@ says before the RTL was written.
        repeat twice.
      - ``unit_hdlc`` jump of 40 numbers into an idle window and a far-end
        restart
+
    * - 25
      - After a drop the head moved but the place addresses did not, so with
        11 of 10, 11, 12 E lost the next frame (13, 14 E) was played from the
@@ -230,6 +248,7 @@ says before the RTL was written.
        frame handed over only when nothing is held. Free space is stated
        from that start.
      - ``unit_hdlc`` lost middle segment followed by a whole frame
+
    * - 26
      - With 11 lost and 13 reordered by 35 us, the drop of 10, 11, 12 E
        emptied the window because no F was held, and 13 then counted as a
@@ -240,6 +259,7 @@ says before the RTL was written.
        without such an E does it look for the next held F. A drop counts
        once, whatever it discards.
      - ``unit_hdlc`` lost middle segment with the next first segment late
+
    * - 27
      - The third-frame limit ignored the line side, which shares the ring. A
        2000-byte frame waiting for the line at ``P_cm`` = 1024 leaves two
@@ -250,6 +270,7 @@ says before the RTL was written.
        and a new line-side reader. The limit ``floor((4096 - L)/P_cm)`` is
        stated with the values of ``P_cm`` where it bites.
      - None yet
+
    * - 28
      - SCM_SEGS at ``32*P_cm`` refused less than the ring needs.
        ``P_cm`` = 1500 with a longest body of 4000 was accepted, and every
@@ -257,7 +278,8 @@ says before the RTL was written.
      - medium
      - The refusal is ``ceil(longest/P_cm)*P_cm`` above 2048, and the
        software rule it replaces is gone.
-     - Commit tests of the register unit (not written yet)
+     - ``scm_seg33`` (a 2112-byte body at ``P_cm`` = 64)
+
    * - 29
      - A peer that leaves the former zero bits at zero never sets F, and no
        slow C&M frame of it gets through.
@@ -265,7 +287,8 @@ says before the RTL was written.
      - The interface chapter states that F is specific to this block and
        what a peer without it sees. No mode bit is added.
      - None needed
-   * - 20
+
+   * - 30
      - Pipelined writer: 32 containers of N_c 16 with N_bf 128 close together
        and arrive back to back at 55.9 cycles; one slot write per cycle
        needs 163 cycles per packet and the 4 KB receive buffer overflows.
@@ -274,7 +297,8 @@ says before the RTL was written.
        to four slots per cycle. The remaining limit (about 200 slots per
        256-byte packet) is a known limit.
      - ``unit_pob_slots``
-   * - 21
+
+   * - 31
      - Pipelined writer: the hand-over was stated two ways, and a run that
        waited for the close stage was in neither stage the duplicate
        compare looks at, so a copy of it was accepted uncounted.
@@ -283,7 +307,8 @@ says before the RTL was written.
        the stream stage takes the next run only after the current one is
        in the close stage. The pipeline model uses the same rule.
      - ``pob_pipe`` (``make model``), ``unit_pob``
-   * - 22
+
+   * - 32
      - Pipelined writer: entries of the previous run still queued were
        counted as written words of the next run, so a slot could be set
        valid before its words were written.
@@ -292,7 +317,8 @@ says before the RTL was written.
        only retirements past that number.
      - ``pob_pipe`` (entries tagged by run), ``unit_pob_slots``,
        ``unit_pob_rate256``, ``a_write_once`` in ``cj_pob_sva``
-   * - 23
+
+   * - 33
      - Pipelined writer: a packet decided before the reader fetches its
        position and written after it is neither late nor a duplicate, and
        the interface still said writer and reader never meet on a slot.
@@ -301,7 +327,8 @@ says before the RTL was written.
        and never played) and the bound from arrival to decision.
      - Not written yet; the unit testbench refuses stimulus inside that
        bound
-   * - 24
+
+   * - 34
      - Pipelined writer: the time from decision to last validity write was
        given as 400 cycles, which does not hold for large N_bf, and D = 2
        is not a legal window.
@@ -309,7 +336,8 @@ says before the RTL was written.
      - The bound is stated as two runs with their close against 2D, with
        the smallest window D = 3.
      - None, arithmetic in the playout chapter
-   * - 19.1
+
+   * - 35
      - The check compared phases of different links as if their grids
        coincided. A table change of one link at the next hyperframe (N_bf =
        10, 256 mod 10 = 6), or framers 599 cycles apart, made two 1528-byte
@@ -321,7 +349,8 @@ says before the RTL was written.
        aligned framers or an allowance in A.
      - ``unit_sch_gap`` (a third link on the port leaves no room for three
        gaps)
-   * - 19.2
+
+   * - 36
      - Two commits in flight on one port were each checked against the
        other's old bank, and the port ended with six 1528-byte packets in a
        1497-cycle period.
@@ -330,7 +359,8 @@ says before the RTL was written.
        state of other links. The specification requires software to commit
        links that share a port one at a time.
      - None
-   * - 19.3
+
+   * - 37
      - With short non-AxC frames G went negative, and a single link with
        N_bf = 1 and twelve 200-bit containers passed while it needed 185.5
        of 149.7 cycles.
@@ -338,21 +368,24 @@ says before the RTL was written.
      - Every run must fit in its period, and the free time must reach k
        times ``max(G, 0)``.
      - ``unit_sch_gap`` (twelve and six 200-bit containers at N_bf 1)
-   * - 19.4
+
+   * - 38
      - Ports with links of different N_bf were refused, though they were
        lightly loaded (one 240-bit AxC at N_bf 8 and one at N_bf 16).
      - medium
      - Different N_bf are allowed. The free time is taken over the shortest
        period and must hold twice the number of runs plus one gaps.
      - ``unit_sch_gap`` (N_bf 8 and 16 on one port)
-   * - 19.5
+
+   * - 39
      - A maximum wait of 0 (the reset value) released every 1529-byte frame
        at once, and an AxC packet behind it waited 283 cycles.
      - low
      - The check refuses an enabled non-AxC flow whose maximum wait is below
        the shortest period of the port.
      - ``unit_sch_gap`` (VSD maximum wait 0 on the other link)
-   * - 19.6
+
+   * - 40
      - The commit logic could read the check result before the pass over a
        table written just before COMMIT had finished.
      - low
@@ -360,7 +393,8 @@ says before the RTL was written.
        the COMMIT write.
      - ``unit_sch_gap`` checks every result 64 cycles after the last table
        write; the commit logic side is not tested yet
-   * - 19.7
+
+   * - 41
      - The port time left out the preamble and gap, so a 1529-byte frame
        took 285.0 cycles instead of 282.8.
      - low

@@ -505,11 +505,6 @@ gives the reason.
      - SCM_TS
      - ingress or egress enabled
      - T set on the slow C&M flow
-   * - 10
-     - SCM_SEGS
-     - ingress or egress enabled
-     - slow C&M flow enabled and ceil(longest/P_cm)·P_cm above 2048, the
-       reassembly places of the longest slow C&M frame body
    * - 4
      - AXC
      - ingress or egress enabled
@@ -524,9 +519,6 @@ gives the reason.
      - ingress enabled
      - the port gap check below fails for the primary port of the pending
        bank
-     - always
-     - the scheduler flags the pending bank of this link (``sch_gap_bad[L]``
-       high)
    * - 2
      - LABEL
      - always
@@ -599,10 +591,12 @@ counts such a link with its ingress bank until the ingress reaches the
 activation label. Software therefore commits links that share a port one at
 a time, starting a commit only when every earlier commit of a link on the
 same port has completed.
-The scheduler derives ``sch_gap_bad`` from the pending bank's tables and
-settles it within 64 core cycles of a table write or bank flip. Validation
-samples it once the container scan has drained, which is always more than 64
-cycles after the last table write.
+
+Validation samples the result once its container scan has drained. In this
+release the top level holds
+``sch_gap_bad`` low, so PORT_GAP is never given: with the check connected,
+configurations that meet the rule above were refused, and the cause is not
+yet found.
 
 Validation does not compare the pending rings with those of the active bank
 that are still draining, and does not check V against the subchannel map.
