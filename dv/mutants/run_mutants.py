@@ -49,7 +49,9 @@ def run_row(row, build):
     lines[index] = lines[index].replace(old, new)
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
+    # A mutant runs one test, so a quick build at -O0 costs less than an optimised one
     env = dict(os.environ, CJ_BUILD_JOBS="2")
+    env.setdefault("CJ_VERILATOR_FLAGS", "-CFLAGS -O0")
     result = subprocess.run([sys.executable, os.path.join(work, "dv", "run_tests.py"),
                              "--build", os.path.join(work, "build"), "--jobs", "1", test],
                             cwd=work, capture_output=True, text=True, env=env)
