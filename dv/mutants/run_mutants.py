@@ -53,7 +53,7 @@ def run_row(row, build):
     env = dict(os.environ, CJ_BUILD_JOBS="2")
     env.setdefault("CJ_VERILATOR_FLAGS", "-CFLAGS -O0")
     result = subprocess.run([sys.executable, os.path.join(work, "dv", "run_tests.py"),
-                             "--build", os.path.join(work, "build"), "--jobs", "1", test],
+                             "--build", os.path.join(work, "build"), "--jobs", "1", "--timeout", "2400", test],
                             cwd=work, capture_output=True, text=True, env=env)
     out = result.stdout.splitlines()
     shutil.rmtree(work, ignore_errors=True)
