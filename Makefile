@@ -28,7 +28,7 @@ elab:
 	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
 
 test:
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS)
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --timeout 2400
 
 test-long:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --timeout 5400 --list dv/tests_long.txt
