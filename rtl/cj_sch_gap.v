@@ -41,6 +41,8 @@ module cj_sch_gap (
   localparam TIME_W = 32;  // cycles in 8.8 fixed point
   localparam FREE_W = 34;
   localparam WAIT_TBL_W = 16;
+  localparam CTL_N = 4;
+  localparam WAIT_BANK = CJ_LINKS * CTL_N;  // wait table index is {bank, link, control flow}
   localparam [CONT_W-1:0] LAST_CONT = 5'd31;
   localparam STAGES = 5;
   localparam [BEATS_W-1:0] BEATS_MAX = {BEATS_W{1'b1}};
@@ -423,10 +425,10 @@ module cj_sch_gap (
       localparam INDEX0 = 2 * gl;
       wire        bank = member_bank[gl];
       wire [ 3:0] ctl_en = cfg_ctl_en[INDEX0+bank];
-      wire [15:0] wait0 = wait_table[WAIT_TBL_W*(8*bank+4*gl+0)+:WAIT_TBL_W];
-      wire [15:0] wait1 = wait_table[WAIT_TBL_W*(8*bank+4*gl+1)+:WAIT_TBL_W];
-      wire [15:0] wait2 = wait_table[WAIT_TBL_W*(8*bank+4*gl+2)+:WAIT_TBL_W];
-      wire [15:0] wait3 = wait_table[WAIT_TBL_W*(8*bank+4*gl+3)+:WAIT_TBL_W];
+      wire [15:0] wait0 = wait_table[WAIT_TBL_W*(WAIT_BANK*bank+CTL_N*gl+0)+:WAIT_TBL_W];
+      wire [15:0] wait1 = wait_table[WAIT_TBL_W*(WAIT_BANK*bank+CTL_N*gl+1)+:WAIT_TBL_W];
+      wire [15:0] wait2 = wait_table[WAIT_TBL_W*(WAIT_BANK*bank+CTL_N*gl+2)+:WAIT_TBL_W];
+      wire [15:0] wait3 = wait_table[WAIT_TBL_W*(WAIT_BANK*bank+CTL_N*gl+3)+:WAIT_TBL_W];
       wire [15:0] wait01 = (!ctl_en[1] || (ctl_en[0] && wait0 < wait1)) ?
           (ctl_en[0] ? wait0 : 16'hFFFF) : wait1;
       wire [15:0] wait23 = (!ctl_en[3] || (ctl_en[2] && wait2 < wait3)) ?

@@ -74,7 +74,7 @@ module tb_sch_gap;
 
   task automatic control_flow(int link, int bank, int flow, bit en, int max_wait);
     table_write(link, bank, A_FLOW + 8 * flow, {31'd0, en});
-    wait_table[16*(8*bank+4*link+flow-32)+:16] = 16'(max_wait);
+    wait_table[16*(16*bank+4*link+flow-32)+:16] = 16'(max_wait);
   endtask
 
   task automatic scalars(int link, int bank, bit ing, bit port, int nbf, int pcm);
@@ -169,10 +169,21 @@ module tb_sch_gap;
     expect_bad("other link moved to port 1", 0);
   endtask
 
+  // Top-level loopback setup. Link 2 keeps its reset maximum wait of zero,
+  // which link 0 must not pick up from the shared wait table.
+  task automatic case_loopback();
+    clear_all();
+    scalars(0, 1, 1, 0, 8, 64);
+    container(0, 1, 0, 1, 32, 0);
+    control_flow(0, 1, 34, 1, 40000);
+    expect_bad("loopback, one 32-bit container and slow C&M", 0);
+  endtask
+
   initial begin
     repeat (4) @(negedge clk);
     rst_n = 1;
     repeat (4) @(negedge clk);
+    case_loopback();
     case_example();
     case_overrun();
     case_mixed();
