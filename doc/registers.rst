@@ -592,11 +592,7 @@ activation label. Software therefore commits links that share a port one at
 a time, starting a commit only when every earlier commit of a link on the
 same port has completed.
 
-Validation samples the result once its container scan has drained. In this
-release the top level holds
-``sch_gap_bad`` low, so PORT_GAP is never given: with the check connected,
-configurations that meet the rule above were refused, and the cause is not
-yet found.
+Validation samples the result once its container scan has drained.
 
 Validation does not compare the pending rings with those of the active bank
 that are still draining, and does not check V against the subchannel map.

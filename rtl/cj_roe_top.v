@@ -119,11 +119,7 @@ module cj_roe_top (
   wire [  21:0] sch_pev_len;
   // The commit logic does not take the port gap level yet.
   /* verilator lint_off UNUSEDSIGNAL */
-  // The port gap level is held off the commit logic until its refusals of valid
-  // configurations are understood, so PORT_GAP is never given.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [   3:0] sch_gap_bad;
-  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_on UNUSEDSIGNAL */
   wire [   1:0] sch_port_failed;
   wire [   3:0] sch_link_port;
@@ -433,7 +429,7 @@ module cj_roe_top (
       .bld_run          (bld_run),
       .sch_port_failed  (sch_port_failed),
       .sch_link_port    (sch_link_port),
-      .sch_gap_bad      (4'd0),
+      .sch_gap_bad      (sch_gap_bad),
       .lnk_ev           (lnk_ev),
       .pkt_fev_valid    (pkt_fev_valid),
       .pkt_fev_flow     (pkt_fev_flow),
