@@ -25,16 +25,14 @@ set apb_inputs [get_ports -quiet {psel penable pwrite paddr* pwdata* pstrb* ppro
 set apb_outputs [get_ports -quiet {pready prdata* pslverr}]
 
 # Resets at the top level only clear the two cj_rst_sync pipes, which release
-# them on their own clock, so those ports have no timing requirement. A unit
-# built alone gets its resets from those pipes, and there they are timed on
-# their own clock like any other input.
-set apb_reset [get_ports -quiet presetn]
-set core_inputs [delete_from_list [all_inputs] [concat $clock_ports $apb_inputs $apb_reset]]
+# them on their own clock, so those ports are false paths there. They still
+# get port delays so that every port carries both a minimum and a maximum. A
+# unit built alone gets its resets from those pipes, and there they are timed
+# on their own clock like any other input.
+set apb_inputs [concat $apb_inputs [get_ports -quiet presetn]]
+set core_inputs [delete_from_list [all_inputs] [concat $clock_ports $apb_inputs]]
 if {$::env(DESIGN_NAME) eq "cj_roe_top"} {
   set_false_path -from $reset_ports
-  set core_inputs [delete_from_list $core_inputs $reset_ports]
-} else {
-  set apb_inputs [concat $apb_inputs $apb_reset]
 }
 set core_outputs [delete_from_list [all_outputs] $apb_outputs]
 
