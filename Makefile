@@ -11,7 +11,7 @@ JOBS    ?= $(shell nproc)
 # Mutant rows of these tests run; empty means every row
 MUTANT_TESTS ?=
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants model formal synth pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants model formal synth timing pnr clean
 
 all: lint elab test
 
@@ -41,10 +41,13 @@ formal:
 	$(MAKE) -C formal formal
 
 synth:
-	$(MAKE) -C syn synth
+	$(MAKE) -C syn synth SYN_BUILD=$(BUILD)/syn
+
+timing:
+	$(MAKE) -C syn timing SYN_BUILD=$(BUILD)/syn
 
 pnr:
-	$(MAKE) -C syn pnr
+	$(MAKE) -C syn pnr SYN_BUILD=$(BUILD)/syn
 
 clean:
 	rm -rf $(BUILD)

@@ -6,6 +6,14 @@ SYN_BUILD ?= $(CJ_ROOT)/build/syn
 # unit by unit by default. SYNTH_UNITS=cj_roe_top runs it whole.
 SYNTH_UNITS ?= cj_link cj_sch cj_prs cj_reg
 PNR_UNITS ?= cj_link cj_sch cj_prs cj_reg
+TIMING_UNITS ?= cj_prs cj_sch cj_reg cj_link
+
+# Buffered timing: fanout limit, floorplan utilization, and whether
+# repair_timing runs after repair_design (percent of failing endpoints)
+TIMING_MAX_FANOUT ?= 16
+TIMING_UTILIZATION ?= 40
+TIMING_REPAIR ?= 1
+TIMING_TNS_PERCENT ?= 100
 
 ifeq ($(FLOW_HOME),)
 $(error FLOW_HOME must point at the OpenROAD-flow-scripts flow folder)
@@ -19,8 +27,9 @@ orfs = env TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile
 
 result_dir = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base
 
-.PHONY: synth pnr clean
+.PHONY: synth pnr timing clean
 .PHONY: $(addprefix synth-,$(SYNTH_UNITS)) $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: $(addprefix timing-,$(TIMING_UNITS))
 
 # SYNTHESIS AND WC TIMING
 synth: $(addprefix synth-,$(SYNTH_UNITS))
@@ -29,6 +38,10 @@ synth: $(addprefix synth-,$(SYNTH_UNITS))
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	mkdir -p $(SYN_BUILD)/$*
 	$(call orfs,$*) synth
+	( git -C $(CJ_ROOT) rev-parse --short HEAD 2>/dev/null || echo unknown ) > $(SYN_BUILD)/$*/rtl_rev.txt
+	if [ -n "$$(git -C $(CJ_ROOT) status --porcelain -- rtl 2>/dev/null)" ]; then \
+	  sed -i 's/$$/ with local RTL changes/' $(SYN_BUILD)/$*/rtl_rev.txt; \
+	fi
 	$(call orfs,$*) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' > $(SYN_BUILD)/$*/wc_libs.txt
 	CJ_WC_LIBS="$$(cat $(SYN_BUILD)/$*/wc_libs.txt)" \
 	CJ_NETLIST=$(call result_dir,$*)/1_2_yosys.v \
@@ -36,6 +49,33 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	CJ_REPORT_DIR=$(SYN_BUILD)/$* \
 	DESIGN_NAME=$* \
 	sta -no_splash -exit sta_wc.tcl > $(SYN_BUILD)/$*/sta_wc.log 2>&1
+
+# WC TIMING AFTER BUFFERING
+# The netlist from the last synth-<unit> is used as it stands. The RTL
+# revision it was built from is copied into the summary.
+timing: $(addprefix timing-,$(TIMING_UNITS))
+	cat $(foreach unit,$(TIMING_UNITS),$(SYN_BUILD)/$(unit)/timing_summary.rpt)
+
+$(addprefix timing-,$(TIMING_UNITS)): timing-%:
+	test -f $(call result_dir,$*)/1_2_yosys.v || $(MAKE) synth-$*
+	$(call orfs,$*) print-WC_LIB_FILES print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS \
+	  print-SET_RC_TCL print-PLACE_SITE print-DONT_USE_CELLS > $(SYN_BUILD)/$*/flow_vars.txt
+	CJ_WC_LIBS="$$(sed -n 's/^WC_LIB_FILES: //p' $(SYN_BUILD)/$*/flow_vars.txt)" \
+	CJ_LEFS="$$(sed -n 's/^\(TECH_LEF\|SC_LEF\|ADDITIONAL_LEFS\): //p' $(SYN_BUILD)/$*/flow_vars.txt)" \
+	CJ_RC_TCL="$$(sed -n 's/^SET_RC_TCL: //p' $(SYN_BUILD)/$*/flow_vars.txt)" \
+	CJ_SITE="$$(sed -n 's/^PLACE_SITE: //p' $(SYN_BUILD)/$*/flow_vars.txt)" \
+	CJ_DONT_USE="$$(sed -n 's/^DONT_USE_CELLS: //p' $(SYN_BUILD)/$*/flow_vars.txt)" \
+	CJ_RTL_REV="$$(cat $(SYN_BUILD)/$*/rtl_rev.txt 2>/dev/null || echo unknown)" \
+	CJ_NETLIST=$(call result_dir,$*)/1_2_yosys.v \
+	CJ_SDC=$(CURDIR)/constraint.sdc \
+	CJ_REPORT_DIR=$(SYN_BUILD)/$* \
+	CJ_MAX_FANOUT=$(TIMING_MAX_FANOUT) \
+	CJ_UTILIZATION=$(TIMING_UTILIZATION) \
+	CJ_REPAIR_TIMING=$(TIMING_REPAIR) \
+	CJ_TNS_PERCENT=$(TIMING_TNS_PERCENT) \
+	DESIGN_NAME=$* \
+	openroad -no_splash -exit timing_wc.tcl > $(SYN_BUILD)/$*/timing_wc.log 2>&1
+	cat $(SYN_BUILD)/$*/timing_summary.rpt
 
 # PLACE AND ROUTE, UNIT BY UNIT
 pnr: $(addprefix pnr-,$(PNR_UNITS))
