@@ -8,11 +8,10 @@ SYNTH_UNITS ?= cj_link cj_sch cj_prs cj_reg
 PNR_UNITS ?= cj_link cj_sch cj_prs cj_reg
 TIMING_UNITS ?= cj_prs cj_sch cj_reg cj_link
 
-# Buffered timing: fanout limit, floorplan utilization, and whether
-# repair_timing runs after repair_design (percent of failing endpoints)
+# Buffered timing settings
 TIMING_MAX_FANOUT ?= 16
 TIMING_UTILIZATION ?= 40
-TIMING_REPAIR ?= 1
+TIMING_REPAIR ?= 0
 TIMING_TNS_PERCENT ?= 100
 
 ifeq ($(FLOW_HOME),)

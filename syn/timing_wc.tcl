@@ -31,8 +31,13 @@ set cells_before [sta::network_leaf_instance_count]
 repair_design -pre_placement
 set cells_buffered [sta::network_leaf_instance_count]
 
+# Timing repair is off by default because it had not finished its first
+# pass on cj_sch after ten minutes.
 if {$::env(CJ_REPAIR_TIMING)} {
   repair_timing -setup -skip_last_gasp -repair_tns $::env(CJ_TNS_PERCENT)
+  set repair_note "repair_timing on $::env(CJ_TNS_PERCENT)% of failing endpoints"
+} else {
+  set repair_note "repair_design only"
 }
 
 write_db $report_dir/timing_wc.odb
@@ -145,6 +150,7 @@ puts $summary "rtl                   $::env(CJ_RTL_REV)"
 puts $summary "cells                 $cells"
 puts $summary "cells before repair   $cells_before"
 puts $summary "cells after buffering $cells_buffered"
+puts $summary "repair                $repair_note"
 puts $summary [format "area (um2)            %.1f" $area]
 set macro_list {}
 foreach master [lsort [dict keys $macros]] {
