@@ -17,8 +17,10 @@ The block is built with the stock OpenROAD flow on ASAP7. One core clock
      - clocks, port delays and exceptions, shared by every unit
    * - ``syn/sta_wc.tcl``
      - OpenSTA run on the synthesized netlist at the WC corner
+   * - ``syn/timing_wc.tcl``
+     - OpenROAD buffering pass and WC timing on the synthesized netlist
    * - ``syn/Makefile``
-     - ``synth`` and ``pnr`` targets
+     - ``synth``, ``timing`` and ``pnr`` targets
    * - ``syn/models/``
      - simulation models of the four macros, for netlist simulation
    * - ``syn/elab.ys``
@@ -139,11 +141,14 @@ Constraints
    * - APB ports
      - timed on ``pclk``, every other port on ``clk``
    * - ``rst_n``, ``presetn`` at the top level
-     - false path
+     - false path, port delays as above
 
 The two reset ports at the top level only clear the ``cj_rst_sync`` pipes,
-which release reset on their own clock. When a unit is built alone, its reset
-ports come from those pipes and are timed like data inputs. The APB side meets
+which release reset on their own clock. They still carry port delays, so every
+port other than a clock has both a minimum and a maximum delay, and
+``timing_wc.tcl`` reports any port of a unit that lacks one. When a unit is
+built alone, its reset ports come from those pipes and are timed like data
+inputs. The APB side meets
 the core only through the register block's synchronizers, which is why the
 clocks are asynchronous. Recovery and removal checks are left out of the
 synthesis timing because reset nets are not buffered before placement.
@@ -157,6 +162,8 @@ Running
    make synth                        # every unit in SYNTH_UNITS
    make -C syn synth-cj_link         # one unit
    make -C syn synth SYNTH_UNITS=cj_roe_top
+   make timing                       # every unit in TIMING_UNITS, after buffering
+   make -C syn timing-cj_prs         # one unit
    make pnr                          # every unit in PNR_UNITS, to finish
 
 ``NUM_CORES`` defaults to 4. The flow's synthesis recipe runs twice under a
@@ -169,6 +176,80 @@ builds the four large units one by one: ``cj_link`` (once, for one of the four
 links), ``cj_sch``, ``cj_prs`` and ``cj_reg``. The top level adds only the two
 reset synchronizers to four links and the three shared units. ``make pnr``
 uses the same units, from the same ``config.mk`` and ``constraint.sdc``.
+
+Timing after buffering
+----------------------
+
+The netlist out of yosys has no buffer trees, so a table address bit or a
+stage valid can drive hundreds of pins through one small gate. ``make -C syn
+timing-<unit>`` repairs those nets before timing is read. It takes the netlist
+of the last ``synth-<unit>`` as it stands and does not rebuild it. It is not
+part of CI.
+
+The stock floorplan step of the flow version we use does not do this job. It
+runs ``repair_timing`` with only unbuffering, sizing and swap moves, and
+``repair_design`` comes only after global placement. ``timing_wc.tcl`` runs
+its own pass in OpenROAD instead:
+
+* The WC libraries, the technology, cell and macro LEFs and the netlist are
+  read with ``constraint.sdc``.
+* A floorplan is made at 40 % utilization, with the flow's don't-use cells.
+* ``repair_design -pre_placement`` buffers and sizes for slew, capacitance and
+  a fanout limit of 16.
+* WC setup timing at 1739 ps is read from the repaired netlist.
+
+Nothing is placed, so wires carry no parasitics and every net is timed on its
+pin loads. The fanout limit stands in for the wire load of a high-fanout net.
+Clocks are ideal, and recovery and removal checks stay off as in
+``sta_wc.tcl``. The figures are therefore optimistic for long wires and
+pessimistic for paths that sizing alone would fix.
+
+``repair_timing`` can follow with ``TIMING_REPAIR=1`` (on
+``TIMING_TNS_PERCENT`` of the failing endpoints). It is off by default because
+on ``cj_sch`` it had not finished its first pass over 5,007 failing endpoints
+after ten minutes, and it was stopped.
+
+Each unit gets these files in ``build/syn/<unit>/``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``timing_summary.rpt``
+     - RTL revision, cells, area, macros, WNS per clock, TNS, failing endpoints,
+       ports without both port delays, ten worst paths
+   * - ``timing_paths.rpt``
+     - the ten worst paths in full, with fanout, capacitance and slew
+   * - ``timing_drv.rpt``
+     - remaining slew, capacitance and fanout violators
+   * - ``timing_constraints.sdc``
+     - the constraints as OpenSTA holds them
+   * - ``timing_wc.odb``
+     - the repaired design
+
+The worst paths are listed once per pair of start and end instance, with bus
+bits folded and every output port counted as one end. Each gets one cause,
+taken in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Rule
+   * - unbuffered net
+     - a net on the path still drives more than 16 inputs
+   * - input port delay
+     - the path starts at a port, with 30 % of the period already spent
+   * - output port delay
+     - the path ends at a port, with 30 % of the period reserved
+   * - RAM clock-to-output
+     - the path starts at a macro, whose output comes 218 ps after the clock
+   * - logic depth
+     - any other path
+
+The summary also gives the number of cells on each path, the widest fanout on
+it and its launch delay (clock-to-output, or the input delay of a port).
 
 Results
 -------

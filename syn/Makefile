@@ -37,7 +37,7 @@ synth: $(addprefix synth-,$(SYNTH_UNITS))
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	mkdir -p $(SYN_BUILD)/$*
 	$(call orfs,$*) synth
-	( git -C $(CJ_ROOT) rev-parse --short HEAD 2>/dev/null || echo unknown ) > $(SYN_BUILD)/$*/rtl_rev.txt
+	( git -C $(CJ_ROOT) log -1 --format=%h -- rtl 2>/dev/null || echo unknown ) > $(SYN_BUILD)/$*/rtl_rev.txt
 	if [ -n "$$(git -C $(CJ_ROOT) status --porcelain -- rtl 2>/dev/null)" ]; then \
 	  sed -i 's/$$/ with local RTL changes/' $(SYN_BUILD)/$*/rtl_rev.txt; \
 	fi
@@ -50,8 +50,8 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	sta -no_splash -exit sta_wc.tcl > $(SYN_BUILD)/$*/sta_wc.log 2>&1
 
 # WC TIMING AFTER BUFFERING
-# The netlist from the last synth-<unit> is used as it stands. The RTL
-# revision it was built from is copied into the summary.
+# The netlist from the last synth-<unit> is used as it stands. The last
+# commit that changed rtl/ before that synthesis is copied into the summary.
 timing: $(addprefix timing-,$(TIMING_UNITS))
 	cat $(foreach unit,$(TIMING_UNITS),$(SYN_BUILD)/$(unit)/timing_summary.rpt)
 
