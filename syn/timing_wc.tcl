@@ -106,6 +106,11 @@ proc path_cause {path_end max_fanout} {
   return [format "%-20s %6d %7d %8.1f" $cause $levels $widest $launch]
 }
 
+# Bit indices of a register or port are folded, generate indices are kept.
+proc fold_bits {name} {
+  return [regsub -all {(\[[0-9]+\])+(\$|$)} $name {[]\2}]
+}
+
 proc point_owner {object} {
   if {[get_property $object is_port]} {
     return "port [get_full_name $object]"
@@ -175,14 +180,14 @@ puts $summary "ports without min/max [llength $ports_missing] [lrange $ports_mis
 puts $summary ""
 
 # WORST PATHS BY START AND END INSTANCE
-# Bus bits are folded so that one register pair counts once, and every port
-# counts as one end so that a register feeding a wide output bus does too.
+# Every output port counts as one end, so that a register feeding a wide
+# output bus is listed once.
 puts $summary [format "%10s  %-20s %6s %7s %8s  %s" "slack" "cause" "levels" "fanout" "launch" "start -> end"]
 set seen [dict create]
 foreach path [find_timing_paths -path_delay max -group_path_count 20000 -slack_max 1e9] {
   set start [point_owner [get_property $path startpoint]]
   set end [point_owner [get_property $path endpoint]]
-  set key [regsub -all {\[[0-9]+\]} "$start [regsub {^port .*} $end port]" {}]
+  set key "[fold_bits $start] [fold_bits [regsub {^port .*} $end port]]"
   if {[dict exists $seen $key]} {
     continue
   }
@@ -194,6 +199,38 @@ foreach path [find_timing_paths -path_delay max -group_path_count 20000 -slack_m
   }
 }
 close $summary
+
+# FAILING PATHS BY GROUP
+# One line per start instance and end module, with the worst endpoint's
+# cause, so that every failing endpoint is counted in some line.
+set groups [dict create]
+set group_order {}
+foreach path [find_timing_paths -path_delay max -group_path_count 1000000 -slack_max 0] {
+  set start [point_owner [get_property $path startpoint]]
+  set end [point_owner [get_property $path endpoint]]
+  if {![string match "port *" $end]} {
+    set slash [string last / $end]
+    if {$slash > 0} {
+      set end [string range $end 0 [expr {$slash - 1}]]
+    } else {
+      set end (top)
+    }
+  }
+  set key "[fold_bits $start] -> [fold_bits $end]"
+  if {[dict exists $groups $key]} {
+    dict incr groups $key
+    continue
+  }
+  dict set groups $key 1
+  lappend group_order [list $key [get_property $path slack] [path_cause $path $max_fanout]]
+}
+set failing_report [open $report_dir/timing_failing.rpt w]
+puts $failing_report [format "%10s %9s  %-20s %6s %7s %8s  %s" "slack" "endpoints" "cause" "levels" "fanout" "launch" "start -> end module"]
+foreach group $group_order {
+  lassign $group key slack cause
+  puts $failing_report [format "%10.1f %9d  %s  %s" $slack [dict get $groups $key] $cause $key]
+}
+close $failing_report
 
 # DETAIL
 report_checks -path_delay max -group_path_count 10 -fields {fanout cap slew} -digits 1 > $report_dir/timing_paths.rpt
