@@ -8,7 +8,8 @@ SYNTH_UNITS ?= cj_link cj_sch cj_prs cj_reg
 PNR_UNITS ?= cj_link cj_sch cj_prs cj_reg
 TIMING_UNITS ?= cj_prs cj_sch cj_reg cj_link
 
-# Buffered timing settings
+# Buffered timing settings. repair_timing is off by default because it had
+# not finished its first pass on cj_sch after ten minutes.
 TIMING_MAX_FANOUT ?= 16
 TIMING_UTILIZATION ?= 40
 TIMING_REPAIR ?= 0

@@ -31,8 +31,6 @@ set cells_before [sta::network_leaf_instance_count]
 repair_design -pre_placement
 set cells_buffered [sta::network_leaf_instance_count]
 
-# Timing repair is off by default because it had not finished its first
-# pass on cj_sch after ten minutes.
 if {$::env(CJ_REPAIR_TIMING)} {
   repair_timing -setup -skip_last_gasp -repair_tns $::env(CJ_TNS_PERCENT)
   set repair_note "repair_timing on $::env(CJ_TNS_PERCENT)% of failing endpoints"
