@@ -53,11 +53,14 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 # WC TIMING AFTER BUFFERING
 # The netlist from the last synth-<unit> is used as it stands. The last
 # commit that changed rtl/ before that synthesis is copied into the summary.
+# OpenSTA reads a script line by line as it runs, so a copy is run to keep an
+# edit made during a long run from breaking it.
 timing: $(addprefix timing-,$(TIMING_UNITS))
 	cat $(foreach unit,$(TIMING_UNITS),$(SYN_BUILD)/$(unit)/timing_summary.rpt)
 
 $(addprefix timing-,$(TIMING_UNITS)): timing-%:
 	test -f $(call result_dir,$*)/1_2_yosys.v || $(MAKE) synth-$*
+	cp timing_wc.tcl $(SYN_BUILD)/$*/timing_wc.tcl
 	$(call orfs,$*) print-WC_LIB_FILES print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS \
 	  print-SET_RC_TCL print-PLACE_SITE print-DONT_USE_CELLS > $(SYN_BUILD)/$*/flow_vars.txt
 	CJ_WC_LIBS="$$(sed -n 's/^WC_LIB_FILES: //p' $(SYN_BUILD)/$*/flow_vars.txt)" \
@@ -74,7 +77,7 @@ $(addprefix timing-,$(TIMING_UNITS)): timing-%:
 	CJ_REPAIR_TIMING=$(TIMING_REPAIR) \
 	CJ_TNS_PERCENT=$(TIMING_TNS_PERCENT) \
 	DESIGN_NAME=$* \
-	openroad -no_splash -exit timing_wc.tcl > $(SYN_BUILD)/$*/timing_wc.log 2>&1
+	openroad -no_splash -exit $(SYN_BUILD)/$*/timing_wc.tcl > $(SYN_BUILD)/$*/timing_wc.log 2>&1
 	cat $(SYN_BUILD)/$*/timing_summary.rpt
 
 # PLACE AND ROUTE, UNIT BY UNIT
