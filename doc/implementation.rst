@@ -239,6 +239,9 @@ taken in this order:
      - Rule
    * - unbuffered net
      - a net on the path still drives more than 16 inputs
+   * - port to port
+     - the path runs from an input port to an output port, with 40 % of the
+       period left
    * - input port delay
      - the path starts at a port, with 30 % of the period already spent
    * - output port delay
@@ -254,16 +257,26 @@ it and its launch delay (clock-to-output, or the input delay of a port).
 Results
 -------
 
-We ran ``make -C syn -j3 synth`` with ``NUM_CORES=4`` on the RTL of commit
-``ef353a6`` with the macro wrappers added. Synthesis of ``cj_link`` took 38
-minutes and 6.2 GB, and each shared unit took about 11 minutes. Area includes
-the macros. Timing is OpenSTA at the WC corner (SS, 0.63 V, 100 C) on the
-synthesized netlist, with ideal clocks, no wires and no buffering.
+Every figure is at the WC corner (SS, 0.63 V, 100 C) with ideal clocks, and
+every area includes the macros. Each figure names the target that measured it
+and the RTL it ran on, given as the last commit that changed ``rtl/``.
+
+Before buffering
+~~~~~~~~~~~~~~~~
+
+The first synthesis ran ``make -C syn -j3 synth`` with ``NUM_CORES=4`` on the
+RTL of commit ``ef353a6`` with the macro wrappers added. Synthesis of
+``cj_link`` took 38 minutes and 6.2 GB, and each shared unit took about 11
+minutes. Timing is OpenSTA on the synthesized netlist, with no wires and no
+buffering. We ran ``make -C syn synth-<unit>`` again with ``NUM_CORES=2`` on
+the RTL of ``4fbfdc4`` for ``cj_prs``, ``cj_sch`` and ``cj_reg``, and got the
+same cells, area, slack and failing endpoints to the last digit.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit (``make -C syn synth-<unit>``)
+     - RTL
      - Instances in the top level
      - Cells
      - Area (um2)
@@ -271,6 +284,7 @@ synthesized netlist, with ideal clocks, no wires and no buffering.
      - WC setup WNS (ps)
      - Failing endpoints
    * - ``cj_link``
+     - ``ef353a6``
      - 4
      - 652,172
      - 152,601
@@ -278,6 +292,7 @@ synthesized netlist, with ideal clocks, no wires and no buffering.
      - -9,711
      - 34,193
    * - ``cj_sch``
+     - ``ef353a6``, ``4fbfdc4``
      - 1
      - 222,878
      - 30,157
@@ -285,6 +300,7 @@ synthesized netlist, with ideal clocks, no wires and no buffering.
      - -2,641
      - 1,120
    * - ``cj_prs``
+     - ``ef353a6``, ``4fbfdc4``
      - 1
      - 58,273
      - 11,628
@@ -292,6 +308,7 @@ synthesized netlist, with ideal clocks, no wires and no buffering.
      - +99
      - 0
    * - ``cj_reg``
+     - ``ef353a6``, ``4fbfdc4``
      - 1
      - 212,583
      - 32,395
@@ -299,6 +316,7 @@ synthesized netlist, with ideal clocks, no wires and no buffering.
      - -85,275 (``pclk`` +6,583)
      - 1,031
    * - whole block (sum)
+     -
      -
      - about 3.10 million
      - about 684,600
@@ -313,15 +331,11 @@ the four ``cj_sch_queue`` instances take 45,000 cells each, and in ``cj_reg``
 the four ``cj_reg_commit`` instances take 25,500 cells each. The per-module
 figures are in ``build/syn/<unit>/unit_area.rpt``.
 
-Worst setup paths
-~~~~~~~~~~~~~~~~~
-
-Most of the negative slack comes from nets that are not yet buffered. A table
-write address or data bit from a port or a single flop reaches hundreds of
-flop enables or macro mask and data pins through one small gate, and the slew
-alone costs several nanoseconds. The flow buffers these nets after placement,
-so the negative slack above is pessimistic, and the paths below are listed for
-their logic and not for their exact slack.
+Most of the negative slack before buffering comes from nets with no buffer
+tree. A table write address or data bit from a port or a single flop reaches
+hundreds of flop enables or macro mask and data pins through one small gate,
+and the slew alone costs several nanoseconds. These are the worst paths of the
+first synthesis, before buffering:
 
 .. list-table::
    :header-rows: 1
@@ -371,21 +385,158 @@ their logic and not for their exact slack.
      - ``cj_reg`` port ``reg_pkt_fev_ready[0]``
      - combinational port to port path, 40 % of the period left
 
-The paths that will remain after buffering are the decodes of ``reg_tbl_addr``
-into wide per-entry enables in ``cj_axc_scatter``, ``cj_axg_cfg`` and
-``cj_sch_guard``, the ``back_valid`` fan-out in ``cj_sch_eng``, and the
-feedthrough from ``pob_fev_valid`` to ``reg_pkt_fev_ready``. The feedthrough
-has no flop on either side, so it gets only 40 % of the period at any
-placement. ``cj_prs`` meets timing with 99 ps to spare
-(``u_rxq`` ``in_sof_s1`` to the CRC register ``crc_q``).
+After buffering
+~~~~~~~~~~~~~~~
+
+We ran ``make -C syn timing-<unit>`` on the netlists of the ``4fbfdc4``
+synthesis above, with the default settings (fanout limit 16, no
+``repair_timing``). Cells and area are those of the repaired netlist. Each
+unit took between 5 and 15 minutes on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (``make -C syn timing-<unit>``)
+     - RTL
+     - Cells
+     - Area (um2)
+     - Macros
+     - WC setup WNS (ps)
+     - TNS (ps)
+     - Failing endpoints
+   * - ``cj_prs``
+     - ``4fbfdc4``
+     - 64,230
+     - 12,328
+     - 12 ``fakeregfile_128x64``
+     - +2
+     - 0
+     - 0
+   * - ``cj_sch``
+     - ``4fbfdc4``
+     - 246,884
+     - 33,299
+     - 2 ``fakeregfile_128x64``
+     - -537
+     - -343,717
+     - 5,007
+   * - ``cj_reg``
+     - ``4fbfdc4``
+     - 244,028
+     - 36,173
+     - 16 ``fakeregfile_128x64``
+     - -168 (``pclk`` +6,557)
+     - -3,376
+     - 48
+   * - ``cj_link``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+
+Buffering adds 10 to 15 % to the cells and 6 to 12 % to the area of each
+unit, and it removes every fanout path of these three units. The ``init_done`` path in ``cj_reg``
+goes from -85,275 ps to positive slack, and the ``reg_tbl_addr`` path into the
+``cj_sch`` rate RAM goes from -2,641 ps to positive slack. What remains is
+logic depth, and two port feedthroughs. Buffer stages lengthen the deep paths,
+so ``cj_sch`` now fails on more endpoints than before buffering, and
+``cj_prs`` keeps only 2 ps.
+
+Failing paths after buffering
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every failing endpoint of the three units falls in one of these groups (start
+register, end module). Cells are counted along the worst path of the group
+and include the inserted buffers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack (ps)
+     - Endpoints
+     - Start
+     - End
+     - Cause
+   * - ``cj_sch``
+     - -537
+     - 272
+     - ``g_eng[0].u_eng`` ``back_valid``
+     - ``u_guard``, such as ``wait_cnt`` and ``held``
+     - logic depth, 66 cells
+   * - ``cj_sch``
+     - -527
+     - 3,002
+     - ``g_eng[0].u_eng`` ``back_valid``
+     - ``u_next_ram`` of the four ``g_queue`` instances
+     - logic depth, 58 to 61 cells
+   * - ``cj_sch``
+     - -479
+     - 144
+     - ``g_eng[0].u_eng`` ``back_valid``
+     - ``g_eng[0].u_eng`` and ``g_eng[1].u_eng``, such as ``front_len`` and ``back_fcs``
+     - logic depth, 63 cells
+   * - ``cj_sch``
+     - -429
+     - 192
+     - ``g_eng[0].u_eng`` ``back_valid``
+     - the four ``g_queue`` instances, such as ``nonempty`` and ``charge_len_q``
+     - logic depth, 57 to 60 cells
+   * - ``cj_sch``
+     - -253
+     - 28
+     - port ``reg_gcfg``
+     - ``u_guard``
+     - input port delay and 37 cells
+   * - ``cj_sch``
+     - -83
+     - 1,365
+     - ``g_eng[0].u_eng`` ``back_valid``
+     - ``u_info_ram`` of ``g_queue[0]`` to ``g_queue[2]``
+     - logic depth, 51 to 53 cells
+   * - ``cj_sch``
+     - -15
+     - 4
+     - ``u_fmt`` ``a_first_s1`` of both engines
+     - ``u_fmt`` of the same engine
+     - logic depth, 34 cells
+   * - ``cj_reg``
+     - -168
+     - 39
+     - ``cm_act_bank`` of each ``g_cmt`` commit unit
+     - the same unit, worst at ``lb_lag_sum``
+     - logic depth, 45 to 49 cells
+   * - ``cj_reg``
+     - -83
+     - 9
+     - ports ``pob_fev_valid``
+     - ports ``reg_pkt_fev_ready``, ``reg_pob_fev_ready``, ``reg_prs_fev_ready``
+     - port to port, 20 cells
+
+In ``cj_sch`` a single register, the ``back_valid`` stage flag of engine 0,
+starts every failing path but the ``reg_gcfg`` and ``u_fmt`` ones. Its
+handshake reaches the guard, the queue link RAMs and both engines in the same
+cycle. The ``pob_fev_valid`` feedthrough in ``cj_reg`` has no flop on either
+side, so it gets only 40 % of the period at any placement. ``cj_prs`` meets
+timing with 2 ps to spare, from ``u_rxq`` ``in_sof_s1`` to the CRC register
+``crc_q`` through 36 cells. The groups come from
+``build/syn/<unit>/timing_failing.rpt``.
 
 Not run
 -------
 
 * The whole top level in one synthesis run. It was stopped at 20 GB during
-  technology mapping, and the figures above are the sum of the units.
-* Timing after buffering (floorplan or placement), so no WC figure above
-  includes repair of the high-fanout nets.
+  technology mapping, and the figures above are the sum of the units. The unit
+  netlists add up to about 3.10 million cells (with ``cj_link`` from the first
+  synthesis), far above the 400,000 at which we would try the top level
+  again, so it was not attempted.
+* ``make -C syn timing-cj_link``. Synthesis of ``cj_link`` alone takes most
+  of an hour with two cores on a shared machine, and the measurement did not
+  fit in the time we had.
+* ``repair_timing`` after buffering, for the reason given above.
 * ``make pnr``. Every unit is well over 40,000 cells (``cj_prs`` is the
   smallest at 58,273), so a routed result will need smaller units or reduced
   sizes. At the usual rate of about 30,000 cells an hour, a ``cj_link`` run

@@ -92,6 +92,8 @@ proc path_cause {path_end max_fanout} {
 
   if {$widest > $max_fanout} {
     set cause "unbuffered net"
+  } elseif {$start_port && [get_property $end is_port]} {
+    set cause "port to port"
   } elseif {$start_port} {
     set cause "input port delay"
   } elseif {[get_property $end is_port]} {

@@ -54,7 +54,7 @@ what it needs, runs that command and then `make mutants`.
 | `make mutants` | applies each row of the mutant table to a copy of the RTL and runs the test named in the row |
 | `make model` | Murphi models of the playout buffer (outside CI, needs the Debian package `rumur`) |
 | `make formal` | SymbiYosys proofs (outside CI for now) |
-| `make synth`, `make pnr` | synthesis and layout on ASAP7 (outside CI) |
+| `make synth`, `make timing`, `make pnr` | synthesis, WC timing after buffering, and layout on ASAP7 (outside CI) |
 
 ## Features
 
@@ -89,15 +89,20 @@ within one beat interval of its first value in every top-level test (for
 example 4025 to 4026 cycles over 996 basic frames in `loopback`), the beat
 interval being set by the framer's pull cadence.
 
-Synthesis on ASAP7 at the WC corner, unit by unit, before any buffering
-(`make -C syn synth-<unit>`, see `doc/implementation.rst`):
+Synthesis on ASAP7 at the WC corner, unit by unit. Each pair of figures is
+the yosys netlist before buffering (`make -C syn synth-<unit>`) and the same
+netlist after OpenROAD's `repair_design` with a fanout limit of 16 and no
+wires (`make -C syn timing-<unit>`). Both ran on the RTL of commit `4fbfdc4`,
+except `cj_link`, which has only the first synthesis on the RTL of `ef353a6`.
+Area includes the macros. The failing paths and their causes are listed in
+`doc/implementation.rst`.
 
-| Unit | Cells | Area (um2, with macros) | Worst setup slack at 1739 ps |
-|---|---|---|---|
-| `cj_link` (four in the block) | 652,172 | 152,601 | -9,711 ps |
-| `cj_sch` | 222,878 | 30,157 | -2,641 ps |
-| `cj_prs` | 58,273 | 11,628 | +99 ps |
-| `cj_reg` | 212,583 | 32,395 | -85,275 ps |
+| Unit | Cells | Area (um2) | Macros | Worst setup slack at 1739 ps | Failing endpoints |
+|---|---|---|---|---|---|
+| `cj_link` (four in the block) | 652,172 / not run | 152,601 / not run | 16 `fakeram7_2048x39`, 36 `fakeregfile_128x64`, 4 `fakeregfile_64x64` | -9,711 ps / not run | 34,193 / not run |
+| `cj_sch` | 222,878 / 246,884 | 30,157 / 33,299 | 2 `fakeregfile_128x64` | -2,641 / -537 ps | 1,120 / 5,007 |
+| `cj_prs` | 58,273 / 64,230 | 11,628 / 12,328 | 12 `fakeregfile_128x64` | +99 / +2 ps | 0 / 0 |
+| `cj_reg` | 212,583 / 244,028 | 32,395 / 36,173 | 16 `fakeregfile_128x64` | -85,275 / -168 ps | 1,031 / 48 |
 
 ## Known issues
 
@@ -107,7 +112,7 @@ Synthesis on ASAP7 at the WC corner, unit by unit, before any buffering
 | tests not written | failover under full load, a container table change under load, a burst after 40 us of delay, VSD over 1500 bytes per hyperframe, a late packet at the window edge |
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the queue proof is bounded at 10 cycles; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
-| timing and area | timing at 575 MHz is not met in synthesis, partly from unbuffered nets; whole-top synthesis ran out of memory, so it is run unit by unit; `make pnr` has not been run |
+| timing and area | after buffering, `cj_sch` misses 575 MHz by 537 ps from the engine's `back_valid` through up to 66 cells, and `cj_reg` by 168 ps in each commit unit and 83 ps on the `pob_fev_valid` feedthrough; `cj_link` has no figure after buffering; whole-top synthesis ran out of memory, so it is run unit by unit; `make pnr` has not been run |
 | flop arrays | the slow C&M transmit ring (32 lanes of 512 x 8 bits per link) and other arrays of 4,096 bits or less stay flops, which makes the HDLC transmitter the largest unit |
 | design review finding 19 | placing phases so that links on one port leave a common gap for long control frames is not done |
 | RAM rule | the subchannel map (7 Kbit per link), the gather's container table (3.6 Kbit), the packetizer's sequence tables and the register unit's scalar banks (8 Kbit) are flops, not RAM |
