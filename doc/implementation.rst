@@ -219,8 +219,13 @@ Each unit gets these files in ``build/syn/<unit>/``:
    * - ``timing_summary.rpt``
      - RTL revision, cells, area, macros, WNS per clock, TNS, failing endpoints,
        ports without both port delays, ten worst paths
+   * - ``timing_failing.rpt``
+     - every failing endpoint, counted in groups by start register and end
+       module, with the cause of the worst path of each group
    * - ``timing_paths.rpt``
      - the ten worst paths in full, with fanout, capacitance and slew
+   * - ``timing_check_setup.rpt``
+     - ``check_setup`` findings, empty when the constraints are complete
    * - ``timing_drv.rpt``
      - remaining slew, capacitance and fanout violators
    * - ``timing_constraints.sdc``
