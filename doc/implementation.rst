@@ -194,12 +194,13 @@ its own pass in OpenROAD instead:
 * The WC libraries, the technology, cell and macro LEFs and the netlist are
   read with ``constraint.sdc``.
 * A floorplan is made at 40 % utilization, with the flow's don't-use cells.
-* ``repair_design -pre_placement`` buffers and sizes for slew, capacitance and
+* ``repair_design -pre_placement`` inserts buffers for slew, capacitance and
   a fanout limit of 16.
 * WC setup timing at 1739 ps is read from the repaired netlist.
 
 Nothing is placed, so wires carry no parasitics and every net is timed on its
-pin loads. The fanout limit stands in for the wire load of a high-fanout net.
+pin loads. Port nets are not buffered, because the flow does that with
+``buffer_ports`` at global placement. The fanout limit stands in for the wire load of a high-fanout net.
 Clocks are ideal, and recovery and removal checks stay off as in
 ``sta_wc.tcl``. The figures are therefore optimistic for long wires and
 pessimistic for paths that sizing alone would fix.
@@ -448,7 +449,9 @@ goes from -85,275 ps to positive slack, and the ``reg_tbl_addr`` path into the
 ``cj_sch`` rate RAM goes from -2,641 ps to positive slack. What remains is
 logic depth, and two port feedthroughs. Buffer stages lengthen the deep paths,
 so ``cj_sch`` now fails on more endpoints than before buffering, and
-``cj_prs`` keeps only 2 ps.
+``cj_prs`` keeps only 2 ps. The only slew, capacitance or fanout violations
+left are on nine input ports of ``cj_prs`` (``reg_tbl_wdata[0]`` to ``[8]``,
+430 ps against a limit of 320 ps), and no path from them fails.
 
 Failing paths after buffering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
