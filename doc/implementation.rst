@@ -199,8 +199,8 @@ its own pass in OpenROAD instead:
 * WC setup timing at 1739 ps is read from the repaired netlist.
 
 Nothing is placed, so wires carry no parasitics and every net is timed on its
-pin loads. Port nets are not buffered, because the flow does that with
-``buffer_ports`` at global placement. The fanout limit stands in for the wire load of a high-fanout net.
+pin loads. No buffer is put right at a port, because the flow does that
+with ``buffer_ports`` only at global placement. The fanout limit stands in for the wire load of a high-fanout net.
 Clocks are ideal, and recovery and removal checks stay off as in
 ``sta_wc.tcl``. The figures are therefore optimistic for long wires and
 pessimistic for paths that sizing alone would fix.
