@@ -541,9 +541,12 @@ Not run
   netlists add up to about 3.10 million cells (with ``cj_link`` from the first
   synthesis), far above the 400,000 at which we would try the top level
   again, so it was not attempted.
-* ``make -C syn timing-cj_link``. Synthesis of ``cj_link`` alone takes most
-  of an hour with two cores on a shared machine, and the measurement did not
-  fit in the time we had.
+* ``make -C syn synth-cj_link`` and ``timing-cj_link`` on ``4fbfdc4``. Memory
+  was not the limit (yosys held 5.7 GB with 15 GB available). The synthesis
+  ran with ``NUM_CORES=2`` on a shared machine and was stopped after 31
+  minutes, still in the coarse optimization before technology mapping,
+  because at that pace neither step would have finished in the time we had.
+  ``cj_link`` has no figure after buffering.
 * ``repair_timing`` after buffering, for the reason given above.
 * ``make pnr``. Every unit is well over 40,000 cells (``cj_prs`` is the
   smallest at 58,273), so a routed result will need smaller units or reduced
