@@ -146,7 +146,10 @@ Constraints
 The two reset ports at the top level only clear the ``cj_rst_sync`` pipes,
 which release reset on their own clock. They still carry port delays, so every
 port other than a clock has both a minimum and a maximum delay, and
-``timing_wc.tcl`` reports any port of a unit that lacks one. When a unit is
+``timing_wc.tcl`` reports any port of a unit that lacks one. It found none in
+``cj_prs``, ``cj_sch`` and ``cj_reg``. For the top level, we read the SDC
+against a netlist of the ``cj_roe_top`` ports alone in OpenSTA, and all 1,283
+ports other than ``clk`` and ``pclk`` got both delays. When a unit is
 built alone, its reset ports come from those pipes and are timed like data
 inputs. The APB side meets
 the core only through the register block's synchronizers, which is why the
