@@ -112,7 +112,7 @@ Area includes the macros. The failing paths and their causes are listed in
 | tests not written | failover under full load, a container table change under load, a burst after 40 us of delay, VSD over 1500 bytes per hyperframe, a late packet at the window edge |
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the queue proof is bounded at 10 cycles; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
-| timing and area | after buffering, `cj_sch` misses 575 MHz by 537 ps from the engine's `back_valid` through up to 66 cells, and `cj_reg` by 168 ps in each commit unit and 83 ps on the `pob_fev_valid` feedthrough; `cj_link` has no figure after buffering; whole-top synthesis ran out of memory, so it is run unit by unit; `make pnr` has not been run |
+| timing and area | after buffering, `cj_sch` misses 575 MHz by 537 ps from the engine's `back_valid` through up to 66 cells, and `cj_reg` by up to 168 ps in the four commit units and 83 ps on the `pob_fev_valid` feedthrough; `cj_link` has no figure after buffering; whole-top synthesis ran out of memory, so it is run unit by unit; `make pnr` has not been run |
 | flop arrays | the slow C&M transmit ring (32 lanes of 512 x 8 bits per link) and other arrays of 4,096 bits or less stay flops, which makes the HDLC transmitter the largest unit |
 | design review finding 19 | placing phases so that links on one port leave a common gap for long control frames is not done |
 | RAM rule | the subchannel map (7 Kbit per link), the gather's container table (3.6 Kbit), the packetizer's sequence tables and the register unit's scalar banks (8 Kbit) are flops, not RAM |
