@@ -437,6 +437,14 @@ unit took between 5 and 15 minutes on a shared machine.
      - -168 (``pclk`` +6,557)
      - -3,376
      - 48
+   * - ``cj_reg`` with ``TIMING_REPAIR=1``
+     - ``4fbfdc4``
+     - 244,064
+     - 36,180
+     - 16 ``fakeregfile_128x64``
+     - -22 (``pclk`` +6,557)
+     - -131
+     - 9
    * - ``cj_link``
      - not run
      -
@@ -456,11 +464,16 @@ so ``cj_sch`` now fails on more endpoints than before buffering, and
 left are on nine input ports of ``cj_prs`` (``reg_tbl_wdata[0]`` to ``[8]``,
 430 ps against a limit of 320 ps), and no path from them fails.
 
+On ``cj_reg``, ``repair_timing`` over all 48 failing endpoints took about
+three minutes. It sized up 107 cells, cloned 36 and swapped pins on 56. Three
+of the four commit units then meet timing, ``g_cmt[3]`` misses by 5.5 ps on
+one endpoint, and the eight feedthrough endpoints stay at up to -22 ps.
+
 Failing paths after buffering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every failing endpoint of the three units falls in one of these groups (start
-register, end module). Cells are counted along the worst path of the group
+Every failing endpoint of the three units in the default run falls in one of
+these groups (start register, end module). Cells are counted along the worst path of the group
 and include the inserted buffers.
 
 .. list-table::
@@ -550,7 +563,9 @@ Not run
   minutes, still in the coarse optimization before technology mapping,
   because at that pace neither step would have finished in the time we had.
   ``cj_link`` has no figure after buffering.
-* ``repair_timing`` after buffering, for the reason given above.
+* ``repair_timing`` after buffering on ``cj_prs`` and ``cj_sch``. ``cj_prs``
+  has nothing to repair, and the ``cj_sch`` run was stopped as described
+  above.
 * ``make pnr``. Every unit is well over 40,000 cells (``cj_prs`` is the
   smallest at 58,273), so a routed result will need smaller units or reduced
   sizes. At the usual rate of about 30,000 cells an hour, a ``cj_link`` run
