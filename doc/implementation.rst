@@ -464,8 +464,8 @@ so ``cj_sch`` now fails on more endpoints than before buffering, and
 left are on nine input ports of ``cj_prs`` (``reg_tbl_wdata[0]`` to ``[8]``,
 430 ps against a limit of 320 ps), and no path from them fails.
 
-On ``cj_reg``, ``repair_timing`` over all 48 failing endpoints took about
-three minutes. It sized up 107 cells, cloned 36 and swapped pins on 56. Three
+On ``cj_reg``, ``repair_timing`` over all 48 failing endpoints took three to
+four minutes. It sized up 107 cells, cloned 36 and swapped pins on 56. Three
 of the four commit units then meet timing, ``g_cmt[3]`` misses by 5.5 ps on
 one endpoint, and the eight feedthrough endpoints stay at up to -22 ps.
 
