@@ -130,14 +130,20 @@ and Ctrl_AxC, and tags its requests.
 Table bus. ``reg_tbl_we`` writes ``reg_tbl_wdata`` to word ``reg_tbl_addr``
 (byte offset in the link window divided by four) of link ``reg_tbl_link``, in
 bank ``reg_tbl_bank``. ``reg_tbl_re`` reads the same word of the pending
-bank. The owner of the word drives its ``*_tbl_rdata`` in exactly the third
-cycle after the strobe and zero in every other cycle, so the read data of all
-owners can be ORed. Owners are ``cj_cwd`` (subchannel map), ``cj_axc_gather``
-(containers and masks), ``cj_pkt`` (flow table) and ``cj_prs`` (received flow
-map). ``cj_bld``, ``cj_axc_scatter``, ``cj_pob`` and ``cj_sch`` keep copies
-of what they need and never drive read data. A table write never collides
-with a lookup, because lookups read the active bank and writes go to the
-other.
+bank. ``cj_reg`` drives the bus from flops, and strobes are at least four
+cycles apart. ``cj_cwd``, ``cj_axg_cfg``, ``cj_axc_scatter``, ``cj_pkt_ftab``,
+``cj_bld_pf``, ``cj_prs_cls`` and ``cj_sch_guard`` register the bus at their
+inputs and decode the address in the next cycle.
+
+The owner of a word drives its ``*_tbl_rdata`` in exactly the third cycle
+after the strobe and zero in every other cycle, so the read data of all owners
+can be ORed. An owner that registers the bus has one cycle for the decode and
+the table or RAM read, and one for the output register. Owners are ``cj_cwd``
+(subchannel map), ``cj_axc_gather`` (containers and masks), ``cj_pkt`` (flow
+table) and ``cj_prs`` (received flow map). ``cj_bld``, ``cj_axc_scatter``,
+``cj_pob`` and ``cj_sch`` keep copies of what they need and never drive read
+data. A table write never collides with a lookup, because lookups read the
+active bank and writes go to the other.
 
 Unit interfaces
 ---------------
@@ -177,6 +183,7 @@ HDLC receive to packetizer (``hdi_*``). One slow C&M segment as words of
 eight bytes, the count on the last word, ``hdi_last`` on the last word. On
 the last word ``hdi_drop`` discards the whole segment, and otherwise
 ``hdi_end`` (E), ``hdi_abort`` and ``hdi_last_bits`` go into its header.
+``hdi_fseg`` (F) is valid on every word of the segment.
 
 Fast C&M ingress to packetizer (``fci_pk_*``). One complete Ethernet frame
 with its FCS, padded to 60 bytes before the FCS, as words with count and
@@ -207,10 +214,14 @@ Ctrl_AxC packet without pad, with first, last and count. ``prs_pb_flow`` is
 the local flow, ``prs_pb_pos`` the position of its first basic frame (AxC)
 or first hyperframe (control flows, X = 0) and ``prs_pb_seg`` the segment
 index inside the hyperframe. ``pob_rd_pos`` is the reader's furthest fetched
-position.
+position. The playout buffer takes the packets of its link
+in the order the parser delivers them. Its writer is pipelined and decides
+the next packet while the current one is written, so it keeps up with one
+port's line rate for one link.
 
 Parser to HDLC transmit (``prs_cm_*``). The payload of one slow C&M packet
-with its sequence number, E, abort and last_bits on every word.
+with its sequence number, F (``prs_cm_fseg``), E, abort and last_bits on
+every word.
 
 Parser to fast C&M egress (``prs_fc_*``). One fast C&M frame with its FCS.
 
@@ -230,6 +241,74 @@ order, zero outside enabled containers, last on the final word.
 HDLC transmit to builder. ``hdo_byte`` is always the next slow C&M byte for
 the line, with the bit order applied; ``bld_cm_take`` consumes it.
 
+Scheduler to register unit (``sch_gap_bad``). One level per link, high when
+committing the link's pending bank would leave its port a gap shorter than
+the guard band needs. The commit logic refuses a commit of link L with
+PORT_GAP while bit L is high.
+
 Events. ``*_ev`` outputs are one-cycle pulses, each counted once by
 ``cj_reg``. Flow events (``*_fev_*``) carry a flow and a counter code with
 valid and ready; the source buffers them.
+
+Guard band
+----------
+
+The guard band keeps long non-AxC frames out of the way of AxC packets. The
+first design held such a frame until a stretch as long as the whole frame
+had no AxC close. With two 10 Gb/s links on a 25 Gb/s port at 256-byte
+payloads the AxC packets take 131 of the 149.7 cycles of a basic frame, so a
+283-cycle stretch for a 1518-byte frame never opened. Every long frame was
+then forced out by its maximum wait, and an AxC packet that fell due just
+after it waited up to 283 cycles against a budget of 200.
+
+We now guard on AxC slack instead. An AxC packet may wait up to S cycles
+behind a non-AxC frame, so the frame may start up to S cycles before the next
+close instead of a whole frame time before it. Software places the packets
+so that each port keeps gaps of at least the longest frame less S, and the
+commit check refuses placements that may not. The check assumes the worst
+relative position of the runs of different links, because their packet grids
+follow their own activation labels and framers.
+
+What the scheduler keeps for this:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Source
+     - Use
+   * - basic frames to the next AxC close, per link
+     - ``axg_next_close``
+     - close estimate
+   * - cycles since that count changed, and a 64-cycle hold after a close
+     - own counters
+     - close estimate
+   * - AxC flows with queued descriptors, per link
+     - own queues
+     - guard
+   * - head frame length and FCS flag of each non-AxC flow
+     - own queues
+     - port time of the held frame
+   * - maximum wait of flows 32 to 35, both banks
+     - FLOW word 3
+     - forced release, port gap check
+   * - BF_CYCLES, PORT_RATE, GUARD
+     - global configuration
+     - estimate, port time, slack
+   * - container enable, N_c and phase, both banks
+     - AXC words 0 and 1
+     - port gap check
+   * - enables of flows 32 to 35, both banks
+     - FLOW word 0
+     - port gap check, longest frame
+   * - N_bf, P_cm, ingress enable and primary port, both banks
+     - scalar words
+     - port gap check
+
+The check runs per link on the bank that ``reg_tbl_bank`` names and on the
+active bank, one container per cycle, and restarts its pass on the pending
+bank after a table write or a bank flip, so its result is at most 64 cycles
+old. The run length needs, for every container, the sum over the containers
+of the link with a later or equal phase, so the container copies sit in
+flops and are compared all at once.
+

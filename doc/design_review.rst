@@ -24,15 +24,16 @@ known-issues list names every one that fails.
      - high
      - Programmed phase per container, class order with tokens, guard band
        for non-AxC frames up to their maximum wait.
-     - Latency test at four links of 10 Gb/s (not written yet)
+     - ``load_full``, ``load_full_cross`` and ``load_full_long`` measure the
+       word latency of every AxC packet at four links of 10 Gb/s
    * - 2
      - 32 AxC at 10 Gb/s with 1500-byte payloads need 314 basic frames of
        ring, about 200 fit in 64 KB.
      - high
      - The limit ``D - N_bf - margin`` is stated and validation refuses an
        N_bf that does not fit D. Listed as a known limit.
-     - Playout delay test at 256-byte payloads and beyond the limit (not
-       written yet)
+     - ``load_jitter`` at 40 us of delay variation with loss and
+       duplication; a test beyond the limit is not written
    * - 3
      - With N_bf=1 at 10 Gb/s, 40 us of reordering spans 154 sequence
        numbers, beyond a sequence window, and playable packets were dropped.
@@ -46,14 +47,16 @@ known-issues list names every one that fails.
      - high
      - Held beat, closing beat from registers, the requeued descriptor owns
        the pages.
-     - ``port_fail_link``, ``port_fail_stall``, free-list assertion in
-       ``cj_pkt_sva``
+     - ``port_fail_link``, ``port_fail_stall``, ``port_fail_load_first``,
+       ``port_fail_load_mid``, ``port_fail_load_fcm``, free-list assertion
+       in ``cj_pkt_sva``
    * - 5
      - Four links on one port after a failover starved control flows and
        exhausted the TX buffer.
      - high
      - Class order with tokens, per-flow page caps, programmed shedding.
-     - Failover under full load (not written yet)
+     - ``port_fail_load_mid``, ``port_fail_load_bp``,
+       ``port_fail_load_shed``
    * - 6
      - At the BFN wrap a packet at BFN 0 was judged late or early, and a T=0
        anchor produced BFN 4096.
@@ -66,15 +69,15 @@ known-issues list names every one that fails.
      - high
      - Accept only after the furthest fetched position, lap-tagged validity,
        the reader empties what it reads.
-     - Murphi models (``make model``); directed edge test not written yet
+     - Murphi models (``make model``), ``window_late``, ``window_early``,
+       ``window_dup``
    * - 8
      - After a table change new-format packets were written into the old
        ring, and VSD of the lag hyperframes was packed under the old map.
      - high
      - Bank per packet by position, reader switches at h and h + L, changed
        rings do not overlap draining ones.
-     - Container table change on one link under full load (not written
-       yet)
+     - ``cfg_change_axc``, ``cfg_change_stuff``, ``cfg_change_map``
    * - 9
      - Slow C&M with T=1 let a duplicated or lost segment through with a
        fresh FCS.
@@ -112,21 +115,21 @@ known-issues list names every one that fails.
      - high
      - Every AxC packet carries the HFN and X of its first basic frame, so
        its position needs no anchor.
-     - Header fields of every packet in the reference model; the table
-       change test is not written yet
+     - Header fields of every packet in the reference model,
+       ``cfg_change_axc``
    * - 15
      - A port stalled on the last beat of a frame, was failed, and later
        completed that frame, so its pages were freed twice.
      - high
      - A held beat with ``tlast`` counts as sent: no requeue, no closing
        beat, pages freed once when the failure is declared.
-     - ``port_fail_last``
+     - ``port_fail_last``, ``port_fail_load_last``
    * - 16
      - A burst released after 40 us of delay needs 63 playout RAM accesses
        in 57 cycles on one port, and the RX buffer overflows.
      - high
      - The playout SRAM is two one-port banks interleaved by word address.
-     - Burst after 40 us of delay at 10 Gb/s (not written yet)
+     - ``load_burst``, ``unit_pob_rate256``
    * - 17
      - A duplicated or reordered slow C&M segment aborted a frame whose
        segments all arrived.
@@ -139,13 +142,263 @@ known-issues list names every one that fails.
      - medium
      - A hyperframe may span segments, with the segment index in the
        extended header and validity per segment.
-     - ``vsd_ctrl`` covers VSD and Ctrl_AxC; 1520 bytes per hyperframe is
-       not tested yet
+     - ``vsd_ctrl``, and ``vsd_big`` at 1520 bytes per hyperframe
    * - 19
      - With two 10 Gb/s links per port every long control frame is forced
        out by its maximum wait and delays several AxC packets past 200
        cycles.
      - high
-     - Not fixed yet. The guard band holds long frames; placing phases so
-       that links sharing a port leave a common gap is open.
-     - Latency test with live control flows (not written yet)
+     - The guard band now works on AxC slack: a non-AxC frame may start up
+       to S cycles before the next close, and the port gap check refuses
+       placements that leave no gap for it. Reviewed again, see below.
+     - Guard assertions in ``cj_sch_sva``, ``unit_sch_gap``,
+       ``load_full_long`` with 1518-byte fast C&M frames
+
+Changed architecture
+--------------------
+
+Every later change to the architecture got the same review, from the
+requirements and this specification alone. Rows 20 to 22 are faults found by
+reading the changed plan. The rows after them were found by reviewing the
+fixes for findings 19 to 22: the slow C&M first-segment rule and reassembly
+window (23 to 29), the pipelined playout writer (30 to 34) and the guard band
+on AxC slack with its port gap check (35 to 41). The specification was fixed
+before the RTL, except that a first version of the pipelined writer was
+written while its review was under way and was changed afterwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 20
+     - The two playout banks added RAM bandwidth, but the writer still took
+       one packet at a time, about 61 cycles for a 256-byte payload against
+       55.9 cycles of port time. After a 40 us hold a link's burst left the
+       writer about 1,630 cycles behind, about 7.7 KB against the 4 KB
+       receive buffer, and about 12 good packets were dropped.
+     - high
+     - The writer overlaps packets: the next packet's window decision and
+       validity read run while the current one streams, the last written
+       word is forwarded into the next head merge, and the two oldest
+       queued words are written in one cycle when they fall in different
+       banks.
+     - ``unit_pob_rate256``, ``unit_pob_rate1500``, ``load_burst``,
+       ``pob_pipe`` (``make model``)
+   * - 21
+     - Validation accepted ``P_cm`` = 64 with a longest slow C&M body of
+       4,000 bytes. A 2,112-byte frame sent in order was dropped at its 33rd
+       segment, and that segment, which carries E, went to the framer alone
+       with a fresh FCS.
+     - high
+     - A commit is refused (SCM_SEGS) when ``ceil(longest/P_cm)*P_cm``
+       exceeds 2048, which also keeps a frame within 32 segments.
+       Reassembly sends only runs from F to E, so no drop leaves a partial
+       frame behind.
+     - ``unit_hdlc`` frames of 32 and 33 segments at ``P_cm`` = 64
+
+   * - 22
+     - After a receive-side reset, or with egress started while the far end
+       was sending, the first segment taken was the middle of a frame (501 of
+       500, 501, 502 E), and 501 and 502 went to the framer as a frame with a
+       good FCS.
+     - high
+     - The first segment of a frame carries F (extended header bit 16).
+       Reassembly sends only runs from F to E and, after a reset and after a
+       drop that empties its window, discards segments until one with F
+       arrives. Discards count as HDO_REASM.
+     - ``unit_hdlc`` reset in mid-frame and the 501, 502 case,
+       ``reset_core``
+
+   * - 23
+     - A segment of a third frame dropped the frame in progress while it
+       waited for a reordered segment. Above 1.6 Mb/s two short frames pass
+       in 40 us, so this happens inside the specified reordering.
+     - medium
+     - The window holds every frame within its 32 numbers and the ring
+       space. The number of places, ``floor((4096 - L)/P_cm)``, stays a
+       stated limit (see 27).
+     - ``unit_hdlc`` third-frame case
+
+   * - 24
+     - With nothing held and the head at 1000, the far end shed the link or
+       lost 40 packets, and the next segment (1040, F) had no defined
+       outcome. Waiting hung the input and discarding lost every later
+       segment. A far-end sequence restart did the same.
+     - high
+     - A segment outside the window of an empty window is judged as if
+       reassembly waited for a first segment, so 1040 with F starts a new
+       window. A restart within 1024 below the head loses up to 1024
+       segments as HDO_DUP, stated as the price of never sending a late
+       repeat twice.
+     - ``unit_hdlc`` jump of 40 numbers into an idle window and a far-end
+       restart
+
+   * - 25
+     - After a drop the head moved but the place addresses did not, so with
+       11 of 10, 11, 12 E lost the next frame (13, 14 E) was played from the
+       dropped frame's bytes with a fresh FCS.
+     - high
+     - The window start advances by ``m*P_cm`` whenever the head moves by
+       ``m`` and segments stay held, and returns to the end of the last
+       frame handed over only when nothing is held. Free space is stated
+       from that start.
+     - ``unit_hdlc`` lost middle segment followed by a whole frame
+
+   * - 26
+     - With 11 lost and 13 reordered by 35 us, the drop of 10, 11, 12 E
+       emptied the window because no F was held, and 13 then counted as a
+       repeat. A frame that arrived whole within the reordering was lost.
+     - medium
+     - A drop moves the head one past the lowest held E when no F lies up to
+       it, keeps the later segments and restarts the reorder time. Only
+       without such an E does it look for the next held F. A drop counts
+       once, whatever it discards.
+     - ``unit_hdlc`` lost middle segment with the next first segment late
+
+   * - 27
+     - The third-frame limit ignored the line side, which shares the ring. A
+       2000-byte frame waiting for the line at ``P_cm`` = 1024 leaves two
+       places, and a third short frame dropped the frame in progress.
+     - medium
+     - Not fixed. Places of ``P_cm`` bytes keep addresses independent of
+       incomplete frames, and space per segment length needs a chunk list
+       and a new line-side reader. The limit ``floor((4096 - L)/P_cm)`` is
+       stated with the values of ``P_cm`` where it bites.
+     - None yet
+
+   * - 28
+     - SCM_SEGS at ``32*P_cm`` refused less than the ring needs.
+       ``P_cm`` = 1500 with a longest body of 4000 was accepted, and every
+       frame over 3000 bytes was dropped.
+     - medium
+     - The refusal is ``ceil(longest/P_cm)*P_cm`` above 2048, and the
+       software rule it replaces is gone.
+     - ``scm_seg33`` (a 2112-byte body at ``P_cm`` = 64)
+
+   * - 29
+     - A peer that leaves the former zero bits at zero never sets F, and no
+       slow C&M frame of it gets through.
+     - low
+     - The interface chapter states that F is specific to this block and
+       what a peer without it sees. No mode bit is added.
+     - None needed
+
+   * - 30
+     - Pipelined writer: 32 containers of N_c 16 with N_bf 128 close together
+       and arrive back to back at 55.9 cycles; one slot write per cycle
+       needs 163 cycles per packet and the 4 KB receive buffer overflows.
+     - high
+     - The validity RAM is four banks by slot, and the close stage sets up
+       to four slots per cycle. The remaining limit (about 200 slots per
+       256-byte packet) is a known limit.
+     - ``unit_pob_slots``
+
+   * - 31
+     - Pipelined writer: the hand-over was stated two ways, and a run that
+       waited for the close stage was in neither stage the duplicate
+       compare looks at, so a copy of it was accepted uncounted.
+     - medium
+     - One rule: a run enters the close stage as soon as it is free, and
+       the stream stage takes the next run only after the current one is
+       in the close stage. The pipeline model uses the same rule.
+     - ``pob_pipe`` (``make model``), ``unit_pob``
+
+   * - 32
+     - Pipelined writer: entries of the previous run still queued were
+       counted as written words of the next run, so a slot could be set
+       valid before its words were written.
+     - medium
+     - The run records the queue pushes before its first word and counts
+       only retirements past that number.
+     - ``pob_pipe`` (entries tagged by run), ``unit_pob_slots``,
+       ``unit_pob_rate256``, ``a_write_once`` in ``cj_pob_sva``
+
+   * - 33
+     - Pipelined writer: a packet decided before the reader fetches its
+       position and written after it is neither late nor a duplicate, and
+       the interface still said writer and reader never meet on a slot.
+     - low
+     - The interface gives the outcome (accepted, the position counted lost
+       and never played) and the bound from arrival to decision.
+     - Not written yet; the unit testbench refuses stimulus inside that
+       bound
+
+   * - 34
+     - Pipelined writer: the time from decision to last validity write was
+       given as 400 cycles, which does not hold for large N_bf, and D = 2
+       is not a legal window.
+     - low
+     - The bound is stated as two runs with their close against 2D, with
+       the smallest window D = 3.
+     - None, arithmetic in the playout chapter
+
+   * - 35
+     - The check compared phases of different links as if their grids
+       coincided. A table change of one link at the next hyperframe (N_bf =
+       10, 256 mod 10 = 6), or framers 599 cycles apart, made two 1528-byte
+       packets fall due together and one waited 285 cycles.
+     - high
+     - The check no longer compares phases across links. It assumes the worst
+       placement of the runs and needs room for one gap per run. The
+       specification says that the latency budget between links needs
+       aligned framers or an allowance in A.
+     - ``unit_sch_gap`` (a third link on the port leaves no room for three
+       gaps)
+
+   * - 36
+     - Two commits in flight on one port were each checked against the
+       other's old bank, and the port ended with six 1528-byte packets in a
+       1497-cycle period.
+     - high
+     - Not fixed in hardware, because the scheduler does not see the commit
+       state of other links. The specification requires software to commit
+       links that share a port one at a time.
+     - None
+
+   * - 37
+     - With short non-AxC frames G went negative, and a single link with
+       N_bf = 1 and twelve 200-bit containers passed while it needed 185.5
+       of 149.7 cycles.
+     - medium
+     - Every run must fit in its period, and the free time must reach k
+       times ``max(G, 0)``.
+     - ``unit_sch_gap`` (twelve and six 200-bit containers at N_bf 1)
+
+   * - 38
+     - Ports with links of different N_bf were refused, though they were
+       lightly loaded (one 240-bit AxC at N_bf 8 and one at N_bf 16).
+     - medium
+     - Different N_bf are allowed. The free time is taken over the shortest
+       period and must hold twice the number of runs plus one gaps.
+     - ``unit_sch_gap`` (N_bf 8 and 16 on one port)
+
+   * - 39
+     - A maximum wait of 0 (the reset value) released every 1529-byte frame
+       at once, and an AxC packet behind it waited 283 cycles.
+     - low
+     - The check refuses an enabled non-AxC flow whose maximum wait is below
+       the shortest period of the port.
+     - ``unit_sch_gap`` (VSD maximum wait 0 on the other link)
+
+   * - 40
+     - The commit logic could read the check result before the pass over a
+       table written just before COMMIT had finished.
+     - low
+     - The commit logic reads the result 128 or more cycles after it takes
+       the COMMIT write.
+     - ``unit_sch_gap`` checks every result 64 cycles after the last table
+       write; the commit logic side is not tested yet
+
+   * - 41
+     - The port time left out the preamble and gap, so a 1529-byte frame
+       took 285.0 cycles instead of 282.8.
+     - low
+     - Port times include 20 bytes per frame, and a packet is charged 11
+       beats of overhead.
+     - Not written yet
+

@@ -84,10 +84,20 @@ address is read and written in the same cycle, as the behavioural model does.
      - 4
      - ``fakeregfile_128x64``, 2 words a row
      - 4
+   * - ``cj_cwd`` ``u_map``, ``u_map_rb``
+     - 512 x 14
+     - 8
+     - ``fakeregfile_128x64``, 4 words a row
+     - 1
    * - ``cj_axg_cfg`` ``u_mask``, ``cj_sch`` ``u_rate_ram``
      - 512 x 32
      - 5
      - ``fakeregfile_128x64``, 2 words a row
+     - 2
+   * - ``cj_hdlc_egr`` ring banks (``cj_ram_dpm``)
+     - 256 x 64, byte enables
+     - 8
+     - ``fakeregfile_128x64``, byte enables through the bit mask
      - 2
    * - ``cj_fcm_egr``, ``cj_hdlc_rx_seg`` RAMs
      - 256 x 64
@@ -99,6 +109,11 @@ address is read and written in the same cycle, as the behavioural model does.
      - 4
      - ``fakeregfile_64x64``, 4 wide
      - 4
+   * - ``cj_reg_commit`` ``u_snoop``
+     - 128 x 41
+     - 4
+     - ``fakeregfile_128x64``
+     - 1
    * - ``cj_bld`` slot RAMs
      - 128 x 64
      - 8
@@ -115,10 +130,33 @@ address is read and written in the same cycle, as the behavioural model does.
      - ``fakeregfile_128x64``, 4 words a row
      - 1
 
-In all, the design uses 64 ``fakeram7_2048x39``, 174 ``fakeregfile_128x64`` and
+In all, the design uses 64 ``fakeram7_2048x39``, 190 ``fakeregfile_128x64`` and
+16 ``fakeregfile_64x64``. The remaining arrays (page lists, container tables
+and small queues) stay in flops.
+
+The slow C&M transmit ring is two banks of even and odd 64-bit words. A word
+of input lands at any byte address, so it spans two neighbouring words, one
+in each bank, and both parts are written in the same cycle through the byte
+enables. This keeps one input word per cycle without a read-modify-write.
+In all, the design uses 64 ``fakeram7_2048x39``, 186 ``fakeregfile_128x64`` and
 16 ``fakeregfile_64x64``. The remaining arrays (the HDLC transmit lanes at
 exactly 4,096 bits, page lists, container tables and small queues) stay in
 flops.
+
+The subchannel map is kept twice in ``cj_cwd`` because a lookup and a
+pending-bank readback can come in the same cycle and the register file has one
+read port. The commit snoop table merges each table word into its entry by a
+read-modify-write. Some arrays stay in flops although their units read them
+one entry at a time elsewhere, because another reader takes many entries in
+one cycle:
+
+- the scalar banks in ``cj_reg`` (4,096 bits each), read whole by every link;
+- the flow field copies in ``cj_pkt_ftab`` (sequence starts 2,232 bits), all
+  loaded into the writer on a bank change;
+- the container table in ``cj_axg_cfg`` (5,760 bits with its derived
+  fields), because the fields of every container feed the gather at once;
+- the builder copy of the subchannel map (``cj_bld_pf``, two 3,584-bit
+  arrays), because both banks are read in one cycle during a commit.
 
 Constraints
 -----------
@@ -333,11 +371,18 @@ same cells, area, slack and failing endpoints to the last digit.
      -
      -
 
-The largest parts of ``cj_link`` are ``u_hdlc_egr`` (190,718 cells, 25,775
+The largest parts of ``cj_link`` were ``u_hdlc_egr`` (190,718 cells, 25,775
 um2, mostly its 32 transmit lanes of 512 x 8 bits in flops), ``u_pob`` (36,655
 um2, mostly macros) and ``u_pkt.u_buf`` (27,910 um2, macros). In ``cj_sch``
 the four ``cj_sch_queue`` instances take 45,000 cells each, and in ``cj_reg``
-the four ``cj_reg_commit`` instances take 25,500 cells each. The per-module
+the four ``cj_reg_commit`` instances take 25,500 cells each.
+
+The slow C&M transmit ring has since moved into two ``cj_ram_dpm`` banks.
+Synthesized alone from the same config and SDC, ``cj_hdlc_egr`` now takes
+13,559 cells and 2,871 um2 (four ``fakeregfile_128x64``), and its worst setup
+slack at the slow corner after synthesis is +65.0 ps with no failing
+endpoint. Layout of the unit has not been run. The cj_link figures above
+predate the change. The per-module
 figures are in ``build/syn/<unit>/unit_area.rpt``.
 
 Most of the negative slack before buffering comes from nets with no buffer
@@ -548,6 +593,13 @@ side, so it gets only 40 % of the period at any placement. ``cj_prs`` meets
 timing with 2 ps to spare, from ``u_rxq`` ``in_sof_s1`` to the CRC register
 ``crc_q`` through 36 cells. The groups come from
 ``build/syn/<unit>/timing_failing.rpt``.
+
+The scheduler figures above come from the RTL before three changes, and
+``cj_sch`` has not been synthesized since. It now registers the table bus at
+its input and decodes it in the next cycle. A take waits on registered slot
+and link state, so ``back_valid`` no longer reaches the queue update and the
+guard in one cycle. The queue tails and token buckets moved behind
+``cj_ram_dp``, and the port gap check (``cj_sch_gap``) was added.
 
 Not run
 -------

@@ -42,6 +42,13 @@ APB reset alone:
 - A core-side access already under way completes inside the core (a write
   takes effect) and its answer is dropped. The first access after
   ``presetn`` rises is answered with its own data.
+- An access that ``presetn`` cuts before the core has taken its request is
+  carried out once or not at all, with its own address and data.
+- The APB side cannot tell a core in reset from a core that has not yet seen
+  the end of the APB reset. If the core is in reset or clearing its counters
+  when ``presetn`` rises, the first access waits with ``pready`` low until the
+  core has finished clearing, and is then answered with its own data. Later
+  accesses follow the core reset rules above.
 
 Ports
 -----
@@ -193,9 +200,18 @@ port's shed mask are shed instead, and their packets are dropped and counted
 at the packetizer.
 
 RX accepts a beat in every cycle outside core reset. A frame is stored whole
-before it is looked at. It is dropped and counted when its CRC-32 is wrong,
-when ``rx_tuser`` is high on any beat, when it is longer than 1530 bytes or
-when it does not fit the 4 KB receive buffer.
+before it is looked at, and a frame that breaks one of these rules is dropped
+whole and counted once, under the first port counter that applies:
+
+- RX_OVERFLOW: the frame is longer than 1530 bytes or does not fit the 4 KB
+  receive buffer.
+- RX_MAC_ERR: ``rx_tuser`` is high on any beat, a beat before the last has
+  ``rx_tkeep`` other than 8'hFF, the last beat has ``rx_tkeep`` zero or not
+  contiguous from lane 0, or the frame is shorter than 64 bytes.
+- RX_CRC: the CRC-32 is wrong.
+
+Nothing of a dropped frame is kept, so the frame after it is taken as if the
+dropped one had never arrived.
 
 Time of day
 -----------
@@ -263,10 +279,14 @@ Extended header word:
      - HFN of the first basic frame
      - HFN of the first hyperframe
      - zero
-   * - 23:16
-     - X of the first basic frame
-     - segment index in the hyperframe
+   * - 23:17
+     - X of the first basic frame, bits 7:1
+     - segment index in the hyperframe, bits 7:1
      - zero
+   * - 16
+     - X of the first basic frame, bit 0
+     - segment index in the hyperframe, bit 0
+     - first segment of a frame (F)
    * - 15
      - zero
      - zero
@@ -341,22 +361,104 @@ Body bits ``b0, b1, ...`` fill payload bytes eight at a time, ``b(8k)`` going
 to bit 0 of byte ``k`` in LSB-first order and to bit 7 in MSB-first order. A
 last byte with ``n`` valid bits is shifted left by ``8-n`` and padded with
 zeros, and ``n`` goes into the extended header (0 meaning 8). A frame is
-split into segments of ``P_cm`` bytes (64 to 1500) and the last segment has
-``E`` set. A frame that fails its CRC, is aborted on the line or exceeds the
-programmed maximum ends with ``E`` and ``abort`` set if part of it has
-already been sent, or is dropped whole otherwise.
-
-A frame whose body and FCS are 16 bits or fewer is counted as a CRC error.
-At the far end, segments of one frame carry consecutive sequence numbers and
-are placed by number, so a reordered segment finds its place and a repeated
-one is counted and ignored. A frame is sent to the framer when it is
-complete. A frame still missing a segment when the programmed reorder time
-has passed since a later segment arrived is dropped and counted, and so is a
-frame whose last segment has ``abort`` set. Reassembly holds the frame in
-progress and the frame after it, so a segment of a third frame, or one 32 or
-more numbers past the first segment of the frame in progress, drops that
-frame at once instead of after the reorder time. The transmitter regenerates
+split into segments of ``P_cm`` bytes (64 to 1500). The first segment has
+``F`` set and the last segment has ``E`` set, so a frame of one segment
+carries both. A frame that fails its CRC, is aborted on the line or exceeds
+the programmed maximum ends with ``E`` and ``abort`` set if part of it has
+already been sent, or is dropped whole otherwise. A frame whose body and FCS
+are 16 bits or fewer is counted as a CRC error. The transmitter regenerates
 the flags, the stuffing and the FCS.
+
+At the far end a frame is a run of consecutive sequence numbers from a
+segment with ``F`` to the next segment with ``E``. ``F`` is specific to this
+block, so the far end must be a block of this kind or set ``F`` the same
+way. A peer that leaves bit 16 at zero gets no slow C&M frame through, and
+every segment it sends counts as HDO_REASM.
+
+Reassembly keeps a window of 32 numbers that starts at the head, the lowest
+number not yet sent on or dropped. A segment is judged by its distance
+``d = (seq - head) mod 2^31``:
+
+- ``d`` of ``2^31 - 1024`` or more (up to 1024 numbers behind the head): a
+  repeat or a late segment of a frame already sent or dropped. It is counted
+  as HDO_DUP and ignored.
+- ``d`` below 32, number already held: a repeat, counted as HDO_DUP and
+  ignored.
+- ``d`` below 32, number not held, place ``d`` within the free ring space
+  (below): the segment is stored at place ``d``.
+- Any other segment while the window holds one: the segment waits at the
+  input while the frame at the head is sent if it is complete and dropped if
+  it is not, and is then judged again.
+- Any other segment while the window holds nothing: reassembly waits for a
+  first segment from then on, and this segment is the first one judged that
+  way.
+
+A segment longer than ``P_cm``, or shorter without ``E``, is discarded and
+counted as HDO_REASM. The frame at the head is sent to the framer when the
+head holds a segment with ``F``, every number up to the lowest held ``E`` has
+arrived and no segment after the first has ``F``. The head then moves past
+that ``E``, so frames go out in sequence order. A complete frame whose last
+segment has ``abort`` set, or whose body is empty, is dropped and counted
+instead, and the head moves past its ``E`` in the same way.
+
+The frame at the head is dropped:
+
+- at once, when the head holds a segment without ``F``, or when every number
+  from the head up to a later segment with ``F`` has arrived without an
+  ``E``;
+- at once, when a segment waits at the input as above;
+- when the window has held a segment above a missing number for the
+  programmed reorder time without moving.
+
+A drop moves the head to the first of these that applies, and counts once as
+HDO_REASM whatever it discards:
+
+- one past the lowest held ``E``, when no number after the head, up to and
+  including that ``E``, holds a segment with ``F``;
+- the lowest later number that holds a segment with ``F``;
+- one past the highest number held. The window is emptied and reassembly
+  waits for a first segment.
+
+Segments that stay held keep their places, and the reorder time starts again
+whenever the head moves, so the next frame gets its own reorder time.
+
+While reassembly waits for a first segment, which it also does after a core
+reset, a segment with ``F`` becomes the head at place 0 if that place lies
+within the free ring space. Any other segment is discarded and counted as
+HDO_REASM. The repeat rule above still applies, except after a core reset,
+when there is no head to compare against. A segment that arrives far ahead of
+an empty window, for instance after the far end lost or shed a run of
+packets, therefore starts a new window at once.
+
+A far end that restarts its sequence numbers within 1024 below the head loses
+up to 1024 segments, counted as HDO_DUP, before its numbers pass the head
+again. We accept this because a late repeat of a frame already sent must
+never be sent twice.
+
+The reassembly ring holds 4096 bytes. Frames handed to the line side keep
+their bytes, together with the window space in front of each, until they are
+sent, and L is that total. The window start is W bytes past the end of the
+last frame handed over, and place ``n`` covers ``W + n*P_cm`` to
+``W + (n+1)*P_cm``. A place lies within the free ring space when
+``W + (n+1)*P_cm <= 4096 - L``. Whenever the head moves by ``m`` numbers and
+segments stay held, the window start advances by ``m*P_cm``, so held
+segments keep their addresses. When nothing stays held, W returns to zero.
+
+A frame of ``k`` segments takes ``k*P_cm`` bytes of places. A commit is
+refused (SCM_SEGS) when ``ceil(longest/P_cm)*P_cm`` exceeds 2048 bytes, so
+that a frame can be taken while the one before it is still being sent.
+Because ``P_cm`` is at least 64, this also keeps every frame within the 32
+numbers of the window.
+
+We hold every frame that lies within the 32 numbers and the ring space,
+rather than two, because above 1.6 Mb/s two short frames (one flag, one body
+byte and the FCS, 32 bits each) pass the line in 40 us. A segment of a third
+frame can then arrive while the frame at the head waits for a reordered
+segment. The window has ``floor((4096 - L)/P_cm)`` places, so short frames
+under reordering are held only up to that count. This is a known limit: with
+nothing on the line side it bites for ``P_cm`` above 1365, and with a
+2048-byte frame waiting for the line for ``P_cm`` above 682, where a segment
+of a third frame still drops the frame in progress at once.
 
 Fast C&M flow
 ~~~~~~~~~~~~~
@@ -398,6 +500,12 @@ A packet outside that range is dropped and counted as late or early. A
 packet whose basic frames already hold data of this lap is a duplicate,
 dropped and counted. Control flows follow the same rules per hyperframe.
 
+Playout rate. Each link's playout buffer takes packets of one link at one
+port's line rate, back to back, with payloads of 256 bytes or more and with
+the reader running, so a burst released at port rate is not dropped for the
+playout buffer's sake. A packet with more than about 200 slots is written
+at four slots per cycle and can fall behind a port.
+
 Playout. The reader takes every basic frame and control word when its egress
 label comes up. Data that is missing is played as zeros and counted once as
 lost, and a slot is emptied as it is read, so data is never played twice.
@@ -428,9 +536,91 @@ Scheduler
 
 Each port serves in this order: AxC flows holding tokens from their
 guaranteed-rate bucket, control flows holding tokens, AxC without tokens,
-control without tokens. Within a group links and then flows take turns. A
-non-AxC frame waits while an AxC packet of a link on the same port is due
-before it would finish, unless it has waited its flow's maximum wait.
+control without tokens. Within a group links and then flows take turns.
+
+Guard band
+~~~~~~~~~~
+
+The port time of a frame is ``C = ceil((n + 20)/8) * R`` cycles, n being its
+length in bytes with the FCS, 20 the preamble and gap, and ``R`` the port's
+PORT_RATE divided by 256. A non-AxC frame (flows 32 to 35) with port time C
+is taken only when both of these hold for its port:
+
+- no AxC descriptor of a link carried by the port is queued, and
+- no AxC close of a link carried by the port is due within ``C - S`` cycles.
+
+The links carried by a port are those that PORT_STATUS shows on it, except
+shed links. A frame that has been held for its flow's maximum wait is taken
+regardless and counts TX_HELD. The maximum wait counts the cycles in which
+the guard holds the frame at the head of its flow, and restarts when the head
+changes.
+
+The guard slack is ``S = max(0, A - D)``. A is the allowed AxC wait, set in
+GUARD. D is the close-to-port pipeline depth, 48 cycles: an AxC packet shows
+its first beat at ``tx_tvalid`` at most 48 cycles after the ingress beat that
+completes its last basic frame is taken, when it waits for nothing in the
+scheduler. A packet that becomes due while a non-AxC frame started under this
+rule is on the wire waits at most S cycles for it, so its first beat leaves
+within ``A`` cycles of that ingress beat. AxC packets that fall due together
+also wait for each other, within a link and between links. Software sets A
+to 200 less the longest such wait on the port, which keeps the ingress-to-wire
+target of 200 cycles beyond the packet fill time. MAC backpressure is not
+part of the budget.
+
+Close estimate. The scheduler knows when a link's next AxC packet closes only
+through the count ``k`` of basic frames until that close, which the gather
+publishes (256 when no AxC packet is open). It counts the cycles ``t`` since
+``k`` last changed and takes the close as due in ``max(0, k*BF - t)`` cycles,
+BF being BF_CYCLES divided by 256. The close is taken as due at once in two
+more cases:
+
+- for 64 cycles after ``k`` leaves the value 1, because a packet has just
+  closed and its descriptor reaches the queue about 20 cycles later;
+- while ``k`` is 1 and ``t`` is at least BF, which happens when another
+  packet of the link is one basic frame from its close at the same boundary.
+
+The estimate follows the beat rhythm of the framer. A framer that delivers a
+link's beats unevenly moves its closes by up to one beat interval against the
+estimate, and A must leave room for that.
+
+Placement and the port gap
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A long non-AxC frame can only leave in a stretch of the port without AxC
+closes. Software places each link's containers so that their packets fall
+due back to back in a run, which leaves the rest of the packet period free.
+A commit is refused with reason PORT_GAP when the port could be left without
+a gap of ``C_max - S`` (see the port gap check in the register chapter).
+Every enabled non-AxC flow needs a maximum wait of at least one packet
+period, so that a held frame reaches a gap before it is forced out, and the
+check refuses a shorter one.
+
+The check does not know how the packet grids of different links lie against
+each other. Each link counts its grid from its own activation hyperframe, and
+each framer has its own timing, so the runs of two links can meet anywhere.
+The check therefore takes the worst placement: the runs of the links on a
+port may split the free time into as many gaps as there are runs. For the
+same reason the latency budget holds between links only when their framers
+are aligned and software has placed their runs apart, or when A allows for a
+packet waiting behind the run of another link.
+
+As an example, take two 1200-bit containers on each of two links on a 25 Gb/s
+port (PORT_RATE 377, R = 1.473), N_bf = 10 and BF = 149.74 cycles. Each
+packet carries 1500 bytes and takes 285.7 cycles on the port, and the period
+is 1497.4 cycles. With phases 0 and 2 on each link, each run is charged
+591.1 cycles and the free time is 315.3 cycles. The longest non-AxC frame
+(1529 bytes, 285.7 cycles) with A = 200 and S = 152 needs gaps of 133.7
+cycles, and two of them fit, so the commit is accepted. If the framers are
+aligned and the second link uses phases 4 and 6, no AxC packet waits for
+another and A = 200 meets the target. If they are not aligned, a packet can
+wait up to one run (591.1 cycles) behind the other link, and the target
+cannot be met with packets this long.
+
+A non-AxC frame that does not fit into any gap is forced out by its maximum
+wait, and AxC packets behind it can then miss the latency target. This
+happens with non-AxC frames longer than the check assumed, with more non-AxC
+traffic than one frame per gap, and on a port that has taken over links after
+a failover, because the check covers only the links of each primary port.
 
 Configuration and commit
 ------------------------
@@ -456,10 +646,20 @@ Requests that meet
        counters are exact in either order
    * - both parsers with packets for one link
      - the link takes whole packets in turn, the order between the ports is
-       free
+       free, and the playout buffer handles them in the order taken
+   * - two copies of one packet back to back, both in the window
+     - the first is written and the second is dropped and counted as a
+       duplicate, also while the first is still being written
+   * - two packets whose data share one 64-bit word of the playout RAM
+     - both keep all of their bits, in either order
    * - playout writer and reader on one slot
-     - the reader takes a slot only when its position is at most f, and the
-       writer only writes positions after f, so they never meet on a slot
+     - a packet is judged against f when it is decided, at most the stream
+       and close of the packet before it plus ten cycles after its last word
+       reaches the playout buffer (about 300 cycles at 1500 bytes); if the
+       reader fetches one of its positions between the decision and the
+       packet's last validity write, the packet is accepted (not counted
+       late), that position is played as zeros and counted lost, and the
+       packet's data for it is never played
    * - APB write and commit on one table
      - while a commit of the link is under way its pending bank is locked and
        the write ends with ``pslverr``; a write before the commit is in the

@@ -19,7 +19,8 @@ Memories
      - two ``cj_ram_sp`` banks of 4096 x 64 bits, word ``a`` in bank ``a[0]``
      - writer (writes, edge reads), read engine
    * - Validity RAM
-     - ``cj_ram_dp``, 32 flows x 1024 slots x {valid, lap[1:0]}
+     - four ``cj_ram_dp`` banks by slot bits [1:0], together 32 flows x 1024
+       slots x {valid, lap[1:0]}
      - reader (read, invalidate), writer (duplicate check, set)
    * - Segment validity RAMs
      - two ``cj_ram_dp`` of 2048 x {valid, lap[1:0]}, even and odd segments,
@@ -35,6 +36,13 @@ Memories
 
 The validity RAMs are swept to zero after reset (32768 cycles). All three
 input ports hold ready low until the sweep ends.
+
+``cj_pob`` takes three size parameters, at full size by default: FLOW_AW
+(AxC flows with validity, 5), SLOT_AW (validity slots per flow, 10) and
+RING_AW (ring RAM words, 13). Proofs can run at reduced sizes from the same
+RTL. A reduced size keeps the low bits of flow, slot and word address, so
+the configuration must stay inside it. The sweep then covers at least the
+2048 entries of the control validity RAMs.
 
 Rings and slots
 ---------------
@@ -60,7 +68,29 @@ Writer
 ------
 
 Packets arrive whole in a staging buffer, so the parser is never stalled by
-the RAM arbitration in mid-packet. The writer takes one packet at a time:
+the RAM arbitration in mid-packet. The staging RAM holds two packet buffers,
+filled in turn, and the writer handles them in the same order.
+
+The writer is a pipeline of three stages, and each stage holds one packet (or
+one run of a packet) at a time:
+
+- Decision. It takes the next complete buffer that has not been decided yet,
+  also while the previous packet is still streaming.
+- Stream. It reads the edge words, streams the shifted payload from the
+  staging RAM into the write queue and releases the staging buffer after its
+  last read.
+- Close. It sets the slots of a run valid as its words are written.
+
+A run enters the close stage as soon as the close stage is free, which is
+usually while it still streams. The stream stage takes the next run (the
+second run of the same packet, or the next packet) only after the current
+run has pushed its last word and has entered the close stage. So one packet
+is decided while the previous one streams, the validity writes of one run
+overlap the stream of the next, and every accepted run is always in the
+stream stage, the close stage or both.
+
+Decision
+~~~~~~~~
 
 1. It snapshots ``f``, ``sf``, ``lf`` and takes ``p - f`` and the packet
    hyperframe against ``reg_cmt_hf`` modulo their ranges.
@@ -70,16 +100,198 @@ the RAM arbitration in mid-packet. The writer takes one packet at a time:
    window is not open yet.
 4. It reads the validity of the first slot. Valid with the slot's lap means
    a duplicate, which is dropped.
-5. It writes the ring in one or two runs (two when the packet passes the ring
-   end). A run reads its partial head and tail words, streams the shifted
-   payload through a four-entry write FIFO and merges the edge words.
-6. A slot is set valid with its lap only after the word holding its last bit
-   has been written. Slots of an old-bank packet at or after the activation
-   position are written but left invalid.
+5. In the same cycle as the validity read it compares the packet with each
+   accepted packet in the stream and close stages. The packet is a
+   duplicate when the flow and the segment are equal and its first slot
+   with its lap is one of the slots, with their laps, that the other packet
+   will set valid: ``s0 - t0`` below ``c`` on lap ``l``, or
+   ``s0 + (R - t0)`` below ``c`` on lap ``l + 1``, where ``t0``, ``l`` and
+   ``c`` are the first slot, lap and valid slot count of the other packet
+   and R the ring size in slots.
+6. It computes the first run length and the slot offset of the packet. The
+   stream stage turns them into bit address, words, shift and edge masks in
+   three cycles when it takes the run.
 
-The writer never overlaps two packets. The next packet reads the RAM only
-after the previous one's writes and validity updates have all landed, which is
-what makes the edge read-merge-write safe between adjacent packets.
+The validity read cannot see slots that an earlier packet has accepted but
+not yet set, because slots are set only after their words are written. The
+compare covers exactly those packets, so two copies of one packet
+back to back are still caught. A packet leaves the compare once the close
+stage has set its last slot, from the next cycle on, when the validity RAM
+answers for it.
+
+A dropped packet sends its event from the decision stage and then passes
+through the stream stage without writing, only to release its staging
+buffer in order.
+
+Stream
+~~~~~~
+
+A run is the part of a packet before the ring end, or after it, so a
+packet that passes the ring end has two runs. A run reads its partial head
+and tail words, streams the shifted payload through the write queue and
+merges the edge words.
+
+The edge reads of a run are issued after the previous run has pushed its
+last word. A previous word can then only be in the write queue or in the
+RAM. Each edge read compares its word address with every entry of the
+queue. On a match the youngest matching entry is forwarded and the RAM is
+not read. Otherwise the RAM is read, and no write to that word can follow,
+because the previous run has pushed all of its words. Back-to-back packets
+of one flow share the word at their boundary, so the head merge of the
+second one usually takes the tail word of the first from the queue. The
+forwarding also covers two rings that end and start in one word.
+
+The staging RAM has one read port, so a run streams one word per cycle. The
+staging buffer is released after the last staging read of the packet, and
+the parser can fill it again while the writer still merges and writes.
+
+Write queue
+~~~~~~~~~~~
+
+The write queue holds eight words in push order, each with its address and
+bank (address bit 0). Three of them cover the words in flight between the
+staging read and the push, and the other five ride out cycles in which the
+reader holds a bank. In a cycle the two oldest entries can be written, each
+in its own bank:
+
+- the oldest when its bank is granted;
+- the second when it lies in the other bank and that bank is granted,
+  also when the oldest has to wait.
+
+An entry written ahead of the oldest stays in the queue, marked done, and
+leaves with it. Two entries in one bank are always written in queue order,
+so two writes of one word (the shared boundary word) keep their order. A
+run streams consecutive words, which alternate between the banks, so at
+least one of the two oldest entries can be written in every cycle in which
+the reader holds one bank.
+
+Close
+~~~~~
+
+A slot is set valid with its lap only after every word up to the one holding
+its last bit has been written. When the stream stage sets up a run it
+records the number of queue pushes so far (all of them belong to earlier
+runs). Entries leave the queue in order, so the entries that have left
+beyond that number are the written prefix of the run. Entries of the
+previous run that are still queued are therefore never counted for the new
+run. Slots of an old-bank packet at or after the activation position are
+written but left invalid. Runs are closed in order, one at a time.
+
+The AxC validity RAM has four banks by slot bits [1:0], so the close stage
+sets up to four consecutive slots of a run in one cycle, one per bank. A
+bank in which the reader invalidates in that cycle is skipped, and the
+cursor stops at the first slot it cannot pass. Control slots are set one
+per cycle in the control reader's RAMs.
+
+Arbitration with the reader
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The read engine issues at most one RAM read per cycle, so at least one bank
+is free for the writer in every cycle. The same holds for the validity
+banks. The reader reads and invalidates one slot per cycle, and the
+writer's duplicate read and its slot writes wait only on the bank the
+reader uses in that cycle. On a bank that both want, the read
+engine goes first and the writer wins after losing twice in a row on that
+bank. The writer never has two operations on one bank in a cycle, and its
+queue writes go ahead of its edge reads.
+
+Budget
+~~~~~~
+
+A port delivers a packet of ``n`` payload bytes every ``(n + 48) * 8``
+bit times at 25 Gb/s, which is ``(n + 48) * 0.184`` cycles at 575 MHz
+(48 bytes of Ethernet and RoE header, FCS, preamble and gap). The writer
+needs, per packet:
+
+- stream: ``ceil(n/8) + 1`` ring words and one more staging read when the
+  shift needs the previous payload word;
+- between two runs: about eight cycles (three to push the last word, three
+  to set up the run, the edge reads and their data);
+- decision: about ten cycles, hidden behind the previous stream;
+- close: ``N_bf / 4`` cycles or more, hidden behind the next stream.
+
+With a backlog the next buffer is filled while the current one streams.
+The parser fills a buffer at one word per cycle after its release, and the
+decision then needs about ten cycles, so the period is the larger of the
+stream with its gap, the refill with its decision and the close:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Payload
+     - Arrival interval
+     - Stream and gap
+     - Refill and decision
+     - Writer period
+   * - 256 bytes
+     - 304 x 0.184 = 55.9 cycles
+     - 34 + 8 = 42 cycles
+     - 32 + 2 + 10 = 44 cycles
+     - about 44 cycles
+   * - 1500 bytes
+     - 1548 x 0.184 = 284.8 cycles
+     - 190 + 8 = 198 cycles
+     - 188 + 2 + 10 = 200 cycles
+     - about 200 cycles
+
+The unit testbench measures the period with a queue of packets present at
+once and the reader running (``unit_pob_rate256``, ``unit_pob_rate1500``,
+``unit_pob_slots``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Packets
+     - Arrival interval
+     - Measured period
+   * - 256 and 248 bytes, N_bf 8, ten flows
+     - 55.9 cycles
+     - 40.4 cycles
+   * - 1500 bytes, N_bf 8, one flow
+     - 284.8 cycles
+     - 198.9 cycles
+   * - 256 bytes, N_bf 128 (N_c 16), thirty flows
+     - 55.9 cycles
+     - 49.8 cycles
+
+The one-packet-at-a-time writer took about 61 cycles at 256 bytes. After a
+40 us hold of a 10 Gb/s link the burst arrives at port rate (one packet
+every 55.9 cycles), and the writer now stays ahead of it. In ``unit_pob``
+at most two packets (608 bytes) wait at the port during that burst.
+
+The ring RAM has room for this. At 10 Gb/s a link needs at most about 0.68
+reader words per cycle (at most 2400 IQ bits per basic frame at T = 160,
+plus one word per container and request, 32 containers, one basic frame
+every 149.7 cycles, about 101 words). The writer needs one word per cycle
+while streaming and two edge reads per run. Together this is below the two
+bank accesses per cycle.
+
+The validity write ports are the other limit. The reader invalidates one
+slot per container and basic frame (about 0.21 per cycle for 32 containers)
+in one bank and goes first there, and the close sets up to four slots per
+cycle. A packet therefore needs at least ``N_bf / 3.8`` cycles of close,
+overlapped with the next stream, and a 256-byte packet keeps up with the
+port for N_bf up to about 200.
+
+Rules kept
+~~~~~~~~~~
+
+The window test, the lap-tagged validity, the duplicate test, the event
+codes, the bank choice per packet and the invalidation on read are the same
+as before the pipeline. The writer still finishes a packet within 2D basic
+frames of its snapshot. From its decision to its last validity write a
+packet waits for at most the previous run with its close and then its own
+run and close, about ``2 * (ceil(n/8) + 10 + N_bf/3.8)`` cycles. The window
+is at least ``N_bf + 2`` basic frames, so 2D is at least 6 basic frames
+(898 cycles) and grows with N_bf. The largest case is a 1500-byte packet
+with N_bf 255 (N_c 47): ``2 * (188 + 10 + 67) = 530`` cycles against 2D of
+at least 257 x 2 x 149.7 cycles. With N_bf 3 (the smallest for 1500 bytes,
+N_c being at most 4095) it is about 400 cycles against 2D of at least 10
+basic frames (1497 cycles).
+
+We pipelined the writer because a writer that takes one packet at a time
+cannot keep up with one port's line rate, and the requirements ask for no
+drop at 10 Gb/s per link with payloads of 256 bytes or more.
 
 Control flows
 -------------
@@ -103,8 +315,8 @@ builder's origin pulse at egress hyperframe ``o`` sets ``fc = o - L - 1``
 bank. Until the first origin every control packet is dropped as early.
 
 Writer. ``cj_pob_cwin`` makes the decision for a control packet in the same
-four cycles that the writer spends on an AxC decision, from a snapshot of the
-flow's window taken when the writer takes the packet. With ``d = hf - fc``
+four cycles that the decision stage spends on an AxC decision, from a
+snapshot of the flow's window taken when the decision stage takes the packet. With ``d = hf - fc``
 modulo 614400 the packet is:
 
 - late when ``d`` is zero or at least 307200;
@@ -163,11 +375,12 @@ Arbitration
 
    * - Resource
      - Order
-   * - Ring bank
-     - read engine first; the writer wins after losing twice in a row
-   * - Validity write port
+   * - Ring bank (each)
+     - read engine first; the writer wins after losing twice in a row on
+       that bank; writer queue writes ahead of writer edge reads
+   * - Validity write port (each bank)
      - reset sweep, reader invalidate, writer
-   * - Validity read port
+   * - Validity read port (each bank)
      - reader, writer
    * - Segment validity write ports
      - reset sweep, control reader invalidate, writer
@@ -183,9 +396,8 @@ returns the old entry, and the reader's invalidate one cycle later clears
 the new one. The position is then counted lost and the packet's late write
 stays invalid for every later lap, because the next read of that slot carries
 the next lap and clears it again. This only holds while the writer finishes a
-packet within 2D basic frames of its snapshot. A 1500-byte packet takes
-about 260 cycles, well inside the 600 cycles of the smallest useful window
-(D = 2).
+packet within 2D basic frames of its snapshot (see the rules kept by the
+writer pipeline).
 
 Flow events
 -----------
@@ -220,15 +432,22 @@ only data written for exactly that position is played, that an accepted
 position is never zero-filled, and that a duplicate is only counted when its
 position is really held.
 
-``pob_pipe.m`` is the writer and reader pipeline of one flow, cycle by cycle:
-the snapshot, the validity read and write ports with reader priority, the edge
-reads, the write FIFO, validity after commit, the two banks with another
-flow's reads taking the issue slot at random, the writer's two-refusal
-priority, and the hold on a new position. Slots are half a word and the ring
-ends mid-word, so every packet merges edges and wrapping packets write the
-same word twice. It checks the played data, that no write changes a slot the
-reader still owes, that the half word past the ring end is kept, and that the
-writer and the reader always finish (liveness).
+``pob_pipe.m`` is the writer and reader pipeline of one flow, cycle by cycle,
+with the writer pipelined as above: the decision of the next packet during
+the stream of the current one, the snapshot, the validity read and write
+ports with reader priority, the slot and lap compare against the packets in
+the stream and close stages, the edge reads with forwarding from the write
+queue, the write queue that writes its two oldest entries in separate
+banks, validity after commit, the two banks with another flow's reads taking
+the issue slot at random, the writer's two-refusal priority per bank, and
+the hold on a new position. Slots are half a word and the ring ends
+mid-word, so every packet merges edges and wrapping packets write the same
+word twice. It checks the played data, that no write changes a slot the
+reader still owes, that the half word past the ring end is kept, that no
+packet is accepted whose first slot is already held by an accepted packet
+(a ghost map of held slots), and that the writer and the reader always
+finish (liveness). Packets are offered at the first grid position at or
+after ``f - 1`` and the next one.
 
 .. list-table::
    :header-rows: 1
@@ -242,13 +461,22 @@ writer and the reader always finish (liveness).
    * - ``pob_msgs`` (N_bf 1)
      - 45,594
      - under 1 s
-   * - ``pob_pipe``
-     - 4,295,584
-     - 140 s
+   * - ``pob_pipe`` (P 12, two threads)
+     - 672,694
+     - 128 s to 250 s, by machine load
 
-Left out: banks, several flows and the control flows in the pipeline model,
-restarts of the window in both models, and positions wrapping at P (the
-environment keeps every difference inside half of the modulus). VSD and
+Left out: several flows, the control flows, the validity banks and the
+old-bank cut in the pipeline model, restarts of the window in both models,
+and positions wrapping at P (the environment keeps every difference inside
+half of the modulus). The pipeline model was cut to positions modulo 12 and
+two offered packets per cycle, because with 16 positions and three
+candidates it ran past five minutes (over 6.5 million states). Its write
+queue holds two entries, and its queue writes go ahead of the edge read on
+a bank, so an edge read there never passes a queued write to its word. A
+copy of the model without forwarding also passes, so there the forwarding
+only saves cycles. In the RTL queue of eight entries a queued write to the
+edge word can sit behind the two oldest, and forwarding is what keeps the
+merge right. That case is covered by simulation only. VSD and
 Ctrl_AxC are not modelled in either model. Their window, lap and
 invalidation rules are those of the AxC flows per hyperframe, but the
 segment validity and the invalidation on the last byte are checked only by
@@ -275,6 +503,11 @@ Findings and decisions
 - The hold on a new position is not needed at the model's queue depth of
   two or three, because the writer's decision takes longer than the queue
   drains. The RTL queue holds up to 156 RAM reads, so we keep it.
+- With the writer pipelined, a copy of a packet decided while the first
+  copy streams reads its first slot as invalid. The pipeline model without
+  the slot compare accepts it at once (715 states), and the compare
+  against the stream and close stages closes it. The unit testbench sends
+  such copies back to back on one port and on both ports.
 
 Known limits
 ------------
@@ -285,6 +518,7 @@ Known limits
   the slot arrives in between.
 - The control window does not follow a change of RING_HF between banks.
 - The payload length is not checked against N_bf x N_c.
-- A packet takes about 29 cycles beyond one cycle per word (decision, edge
-  reads, drain), so a 311-byte packet needs about 68 cycles.
+- A packet with more than about 200 slots (N_c below about 10 bits at
+  256-byte payloads) cannot keep up with a port, because the writer sets at
+  most four slots per cycle.
 - The window does not follow a change of D between banks.

@@ -125,15 +125,18 @@ Global registers
      - 0
      - [23:0] slow C&M reorder wait, core cycles
    * - ``0x05C``
-     - GCFG7
+     - GUARD
      - RW
      - 0
-     - reserved configuration word
+     - [7:0] allowed AxC wait A of the guard band, core cycles
+     - reserved configuration word, holds what is written
    * - ``0x060``
      - PORT_STATUS
      - RO
      - 0
-     - [1:0] port failed; [7:4] port now carrying link ``L`` (bit ``4+L``)
+     - [1:0] port failed (a failure declared and not yet restored; a
+       disabled port is not failed); [7:4] port now carrying link ``L``
+       (bit ``4+L``)
 
 The eight words from ``0x040`` to ``0x05C`` form the global configuration
 vector (word ``i`` is bits ``[32i+31:32i]``). The restore bits of PORT_CTRL
@@ -493,6 +496,11 @@ gives the reason.
      - ingress or egress enabled
      - slow C&M flow enabled and P_cm outside 64 to 1500, or an enabled
        container with N_bf·N_c above 12000 bits
+   * - 10
+     - SCM_SEGS
+     - ingress or egress enabled
+     - slow C&M flow enabled and ceil(longest/P_cm)·P_cm above 2048, the
+       reassembly places of a frame (longest is SCM [31:16])
    * - 7
      - SCM_TS
      - ingress or egress enabled
@@ -506,6 +514,11 @@ gives the reason.
      - RING
      - egress enabled
      - a ring ending beyond 64 KB, or two rings overlapping
+   * - 11
+     - PORT_GAP
+     - ingress enabled
+     - the port gap check below fails for the primary port of the pending
+       bank
    * - 2
      - LABEL
      - always
@@ -521,6 +534,69 @@ and repeated until ING_HF, EGR_HF and the egress run state stay unchanged
 across it, so BUSY rises in the cycle after a comparison that saw ``h``
 ahead. A unit must choose its bank for label ``h`` no earlier than the cycle
 in which it presents ``h`` on its position output.
+
+Port gap check
+~~~~~~~~~~~~~~
+
+The check decides whether the AxC packets of a port always leave a gap long
+enough for its longest non-AxC frame. For link L it looks at the primary port
+P of L's pending bank and counts L with its pending bank and every other link
+whose ingress bank (the active bank outside a commit, STATUS.ING_BANK) has
+ingress enabled and primary port P, with that bank. The scheduler computes
+the result and shows it to the commit logic, which refuses the commit with
+PORT_GAP when it is set.
+
+For a counted link with an enabled container, with packet length N (its
+N_bf), BF = BF_CYCLES/256 and R = PORT_RATE of P divided by 256:
+
+- its period is ``N * BF``;
+- its run starts at ``a``, the lowest phase among its enabled containers;
+- its run length is the largest, over its enabled containers i, of
+  ``(phase_i - a) * BF + (floor(N * M_i / 64) + 11 * n_i) * R``, where
+  ``n_i`` is the number of its enabled containers with a phase of at least
+  ``phase_i`` and ``M_i`` the sum of their N_c.
+
+A packet of N_c bits per basic frame has a port time of at most
+``(N * N_c / 64 + 11) * R`` with header, pad, FCS, preamble and gap, so the
+run length is at least the time at which the link's last packet of the period
+leaves when the port is free at the start of the run.
+
+The check passes when no counted link has an enabled container. Otherwise
+it passes when all of these hold:
+
+- every enabled container of a counted link has a phase below its N;
+- every run length is at most its link's period;
+- every enabled non-AxC flow of a counted link has a maximum wait (FLOW word
+  3, in the same bank) of at least ``P_0`` cycles;
+- the free time ``F = P_0 - (sum of the run lengths)`` is at least
+  ``k * max(G, 0)``.
+
+``P_0`` is the shortest period among the counted links with an enabled
+container, and k is the number of those links when they all have the same N,
+or twice that number plus one when they do not. ``G = C_max - S``, S being
+the guard slack of the scheduler chapter, and ``C_max`` is the port time of
+the longest non-AxC frame that a counted link can send: ``29 + P_cm`` bytes
+with its slow C&M flow enabled, 1529 bytes with VSD or Ctrl_AxC enabled and
+1518 bytes with fast C&M enabled. With equal N each run is one arc of the
+same circle, so the free time falls into at most k gaps. With different N a
+window of ``P_0`` cycles holds at most two pieces of each run.
+
+The result follows a table write or a bank flip within 64 core cycles, and a
+change of scalar words or global configuration within 128. The commit logic
+reads it 128 or more core cycles after it takes the COMMIT write, so a table
+write just before COMMIT is always seen.
+
+The check cannot see a commit of another link that is still in progress. It
+counts such a link with its ingress bank until the ingress reaches the
+activation label. Software therefore commits links that share a port one at
+a time, starting a commit only when every earlier commit of a link on the
+same port has completed.
+
+Validation samples the result once its container scan has drained. In this
+release the top level holds
+``sch_gap_bad`` low, so PORT_GAP is never given: with the check connected,
+configurations that meet the rule above were refused, and the cause is not
+yet found.
 
 Validation does not compare the pending rings with those of the active bank
 that are still draining, and does not check V against the subchannel map.
@@ -548,9 +624,37 @@ wrap. Nothing else clears them.
    * - FLOW_CNT flow ``f`` code ``c``
      - per-flow events of flow ``f`` with counter code ``c``
 
+The slow C&M reassembly and receive-buffer drops are counted in these
+counters. The rules that raise them are in the interface chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Counter
+     - Counts
+   * - LINK_CNT 17, HDO_FRAMES
+     - slow C&M frames sent to the framer
+   * - LINK_CNT 18, HDO_REASM
+     - frames dropped by reassembly, and segments discarded because they
+       break the length rule, find no ring space in an empty window or arrive
+       while reassembly waits for a first segment
+   * - LINK_CNT 19, HDO_DUP
+     - repeated slow C&M segments and late ones of frames already sent or
+       dropped
+   * - port counter 2, RX_CRC
+     - received frames dropped for a wrong CRC-32
+   * - port counter 3, RX_MAC_ERR
+     - received frames dropped for ``rx_tuser``, a ``rx_tkeep`` fault or a
+       length below 64 bytes
+   * - port counter 5, RX_OVERFLOW
+     - received frames dropped as too long or for lack of receive-buffer room
+
 Link and port events can all occur in every cycle and are counted in
 registers. Per-flow events come from nine sources (the packetizers and
-playout buffers of the four links, and the parser) with valid and ready. One
+playout buffers of the four links, and the parser) with valid and ready. Each
+source feeds a two-entry queue, and its ready is high whenever that queue has
+room and the core is out of reset, whatever the other sources do. One queued
 event is taken per cycle in round-robin order and counted in a RAM by a
 read-modify-write pipeline that forwards results between back-to-back events
 on the same counter. A read of a per-flow counter takes the place of one
@@ -567,7 +671,9 @@ The core reset ``rst_n`` clears every register, both banks, the tables and
 all counters. After it is released the core clears the per-flow counter RAM
 for 4096 core cycles. While the core is in reset or clearing, every APB access
 completes at once with ``PSLVERR`` and zero read data, and an access that was
-waiting for the core when the core reset asserted completes the same way.
+waiting for the core when the core reset asserted completes the same way. The
+one exception is the first access after an APB reset, which waits for the core
+as described under the APB reset in the interface chapter.
 
 The APB reset ``presetn`` resets only the APB side. An access already handed
 to the core finishes inside the core and its answer is discarded, and a
@@ -588,4 +694,7 @@ of the two clocks:
   forced its parities, so a stale acknowledge still in the synchronizer
   cannot complete the next access;
 - while the core is not ready the APB side parks its request bit at zero,
-  which matches the core parity after a core reset.
+  which matches the core parity after a core reset;
+- after its own reset the APB side holds an access while the core is not
+  ready, and only once it has seen the core ready does a low ready mean core
+  reset or clearing.

@@ -3,8 +3,10 @@
 module cj_hdlc_egr #(
     // Kept for a uniform instance list, not used inside
     /* verilator lint_off UNUSEDPARAM */
-    parameter LINK = 0
+    parameter LINK    = 0,
     /* verilator lint_on UNUSEDPARAM */
+    parameter RING_AW = 12,  // reassembly ring of 4 KB
+    parameter SEG_AW  = 5    // window of 32 sequence numbers
 ) (
     input  wire          clk,
     input  wire          rst_n,
@@ -22,6 +24,7 @@ module cj_hdlc_egr #(
     input  wire          prs_cm_first,
     input  wire          prs_cm_last,
     input  wire [  30:0] prs_cm_seq,
+    input  wire          prs_cm_fseg,
     input  wire          prs_cm_end,
     input  wire          prs_cm_abort,
     input  wire [   2:0] prs_cm_last_bits,
@@ -36,65 +39,65 @@ module cj_hdlc_egr #(
   `include "cj_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam LANE_AW = 9;  // 4 KB as eight byte lanes of 512
-  localparam BYTE_AW = 12;
+  localparam BYTE_AW = RING_AW;
+  localparam WORD_AW = BYTE_AW - 3;
   localparam USED_W = BYTE_AW + 1;
-  localparam OFF_W = 16;  // segment index times P_cm, plus bytes
-  localparam WOFF_W = OFF_W + 1;
-  localparam [USED_W-1:0] RING_BYTES = 13'd4096;
-  localparam [OFF_W-1:0] FRAME_MAX = 16'd2047;
-  localparam SEGS = 32;
+  localparam SEGS = 1 << SEG_AW;
+  localparam IDX_W = SEG_AW + 1;  // index or count 0..SEGS
+  localparam WOFF_W = USED_W + 1;  // window offset, one bit of headroom
+  localparam [USED_W-1:0] RING_BYTES = {1'b1, {BYTE_AW{1'b0}}};
+  localparam [30:0] BEHIND = 31'd1024;  // repeats recognised this far behind the head
   localparam [1:0] IN_IDLE = 2'd0;
   localparam [1:0] IN_CALC = 2'd1;
   localparam [1:0] IN_STREAM = 2'd2;
+  localparam [1:0] IN_PREP = 2'd3;
   localparam DQ_AW = 2;
-  localparam DQ_W = BYTE_AW + 11 + 3 + USED_W;
+  localparam DQ_W = BYTE_AW + USED_W + 3 + USED_W;
 
   // CONFIGURATION
   wire ho_msb = bld_bank ? reg_lcfg_b1[CJ_LC_CM_MSB_FIRST] : reg_lcfg_b0[CJ_LC_CM_MSB_FIRST];
   wire [10:0] ho_pcm = bld_bank ? reg_lcfg_b1[CJ_LC_PCM_LSB+:11] : reg_lcfg_b0[CJ_LC_PCM_LSB+:11];
+  reg  [10:0] pcm_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pcm_q <= 11'd0;
+    end else begin
+      pcm_q <= ho_pcm;
+    end
+  end
 
   // REASSEMBLY WINDOW
-  // Segment n of the window is placed at rs_fb + rs_base + n * P_cm whatever
-  // frame it belongs to, so its place never depends on an end that is still
-  // missing. The window holds the frame in progress and the one behind it.
+  // Place n of the window starts n * P_cm past rs_fb + rs_base whatever frame
+  // it belongs to, so its address never depends on an incomplete frame. The
+  // three maps are relative to the head rs_f0. End details are kept by the
+  // low bits of the sequence number, so they never move.
   reg [1:0] in_state;
-  reg rs_sync;
+  reg rs_sync;  // rs_f0 is a valid head or reference
+  reg rs_hunt;  // no window, waiting for a first segment
   reg [30:0] rs_f0;
   reg [SEGS-1:0] rs_map;
+  reg [SEGS-1:0] rs_fmap;
+  reg [SEGS-1:0] rs_emap;
   reg [USED_W-1:0] rs_base;  // window start past the write pointer
-  reg rs_skip;
   reg rs_force;
   reg [23:0] rs_timer;
   reg [BYTE_AW-1:0] rs_fb;
   reg [USED_W-1:0] rs_used;
-
-  // FRAME IN PROGRESS
-  reg rs_end_known;
-  reg [4:0] rs_end_idx;
-  reg [OFF_W-1:0] rs_stop;  // window offset past the last byte
-  reg [10:0] rs_slack;  // P_cm less the last segment
-  reg [2:0] rs_lbits;
-  reg rs_abort;
-
-  // NEXT FRAME
-  reg nx_end_known;
-  reg [4:0] nx_end_idx;
-  reg [OFF_W-1:0] nx_stop;
-  reg [10:0] nx_slack;
-  reg [2:0] nx_lbits;
-  reg nx_abort;
+  reg [10:0] el_bytes[0:SEGS-1];
+  reg [2:0] el_lbits[0:SEGS-1];
+  reg el_abort[0:SEGS-1];
 
   // SEGMENT IN FLIGHT
   reg [30:0] sg_seq;
   reg [30:0] sg_d;
+  reg sg_fseg;
   reg sg_end;
   reg sg_abort;
   reg [2:0] sg_lbits;
   reg sg_acc;
   reg sg_ovf;
-  reg [4:0] sg_idx;
-  reg [OFF_W-1:0] sg_off;
+  reg [SEG_AW-1:0] sg_idx;
   reg [WOFF_W-1:0] sg_woff;
   reg [10:0] sg_bytes;
 
@@ -109,204 +112,269 @@ module cj_hdlc_egr #(
   wire [USED_W-1:0] tx_free_len;
   wire tx_sent;
 
-  // FRAME STATUS
-  wire [SEGS-1:0] rs_end_mask = {SEGS{1'b1}} >> (5'd31 - rs_end_idx);
-  wire rs_complete = rs_end_known && ((rs_map & rs_end_mask) == rs_end_mask);
+  // LOWEST END AND NEXT FIRST SEGMENT
+  reg [SEG_AW-1:0] hf_e_idx;
+  reg [SEG_AW-1:0] hf_k_idx;
+  reg [SEG_AW-1:0] hf_top_idx;
+  integer scan;
+  always @(*) begin
+    hf_e_idx   = {SEG_AW{1'b0}};
+    hf_k_idx   = {SEG_AW{1'b0}};
+    hf_top_idx = {SEG_AW{1'b0}};
+    for (scan = SEGS - 1; scan >= 0; scan = scan - 1) begin
+      if (rs_emap[scan]) begin
+        hf_e_idx = scan[SEG_AW-1:0];
+      end
+      if (rs_fmap[scan] && (scan != 0)) begin
+        hf_k_idx = scan[SEG_AW-1:0];
+      end
+    end
+    for (scan = 0; scan < SEGS; scan = scan + 1) begin
+      if (rs_map[scan]) begin
+        hf_top_idx = scan[SEG_AW-1:0];
+      end
+    end
+  end
+
+  // FRAME AT THE HEAD
+  wire hf_e_any = (rs_emap != {SEGS{1'b0}});
+  wire hf_k_any = (rs_fmap[SEGS-1:1] != {(SEGS - 1) {1'b0}});
+  wire [SEGS-1:0] hf_e_mask = {SEGS{1'b1}} >> ({1'b0, {SEG_AW{1'b1}}} - {1'b0, hf_e_idx});
+  wire [SEGS-1:0] hf_k_mask = {SEGS{1'b1}} >> ({1'b1, {SEG_AW{1'b0}}} - {1'b0, hf_k_idx});
+  wire hf_k_in_run = hf_k_any && (hf_k_idx <= hf_e_idx);
+  wire hf_e_below_k = hf_e_any && (hf_e_idx < hf_k_idx);
+  wire hf_complete = rs_map[0] && rs_fmap[0] && hf_e_any && ((rs_map & hf_e_mask) == hf_e_mask) && !hf_k_in_run;
+  wire hf_broken = rs_map[0] && (!rs_fmap[0] ||
+      (hf_k_any && ((rs_map & hf_k_mask) == hf_k_mask) && !hf_e_below_k));
   wire [SEGS-1:0] rs_map_inc = rs_map + {{(SEGS - 1) {1'b0}}, 1'b1};
   wire rs_hole = (rs_map != {SEGS{1'b0}}) && ((rs_map_inc & rs_map) != {SEGS{1'b0}});
-  wire rs_expired = rs_hole && (rs_timer >= reg_reorder_wait);
-  wire rs_later = (rs_map & ~rs_end_mask) != {SEGS{1'b0}};
-  wire [10:0] rs_len = rs_stop[10:0];
-  wire rs_good = !rs_abort && (rs_stop != {OFF_W{1'b0}}) && (rs_stop <= FRAME_MAX);
-  wire rs_commit = (in_state == IN_IDLE) && rs_complete && (!rs_good || !dq_full);
-  wire rs_drop = (in_state == IN_IDLE) && !rs_complete && (rs_expired || rs_force);
-  wire rs_busy = rs_complete || rs_expired || rs_force;
-  wire rs_keep = rs_commit && rs_good;
-  wire [30:0] rs_f0_next = rs_f0 + {26'd0, rs_end_idx} + 31'd1;
-  wire [5:0] rs_shift = {1'b0, rs_end_idx} + 6'd1;
-  wire [OFF_W-1:0] rs_span = rs_stop + {5'd0, rs_slack};
-  wire [USED_W-1:0] rs_adv = rs_base + {2'd0, rs_len};
+  reg  rs_expired;  // one cycle late, which keeps the wait compare off the head move
 
-  // Window start once the frame in progress has left. A kept frame leaves
-  // its slack behind and a dropped one all of its space, as long as later
-  // segments sit beyond it.
+  wire [SEG_AW-1:0] hf_e_abs = rs_f0[SEG_AW-1:0] + hf_e_idx;
+  wire [10:0] hf_last_bytes = el_bytes[hf_e_abs];
+  // Held places lie inside the ring, so offsets of held segments fit USED_W
+  wire [USED_W-1:0] pcm_u = {{(USED_W - 11) {1'b0}}, pcm_q};
+  wire [USED_W-1:0] hf_e_off = {{(USED_W - SEG_AW) {1'b0}}, hf_e_idx} * pcm_u;
+  wire [USED_W-1:0] hf_len = hf_e_off + {{(USED_W - 11) {1'b0}}, hf_last_bytes};
+
+  // A drop goes past the lowest held end when no first segment comes before
+  // it, so the next frame keeps its segments.
+  wire hf_to_end = hf_e_any && !hf_k_in_run;
+  wire [IDX_W-1:0] hf_shift_end = {1'b0, hf_e_idx} + 1'b1;
+  wire [IDX_W-1:0] hf_shift_drop = hf_to_end ? hf_shift_end :
+      hf_k_any ? {1'b0, hf_k_idx} : ({1'b0, hf_top_idx} + 1'b1);
+  wire hf_empty_drop = !hf_to_end && !hf_k_any;
+  wire [SEGS-1:0] hf_keep_end = ~({SEGS{1'b1}} >> ({1'b1, {SEG_AW{1'b0}}} - hf_shift_end));
+  wire [SEGS-1:0] hf_keep_drop = ~({SEGS{1'b1}} >> ({1'b1, {SEG_AW{1'b0}}} - hf_shift_drop));
+  wire [USED_W-1:0] hf_span_drop = {{(USED_W - IDX_W) {1'b0}}, hf_shift_drop} * pcm_u;
+
+  // HEAD DECODE
+  // The decode is registered to keep the multiplies and priority encoders
+  // out of the head move. It is used only after an idle cycle without a move,
+  // when the window it was taken from is still current.
+  reg dc_dirty;
+  reg dc_complete;
+  reg dc_broken;
+  reg dc_good;
+  reg dc_later_end;
+  reg dc_later_drop;
+  reg dc_empty_drop;
+  reg [IDX_W-1:0] dc_shift_end;
+  reg [IDX_W-1:0] dc_shift_drop;
+  reg [USED_W-1:0] dc_len;
+  reg [USED_W-1:0] dc_adv;  // window space up to the end of the frame
+  reg [USED_W-1:0] dc_base_end;  // window start past a dropped complete frame
+  reg [USED_W-1:0] dc_base_drop;
+  reg [10:0] dc_slack;
+  reg [2:0] dc_lbits;
+  wire rs_idle = (in_state == IN_IDLE);
+  wire rs_move;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dc_dirty    <= 1'b1;
+      dc_complete <= 1'b0;
+      dc_broken   <= 1'b0;
+      rs_expired  <= 1'b0;
+    end else begin
+      dc_dirty    <= rs_move || !rs_idle;
+      dc_complete <= hf_complete;
+      dc_broken   <= hf_broken;
+      rs_expired  <= rs_hole && (rs_timer >= reg_reorder_wait);
+    end
+  end
+
+  always @(posedge clk) begin
+    dc_good       <= !el_abort[hf_e_abs] && ((hf_e_idx != {SEG_AW{1'b0}}) || (hf_last_bytes != 11'd0));
+    dc_later_end  <= (rs_map & hf_keep_end) != {SEGS{1'b0}};
+    dc_later_drop <= ((rs_map & hf_keep_drop) != {SEGS{1'b0}}) && !hf_empty_drop;
+    dc_empty_drop <= hf_empty_drop;
+    dc_shift_end  <= hf_shift_end;
+    dc_shift_drop <= hf_shift_drop;
+    dc_len        <= hf_len;
+    dc_adv        <= rs_base + hf_len;
+    dc_base_end   <= rs_base + hf_e_off + pcm_u;
+    dc_base_drop  <= rs_base + hf_span_drop;
+    dc_slack      <= pcm_q - hf_last_bytes;
+    dc_lbits      <= el_lbits[hf_e_abs];
+  end
+
+  // HEAD MOVE
+  wire rs_ready = rs_idle && !dc_dirty;
+  wire rs_commit = rs_ready && dc_complete && (!dc_good || !dq_full);
+  wire rs_keep = rs_commit && dc_good;
+  wire rs_drop = rs_ready && !dc_complete && (dc_broken || rs_expired || rs_force);
+  assign rs_move = rs_commit || rs_drop;
+  wire [IDX_W-1:0] mv_shift = rs_commit ? dc_shift_end : dc_shift_drop;
+  wire mv_empty = rs_drop && dc_empty_drop;
+  wire mv_later = rs_commit ? dc_later_end : dc_later_drop;
+  wire [USED_W-1:0] rs_adv = dc_adv;
+
   reg [USED_W-1:0] rs_base_next;
   always @(*) begin
-    if (!rs_later) begin
+    if (!mv_later) begin
       rs_base_next = {USED_W{1'b0}};
     end else if (rs_keep) begin
-      rs_base_next = {2'd0, rs_slack};
+      rs_base_next = {{(USED_W - 11) {1'b0}}, dc_slack};
+    end else if (rs_commit) begin
+      rs_base_next = dc_base_end;
     end else begin
-      rs_base_next = rs_base + rs_span[USED_W-1:0];
+      rs_base_next = dc_base_drop;
     end
   end
 
   // INPUT
-  wire                in_take = prs_cm_valid && ((in_state == IN_STREAM) || ((in_state == IN_IDLE) && !prs_cm_first));
-  wire in_start = prs_cm_valid && prs_cm_first && (in_state == IN_IDLE) && !rs_busy;
+  wire in_take = prs_cm_valid && ((in_state == IN_STREAM) || (rs_idle && !prs_cm_first));
+  wire in_start = prs_cm_valid && prs_cm_first && rs_ready && !rs_move && !rs_force && !dc_broken;
   assign hdo_cm_ready = in_take;
 
-  // Decision on the first word, one cycle after the sequence difference
-  wire [30:0] cl_d = rs_sync ? sg_d : 31'd0;
-  wire cl_old = cl_d[30];
-  wire cl_win = !cl_old && (cl_d[29:5] == 25'd0);
-  wire [4:0] cl_idx = cl_d[4:0];
-  wire cl_dup = cl_win && rs_map[cl_idx];
-  wire cl_past_next = nx_end_known && (cl_idx > nx_end_idx);
-  wire cl_third_end = sg_end && nx_end_known && !cl_dup;
-  wire cl_far = !cl_old && (!cl_win || cl_past_next || cl_third_end);
-  wire cl_acc = !rs_skip && cl_win && !cl_dup && !cl_far;
-  wire cl_drop_cur = cl_far && !rs_skip && rs_sync && (rs_map != {SEGS{1'b0}});
-  wire cl_skip_new = cl_far && !rs_skip && rs_sync && (rs_map == {SEGS{1'b0}});
-  wire [15:0] cl_off = {11'd0, cl_idx} * {5'd0, ho_pcm};
-
-  // Per-word bound: inside P_cm and inside free ring space
-  wire [3:0] in_count = (prs_cm_count > 4'd8) ? 4'd8 : prs_cm_count;
-  wire [OFF_W-1:0] in_end_off = sg_off + {12'd0, in_count};
-  wire [WOFF_W-1:0] in_end_woff = sg_woff + {13'd0, in_count};
-  wire [11:0] in_bytes = {1'b0, sg_bytes} + {8'd0, in_count};
+  // Place and room, one cycle after the sequence difference
   wire [USED_W-1:0] rs_free = RING_BYTES - rs_used;
-  wire in_fits = (in_bytes <= {1'b0, ho_pcm}) && (in_end_woff <= {4'd0, rs_free});
+  wire [SEG_AW-1:0] pr_idx = sg_d[SEG_AW-1:0];
+  wire [16:0] pr_idx_off = {{(17 - SEG_AW) {1'b0}}, pr_idx} * {6'd0, pcm_q};
+  wire [17:0] pr_need = {5'd0, rs_base} + {1'b0, pr_idx_off} + {7'd0, pcm_q};
+  reg pr_room;
+  reg pr_room0;
+  reg [WOFF_W-1:0] pr_woff;
+
+  always @(posedge clk) begin
+    pr_room  <= (pr_need <= {5'd0, rs_free});
+    pr_room0 <= ({2'd0, rs_base} + {4'd0, pcm_q} <= {2'd0, rs_free});
+    pr_woff  <= {1'b0, rs_base} + {1'b0, pr_idx_off[USED_W-1:0]};
+  end
+
+  // Judgement on the first word
+  wire cl_behind = (sg_d >= (31'h7FFF_FFFF - BEHIND + 31'd1));
+  wire cl_win = (sg_d[30:SEG_AW] == {(31 - SEG_AW) {1'b0}});
+  wire [SEG_AW-1:0] cl_idx = sg_d[SEG_AW-1:0];
+  wire cl_empty = (rs_map == {SEGS{1'b0}});
+  wire cl_fits = cl_win && pr_room;
+
+  // An empty window meets a segment it cannot place as if it were hunting
+  wire cl_open = !rs_sync || rs_hunt || (cl_empty && !cl_behind && !cl_fits);
+  wire [SEG_AW-1:0] cl_place = cl_open ? {SEG_AW{1'b0}} : cl_idx;
+  wire cl_repeat = (rs_sync && cl_behind) || (!cl_open && cl_win && rs_map[cl_idx]);
+  wire cl_new_head = cl_open && !cl_repeat && sg_fseg && pr_room0;
+  wire cl_place_ok = !cl_open && !cl_repeat && cl_fits;
+  wire cl_wait = !cl_open && !cl_repeat && !cl_fits;
+  wire cl_acc = cl_new_head || cl_place_ok;
+  wire cl_discard = !cl_acc && !cl_repeat && !cl_wait;
+
+  // Per-word bound against P_cm
+  wire [3:0] in_count = (prs_cm_count > 4'd8) ? 4'd8 : prs_cm_count;
+  wire [WOFF_W-1:0] in_end_woff = sg_woff + {{(WOFF_W - 4) {1'b0}}, in_count};
+  wire [11:0] in_bytes = {1'b0, sg_bytes} + {8'd0, in_count};
+  wire in_fits = (in_bytes <= {1'b0, pcm_q});
   wire in_word = in_take && (in_state == IN_STREAM);
   wire in_wr = in_word && sg_acc && !sg_ovf && in_fits;
   wire in_seg_end = in_word && prs_cm_last;
-  wire in_seg_ok = sg_acc && !sg_ovf && in_fits && (sg_end || (in_bytes == {1'b0, ho_pcm}));
+  wire in_seg_ok = !sg_ovf && in_fits && (sg_end || (in_bytes == {1'b0, pcm_q}));
 
   reg [2:0] ev_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_state     <= IN_IDLE;
-      rs_sync      <= 1'b0;
-      rs_f0        <= 31'd0;
-      rs_map       <= {SEGS{1'b0}};
-      rs_base      <= {USED_W{1'b0}};
-      rs_skip      <= 1'b0;
-      rs_force     <= 1'b0;
-      rs_timer     <= 24'd0;
-      rs_fb        <= {BYTE_AW{1'b0}};
-      rs_end_known <= 1'b0;
-      rs_end_idx   <= 5'd0;
-      rs_stop      <= {OFF_W{1'b0}};
-      rs_slack     <= 11'd0;
-      rs_lbits     <= 3'd0;
-      rs_abort     <= 1'b0;
-      nx_end_known <= 1'b0;
-      nx_end_idx   <= 5'd0;
-      nx_stop      <= {OFF_W{1'b0}};
-      nx_slack     <= 11'd0;
-      nx_lbits     <= 3'd0;
-      nx_abort     <= 1'b0;
-      sg_acc       <= 1'b0;
-      sg_ovf       <= 1'b0;
-      sg_idx       <= 5'd0;
-      sg_off       <= {OFF_W{1'b0}};
-      sg_woff      <= {WOFF_W{1'b0}};
-      sg_bytes     <= 11'd0;
-      ev_q         <= 3'd0;
+      in_state <= IN_IDLE;
+      rs_sync  <= 1'b0;
+      rs_hunt  <= 1'b1;
+      rs_f0    <= 31'd0;
+      rs_map   <= {SEGS{1'b0}};
+      rs_fmap  <= {SEGS{1'b0}};
+      rs_emap  <= {SEGS{1'b0}};
+      rs_base  <= {USED_W{1'b0}};
+      rs_force <= 1'b0;
+      rs_timer <= 24'd0;
+      rs_fb    <= {BYTE_AW{1'b0}};
+      sg_acc   <= 1'b0;
+      sg_ovf   <= 1'b0;
+      sg_idx   <= {SEG_AW{1'b0}};
+      sg_woff  <= {WOFF_W{1'b0}};
+      sg_bytes <= 11'd0;
+      ev_q     <= 3'd0;
     end else begin
       ev_q <= 3'd0;
       rs_timer <= !rs_hole ? 24'd0 : ((rs_timer == 24'hFFFFFF) ? rs_timer : rs_timer + 24'd1);
 
-      // Frame complete or expired, the next frame moves up
-      if (rs_commit || rs_drop) begin
-        ev_q[1]  <= rs_drop || !rs_good;
+      // HEAD MOVES
+      if (rs_move) begin
+        ev_q[1]  <= rs_drop || !dc_good;
         rs_force <= 1'b0;
         rs_timer <= 24'd0;
-        if (rs_end_known) begin
-          rs_f0        <= rs_f0_next;
-          rs_map       <= rs_map >> rs_shift;
-          rs_base      <= rs_base_next;
-          rs_end_known <= nx_end_known;
-          rs_end_idx   <= nx_end_idx - rs_shift[4:0];
-          rs_stop      <= nx_stop - rs_span;
-          rs_slack     <= nx_slack;
-          rs_lbits     <= nx_lbits;
-          rs_abort     <= nx_abort;
-          nx_end_known <= 1'b0;
-        end else begin
-          rs_map  <= {SEGS{1'b0}};
-          rs_base <= {USED_W{1'b0}};
-          rs_skip <= 1'b1;
-        end
+        rs_f0    <= rs_f0 + {{(31 - IDX_W) {1'b0}}, mv_shift};
+        rs_map   <= mv_empty ? {SEGS{1'b0}} : (rs_map >> mv_shift);
+        rs_fmap  <= mv_empty ? {SEGS{1'b0}} : (rs_fmap >> mv_shift);
+        rs_emap  <= mv_empty ? {SEGS{1'b0}} : (rs_emap >> mv_shift);
+        rs_base  <= rs_base_next;
+        rs_hunt  <= mv_empty;
         if (rs_keep) begin
           rs_fb <= rs_fb + rs_adv[BYTE_AW-1:0];
         end
       end
 
       case (in_state)
-        // A segment the window cannot hold, beyond the next frame or a third
-        // frame end, drops the frame in progress at once and is judged again
-        // against the window that moved up. With nothing received the segment
-        // starts a skip to the next frame end instead.
+        IN_PREP: begin
+          in_state <= IN_CALC;
+        end
+        // A segment beyond the window or the ring space goes back to the
+        // input while the frame at the head leaves, and is judged again.
         IN_CALC: begin
-          in_state <= cl_drop_cur ? IN_IDLE : IN_STREAM;
-          rs_force <= cl_drop_cur;
-          if (cl_skip_new) begin
-            rs_skip <= 1'b1;
-          end
+          in_state <= cl_wait ? IN_IDLE : IN_STREAM;
+          rs_force <= cl_wait;
           sg_acc   <= cl_acc;
           sg_ovf   <= 1'b0;
-          sg_idx   <= cl_idx;
-          sg_off   <= cl_off;
-          sg_woff  <= {4'd0, rs_base} + {1'b0, cl_off};
+          sg_idx   <= cl_place;
+          sg_woff  <= cl_open ? {1'b0, rs_base} : pr_woff;
           sg_bytes <= 11'd0;
-          ev_q[2]  <= !rs_skip && (cl_old || cl_dup);
-          if (!rs_sync) begin
+          ev_q[2]  <= cl_repeat;
+          ev_q[1]  <= cl_discard;
+          if (cl_new_head) begin
             rs_sync <= 1'b1;
+            rs_hunt <= 1'b0;
             rs_f0   <= sg_seq;
+          end
+          if (cl_discard && rs_sync) begin
+            rs_hunt <= 1'b1;
           end
         end
         IN_STREAM: begin
           if (in_word) begin
-            sg_off   <= in_end_off;
             sg_woff  <= in_end_woff;
             sg_bytes <= in_bytes[10:0];
             sg_ovf   <= sg_ovf || !in_fits;
           end
           if (in_seg_end) begin
             in_state <= IN_IDLE;
-            if (rs_skip) begin
-              if (sg_end) begin
-                rs_skip <= 1'b0;
-                rs_f0   <= sg_seq + 31'd1;
-              end
-            end else if (in_seg_ok) begin
-              rs_map[sg_idx] <= 1'b1;
-
-              // Frame ends kept in window order
-              if (sg_end) begin
-                if (!rs_end_known || (sg_idx < rs_end_idx)) begin
-                  rs_end_known <= 1'b1;
-                  rs_end_idx   <= sg_idx;
-                  rs_stop      <= in_end_off;
-                  rs_slack     <= ho_pcm - in_bytes[10:0];
-                  rs_lbits     <= sg_lbits;
-                  rs_abort     <= sg_abort;
-                end
-                if (rs_end_known && (sg_idx < rs_end_idx)) begin
-                  nx_end_known <= 1'b1;
-                  nx_end_idx   <= rs_end_idx;
-                  nx_stop      <= rs_stop;
-                  nx_slack     <= rs_slack;
-                  nx_lbits     <= rs_lbits;
-                  nx_abort     <= rs_abort;
-                end
-                if (rs_end_known && (sg_idx > rs_end_idx)) begin
-                  nx_end_known <= 1'b1;
-                  nx_end_idx   <= sg_idx;
-                  nx_stop      <= in_end_off;
-                  nx_slack     <= ho_pcm - in_bytes[10:0];
-                  nx_lbits     <= sg_lbits;
-                  nx_abort     <= sg_abort;
-                end
-              end
+            if (sg_acc && in_seg_ok) begin
+              rs_map[sg_idx]  <= 1'b1;
+              rs_fmap[sg_idx] <= sg_fseg;
+              rs_emap[sg_idx] <= sg_end;
             end
+            ev_q[1] <= sg_acc && !in_seg_ok;
           end
         end
         default: begin
           if (in_start) begin
-            in_state <= IN_CALC;
+            in_state <= IN_PREP;
           end
         end
       endcase
@@ -318,9 +386,15 @@ module cj_hdlc_egr #(
     if (in_start) begin
       sg_seq   <= prs_cm_seq;
       sg_d     <= prs_cm_seq - rs_f0;
+      sg_fseg  <= prs_cm_fseg;
       sg_end   <= prs_cm_end;
       sg_abort <= prs_cm_abort;
       sg_lbits <= prs_cm_last_bits;
+    end
+    if (in_seg_end && sg_acc && in_seg_ok && sg_end) begin
+      el_bytes[sg_seq[SEG_AW-1:0]] <= in_bytes[10:0];
+      el_lbits[sg_seq[SEG_AW-1:0]] <= sg_lbits;
+      el_abort[sg_seq[SEG_AW-1:0]] <= sg_abort;
     end
   end
 
@@ -359,11 +433,11 @@ module cj_hdlc_egr #(
 
   always @(posedge clk) begin
     if (dq_push) begin
-      dq_mem[dq_wptr] <= {rs_fb + rs_base[BYTE_AW-1:0], rs_len, rs_lbits, rs_adv};
+      dq_mem[dq_wptr] <= {rs_fb + rs_base[BYTE_AW-1:0], dc_len, dc_lbits, rs_adv};
     end
   end
 
-  // BYTE LANE WRITE STAGE
+  // RING WRITE STAGE
   reg               wr_v;
   reg [BYTE_AW-1:0] wr_addr;
   reg [       63:0] wr_data;
@@ -385,55 +459,79 @@ module cj_hdlc_egr #(
     end
   end
 
-  // LANE RAMS
-  wire               rd_en;
-  wire [BYTE_AW-1:0] rd_addr;
-  reg  [        2:0] rd_lane_s1;
-  wire [       63:0] rd_lanes;
+  // RING RAMS
+  // The ring is two banks of 64-bit words, even and odd word addresses. An
+  // unaligned word of input spans two neighbouring words, one in each bank,
+  // so both halves are written in the same cycle with byte enables.
+  wire [  2:0] wr_lane = wr_addr[2:0];
+  wire [WORD_AW-1:0] wr_word = wr_addr[BYTE_AW-1:3];
+  reg  [ 63:0] wr_rot;
+  reg  [  7:0] wr_low;  // lanes of the first word
+  reg  [  7:0] wr_high;  // lanes that wrap into the next word
+  integer      lane;
 
-  always @(posedge clk) begin
-    if (rd_en) begin
-      rd_lane_s1 <= rd_addr[2:0];
+  always @(*) begin
+    for (lane = 0; lane < 8; lane = lane + 1) begin
+      wr_rot[8*lane+:8] = wr_data[8*(lane[2:0]-wr_lane)+:8];
+      wr_low[lane] = wr_v && (lane[2:0] >= wr_lane) && ({1'b0, lane[2:0] - wr_lane} < wr_count);
+      wr_high[lane] = wr_v && (lane[2:0] < wr_lane) && ({1'b0, lane[2:0] - wr_lane} < wr_count);
     end
   end
 
-  genvar lane;
+  wire               rd_en;
+  wire [BYTE_AW-1:0] rd_addr;
+  reg  [        3:0] rd_sel_s1;  // bank and lane of the byte in flight
+  wire [       63:0] rd_bank_data [0:1];
+
+  always @(posedge clk) begin
+    if (rd_en) begin
+      rd_sel_s1 <= rd_addr[3:0];
+    end
+  end
+
+  genvar bank;
   generate
-    for (lane = 0; lane < 8; lane = lane + 1) begin : g_lane
-      wire [        2:0] ln_rel = lane[2:0] - wr_addr[2:0];
-      wire               ln_carry = ({1'b0, wr_addr[2:0]} + {1'b0, ln_rel}) > 4'd7;
-      wire [LANE_AW-1:0] ln_word = wr_addr[BYTE_AW-1:3] + {{(LANE_AW - 1) {1'b0}}, ln_carry};
-      wire               ln_wen = wr_v && ({1'b0, ln_rel} < wr_count);
-      cj_ram_dp #(
-          .DW(8),
-          .AW(LANE_AW)
-      ) u_lane (
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      // The first word goes to its own bank and the wrapped lanes to the other
+      wire               bk_own = (wr_word[0] == bank[0]);
+      wire [WORD_AW-2:0] bk_row = wr_word[WORD_AW-1:1] + {{(WORD_AW - 2) {1'b0}}, !bk_own && (bank == 0)};
+      wire [        7:0] bk_wbe = bk_own ? wr_low : wr_high;
+
+      cj_ram_dpm #(
+          .DW(64),
+          .AW(WORD_AW - 1)
+      ) u_ring (
           .clk  (clk),
-          .wen  (ln_wen),
-          .waddr(ln_word),
-          .wdata(wr_data[8*ln_rel+:8]),
-          .ren  (rd_en && (rd_addr[2:0] == lane[2:0])),
-          .raddr(rd_addr[BYTE_AW-1:3]),
-          .rdata(rd_lanes[8*lane+:8])
+          .wen  (bk_wbe != 8'd0),
+          .wbe  (bk_wbe),
+          .waddr(bk_row),
+          .wdata(wr_rot),
+          .ren  (rd_en && (rd_addr[3] == bank[0])),
+          .raddr(rd_addr[BYTE_AW-1:4]),
+          .rdata(rd_bank_data[bank])
       );
     end
   endgenerate
 
+  wire [63:0] rd_word = rd_bank_data[rd_sel_s1[3]];
+
   // LINE SIDE
 
-  cj_hdlc_tx_line u_line (
+  cj_hdlc_tx_line #(
+      .RING_AW(BYTE_AW)
+  ) u_line (
       .clk         (clk),
       .rst_n       (rst_n),
       .cfg_msb     (ho_msb),
       .dq_valid    (dq_cnt != {(DQ_AW + 1) {1'b0}}),
       .dq_base     (dq_head[DQ_W-1-:BYTE_AW]),
-      .dq_len      (dq_head[USED_W+13:USED_W+3]),
+      .dq_len      (dq_head[2*USED_W+2:USED_W+3]),
       .dq_last_bits(dq_head[USED_W+2:USED_W]),
       .dq_free     (dq_head[USED_W-1:0]),
       .dq_pop      (dq_pop),
       .rd_en       (rd_en),
       .rd_addr     (rd_addr),
-      .rd_data     (rd_lanes[8*rd_lane_s1+:8]),
+      .rd_data     (rd_word[8*rd_sel_s1[2:0]+:8]),
       .free_valid  (tx_free_valid),
       .free_len    (tx_free_len),
       .hdo_byte    (hdo_byte),

@@ -1,7 +1,10 @@
 // Playout buffer of one link: per-flow rings indexed by position with lap-tagged validity
 
 module cj_pob #(
-    parameter LINK = 0
+    parameter LINK    = 0,
+    parameter FLOW_AW = 5,   // AxC flows with validity, 32
+    parameter SLOT_AW = 10,  // validity slots per flow, the largest window 1024
+    parameter RING_AW = 13   // ring RAM words of 64 bits, 8192 (64 KB)
 ) (
     input  wire          clk,
     input  wire          rst_n,
@@ -58,7 +61,9 @@ module cj_pob #(
   `include "cj_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam VAL_AW = 15;  // 32 flows x 1024 slots
+  localparam VAL_AW = 15;  // {flow, slot} on the unit ports
+  localparam VAL_RAM_AW = FLOW_AW + SLOT_AW;  // entries held
+  localparam CLR_AW = (VAL_RAM_AW > 11) ? VAL_RAM_AW : 11;  // the control RAMs need 2048
   localparam FEV_D = 8;
   localparam [11:0] TBL_AXC_W = CJ_L_AXC[13:2];
   localparam [11:0] TBL_FLOW_W = CJ_L_FLOW[13:2];
@@ -126,15 +131,15 @@ module cj_pob #(
   // VALIDITY CLEAR
   // Validity RAM content is unknown after reset, so it is swept to zero before any port opens.
   reg              clr_busy;
-  reg [VAL_AW-1:0] clr_addr;
+  reg [CLR_AW-1:0] clr_addr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clr_busy <= 1'b1;
-      clr_addr <= {VAL_AW{1'b0}};
+      clr_addr <= {CLR_AW{1'b0}};
     end else if (clr_busy) begin
       clr_addr <= clr_addr + 1'b1;
-      if (clr_addr == {VAL_AW{1'b1}}) begin
+      if (clr_addr == {CLR_AW{1'b1}}) begin
         clr_busy <= 1'b0;
       end
     end
@@ -149,6 +154,7 @@ module cj_pob #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [10:0] stg_bytes;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire        wr_stg_take;
   wire        wr_stg_ren;
   wire [ 7:0] wr_stg_raddr;
   wire [63:0] stg_rdata;
@@ -172,6 +178,7 @@ module cj_pob #(
       .stg_pos       (stg_pos),
       .stg_seg       (stg_seg),
       .stg_bytes     (stg_bytes),
+      .wr_stg_take   (wr_stg_take),
       .wr_stg_ren    (wr_stg_ren),
       .wr_stg_raddr  (wr_stg_raddr),
       .stg_rdata     (stg_rdata),
@@ -283,11 +290,15 @@ module cj_pob #(
   wire              crd_ev_valid;
   wire              crd_ev_flow;
   wire              crd_ev_ready;
-  wire              wr_vctl;
+  wire              wr_vrd_ctl;
+  wire              wr_vwr_ctl;
   wire [VAL_AW-1:0] wr_vrd_addr;
-  wire [VAL_AW-1:0] wr_vwr_addr;
+  wire [      11:0] wr_vwr_addr;
   wire [       2:0] wr_vwr_data;
   wire [       2:0] wr_vrd_data;
+  wire [       3:0] wr_avw_req;
+  wire [      51:0] wr_avw_addr;
+  wire [       3:0] wr_avw_free;
 
   cj_pob_crd u_crd (
       .clk          (clk),
@@ -385,7 +396,9 @@ module cj_pob #(
 
   // READ ENGINE
   wire        out_ram_req;
-  wire [12:0] out_ram_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [12:0] out_ram_addr;  // high bits are unused at a reduced RING_AW
+  /* verilator lint_on UNUSEDSIGNAL */
   wire        out_ram_gnt;
   wire [63:0] out_ram_rdata;
 
@@ -419,20 +432,22 @@ module cj_pob #(
   );
 
   // RING WRITER
-  wire        wr_vrd_req;
-  wire        wr_vrd_gnt;
-  wire        wr_vwr_req;
-  wire        wr_vwr_gnt;
-  wire        wr_ram_req;
-  wire        wr_ram_we;
-  wire [12:0] wr_ram_addr;
-  wire [63:0] wr_ram_wdata;
-  wire        wr_ram_gnt;
-  wire [63:0] wr_ram_rdata;
-  wire        wr_ev_valid;
-  wire [ 5:0] wr_ev_flow;
-  wire [ 3:0] wr_ev_code;
-  wire        wr_ev_ready;
+  wire         wr_vrd_req;
+  wire         wr_vrd_gnt;
+  wire         wr_vwr_req;
+  wire         wr_vwr_gnt;
+  wire [  1:0] wr_bank_req;
+  wire [  1:0] wr_bank_we;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ 23:0] wr_bank_addr;  // high bits are unused at a reduced RING_AW
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [127:0] wr_bank_wdata;
+  wire [  1:0] wr_bank_gnt;
+  wire [ 63:0] bank_rdata                                                 [0:1];
+  wire         wr_ev_valid;
+  wire [  5:0] wr_ev_flow;
+  wire [  3:0] wr_ev_code;
+  wire         wr_ev_ready;
 
   cj_pob_wr u_wr (
       .clk           (clk),
@@ -446,6 +461,7 @@ module cj_pob #(
       .stg_valid     (stg_valid),
       .stg_flow      (stg_flow),
       .stg_pos       (stg_pos),
+      .wr_stg_take   (wr_stg_take),
       .wr_stg_ren    (wr_stg_ren),
       .wr_stg_raddr  (wr_stg_raddr),
       .stg_rdata     (stg_rdata),
@@ -472,21 +488,26 @@ module cj_pob #(
       .rd_sf         (rd_sf),
       .rd_lf         (rd_lf),
       .rd_run        (rd_run),
-      .wr_vctl       (wr_vctl),
+      .wr_vrd_ctl    (wr_vrd_ctl),
       .wr_vrd_req    (wr_vrd_req),
       .wr_vrd_addr   (wr_vrd_addr),
       .wr_vrd_gnt    (wr_vrd_gnt),
       .vrd_data      (wr_vrd_data),
+      .wr_vwr_ctl    (wr_vwr_ctl),
       .wr_vwr_req    (wr_vwr_req),
       .wr_vwr_addr   (wr_vwr_addr),
       .wr_vwr_data   (wr_vwr_data),
       .wr_vwr_gnt    (wr_vwr_gnt),
-      .wr_ram_req    (wr_ram_req),
-      .wr_ram_we     (wr_ram_we),
-      .wr_ram_addr   (wr_ram_addr),
-      .wr_ram_wdata  (wr_ram_wdata),
-      .wr_ram_gnt    (wr_ram_gnt),
-      .ram_rdata     (wr_ram_rdata),
+      .wr_avw_req    (wr_avw_req),
+      .wr_avw_addr   (wr_avw_addr),
+      .wr_avw_free   (wr_avw_free),
+      .wr_bank_req   (wr_bank_req),
+      .wr_bank_we    (wr_bank_we),
+      .wr_bank_addr  (wr_bank_addr),
+      .wr_bank_wdata (wr_bank_wdata),
+      .wr_bank_gnt   (wr_bank_gnt),
+      .ram_rdata0    (bank_rdata[0]),
+      .ram_rdata1    (bank_rdata[1]),
       .wr_ev_valid   (wr_ev_valid),
       .wr_ev_flow    (wr_ev_flow),
       .wr_ev_code    (wr_ev_code),
@@ -494,89 +515,118 @@ module cj_pob #(
   );
 
   // VALIDITY RAM
-  // The reader owns both ports when it needs them; the writer waits.
-  // Control slots live in the control reader's own validity RAMs
-  wire              wr_ax_vrd_req = wr_vrd_req && !wr_vctl;
-  wire              wr_ax_vwr_req = wr_vwr_req && !wr_vctl;
-  reg               wr_vrd_ctl_q;
-  wire              val_wen = clr_busy || rd_vwr_en || wr_ax_vwr_req;
-  wire [VAL_AW-1:0] val_waddr = clr_busy ? clr_addr : (rd_vwr_en ? rd_vwr_addr : wr_vwr_addr);
-  wire [       2:0] val_wdata = (clr_busy || rd_vwr_en) ? 3'b000 : wr_vwr_data;
+  // Four banks by slot bits [1:0], so the writer can set four consecutive slots in a cycle.
+  // The reader owns a bank's ports when it needs them; the writer waits on that bank only.
+  // Control slots live in the control reader's own validity RAMs.
+  wire       wr_ax_vrd_req = wr_vrd_req && !wr_vrd_ctl;
+  reg        wr_vrd_ctl_q;
+  reg  [1:0] rd_vbank_q;
+  reg  [1:0] wr_vbank_q;
+  wire [2:0] val_rdata                                 [0:3];
 
-  assign wr_cv_rd_req = wr_vrd_req && wr_vctl;
-  assign wr_cv_wr_req = wr_vwr_req && wr_vctl;
-  assign wr_vrd_gnt   = wr_vctl ? wr_cv_rd_gnt : !rd_vrd_en;
-  assign wr_vwr_gnt   = wr_vctl ? wr_cv_wr_gnt : !clr_busy && !rd_vwr_en;
+  assign wr_cv_rd_req = wr_vrd_req && wr_vrd_ctl;
+  assign wr_cv_wr_req = wr_vwr_req && wr_vwr_ctl;
+  assign wr_vrd_gnt   = wr_vrd_ctl ? wr_cv_rd_gnt : !(rd_vrd_en && rd_vrd_addr[1:0] == wr_vrd_addr[1:0]);
+  assign wr_vwr_gnt = wr_cv_wr_gnt;
 
   always @(posedge clk) begin
-    wr_vrd_ctl_q <= wr_vctl;
+    wr_vrd_ctl_q <= wr_vrd_ctl;
+    rd_vbank_q   <= rd_vrd_addr[1:0];
+    wr_vbank_q   <= wr_vrd_addr[1:0];
   end
 
-  assign wr_vrd_data = wr_vrd_ctl_q ? cv_rdata : ax_vrd_data;
+  assign ax_vrd_data = val_rdata[rd_vbank_q];
+  assign wr_vrd_data = wr_vrd_ctl_q ? cv_rdata : val_rdata[wr_vbank_q];
 
-  cj_ram_dp #(
-      .DW(3),
-      .AW(VAL_AW)
-  ) u_val_ram (
-      .clk  (clk),
-      .wen  (val_wen),
-      .waddr(val_waddr),
-      .wdata(val_wdata),
-      .ren  (rd_vrd_en || wr_ax_vrd_req),
-      .raddr(rd_vrd_en ? rd_vrd_addr : wr_vrd_addr),
-      .rdata(ax_vrd_data)
-  );
+  // Reduced sizes keep the low flow and slot bits; bits [1:0] select the bank
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [VAL_RAM_AW-3:0] val_row;
+    input [VAL_AW-1:0] addr;
+    begin
+      val_row = {addr[10+:FLOW_AW], addr[2+:SLOT_AW-2]};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar v;
+  generate
+    for (v = 0; v < 4; v = v + 1) begin : g_val
+      wire rd_here = rd_vrd_en && rd_vrd_addr[1:0] == v;
+      wire inv_here = rd_vwr_en && rd_vwr_addr[1:0] == v;
+      wire clr_here = clr_busy && clr_addr[1:0] == v;
+      wire wen = clr_here || inv_here || (wr_avw_req[v] && wr_avw_free[v]);
+
+      assign wr_avw_free[v] = !clr_busy && !inv_here;
+
+      cj_ram_dp #(
+          .DW(3),
+          .AW(VAL_RAM_AW - 2)
+      ) u_val_ram (
+          .clk(clk),
+          .wen(wen),
+          .waddr(clr_busy ? clr_addr[VAL_RAM_AW-1:2] : (inv_here ? val_row(
+              rd_vwr_addr
+          ) : val_row(
+              {wr_avw_addr[13*v+:13], 2'b00}
+          ))),
+          .wdata((clr_busy || inv_here) ? 3'b000 : wr_vwr_data),
+          .ren(rd_here || (wr_ax_vrd_req && wr_vrd_addr[1:0] == v)),
+          .raddr(rd_here ? val_row(rd_vrd_addr) : val_row(wr_vrd_addr)),
+          .rdata(val_rdata[v])
+      );
+    end
+  endgenerate
 
   // RING RAM BANKS
-  // The reader wins a bank conflict unless the writer has lost twice in a row.
-  reg  [1:0] arb_starve;
+  // On each bank the read engine goes first unless the writer has lost there twice in a row.
+  reg  [3:0] arb_starve;  // two bits per bank
   reg        arb_rd_bank;
-  reg        arb_wr_bank;
-  wire       arb_conflict = out_ram_req && wr_ram_req && out_ram_addr[0] == wr_ram_addr[0];
-  wire       arb_wr_first = arb_starve == 2'd2;
-
-  assign out_ram_gnt = out_ram_req && !(arb_conflict && arb_wr_first);
-  assign wr_ram_gnt  = wr_ram_req && !(arb_conflict && !arb_wr_first);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arb_starve <= 2'd0;
-    end else if (wr_ram_gnt) begin
-      arb_starve <= 2'd0;
-    end else if (wr_ram_req && arb_starve != 2'd2) begin
-      arb_starve <= arb_starve + 2'd1;
-    end
-  end
-
-  always @(posedge clk) begin
-    arb_rd_bank <= out_ram_addr[0];
-    arb_wr_bank <= wr_ram_addr[0];
-  end
-
-  wire [63:0] bank_rdata[0:1];
+  wire [1:0] arb_rd_on;
 
   genvar b;
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_bank
-      wire bank_rd = out_ram_gnt && out_ram_addr[0] == b;
-      wire bank_wr = wr_ram_gnt && wr_ram_addr[0] == b;
+      wire conflict = out_ram_req && out_ram_addr[0] == b && wr_bank_req[b];
+      wire wr_first = arb_starve[2*b+:2] == 2'd2;
+      wire bank_rd;
+      wire bank_wr;
+
+      assign arb_rd_on[b] = !(conflict && wr_first);
+      assign wr_bank_gnt[b] = wr_bank_req[b] && !(conflict && !wr_first);
+      assign bank_rd = out_ram_gnt && out_ram_addr[0] == b;
+      assign bank_wr = wr_bank_gnt[b];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          arb_starve[2*b+:2] <= 2'd0;
+        end else if (bank_wr) begin
+          arb_starve[2*b+:2] <= 2'd0;
+        end else if (wr_bank_req[b] && !wr_first) begin
+          arb_starve[2*b+:2] <= arb_starve[2*b+:2] + 2'd1;
+        end
+      end
 
       cj_ram_sp #(
           .DW(64),
-          .AW(CJ_POB_AW - 1)
+          .AW(RING_AW - 1)
       ) u_ring_ram (
           .clk  (clk),
           .en   (bank_rd || bank_wr),
-          .we   (bank_wr && wr_ram_we),
-          .addr (bank_rd ? out_ram_addr[CJ_POB_AW-1:1] : wr_ram_addr[CJ_POB_AW-1:1]),
-          .wdata(wr_ram_wdata),
+          .we   (bank_wr && wr_bank_we[b]),
+          .addr (bank_rd ? out_ram_addr[RING_AW-1:1] : wr_bank_addr[12*b+:RING_AW-1]),
+          .wdata(wr_bank_wdata[64*b+:64]),
           .rdata(bank_rdata[b])
       );
     end
   endgenerate
 
+  assign out_ram_gnt = out_ram_req && arb_rd_on[out_ram_addr[0]];
+
+  always @(posedge clk) begin
+    arb_rd_bank <= out_ram_addr[0];
+  end
+
   assign out_ram_rdata = bank_rdata[arb_rd_bank];
-  assign wr_ram_rdata  = bank_rdata[arb_wr_bank];
 
   // FLOW EVENTS
   reg [5:0] fev_flow[0:FEV_D-1];

@@ -43,6 +43,7 @@ module cj_prs (
     output wire [ 123:0] prs_cm_seq,
     output wire [   3:0] prs_cm_end,
     output wire [   3:0] prs_cm_abort,
+    output wire [   3:0] prs_cm_fseg,
     output wire [  11:0] prs_cm_last_bits,
     output wire [   3:0] prs_fc_valid,
     input  wire [   3:0] fco_fc_ready,
@@ -68,7 +69,7 @@ module cj_prs (
   localparam [1:0] ACT_CM = 2'd3;
   localparam [5:0] RXMAP_PAGE = CJ_L_RXMAP[13:8];
   localparam PB_W = 64 + 4 + 1 + 1 + 6 + 28 + 8;
-  localparam CM_W = 64 + 4 + 1 + 1 + 31 + 1 + 1 + 3;
+  localparam CM_W = 64 + 4 + 1 + 1 + 31 + 1 + 1 + 1 + 3;
   localparam FC_W = 64 + 4 + 1;
 
   // CONFIGURATION, active bank fields for the link match and N_bf of both banks
@@ -409,6 +410,7 @@ module cj_prs (
             dsp_out_first[1],
             dsp_out_last[1],
             dsp_out_seq[61:31],
+            dsp_out_seg[8],
             dsp_out_end[1],
             dsp_out_abort[1],
             dsp_out_last_bits[5:3],
@@ -417,6 +419,7 @@ module cj_prs (
             dsp_out_first[0],
             dsp_out_last[0],
             dsp_out_seq[30:0],
+            dsp_out_seg[0],
             dsp_out_end[0],
             dsp_out_abort[0],
             dsp_out_last_bits[2:0]
@@ -429,6 +432,7 @@ module cj_prs (
             prs_cm_first[g],
             prs_cm_last[g],
             prs_cm_seq[31*g+:31],
+            prs_cm_fseg[g],
             prs_cm_end[g],
             prs_cm_abort[g],
             prs_cm_last_bits[3*g+:3]
@@ -473,6 +477,7 @@ module cj_prs (
   wire        rb_we = reg_tbl_we && (reg_tbl_addr[11:6] == RXMAP_PAGE);
   wire        rb_hit = reg_tbl_re && (reg_tbl_addr[11:6] == RXMAP_PAGE);
   wire [ 8:0] rb_rdata;
+  wire [ 8:0] rb_wdata = {reg_tbl_wdata[8], 2'b00, reg_tbl_wdata[5:0]};  // bits 7:6 are reserved
   reg         rb_hit_s1;
   reg         rb_hit_s2;
   reg  [ 8:0] rb_data_s2;
@@ -485,7 +490,7 @@ module cj_prs (
       .clk  (clk),
       .wen  (rb_we),
       .waddr({reg_tbl_link, reg_tbl_bank, reg_tbl_addr[5:0]}),
-      .wdata(reg_tbl_wdata[8:0]),
+      .wdata(rb_wdata),
       .ren  (rb_hit),
       .raddr({reg_tbl_link, reg_tbl_bank, reg_tbl_addr[5:0]}),
       .rdata(rb_rdata)

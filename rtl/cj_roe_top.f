@@ -4,6 +4,7 @@ ${CJ_ROOT}/rtl/cj_sync.v
 ${CJ_ROOT}/rtl/cj_fifo.v
 ${CJ_ROOT}/rtl/cj_ram_sp.v
 ${CJ_ROOT}/rtl/cj_ram_dp.v
+${CJ_ROOT}/rtl/cj_ram_dpm.v
 ${CJ_ROOT}/rtl/cj_crc32_d64.v
 ${CJ_ROOT}/rtl/cj_crc16_d8.v
 ${CJ_ROOT}/rtl/cj_trk.v
@@ -35,6 +36,7 @@ ${CJ_ROOT}/rtl/cj_pkt_page.v
 ${CJ_ROOT}/rtl/cj_pkt_wr.v
 ${CJ_ROOT}/rtl/cj_pkt.v
 ${CJ_ROOT}/rtl/cj_pob_stage.v
+${CJ_ROOT}/rtl/cj_pob_wr_run.v
 ${CJ_ROOT}/rtl/cj_pob_wr.v
 ${CJ_ROOT}/rtl/cj_pob_rd.v
 ${CJ_ROOT}/rtl/cj_pob_out.v
@@ -53,6 +55,7 @@ ${CJ_ROOT}/rtl/cj_prs.v
 ${CJ_ROOT}/rtl/cj_sch_queue.v
 ${CJ_ROOT}/rtl/cj_sch_pick.v
 ${CJ_ROOT}/rtl/cj_sch_guard.v
+${CJ_ROOT}/rtl/cj_sch_gap.v
 ${CJ_ROOT}/rtl/cj_sch_fmt.v
 ${CJ_ROOT}/rtl/cj_sch_eng.v
 ${CJ_ROOT}/rtl/cj_sch.v

@@ -117,6 +117,14 @@ module cj_roe_top (
   wire [  21:0] prs_pev_len;
   wire [  23:0] sch_pev;
   wire [  21:0] sch_pev_len;
+  // The commit logic does not take the port gap level yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The port gap level is held off the commit logic until its refusals of valid
+  // configurations are understood, so PORT_GAP is never given.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   3:0] sch_gap_bad;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [   1:0] sch_port_failed;
   wire [   3:0] sch_link_port;
 
@@ -159,6 +167,7 @@ module cj_roe_top (
   wire [ 123:0] prs_cm_seq;
   wire [   3:0] prs_cm_end;
   wire [   3:0] prs_cm_abort;
+  wire [   3:0] prs_cm_fseg;
   wire [  11:0] prs_cm_last_bits;
   wire [   3:0] prs_fc_valid;
   wire [   3:0] fco_fc_ready;
@@ -273,6 +282,7 @@ module cj_roe_top (
           .prs_cm_seq       (prs_cm_seq[31*l+:31]),
           .prs_cm_end       (prs_cm_end[l]),
           .prs_cm_abort     (prs_cm_abort[l]),
+          .prs_cm_fseg      (prs_cm_fseg[l]),
           .prs_cm_last_bits (prs_cm_last_bits[3*l+:3]),
           .prs_fc_valid     (prs_fc_valid[l]),
           .fco_fc_ready     (fco_fc_ready[l]),
@@ -324,6 +334,7 @@ module cj_roe_top (
       .prs_cm_seq       (prs_cm_seq),
       .prs_cm_end       (prs_cm_end),
       .prs_cm_abort     (prs_cm_abort),
+      .prs_cm_fseg      (prs_cm_fseg),
       .prs_cm_last_bits (prs_cm_last_bits),
       .prs_fc_valid     (prs_fc_valid),
       .fco_fc_ready     (fco_fc_ready),
@@ -378,7 +389,8 @@ module cj_roe_top (
       .sch_port_failed(sch_port_failed),
       .sch_link_port  (sch_link_port),
       .sch_pev        (sch_pev),
-      .sch_pev_len    (sch_pev_len)
+      .sch_pev_len    (sch_pev_len),
+      .sch_gap_bad    (sch_gap_bad)
   );
 
   // REGISTERS, STATISTICS AND INTERRUPTS
@@ -421,6 +433,7 @@ module cj_roe_top (
       .bld_run          (bld_run),
       .sch_port_failed  (sch_port_failed),
       .sch_link_port    (sch_link_port),
+      .sch_gap_bad      (4'd0),
       .lnk_ev           (lnk_ev),
       .pkt_fev_valid    (pkt_fev_valid),
       .pkt_fev_flow     (pkt_fev_flow),

@@ -37,6 +37,7 @@ module cj_reg_sva (
     input logic          init_done,
     input logic          fc_rd_req,
     input logic          fc_rd_valid,
+    input logic [   8:0] fc_grant,
     input logic          apb_alive,
     input logic          eng_ack,
     input logic          eng_last,
@@ -89,10 +90,18 @@ module cj_reg_sva (
       ) && $stable(
           pob_fev_code[4*l+:4]
       ));
-      a_pkt_ready_valid :
-      assert property (@(posedge clk) disable iff (!rst_n) reg_pkt_fev_ready[l] |-> pkt_fev_valid[l]);
-      a_pob_ready_valid :
-      assert property (@(posedge clk) disable iff (!rst_n) reg_pob_fev_ready[l] |-> pob_fev_valid[l]);
+      a_pkt_ready_falls_on_push :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          reg_pkt_fev_ready[l]
+      ) |-> $past(
+          pkt_fev_valid[l]
+      ));
+      a_pob_ready_falls_on_push :
+      assert property (@(posedge clk) disable iff (!rst_n) $fell(
+          reg_pob_fev_ready[l]
+      ) |-> $past(
+          pob_fev_valid[l]
+      ));
       a_pkt_flow_range :
       assert property (@(posedge clk) disable iff (!rst_n) pkt_fev_valid[l] |-> pkt_fev_flow[6*l+:6] < 6'd36);
       a_pob_flow_range :
@@ -141,17 +150,18 @@ module cj_reg_sva (
   ) && $stable(
       prs_fev_code
   ));
-  a_prs_ready_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_prs_fev_ready |-> prs_fev_valid);
+  a_prs_ready_falls_on_push :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      reg_prs_fev_ready
+  ) |-> $past(
+      prs_fev_valid
+  ));
   a_prs_flow_range :
   assert property (@(posedge clk) disable iff (!rst_n) prs_fev_valid |-> prs_fev_flow < 8'd144);
   a_one_event_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {reg_prs_fev_ready, reg_pob_fev_ready, reg_pkt_fev_ready}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fc_grant));
   a_no_event_in_clear :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !init_done |-> !reg_prs_fev_ready && reg_pob_fev_ready == 4'd0 && reg_pkt_fev_ready == 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> fc_grant == 9'd0);
   a_counter_read_answer :
   assert property (@(posedge clk) disable iff (!rst_n) fc_rd_req && init_done |-> ##3 fc_rd_valid);
 
@@ -163,6 +173,9 @@ module cj_reg_sva (
   a_tbl_pending_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       reg_tbl_we || reg_tbl_re |-> reg_tbl_bank == !reg_act_bank[reg_tbl_link]);
+  // The commit snoop merges a table word over two cycles
+  a_tbl_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_tbl_we |=> !reg_tbl_we [* 3]);
   a_tbl_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) reg_tbl_we |-> !reg_cmt_busy[reg_tbl_link]);
 
@@ -211,8 +224,81 @@ bind cj_reg cj_reg_sva u_cj_reg_sva (
     .init_done        (init_done),
     .fc_rd_req        (fc_rd_req),
     .fc_rd_valid      (fc_rd_valid),
+    .fc_grant         (u_fcnt.fc_grant),
     .apb_alive        (apb_alive),
     .eng_ack          (eng_ack),
     .eng_last         (eng_last),
     .eng_state        (eng_state)
+);
+
+// Checker for the APB side of the bridge, bound into cj_reg_apb.
+
+module cj_reg_apb_sva (
+    input logic        pclk,
+    input logic        presetn,
+    input logic        psel,
+    input logic        penable,
+    input logic        pready,
+    input logic        pslverr,
+    input logic        apb_wait,
+    input logic        apb_done,
+    input logic        apb_known,
+    input logic        apb_tog,
+    input logic        apb_start,
+    input logic        apb_bad_strb,
+    input logic        apb_ack_p,
+    input logic        apb_core_ready_p,
+    input logic        apb_write_q,
+    input logic [17:0] apb_addr_q,
+    input logic [31:0] apb_wdata_q
+);
+
+  // APB
+  a_bridge_pready_in_access :
+  assert property (@(posedge pclk) disable iff (!presetn) pready |-> psel && penable);
+  a_bridge_refuse_at_once :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      psel && !penable && !apb_wait && !apb_done && apb_known && !apb_core_ready_p |=> pready && pslverr);
+  a_bridge_no_refusal_unknown :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      pslverr && !$past(apb_known) |-> $past(apb_bad_strb));
+
+  // Request
+  a_bridge_toggle_on_start :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      $changed(apb_tog) |-> $past(apb_start) || (!$past(apb_core_ready_p) && !apb_tog));
+  a_bridge_start_when_ready :
+  assert property (@(posedge pclk) disable iff (!presetn) apb_start |-> apb_core_ready_p && !apb_wait);
+  a_bridge_payload_held :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      apb_wait && $past(apb_wait) |-> $stable({apb_write_q, apb_addr_q, apb_wdata_q}));
+
+  // Answer
+  a_bridge_answer_parity :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      $past(apb_wait) && !apb_wait && !pslverr |-> pready && $past(apb_ack_p == apb_tog));
+  a_bridge_answer_in_time :
+  assert property (@(posedge pclk) disable iff (!presetn)
+      apb_wait && apb_core_ready_p && apb_ack_p == apb_tog |=> pready);
+
+endmodule
+
+bind cj_reg_apb cj_reg_apb_sva u_cj_reg_apb_sva (
+    .pclk            (pclk),
+    .presetn         (presetn),
+    .psel            (psel),
+    .penable         (penable),
+    .pready          (pready),
+    .pslverr         (pslverr),
+    .apb_wait        (apb_wait),
+    .apb_done        (apb_done),
+    .apb_known       (apb_known),
+    .apb_tog         (apb_tog),
+    .apb_start       (apb_start),
+    .apb_bad_strb    (apb_bad_strb),
+    .apb_ack_p       (apb_ack_p),
+    .apb_core_ready_p(apb_core_ready_p),
+    .apb_write_q     (apb_write_q),
+    .apb_addr_q      (apb_addr_q),
+    .apb_wdata_q     (apb_wdata_q)
 );

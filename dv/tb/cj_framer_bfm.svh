@@ -8,7 +8,14 @@
   int     scm_gap[4];
   frame_t scm_directed[4][$];
   int     scm_directed_bits[4][$];
+  int     scm_directed_kind[4][$];
   bit     scm_got[4][int];    // source frames seen again at the far framer
+
+  // Faulty frames are not expected at the far end; an aborted frame ends after half its bits
+  localparam int SCM_GOOD = 0;
+  localparam int SCM_BAD_FCS = 1;
+  localparam int SCM_ABORT = 2;
+  localparam int SCM_LONG = 3;   // well formed, but beyond the programmed maximum
 
   task automatic scm_send(int l, int nbits);
     byte unsigned body[$];
@@ -17,9 +24,15 @@
     if (nbits % 8 != 0) body[nbytes-1] &= 8'(8'hFF << (8 - nbits % 8));
     scm_directed[l].push_back(body);
     scm_directed_bits[l].push_back(nbits);
+    scm_directed_kind[l].push_back(SCM_GOOD);
   endtask
 
-  function automatic void hdlc_queue_frame(int l, byte unsigned body[$], int nbits);
+  task automatic scm_send_faulty(int l, int nbits, int kind);
+    scm_send(l, nbits);
+    scm_directed_kind[l][$] = kind;
+  endtask
+
+  function automatic void hdlc_queue_frame(int l, byte unsigned body[$], int nbits, int kind = 0);
     bit bits[$];
     bit [15:0] crc;
     int ones = 0;
@@ -32,7 +45,9 @@
       else bits.push_back(body[byte_index][bit_index+shift]);
     end
     crc = ~crc16_bits(bits);
-    for (int b = 0; b < 16; b++) bits.push_back(crc[b]);
+    if (kind == SCM_BAD_FCS) crc ^= 16'h0001;
+    if (kind == SCM_ABORT) bits = bits[0:nbits/2];
+    else for (int b = 0; b < 16; b++) bits.push_back(crc[b]);
     foreach (bits[i]) begin
       scm_line[l].push_back(bits[i]);
       ones = bits[i] ? ones + 1 : 0;
@@ -41,6 +56,7 @@
         ones = 0;
       end
     end
+    if (kind == SCM_ABORT) for (int b = 0; b < 8; b++) scm_line[l].push_back(1'b1);
     for (int b = 0; b < 8; b++) scm_line[l].push_back(8'h7E >> b);
   endfunction
 
@@ -50,10 +66,13 @@
       if (scm_enable[l] && scm_directed[l].size() > 0) begin
         byte unsigned body[$] = scm_directed[l].pop_front();
         int nbits = scm_directed_bits[l].pop_front();
+        int kind = (scm_directed_kind[l].size() > 0) ? scm_directed_kind[l].pop_front() : SCM_GOOD;
         for (int b = 0; b < 8; b++) scm_line[l].push_back(8'h7E >> b);
-        hdlc_queue_frame(l, body, nbits);
-        scm_sent[l].push_back(body);
-        scm_sent_bits[l].push_back(nbits);
+        hdlc_queue_frame(l, body, nbits, kind);
+        if (kind == SCM_GOOD) begin
+          scm_sent[l].push_back(body);
+          scm_sent_bits[l].push_back(nbits);
+        end
       end else if (scm_enable[l] && scm_random[l] && scm_gap[l] == 0) begin
         byte unsigned body[$];
         int nbytes = 2 + $urandom_range(0, 150);
@@ -122,37 +141,93 @@
     return ((e - grid_origin[l] + POS_MOD) % POS_MOD) < cfg[l].axc_phase[c];
   endfunction
 
+  bit eg_skip[4];                 // link left out of the egress comparison
+  bit either_zero[4][longint];    // IQ area of this label may be data or all zeros
+  bit either_seen[4][longint];    // set when it came out as zeros
+  bit ctrl_dropped[4][longint];   // control segments lost on the way, by (hyperframe * 8 + segment) * 2 + flow - 32
+
+  // A control byte whose segment never arrived plays as zero
+  function automatic bit ctrl_segment_lost(int l, link_cfg c, int cls, longint p, int x, int y);
+    int f = (cls == CLS_VSD) ? 32 : 33;
+    int offset = y - c.map_y0[x];
+    int seg = 0;
+    for (int k = 0; k < x; k++) if (c.map_cls[k] == cls) offset += c.map_y1[k] - c.map_y0[k] + 1;
+    if (c.vbytes[f] > 1500) seg = offset / c.seg_bytes[f];
+    return ctrl_dropped[l].exists(((p / 256) * 8 + seg) * 2 + f - 32);
+  endfunction
+
+  // Containers of the bank in use at label e; iq_switch is the first label of the new bank
+  bit     iq_keep_old[4][2400];
+  int     iq_owner_old[4][2400];
+  longint iq_switch[4] = '{-1, -1, -1, -1};
+  bit     axc_gone[4][longint];    // key position * 32 + container
+
   // Expected egress bytes of label e; care marks the bytes that are compared
   function automatic void expect_bf(int l, longint e, output bf_bytes_t bytes, output bf_bytes_t care,
                                     output bit known);
     link_cfg c = cfg[l];
     int x = int'(e % 256);
     longint lagged = (e + POS_MOD - longint'(c.lag) * 256) % POS_MOD;
+    bit switching = cfg_switch_hf[l] >= 0;
+    link_cfg cc = c;
+    longint origin = grid_origin[l];
+    bit stuffed;
+    bf_bytes_t source;
     bytes = '0;
     care = '0;
     known = src_bf[l].exists(e);
     if (!known) return;
+
+    // AxC switches at label h, VSD and Ctrl_AxC at h + L
+    if (switching) begin
+      c = cfg_at(l, e / 256);
+      cc = cfg_at(l, lagged / 256);
+      origin = origin_at(l, e / 256);
+    end
+    stuffed = c.has_stuffing();
     for (int y = 0; y < c.cwb; y++) begin
       int cls = (y >= c.map_y0[x] && y <= c.map_y1[x]) ? c.map_cls[x] : CLS_NONE;
+      if (switching && (cls == CLS_NONE || cls == CLS_VSD || cls == CLS_CTRL)) begin
+        cls = (y >= cc.map_y0[x] && y <= cc.map_y1[x]) ? cc.map_cls[x] : CLS_NONE;
+        if (cls != CLS_VSD && cls != CLS_CTRL) cls = CLS_NONE;
+      end
       care[8*y+:8] = 8'hFF;
       case (cls)
         CLS_SYNC, CLS_HFN, CLS_BFNL, CLS_BFNH: bytes[8*y+:8] = src_bf[l][e][8*y+:8];
         CLS_SCM: care[8*y+:8] = 8'h00;
         CLS_VSD, CLS_CTRL: begin
           // Hyperframes before the link went live carry no control bytes
-          if (src_bf[l].exists(lagged) && !before_live(l, lagged)) bytes[8*y+:8] = src_bf[l][lagged][8*y+:8];
+          if (src_bf[l].exists(lagged) && !before_live(l, lagged) && !load_lost(l, (cls == CLS_VSD) ? 32 : 33, lagged))
+            bytes[8*y+:8] = src_bf[l][lagged][8*y+:8];
           else if (src_bf[l].exists(lagged)) bytes[8*y+:8] = 8'h00;
           else care[8*y+:8] = 8'h00;
+          if (ctrl_dropped[l].size() > 0 && ctrl_segment_lost(l, cc, cls, lagged, x, y)) bytes[8*y+:8] = 8'h00;
         end
         default: bytes[8*y+:8] = 8'h00;
       endcase
     end
+    source = src_bf[l][e];
     for (int i = 0; i < c.iq_bits(); i++) begin
       int byte_index = c.cwb + i / 8;
       int bit_index = 7 - i % 8;
+      bit keep = switching ? c.iq_keep[i] : iq_keep[l][i];
+      int owner = switching ? c.iq_owner[i] : iq_owner[l][i];
+      bit value = 1'b0;
       care[8*byte_index+bit_index] = 1'b1;
-      bytes[8*byte_index+bit_index] = iq_keep[l][i] && !before_grid(l, e, iq_owner[l][i]) ?
-                                      src_bf[l][e][8*byte_index+bit_index] : 1'b0;
+      if (!switching && iq_switch[l] >= 0 && ((e - iq_switch[l] + POS_MOD) % POS_MOD) < POS_MOD / 2) begin
+        keep = iq_keep[l][i];
+        owner = iq_owner[l][i];
+      end else if (!switching && iq_switch[l] >= 0) begin
+        keep = iq_keep_old[l][i];
+        owner = iq_owner_old[l][i];
+      end
+      if (keep && !axc_gone[l].exists(e * 32 + owner) && !load_lost(l, owner, e)) begin
+        longint rel = (e - origin + 2 * POS_MOD) % POS_MOD;
+        bit carried = switching ? rel >= c.axc_phase[owner] || origin < 0 : !before_grid(l, e, owner);
+        if (carried) value = source[8*byte_index+bit_index];
+        if (stuffed && c.stuffing_bit(owner, rel, i - c.axc_first[owner])) value = 1'b0;
+      end
+      bytes[8*byte_index+bit_index] = value;
     end
   endfunction
 
@@ -163,6 +238,8 @@
   longint  fr_acc[4];
   int      bf_period_milli = 149740;   // core cycles per basic frame times 1000
   longint  ingress_bf_count[4];
+  bit      fr_glitch[4];   // next beat carries a wrong offset
+  bf_bytes_t fr_cur[4];                // basic frame being sent
 
   always @(posedge clk) begin
     for (int l = 0; l < 4; l++) begin
@@ -181,14 +258,20 @@
           fr_acc[l] -= longint'(bf_period_milli) * bb;
           fi_hfn[8*l+:8] <= 8'((p / 256) % 150);
           fi_bf[8*l+:8] <= 8'(p % 256);
-          fi_offset[9*l+:9] <= 9'(fr_off[l]);
+          fi_offset[9*l+:9] <= 9'(fr_off[l]) ^ (fr_glitch[l] ? 9'h008 : 9'h000);
+          fr_glitch[l] = 0;
           for (int j = 0; j < bb; j++) begin
-            if (fr_off[l] == 0 && !src_bf[l].exists(fr_pos[l])) begin
-              src_bf[l][fr_pos[l]] = make_bf(l, fr_pos[l]);
-              src_time[l][fr_pos[l]] = longint'(cycle);
-              ingress_bf_count[l]++;
+            if (fr_off[l] == 0) begin
+              if (!src_bf[l].exists(fr_pos[l])) begin
+                src_bf[l][fr_pos[l]] = make_bf(l, fr_pos[l]);
+                src_time[l][fr_pos[l]] = longint'(cycle);
+                ingress_bf_count[l]++;
+              end
+              fr_cur[l] = src_bf[l][fr_pos[l]];
+            end else if (j == 0) begin
+              fr_cur[l] = src_bf[l][fr_pos[l]];
             end
-            beat[8*j+:8] = src_bf[l][fr_pos[l]][8*fr_off[l]+:8];
+            beat[8*j+:8] = fr_cur[l][8*fr_off[l]+:8];
             fr_off[l]++;
             if (fr_off[l] == bf_len) begin
               fr_off[l] = 0;
@@ -308,7 +391,13 @@
         end
       end
     end
-    if (!known || !eg_compare) return;
+    if (either_zero[l].exists(e)) begin
+      bf_bytes_t iq_mask = '1;
+      iq_mask = iq_mask << (8 * cfg[l].cwb);
+      either_seen[l][e] = (got & iq_mask) == '0;
+      if (either_seen[l][e]) care &= ~iq_mask;
+    end
+    if (!known || !eg_compare || eg_skip[l]) return;
     eg_compared[l]++;
     if (((got ^ bytes) & care) != '0) begin
       for (int j = 0; j < 16 * cfg[l].cwb; j++) begin
@@ -403,10 +492,18 @@
   frame_t fcm_queue[4][$];    // frames waiting for the fci port
   frame_t fcm_expect[4][$];   // padded frames expected on the wire and at the far framer
   frame_t fcm_cur[4];
+  bit     fcm_bad_q[4][$];    // fci_error on the last byte, one flag per queued frame
+  bit     fcm_cur_bad[4];
   frame_t fco_cur[4];
   int     fcm_idx[4];
   int     fco_frames[4];
   int     fco_ready_pct = 70;
+  int     fcm_pushed[4];
+  int     fcm_popped[4];
+  bit     fcm_err_at[4][int];   // frames sent with fci_error, by queue order
+  bit     fcm_cur_err[4];
+  bit     fcm_far_gaps[4];      // frames may be missing at the far framer
+  int     fcm_far_next[4];
 
   task automatic fcm_send(int l, bit [47:0] da, bit [47:0] sa, int nbytes);
     byte unsigned frame[$];
@@ -419,7 +516,28 @@
     padded = frame;
     while (padded.size() < 60) padded.push_back(8'h00);
     fcm_queue[l].push_back(frame);
+    fcm_bad_q[l].push_back(1'b0);
     fcm_expect[l].push_back(padded);
+    fcm_pushed[l]++;
+  endtask
+
+  // A frame marked with fci_error on its eleventh byte, never expected on the wire
+  task automatic fcm_send_err(int l, bit [47:0] da, bit [47:0] sa, int nbytes);
+    byte unsigned frame[$];
+    for (int i = 0; i < 6; i++) frame.push_back(da[47-8*i-:8]);
+    for (int i = 0; i < 6; i++) frame.push_back(sa[47-8*i-:8]);
+    frame.push_back(8'h88);
+    frame.push_back(8'hB5);
+    while (frame.size() < nbytes) frame.push_back(8'($urandom));
+    fcm_err_at[l][fcm_pushed[l]] = 1;
+    fcm_queue[l].push_back(frame);
+    fcm_pushed[l]++;
+  endtask
+
+  task automatic fcm_send_bad(int l, bit [47:0] da, bit [47:0] sa, int nbytes);
+    fcm_send(l, da, sa, nbytes);
+    void'(fcm_expect[l].pop_back());
+    fcm_bad_q[l][$] = 1'b1;
   endtask
 
   always @(posedge clk) begin
@@ -429,14 +547,19 @@
       fci_error[l] <= 1'b0;
       if (fcm_cur[l].size() == 0 && fcm_queue[l].size() > 0) begin
         fcm_cur[l] = fcm_queue[l].pop_front();
+        fcm_cur_bad[l] = (fcm_bad_q[l].size() > 0) ? fcm_bad_q[l].pop_front() : 1'b0;
         fcm_idx[l] = 0;
+        fcm_cur_err[l] = fcm_err_at[l].exists(fcm_popped[l]);
+        fcm_popped[l]++;
       end
       if (fcm_cur[l].size() > 0 && $urandom_range(0, 1) == 1) begin
         fci_valid[l] <= 1'b1;
         fci_data[8*l+:8] <= fcm_cur[l][fcm_idx[l]];
+        if (fcm_cur_err[l] && fcm_idx[l] == 10) fci_error[l] <= 1'b1;
         fcm_idx[l]++;
         if (fcm_idx[l] == fcm_cur[l].size()) begin
           fci_last[l] <= 1'b1;
+          fci_error[l] <= fcm_cur_bad[l];
           fcm_cur[l].delete();
         end
       end
@@ -460,6 +583,16 @@
 
   function automatic void fcm_far_check(int l, byte unsigned got[$]);
     int index = fcm_far_base[l] + fco_frames[l] - 1;
+    if (fcm_far_gaps[l]) begin
+      for (int i = fcm_far_next[l]; i < fcm_expect[l].size(); i++) begin
+        if (got == fcm_expect[l][i]) begin
+          fcm_far_next[l] = i + 1;
+          return;
+        end
+      end
+      fail($sformatf("link %0d fast C&M frame of %0d bytes not sent or out of order", l, got.size()));
+      return;
+    end
     if (index >= fcm_expect[l].size()) begin
       fail($sformatf("link %0d fast C&M frame of %0d bytes not sent", l, got.size()));
       return;

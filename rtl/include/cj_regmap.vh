@@ -37,6 +37,7 @@ localparam CJ_G_SHED0_LSB          = 128;         // [3:0] links shed when port 
 localparam CJ_G_SHED1_LSB          = 132;         // [7:4] links shed when port 1 fails
 localparam CJ_G_BF_CYCLES_LSB      = 160;         // [15:0] core cycles per basic frame, 8.8 fixed point
 localparam CJ_G_REORDER_LSB        = 192;         // [23:0] slow C&M reorder wait, cycles
+localparam CJ_G_GUARD_LSB          = 224;         // [7:0] allowed AxC wait of the guard band, cycles
 
 // IRQ_STATUS bits
 localparam CJ_IRQ_LINK_ERR_LSB     = 0;           // [3:0] a link error counter moved
@@ -147,6 +148,8 @@ localparam [3:0] CJ_REF_PAYLOAD    = 4'd6;        // payload size out of range
 localparam [3:0] CJ_REF_SCM_TS     = 4'd7;        // T=1 on slow C&M
 localparam [3:0] CJ_REF_WINDOW     = 4'd8;        // N_bf does not fit the window
 localparam [3:0] CJ_REF_FORMAT     = 4'd9;        // word width or T out of range
+localparam [3:0] CJ_REF_SCM_SEGS   = 4'd10;       // longest slow C&M body does not fit the reassembly places
+localparam [3:0] CJ_REF_PORT_GAP   = 4'd11;       // scheduler flags the pending bank (sch_gap_bad)
 
 // SUBCHANNEL MAP word (entry X at CJ_L_MAP + 4X) follows CJ_MAP_* of cj_defs.vh
 

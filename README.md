@@ -51,6 +51,7 @@ what it needs, runs that command and then `make mutants`.
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the whole top level, warnings are errors |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | builds and runs the benches of `dv/benches.txt` with the tests of `dv/tests.txt` |
+| `make test-long` | runs the longer seeds and the payload sweep of `dv/tests_long.txt` on the same benches |
 | `make mutants` | applies each row of the mutant table to a copy of the RTL and runs the test named in the row |
 | `make model` | Murphi models of the playout buffer (outside CI, needs the Debian package `rumur`) |
 | `make formal` | SymbiYosys proofs (outside CI for now) |
@@ -71,23 +72,74 @@ with the test that shows it:
 | VSD and Ctrl_AxC round trip with the hyperframe lag | `vsd_ctrl` |
 | All four links at word widths from 8 to 64 bits | `wide_sweep1`, `wide_sweep2` |
 | Gather bit-exact at T=160/B=64 with 32 containers of 75 bits and N_bf=27, T=128/B=16, method 1 and 3 stuffing | `unit_axg` |
-| HDLC receive and transmit against a bit-serial model, both bit orders | `unit_hdlc` |
+| HDLC receive and transmit against a bit-serial model, both bit orders; slow C&M reassembly of whole runs from the first segment, frames of 32 and 33 segments, reset in mid-frame, a third frame overtaking the first, lost and late segments, idle jumps and restarts of the sequence number, and its wrap | `unit_hdlc` |
+| Receive buffer drop rules (FCS, `tuser`, `tkeep` faults, runts, oversize), each followed by a good frame | `unit_rxq` |
 | Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
+| Statistics and interrupts read through APB: link, port and flow counters driven by their events, interrupt causes with mask and W1C, commit at the activation label with its refusal reasons, APB access rules and resets | `regs_irq`, `regs_cnt_flow`, `regs_cnt_link`, `regs_shed`, `regs_rx_overflow`, `regs_commit`, `regs_commit_wrap`, `regs_tables`; `regs_apb` fails, see `dv/known_issues.txt` |
 
 `make test` prints the result of every test. A test that fails on the design
-would stay in the suite and be named in `dv/known_issues.txt`; none is listed
-today.
+stays in the suite and is named in `dv/known_issues.txt` with its reason.
+| Commit validation against the refusal table, including BUSY | `load_refuse_s1` |
+| Packets of one link arriving on both ports in the same cycles | `load_cross` |
+
+`make test` prints the result of every test. A test that fails on the design
+stays in the suite and is named in `dv/known_issues.txt` with its reason.
+
+The top-level bench is built with the model at `-O1`, except the file that
+holds the compiled test sequence, which is built at `-O0` because it is one
+very large function. `CJ_VERILATOR_FLAGS="-CFLAGS -O0"` in the environment
+builds everything at `-O0`, which is quicker to build and slower to run.
 
 ## Measured results
 
-No target figure has been measured yet: throughput with four links at
-10 Gb/s, egress delay under 40 us of delay variation and reordering, and
-ingress-to-wire latency need tests that are not written. What `make test`
+No target figure has been measured yet. The tests for throughput with four
+links at 10 Gb/s, egress delay under 40 us of delay variation and
+reordering, and ingress-to-wire latency are written, but on today's design
+they stop before they print a figure (see the table below). What `make test`
 checks today is that no egress beat ever slips from its label, and that the
 time from a basic frame's first ingress byte to its first egress byte stays
 within one beat interval of its first value in every top-level test (for
 example 4025 to 4026 cycles over 996 basic frames in `loopback`), the beat
 interval being set by the framer's pull cadence.
+
+The playout unit testbench measures the writer with packets queued at once
+and the reader running: 40.4 cycles per 256-byte packet and 198.9 cycles
+per 1500-byte packet, against 55.9 and 284.8 cycles between packets at one
+port's line rate, and 49.8 cycles per 256-byte packet of 128 slots.
+Simulation speed of the top-level bench, `loopback` (403 us, 231,600 cycles)
+started at the same time from both builds on a shared, loaded machine:
+
+| Build | Wall time | Cycles per second |
+|---|---|---|
+| everything at `-O0` (before) | 628 s | 369 |
+| model at `-O1`, test sequence at `-O0` (now) | 93 s | 2,484 |
+
+The speed-up is 6.7 times. The bench build took 331 to 644 s on that machine.
+
+The load tests draw random link configurations on fixed seeds
+(`load_rand_s*`: word and beat width, containers with method 1 and 3
+stuffing, N_bf, phases, T, subchannel map, window, delay and ports per
+link), run four links at 10 Gb/s with throughput and latency figures
+(`load_full*`), add 40 us of delay variation with loss and duplication
+(`load_jitter`) or a 40 us burst (`load_burst`), and cut VSD and Ctrl_AxC
+into seven segments per hyperframe (`load_segments`). As run on today's
+design (one run each):
+
+| Test | Result |
+|---|---|
+| `load_refuse_s1` | passes, 28 commits with reasons 0, 1, 3 to 9 as the refusal table predicts |
+| `load_cross` | passes; both ports carry packets of the same link in about 4,250 cycles per link |
+| `load_rand_s1`, `load_rand_s2` | stop on the playout buffer assertions `a_val_read_single` and `a_val_write_single` |
+| `load_segments` | stops on `a_val_write_single` shortly after egress starts |
+| `load_rand_s3` | stops on `a_val_read_single`; the first packets of one link were played as zeros before that |
+| `load_full`, `load_full_cross` | stop on `a_val_read_single` 0.7 hyperframe after egress starts, before any figure is printed |
+| `load_full_long` | AxC data of one container missing from HFN 1 X 164 of link 2, then `a_val_read_single` |
+| `load_jitter` | stops on `a_val_read_single` on link 3 |
+| `load_burst` | RX_OVERFLOW 94 on port 0 and 93 on port 1 after the release of the held packets, and 435 basic frames of the next egress hyperframe with IQ played as zeros |
+
+The throughput, latency and delay-variation figures of the target tests are
+printed at the end of each run, so none is available until the playout
+buffer assertions are fixed.
 
 Synthesis on ASAP7 at the WC corner, unit by unit. Each pair of figures is
 the yosys netlist before buffering (`make -C syn synth-<unit>`) and the same
@@ -110,16 +162,20 @@ are listed in `doc/implementation.rst`.
 | Item | Reason |
 |---|---|
 | target measurements | the throughput, delay-variation and latency tests are not written |
-| tests not written | failover under full load, a container table change under load, a burst after 40 us of delay, VSD over 1500 bytes per hyperframe, a late packet at the window edge |
+| tests not written | failover under full load, a container table change under load, VSD over 1500 bytes per hyperframe; a burst after 40 us of delay and packets at the window edges run only in the playout unit testbench |
+| target measurements | the throughput, delay-variation and latency tests are written, but none of them runs to its end on today's design (see `dv/known_issues.txt`) |
+| tests not written | failover under full load, a container table change under load, a late packet at the window edge |
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the queue proof is bounded at 10 cycles; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
 | timing and area | after buffering, `cj_sch` misses 575 MHz by 537 ps from the engine's `back_valid` through up to 66 cells, and `cj_reg` by up to 168 ps in the four commit units and 83 ps on the `pob_fev_valid` feedthrough; `cj_link` has no figure after buffering; whole-top synthesis ran out of memory, so it is run unit by unit; `make pnr` has not been run |
-| flop arrays | the slow C&M transmit ring (32 lanes of 512 x 8 bits per link) and other arrays of 4,096 bits or less stay flops, which makes the HDLC transmitter the largest unit |
+| flop arrays | arrays of 4,096 bits or less stay flops |
 | design review finding 19 | placing phases so that links on one port leave a common gap for long control frames is not done |
 | RAM rule | the subchannel map (7 Kbit per link), the gather's container table (3.6 Kbit), the packetizer's sequence tables and the register unit's scalar banks (8 Kbit) are flops, not RAM |
 | playout writer rate | a 311-byte packet takes about 68 cycles against a budget of 40, and an AxC read takes one word more than the budget assumes |
+| slow C&M reassembly | the window has `floor((4096 - L)/P_cm)` places, so at large `P_cm` a third short frame under reordering still drops the frame in progress (design review 27); the SCM_SEGS refusal by places is specified but its check belongs to the register unit |
+| playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | segments of a third frame, or 32 or more numbers ahead, drop the frame in progress at once |
 | receive FIFO | a last beat with `tkeep` all zero would be stored as a word of no bytes and misalign the next frame; the interface requires contiguous `tkeep` from lane 0, but this is not checked |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
-| surviving mutants | ten rows of `dv/mutants/mutants.tsv` survive every test run against them (`dv/mutants/survivors.tsv`); each needs a new test, and `make mutants` reports them without failing; two more are waived with reasons in `dv/mutants/waived.tsv` |
+| surviving mutants | nine rows of `dv/mutants/mutants.tsv` survive every test run against them (`dv/mutants/survivors.tsv`); each needs a new test, and `make mutants` reports them without failing; two more are waived with reasons in `dv/mutants/waived.tsv` |
 | elaboration | Yosys warns about loop and function variables inside reset blocks of several units; the check itself passes |
