@@ -482,6 +482,14 @@ unit took between 5 and 15 minutes on a shared machine.
      - -168 (``pclk`` +6,557)
      - -3,376
      - 48
+   * - ``cj_sch`` with ``TIMING_REPAIR=1 TIMING_TNS_PERCENT=0``
+     - ``4fbfdc4``
+     - 247,008
+     - 33,315
+     - 2 ``fakeregfile_128x64``
+     - -321
+     - -131,316
+     - 1,068
    * - ``cj_reg`` with ``TIMING_REPAIR=1``
      - ``4fbfdc4``
      - 244,064
@@ -513,6 +521,12 @@ On ``cj_reg``, ``repair_timing`` over all 48 failing endpoints took three to
 four minutes. It sized up 107 cells, cloned 36 and swapped pins on 56. Three
 of the four commit units then meet timing, ``g_cmt[3]`` misses by 5.5 ps on
 one endpoint, and the eight feedthrough endpoints stay at up to -22 ps.
+
+On ``cj_sch``, ``repair_timing`` on the worst path alone (``TIMING_TNS_PERCENT=0``)
+took about 17 minutes. It sized up 237 cells, cloned 124 and swapped pins on
+46, which brought the worst slack to -321 ps and the failing endpoints to
+1,068. Every one of the ten worst paths still starts at ``back_valid`` of
+engine 0, through 56 to 67 cells.
 
 Failing paths after buffering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -615,9 +629,8 @@ Not run
   minutes, still in the coarse optimization before technology mapping,
   because at that pace neither step would have finished in the time we had.
   ``cj_link`` has no figure after buffering.
-* ``repair_timing`` after buffering on ``cj_prs`` and ``cj_sch``. ``cj_prs``
-  has nothing to repair, and the ``cj_sch`` run was stopped as described
-  above.
+* ``repair_timing`` on ``cj_prs``, which has nothing to repair, and on every
+  failing endpoint of ``cj_sch``, which was stopped as described above.
 * ``make pnr``. Every unit is well over 40,000 cells (``cj_prs`` is the
   smallest at 58,273), so a routed result will need smaller units or reduced
   sizes. At the usual rate of about 30,000 cells an hour, a ``cj_link`` run

@@ -147,7 +147,8 @@ netlist after OpenROAD's `repair_design` with a fanout limit of 16 and no
 wires (`make -C syn timing-<unit>`). Both ran on the RTL of commit `4fbfdc4`,
 except `cj_link`, which has only the first synthesis on the RTL of `ef353a6`.
 Area includes the macros. With `repair_timing` added (`TIMING_REPAIR=1`),
-`cj_reg` comes to -22 ps on 9 endpoints. The failing paths and their causes
+`cj_reg` comes to -22 ps on 9 endpoints, and `cj_sch`, repaired on its worst
+path only, to -321 ps on 1,068 endpoints. The failing paths and their causes
 are listed in `doc/implementation.rst`.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack at 1739 ps | Failing endpoints |
