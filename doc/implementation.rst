@@ -517,13 +517,13 @@ so ``cj_sch`` now fails on more endpoints than before buffering, and
 left are on nine input ports of ``cj_prs`` (``reg_tbl_wdata[0]`` to ``[8]``,
 430 ps against a limit of 320 ps), and no path from them fails.
 
-On ``cj_reg``, ``repair_timing`` over all 48 failing endpoints took three to
-four minutes. It sized up 107 cells, cloned 36 and swapped pins on 56. Three
+On ``cj_reg``, ``repair_timing`` over all 48 failing endpoints added little to
+the run (7.4 minutes to the repaired design, against 7.1 without it). It sized up 107 cells, cloned 36 and swapped pins on 56. Three
 of the four commit units then meet timing, ``g_cmt[3]`` misses by 5.5 ps on
 one endpoint, and the eight feedthrough endpoints stay at up to -22 ps.
 
 On ``cj_sch``, ``repair_timing`` on the worst path alone (``TIMING_TNS_PERCENT=0``)
-took about 17 minutes. It sized up 237 cells, cloned 124 and swapped pins on
+took the run to 17 minutes, against 6.5 without it. It sized up 237 cells, cloned 124 and swapped pins on
 46, which brought the worst slack to -321 ps and the failing endpoints to
 1,068. Every one of the ten worst paths still starts at ``back_valid`` of
 engine 0, through 56 to 67 cells.
