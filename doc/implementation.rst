@@ -317,7 +317,9 @@ RTL of commit ``ef353a6`` with the macro wrappers added. Synthesis of
 minutes. Timing is OpenSTA on the synthesized netlist, with no wires and no
 buffering. We ran ``make -C syn synth-<unit>`` again with ``NUM_CORES=2`` on
 the RTL of ``4fbfdc4`` for ``cj_prs``, ``cj_sch`` and ``cj_reg``, and got the
-same cells, area, slack and failing endpoints to the last digit.
+same cells, area, slack and failing endpoints to the last digit. After the
+merge of the RAM, table bus, scheduler and register changes, only ``cj_prs``
+was run again, on the RTL of ``d67a9c7``.
 
 .. list-table::
    :header-rows: 1
@@ -353,6 +355,14 @@ same cells, area, slack and failing endpoints to the last digit.
      - 11,628
      - 12 ``fakeregfile_128x64``
      - +99
+     - 0
+   * - ``cj_prs``
+     - ``d67a9c7``
+     - 1
+     - 59,001
+     - 11,715
+     - 12 ``fakeregfile_128x64``
+     - +63
      - 0
    * - ``cj_reg``
      - ``ef353a6``, ``4fbfdc4``
@@ -482,6 +492,14 @@ unit took between 5 and 15 minutes on a shared machine.
      - -168 (``pclk`` +6,557)
      - -3,376
      - 48
+   * - ``cj_prs``
+     - ``d67a9c7``
+     - 65,018
+     - 12,422
+     - 12 ``fakeregfile_128x64``
+     - -64
+     - -878
+     - 22
    * - ``cj_sch`` with ``TIMING_REPAIR=1 TIMING_TNS_PERCENT=0``
      - ``4fbfdc4``
      - 247,008
@@ -531,8 +549,8 @@ engine 0, through 56 to 67 cells.
 Failing paths after buffering
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every failing endpoint of the three units in the default run falls in one of
-these groups (start register, end module). Cells are counted along the worst path of the group
+Every failing endpoint of the default runs falls in one of these groups
+(start register, end module). Cells are counted along the worst path of the group
 and include the inserted buffers.
 
 .. list-table::
@@ -544,6 +562,12 @@ and include the inserted buffers.
      - Start
      - End
      - Cause
+   * - ``cj_prs`` (``d67a9c7``)
+     - -64
+     - 22
+     - ``in_sof_s1`` of ``g_port[0].u_rxq`` and ``g_port[1].u_rxq``
+     - the same ``u_rxq``, worst at the CRC register ``crc_q``
+     - logic depth, 38 cells
    * - ``cj_sch``
      - -537
      - 272
@@ -603,9 +627,10 @@ In ``cj_sch`` a single register, the ``back_valid`` stage flag of engine 0,
 starts every failing path but the ``reg_gcfg`` and ``u_fmt`` ones. Its
 handshake reaches the guard, the queue link RAMs and both engines in the same
 cycle. The ``pob_fev_valid`` feedthrough in ``cj_reg`` has no flop on either
-side, so it gets only 40 % of the period at any placement. ``cj_prs`` meets
+side, so it gets only 40 % of the period at any placement. On ``4fbfdc4``, ``cj_prs`` meets
 timing with 2 ps to spare, from ``u_rxq`` ``in_sof_s1`` to the CRC register
-``crc_q`` through 36 cells. The groups come from
+``crc_q`` through 36 cells. On ``d67a9c7`` the same path has 38 cells and
+fails by 64 ps, and the ``reg_tbl_wdata`` slew violations are gone. The groups come from
 ``build/syn/<unit>/timing_failing.rpt``.
 
 The scheduler figures above come from the RTL before three changes, and
@@ -629,7 +654,9 @@ Not run
   minutes, still in the coarse optimization before technology mapping,
   because at that pace neither step would have finished in the time we had.
   ``cj_link`` has no figure after buffering.
-* ``repair_timing`` on ``cj_prs``, which has nothing to repair, and on every
+* ``synth-<unit>`` and ``timing-<unit>`` for ``cj_sch``, ``cj_reg`` and
+  ``cj_link`` on the merged RTL of ``d67a9c7``, for lack of time.
+* ``repair_timing`` on ``cj_prs``, which has nothing to repair on ``4fbfdc4``, and on every
   failing endpoint of ``cj_sch``, which was stopped as described above.
 * ``make pnr``. Every unit is well over 40,000 cells (``cj_prs`` is the
   smallest at 58,273), so a routed result will need smaller units or reduced

@@ -146,6 +146,8 @@ the yosys netlist before buffering (`make -C syn synth-<unit>`) and the same
 netlist after OpenROAD's `repair_design` with a fanout limit of 16 and no
 wires (`make -C syn timing-<unit>`). Both ran on the RTL of commit `4fbfdc4`,
 except `cj_link`, which has only the first synthesis on the RTL of `ef353a6`.
+Of the units, only `cj_prs` has been measured again on the merged RTL of
+`d67a9c7`.
 Area includes the macros. With `repair_timing` added (`TIMING_REPAIR=1`),
 `cj_reg` comes to -22 ps on 9 endpoints, and `cj_sch`, repaired on its worst
 path only, to -321 ps on 1,068 endpoints. The failing paths and their causes
@@ -156,6 +158,7 @@ are listed in `doc/implementation.rst`.
 | `cj_link` (four in the block) | 652,172 / not run | 152,601 / not run | 16 `fakeram7_2048x39`, 36 `fakeregfile_128x64`, 4 `fakeregfile_64x64` | -9,711 ps / not run | 34,193 / not run |
 | `cj_sch` | 222,878 / 246,884 | 30,157 / 33,299 | 2 `fakeregfile_128x64` | -2,641 / -537 ps | 1,120 / 5,007 |
 | `cj_prs` | 58,273 / 64,230 | 11,628 / 12,328 | 12 `fakeregfile_128x64` | +99 / +2 ps | 0 / 0 |
+| `cj_prs` on `d67a9c7` | 59,001 / 65,018 | 11,715 / 12,422 | 12 `fakeregfile_128x64` | +63 / -64 ps | 0 / 22 |
 | `cj_reg` | 212,583 / 244,028 | 32,395 / 36,173 | 16 `fakeregfile_128x64` | -85,275 / -168 ps | 1,031 / 48 |
 
 ## Known issues
@@ -168,7 +171,7 @@ are listed in `doc/implementation.rst`.
 | tests not written | failover under full load, a container table change under load, a late packet at the window edge |
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the queue proof is bounded at 10 cycles; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
-| timing and area | after buffering, `cj_sch` misses 575 MHz by 537 ps from the engine's `back_valid` through up to 66 cells, and `cj_reg` by up to 168 ps in the four commit units and 83 ps on the `pob_fev_valid` feedthrough; `cj_link` has no figure after buffering; whole-top synthesis ran out of memory, so it is run unit by unit; `make pnr` has not been run |
+| timing and area | after buffering, `cj_prs` on the merged RTL misses 575 MHz by 64 ps on its receive CRC, `cj_sch` misses 575 MHz by 537 ps from the engine's `back_valid` through up to 66 cells, and `cj_reg` by up to 168 ps in the four commit units and 83 ps on the `pob_fev_valid` feedthrough; `cj_link` has no figure after buffering; whole-top synthesis ran out of memory, so it is run unit by unit; `make pnr` has not been run |
 | flop arrays | arrays of 4,096 bits or less stay flops |
 | design review finding 19 | placing phases so that links on one port leave a common gap for long control frames is not done |
 | RAM rule | the subchannel map (7 Kbit per link), the gather's container table (3.6 Kbit), the packetizer's sequence tables and the register unit's scalar banks (8 Kbit) are flops, not RAM |
