@@ -318,8 +318,8 @@ minutes. Timing is OpenSTA on the synthesized netlist, with no wires and no
 buffering. We ran ``make -C syn synth-<unit>`` again with ``NUM_CORES=2`` on
 the RTL of ``4fbfdc4`` for ``cj_prs``, ``cj_sch`` and ``cj_reg``, and got the
 same cells, area, slack and failing endpoints to the last digit. After the
-merge of the RAM, table bus, scheduler and register changes, only ``cj_prs``
-was run again, on the RTL of ``d67a9c7``.
+later RTL changes, only ``cj_prs`` was run again, on the RTL of
+``d67a9c7``.
 
 .. list-table::
    :header-rows: 1

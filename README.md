@@ -171,7 +171,7 @@ are listed in `doc/implementation.rst`.
 | tests not written | failover under full load, a container table change under load, a late packet at the window edge |
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the queue proof is bounded at 10 cycles; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
-| timing and area | after buffering, `cj_prs` on the merged RTL misses 575 MHz by 64 ps on its receive CRC, `cj_sch` misses 575 MHz by 537 ps from the engine's `back_valid` through up to 66 cells, and `cj_reg` by up to 168 ps in the four commit units and 83 ps on the `pob_fev_valid` feedthrough; `cj_link` has no figure after buffering; whole-top synthesis ran out of memory, so it is run unit by unit; `make pnr` has not been run |
+| timing and area | after buffering, `cj_prs` on the merged RTL misses 575 MHz by 64 ps on its receive CRC, `cj_sch` by 537 ps from the engine's `back_valid` through up to 66 cells, and `cj_reg` by up to 168 ps in the four commit units and 83 ps on the `pob_fev_valid` feedthrough; `cj_link` has no figure after buffering; whole-top synthesis ran out of memory, so it is run unit by unit; `make pnr` has not been run |
 | flop arrays | arrays of 4,096 bits or less stay flops |
 | design review finding 19 | placing phases so that links on one port leave a common gap for long control frames is not done |
 | RAM rule | the subchannel map (7 Kbit per link), the gather's container table (3.6 Kbit), the packetizer's sequence tables and the register unit's scalar banks (8 Kbit) are flops, not RAM |
