@@ -17,8 +17,10 @@ The block is built with the stock OpenROAD flow on ASAP7. One core clock
      - clocks, port delays and exceptions, shared by every unit
    * - ``syn/sta_wc.tcl``
      - OpenSTA run on the synthesized netlist at the WC corner
+   * - ``syn/timing_wc.tcl``
+     - OpenROAD buffering pass and WC timing on the synthesized netlist
    * - ``syn/Makefile``
-     - ``synth`` and ``pnr`` targets
+     - ``synth``, ``timing`` and ``pnr`` targets
    * - ``syn/models/``
      - simulation models of the four macros, for netlist simulation
    * - ``syn/elab.ys``
@@ -177,11 +179,17 @@ Constraints
    * - APB ports
      - timed on ``pclk``, every other port on ``clk``
    * - ``rst_n``, ``presetn`` at the top level
-     - false path
+     - false path, port delays as above
 
 The two reset ports at the top level only clear the ``cj_rst_sync`` pipes,
-which release reset on their own clock. When a unit is built alone, its reset
-ports come from those pipes and are timed like data inputs. The APB side meets
+which release reset on their own clock. They still carry port delays, so every
+port other than a clock has both a minimum and a maximum delay, and
+``timing_wc.tcl`` reports any port of a unit that lacks one. It found none in
+``cj_prs``, ``cj_sch`` and ``cj_reg``. For the top level, we read the SDC
+against a netlist of the ``cj_roe_top`` ports alone in OpenSTA, and all 1,283
+ports other than ``clk`` and ``pclk`` got both delays. When a unit is
+built alone, its reset ports come from those pipes and are timed like data
+inputs. The APB side meets
 the core only through the register block's synchronizers, which is why the
 clocks are asynchronous. Recovery and removal checks are left out of the
 synthesis timing because reset nets are not buffered before placement.
@@ -195,6 +203,8 @@ Running
    make synth                        # every unit in SYNTH_UNITS
    make -C syn synth-cj_link         # one unit
    make -C syn synth SYNTH_UNITS=cj_roe_top
+   make timing                       # every unit in TIMING_UNITS, after buffering
+   make -C syn timing-cj_prs         # one unit
    make pnr                          # every unit in PNR_UNITS, to finish
 
 ``NUM_CORES`` defaults to 4. The flow's synthesis recipe runs twice under a
@@ -208,19 +218,114 @@ links), ``cj_sch``, ``cj_prs`` and ``cj_reg``. The top level adds only the two
 reset synchronizers to four links and the three shared units. ``make pnr``
 uses the same units, from the same ``config.mk`` and ``constraint.sdc``.
 
+Timing after buffering
+----------------------
+
+The netlist out of yosys has no buffer trees, so a table address bit or a
+stage valid can drive hundreds of pins through one small gate. ``make -C syn
+timing-<unit>`` repairs those nets before timing is read. It takes the netlist
+of the last ``synth-<unit>`` as it stands and does not rebuild it. It is not
+part of CI.
+
+The stock floorplan step of the flow version we use does not do this job. It
+runs ``repair_timing`` with only unbuffering, sizing and swap moves, and
+``repair_design`` comes only after global placement. ``timing_wc.tcl`` runs
+its own pass in OpenROAD instead:
+
+* The WC libraries, the technology, cell and macro LEFs and the netlist are
+  read with ``constraint.sdc``.
+* A floorplan is made at 40 % utilization, with the flow's don't-use cells.
+* ``repair_design -pre_placement`` inserts buffers for slew, capacitance and
+  a fanout limit of 16.
+* WC setup timing at 1739 ps is read from the repaired netlist.
+
+Nothing is placed, so wires carry no parasitics and every net is timed on its
+pin loads. No buffer is put right at a port, because the flow does that
+with ``buffer_ports`` only at global placement. The fanout limit stands in for the wire load of a high-fanout net.
+Clocks are ideal, and recovery and removal checks stay off as in
+``sta_wc.tcl``. The figures are therefore optimistic for long wires and
+pessimistic for paths that sizing alone would fix.
+
+``repair_timing`` can follow with ``TIMING_REPAIR=1`` (on
+``TIMING_TNS_PERCENT`` of the failing endpoints). It is off by default because
+on ``cj_sch`` it had not finished its first pass over 5,007 failing endpoints
+after ten minutes, and it was stopped.
+
+Each unit gets these files in ``build/syn/<unit>/``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``timing_summary.rpt``
+     - RTL revision, cells, area, macros, WNS per clock, TNS, failing endpoints,
+       ports without both port delays, ten worst paths
+   * - ``timing_failing.rpt``
+     - every failing endpoint, counted in groups by start register and end
+       module, with the cause of the worst path of each group
+   * - ``timing_paths.rpt``
+     - the ten worst paths in full, with fanout, capacitance and slew
+   * - ``timing_check_setup.rpt``
+     - ``check_setup`` findings, empty when the constraints are complete
+   * - ``timing_drv.rpt``
+     - remaining slew, capacitance and fanout violators
+   * - ``timing_constraints.sdc``
+     - the constraints as OpenSTA holds them
+   * - ``timing_wc.odb``
+     - the repaired design
+
+The worst paths are listed once per pair of start and end instance, with bus
+bits folded and every output port counted as one end. Each gets one cause,
+taken in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Rule
+   * - unbuffered net
+     - a net on the path still drives more than 16 inputs
+   * - port to port
+     - the path runs from an input port to an output port, with 40 % of the
+       period left
+   * - input port delay
+     - the path starts at a port, with 30 % of the period already spent
+   * - output port delay
+     - the path ends at a port, with 30 % of the period reserved
+   * - RAM clock-to-output
+     - the path starts at a macro, whose output comes 218 ps after the clock
+   * - logic depth
+     - any other path
+
+The summary also gives the number of cells on each path, the widest fanout on
+it and its launch delay (clock-to-output, or the input delay of a port).
+
 Results
 -------
 
-We ran ``make -C syn -j3 synth`` with ``NUM_CORES=4`` on the RTL of commit
-``ef353a6`` with the macro wrappers added. Synthesis of ``cj_link`` took 38
-minutes and 6.2 GB, and each shared unit took about 11 minutes. Area includes
-the macros. Timing is OpenSTA at the WC corner (SS, 0.63 V, 100 C) on the
-synthesized netlist, with ideal clocks, no wires and no buffering.
+Every figure is at the WC corner (SS, 0.63 V, 100 C) with ideal clocks, and
+every area includes the macros. Each figure names the target that measured it
+and the RTL it ran on, given as the last commit that changed ``rtl/``.
+
+Before buffering
+~~~~~~~~~~~~~~~~
+
+The first synthesis ran ``make -C syn -j3 synth`` with ``NUM_CORES=4`` on the
+RTL of commit ``ef353a6`` with the macro wrappers added. Synthesis of
+``cj_link`` took 38 minutes and 6.2 GB, and each shared unit took about 11
+minutes. Timing is OpenSTA on the synthesized netlist, with no wires and no
+buffering. We ran ``make -C syn synth-<unit>`` again with ``NUM_CORES=2`` on
+the RTL of ``4fbfdc4`` for ``cj_prs``, ``cj_sch`` and ``cj_reg``, and got the
+same cells, area, slack and failing endpoints to the last digit. After the
+later RTL changes, only ``cj_prs`` was run again, on the RTL of
+``d67a9c7``.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit (``make -C syn synth-<unit>``)
+     - RTL
      - Instances in the top level
      - Cells
      - Area (um2)
@@ -228,6 +333,7 @@ synthesized netlist, with ideal clocks, no wires and no buffering.
      - WC setup WNS (ps)
      - Failing endpoints
    * - ``cj_link``
+     - ``ef353a6``
      - 4
      - 652,172
      - 152,601
@@ -235,6 +341,7 @@ synthesized netlist, with ideal clocks, no wires and no buffering.
      - -9,711
      - 34,193
    * - ``cj_sch``
+     - ``ef353a6``, ``4fbfdc4``
      - 1
      - 222,878
      - 30,157
@@ -242,13 +349,23 @@ synthesized netlist, with ideal clocks, no wires and no buffering.
      - -2,641
      - 1,120
    * - ``cj_prs``
+     - ``ef353a6``, ``4fbfdc4``
      - 1
      - 58,273
      - 11,628
      - 12 ``fakeregfile_128x64``
      - +99
      - 0
+   * - ``cj_prs``
+     - ``d67a9c7``
+     - 1
+     - 59,001
+     - 11,715
+     - 12 ``fakeregfile_128x64``
+     - +63
+     - 0
    * - ``cj_reg``
+     - ``ef353a6``, ``4fbfdc4``
      - 1
      - 212,583
      - 32,395
@@ -256,6 +373,7 @@ synthesized netlist, with ideal clocks, no wires and no buffering.
      - -85,275 (``pclk`` +6,583)
      - 1,031
    * - whole block (sum)
+     -
      -
      - about 3.10 million
      - about 684,600
@@ -277,15 +395,11 @@ endpoint. Layout of the unit has not been run. The cj_link figures above
 predate the change. The per-module
 figures are in ``build/syn/<unit>/unit_area.rpt``.
 
-Worst setup paths
-~~~~~~~~~~~~~~~~~
-
-Most of the negative slack comes from nets that are not yet buffered. A table
-write address or data bit from a port or a single flop reaches hundreds of
-flop enables or macro mask and data pins through one small gate, and the slew
-alone costs several nanoseconds. The flow buffers these nets after placement,
-so the negative slack above is pessimistic, and the paths below are listed for
-their logic and not for their exact slack.
+Most of the negative slack before buffering comes from nets with no buffer
+tree. A table write address or data bit from a port or a single flop reaches
+hundreds of flop enables or macro mask and data pins through one small gate,
+and the slew alone costs several nanoseconds. These are the worst paths of the
+first synthesis, before buffering:
 
 .. list-table::
    :header-rows: 1
@@ -335,13 +449,189 @@ their logic and not for their exact slack.
      - ``cj_reg`` port ``reg_pkt_fev_ready[0]``
      - combinational port to port path, 40 % of the period left
 
-The paths that will remain after buffering are the decodes of ``reg_tbl_addr``
-into wide per-entry enables in ``cj_axc_scatter``, ``cj_axg_cfg`` and
-``cj_sch_guard``, the ``back_valid`` fan-out in ``cj_sch_eng``, and the
-feedthrough from ``pob_fev_valid`` to ``reg_pkt_fev_ready``. The feedthrough
-has no flop on either side, so it gets only 40 % of the period at any
-placement. ``cj_prs`` meets timing with 99 ps to spare
-(``u_rxq`` ``in_sof_s1`` to the CRC register ``crc_q``).
+After buffering
+~~~~~~~~~~~~~~~
+
+We ran ``make -C syn timing-<unit>`` on the netlists of the ``4fbfdc4``
+synthesis above, with the default settings (fanout limit 16, no
+``repair_timing``). Cells and area are those of the repaired netlist. Each
+unit took between 5 and 15 minutes on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (``make -C syn timing-<unit>``)
+     - RTL
+     - Cells
+     - Area (um2)
+     - Macros
+     - WC setup WNS (ps)
+     - TNS (ps)
+     - Failing endpoints
+   * - ``cj_prs``
+     - ``4fbfdc4``
+     - 64,230
+     - 12,328
+     - 12 ``fakeregfile_128x64``
+     - +2
+     - 0
+     - 0
+   * - ``cj_sch``
+     - ``4fbfdc4``
+     - 246,884
+     - 33,299
+     - 2 ``fakeregfile_128x64``
+     - -537
+     - -343,717
+     - 5,007
+   * - ``cj_reg``
+     - ``4fbfdc4``
+     - 244,028
+     - 36,173
+     - 16 ``fakeregfile_128x64``
+     - -168 (``pclk`` +6,557)
+     - -3,376
+     - 48
+   * - ``cj_prs``
+     - ``d67a9c7``
+     - 65,018
+     - 12,422
+     - 12 ``fakeregfile_128x64``
+     - -64
+     - -878
+     - 22
+   * - ``cj_sch`` with ``TIMING_REPAIR=1 TIMING_TNS_PERCENT=0``
+     - ``4fbfdc4``
+     - 247,008
+     - 33,315
+     - 2 ``fakeregfile_128x64``
+     - -321
+     - -131,316
+     - 1,068
+   * - ``cj_reg`` with ``TIMING_REPAIR=1``
+     - ``4fbfdc4``
+     - 244,064
+     - 36,180
+     - 16 ``fakeregfile_128x64``
+     - -22 (``pclk`` +6,557)
+     - -131
+     - 9
+   * - ``cj_link``
+     - not run
+     -
+     -
+     -
+     -
+     -
+     -
+
+Buffering adds 10 to 15 % to the cells and 6 to 12 % to the area of each
+unit, and it removes every fanout path of these three units. The ``init_done`` path in ``cj_reg``
+goes from -85,275 ps to positive slack, and the ``reg_tbl_addr`` path into the
+``cj_sch`` rate RAM goes from -2,641 ps to positive slack. What remains is
+logic depth, and two port feedthroughs. Buffer stages lengthen the deep paths,
+so ``cj_sch`` now fails on more endpoints than before buffering, and
+``cj_prs`` keeps only 2 ps. The only slew, capacitance or fanout violations
+left are on nine input ports of ``cj_prs`` (``reg_tbl_wdata[0]`` to ``[8]``,
+430 ps against a limit of 320 ps), and no path from them fails.
+
+On ``cj_reg``, ``repair_timing`` over all 48 failing endpoints added little to
+the run (7.4 minutes to the repaired design, against 7.1 without it). It sized up 107 cells, cloned 36 and swapped pins on 56. Three
+of the four commit units then meet timing, ``g_cmt[3]`` misses by 5.5 ps on
+one endpoint, and the eight feedthrough endpoints stay at up to -22 ps.
+
+On ``cj_sch``, ``repair_timing`` on the worst path alone (``TIMING_TNS_PERCENT=0``)
+took the run to 17 minutes, against 6.5 without it. It sized up 237 cells, cloned 124 and swapped pins on
+46, which brought the worst slack to -321 ps and the failing endpoints to
+1,068. Every one of the ten worst paths still starts at ``back_valid`` of
+engine 0, through 56 to 67 cells.
+
+Failing paths after buffering
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every failing endpoint of the default runs falls in one of these groups
+(start register, end module). Cells are counted along the worst path of the group
+and include the inserted buffers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack (ps)
+     - Endpoints
+     - Start
+     - End
+     - Cause
+   * - ``cj_prs`` (``d67a9c7``)
+     - -64
+     - 22
+     - ``in_sof_s1`` of ``g_port[0].u_rxq`` and ``g_port[1].u_rxq``
+     - the same ``u_rxq``, worst at the CRC register ``crc_q``
+     - logic depth, 38 cells
+   * - ``cj_sch``
+     - -537
+     - 272
+     - ``g_eng[0].u_eng`` ``back_valid``
+     - ``u_guard``, such as ``wait_cnt`` and ``held``
+     - logic depth, 66 cells
+   * - ``cj_sch``
+     - -527
+     - 3,002
+     - ``g_eng[0].u_eng`` ``back_valid``
+     - ``u_next_ram`` of the four ``g_queue`` instances
+     - logic depth, 58 to 61 cells
+   * - ``cj_sch``
+     - -479
+     - 144
+     - ``g_eng[0].u_eng`` ``back_valid``
+     - ``g_eng[0].u_eng`` and ``g_eng[1].u_eng``, such as ``front_len`` and ``back_fcs``
+     - logic depth, 63 cells
+   * - ``cj_sch``
+     - -429
+     - 192
+     - ``g_eng[0].u_eng`` ``back_valid``
+     - the four ``g_queue`` instances, such as ``nonempty`` and ``charge_len_q``
+     - logic depth, 57 to 60 cells
+   * - ``cj_sch``
+     - -253
+     - 28
+     - port ``reg_gcfg``
+     - ``u_guard``
+     - input port delay and 37 cells
+   * - ``cj_sch``
+     - -83
+     - 1,365
+     - ``g_eng[0].u_eng`` ``back_valid``
+     - ``u_info_ram`` of ``g_queue[0]`` to ``g_queue[2]``
+     - logic depth, 51 to 53 cells
+   * - ``cj_sch``
+     - -15
+     - 4
+     - ``u_fmt`` ``a_first_s1`` of both engines
+     - ``u_fmt`` of the same engine
+     - logic depth, 34 cells
+   * - ``cj_reg``
+     - -168
+     - 39
+     - ``cm_act_bank`` of each ``g_cmt`` commit unit
+     - the same unit, worst at ``lb_lag_sum``
+     - logic depth, 45 to 49 cells
+   * - ``cj_reg``
+     - -83
+     - 9
+     - ports ``pob_fev_valid``
+     - ports ``reg_pkt_fev_ready``, ``reg_pob_fev_ready``, ``reg_prs_fev_ready``
+     - port to port, 20 cells
+
+In ``cj_sch`` a single register, the ``back_valid`` stage flag of engine 0,
+starts every failing path but the ``reg_gcfg`` and ``u_fmt`` ones. Its
+handshake reaches the guard, the queue link RAMs and both engines in the same
+cycle. The ``pob_fev_valid`` feedthrough in ``cj_reg`` has no flop on either
+side, so it gets only 40 % of the period at any placement. On ``4fbfdc4``, ``cj_prs`` meets
+timing with 2 ps to spare, from ``u_rxq`` ``in_sof_s1`` to the CRC register
+``crc_q`` through 36 cells. On ``d67a9c7`` the same path has 38 cells and
+fails by 64 ps, and the ``reg_tbl_wdata`` slew violations are gone. The groups come from
+``build/syn/<unit>/timing_failing.rpt``.
 
 The scheduler figures above come from the RTL before three changes, and
 ``cj_sch`` has not been synthesized since. It now registers the table bus at
@@ -354,9 +644,20 @@ Not run
 -------
 
 * The whole top level in one synthesis run. It was stopped at 20 GB during
-  technology mapping, and the figures above are the sum of the units.
-* Timing after buffering (floorplan or placement), so no WC figure above
-  includes repair of the high-fanout nets.
+  technology mapping, and the figures above are the sum of the units. The unit
+  netlists add up to about 3.10 million cells (with ``cj_link`` from the first
+  synthesis), far above the 400,000 at which we would try the top level
+  again, so it was not attempted.
+* ``make -C syn synth-cj_link`` and ``timing-cj_link`` on ``4fbfdc4``. Memory
+  was not the limit (yosys held 5.7 GB with 15 GB available). The synthesis
+  ran with ``NUM_CORES=2`` on a shared machine and was stopped after 31
+  minutes, still in the coarse optimization before technology mapping,
+  because at that pace neither step would have finished in the time we had.
+  ``cj_link`` has no figure after buffering.
+* ``synth-<unit>`` and ``timing-<unit>`` for ``cj_sch``, ``cj_reg`` and
+  ``cj_link`` on the merged RTL of ``d67a9c7``, for lack of time.
+* ``repair_timing`` on ``cj_prs``, which has nothing to repair on ``4fbfdc4``, and on every
+  failing endpoint of ``cj_sch``, which was stopped as described above.
 * ``make pnr``. Every unit is well over 40,000 cells (``cj_prs`` is the
   smallest at 58,273), so a routed result will need smaller units or reduced
   sizes. At the usual rate of about 30,000 cells an hour, a ``cj_link`` run
