@@ -64,8 +64,8 @@ address is read and written in the same cycle, as the behavioural model does.
      - 8
      - ``fakeram7_2048x39``, 2 wide, 2 deep
      - 4
-   * - ``cj_pob`` ``u_val_ram``
-     - 32768 x 3
+   * - ``cj_pob`` ``u_val_ram``, four banks by slot
+     - 4 x 8192 x 3
      - 4
      - ``fakeregfile_128x64``, 16 words a row
      - 16
@@ -130,18 +130,15 @@ address is read and written in the same cycle, as the behavioural model does.
      - ``fakeregfile_128x64``, 4 words a row
      - 1
 
-In all, the design uses 64 ``fakeram7_2048x39``, 190 ``fakeregfile_128x64`` and
-16 ``fakeregfile_64x64``. The remaining arrays (page lists, container tables
-and small queues) stay in flops.
 
 The slow C&M transmit ring is two banks of even and odd 64-bit words. A word
 of input lands at any byte address, so it spans two neighbouring words, one
 in each bank, and both parts are written in the same cycle through the byte
 enables. This keeps one input word per cycle without a read-modify-write.
-In all, the design uses 64 ``fakeram7_2048x39``, 186 ``fakeregfile_128x64`` and
-16 ``fakeregfile_64x64``. The remaining arrays (the HDLC transmit lanes at
-exactly 4,096 bits, page lists, container tables and small queues) stay in
-flops.
+
+In all, the table adds up to 64 ``fakeram7_2048x39``, 202
+``fakeregfile_128x64`` and 16 ``fakeregfile_64x64``. The remaining arrays
+(page lists, container tables and small queues) stay in flops.
 
 The subchannel map is kept twice in ``cj_cwd`` because a lookup and a
 pending-bank readback can come in the same cycle and the register file has one
