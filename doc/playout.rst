@@ -95,9 +95,9 @@ Decision
 1. It snapshots ``f``, ``sf``, ``lf`` and takes ``p - f`` and the packet
    hyperframe against ``reg_cmt_hf`` modulo their ranges.
 2. It picks the bank by position and looks up ring base and N_c.
-3. It drops the packet as late when ``p - f`` is zero or negative, and as
-   early when ``p - f + N_bf > D``, when the container is disabled or when the
-   window is not open yet.
+3. It drops the packet as early when the window is not open yet or the
+   container is disabled. Otherwise it drops it as late when ``p - f`` is
+   zero or negative, and as early when ``p - f + N_bf > D``.
 4. It reads the validity of the first slot. Valid with the slot's lap means
    a duplicate, which is dropped.
 5. In the same cycle as the validity read it compares the packet with each

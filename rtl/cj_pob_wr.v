@@ -240,11 +240,11 @@ module cj_pob_wr (
           if (wr_ctl) begin
             wr_drop <= cw_drop;
             wr_code <= cw_code;
-          end else if (wr_flow[5] || !cfg_en || cfg_nc == 12'd0) begin
+          end else if (wr_flow[5] || !cfg_en || cfg_nc == 12'd0 || !wr_run) begin
             wr_code <= CJ_FEV_EARLY;
           end else if (wr_d == 28'd0 || wr_d > CJ_POS_HALF) begin
             wr_code <= CJ_FEV_LATE;
-          end else if (!wr_run || wr_d[27:11] != 17'd0 ||
+          end else if (wr_d[27:11] != 17'd0 ||
                        {1'b0, wr_d[10:0]} + {3'd0, wr_nbf} > {1'b0, cfg_d}) begin
             wr_code <= CJ_FEV_EARLY;
           end else begin
