@@ -60,27 +60,33 @@ what it needs, runs that command and then `make mutants`.
 ## Features
 
 All eleven units are in place in their final microarchitecture, and every
-link instance carries both directions. What runs at the top level today,
-with the test that shows it:
+link instance carries both directions. What passes at the top level and in
+the unit benches in the last full run of `make test` (54 of 83 tests passed
+and the other 29 are listed in `dv/known_issues.txt`; that run was made
+before the last playout writer change, after which `loopback`,
+`window_late`, `window_early`, `timed_start`, `regs_rx_overflow` and
+`cfg_change_axc` were run again with the results listed):
 
 | Feature | Test |
 |---|---|
-| AxC round trip, one and two containers, T=0 and T=1, bit-exact egress at a constant delay, pcap and FCS check | `loopback`, `hf_inside`, `seq_wrap` |
-| Hyperframe start inside an AxC packet, grid with phases | `hf_inside` |
-| Slow C&M frame ending off a byte boundary over three packets, with a repeated or lost middle segment | `scm_split3`, `scm_split3_dup`, `scm_split3_loss` |
-| Fast C&M round trip with CRC-32 appended, checked and stripped | `fcm_roundtrip` |
-| VSD and Ctrl_AxC round trip with the hyperframe lag | `vsd_ctrl` |
-| All four links at word widths from 8 to 64 bits | `wide_sweep1`, `wide_sweep2` |
+| AxC round trip, one and two containers, T=0 and T=1, bit-exact egress at a constant delay, pcap and FCS check | `loopback`, `loopback_ts`, `hf_inside`, `seq_wrap`, `bfn_wrap` |
+| Slow C&M frame ending off a byte boundary over three packets, with a repeated, lost or reordered middle segment; frames of exactly 32 and 33 segments | `scm_split3`, `scm_split3_dup`, `scm_split3_loss`, `scm_split3_reorder`, `scm_seg32`, `scm_seg33` |
+| Fast C&M round trip with CRC-32 appended, checked and stripped, and policing both ways | `fcm_roundtrip`, `fcm_police` |
+| VSD and Ctrl_AxC round trip with the hyperframe lag, and over 1500 bytes per hyperframe | `vsd_ctrl`, `vsd_big` |
+| All four links at word widths from 8 to 64 bits | `wide`, `wide_sweep1`, `wide_sweep2` |
+| 40 us of reordering at N_bf 1 and 2, late and early packets at the window edges | `reorder_nbf1`, `reorder_nbf2`, `window_late`, `window_early` |
+| Port failure by `link_up` and by a `tready` stall, a failure inside a fast C&M frame under load | `port_fail_link`, `port_fail_stall`, `port_fail_load_fcm` |
+| Method 1 and 3 stuffing changed by a commit while the other links run | `cfg_change_stuff` |
+| Ethernet errors at the parsers (FCS, `tuser`, unknown EtherType, DA, flow_id, version, pkt_type), each dropped and counted with the next frame unharmed | `eth_err` |
+| Each reset alone under traffic on four links | `reset_core`, `reset_apb`, `reset_core_load`, `reset_apb_load` |
+| Statistics and interrupts through APB: flow, link and port counters driven by their events, commit at the activation label with its refusal reasons, table readback, TX shedding | `regs_cnt_flow`, `regs_cnt_link`, `regs_shed`, `regs_commit`, `regs_commit_wrap`, `regs_tables`, `cmt_refuse`, `tbl_readback`, `apb_b2b` |
+| APB bridge at three clock ratios with back-to-back transfers, wait states and resets of either domain in mid-transfer | `unit_apb`, `unit_apb_slow_core`, `unit_apb_fast_pclk` |
+| Pipelined playout writer at line rate with the reader running, back-to-back duplicates, reset in mid-packet | `unit_pob`, `unit_pob_rate64`, `unit_pob_rate256`, `unit_pob_rate1500`, `unit_pob_slots`, `unit_pob_reset` |
+| Port gap check of the guard band against its own model | `unit_sch_gap` |
 | Gather bit-exact at T=160/B=64 with 32 containers of 75 bits and N_bf=27, T=128/B=16, method 1 and 3 stuffing | `unit_axg` |
-| HDLC receive and transmit against a bit-serial model, both bit orders; slow C&M reassembly of whole runs from the first segment, frames of 32 and 33 segments, reset in mid-frame, a third frame overtaking the first, lost and late segments, idle jumps and restarts of the sequence number, and its wrap | `unit_hdlc` |
+| HDLC receive and transmit against a bit-serial model; slow C&M reassembly of whole runs from the first segment, reset in mid-frame, a third frame overtaking the first, idle jumps and restarts of the sequence number | `unit_hdlc` |
 | Receive buffer drop rules (FCS, `tuser`, `tkeep` faults, runts, oversize), each followed by a good frame | `unit_rxq` |
 | Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
-| Statistics and interrupts read through APB: link, port and flow counters driven by their events, interrupt causes with mask and W1C, commit at the activation label with its refusal reasons, APB access rules and resets | `regs_irq`, `regs_cnt_flow`, `regs_cnt_link`, `regs_shed`, `regs_rx_overflow`, `regs_commit`, `regs_commit_wrap`, `regs_tables`; `regs_apb` fails, see `dv/known_issues.txt` |
-
-`make test` prints the result of every test. A test that fails on the design
-stays in the suite and is named in `dv/known_issues.txt` with its reason.
-| Commit validation against the refusal table, including BUSY | `load_refuse_s1` |
-| Packets of one link arriving on both ports in the same cycles | `load_cross` |
 
 `make test` prints the result of every test. A test that fails on the design
 stays in the suite and is named in `dv/known_issues.txt` with its reason.
@@ -89,57 +95,38 @@ The top-level bench is built with the model at `-O1`, except the file that
 holds the compiled test sequence, which is built at `-O0` because it is one
 very large function. `CJ_VERILATOR_FLAGS="-CFLAGS -O0"` in the environment
 builds everything at `-O0`, which is quicker to build and slower to run.
+`make mutants` builds its copies that way.
 
 ## Measured results
 
-No target figure has been measured yet. The tests for throughput with four
-links at 10 Gb/s, egress delay under 40 us of delay variation and
-reordering, and ingress-to-wire latency are written, but on today's design
-they stop before they print a figure (see the table below). What `make test`
-checks today is that no egress beat ever slips from its label, and that the
-time from a basic frame's first ingress byte to its first egress byte stays
-within one beat interval of its first value in every top-level test (for
-example 4025 to 4026 cycles over 996 basic frames in `loopback`), the beat
-interval being set by the framer's pull cadence.
+None of the three targets has a figure yet. The load tests that measure
+them (`load_full`, `load_full_cross`, `load_full_long` for throughput and
+word latency at four links of 10 Gb/s, `load_jitter` for the delay under
+40 us of variation with loss and duplication, `load_burst` for a 40 us hold
+released at port rate) are written, but their configuration, two 10 Gb/s
+links per port at N_bf 28 (263-byte payloads) with VSD, Ctrl_AxC and fast C&M
+enabled, is refused by the port gap check: it leaves each port about 65
+cycles of free time per packet period, where two gaps for a 1529-byte frame
+need about 266 at a guard allowance of 200 cycles. What `make test` checks
+today is that no egress beat slips from its label, with the ingress-to-egress
+time of every basic frame within one beat interval of its first value in
+every top-level test.
 
-The playout unit testbench measures the writer with packets queued at once
-and the reader running: 40.4 cycles per 256-byte packet and 198.9 cycles
-per 1500-byte packet, against 55.9 and 284.8 cycles between packets at one
-port's line rate, and 49.8 cycles per 256-byte packet of 128 slots.
-Simulation speed of the top-level bench, `loopback` (403 us, 231,600 cycles)
-started at the same time from both builds on a shared, loaded machine:
+The playout unit testbench (`unit_pob_rate*`, `unit_pob_slots`) measures the
+writer with packets queued at once and the reader running:
 
-| Build | Wall time | Cycles per second |
+| Packets | Port interval | Writer period |
 |---|---|---|
-| everything at `-O0` (before) | 628 s | 369 |
-| model at `-O1`, test sequence at `-O0` (now) | 93 s | 2,484 |
+| 64 bytes | 20.6 cycles | 16.9 cycles |
+| 256 bytes | 55.9 cycles | 40.4 cycles |
+| 256 bytes, 128 slots of 16 bits | 55.9 cycles | 49.8 cycles |
+| 1500 bytes | 284.8 cycles | 198.9 cycles |
 
-The speed-up is 6.7 times. The bench build took 331 to 644 s on that machine.
-
-The load tests draw random link configurations on fixed seeds
-(`load_rand_s*`: word and beat width, containers with method 1 and 3
-stuffing, N_bf, phases, T, subchannel map, window, delay and ports per
-link), run four links at 10 Gb/s with throughput and latency figures
-(`load_full*`), add 40 us of delay variation with loss and duplication
-(`load_jitter`) or a 40 us burst (`load_burst`), and cut VSD and Ctrl_AxC
-into seven segments per hyperframe (`load_segments`). As run on today's
-design (one run each):
-
-| Test | Result |
-|---|---|
-| `load_refuse_s1` | passes, 28 commits with reasons 0, 1, 3 to 9 as the refusal table predicts |
-| `load_cross` | passes; both ports carry packets of the same link in about 4,250 cycles per link |
-| `load_rand_s1`, `load_rand_s2` | stop on the playout buffer assertions `a_val_read_single` and `a_val_write_single` |
-| `load_segments` | stops on `a_val_write_single` shortly after egress starts |
-| `load_rand_s3` | stops on `a_val_read_single`; the first packets of one link were played as zeros before that |
-| `load_full`, `load_full_cross` | stop on `a_val_read_single` 0.7 hyperframe after egress starts, before any figure is printed |
-| `load_full_long` | AxC data of one container missing from HFN 1 X 164 of link 2, then `a_val_read_single` |
-| `load_jitter` | stops on `a_val_read_single` on link 3 |
-| `load_burst` | RX_OVERFLOW 94 on port 0 and 93 on port 1 after the release of the held packets, and 435 basic frames of the next egress hyperframe with IQ played as zeros |
-
-The throughput, latency and delay-variation figures of the target tests are
-printed at the end of each run, so none is available until the playout
-buffer assertions are fixed.
+Simulation speed of the top-level bench, `loopback` (231,600 cycles) from
+both builds started at the same time on a shared, loaded machine: 628 s with
+everything at `-O0` and 93 s with the model at `-O1`, a speed-up of 6.7
+times. In the last full `make test` on this machine a four-link test took
+one to two and a half minutes.
 
 Synthesis on ASAP7 at the WC corner, unit by unit. Each pair of figures is
 the yosys netlist before buffering (`make -C syn synth-<unit>`) and the same
@@ -165,21 +152,19 @@ are listed in `doc/implementation.rst`.
 
 | Item | Reason |
 |---|---|
-| target measurements | the throughput, delay-variation and latency tests are not written |
-| tests not written | failover under full load, a container table change under load, VSD over 1500 bytes per hyperframe; a burst after 40 us of delay and packets at the window edges run only in the playout unit testbench |
-| target measurements | the throughput, delay-variation and latency tests are written, but none of them runs to its end on today's design (see `dv/known_issues.txt`) |
-| tests not written | failover under full load, a container table change under load, a late packet at the window edge |
+| failing tests | 29 tests of `dv/tests.txt` fail and are listed one by one in `dv/known_issues.txt`; `timed_start` passed before the playout writer was pipelined and now counts 32 late packets |
+| target measurements | throughput, playout delay under 40 us of variation and ingress-to-wire latency have no figure, because the port gap check refuses the full-load configuration of the load tests (see above) |
+| throughput against latency | with 1529-byte control frames and a guard allowance of 200 cycles the port gap check refuses two 10 Gb/s links of 32 containers per port below about N_bf 40 (375-byte payloads), so the throughput target at 256-byte payloads and the latency target cannot both be met with long control frames enabled |
+| random configurations | the random draws of `load_rand_s*` predate the SCM_SEGS rule and are refused, so no random configuration has run to its end |
+| port gap check | it counts a VSD or Ctrl_AxC frame at 1529 bytes and a fast C&M frame at 1518 bytes whatever the configured sizes, and it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | coverage target | not built, so CI does not run it |
-| `make formal` | the two page-allocator proofs time out (undecided) and the queue proof is bounded at 10 cycles; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
-| timing and area | after buffering, `cj_prs` on the merged RTL misses 575 MHz by 64 ps on its receive CRC, `cj_sch` by 537 ps from the engine's `back_valid` through up to 66 cells, and `cj_reg` by up to 168 ps in the four commit units and 83 ps on the `pob_fev_valid` feedthrough; `cj_link` has no figure after buffering; whole-top synthesis ran out of memory, so it is run unit by unit; `make pnr` has not been run |
-| flop arrays | arrays of 4,096 bits or less stay flops |
-| design review finding 19 | placing phases so that links on one port leave a common gap for long control frames is not done |
-| RAM rule | the subchannel map (7 Kbit per link), the gather's container table (3.6 Kbit), the packetizer's sequence tables and the register unit's scalar banks (8 Kbit) are flops, not RAM |
-| playout writer rate | a 311-byte packet takes about 68 cycles against a budget of 40, and an AxC read takes one word more than the budget assumes |
-| slow C&M reassembly | the window has `floor((4096 - L)/P_cm)` places, so at large `P_cm` a third short frame under reordering still drops the frame in progress (design review 27); the SCM_SEGS refusal by places is specified but its check belongs to the register unit |
+| `make formal` | the two page-allocator proofs time out (undecided) and the scheduler queue proof is bounded at 20 cycles at reduced size; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
+| timing and area | timing at 575 MHz is not met: after buffering `cj_sch` misses by 537 ps and `cj_reg` by 168 ps on earlier RTL, and `cj_prs` by 64 ps on the merged RTL; `cj_sch`, `cj_reg` and `cj_link` have not been measured again on the merged RTL, and `cj_link` has no figure after buffering; whole-top synthesis does not fit the 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
+| flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
-| slow C&M reassembly | segments of a third frame, or 32 or more numbers ahead, drop the frame in progress at once |
-| receive FIFO | a last beat with `tkeep` all zero would be stored as a word of no bytes and misalign the next frame; the interface requires contiguous `tkeep` from lane 0, but this is not checked |
+| slow C&M reassembly | the window has `floor((4096 - L)/P_cm)` places, so at large `P_cm` a third short frame under reordering still drops the frame in progress (design review finding 27) |
+| slow C&M first-segment bit | a far end that does not set the first-segment bit of the extended header gets no slow C&M frame through |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
-| surviving mutants | nine rows of `dv/mutants/mutants.tsv` survive every test run against them (`dv/mutants/survivors.tsv`); each needs a new test, and `make mutants` reports them without failing; two more are waived with reasons in `dv/mutants/waived.tsv` |
-| elaboration | Yosys warns about loop and function variables inside reset blocks of several units; the check itself passes |
+| size parameters | the playout buffer, the receive FIFO, the HDLC engine and the scheduler queue have size parameters; the gather, scatter, packetizer, builder and register unit do not |
+| surviving mutants | rows of `dv/mutants/mutants.tsv` listed in `dv/mutants/survivors.tsv` survive every test run against them; each needs a new test, and `make mutants` reports them without failing; two more are waived with reasons in `dv/mutants/waived.tsv` |
+| elaboration | Yosys warns about a loop variable inside a reset block of `cj_prs`; the check itself passes |
