@@ -199,7 +199,8 @@ written while its review was under way and was changed afterwards.
        exceeds 2048, which also keeps a frame within 32 segments.
        Reassembly sends only runs from F to E, so no drop leaves a partial
        frame behind.
-     - ``unit_hdlc`` frames of 32 and 33 segments at ``P_cm`` = 64
+     - ``unit_hdlc`` frames of 32 and 33 segments at ``P_cm`` = 64,
+       ``scm_seg32``, ``scm_seg33``
 
    * - 22
      - After a receive-side reset, or with egress started while the far end
@@ -212,7 +213,7 @@ written while its review was under way and was changed afterwards.
        drop that empties its window, discards segments until one with F
        arrives. Discards count as HDO_REASM.
      - ``unit_hdlc`` reset in mid-frame and the 501, 502 case,
-       ``reset_core``
+       ``reset_core``, ``scm_reset_tail``
 
    * - 23
      - A segment of a third frame dropped the frame in progress while it
