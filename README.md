@@ -33,7 +33,7 @@ programmed delay out of a 64 KB playout buffer per link.
 | `rtl/` | Verilog-2005 RTL, one module per file, file list `cj_roe_top.f` |
 | `rtl/include/` | `cj_defs.vh` constants, `cj_regmap.vh` register map |
 | `dv/tb/` | top-level testbench, reference model and tests |
-| `dv/unit/` | unit benches of the gather, HDLC engine and packetizer |
+| `dv/unit/` | unit benches of the gather, HDLC engine, packetizer, receive buffer, playout buffer, port gap check and APB bridge |
 | `dv/sva/` | bound assertion checkers, one per unit |
 | `dv/scripts/` | pcap check with a scapy RoE layer |
 | `dv/mutants/` | mutant table and its scripts |
