@@ -8,6 +8,7 @@ later draw only adds rows.
 """
 
 import argparse
+import difflib
 import os
 import re
 import subprocess
@@ -111,10 +112,44 @@ def shuf(lines, count, seed):
     return result.stdout.splitlines()
 
 
+def relocate(revision):
+    """Follow each row's line from the tree at revision to the working tree."""
+    with open(TABLE) as handle:
+        table = handle.read().splitlines()
+    for position, line in enumerate(table):
+        if line.startswith("#"):
+            continue
+        row = line.split("\t")
+        path, number, old = row[1], int(row[2]), row[6]
+        before = subprocess.run(["git", "show", f"{revision}:{path}"], cwd=ROOT,
+                                capture_output=True, text=True, check=True).stdout.splitlines()
+        with open(os.path.join(ROOT, path)) as handle:
+            after = handle.read().splitlines()
+        moved = None
+        matcher = difflib.SequenceMatcher(None, before, after, autojunk=False)
+        for start_before, start_after, size in matcher.get_matching_blocks():
+            if start_before <= number - 1 < start_before + size:
+                moved = number - 1 - start_before + start_after
+        if moved is None or after[moved].strip() != old:
+            print(f"{row[0]} {path}:{number} line gone")
+            continue
+        if moved + 1 != number:
+            print(f"{row[0]} {path}:{number} -> {moved + 1}")
+            row[2] = str(moved + 1)
+            table[position] = "\t".join(row)
+    with open(TABLE, "w") as handle:
+        handle.write("\n".join(table) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--relocate", metavar="REVISION",
+                        help="only move the line numbers of existing rows from the tree at REVISION")
     opts = parser.parse_args()
+    if opts.relocate:
+        relocate(opts.relocate)
+        return
 
     existing = []
     if os.path.exists(TABLE):
