@@ -76,6 +76,7 @@ module cj_link #(
     output wire         pkt_desc_fcs,
     output wire [  8:0] axg_next_close,
     input  wire         sch_shed,
+    input  wire         sch_shed_drop,
     input  wire [  1:0] sch_rd_req,
     input  wire [ 23:0] sch_rd_addr,
     output wire [  1:0] pkt_rd_gnt,
@@ -235,6 +236,24 @@ module cj_link #(
   wire        bld_org_valid;
   wire [27:0] bld_org_pos;
 
+  // SHED COUNT
+  // A close dropped by the packetizer and a frame drained by the scheduler can
+  // meet in one cycle, so the second one waits in a count. The count stays
+  // below the number of pages, because every drain frees at least one.
+  localparam SHED_WAIT_W = 9;
+  reg  [SHED_WAIT_W-1:0] shed_wait;
+  wire [SHED_WAIT_W-1:0] shed_total = shed_wait + {{(SHED_WAIT_W - 1) {1'b0}}, pkt_ev[2]} +
+      {{(SHED_WAIT_W - 1) {1'b0}}, sch_shed_drop};
+  wire                   shed_ev = (shed_total != {SHED_WAIT_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shed_wait <= {SHED_WAIT_W{1'b0}};
+    end else begin
+      shed_wait <= shed_total - {{(SHED_WAIT_W - 1) {1'b0}}, shed_ev};
+    end
+  end
+
   // EVENTS
   assign lnk_ev[CJ_LEV_TRK_RESYNC]   = trk_ev[0];
   assign lnk_ev[CJ_LEV_TRK_HFN_ERR]  = trk_ev[1];
@@ -249,7 +268,7 @@ module cj_link #(
   assign lnk_ev[CJ_LEV_FCI_POLICE]   = fci_ev[2];
   assign lnk_ev[CJ_LEV_PKT_NOPAGE]   = pkt_ev[0];
   assign lnk_ev[CJ_LEV_PKT_CAP]      = pkt_ev[1];
-  assign lnk_ev[CJ_LEV_PKT_SHED]     = pkt_ev[2];
+  assign lnk_ev[CJ_LEV_PKT_SHED]     = shed_ev;
   assign lnk_ev[CJ_LEV_FCO_FRAMES]   = fco_ev[0];
   assign lnk_ev[CJ_LEV_FCO_CRC]      = fco_ev[1];
   assign lnk_ev[CJ_LEV_FCO_POLICE]   = fco_ev[2];

@@ -133,6 +133,7 @@ module cj_roe_top (
   wire [   3:0] pkt_desc_fcs;
   wire [  35:0] axg_next_close;
   wire [   3:0] sch_shed;
+  wire [   3:0] sch_shed_drop;
   wire [   7:0] sch_rd_req;
   wire [  95:0] sch_rd_addr;
   wire [   7:0] pkt_rd_gnt;
@@ -250,6 +251,7 @@ module cj_roe_top (
           .pkt_desc_fcs     (pkt_desc_fcs[l]),
           .axg_next_close   (axg_next_close[9*l+:9]),
           .sch_shed         (sch_shed[l]),
+          .sch_shed_drop    (sch_shed_drop[l]),
           .sch_rd_req       (sch_rd_req[2*l+:2]),
           .sch_rd_addr      (sch_rd_addr[24*l+:24]),
           .pkt_rd_gnt       (pkt_rd_gnt[2*l+:2]),
@@ -366,6 +368,7 @@ module cj_roe_top (
       .pkt_desc_fcs   (pkt_desc_fcs),
       .axg_next_close (axg_next_close),
       .sch_shed       (sch_shed),
+      .sch_shed_drop  (sch_shed_drop),
       .sch_rd_req     (sch_rd_req),
       .sch_rd_addr    (sch_rd_addr),
       .pkt_rd_gnt     (pkt_rd_gnt),

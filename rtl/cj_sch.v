@@ -23,6 +23,7 @@ module cj_sch (
     input  wire [   3:0] pkt_desc_fcs,
     input  wire [  35:0] axg_next_close,
     output wire [   3:0] sch_shed,
+    output wire [   3:0] sch_shed_drop,
     output wire [   7:0] sch_rd_req,
     output wire [  95:0] sch_rd_addr,
     input  wire [   7:0] pkt_rd_gnt,
@@ -687,31 +688,28 @@ module cj_sch (
   endgenerate
 
   // EVENTS
-  // A drained frame of a shed link counts as an abort on the port that shed
-  // it. Drains wait in a counter when they meet a closing beat in one cycle.
-  reg [ 8:0] abort_pend [0:CJ_PORTS-1];
+  // A drained frame of a shed link never reached the wire, so it counts as
+  // shed on its link and not as an abort on the port.
   reg [ 1:0] ev_frame_q;
   reg [ 1:0] ev_abort_q;
   reg [ 1:0] ev_held_q;
   reg [21:0] ev_len_q;
+  reg [ 3:0] shed_drop_q;
 
   always @(posedge clk or negedge rst_n) begin : b_events
     integer p;
     if (!rst_n) begin
-      ev_frame_q <= 2'b00;
-      ev_abort_q <= 2'b00;
-      ev_held_q  <= 2'b00;
-      ev_len_q   <= 22'd0;
-      for (p = 0; p < CJ_PORTS; p = p + 1) begin
-        abort_pend[p] <= 9'd0;
-      end
+      ev_frame_q  <= 2'b00;
+      ev_abort_q  <= 2'b00;
+      ev_held_q   <= 2'b00;
+      ev_len_q    <= 22'd0;
+      shed_drop_q <= 4'd0;
     end else begin
-      ev_frame_q <= eng_ev_frame;
-      ev_held_q  <= take & take_held;
+      ev_frame_q  <= eng_ev_frame;
+      ev_abort_q  <= eng_ev_abort;
+      ev_held_q   <= take & take_held;
+      shed_drop_q <= {4{drain}} & (4'b0001 << drain_link);
       for (p = 0; p < CJ_PORTS; p = p + 1) begin
-        ev_abort_q[p] <= eng_ev_abort[p] || (abort_pend[p] != 9'd0);
-        abort_pend[p] <= abort_pend[p] + {8'd0, drain && drain_port == p[0]} -
-            {8'd0, !eng_ev_abort[p] && abort_pend[p] != 9'd0};
         if (eng_ev_frame[p]) begin
           ev_len_q[11*p+:11] <= eng_ev_len[11*p+:11];
         end else begin
@@ -742,5 +740,6 @@ module cj_sch (
   assign sch_port_failed = fail_sticky;
   assign sch_link_port   = link_port_q;
   assign sch_shed        = shed_q;
+  assign sch_shed_drop   = shed_drop_q;
 
 endmodule
