@@ -125,9 +125,12 @@
     int shift;
     int lost[34];
     bf_period_milli = 40000;
-    for (int l = 1; l < 4; l++) busy_link(l, 6, 8);
+
+    // Packets of 16 basic frames on the busy links leave port 0 a gap for a 1529-byte control frame
+    for (int l = 1; l < 4; l++) busy_link(l, 6, 16);
     cfg[0].default_map();
     cfg[0].delay = delay_cycles(48);
+    if (kind == "map") cfg[0].nbf = 16;
     for (int c = 0; c < 4; c++) axc_flow(0, c, 32, 32 * c, 0, c % 2, c + 1);
     scm_flow(0, 0);
     scm_map(0);
@@ -347,8 +350,9 @@
     bf_period_milli = 40000;
     cfg[0].default_map();
     cfg[0].delay = delay_cycles(48);
+    // At phase 4 the run left 132.0 cycles of gap, short of the 132.2 that a 1518-byte frame needs
     axc_flow(0, 0, 32, 0, 0, 0, 1);
-    axc_flow(0, 1, 64, 32, 4, 0, 2);
+    axc_flow(0, 1, 64, 32, 2, 0, 2);
     scm_flow(0, 0);
     scm_map(0);
     cfg[0].flow_en[35] = 1;
@@ -381,7 +385,7 @@
     freeze_far_end();
     check_link(0, 512);
     check_flow_counters(0, 0, 0);
-    check_flow_counters(0, 1, 4);
+    check_flow_counters(0, 1, 2);
     expect_port_counter(0, PEV_FAILOVER, 1, "FAILOVER");
     expect_port_counter(0, PEV_TX_ABORT, 1, "TX_ABORT");
     expect_link_counter(0, LEV_FCO_CRC, 0, "FCO_CRC");
