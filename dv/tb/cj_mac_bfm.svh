@@ -45,7 +45,9 @@
   always @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
       bit stalled;
+      int shown;
       stalled = longint'(cycle) < stall_until[p];
+      shown = tx_beats[p];
       if (tx_tvalid[p] && tx_tready[p]) begin
         for (int j = 0; j < 8; j++) begin
           if (tx_tkeep[8*p+j]) tx_cur[p].data.push_back(tx_tdata[64*p+8*j+:8]);
@@ -67,14 +69,19 @@
         bit first_beat;
         bit fcm_mid;
         mid = tx_beats[p] >= 2 && !tx_tlast[p];
-        first_beat = tx_beats[p] == 0 && !tx_tlast[p];
+        first_beat = shown == 0 && !tx_tlast[p];
         fcm_mid = mid && tx_cur[p].data.size() >= 6 && tx_cur[p].data[0] == 8'h02 && tx_cur[p].data[1] == 8'hBB;
         if ((fail_mode[p] == 1 && mid) || (fail_mode[p] == 2 && mid) || (fail_mode[p] == 3 && tx_tlast[p] && !tx_tready[p]) ||
             (fail_mode[p] == 4 && first_beat) || (fail_mode[p] == 5 && tx_tlast[p] && !tx_tready[p]) ||
             (fail_mode[p] == 6 && fcm_mid)) begin
           $display("port %0d: failure %0d injected at beat %0d", p, fail_mode[p], tx_beats[p]);
           fail_cycle[p] = longint'(cycle);
-          if (fail_mode[p] == 1 || fail_mode[p] >= 4) eth_link_up[p] <= 1'b0;
+          if (fail_mode[p] == 5) begin
+            // Keep the last beat held until the port has declared the failure
+            eth_link_up[p] <= 1'b0;
+            stall_until[p] = longint'(cycle) + 4;
+            stalled = 1;
+          end else if (fail_mode[p] == 1 || fail_mode[p] >= 4) eth_link_up[p] <= 1'b0;
           else begin
             stall_until[p] = longint'(cycle) + stall_cycles[p];
             stalled = 1;
