@@ -496,6 +496,9 @@
     if (mode == 3) begin
       ready_pct[0] = 70;
       allow_seq_gaps = 1;
+
+      // A held first packet would reach the model after the second one, so fail only once both flows have started
+      for (int i = 0; i < 100000 && (mdl_pkts[0][0] == 0 || mdl_pkts[0][1] == 0); i++) @(posedge clk);
     end
     fail_mode[0] = mode;
     for (int i = 0; i < 100000 && fail_mode[0] != 0; i++) @(posedge clk);
