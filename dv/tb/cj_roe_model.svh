@@ -140,8 +140,15 @@
       longint expected = (mdl_seq_next[l][f] < 0) ? longint'(cfg[l].flow_seq[f]) : mdl_seq_next[l][f];
       if (seq_ts != expected) begin
         mdl_seq_skipped[l][f] += (seq_ts - expected + (64'd1 << 31)) % (64'd1 << 31);
-        if (allow_seq_gaps || allow_gaps_link[l]) mdl_seq_gaps[l][f]++;
-        else fail($sformatf("link %0d flow %0d sequence %0d, expected %0d", l, f, seq_ts, expected));
+        if (allow_seq_gaps || allow_gaps_link[l]) begin
+          mdl_seq_gaps[l][f]++;
+
+          // Slow C&M picks up again at the next frame that starts after the gap
+          if (f == 34) begin
+            scm_sync_lost[l] = 1;
+            scm_off[l] = 0;
+          end
+        end else fail($sformatf("link %0d flow %0d sequence %0d, expected %0d", l, f, seq_ts, expected));
       end
       mdl_seq_next[l][f] = (seq_ts + 1) % (64'd1 << 31);
     end
