@@ -68,7 +68,8 @@
         bit mid;
         bit first_beat;
         bit fcm_mid;
-        mid = tx_beats[p] >= 2 && !tx_tlast[p];
+        // Trigger early in the frame, because a link-down failure lands two beats later and must find the frame open
+        mid = tx_beats[p] == 2 && !tx_tlast[p];
         first_beat = shown == 0 && !tx_tlast[p];
         fcm_mid = mid && tx_cur[p].data.size() >= 6 && tx_cur[p].data[0] == 8'h02 && tx_cur[p].data[1] == 8'hBB;
         if ((fail_mode[p] == 1 && mid) || (fail_mode[p] == 2 && mid) || (fail_mode[p] == 3 && tx_tlast[p] && !tx_tready[p]) ||
