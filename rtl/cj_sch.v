@@ -696,8 +696,7 @@ module cj_sch (
   reg [21:0] ev_len_q;
   reg [ 3:0] shed_drop_q;
 
-  always @(posedge clk or negedge rst_n) begin : b_events
-    integer p;
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_frame_q  <= 2'b00;
       ev_abort_q  <= 2'b00;
@@ -708,14 +707,8 @@ module cj_sch (
       ev_frame_q  <= eng_ev_frame;
       ev_abort_q  <= eng_ev_abort;
       ev_held_q   <= take & take_held;
+      ev_len_q    <= eng_ev_len & {{11{eng_ev_frame[1]}}, {11{eng_ev_frame[0]}}};
       shed_drop_q <= {4{drain}} & (4'b0001 << drain_link);
-      for (p = 0; p < CJ_PORTS; p = p + 1) begin
-        if (eng_ev_frame[p]) begin
-          ev_len_q[11*p+:11] <= eng_ev_len[11*p+:11];
-        end else begin
-          ev_len_q[11*p+:11] <= 11'd0;
-        end
-      end
     end
   end
 
