@@ -65,7 +65,9 @@ the unit benches in the last full run of `make test` (54 of 83 tests passed
 and the other 29 are listed in `dv/known_issues.txt`; that run was made
 before the last playout writer change, after which `loopback`,
 `window_late`, `window_early`, `timed_start`, `regs_rx_overflow` and
-`cfg_change_axc` were run again with the results listed):
+`cfg_change_axc` were run again with the results listed, and the port failure
+and container change tests below were run again after the last scheduler
+change):
 
 | Feature | Test |
 |---|---|
@@ -75,8 +77,9 @@ before the last playout writer change, after which `loopback`,
 | VSD and Ctrl_AxC round trip with the hyperframe lag, and over 1500 bytes per hyperframe | `vsd_ctrl`, `vsd_big` |
 | All four links at word widths from 8 to 64 bits | `wide`, `wide_sweep1`, `wide_sweep2` |
 | 40 us of reordering at N_bf 1 and 2, late and early packets at the window edges | `reorder_nbf1`, `reorder_nbf2`, `window_late`, `window_early` |
-| Port failure by `link_up` and by a `tready` stall, a failure inside a fast C&M frame under load | `port_fail_link`, `port_fail_stall`, `port_fail_load_fcm` |
-| Method 1 and 3 stuffing changed by a commit while the other links run | `cfg_change_stuff` |
+| Port failure by `link_up` and by a `tready` stall, a failure inside a fast C&M frame under load | `port_fail_link`, `port_fail_stall`, `port_fail_load_fcm`, `port_fail_fcm` |
+| Port failure under load on four links at the first beat, mid-frame, on a held last beat, with backpressure on the backup port and with a shed link | `port_fail_load_first`, `port_fail_load_mid`, `port_fail_load_last`, `port_fail_last`, `port_fail_load_bp`, `port_fail_load_shed` |
+| Container table, control map and method 1 and 3 stuffing changed by a commit while the other links run | `cfg_change_axc`, `cfg_change_map`, `cfg_change_stuff` |
 | Ethernet errors at the parsers (FCS, `tuser`, unknown EtherType, DA, flow_id, version, pkt_type), each dropped and counted with the next frame unharmed | `eth_err` |
 | Each reset alone under traffic on four links | `reset_core`, `reset_apb`, `reset_core_load`, `reset_apb_load` |
 | Statistics and interrupts through APB: flow, link and port counters driven by their events, commit at the activation label with its refusal reasons, table readback, TX shedding | `regs_cnt_flow`, `regs_cnt_link`, `regs_shed`, `regs_commit`, `regs_commit_wrap`, `regs_tables`, `cmt_refuse`, `tbl_readback`, `apb_b2b` |
@@ -152,7 +155,7 @@ are listed in `doc/implementation.rst`.
 
 | Item | Reason |
 |---|---|
-| failing tests | 29 tests of `dv/tests.txt` fail and are listed one by one in `dv/known_issues.txt`; `timed_start` passed before the playout writer was pipelined and now counts 32 late packets |
+| failing tests | 20 tests of `dv/tests.txt` are listed one by one as failing in `dv/known_issues.txt`; `timed_start` passed before the playout writer was pipelined and now counts 32 late packets |
 | target measurements | throughput, playout delay under 40 us of variation and ingress-to-wire latency have no figure, because the port gap check refuses the full-load configuration of the load tests (see above) |
 | throughput against latency | with 1529-byte control frames and a guard allowance of 200 cycles the port gap check refuses two 10 Gb/s links of 32 containers per port below about N_bf 40 (375-byte payloads), so the throughput target at 256-byte payloads and the latency target cannot both be met with long control frames enabled |
 | random configurations | the random draws of `load_rand_s*` predate the SCM_SEGS rule and are refused, so no random configuration has run to its end |
