@@ -77,7 +77,7 @@ change):
 | VSD and Ctrl_AxC round trip with the hyperframe lag, and over 1500 bytes per hyperframe | `vsd_ctrl`, `vsd_big` |
 | All four links at word widths from 8 to 64 bits | `wide`, `wide_sweep1`, `wide_sweep2` |
 | 40 us of reordering at N_bf 1 and 2, late and early packets at the window edges | `reorder_nbf1`, `reorder_nbf2`, `window_late`, `window_early` |
-| Port failure by `link_up`, by a `tready` stall and on a held last beat, a failure inside a fast C&M frame under load | `port_fail_link`, `port_fail_stall`, `port_fail_last`, `port_fail_load_fcm`, `port_fail_fcm` |
+| Port failure by `link_up`, by a `tready` stall and on a held last beat, a failure inside a fast C&M frame on one link and under load | `port_fail_link`, `port_fail_stall`, `port_fail_last`, `port_fail_load_fcm`, `port_fail_fcm` |
 | Port failure under load on four links at the first beat, mid-frame, on a held last beat, with backpressure on the backup port and with a shed link | `port_fail_load_first`, `port_fail_load_mid`, `port_fail_load_last`, `port_fail_load_bp`, `port_fail_load_shed` |
 | Container table, control map and method 1 and 3 stuffing changed by a commit while the other links run | `cfg_change_axc`, `cfg_change_map`, `cfg_change_stuff` |
 | Ethernet errors at the parsers (FCS, `tuser`, unknown EtherType, DA, flow_id, version, pkt_type), each dropped and counted with the next frame unharmed | `eth_err` |
