@@ -655,7 +655,9 @@ Requests that meet
    * - playout writer and reader on one slot
      - a packet is judged against f when it is decided, at most the stream
        and close of the packet before it plus ten cycles after its last word
-       reaches the playout buffer (about 300 cycles at 1500 bytes); if the
+       reaches the playout buffer (about 300 cycles at 1500 bytes), and an
+       AxC packet whose first slot is empty is judged again against f at its
+       validity read, so a duplicate is counted either DUP or LATE; if the
        reader fetches one of its positions between the decision and the
        packet's last validity write, the packet is accepted (not counted
        late), that position is played as zeros and counted lost, and the

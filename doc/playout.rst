@@ -99,7 +99,11 @@ Decision
    container is disabled. Otherwise it drops it as late when ``p - f`` is
    zero or negative, and as early when ``p - f + N_bf > D``.
 4. It reads the validity of the first slot. Valid with the slot's lap means
-   a duplicate, which is dropped.
+   a duplicate, which is dropped. An AxC packet whose first slot is not valid
+   is then tested once more against ``f`` as it stands in the cycle of the
+   read, and dropped as late when ``p - f`` is now zero or negative. The
+   reader may have fetched and cleared the slot since the snapshot, and a
+   duplicate at the edge of the window is then counted late.
 5. In the same cycle as the validity read it compares the packet with each
    accepted packet in the stream and close stages. The packet is a
    duplicate when the flow and the segment are equal and its first slot

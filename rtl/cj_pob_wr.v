@@ -83,6 +83,7 @@ module cj_pob_wr (
   localparam [ST_W-1:0] S_HAND = 4'd9;
 
   localparam [20:0] HF_MOD21 = {1'b0, CJ_HF_MOD};
+  localparam [28:0] POS_NEG_HALF = 29'd0 - {1'b0, CJ_POS_HALF};  // -P/2 in 29 bits
 
   reg  [ST_W-1:0] wr_state;
 
@@ -115,6 +116,8 @@ module cj_pob_wr (
   reg             wr_drop;
   reg             wr_quiet;  // dropped without an event
   reg             wr_inflight_hit;  // first slot among the slots of a packet still being written
+  reg  [    27:0] wr_pos;
+  reg  [    28:0] wr_live_raw;  // p - f at the validity read
   // A ring lies inside 64 KB, so products and lengths of a valid configuration fit 19 bits
   /* verilator lint_off UNUSEDSIGNAL */
   reg  [    25:0] wr_prod;
@@ -195,6 +198,12 @@ module cj_pob_wr (
       wr_flow, wr_seg, wr_slot0, wr_lap0, cl_flow, cl_seg, cl_slot0, cl_lap0, cl_vcount, cl_slots
   );
 
+  // LATE AT THE VALIDITY READ
+  // The reader can fetch the first position between the snapshot and the validity read and
+  // clear the slot, so the window is tested again against f as it stood at the read.
+  wire live_late = !wr_ctl && (wr_live_raw[28] ? wr_live_raw > POS_NEG_HALF :
+                               (wr_live_raw == 29'd0 || wr_live_raw[27:0] > CJ_POS_HALF));
+
   // DECISION PIPELINE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,6 +280,10 @@ module cj_pob_wr (
           if ((vrd_data[2] && vrd_data[1:0] == wr_lap0) || wr_inflight_hit) begin
             wr_drop  <= 1'b1;
             wr_state <= S_EVENT;
+          end else if (live_late) begin
+            wr_drop  <= 1'b1;
+            wr_code  <= CJ_FEV_LATE;
+            wr_state <= S_EVENT;
           end else begin
             wr_state <= S_HAND;
           end
@@ -296,6 +309,7 @@ module cj_pob_wr (
   always @(posedge clk) begin
     // S_IDLE: differences against the reader and the activation label
     if (wr_state == S_IDLE) begin
+      wr_pos      <= stg_pos;
       wr_d_raw    <= {1'b0, stg_pos} - {1'b0, rd_f};
       wr_hf_raw   <= {1'b0, stg_pos[27:8]} - {1'b0, reg_cmt_hf};
       wr_dist_raw <= {1'b0, reg_cmt_hf, 8'd0} - {1'b0, stg_pos};
@@ -357,6 +371,9 @@ module cj_pob_wr (
     // S_VRD: first run length
     if (wr_state == S_VRD) begin
       wr_n0 <= wr_to_end < {2'b00, wr_nbf} ? wr_to_end[8:0] : wr_nbf;
+    end
+    if (wr_state == S_VRD && wr_vrd_gnt) begin
+      wr_live_raw <= {1'b0, wr_pos} - {1'b0, rd_f};
     end
     if (wr_state == S_VRES) begin
       wr_len0 <= wr_len0_nx[20:0];
