@@ -58,11 +58,14 @@ lap ``lf`` (ring pass count modulo 4). The slot of a position ``p`` is
 difference is taken modulo P and is only used when it lies in (0, D], so no
 divide is needed.
 
-The reader's first request opens the window at its position. Any later
-request whose position is neither ``f`` nor ``f + 1`` restarts the ring at
-slot 0 and moves the lap on by two, so entries of the two laps still in the
-RAM cannot match. Until the first request every AxC packet is dropped and
-counted early.
+The builder's origin pulse opens the window. It sets ``f`` to the position
+just before the first egress label, on the last slot and one lap on, so the
+first request takes slot 0. A request whose position is neither ``f`` nor
+``f + 1`` restarts the ring at slot 0 and moves the lap on by two, so entries
+of the two laps still in the RAM cannot match. Until the origin every AxC
+packet is dropped and counted early. After it, a packet whose first basic
+frame lies before the first egress label is counted late. In timed mode the
+origin comes as soon as egress is enabled, not at the start time.
 
 Writer
 ------
