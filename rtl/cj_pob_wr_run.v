@@ -69,7 +69,6 @@ module cj_pob_wr_run (
   localparam WQ_D = 8;  // three words in the staging pipeline and five to ride out bank conflicts
   localparam WQ_AW = 3;
   localparam CNT_W = 14;  // queue push and retire counts, wide enough for any run
-  localparam VAL_LANES = 4;
 
   reg [ST_W-1:0] st_state;
 
@@ -145,23 +144,7 @@ module cj_pob_wr_run (
   reg [CNT_W-1:0] wq_retired;
 
   // CLOSE
-  reg cl_busy_q;
-  reg cl_ctl;
-  reg [5:0] cl_flow_q;
-  reg [2:0] cl_seg_q;
-  reg [9:0] cl_slot0_q;
-  reg [1:0] cl_lap0_q;
-  reg [8:0] cl_vcount_q;
-  reg [10:0] cl_slots_q;
-  reg [CNT_W-1:0] cl_base;
-  reg [CNT_W-1:0] cl_committed;  // words of the run written, negative while older runs retire
-  reg cl_init;  // lane ends are filled in the cycle after the take
-  reg [1:0] cl_lap;
-  reg [8:0] cl_rem;  // slots of the run still to pass
-  reg [9:0] cl_vrem;  // slots still to set valid, may go negative
-  reg [9:0] cl_vslot;
-  reg [18:0] cl_mul[0:3];  // one to four slot pitches
-  reg [18:0] cl_rb[0:3];  // end bit of each lane's slot after the run's first word
+  wire cl_busy_q;
 
   wire al_prime_s1 = run_prime && al_idx_s1 == 14'd0;
   wire [12:0] al_k_s1 = al_idx_s1[12:0] - {12'd0, run_prime};
@@ -518,142 +501,50 @@ module cj_pob_wr_run (
   wire bk_lsb0 = bk_addr0[0];
   wire bk_lsb1 = bk_addr1[0];
   /* verilator lint_on UNUSEDSIGNAL */
-  assign wr_bank_addr  = {bk_addr1[12:1], bk_addr0[12:1]};
+  assign wr_bank_addr = {bk_addr1[12:1], bk_addr0[12:1]};
   assign wr_bank_wdata = {bk_data1, bk_data0};
 
   // CLOSE
-  // A run goes to the close stage as soon as it is free, also in mid-stream. AxC slots are
-  // set up to four per cycle, one per validity bank (slot bits [1:0]); control slots one per cycle.
-  // Each lane keeps the bit after the run start where its slot ends, so a step only selects
-  // among registered values and four parallel adds, to keep the cursor inside one cycle.
-  wire [VAL_LANES-1:0] v_ok;  // slot k of the cursor may be passed this cycle
-  wire [VAL_LANES-1:0] v_adv;  // prefix of passable slots
-  wire [VAL_LANES-1:0] v_set;  // slot k is written this cycle
-  wire [VAL_LANES-1:0] v_skip;
-  wire [18:0] cl_ahead[0:VAL_LANES-1];  // lane end four slots on
-  reg [2:0] v_count;
-  integer vk;
-
+  // A run goes to the close stage as soon as it is free, also in mid-stream
   assign cl_take = !cl_busy_q && st_acc && !run_inc &&
                    (st_state == S_HEAD || st_state == S_STREAM || st_state == S_END);
 
-  genvar lane;
-  generate
-    for (lane = 0; lane < VAL_LANES; lane = lane + 1) begin : g_lane
-      wire [1:0] bank = cl_vslot[1:0] + lane;
-      wire       free = cl_ctl ? wr_vwr_gnt : wr_avw_free[bank];
-      wire       ready = !cl_committed[CNT_W-1] && {1'b0, cl_rb[lane][18:6]} < cl_committed;
-
-      assign cl_ahead[lane] = cl_rb[lane] + cl_mul[VAL_LANES-1];
-      assign v_skip[lane] = $signed(cl_vrem) <= lane;
-      assign v_ok[lane] = cl_busy_q && !cl_init && cl_rem > lane && ready && (v_skip[lane] || free) &&
-                          (lane == 0 || !cl_ctl);
-      if (lane == 0) begin : g_first
-        assign v_adv[lane] = v_ok[lane];
-      end else begin : g_next
-        assign v_adv[lane] = v_ok[lane] && v_adv[lane-1];
-      end
-      assign v_set[lane] = v_adv[lane] && !v_skip[lane];
-    end
-  endgenerate
-
-  // Lane k moves count lanes on; past lane 3 that is a lane four slots ahead
-  wire [18:0] cl_rb_nx[  0:VAL_LANES-1];
-  wire [18:0] cl_pick [0:2*VAL_LANES-1];
-
-  generate
-    for (lane = 0; lane < VAL_LANES; lane = lane + 1) begin : g_pick
-      assign cl_pick[lane] = cl_rb[lane];
-      assign cl_pick[lane+VAL_LANES] = cl_ahead[lane];
-    end
-    for (lane = 0; lane < VAL_LANES; lane = lane + 1) begin : g_step
-      assign cl_rb_nx[lane] = v_count == 3'd1 ? cl_pick[lane+1] :
-                              v_count == 3'd2 ? cl_pick[lane+2] :
-                              v_count == 3'd3 ? cl_pick[lane+3] : cl_pick[lane+4];
-    end
-  endgenerate
-
-  always @(*) begin
-    v_count = 3'd0;
-    for (vk = 0; vk < VAL_LANES; vk = vk + 1) begin
-      v_count = v_count + {2'd0, v_adv[vk]};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cl_busy_q <= 1'b0;
-      cl_init   <= 1'b0;
-      cl_rem    <= 9'd0;
-    end else begin
-      cl_init <= cl_take;
-      if (cl_take) begin
-        cl_busy_q <= 1'b1;
-        cl_rem    <= run_n;
-      end else begin
-        if (cl_busy_q && !cl_init && cl_rem == {6'd0, v_count}) begin
-          cl_busy_q <= 1'b0;
-        end
-        cl_rem <= cl_rem - {6'd0, v_count};
-      end
-    end
-  end
-
-  // The retired count lags a cycle, which only delays a slot
-  always @(posedge clk) begin
-    cl_committed <= wq_retired - (cl_take ? run_base : cl_base);
-  end
-
-  always @(posedge clk) begin
-    if (cl_take) begin
-      cl_ctl      <= st_ctl;
-      cl_flow_q   <= st_flow;
-      cl_seg_q    <= st_seg;
-      cl_slot0_q  <= st_slot0;
-      cl_lap0_q   <= st_lap0;
-      cl_vcount_q <= st_vcount;
-      cl_slots_q  <= st_slots;
-      cl_base     <= run_base;
-      cl_lap      <= run_lap;
-      cl_vslot    <= run_slot;
-      cl_vrem     <= {1'b0, st_vcount} - {1'b0, run_vbase};
-      cl_mul[0]   <= {3'd0, st_nc};
-      cl_mul[1]   <= {2'd0, st_nc, 1'b0};
-      cl_mul[2]   <= {3'd0, st_nc} + {2'd0, st_nc, 1'b0};
-      cl_mul[3]   <= {1'd0, st_nc, 2'b0};
-      cl_rb[0]    <= {13'd0, run_b[5:0]} + {3'd0, st_vlen} - 19'd1;
-    end else if (cl_init) begin
-      cl_rb[1] <= cl_rb[0] + cl_mul[0];
-      cl_rb[2] <= cl_rb[0] + cl_mul[1];
-      cl_rb[3] <= cl_rb[0] + cl_mul[2];
-    end else if (v_count != 3'd0) begin
-      cl_vslot <= cl_vslot + {7'd0, v_count};
-      cl_vrem  <= cl_vrem - {7'd0, v_count};
-      for (vk = 0; vk < VAL_LANES; vk = vk + 1) begin
-        cl_rb[vk] <= cl_rb_nx[vk];
-      end
-    end
-  end
-
-  // Control slots are addressed {flow, segment, slot} in the control reader's RAMs
-  assign wr_vwr_ctl  = cl_ctl;
-  assign wr_vwr_req  = cl_ctl && v_set[0];
-  assign wr_vwr_addr = {cl_flow_q[0], cl_seg_q, cl_vslot[7:0]};
-  assign wr_vwr_data = {1'b1, cl_lap};
-
-  // AxC slot writes by bank, address {flow, slot} without the bank bits
-  generate
-    for (lane = 0; lane < VAL_LANES; lane = lane + 1) begin : g_bank_req
-      wire [1:0] k = lane[1:0] - cl_vslot[1:0];  // cursor lane that lands in this bank
-      // the low slot bits are the bank itself
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [9:0] slot = cl_vslot + {8'd0, k};
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [7:0] row = slot[9:2];
-      assign wr_avw_req[lane] = !cl_ctl && v_set[k];
-      assign wr_avw_addr[13*lane+:13] = {cl_flow_q[4:0], row};
-    end
-  endgenerate
+  cj_pob_wr_close u_close (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cl_take      (cl_take),
+      .st_ctl       (st_ctl),
+      .st_flow      (st_flow),
+      .st_seg       (st_seg),
+      .st_slot0     (st_slot0),
+      .st_lap0      (st_lap0),
+      .st_vcount    (st_vcount),
+      .st_slots     (st_slots),
+      .st_nc        (st_nc),
+      .st_vlen      (st_vlen),
+      .run_base     (run_base),
+      .run_lap      (run_lap),
+      .run_slot     (run_slot),
+      .run_vbase    (run_vbase),
+      .run_n        (run_n),
+      .run_first_bit(run_b[5:0]),
+      .wq_retired   (wq_retired),
+      .cl_busy      (cl_busy_q),
+      .cl_flow      (cl_flow),
+      .cl_seg       (cl_seg),
+      .cl_slot0     (cl_slot0),
+      .cl_lap0      (cl_lap0),
+      .cl_vcount    (cl_vcount),
+      .cl_slots     (cl_slots),
+      .wr_vwr_ctl   (wr_vwr_ctl),
+      .wr_vwr_req   (wr_vwr_req),
+      .wr_vwr_addr  (wr_vwr_addr),
+      .wr_vwr_data  (wr_vwr_data),
+      .wr_vwr_gnt   (wr_vwr_gnt),
+      .wr_avw_req   (wr_avw_req),
+      .wr_avw_addr  (wr_avw_addr),
+      .wr_avw_free  (wr_avw_free)
+  );
 
   // PACKETS IN FLIGHT
   assign run_busy = st_acc;
@@ -664,11 +555,5 @@ module cj_pob_wr_run (
   assign run_vcount = st_vcount;
   assign run_slots = st_slots;
   assign cl_busy = cl_busy_q;
-  assign cl_flow = cl_flow_q;
-  assign cl_seg = cl_seg_q;
-  assign cl_slot0 = cl_slot0_q;
-  assign cl_lap0 = cl_lap0_q;
-  assign cl_vcount = cl_vcount_q;
-  assign cl_slots = cl_slots_q;
 
 endmodule

@@ -37,6 +37,7 @@ ${CJ_ROOT}/rtl/cj_pkt_wr.v
 ${CJ_ROOT}/rtl/cj_pkt.v
 ${CJ_ROOT}/rtl/cj_pob_stage.v
 ${CJ_ROOT}/rtl/cj_pob_wr_run.v
+${CJ_ROOT}/rtl/cj_pob_wr_close.v
 ${CJ_ROOT}/rtl/cj_pob_wr.v
 ${CJ_ROOT}/rtl/cj_pob_rd.v
 ${CJ_ROOT}/rtl/cj_pob_out.v
