@@ -285,7 +285,8 @@ Rules kept
 
 The window test, the lap-tagged validity, the duplicate test, the event
 codes, the bank choice per packet and the invalidation on read are the same
-as before the pipeline. The writer still finishes a packet within 2D basic
+as before the pipeline, except that an AxC packet whose first slot reads
+empty is tested against ``f`` once more at the validity read. The writer still finishes a packet within 2D basic
 frames of its snapshot. From its decision to its last validity write a
 packet waits for at most the previous run with its close and then its own
 run and close, about ``2 * (ceil(n/8) + 10 + N_bf/3.8)`` cycles. The window
