@@ -65,10 +65,10 @@
   endtask
 
   // Counters that must be exact after a clean run
-  task automatic check_flow_counters(int l, int f, int lost);
+  task automatic check_flow_counters(int l, int f, int lost, int late = 0);
     int    codes[7] = '{FEV_LATE, FEV_EARLY, FEV_DUP, FEV_ALIGN, FEV_SEQ_GAP, FEV_OOO, FEV_LOST};
     string names[7] = '{"LATE", "EARLY", "DUP", "ALIGN", "SEQ_GAP", "OOO", "LOST"};
-    int    expected[7] = '{0, 0, 0, 0, exp_gap[l][f], exp_ooo[l][f], lost};
+    int    expected[7] = '{late, 0, 0, 0, exp_gap[l][f], exp_ooo[l][f], lost};
     for (int i = 0; i < 7; i++) begin
       bit [31:0] value;
       if (expected[i] < 0) continue;
@@ -530,6 +530,7 @@
     longint start_cycle;
     longint unsigned start_ps;
     int label_hf = 5;
+    longint ahead;
     bf_period_milli = 40000;
     cfg[0].default_map();
     cfg[0].delay = 0;
@@ -562,7 +563,12 @@
     run_hyperframes(0, 2);
     freeze_far_end();
     check_link(0, 256);
-    check_flow_counters(0, 0, 0);
+
+    // The link goes live before the label, and the window opens when egress is enabled,
+    // so the packets of the source ahead of the label are late
+    ahead = (longint'(label_hf) * 256 - mdl_first_pos[0][0] + POS_MOD) % POS_MOD;
+    if (mdl_first_pos[0][0] < 0 || ahead >= POS_MOD / 2) ahead = 0;
+    check_flow_counters(0, 0, 0, int'(ahead) / cfg[0].nbf);
   endtask
 
   // COMMIT REFUSAL AND READBACK

@@ -152,7 +152,7 @@ are listed in `doc/implementation.rst`.
 
 | Item | Reason |
 |---|---|
-| failing tests | 29 tests of `dv/tests.txt` fail and are listed one by one in `dv/known_issues.txt`; `timed_start` passed before the playout writer was pipelined and now counts 32 late packets |
+| failing tests | the tests of `dv/tests.txt` that fail are listed one by one in `dv/known_issues.txt` |
 | target measurements | throughput, playout delay under 40 us of variation and ingress-to-wire latency have no figure, because the port gap check refuses the full-load configuration of the load tests (see above) |
 | throughput against latency | with 1529-byte control frames and a guard allowance of 200 cycles the port gap check refuses two 10 Gb/s links of 32 containers per port below about N_bf 40 (375-byte payloads), so the throughput target at 256-byte payloads and the latency target cannot both be met with long control frames enabled |
 | random configurations | the random draws of `load_rand_s*` predate the SCM_SEGS rule and are refused, so no random configuration has run to its end |
