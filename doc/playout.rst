@@ -58,11 +58,14 @@ lap ``lf`` (ring pass count modulo 4). The slot of a position ``p`` is
 difference is taken modulo P and is only used when it lies in (0, D], so no
 divide is needed.
 
-The reader's first request opens the window at its position. Any later
-request whose position is neither ``f`` nor ``f + 1`` restarts the ring at
-slot 0 and moves the lap on by two, so entries of the two laps still in the
-RAM cannot match. Until the first request every AxC packet is dropped and
-counted early.
+The builder's origin pulse opens the window. It sets ``f`` to the position
+just before the first egress label, on the last slot and one lap on, so the
+first request takes slot 0. A request whose position is neither ``f`` nor
+``f + 1`` restarts the ring at slot 0 and moves the lap on by two, so entries
+of the two laps still in the RAM cannot match. Until the origin every AxC
+packet is dropped and counted early. After it, a packet whose first basic
+frame lies before the first egress label is counted late. In timed mode the
+origin comes as soon as egress is enabled, not at the start time.
 
 Writer
 ------
@@ -99,7 +102,11 @@ Decision
    container is disabled. Otherwise it drops it as late when ``p - f`` is
    zero or negative, and as early when ``p - f + N_bf > D``.
 4. It reads the validity of the first slot. Valid with the slot's lap means
-   a duplicate, which is dropped.
+   a duplicate, which is dropped. An AxC packet whose first slot is not valid
+   is then tested once more against ``f`` as it stands in the cycle of the
+   read, and dropped as late when ``p - f`` is now zero or negative. The
+   reader may have fetched and cleared the slot since the snapshot, and a
+   duplicate at the edge of the window is then counted late.
 5. In the same cycle as the validity read it compares the packet with each
    accepted packet in the stream and close stages. The packet is a
    duplicate when the flow and the segment are equal and its first slot
@@ -278,7 +285,8 @@ Rules kept
 
 The window test, the lap-tagged validity, the duplicate test, the event
 codes, the bank choice per packet and the invalidation on read are the same
-as before the pipeline. The writer still finishes a packet within 2D basic
+as before the pipeline, except that an AxC packet whose first slot reads
+empty is tested against ``f`` once more at the validity read. The writer still finishes a packet within 2D basic
 frames of its snapshot. From its decision to its last validity write a
 packet waits for at most the previous run with its close and then its own
 run and close, about ``2 * (ceil(n/8) + 10 + N_bf/3.8)`` cycles. The window
