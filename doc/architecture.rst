@@ -192,7 +192,9 @@ last; ``fci_pk_drop`` on the last word discards it.
 Gather to packetizer (``axg_*``). Payload words of AxC flow ``axg_flow``
 with count and last. Words of different flows interleave; words of one flow
 come in order. ``axg_pos`` is the position of the packet's first basic frame
-and ``axg_bank`` its bank, both valid on every word. ``axg_next_close`` is
+and ``axg_bank`` its bank, both valid on every word. ``axg_drop`` on the
+last word discards a packet that a resynchronization cut short.
+``axg_next_close`` is
 the number of basic frames until the next AxC packet of the link closes.
 
 Packetizer to scheduler (``pkt_desc_*``). A descriptor names the flow, the

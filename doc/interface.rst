@@ -153,7 +153,9 @@ needs ``16*T/B`` beats per basic frame, which must not exceed 149, and a
 commit above that is refused. A beat whose sideband is not the expected next
 position is counted as a resynchronization, and the tracker waits for a beat
 with offset 0 and X 0 before it takes data again. Bytes of a partial basic
-frame at that point are dropped.
+frame at that point are dropped. An AxC packet that is open at a
+resynchronization is discarded and never sent, but its sequence number is
+used, so the far end sees the loss as a gap.
 
 The tracker labels beats from the sideband and counts BFN. It takes the BFN
 from the control bytes mapped as BFN low and high, and the link goes live at

@@ -28,6 +28,7 @@ module cj_axc_gather #(
     output wire [  63:0] axg_data,
     output wire [   3:0] axg_count,
     output wire          axg_last,
+    output wire          axg_drop,
     output wire [  27:0] axg_pos,
     output wire          axg_bank,
     output wire [   8:0] axg_next_close
@@ -42,8 +43,8 @@ module cj_axc_gather #(
   localparam GQ_AW = 5;  // group queue, 32 entries
   localparam WQ_AW = 4;  // payload word queue, 16 entries
   localparam WQ_DEPTH = 1 << WQ_AW;
-  localparam G_W = 105;
-  localparam W_W = 103;
+  localparam G_W = 106;
+  localparam W_W = 104;
 
   // LINK CONFIGURATION
   // Only T and N_bf of the link words are used here
@@ -164,6 +165,7 @@ module cj_axc_gather #(
   wire [ 6:0] axg_pc_nbits;
   wire        axg_pc_first;
   wire        axg_pc_last;
+  wire        axg_pc_drop;
   wire [27:0] axg_pc_pos;
   wire        axg_pc_bank;
 
@@ -196,6 +198,7 @@ module cj_axc_gather #(
       .axg_pc_nbits  (axg_pc_nbits),
       .axg_pc_first  (axg_pc_first),
       .axg_pc_last   (axg_pc_last),
+      .axg_pc_drop   (axg_pc_drop),
       .axg_pc_pos    (axg_pc_pos),
       .axg_pc_bank   (axg_pc_bank),
       .axg_next_close(axg_next_close)
@@ -216,6 +219,7 @@ module cj_axc_gather #(
       .axg_pc_nbits(axg_pc_nbits),
       .axg_pc_first(axg_pc_first),
       .axg_pc_last (axg_pc_last),
+      .axg_pc_drop (axg_pc_drop),
       .axg_pc_pos  (axg_pc_pos),
       .axg_pc_bank (axg_pc_bank),
       .axg_inflight(axg_acc_inflight),
@@ -260,5 +264,6 @@ module cj_axc_gather #(
   assign axg_bank  = axg_wq_head[69];
   assign axg_pos   = axg_wq_head[97:70];
   assign axg_flow  = axg_wq_head[102:98];
+  assign axg_drop  = axg_wq_head[103];
 
 endmodule

@@ -9,13 +9,14 @@ module cj_axg_acc (
     input  wire [  6:0] axg_pc_nbits,
     input  wire         axg_pc_first,
     input  wire         axg_pc_last,
+    input  wire         axg_pc_drop,
     input  wire [ 27:0] axg_pc_pos,
     input  wire         axg_pc_bank,
     output wire         axg_inflight,
     output wire         axg_w0_push,
-    output wire [102:0] axg_w0_entry,
+    output wire [103:0] axg_w0_entry,
     output wire         axg_w1_push,
-    output wire [102:0] axg_w1_entry
+    output wire [103:0] axg_w1_entry
 );
 
   // The shared include files define constants this module does not use
@@ -32,6 +33,7 @@ module cj_axg_acc (
   localparam W_BANK = 69;
   localparam W_POS_LSB = 70;
   localparam W_FLOW_LSB = 98;
+  localparam W_DROP = 103;
 
   // FLOW STATE
   // Bits are held MSB first, and at least one bit stays held until the
@@ -50,6 +52,7 @@ module cj_axg_acc (
   reg     [  6:0] axg_nbits_a1;
   reg             axg_first_a1;
   reg             axg_last_a1;
+  reg             axg_drop_a1;
   reg     [ 27:0] axg_pos_a1;
   reg             axg_bank_a1;
   reg     [ 63:0] axg_racc_a1;
@@ -64,6 +67,7 @@ module cj_axg_acc (
       axg_nbits_a1 <= 7'd0;
       axg_first_a1 <= 1'b0;
       axg_last_a1  <= 1'b0;
+      axg_drop_a1  <= 1'b0;
       axg_pos_a1   <= 28'd0;
       axg_bank_a1  <= 1'b0;
       axg_rcnt_a1  <= 7'd0;
@@ -75,6 +79,7 @@ module cj_axg_acc (
       axg_nbits_a1 <= axg_pc_nbits;
       axg_first_a1 <= axg_pc_first;
       axg_last_a1  <= axg_pc_last;
+      axg_drop_a1  <= axg_pc_drop;
       axg_pos_a1   <= axg_pc_pos;
       axg_bank_a1  <= axg_pc_bank;
       axg_rcnt_a1  <= axg_cnt[axg_pc_flow];
@@ -161,25 +166,27 @@ module cj_axg_acc (
     end
   endfunction
 
-  reg [102:0] axg_e0;
-  reg [102:0] axg_e1;
+  reg [103:0] axg_e0;
+  reg [103:0] axg_e1;
 
   always @(*) begin
-    axg_e0                 = 103'd0;
+    axg_e0                 = 104'd0;
     axg_e0[W_DATA_LSB+:64] = lanes(axg_comb[127:64]);
     axg_e0[W_CNT_LSB+:4]   = axg_cnt0;
     axg_e0[W_LAST]         = axg_last0;
     axg_e0[W_BANK]         = axg_bank_in;
     axg_e0[W_POS_LSB+:28]  = axg_pos_in;
     axg_e0[W_FLOW_LSB+:5]  = axg_flow_a1;
+    axg_e0[W_DROP]         = axg_drop_a1;
 
-    axg_e1                 = 103'd0;
+    axg_e1                 = 104'd0;
     axg_e1[W_DATA_LSB+:64] = lanes(axg_comb[63:0]);
     axg_e1[W_CNT_LSB+:4]   = axg_cnt1;
     axg_e1[W_LAST]         = 1'b1;
     axg_e1[W_BANK]         = axg_bank_in;
     axg_e1[W_POS_LSB+:28]  = axg_pos_in;
     axg_e1[W_FLOW_LSB+:5]  = axg_flow_a1;
+    axg_e1[W_DROP]         = axg_drop_a1;
   end
 
   assign axg_w0_push  = axg_push0;

@@ -15,7 +15,7 @@ module cj_axg_cut (
     input  wire [1343:0] axg_cfg_dinit,
     input  wire [ 383:0] axg_cfg_sample,
     input  wire          axg_q_nonempty,
-    input  wire [ 104:0] axg_q_head,
+    input  wire [ 105:0] axg_q_head,
     output wire          axg_q_pop,
     input  wire          axg_room,
     output wire          axg_mask_re,
@@ -29,6 +29,7 @@ module cj_axg_cut (
     output wire [   6:0] axg_pc_nbits,
     output wire          axg_pc_first,
     output wire          axg_pc_last,
+    output wire          axg_pc_drop,
     output wire [  27:0] axg_pc_pos,
     output wire          axg_pc_bank,
     output wire [   8:0] axg_next_close
@@ -49,6 +50,7 @@ module cj_axg_cut (
   localparam G_BANK = 74;
   localparam G_POS_LSB = 75;
   localparam G_RESTART = 103;
+  localparam G_RESYNC = 105;
 
   // HEAD INTERSECTION
   wire            axg_h_bank = axg_q_head[G_BANK];
@@ -80,6 +82,7 @@ module cj_axg_cut (
   reg         axg_bank_g;
   reg [ 27:0] axg_pos_g;
   reg         axg_restart_g;
+  reg         axg_resync_g;
   reg [N-1:0] axg_hit_g;
 
   // per-flow grid and stuffing state
@@ -88,8 +91,10 @@ module cj_axg_cut (
 
   reg         axg_valid_s1;
   reg         axg_flush_s1;
+  reg         axg_drop_s1;  // flush after a resynchronization
   reg         axg_valid_s2;
   reg         axg_flush_s2;
+  reg         axg_drop_s2;
   reg         axg_valid_z;
 
   // lowest hit and lowest open flow
@@ -143,6 +148,7 @@ module cj_axg_cut (
       axg_bank_g    <= 1'b0;
       axg_pos_g     <= 28'd0;
       axg_restart_g <= 1'b0;
+      axg_resync_g  <= 1'b0;
       axg_hit_g     <= {N{1'b0}};
     end else if (axg_g_load) begin
       axg_valid_g   <= 1'b1;
@@ -151,6 +157,7 @@ module cj_axg_cut (
       axg_bank_g    <= axg_h_bank;
       axg_pos_g     <= axg_q_head[G_POS_LSB+:28];
       axg_restart_g <= axg_q_head[G_RESTART];
+      axg_resync_g  <= axg_q_head[G_RESYNC];
       axg_hit_g     <= axg_h_hit;
     end else begin
       if (axg_g_done) begin
@@ -183,6 +190,7 @@ module cj_axg_cut (
     if (!rst_n) begin
       axg_valid_s1 <= 1'b0;
       axg_flush_s1 <= 1'b0;
+      axg_drop_s1  <= 1'b0;
       axg_c_s1     <= 5'd0;
       axg_nb_s1    <= 4'd0;
       axg_idx_s1   <= 6'd0;
@@ -191,6 +199,7 @@ module cj_axg_cut (
     end else begin
       axg_valid_s1 <= axg_do_piece || axg_do_flush;
       axg_flush_s1 <= axg_do_flush;
+      axg_drop_s1  <= axg_do_flush && axg_resync_g;
       axg_c_s1     <= axg_do_flush ? axg_fpick : axg_pick;
       axg_nb_s1    <= axg_nb_g;
       axg_idx_s1   <= axg_idx_g;
@@ -239,6 +248,7 @@ module cj_axg_cut (
     if (!rst_n) begin
       axg_valid_s2  <= 1'b0;
       axg_flush_s2  <= 1'b0;
+      axg_drop_s2   <= 1'b0;
       axg_c_s2      <= 5'd0;
       axg_pfirst_s2 <= 1'b0;
       axg_plast_s2  <= 1'b0;
@@ -247,6 +257,7 @@ module cj_axg_cut (
     end else begin
       axg_valid_s2  <= axg_valid_s1;
       axg_flush_s2  <= axg_flush_s1;
+      axg_drop_s2   <= axg_drop_s1;
       axg_c_s2      <= axg_c_s1;
       axg_pfirst_s2 <= axg_pfirst_s1;
       axg_plast_s2  <= axg_plast_s1;
@@ -340,6 +351,7 @@ module cj_axg_cut (
 
   // STAGE Z: SHIFT AND ZERO
   reg        axg_flush_z;
+  reg        axg_drop_z;
   reg [ 4:0] axg_c_z;
   reg [63:0] axg_data_z;
   reg [ 5:0] axg_sh_z;
@@ -354,6 +366,7 @@ module cj_axg_cut (
     if (!rst_n) begin
       axg_valid_z <= 1'b0;
       axg_flush_z <= 1'b0;
+      axg_drop_z  <= 1'b0;
       axg_c_z     <= 5'd0;
       axg_n_z     <= 7'd0;
       axg_first_z <= 1'b0;
@@ -363,6 +376,7 @@ module cj_axg_cut (
     end else begin
       axg_valid_z <= axg_valid_s2 && (axg_flush_s2 || axg_carry_s2);
       axg_flush_z <= axg_flush_s2;
+      axg_drop_z  <= axg_drop_s2;
       axg_c_z     <= axg_c_s2;
       axg_n_z     <= axg_flush_s2 ? 7'd0 : axg_n_s2;
       axg_first_z <= !axg_flush_s2 && axg_pfirst_s2 && axg_bnd;
@@ -391,6 +405,7 @@ module cj_axg_cut (
   reg  [ 6:0] axg_n_o;
   reg         axg_first_o;
   reg         axg_last_o;
+  reg         axg_drop_o;
   reg  [27:0] axg_pos_o;
   reg         axg_bank_o;
 
@@ -401,6 +416,7 @@ module cj_axg_cut (
       axg_n_o     <= 7'd0;
       axg_first_o <= 1'b0;
       axg_last_o  <= 1'b0;
+      axg_drop_o  <= 1'b0;
       axg_pos_o   <= 28'd0;
       axg_bank_o  <= 1'b0;
     end else begin
@@ -409,6 +425,7 @@ module cj_axg_cut (
       axg_n_o     <= axg_n_z;
       axg_first_o <= axg_first_z;
       axg_last_o  <= axg_last_z;
+      axg_drop_o  <= axg_drop_z;
       axg_pos_o   <= axg_pos_z;
       axg_bank_o  <= axg_bank_z;
     end
@@ -424,6 +441,7 @@ module cj_axg_cut (
   assign axg_pc_nbits = axg_n_o;
   assign axg_pc_first = axg_first_o;
   assign axg_pc_last = axg_last_o;
+  assign axg_pc_drop = axg_drop_o;
   assign axg_pc_pos = axg_pos_o;
   assign axg_pc_bank = axg_bank_o;
 

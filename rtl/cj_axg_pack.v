@@ -14,9 +14,9 @@ module cj_axg_pack (
     input  wire         trk_iq_bank,
     input  wire         trk_resync,
     output wire         axg_g0_push,
-    output wire [104:0] axg_g0_entry,
+    output wire [105:0] axg_g0_entry,
     output wire         axg_g1_push,
-    output wire [104:0] axg_g1_entry,
+    output wire [105:0] axg_g1_entry,
     output wire         axg_g_lost
 );
 
@@ -33,6 +33,7 @@ module cj_axg_pack (
   localparam G_POS_LSB = 75;
   localparam G_RESTART = 103;
   localparam G_FIRST = 104;
+  localparam G_RESYNC = 105;
 
   // LANE SPLIT
   // Lanes below the sof lane end the previous basic frame and lanes from it
@@ -110,6 +111,7 @@ module cj_axg_pack (
   reg  [ 27:0] axg_bf_pos;
   reg          axg_bf_bank;
   reg          axg_bf_restart;
+  reg          axg_bf_resync;
 
   wire [  8:0] axg_iqb = axg_bf_bank ? axg_iqb_b1 : axg_iqb_b0;
   wire         axg_a_on = axg_valid_s1 && axg_active;
@@ -129,12 +131,12 @@ module cj_axg_pack (
   wire         axg_a_push0 = axg_full_a || axg_part0;
   wire         axg_a_push1 = axg_part1;
 
-  reg  [104:0] axg_ea0;
-  reg  [104:0] axg_ea1;
-  reg  [104:0] axg_eb;
+  reg  [105:0] axg_ea0;
+  reg  [105:0] axg_ea1;
+  reg  [105:0] axg_eb;
 
   always @(*) begin
-    axg_ea0                 = 105'd0;
+    axg_ea0                 = 106'd0;
     axg_ea0[G_DATA_LSB+:64] = axg_comb[63:0];
     axg_ea0[G_NB_LSB+:4]    = axg_full_a ? 4'd8 : axg_tot;
     axg_ea0[G_IDX_LSB+:6]   = axg_gidx;
@@ -142,21 +144,23 @@ module cj_axg_pack (
     axg_ea0[G_POS_LSB+:28]  = axg_bf_pos;
     axg_ea0[G_RESTART]      = axg_bf_restart && (axg_gidx == 6'd0);
     axg_ea0[G_FIRST]        = axg_gidx == 6'd0;
+    axg_ea0[G_RESYNC]       = axg_bf_resync && (axg_gidx == 6'd0);
 
-    axg_ea1                 = 105'd0;
+    axg_ea1                 = 106'd0;
     axg_ea1[G_DATA_LSB+:64] = axg_comb[127:64];
     axg_ea1[G_NB_LSB+:4]    = axg_tot - 4'd8;
     axg_ea1[G_IDX_LSB+:6]   = axg_gidx + 6'd1;
     axg_ea1[G_BANK]         = axg_bf_bank;
     axg_ea1[G_POS_LSB+:28]  = axg_bf_pos;
 
-    axg_eb                  = 105'd0;
+    axg_eb                  = 106'd0;
     axg_eb[G_DATA_LSB+:64]  = axg_db_s1;
     axg_eb[G_NB_LSB+:4]     = 4'd8;
     axg_eb[G_BANK]          = axg_bank_s1;
     axg_eb[G_POS_LSB+:28]   = axg_pos_s1;
     axg_eb[G_RESTART]       = axg_new_restart;
     axg_eb[G_FIRST]         = 1'b1;
+    axg_eb[G_RESYNC]        = axg_need_restart;
   end
 
   assign axg_g0_push  = axg_a_push0 || axg_new_full;
@@ -176,6 +180,7 @@ module cj_axg_pack (
       axg_bf_pos       <= 28'd0;
       axg_bf_bank      <= 1'b0;
       axg_bf_restart   <= 1'b0;
+      axg_bf_resync    <= 1'b0;
     end else if (trk_resync) begin
       axg_active       <= 1'b0;
       axg_need_restart <= 1'b1;
@@ -190,6 +195,7 @@ module cj_axg_pack (
       axg_bf_pos       <= axg_pos_s1;
       axg_bf_bank      <= axg_bank_s1;
       axg_bf_restart   <= axg_new_restart && !axg_new_full;
+      axg_bf_resync    <= axg_need_restart && !axg_new_full;
     end else if (axg_a_on) begin
       if (axg_end_a) begin
         axg_active <= 1'b0;

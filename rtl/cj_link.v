@@ -190,6 +190,7 @@ module cj_link #(
   wire [63:0] axg_data;
   wire [ 3:0] axg_count;
   wire        axg_last;
+  wire        axg_drop;
   wire [27:0] axg_pos;
   wire        axg_bank;
   wire [31:0] axg_tbl_rdata;
@@ -424,6 +425,7 @@ module cj_link #(
       .axg_data       (axg_data),
       .axg_count      (axg_count),
       .axg_last       (axg_last),
+      .axg_drop       (axg_drop),
       .axg_pos        (axg_pos),
       .axg_bank       (axg_bank),
       .axg_next_close (axg_next_close)
@@ -449,6 +451,7 @@ module cj_link #(
       .axg_data         (axg_data),
       .axg_count        (axg_count),
       .axg_last         (axg_last),
+      .axg_drop         (axg_drop),
       .axg_pos          (axg_pos),
       .axg_bank         (axg_bank),
       .cwd_cb_valid     (cwd_cb_valid),

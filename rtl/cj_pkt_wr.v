@@ -239,8 +239,10 @@ module cj_pkt_wr (
     end
   end
 
-  // Every closed packet advances the sequence, dropped ones too, except a discarded segment.
-  wire wr_seq_step = wr_close && !op_discard && !wr_fcm;
+  // Every closed packet advances the sequence, dropped ones too, except a
+  // discarded slow C&M segment. An AxC packet cut short by a resynchronization
+  // is discarded but still takes its number, so the far end sees the loss.
+  wire wr_seq_step = wr_close && (!op_discard || wr_axc) && !wr_fcm;
 
   // STATE UPDATE
   always @(posedge clk or negedge rst_n) begin

@@ -11,6 +11,7 @@ module cj_axg_sva (
     input logic [63:0] axg_data,
     input logic [ 3:0] axg_count,
     input logic        axg_last,
+    input logic        axg_drop,
     input logic [27:0] axg_pos,
     input logic        axg_bank,
     input logic [ 8:0] axg_next_close,
@@ -35,12 +36,14 @@ module cj_axg_sva (
   // PAYLOAD HANDSHAKE
   a_out_hold :
   assert property (axg_valid && !pkt_axg_ready |=> axg_valid && $stable(
-      {axg_flow, axg_data, axg_count, axg_last, axg_pos, axg_bank}
+      {axg_flow, axg_data, axg_count, axg_last, axg_drop, axg_pos, axg_bank}
   ));
   a_out_count :
   assert property (axg_valid |-> axg_count != 4'd0 && axg_count <= 4'd8);
   a_out_full :
   assert property (axg_valid && !axg_last |-> axg_count == 4'd8);
+  a_out_drop :
+  assert property (axg_valid && axg_drop |-> axg_last);
   a_next_close :
   assert property (axg_next_close <= 9'd256);
 
@@ -78,6 +81,7 @@ bind cj_axc_gather cj_axg_sva u_axg_sva (
     .axg_data      (axg_data),
     .axg_count     (axg_count),
     .axg_last      (axg_last),
+    .axg_drop      (axg_drop),
     .axg_pos       (axg_pos),
     .axg_bank      (axg_bank),
     .axg_next_close(axg_next_close),

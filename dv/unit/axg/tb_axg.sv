@@ -34,6 +34,7 @@ module tb_axg;
   wire  [  63:0] axg_data;
   wire  [   3:0] axg_count;
   wire           axg_last;
+  wire           axg_drop;
   wire  [  27:0] axg_pos;
   wire           axg_bank;
   wire  [   8:0] axg_next_close;
@@ -68,6 +69,7 @@ module tb_axg;
       .axg_data       (axg_data),
       .axg_count      (axg_count),
       .axg_last       (axg_last),
+      .axg_drop       (axg_drop),
       .axg_pos        (axg_pos),
       .axg_bank       (axg_bank),
       .axg_next_close (axg_next_close)
@@ -99,6 +101,7 @@ module tb_axg;
     byte unsigned b[$];
     int pos;
     bit bank;
+    bit drop;
   endclass
 
   Pkt expq[NC][$];
@@ -208,7 +211,7 @@ module tb_axg;
   endtask
 
   // CONTAINER MODEL
-  task automatic emit(input int c);
+  task automatic emit(input int c, input bit drop = 0);
     Pkt p = new();
     int nbytes = (cbits[c].size() + 7) / 8;
     for (int i = 0; i < nbytes; i++) begin
@@ -221,6 +224,7 @@ module tb_axg;
     end
     p.pos  = cpos[c];
     p.bank = cbank[c];
+    p.drop = drop;
     if (nbytes > 0) expq[c].push_back(p);
     cbits[c].delete();
     copen[c] = 0;
@@ -235,8 +239,9 @@ module tb_axg;
 
   task automatic model_bf(input byte unsigned iq[], input int pos, input int b);
     if (b != last_bank || force_restart) begin
+      // A resynchronization discards the open packets, a bank change sends them short
+      for (int c = 0; c < NC; c++) if (copen[c]) emit(c, force_restart);
       force_restart = 0;
-      for (int c = 0; c < NC; c++) if (copen[c]) emit(c);
       seg_k = 0;
       last_bank = b;
     end
@@ -352,6 +357,9 @@ module tb_axg;
             $display(
                 "ERROR flow %0d packet at %0d bank %0d, %0d bytes; expected at %0d bank %0d, %0d bytes",
                 f, curq[f].pos, curq[f].bank, curq[f].b.size(), e.pos, e.bank, e.b.size());
+            errors++;
+          end else if (axg_drop != e.drop) begin
+            $display("ERROR flow %0d packet at %0d drop %0d, expected %0d", f, e.pos, axg_drop, e.drop);
             errors++;
           end else begin
             for (int i = 0; i < e.b.size(); i++) begin

@@ -37,6 +37,7 @@ module tb_pkt;
   logic [63:0] axg_data = 64'd0;
   logic [3:0] axg_count = 4'd0;
   logic axg_last = 1'b0;
+  logic axg_drop = 1'b0;
   logic [27:0] axg_pos = 28'd0;
   logic cb_valid = 1'b0;
   logic cb_ready;
@@ -107,6 +108,7 @@ module tb_pkt;
       .axg_data         (axg_data),
       .axg_count        (axg_count),
       .axg_last         (axg_last),
+      .axg_drop         (axg_drop),
       .axg_pos          (axg_pos),
       .axg_bank         (axg_bank),
       .cwd_cb_valid     (cb_valid),
