@@ -733,7 +733,9 @@
     end
     freeze_far_end();
     expect_link_counter(0, LEV_HDO_FRAMES, 1, "HDO_FRAMES");
-    expect_link_counter(0, LEV_HDO_REASM, 1, "HDO_REASM");
+    // Reassembly waits for a first segment after the reset, so both tail
+    // segments are discarded and each one counts
+    expect_link_counter(0, LEV_HDO_REASM, tail.size(), "HDO_REASM");
   endtask
 
   // FAST C&M POLICING BOTH WAYS
