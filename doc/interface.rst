@@ -462,6 +462,17 @@ nothing on the line side it bites for ``P_cm`` above 1365, and with a
 2048-byte frame waiting for the line for ``P_cm`` above 682, where a segment
 of a third frame still drops the frame in progress at once.
 
+The line side queues at most four complete frames behind the one it is
+sending, and a fifth complete frame waits at the head of the window. A
+segment that must wait at the input behind it (outside the 32 numbers or the
+ring space) waits until the line starts its next frame. That takes up to the
+line time of the frame being sent, about 5 us for a short frame at 7.68 Mb/s
+and far longer for a long frame at a low rate. While the segment waits, the
+parser of the port that received it is held, so frames of every link on that
+port queue in the receive buffer and are dropped once it is full. This is a
+known limit. It needs short frames bunched by reordering, because the line
+side must fall five frames behind.
+
 Fast C&M flow
 ~~~~~~~~~~~~~
 
