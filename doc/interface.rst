@@ -462,6 +462,18 @@ nothing on the line side it bites for ``P_cm`` above 1365, and with a
 2048-byte frame waiting for the line for ``P_cm`` above 682, where a segment
 of a third frame still drops the frame in progress at once.
 
+The line side sends at the link's own HDLC rate, so it cannot catch up
+after a frame arrives late. If a frame is delayed by t, the frames after it
+wait for the line for about t, and at HDLC rate R they keep about ``R*t``
+bytes in L from then on. We ran the map of 252 control words of 4 bytes at
+a basic-frame period of 40 cycles with up to 23000 cycles of delay
+variation and ``P_cm`` = 256. L reached 2699 bytes (three frames waiting for
+the line), the window had 5 places, and a segment at place 6 waited. The
+frame at the head was then dropped by the rules above. Because the window
+held neither an E nor a later F, the drop also discarded the held segments
+of the next frame, and their late segments counted as HDO_DUP. This is a
+known limit.
+
 The line side queues at most four complete frames behind the one it is
 sending, and a fifth complete frame waits at the head of the window. A
 segment that must wait at the input behind it (outside the 32 numbers or the
