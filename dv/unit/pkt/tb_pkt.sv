@@ -842,6 +842,23 @@ module tb_pkt;
     axg_valid = 1'b0;
     drain("wrap");
     if (m_seq[30] != 31'd2) fail("flow 30 model did not wrap");
+
+    // A packet discarded after a resynchronization frees its pages and uses its number
+    begin
+      automatic logic [63:0] w = {$urandom, $urandom};
+      axg_word(30, w, 8, 1'b0, 28'd768);
+      @(negedge clk);
+      axg_valid = 1'b0;
+      axg_drop  = 1'b1;
+      axg_word(30, w, 3, 1'b1, 28'd768);
+      @(negedge clk);
+      axg_valid = 1'b0;
+      axg_drop  = 1'b0;
+      void'(take_seq(30));
+    end
+    run_axc(2, 60, 60, 30, 30, 0);
+    drain("discard");
+    account("discard");
     flow_setup(31, 1'b1, 1'b0, 9'd0, 31'd100);
     run_axc(2, 64, 64, 31, 31, 0);
     // A short Ctrl_AxC hyperframe closes its open segment at the next start
