@@ -153,7 +153,9 @@ needs ``16*T/B`` beats per basic frame, which must not exceed 149, and a
 commit above that is refused. A beat whose sideband is not the expected next
 position is counted as a resynchronization, and the tracker waits for a beat
 with offset 0 and X 0 before it takes data again. Bytes of a partial basic
-frame at that point are dropped.
+frame at that point are dropped. An AxC packet that is open at a
+resynchronization is discarded and never sent, but its sequence number is
+used, so the far end sees the loss as a gap.
 
 The tracker labels beats from the sideband and counts BFN. It takes the BFN
 from the control bytes mapped as BFN low and high, and the link goes live at
@@ -463,6 +465,29 @@ under reordering are held only up to that count. This is a known limit: with
 nothing on the line side it bites for ``P_cm`` above 1365, and with a
 2048-byte frame waiting for the line for ``P_cm`` above 682, where a segment
 of a third frame still drops the frame in progress at once.
+
+The line side sends at the link's own HDLC rate, so it cannot catch up
+after a frame arrives late. If a frame is delayed by t, the frames after it
+wait for the line for about t, and at HDLC rate R they keep about ``R*t``
+bytes in L from then on. We ran the map of 252 control words of 4 bytes at
+a basic-frame period of 40 cycles with up to 23000 cycles of delay
+variation and ``P_cm`` = 256. L reached 2699 bytes (three frames waiting for
+the line), the window had 5 places, and a segment at place 6 waited. The
+frame at the head was then dropped by the rules above. Because the window
+held neither an E nor a later F, the drop also discarded the held segments
+of the next frame, and their late segments counted as HDO_DUP. This is a
+known limit.
+
+The line side queues at most four complete frames behind the one it is
+sending, and a fifth complete frame waits at the head of the window. A
+segment that must wait at the input behind it (outside the 32 numbers or the
+ring space) waits until the line starts its next frame. That takes up to the
+line time of the frame being sent, about 5 us for a short frame at 7.68 Mb/s
+and far longer for a long frame at a low rate. While the segment waits, the
+parser of the port that received it is held, so frames of every link on that
+port queue in the receive buffer and are dropped once it is full. This is a
+known limit. It needs short frames bunched by reordering, because the line
+side must fall five frames behind.
 
 Fast C&M flow
 ~~~~~~~~~~~~~
