@@ -400,3 +400,146 @@
     end
     rx_high[l][f] = seq;
   endfunction
+
+  // COMMIT VALIDATION
+  localparam int MDL_AXC_WAIT  = 4000;    // FLOW word 3 as the testbench programs it
+  localparam int MDL_CTRL_WAIT = 40000;
+  localparam int MDL_PIPE_DEPTH = 48;     // close-to-port depth D of the guard band
+  int mdl_guard = 200;
+  int mdl_port_rate[2] = '{377, 377};
+
+  // Bytes of the longest non-AxC frame the port gap check charges for a link.
+  // The check takes fixed sizes for VSD, Ctrl_AxC and fast C&M today.
+  function automatic int gap_frame_bytes(link_cfg c);
+    int bytes = 0;
+    if (c.flow_en[34]) bytes = 29 + c.pcm;
+    if (c.flow_en[32] || c.flow_en[33]) bytes = (bytes > 1529) ? bytes : 1529;
+    if (c.flow_en[35]) bytes = (bytes > 1518) ? bytes : 1518;
+    return bytes;
+  endfunction
+
+  function automatic real gap_port_time(int bytes, int p);
+    return real'((bytes + 27) / 8) * mdl_port_rate[p] / 256.0;
+  endfunction
+
+  function automatic real gap_bf_cycles();
+    return real'(longint'(bf_period_milli) * 256 / 1000) / 256.0;
+  endfunction
+
+  // Run length of one link's AxC packets, the time its last packet of a period
+  // leaves when the port is free at the start of the run
+  function automatic real gap_run(link_cfg c, int p);
+    real bf = gap_bf_cycles();
+    real rate = mdl_port_rate[p] / 256.0;
+    real run = 0;
+    int first = 256;
+    for (int a = 0; a < 32; a++) if (c.axc_en[a] && c.axc_phase[a] < first) first = c.axc_phase[a];
+    for (int i = 0; i < 32; i++) begin
+      int count = 0;
+      longint bits = 0;
+      real length;
+      if (!c.axc_en[i]) continue;
+      for (int j = 0; j < 32; j++) begin
+        if (c.axc_en[j] && c.axc_phase[j] >= c.axc_phase[i]) begin
+          count++;
+          bits += c.axc_nc[j];
+        end
+      end
+      length = (c.axc_phase[i] - first) * bf + real'(longint'(c.nbf) * bits / 64 + 11 * count) * rate;
+      if (length > run) run = length;
+    end
+    return run;
+  endfunction
+
+  function automatic bit gap_has_axc(link_cfg c);
+    for (int a = 0; a < 32; a++) if (c.axc_en[a]) return 1;
+    return 0;
+  endfunction
+
+  // Port gap check of a commit: pending is the link's pending bank and others
+  // the ingress banks of the other links. Returns the smallest margin in
+  // cycles, negative when the check fails; gap_need and gap_free give the
+  // free-time figures of the last call.
+  real gap_need;
+  real gap_free;
+
+  function automatic real port_gap_margin(link_cfg pending, link_cfg others[$]);
+    link_cfg counted[$];
+    int p = pending.port_pri;
+    real bf = gap_bf_cycles();
+    real period = 0;
+    real runs = 0;
+    real margin = 1.0e9;
+    real slack = 0;
+    int bytes = 0;
+    int links = 0;
+    bit same_n = 1;
+    counted.push_back(pending);
+    foreach (others[i]) if (others[i] != null && others[i].ing_en && others[i].port_pri == p) counted.push_back(others[i]);
+    gap_need = 0;
+    gap_free = 0;
+    foreach (counted[i]) if (gap_frame_bytes(counted[i]) > bytes) bytes = gap_frame_bytes(counted[i]);
+    foreach (counted[i]) begin
+      link_cfg c = counted[i];
+      real run;
+      if (!gap_has_axc(c)) continue;
+      for (int a = 0; a < 32; a++) if (c.axc_en[a] && c.axc_phase[a] >= c.nbf) return -1.0e9;
+      run = gap_run(c, p);
+      if (c.nbf * bf - run < margin) margin = c.nbf * bf - run;
+      if (links == 0 || c.nbf * bf < period) period = c.nbf * bf;
+      if (links > 0 && c.nbf != counted[0].nbf) same_n = 0;
+      runs += run;
+      links++;
+    end
+    if (links == 0) return 1.0e9;
+    foreach (counted[i]) begin
+      for (int f = 32; f < 36; f++) if (counted[i].flow_en[f] && MDL_CTRL_WAIT < period) return -1.0e9;
+    end
+    if (mdl_guard > MDL_PIPE_DEPTH) slack = mdl_guard - MDL_PIPE_DEPTH;
+    gap_free = period - runs;
+    if (bytes > 0 && gap_port_time(bytes, p) > slack) gap_need = (same_n ? links : 2 * links + 1) * (gap_port_time(bytes, p) - slack);
+    if (gap_free - gap_need < margin) margin = gap_free - gap_need;
+    return margin;
+  endfunction
+
+  // Reason code of a commit, the first failing rule in the order of the commit table
+  function automatic int commit_reason(link_cfg c, int h_hfn, int h, bit ingress_active, int ing_hf, bit egress_running,
+                                       int egr_hf, link_cfg others[$]);
+    bit on = c.ing_en || c.egr_en;
+    longint low[$];
+    longint high[$];
+    if (on && (c.cwb == 0 || c.cwb > 20)) return 9;
+    if (on && 16 * c.cwb > 149 * c.beat_bytes) return 3;
+    if (c.egr_en && c.nbf > c.win - 2) return 8;
+    if (on) begin
+      if (c.flow_en[34] && (c.pcm < 64 || c.pcm > 1500)) return 6;
+      for (int a = 0; a < 32; a++) if (c.axc_en[a] && c.nbf * c.axc_nc[a] > 12000) return 6;
+      if (c.flow_en[34] && (c.scm_max + c.pcm - 1) / c.pcm * c.pcm > 2048) return 10;
+      if (c.flow_ts[34]) return 7;
+      for (int a = 0; a < 32; a++) begin
+        if (!c.axc_en[a]) continue;
+        if (c.axc_nc[a] == 0 || c.axc_first[a] + c.axc_nc[a] > 120 * c.cwb) return 4;
+        for (int b = 0; b < a; b++) begin
+          if (c.axc_en[b] && c.axc_first[a] < c.axc_first[b] + c.axc_nc[b] &&
+              c.axc_first[b] < c.axc_first[a] + c.axc_nc[a]) return 4;
+        end
+      end
+    end
+    if (c.egr_en) begin
+      for (int f = 0; f < 34; f++) begin
+        longint bits = 0;
+        if (f < 32 && c.axc_en[f]) bits = longint'(c.win) * c.axc_nc[f];
+        if (f >= 32 && c.flow_en[f] && c.vbytes[f] > 0 && c.ring_hf[f] > 0) bits = 8 * longint'(c.ring_hf[f]) * c.vbytes[f];
+        if (bits == 0) continue;
+        low.push_back(8 * longint'(c.ring_base[f]));
+        high.push_back(8 * longint'(c.ring_base[f]) + bits);
+        if (high[$] > 65536 * 8) return 5;
+      end
+      foreach (low[i]) for (int j = 0; j < i; j++) if (low[i] < high[j] && low[j] < high[i]) return 5;
+    end
+    if (c.ing_en && port_gap_margin(c, others) < 0) return 11;
+    if (h_hfn > 149) return 2;
+    if (ingress_active && !((h - ing_hf + HF_MOD) % HF_MOD inside {[1:307199]})) return 2;
+    if (egress_running && !((h - egr_hf + HF_MOD) % HF_MOD inside {[1:307199]})) return 2;
+    return 0;
+  endfunction

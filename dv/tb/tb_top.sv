@@ -301,7 +301,7 @@ module tb_top;
       queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 4, 32'(c.flow_seq[f]));
       queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 8, 32'h0100_0100);
       // Non-AxC flows wait at least one packet period, as the port gap check requires
-      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 12, (f >= 32) ? 32'd40000 : 32'd4000);
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 12, 32'((f >= 32) ? MDL_CTRL_WAIT : MDL_AXC_WAIT));
       queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 16, 32'(c.ring_base[f]));
       queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 20, 32'(c.khf[f] | (c.seg_bytes[f] << 16)));
       queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 24, 32'(c.vbytes[f] | (c.ring_hf[f] << 16)));
@@ -414,11 +414,11 @@ module tb_top;
   task automatic global_setup();
     wr(R_PORT_CTRL, 32'h3);
     wr(R_PORT_STALL, 32'd100000);
-    wr(R_PORT0_RATE, 32'h0179);
-    wr(R_PORT1_RATE, 32'h0179);
+    wr(R_PORT0_RATE, 32'(mdl_port_rate[0]));
+    wr(R_PORT1_RATE, 32'(mdl_port_rate[1]));
     wr(R_BF_CYCLES, 32'(longint'(bf_period_milli) * 256 / 1000));
     wr(R_REORDER, 32'd40000);
-    wr(R_GUARD, 32'd200);
+    wr(R_GUARD, 32'(mdl_guard));
   endtask
 
   // WATCHDOG
