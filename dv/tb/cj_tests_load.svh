@@ -43,12 +43,14 @@
   endfunction
 
   // TRANSMIT MONITOR: latency and payload rate
+  localparam int LD_LAT_TARGET = 200;
   bit     ld_lat_on;                  // compare every AxC packet against its latency target
   longint ld_tx_start[2];
   int     ld_tx_count[2];
   bit [7:0] ld_tx_head[2][24];
   longint ld_lat_worst[2];
-  longint ld_lat_excess[2];           // worst latency above the packet's own target
+  string  ld_lat_worst_at[2];
+  longint ld_lat_fill_margin[2];      // worst margin against the fill time plus 200
   int     ld_lat_pkts[2];
   int     ld_lat_missed[2];
   longint ld_tx_payload[4];           // AxC payload bytes of the measured span
@@ -106,11 +108,18 @@
       fail($sformatf("link %0d flow %0d packet at HFN %0d X %0d has no ingress time", l, f, hfn, x));
       return;
     end
+    // The ingress beat that completes the packet ends its fill time, so the
+    // 200 cycles count from there
     latency = ld_tx_start[p] - taken;
-    target = longint'(nbf) * bf_period_milli / 1000 + 200;
+    target = LD_LAT_TARGET;
     ld_lat_pkts[p]++;
-    if (latency > ld_lat_worst[p]) ld_lat_worst[p] = latency;
-    if (ld_lat_pkts[p] == 1 || latency - target > ld_lat_excess[p]) ld_lat_excess[p] = latency - target;
+    if (latency > ld_lat_worst[p]) begin
+      ld_lat_worst[p] = latency;
+      ld_lat_worst_at[p] = $sformatf("link %0d flow %0d HFN %0d X %0d", l, f, hfn, x);
+    end
+    if (ld_lat_pkts[p] == 1 || longint'(nbf) * bf_period_milli / 1000 + LD_LAT_TARGET - latency < ld_lat_fill_margin[p]) begin
+      ld_lat_fill_margin[p] = longint'(nbf) * bf_period_milli / 1000 + LD_LAT_TARGET - latency;
+    end
     if (latency > target) begin
       ld_lat_missed[p]++;
       if (ld_lat_missed[p] <= 5) begin
@@ -236,6 +245,9 @@
   // RANDOM LINK CONFIGURATION
   int ld_jitter = 0;                  // largest extra network delay, cycles
   int ld_scm_frames[4];
+  bit ld_short_port[2];               // the port carries slow C&M as its only non-AxC flow
+  int ld_draws_refused;
+  localparam real LD_GAP_MARGIN = 8.0;  // cycles kept from the port gap boundary in a draw
 
   // Latency allowance of a packet before the playout reader needs it: the
   // latency target, the loop delay, a long control frame and the writer
@@ -302,12 +314,16 @@
     int hf_cycles = bf_period_milli * HF_BF / 1000;
     int lag;
     int delay_bf;
+    int spread;
+    int base;
+    bit short_frames;
     c.beat_bytes = $urandom_range(1, 8);
     c.cwb = $urandom_range(1, imin(20, 149 * c.beat_bytes / 16));
     c.msb_first = $urandom_range(0, 1);
     // Links 2 and 3 take the other port of links 0 and 1, so every port carries two
     c.port_pri = (l < 2) ? $urandom_range(0, 1) : 1 - cfg[l-2].port_pri;
     c.port_bak = 1 - c.port_pri;
+    short_frames = ld_short_port[c.port_pri];
 
     // Containers packed from bit 0 with small gaps
     area = c.iq_bits();
@@ -342,11 +358,17 @@
 
     // Subchannel map and control flows
     rand_map(l);
+    if (short_frames) begin
+      for (int x = 0; x < 256; x++) if (c.map_cls[x] inside {CLS_FCM, CLS_VSD, CLS_CTRL}) c.map_cls[x] = CLS_NONE;
+    end
     rand_ctrl_flow(l, 32);
     rand_ctrl_flow(l, 33);
     if (c.class_bytes(CLS_SCM) > 0) scm_flow(l, $urandom_range(0, 'h7FFF_FFFF));
     c.pcm = $urandom_range(64, 1500);
-    c.flow_en[35] = 1;
+    // A port of short frames keeps every slow C&M packet within the guard slack
+    while (short_frames && c.pcm > 64 && gap_port_time(29 + c.pcm, c.port_pri) > mdl_guard - MDL_PIPE_DEPTH) c.pcm = 64 + (c.pcm - 64) / 2;
+    c.scm_max = $urandom_range(160, 2048 / c.pcm * c.pcm);
+    c.flow_en[35] = !short_frames;
     c.flow_id[35] = 35;
     lag = imax(c.khf[32], c.khf[33]) + 1;
     c.lag = lag;
@@ -358,6 +380,10 @@
       1: c.nbf = cap;
       default: c.nbf = $urandom_range(1, cap);
     endcase
+    // Half the time the second link of a port takes the N_bf of the first, which halves the gaps the check asks for
+    for (int j = 0; j < l; j++) begin
+      if (cfg[j].port_pri == c.port_pri && $urandom_range(0, 1)) c.nbf = imin(cap, cfg[j].nbf);
+    end
     // Half a 25 Gb/s port per link: frames of at least 64 bytes plus 20 bytes of gap
     while (c.nbf < cap && ld_wire_bytes(l) > 5.43 * bf_period_milli / 1000 / 2 * 0.85) c.nbf++;
     transit = ld_transit_bf(jitter);
@@ -376,7 +402,14 @@
     c.win = $urandom_range(c.nbf + transit + 8, ring_max);
     delay_bf = $urandom_range(c.nbf + transit + 4, c.win - 3);
     c.delay = delay_cycles(delay_bf) + $urandom_range(0, bf_period_milli / 1000 - 1);
-    for (int a = 0; a < count; a++) c.axc_phase[a] = $urandom_range(0, c.nbf - 1);
+    // Phases within a random stretch of the period, from one phase for all to any phase
+    case ($urandom_range(0, 2))
+      0: spread = 0;
+      1: spread = $urandom_range(0, (c.nbf - 1) / 4);
+      default: spread = $urandom_range(0, c.nbf - 1);
+    endcase
+    base = $urandom_range(0, c.nbf - 1 - spread);
+    for (int a = 0; a < count; a++) c.axc_phase[a] = base + $urandom_range(0, spread);
 
     // Distinct flow_ids on the wire
     begin
@@ -391,6 +424,19 @@
       for (int f = 0; f < 36; f++) c.flow_id[f] = ids[f];
     end
     return sum_nc;
+  endfunction
+
+  // Redraws link l until the model accepts its commit after the links in others
+  function automatic bit rand_link_legal(int l, link_cfg others[$]);
+    for (int attempt = 0; attempt < 400; attempt++) begin
+      cfg[l] = new(l);
+      if (rand_link(l, 0) >= 0) begin
+        cfg[l].alloc_rings();
+        if (commit_reason(cfg[l], 0, 0, 0, 0, 0, 0, others) == 0 && (!cfg[l].ing_en || port_gap_margin(cfg[l], others) >= LD_GAP_MARGIN)) return 1;
+      end
+      ld_draws_refused++;
+    end
+    return 0;
   endfunction
 
   function automatic void print_link(int l);
@@ -410,7 +456,8 @@
       if (c.flow_en[f]) $display("  flow %0d: V %0d K_hf %0d SEG %0d ring %0d T %0d", f, c.vbytes[f], c.khf[f],
                                  c.seg_bytes[f], c.ring_hf[f], c.flow_ts[f]);
     end
-    $display("  slow C&M %0d bytes per hyperframe, P_cm %0d, MSB first %0d", c.class_bytes(CLS_SCM), c.pcm, c.msb_first);
+    $display("  slow C&M %0d bytes per hyperframe, P_cm %0d, longest %0d, MSB first %0d, fast C&M %0d", c.class_bytes(CLS_SCM), c.pcm,
+             c.scm_max, c.msb_first, c.flow_en[35]);
   endfunction
 
   // Directed slow C&M frames that fit the line in the given number of hyperframes
@@ -492,48 +539,6 @@
   endtask
 
   // COMMIT REFUSALS
-  // Reason of the first failing rule, in the order of the commit table
-  function automatic int expected_reason(link_cfg c, int h_hfn, bit ingress_active, int ing_hf, bit egress_running,
-                                         int egr_hf, int h);
-    bit on = c.ing_en || c.egr_en;
-    int area = 120 * c.cwb;
-    longint lo[$];
-    longint hi[$];
-    if (on && (c.cwb == 0 || c.cwb > 20)) return 9;
-    if (on && 16 * c.cwb > 149 * c.beat_bytes) return 3;
-    if (c.egr_en && c.nbf > c.win - 2) return 8;
-    if (on) begin
-      if (c.flow_en[34] && (c.pcm < 64 || c.pcm > 1500)) return 6;
-      for (int a = 0; a < 32; a++) if (c.axc_en[a] && c.nbf * c.axc_nc[a] > 12000) return 6;
-    end
-    if (on && c.flow_ts[34]) return 7;
-    if (on) begin
-      for (int a = 0; a < 32; a++) begin
-        if (!c.axc_en[a]) continue;
-        if (c.axc_nc[a] == 0 || c.axc_first[a] + c.axc_nc[a] > area) return 4;
-        for (int b = 0; b < a; b++) begin
-          if (c.axc_en[b] && c.axc_first[a] < c.axc_first[b] + c.axc_nc[b] && c.axc_first[b] < c.axc_first[a] + c.axc_nc[a]) return 4;
-        end
-      end
-    end
-    if (c.egr_en) begin
-      for (int f = 0; f < 34; f++) begin
-        longint bits = 0;
-        if (f < 32 && c.axc_en[f]) bits = longint'(c.win) * c.axc_nc[f];
-        if (f >= 32 && c.flow_en[f] && c.vbytes[f] > 0 && c.ring_hf[f] > 0) bits = 8 * longint'(c.ring_hf[f]) * c.vbytes[f];
-        if (bits == 0) continue;
-        lo.push_back(8 * longint'(c.ring_base[f]));
-        hi.push_back(8 * longint'(c.ring_base[f]) + bits);
-        if (hi[$] > 65536 * 8) return 5;
-      end
-      foreach (lo[i]) for (int j = 0; j < i; j++) if (lo[i] < hi[j] && lo[j] < hi[i]) return 5;
-    end
-    if (h_hfn > 149) return 2;
-    if (ingress_active && !((h - ing_hf + HF_MOD) % HF_MOD inside {[1:307199]})) return 2;
-    if (egress_running && !((h - egr_hf + HF_MOD) % HF_MOD inside {[1:307199]})) return 2;
-    return 0;
-  endfunction
-
   // Breaks one rule of a valid configuration
   function automatic void break_rule(int l, int rule);
     link_cfg c = cfg[l];
@@ -565,6 +570,15 @@
       8: if (b != a) c.axc_first[b] = c.axc_first[a] + $urandom_range(0, c.axc_nc[a] - 1);
       9: c.ring_base[a] = 65536 - 8;
       10: if (b != a) c.ring_base[b] = c.ring_base[a];
+      11: begin
+        c.flow_en[34] = 1;
+        c.scm_max = $urandom_range(2049, 65535);
+      end
+      12: begin
+        if (c.nbf < 256) c.axc_phase[a] = $urandom_range(c.nbf, 255);
+        else for (int i = 0; i < 32; i++) c.axc_phase[i] = $urandom_range(0, c.nbf - 1);
+      end
+      13: for (int i = 0; i < 32; i++) c.axc_phase[i] = $urandom_range(0, c.nbf - 1);
       default: ;
     endcase
   endfunction
@@ -595,6 +609,7 @@
     end
     for (int f = 0; f < 36; f++) begin
       queue_write(addr, data, lbase(l) + L_FLOW + 32 * f, 32'(c.flow_en[f] | (c.flow_ts[f] << 1) | (c.flow_id[f] << 2)));
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 12, 32'((f >= 32) ? MDL_CTRL_WAIT : MDL_AXC_WAIT));
       queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 16, 32'(c.ring_base[f]));
       queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 20, 32'(c.khf[f] | (c.seg_bytes[f] << 16)));
       queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 24, 32'(c.vbytes[f] | (c.ring_hf[f] << 16)));
@@ -607,14 +622,22 @@
     rd(lbase(l) + L_STATUS, status);
   endtask
 
+  // Ingress banks of the other links, as the port gap check counts them
+  function automatic void ld_other_banks(int l, link_cfg banks[4], ref link_cfg others[$]);
+    others = {};
+    for (int j = 0; j < 4; j++) if (j != l && banks[j] != null) others.push_back(banks[j]);
+  endfunction
+
   task automatic test_load_refuse();
     int seed = 1;
     int refused[4];
-    int reasons[10];
+    int reasons[12];
     bit [31:0] status;
     bit [31:0] value;
     bit [31:0] ing_hf;
     bit ingress_active[4];
+    link_cfg ing_bank[4];
+    link_cfg others[$];
     int trials = 24;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("TRIALS=%d", trials));
@@ -627,22 +650,32 @@
       int bfn = $urandom_range(0, 4095);
       int expect_code;
       bit [31:0] egr_hf;
-      cfg[l] = new(l);
-      while (rand_link(l, 0) < 0) cfg[l] = new(l);
-      cfg[l].alloc_rings();
-      // A valid commit with ingress on stays busy, so it comes once per link at the end
-      if (trial < trials) begin
-        for (int r = 0; r < rules; r++) break_rule(l, $urandom_range(0, 10));
-        if ($urandom_range(0, 7) == 0) cfg[l].egr_en = 0;
-        if ($urandom_range(0, 7) == 0) hfn = $urandom_range(150, 255);
-        cfg[l].ing_en = 0;
+      foreach (ld_short_port[p]) ld_short_port[p] = $urandom_range(0, 3) == 0;
+      ld_other_banks(l, ing_bank, others);
+      if (!rand_link_legal(l, others)) begin
+        fail($sformatf("trial %0d link %0d: no legal draw in 400 attempts", trial, l));
+        return;
       end
-      ld_program_light(l);
       rd(lbase(l) + 'h94, ing_hf);
       rd(lbase(l) + 'h98, egr_hf);
       rd(lbase(l) + L_STATUS, status);
       if (status[8]) fail($sformatf("trial %0d link %0d: STATUS.EGR_RUN set with no framer running", trial, l));
-      expect_code = expected_reason(cfg[l], hfn, ingress_active[l], ing_hf[19:0], 0, egr_hf[19:0], bfn * 150 + hfn);
+
+      // A valid commit with ingress on stays busy, so it comes once per link at
+      // the end. Before that ingress stays on only where the commit is refused.
+      if (trial < trials) begin
+        for (int r = 0; r < rules; r++) break_rule(l, $urandom_range(0, 13));
+        if ($urandom_range(0, 7) == 0) cfg[l].egr_en = 0;
+        if ($urandom_range(0, 7) == 0) hfn = $urandom_range(150, 255);
+        if (ingress_active[l] || commit_reason(cfg[l], hfn, bfn * 150 + hfn, ingress_active[l], ing_hf[19:0], 0,
+                                               egr_hf[19:0], others) == 0 || $urandom_range(0, 3) == 0) begin
+          cfg[l].ing_en = 0;
+        end
+      end
+      ld_program_light(l);
+      expect_code = commit_reason(cfg[l], hfn, bfn * 150 + hfn, ingress_active[l], ing_hf[19:0], 0, egr_hf[19:0], others);
+      if (expect_code == 11) $display("trial %0d link %0d: PORT_GAP predicted, margin %0.1f cycles, free %0.1f, gaps %0.1f",
+                                      trial, l, port_gap_margin(cfg[l], others), gap_free, gap_need);
       ld_commit(l, bfn, hfn, status);
       reasons[expect_code]++;
       if (expect_code == 0) begin
@@ -651,6 +684,7 @@
         for (int i = 0; i < 200 && status[0]; i++) rd(lbase(l) + L_STATUS, status);
         if (status[0]) fail($sformatf("trial %0d link %0d: accepted commit still busy", trial, l));
         ingress_active[l] = cfg[l].ing_en;
+        ing_bank[l] = cfg[l].ing_en ? cfg[l] : null;
       end else begin
         refused[l]++;
         if (!status[2] || status[7:4] != expect_code) begin
@@ -659,6 +693,7 @@
         end
       end
     end
+    $display("%0d draws refused by the model and drawn again", ld_draws_refused);
 
     // Busy: a commit waiting for a label the stopped ingress never reaches, then another one.
     // The pending tables are those of two commits ago, so they are written again first.
@@ -684,7 +719,7 @@
     end
     rd(R_GSTATUS, value);
     if (value[3:0] != 0) fail($sformatf("GSTATUS 0x%02x shows an egress timeline with no framer running", value));
-    for (int r = 0; r < 10; r++) if (reasons[r] > 0) $display("reason %0d: %0d commits", r, reasons[r]);
+    for (int r = 0; r < 12; r++) if (reasons[r] > 0) $display("reason %0d: %0d commits", r, reasons[r]);
     for (int l = 0; l < 4; l++) expect_link_counter(l, 23, refused[l], "CMT_REFUSED");
     rd('h010, value);
     for (int l = 0; l < 4; l++) if (refused[l] > 0 && !value[4+l]) fail($sformatf("IRQ_STATUS 0x%05x without COMMIT_REF of link %0d", value, l));
@@ -714,7 +749,14 @@
         c.map_y1[x] = c.cwb - 1;
       end
     end
-    for (int a = 0; a < 32; a++) axc_flow(l, a, 75, 75 * a, (a * nbf / 32 + 7 * l) % nbf, a % 2, a);
+    // The packets of a link close over as many basic frames as its run takes
+    // when they all close together, and the second link of a port starts half
+    // a period later
+    for (int a = 0; a < 32; a++) axc_flow(l, a, 75, 75 * a, 0, a % 2, a);
+    begin
+      int phases = imax(1, $rtoi(gap_run(c, c.port_pri) / gap_bf_cycles()));
+      for (int a = 0; a < 32; a++) c.axc_phase[a] = l % 2 * (nbf / 2) + a * phases / 32;
+    end
     for (int f = 32; f < 34; f++) begin
       int v = c.class_bytes((f == 32) ? CLS_VSD : CLS_CTRL);
       c.flow_en[f] = 1;
@@ -737,7 +779,8 @@
   int     ld_bfn[4];
   int     ld_hfn[4];
   int     ld_fcm_frames[4];
-  int     ld_fcm_bytes;               // zero draws sizes from 60 to 1514
+  int     ld_fcm_bytes;               // zero draws sizes from 60 to ld_fcm_max
+  int     ld_fcm_max = 1514;
   int     ld_min_compared;
   int     ld_phase_hf[4];             // hyperframes: before C&M, with C&M, after, tail
   bit     ld_impair;
@@ -763,8 +806,15 @@
     for (int l = 0; l < 4; l++) begin
       full_link(l, nbf, long_frames ? 30 : 8, win, delay_bf);
       ld_fcm_frames[l] = 4;
+      // Under 40 us of variation slow C&M is the only non-AxC flow, so that the port gap check accepts N_bf 28
+      if (jitter) begin
+        for (int f = 32; f < 36; f++) if (f != 34) cfg[l].flow_en[f] = 0;
+        for (int x = 0; x < 256; x++) if (cfg[l].map_cls[x] inside {CLS_FCM, CLS_VSD, CLS_CTRL}) cfg[l].map_cls[x] = CLS_NONE;
+        ld_fcm_frames[l] = 0;
+      end
     end
     ld_fcm_bytes = long_frames ? 1514 : 0;
+    ld_fcm_max = 500;
     ld_links = 4;
     ld_min_compared = 512;
     ld_phase_hf = '{1, 3, 1, jitter ? 1 : 0};
@@ -772,6 +822,32 @@
     ld_cross = variant == "cross";
     ld_impair = jitter;
     ld_figures = 1;
+    if (long_frames) void'(ld_lowest_guard());
+  endfunction
+
+  // Lowest GUARD at which the model accepts every commit in link order; it
+  // stays at 255 when there is none
+  function automatic int ld_lowest_guard();
+    for (int guard = 200; guard < 256; guard++) begin
+      mdl_guard = guard;
+      if (ld_first_refusal() < 0) begin
+        $display("GUARD %0d is the lowest value the port gap check accepts", guard);
+        return guard;
+      end
+    end
+    $display("no GUARD value up to 255 is accepted");
+    return -1;
+  endfunction
+
+  // First link whose commit the model refuses, committing in link order
+  function automatic int ld_first_refusal();
+    link_cfg others[$];
+    for (int l = 0; l < ld_links; l++) begin
+      cfg[l].alloc_rings();
+      if (commit_reason(cfg[l], ld_hfn[l], pos_of(ld_bfn[l], ld_hfn[l], 0) / 256, 0, 0, 0, 0, others) != 0) return l;
+      others.push_back(cfg[l]);
+    end
+    return -1;
   endfunction
 
   // Random configurations on all four links
@@ -781,13 +857,22 @@
     void'($value$plusargs("SEED=%d", seed));
     void'($urandom(seed));
     $display("seed %0d", seed);
+    foreach (ld_short_port[p]) ld_short_port[p] = $urandom_range(0, 3) == 0;
+    // Links are committed in order, so each draw must pass the check with the links before it
     for (int l = 0; l < 4; l++) begin
-      while (rand_link(l, 0) < 0) cfg[l] = new(l);
+      link_cfg others[$];
+      for (int j = 0; j < l; j++) others.push_back(cfg[j]);
+      if (!rand_link_legal(l, others)) begin
+        fail($sformatf("link %0d: no legal draw in 400 attempts", l));
+        return;
+      end
       longest = imax(longest, cfg[l].delay);
       ld_bfn[l] = $urandom_range(0, 4095);
       ld_hfn[l] = $urandom_range(0, 149);
-      ld_fcm_frames[l] = $urandom_range(1, 3);
+      ld_fcm_frames[l] = cfg[l].flow_en[35] ? $urandom_range(1, 3) : 0;
     end
+    $display("%0d draws refused by the model and drawn again; short-frame ports %0d %0d", ld_draws_refused,
+             ld_short_port[0], ld_short_port[1]);
     ld_links = 4;
     ld_min_compared = 256;
     ld_phase_hf = '{1, 2 + longest / (bf_period_milli * HF_BF / 1000), 1, 0};
@@ -856,8 +941,9 @@
       cfg[l].delay = delay_cycles(40);
       cfg[l].port_pri = l % 2;
       cfg[l].port_bak = 1 - l % 2;
-      // Pairs of containers share a phase, so their packets leave back to back
-      for (int a = 0; a < 8; a++) axc_flow(l, a, 60, 60 * a, (a / 2 * 4 + 5 * l) % 16, a % 2, 8 * l + a);
+      // Pairs of containers share a phase, so their packets leave back to back,
+      // and the two links of a port are half a period apart
+      for (int a = 0; a < 8; a++) axc_flow(l, a, 60, 60 * a, a / 2 + 8 * (l / 2), a % 2, 8 * l + a);
     end
     ld_links = 4;
     ld_min_compared = 512;
@@ -879,8 +965,10 @@
     end
     if (ld_lat_on) begin
       for (int p = 0; p < 2; p++) begin
-        $display("port %0d: %0d AxC packets, worst latency %0d cycles from the last ingress beat, worst margin %0d cycles, %0d missed",
-                 p, ld_lat_pkts[p], ld_lat_worst[p], -ld_lat_excess[p], ld_lat_missed[p]);
+        $display("port %0d: %0d AxC packets, worst latency %0d cycles after the last ingress beat (%s), target %0d, %0d missed",
+                 p, ld_lat_pkts[p], ld_lat_worst[p], ld_lat_worst_at[p], LD_LAT_TARGET, ld_lat_missed[p]);
+        $display("port %0d: worst margin %0d cycles against the packet fill time plus %0d", p, ld_lat_fill_margin[p],
+                 LD_LAT_TARGET);
         if (ld_lat_pkts[p] == 0) fail($sformatf("port %0d: no AxC packet measured", p));
       end
     end
@@ -902,6 +990,66 @@
     for (int p = 0; p < 2; p++) if (ld_hold) $display("port %0d: %0d frames held for 40 us and released at 25 Gb/s", p, ld_held[p]);
   endfunction
 
+  task automatic ld_check_refusal(int refused_link);
+    link_cfg others[$];
+    bit [31:0] status;
+    for (int l = 0; l <= refused_link; l++) begin
+      int expect_code = commit_reason(cfg[l], ld_hfn[l], pos_of(ld_bfn[l], ld_hfn[l], 0) / 256, 0, 0, 0, 0, others);
+      real margin = port_gap_margin(cfg[l], others);
+      program_link(l);
+      ld_commit(l, ld_bfn[l], ld_hfn[l], status);
+      if (expect_code != 0 ? (!status[2] || status[7:4] != expect_code) : status[2]) begin
+        fail($sformatf("link %0d: STATUS 0x%03x, the model predicts reason %0d", l, status, expect_code));
+      end
+      if (expect_code != 0) begin
+        fail($sformatf("link %0d: refused with reason %0d at GUARD %0d as the model predicts (port gap margin %0.1f cycles, free %0.1f, gaps need %0.1f), so no figure is measured",
+                       l, expect_code, mdl_guard, margin, gap_free, gap_need));
+      end
+      others.push_back(cfg[l]);
+    end
+  endtask
+
+  // Full-load commits with long control frames at three GUARD values, each
+  // against the refusal the model predicts; no traffic runs
+  task automatic test_load_gap();
+    int guards[3] = '{200, 230, 255};
+    link_cfg others[$];
+    bit accepted[4];
+    int refused[4];
+    bit [31:0] status;
+    setup_full("long");
+    global_setup();
+    foreach (guards[g]) begin
+      mdl_guard = guards[g];
+      wr(R_GUARD, 32'(mdl_guard));
+      for (int l = 0; l < 4; l++) begin
+        int expect_code;
+        real margin;
+        if (accepted[l]) continue;
+        others = {};
+        for (int j = 0; j < 4; j++) if (accepted[j]) others.push_back(cfg[j]);
+        cfg[l].alloc_rings();
+        expect_code = commit_reason(cfg[l], ld_hfn[l], pos_of(ld_bfn[l], ld_hfn[l], 0) / 256, 0, 0, 0, 0, others);
+        margin = port_gap_margin(cfg[l], others);
+        if (g == 0) program_link(l);
+        ld_commit(l, ld_bfn[l], ld_hfn[l], status);
+        $display("GUARD %0d link %0d: STATUS 0x%03x, model reason %0d, port gap margin %0.1f cycles, free %0.1f, gaps need %0.1f",
+                 mdl_guard, l, status, expect_code, margin, gap_free, gap_need);
+        if (expect_code == 0) begin
+          if (status[2]) fail($sformatf("GUARD %0d link %0d: refused with reason %0d, the model accepts", mdl_guard, l, status[7:4]));
+          accepted[l] = !status[2];
+        end else begin
+          refused[l]++;
+          if (!status[2] || status[7:4] != expect_code) begin
+            fail($sformatf("GUARD %0d link %0d: STATUS 0x%03x, the model predicts reason %0d", mdl_guard, l, status, expect_code));
+          end
+        end
+      end
+    end
+    for (int l = 0; l < 4; l++) expect_link_counter(l, 23, refused[l], "CMT_REFUSED");
+    mdl_guard = 200;
+  endtask
+
   // Every traffic test runs through this one sequence
   task automatic load_test(string kind);
     longint span;
@@ -913,10 +1061,21 @@
       "cross_short": setup_cross();
       default: setup_full(kind);
     endcase
+    if (errors > 0) return;
     for (int l = 0; l < ld_links; l++) print_link(l);
     ld_jitter_roe_only = 1;
     loop_jitter = ld_hold ? 0 : ld_jitter;
     global_setup();
+
+    // A configuration the model refuses is committed up to its first refusal,
+    // which must come with the predicted reason, and nothing is measured
+    begin
+      int refused_link = ld_first_refusal();
+      if (refused_link >= 0) begin
+        ld_check_refusal(refused_link);
+        return;
+      end
+    end
     for (int l = 0; l < ld_links; l++) configure_link(l, ld_bfn[l], ld_hfn[l]);
     expect_egress_running(4'h0);
     for (int l = 0; l < ld_links; l++) start_framer(l, ld_bfn[l], ld_hfn[l]);
@@ -928,7 +1087,7 @@
       scm_enable[l] = cfg[l].flow_en[34];
       if (kind == "rand") ld_queue_scm(l, 2);
       for (int i = 0; i < ld_fcm_frames[l]; i++) begin
-        fcm_send(l, 48'h02_BB_00_00_00_01, cfg[l].fsa, (ld_fcm_bytes > 0) ? ld_fcm_bytes : $urandom_range(60, 1514));
+        fcm_send(l, 48'h02_BB_00_00_00_01, cfg[l].fsa, (ld_fcm_bytes > 0) ? ld_fcm_bytes : $urandom_range(60, ld_fcm_max));
       end
     end
     if (ld_impair) begin
@@ -964,6 +1123,7 @@
     case (name)
       "load_rand": load_test("rand");
       "load_refuse": test_load_refuse();
+      "load_gap": test_load_gap();
       "load_full": load_test("");
       "load_full_cross": load_test("cross");
       "load_full_long": load_test("long");
