@@ -152,6 +152,7 @@ known-issues list names every one that fails.
        to S cycles before the next close, and the port gap check refuses
        placements that leave no gap for it. Reviewed again, see below.
      - Guard assertions in ``cj_sch_sva``, ``unit_sch_gap``,
+       ``load_gap`` for the PORT_GAP refusal of long control frames,
        ``load_full_long`` with 1518-byte fast C&M frames
 
 Changed architecture
