@@ -638,6 +638,7 @@
     bit ingress_active[4];
     link_cfg ing_bank[4];
     link_cfg others[$];
+    link_cfg alone[$];
     int trials = 24;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("TRIALS=%d", trials));
@@ -652,8 +653,9 @@
       bit [31:0] egr_hf;
       foreach (ld_short_port[p]) ld_short_port[p] = $urandom_range(0, 3) == 0;
       ld_other_banks(l, ing_bank, others);
-      if (!rand_link_legal(l, others)) begin
-        fail($sformatf("trial %0d link %0d: no legal draw in 400 attempts", trial, l));
+      // With no room left beside the other links, the draw is legal alone and the model predicts its refusal
+      if (!rand_link_legal(l, others) && !rand_link_legal(l, alone)) begin
+        fail($sformatf("trial %0d link %0d: no legal draw in 800 attempts", trial, l));
         return;
       end
       rd(lbase(l) + 'h94, ing_hf);
@@ -854,18 +856,27 @@
   function automatic void setup_rand();
     int seed = 1;
     int longest = 0;
+    int restart = 0;
     void'($value$plusargs("SEED=%d", seed));
     void'($urandom(seed));
     $display("seed %0d", seed);
     foreach (ld_short_port[p]) ld_short_port[p] = $urandom_range(0, 3) == 0;
-    // Links are committed in order, so each draw must pass the check with the links before it
+    // Links are committed in order, so each draw must pass the check with the
+    // links before it. A first link of a port can leave no room for a second,
+    // and then all four are drawn again.
     for (int l = 0; l < 4; l++) begin
       link_cfg others[$];
       for (int j = 0; j < l; j++) others.push_back(cfg[j]);
       if (!rand_link_legal(l, others)) begin
-        fail($sformatf("link %0d: no legal draw in 400 attempts", l));
-        return;
+        restart++;
+        if (restart == 20) begin
+          fail($sformatf("link %0d: no legal draw after 20 restarts", l));
+          return;
+        end
+        l = -1;
       end
+    end
+    for (int l = 0; l < 4; l++) begin
       longest = imax(longest, cfg[l].delay);
       ld_bfn[l] = $urandom_range(0, 4095);
       ld_hfn[l] = $urandom_range(0, 149);
