@@ -666,7 +666,8 @@
       // A valid commit with ingress on stays busy, so it comes once per link at
       // the end. Before that ingress stays on only where the commit is refused.
       if (trial < trials) begin
-        for (int r = 0; r < rules; r++) break_rule(l, $urandom_range(0, 13));
+        // The first broken rule steps through the list, so a short run reaches every reason
+        for (int r = 0; r < rules; r++) break_rule(l, (r == 0) ? trial % 14 : $urandom_range(0, 13));
         if ($urandom_range(0, 7) == 0) cfg[l].egr_en = 0;
         if ($urandom_range(0, 7) == 0) hfn = $urandom_range(150, 255);
         if (ingress_active[l] || commit_reason(cfg[l], hfn, bfn * 150 + hfn, ingress_active[l], ing_hf[19:0], 0,
