@@ -642,7 +642,8 @@
     int trials = 24;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("TRIALS=%d", trials));
-    void'($urandom(seed));
+    // $urandom(seed) alone does not reseed the process in Verilator
+    process::self().srandom(seed);
     global_setup();
     for (int trial = 0; trial < trials + 4; trial++) begin
       int l = trial % 4;
@@ -859,7 +860,8 @@
     int longest = 0;
     int restart = 0;
     void'($value$plusargs("SEED=%d", seed));
-    void'($urandom(seed));
+    // $urandom(seed) alone does not reseed the process in Verilator
+    process::self().srandom(seed);
     $display("seed %0d", seed);
     foreach (ld_short_port[p]) ld_short_port[p] = $urandom_range(0, 3) == 0;
     // Links are committed in order, so each draw must pass the check with the
