@@ -955,9 +955,11 @@
       cfg[l].delay = delay_cycles(40);
       cfg[l].port_pri = l % 2;
       cfg[l].port_bak = 1 - l % 2;
-      // Pairs of containers share a phase, so their packets leave back to back,
-      // and the two links of a port are half a period apart
-      for (int a = 0; a < 8; a++) axc_flow(l, a, 60, 60 * a, a / 2 + 8 * (l / 2), a % 2, 8 * l + a);
+      // Pairs of containers share a phase, so their packets leave back to back.
+      // The two links of a port are half a period apart, and the links of the
+      // other port a quarter period later, so a frame sent across finds its
+      // port free.
+      for (int a = 0; a < 8; a++) axc_flow(l, a, 60, 60 * a, a / 2 + 8 * (l / 2) + 4 * (l % 2), a % 2, 8 * l + a);
     end
     ld_links = 4;
     ld_min_compared = 512;
