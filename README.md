@@ -99,18 +99,33 @@ builds everything at `-O0`, which is quicker to build and slower to run.
 
 ## Measured results
 
-None of the three targets has a figure yet. The load tests that measure
-them (`load_full`, `load_full_cross`, `load_full_long` for throughput and
-word latency at four links of 10 Gb/s, `load_jitter` for the delay under
-40 us of variation with loss and duplication, `load_burst` for a 40 us hold
-released at port rate) are written, but their configuration, two 10 Gb/s
-links per port at N_bf 28 (263-byte payloads) with VSD, Ctrl_AxC and fast C&M
-enabled, is refused by the port gap check: it leaves each port about 65
-cycles of free time per packet period, where two gaps for a 1529-byte frame
-need about 266 at a guard allowance of 200 cycles. What `make test` checks
-today is that no egress beat slips from its label, with the ingress-to-egress
-time of every basic frame within one beat interval of its first value in
-every top-level test.
+The three targets are measured by the load tests at four links of T=160 and
+B=64 with 32 containers of 75 bits each, two links per port. Each link's
+containers close over consecutive basic frames, and the second link of a port
+starts half a packet period later, which is the placement the port gap check
+accepts. Latency is counted from the ingress beat that completes a packet's
+last basic frame to its first beat on the port, against 200 cycles.
+
+| Target | Best figure | Configuration | Test and make target |
+|---|---|---|---|
+| Throughput | no drop and no underrun on any link over four hyperframes, 9.11 to 9.33 Gb/s of AxC payload per link | N_bf 28 (263-byte payloads), slow C&M as the only control flow, 40 us of delay variation | `load_jitter`, `make test` |
+| Throughput with every control flow | no drop and no underrun, 8.87 to 9.19 Gb/s of AxC payload per link | N_bf 48 (450-byte payloads), slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes | `load_full_nbf48`, `make test-long` |
+| Playout delay | every egress sample at its label, delay 29,058 cycles against 29,049 programmed on every link, within one beat | N_bf 28, 40 us of variation with 0.8 % loss and 0.8 % duplication | `load_jitter`, `make test` |
+| Latency | worst 145 cycles, no packet above 200 | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48`, `make test-long` |
+
+These cases are not met:
+
+- At N_bf 28 with VSD, Ctrl_AxC or fast C&M enabled the port gap check
+  refuses the second link of each port. The free time is 63.3 cycles per
+  period, and two gaps for a 1529-byte frame need 267.4 cycles at GUARD 200
+  and 157.4 at GUARD 255, so no GUARD value is accepted (`load_full`,
+  `load_full_cross`, `load_full_long`, `load_gap`).
+- At N_bf 32 with 1500-byte VSD segments and 1518-byte fast C&M frames, the
+  lowest accepted GUARD is 224. Latency then reaches 308 cycles (37 of 3,968
+  packets above 200), and IQ of container 24 on links 0 and 2 plays as zeros
+  from HFN 2 X 139 (`load_full_long_nbf32`, `make test-long`).
+- After a 40 us hold released at port rate, the last bits of some containers
+  of link 1 play as zeros (`load_burst`).
 
 The playout unit testbench (`unit_pob_rate*`, `unit_pob_slots`) measures the
 writer with packets queued at once and the reader running:
@@ -153,8 +168,7 @@ are listed in `doc/implementation.rst`.
 | Item | Reason |
 |---|---|
 | failing tests | 29 tests of `dv/tests.txt` fail and are listed one by one in `dv/known_issues.txt`; `timed_start` passed before the playout writer was pipelined and now counts 32 late packets |
-| target measurements | throughput, playout delay under 40 us of variation and ingress-to-wire latency have no figure, because the port gap check refuses the full-load configuration of the load tests (see above) |
-| throughput against latency | with 1529-byte control frames and a guard allowance of 200 cycles the port gap check refuses two 10 Gb/s links of 32 containers per port below about N_bf 40 (375-byte payloads), so the throughput target at 256-byte payloads and the latency target cannot both be met with long control frames enabled |
+| target measurements | the targets are met at N_bf 48 with every control flow and at N_bf 28 with slow C&M alone; at N_bf 28 with VSD, Ctrl_AxC or fast C&M the port gap check refuses the configuration at every GUARD value, and at N_bf 32 with long control frames latency reaches 308 cycles (see Measured results) |
 | random configurations | the random draws of `load_rand_s*` predate the SCM_SEGS rule and are refused, so no random configuration has run to its end |
 | port gap check | it counts a VSD or Ctrl_AxC frame at 1529 bytes and a fast C&M frame at 1518 bytes whatever the configured sizes, and it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | coverage target | not built, so CI does not run it |
