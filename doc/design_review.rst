@@ -25,7 +25,8 @@ known-issues list names every one that fails.
      - Programmed phase per container, class order with tokens, guard band
        for non-AxC frames up to their maximum wait.
      - ``load_full``, ``load_full_cross`` and ``load_full_long`` measure the
-       word latency of every AxC packet at four links of 10 Gb/s
+       word latency of every AxC packet at four links of 10 Gb/s, and
+       ``load_full_nbf48`` in ``make test-long``
    * - 2
      - 32 AxC at 10 Gb/s with 1500-byte payloads need 314 basic frames of
        ring, about 200 fit in 64 KB.
