@@ -122,8 +122,9 @@ These cases are not met:
   `load_full_cross`, `load_full_long`, `load_gap`).
 - At N_bf 32 with 1500-byte VSD segments and 1518-byte fast C&M frames, the
   lowest accepted GUARD is 224. Latency then reaches 308 cycles (37 of 3,968
-  packets above 200), and IQ of container 24 on links 0 and 2 plays as zeros
-  from HFN 2 X 139 (`load_full_long_nbf32`, `make test-long`).
+  packets above 200), and the receive buffers overflow (RX_OVERFLOW 9 and
+  11), so the IQ of the dropped AxC packets plays as zeros
+  (`load_full_long_nbf32`, `make test-long`).
 - After a 40 us hold released at port rate, the last bits of some containers
   of link 1 play as zeros (`load_burst`).
 
