@@ -170,7 +170,7 @@ are listed in `doc/implementation.rst`.
 |---|---|
 | failing tests | 29 tests of `dv/tests.txt` fail and are listed one by one in `dv/known_issues.txt`; `timed_start` passed before the playout writer was pipelined and now counts 32 late packets |
 | target measurements | the targets are met at N_bf 48 with every control flow and at N_bf 28 with slow C&M alone; at N_bf 28 with VSD, Ctrl_AxC or fast C&M the port gap check refuses the configuration at every GUARD value, and at N_bf 32 with long control frames latency reaches 308 cycles (see Measured results) |
-| random configurations | the random draws of `load_rand_s*` predate the SCM_SEGS rule and are refused, so no random configuration has run to its end |
+| random configurations | every draw of `load_rand_s*` passes the commit rules as the model computes them; `load_rand_s2` passes, `load_rand_s1` and `load_rand_s3` fail on the design (see `dv/known_issues.txt`), and the seeds of `make test-long` have not been run |
 | port gap check | it counts a VSD or Ctrl_AxC frame at 1529 bytes and a fast C&M frame at 1518 bytes whatever the configured sizes, and it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the scheduler queue proof is bounded at 20 cycles at reduced size; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
