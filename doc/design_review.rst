@@ -25,7 +25,8 @@ known-issues list names every one that fails.
      - Programmed phase per container, class order with tokens, guard band
        for non-AxC frames up to their maximum wait.
      - ``load_full``, ``load_full_cross`` and ``load_full_long`` measure the
-       word latency of every AxC packet at four links of 10 Gb/s
+       word latency of every AxC packet at four links of 10 Gb/s, and
+       ``load_full_nbf48`` in ``make test-long``
    * - 2
      - 32 AxC at 10 Gb/s with 1500-byte payloads need 314 basic frames of
        ring, about 200 fit in 64 KB.
@@ -152,6 +153,7 @@ known-issues list names every one that fails.
        to S cycles before the next close, and the port gap check refuses
        placements that leave no gap for it. Reviewed again, see below.
      - Guard assertions in ``cj_sch_sva``, ``unit_sch_gap``,
+       ``load_gap`` for the PORT_GAP refusal of long control frames,
        ``load_full_long`` with 1518-byte fast C&M frames
 
 Changed architecture
