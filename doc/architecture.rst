@@ -269,6 +269,16 @@ commit check refuses placements that may not. The check assumes the worst
 relative position of the runs of different links, because their packet grids
 follow their own activation labels and framers.
 
+The check first charged every VSD and Ctrl_AxC flow at 1529 bytes and every
+fast C&M flow at 1518 bytes, whatever their configuration. Two 10 Gb/s links
+of 32 containers on a port at N_bf 28 leave about 63 cycles of free time per
+packet period, and two gaps for a 1529-byte frame need 267 at GUARD 200, so
+that load was refused even with short control frames. The check now charges
+each enabled flow with the longest frame that its own fields allow. VSD and
+Ctrl_AxC frames follow from K_hf, V and the segment size, and fast C&M
+frames from the ingress policer burst, because a frame longer than the
+burst never gets the tokens it needs.
+
 What the scheduler keeps for this:
 
 .. list-table::
@@ -301,7 +311,11 @@ What the scheduler keeps for this:
    * - enables of flows 32 to 35, both banks
      - FLOW word 0
      - port gap check, longest frame
-   * - N_bf, P_cm, ingress enable and primary port, both banks
+   * - K_hf, segment bytes and V of flows 32 and 33, both banks
+     - FLOW words 5 and 6
+     - port gap check, longest frame
+   * - N_bf, P_cm, FCM_POL_ING burst, ingress enable and primary port, both
+       banks
      - scalar words
      - port gap check
 

@@ -342,7 +342,10 @@ column Xs=0, then Xs=1, and so on. A packet holds ``K_hf`` whole hyperframes
 and is sent as soon as its last byte is in. When V exceeds 1500 bytes,
 ``K_hf`` is one and a hyperframe is cut into segments of a programmed size,
 the last one shorter. ``S`` is set on a packet that starts a hyperframe.
-Software keeps every packet between 64 and 1500 bytes of payload.
+Software keeps every packet between 64 and 1500 bytes of payload. Note that
+the packetizer closes an unsegmented packet at 1500 bytes of payload even
+when ``K_hf * V`` is larger, and sends a segment of the programmed size even
+when it is above 1500 bytes.
 
 Slow C&M flow
 ~~~~~~~~~~~~~
@@ -470,6 +473,15 @@ zero padding it had on the wire, because its original length is not carried.
 Both directions are policed by a token bucket per link. A received frame goes to a link when its source address
 under the link's mask equals the link's fast C&M address, and its EtherType
 is not the RoE EtherType of a matching link.
+
+Toward Ethernet the bucket fills at the FCM_POL_ING rate of the ingress bank
+and is capped at its burst, both counted in bytes. A frame is
+admitted only when the bucket holds at least its length with padding and
+FCS, which is then taken out, so a frame longer than the burst is never
+admitted. The one exception is the first cycle after a commit that lowers
+the burst, because the bucket is capped one cycle after the flip and can
+still hold the old burst. A frame of more than 1514 bytes from the framer is
+dropped before the policer.
 
 Demapper rules
 --------------
@@ -609,8 +621,8 @@ port (PORT_RATE 377, R = 1.473), N_bf = 10 and BF = 149.74 cycles. Each
 packet carries 1500 bytes and takes 285.7 cycles on the port, and the period
 is 1497.4 cycles. With phases 0 and 2 on each link, each run is charged
 591.1 cycles and the free time is 315.3 cycles. The longest non-AxC frame
-(1529 bytes, 285.7 cycles) with A = 200 and S = 152 needs gaps of 133.7
-cycles, and two of them fit, so the commit is accepted. If the framers are
+(here a 1529-byte VSD segment, 285.7 cycles) with A = 200 and S = 152 needs
+gaps of 133.7 cycles, and two of them fit, so the commit is accepted. If the framers are
 aligned and the second link uses phases 4 and 6, no AxC packet waits for
 another and A = 200 meets the target. If they are not aligned, a packet can
 wait up to one run (591.1 cycles) behind the other link, and the target
@@ -618,9 +630,10 @@ cannot be met with packets this long.
 
 A non-AxC frame that does not fit into any gap is forced out by its maximum
 wait, and AxC packets behind it can then miss the latency target. This
-happens with non-AxC frames longer than the check assumed, with more non-AxC
-traffic than one frame per gap, and on a port that has taken over links after
-a failover, because the check covers only the links of each primary port.
+happens with more non-AxC traffic than one frame per gap, with a fast C&M
+frame admitted in the cycle after its burst was lowered, and on a port that
+has taken over links after a failover, because the check covers only the
+links of each primary port.
 
 Configuration and commit
 ------------------------

@@ -574,12 +574,78 @@ it passes when all of these hold:
 ``P_0`` is the shortest period among the counted links with an enabled
 container, and k is the number of those links when they all have the same N,
 or twice that number plus one when they do not. ``G = C_max - S``, S being
-the guard slack of the scheduler chapter, and ``C_max`` is the port time of
-the longest non-AxC frame that a counted link can send: ``29 + P_cm`` bytes
-with its slow C&M flow enabled, 1529 bytes with VSD or Ctrl_AxC enabled and
-1518 bytes with fast C&M enabled. With equal N each run is one arc of the
-same circle, so the free time falls into at most k gaps. With different N a
-window of ``P_0`` cycles holds at most two pieces of each run.
+the guard slack of the scheduler chapter. With equal N each run is one arc of
+the same circle, so the free time falls into at most k gaps. With different N
+a window of ``P_0`` cycles holds at most two pieces of each run.
+
+``C_max`` is the port time ``ceil((n + 20)/8) * R`` of the longest frame that
+an enabled non-AxC flow of a counted link can send with the bank it is
+counted with, n being the frame length in bytes with the FCS. It is zero when
+no such flow can send a frame. The longest frame of each flow is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Flow
+     - Longest frame n, bytes
+   * - slow C&M
+     - ``29 + P_cm``
+   * - VSD, Ctrl_AxC
+     - ``max(64, 29 + p)``, where the payload p is ``min(K_hf * V, 1500)``
+       when V is 1500 or less and ``min(SEG, V)`` when V is above 1500. No
+       frame when p is 0.
+   * - fast C&M
+     - ``min(1518, B)``, B being the burst of FCM_POL_ING. No frame when B
+       is below 64.
+
+K_hf, SEG (the segment bytes) and V are FLOW words 5 and 6 of the flow. The
+29 bytes are the RoE control header with its subtype and the FCS, and 64 is
+the shortest frame after padding. The fast C&M term follows from the ingress
+policer of the interface chapter, which admits no frame longer than its
+burst.
+
+Example. Two links on port 0 with PORT_RATE 377 (R = 1.473), BF_CYCLES 38333
+(BF = 149.74 cycles) and GUARD 200 (S = 152). Each link has N_bf 28, 32
+enabled containers of 75 bits, all with phase 0, and a maximum wait of 5000
+cycles on every enabled non-AxC flow. Each run is charged ``(1050 + 32 * 11)
+* R`` = 2064.66 cycles against a period of 4192.67 cycles, so F is 63.34
+cycles and k is 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 10 12 12 12 10
+
+   * - Control flows of both links
+     - n
+     - C_max
+     - G
+     - k * max(G, 0)
+     - Result
+   * - P_cm 64, VSD and Ctrl_AxC with V 640 and K_hf 1, fast C&M burst 512
+     - 669
+     - 128.12
+     - -23.88
+     - 0
+     - accepted
+   * - the same with the VSD payload at 943 bytes (V 943)
+     - 972
+     - 182.61
+     - 30.61
+     - 61.22
+     - accepted
+   * - the same with the VSD payload at 944 bytes (V 944)
+     - 973
+     - 184.08
+     - 32.08
+     - 64.16
+     - PORT_GAP
+   * - the first row with VSD at V 2400, K_hf 1 and SEG 1500
+     - 1529
+     - 285.70
+     - 133.70
+     - 267.39
+     - PORT_GAP
 
 The result follows a table write or a bank flip within 64 core cycles, and a
 change of scalar words or global configuration within 128. The commit logic
