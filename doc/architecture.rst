@@ -277,7 +277,10 @@ that load was refused even with short control frames. The check now charges
 each enabled flow with the longest frame that its own fields allow. VSD and
 Ctrl_AxC frames follow from K_hf, V and the segment size, and fast C&M
 frames from the ingress policer burst, because a frame longer than the
-burst never gets the tokens it needs.
+burst never gets the tokens it needs. At the same time the per-packet charge
+came down from 11 beats to 7 for packets above 280 bits, and the maximum
+wait of the control flows now grows with the number of flows whose frames
+do not fit the slack.
 
 What the scheduler keeps for this:
 

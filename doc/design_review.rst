@@ -161,8 +161,9 @@ Every later change to the architecture got the same review, from the
 requirements and this specification alone. Rows 20 to 22 are faults found by
 reading the changed plan. The rows after them were found by reviewing the
 fixes for findings 19 to 22: the slow C&M first-segment rule and reassembly
-window (23 to 29), the pipelined playout writer (30 to 34) and the guard band
-on AxC slack with its port gap check (35 to 41). The specification was fixed
+window (23 to 29), the pipelined playout writer (30 to 34), the guard band
+on AxC slack with its port gap check (35 to 41), and the charge of control
+frames at their configured sizes in that check (42 to 48). The specification was fixed
 before the RTL, except that a first version of the pipelined writer was
 written while its review was under way and was changed afterwards.
 
@@ -403,3 +404,75 @@ written while its review was under way and was changed afterwards.
        beats of overhead.
      - Not written yet
 
+   * - 42
+     - Two links of the N_bf 10 example with 1529-byte VSD segments on both
+       and aligned framers. The segments fall due together and only one gap
+       per period was guaranteed, so with a maximum wait of 1600 cycles the
+       second one was forced out and an AxC packet left about 334 cycles
+       after its ingress beat.
+     - high
+     - The maximum wait must be at least ``max(1, m)`` periods, m being the
+       number of enabled non-AxC flows on the port whose longest frame
+       exceeds S.
+     - ``unit_sch_gap`` (maximum waits of 2994 and 2995 cycles in the
+       example, 25156 and 25157 at full load)
+
+   * - 43
+     - The map steered 1500 VSD bytes per hyperframe to a flow with V 640,
+       and the check charged 669-byte frames for 1529-byte ones.
+     - medium
+     - No hardware change, because the packetizer already closes a packet
+       at ``min(K_hf * V, 1500)`` bytes, or a segment at the segment size or
+       the rest of V, and does not send the surplus. The interface chapter
+       now says so, and that a flow with V, K_hf or a needed segment size at
+       zero sends nothing.
+     - None
+
+   * - 44
+     - GUARD, PORT_RATE or BF_CYCLES written after an accepted commit took
+       the gaps away from a running port with nothing refused or reported.
+     - medium
+     - Not fixed in hardware. Software changes these words only while every
+       link with that primary port has ingress disabled, and commits again.
+       Listed as a known limit.
+     - None
+
+   * - 45
+     - The register example placed all 32 containers of a link at one
+       phase, where A and S must be 0 by the latency rule. With a placement
+       that meets the rule (S = 37) the 11-beat charge per packet allowed
+       frames of only 348 bytes at full load, where the wire leaves room for
+       about 1180.
+     - medium
+     - A packet above 280 bits is charged 7 beats of overhead and a padded
+       one 11. The example now uses groups of two and three packets with
+       GUARD 85 and accepts frames up to 1172 bytes.
+     - ``unit_sch_gap`` (280 and 288-bit packets at the period limit, the
+       example placement at 1172 and 1173 bytes)
+
+   * - 46
+     - A fast C&M frame longer than the burst had no stated outcome, and a
+       policer that waited for tokens would block the path for good.
+     - medium
+     - The specification states that such a frame is dropped whole at its
+       last byte, takes no tokens and counts in FCI_POLICE, which is what
+       the bridge already did.
+     - None for a frame longer than the burst
+
+   * - 47
+     - The policer exception named the bank flip, while the policer follows
+       the ingress bank from h. A burst lowered together with 32 more
+       containers let one frame of the old burst through.
+     - medium
+     - The policer compares each frame against the burst in force as well
+       as the bucket, so no frame above the new burst is admitted, and the
+       exception is gone.
+     - None
+
+   * - 48
+     - The bank that gives a held frame its maximum wait was not stated, so
+       between h and the flip the old value could apply.
+     - low
+     - The guard takes the maximum wait from the ingress bank, which changes
+       at h, and the interface chapter says so.
+     - None

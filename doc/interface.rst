@@ -342,10 +342,15 @@ column Xs=0, then Xs=1, and so on. A packet holds ``K_hf`` whole hyperframes
 and is sent as soon as its last byte is in. When V exceeds 1500 bytes,
 ``K_hf`` is one and a hyperframe is cut into segments of a programmed size,
 the last one shorter. ``S`` is set on a packet that starts a hyperframe.
-Software keeps every packet between 64 and 1500 bytes of payload. Note that
-the packetizer closes an unsegmented packet at 1500 bytes of payload even
-when ``K_hf * V`` is larger, and sends a segment of the programmed size even
-when it is above 1500 bytes.
+Software keeps every packet between 64 and 1500 bytes of payload.
+
+The packetizer closes an unsegmented packet at ``min(K_hf * V, 1500)``
+bytes of payload, and a segment at the programmed size or at the bytes of V
+left in the hyperframe, whichever is less, even when the programmed size is
+above 1500. Bytes that the map delivers beyond these limits are not sent, so
+a packet is never longer than its configuration allows. An enabled flow with
+V or K_hf at zero, or with a segment size of zero and V above 1500, sends no
+packet.
 
 Slow C&M flow
 ~~~~~~~~~~~~~
@@ -474,14 +479,15 @@ Both directions are policed by a token bucket per link. A received frame goes to
 under the link's mask equals the link's fast C&M address, and its EtherType
 is not the RoE EtherType of a matching link.
 
-Toward Ethernet the bucket fills at the FCM_POL_ING rate of the ingress bank
-and is capped at its burst, both counted in bytes. A frame is
-admitted only when the bucket holds at least its length with padding and
-FCS, which is then taken out, so a frame longer than the burst is never
-admitted. The one exception is the first cycle after a commit that lowers
-the burst, because the bucket is capped one cycle after the flip and can
-still hold the old burst. A frame of more than 1514 bytes from the framer is
-dropped before the policer.
+Toward Ethernet the bucket fills at the FCM_POL_ING rate and is capped at
+the FCM_POL_ING burst, both counted in bytes. Both fields come from the
+ingress bank, which changes at the activation label h. A frame is judged at
+its last byte against its length with padding and FCS. It is admitted, and
+that many tokens are taken, only when both the bucket and the burst are at
+least that length, so no frame longer than the burst in force is ever
+admitted. Otherwise the frame is dropped whole, takes no tokens and counts
+in LINK_CNT 9 (FCI_POLICE), and the next frame is judged on its own. A frame
+of more than 1514 bytes from the framer is dropped before the policer.
 
 Demapper rules
 --------------
@@ -565,7 +571,8 @@ The links carried by a port are those that PORT_STATUS shows on it, except
 shed links. A frame that has been held for its flow's maximum wait is taken
 regardless and counts TX_HELD. The maximum wait counts the cycles in which
 the guard holds the frame at the head of its flow, and restarts when the head
-changes.
+changes. The maximum wait is taken from the ingress bank of the link, which
+changes at the activation label h.
 
 The guard slack is ``S = max(0, A - D)``. A is the allowed AxC wait, set in
 GUARD. D is the close-to-port pipeline depth, 48 cycles: an AxC packet shows
@@ -604,8 +611,9 @@ due back to back in a run, which leaves the rest of the packet period free.
 A commit is refused with reason PORT_GAP when the port could be left without
 a gap of ``C_max - S`` (see the port gap check in the register chapter).
 Every enabled non-AxC flow needs a maximum wait of at least one packet
-period, so that a held frame reaches a gap before it is forced out, and the
-check refuses a shorter one.
+period, and of m periods when m flows on the port have frames longer than
+S, so that a held frame reaches a gap before it is forced out. The check
+refuses a shorter one.
 
 The check does not know how the packet grids of different links lie against
 each other. Each link counts its grid from its own activation hyperframe, and
@@ -620,18 +628,17 @@ As an example, take two 1200-bit containers on each of two links on a 25 Gb/s
 port (PORT_RATE 377, R = 1.473), N_bf = 10 and BF = 149.74 cycles. Each
 packet carries 1500 bytes and takes 285.7 cycles on the port, and the period
 is 1497.4 cycles. With phases 0 and 2 on each link, each run is charged
-591.1 cycles and the free time is 315.3 cycles. The longest non-AxC frame
+585.2 cycles and the free time is 327.0 cycles. The longest non-AxC frame
 (here a 1529-byte VSD segment, 285.7 cycles) with A = 200 and S = 152 needs
 gaps of 133.7 cycles, and two of them fit, so the commit is accepted. If the framers are
 aligned and the second link uses phases 4 and 6, no AxC packet waits for
 another and A = 200 meets the target. If they are not aligned, a packet can
-wait up to one run (591.1 cycles) behind the other link, and the target
+wait up to one run (585.2 cycles) behind the other link, and the target
 cannot be met with packets this long.
 
 A non-AxC frame that does not fit into any gap is forced out by its maximum
 wait, and AxC packets behind it can then miss the latency target. This
-happens with more non-AxC traffic than one frame per gap, with a fast C&M
-frame admitted in the cycle after its burst was lowered, and on a port that
+happens with more non-AxC traffic than one frame per gap, and on a port that
 has taken over links after a failover, because the check covers only the
 links of each primary port.
 

@@ -552,14 +552,17 @@ N_bf), BF = BF_CYCLES/256 and R = PORT_RATE of P divided by 256:
 - its period is ``N * BF``;
 - its run starts at ``a``, the lowest phase among its enabled containers;
 - its run length is the largest, over its enabled containers i, of
-  ``(phase_i - a) * BF + (floor(N * M_i / 64) + 11 * n_i) * R``, where
-  ``n_i`` is the number of its enabled containers with a phase of at least
-  ``phase_i`` and ``M_i`` the sum of their N_c.
+  ``(phase_i - a) * BF + (floor(N * M_i / 64) + 7 * n_i + 4 * s_i) * R``,
+  where ``n_i`` is the number of its enabled containers with a phase of at
+  least ``phase_i``, ``M_i`` the sum of their N_c and ``s_i`` the number of
+  them with ``N * N_c`` of 280 bits or less.
 
-A packet of N_c bits per basic frame has a port time of at most
-``(N * N_c / 64 + 11) * R`` with header, pad, FCS, preamble and gap, so the
-run length is at least the time at which the link's last packet of the period
-leaves when the port is free at the start of the run.
+A packet of ``q = N * N_c`` bits above 280 bits (36 payload bytes or more)
+takes ``ceil(q/64) + 6`` beats with header, FCS, preamble and gap, which is
+at most ``floor(q/64) + 7``. A packet of 280 bits or less is padded to a
+64-byte frame and takes 11 beats. The run length is therefore at least the
+time at which the link's last packet of the period leaves when the port is
+free at the start of the run.
 
 The check passes when no counted link has an enabled container. Otherwise
 it passes when all of these hold:
@@ -567,7 +570,9 @@ it passes when all of these hold:
 - every enabled container of a counted link has a phase below its N;
 - every run length is at most its link's period;
 - every enabled non-AxC flow of a counted link has a maximum wait (FLOW word
-  3, in the same bank) of at least ``P_0`` cycles;
+  3, in the same bank) of at least ``max(1, m) * P_0`` cycles, m being the
+  number of enabled non-AxC flows of the counted links whose longest frame
+  (below) has a port time above S;
 - the free time ``F = P_0 - (sum of the run lengths)`` is at least
   ``k * max(G, 0)``.
 
@@ -605,12 +610,18 @@ the shortest frame after padding. The fast C&M term follows from the ingress
 policer of the interface chapter, which admits no frame longer than its
 burst.
 
+The maximum wait grows with m because frames above S leave one per gap.
+When several of them fall due together, the last one reaches a gap only m
+periods later.
+
 Example. Two links on port 0 with PORT_RATE 377 (R = 1.473), BF_CYCLES 38333
-(BF = 149.74 cycles) and GUARD 200 (S = 152). Each link has N_bf 28, 32
-enabled containers of 75 bits, all with phase 0, and a maximum wait of 5000
-cycles on every enabled non-AxC flow. Each run is charged ``(1050 + 32 * 11)
-* R`` = 2064.66 cycles against a period of 4192.67 cycles, so F is 63.34
-cycles and k is 2.
+(BF = 149.74 cycles) and aligned framers. Each link has N_bf 28 and 32
+containers of 75 bits (263-byte payloads, 57.4 cycles each) on 13
+consecutive phases, three on each even phase and two on each odd one and on
+the last. Link 0 uses phases 0 to 12 and link 1 phases 14 to 26, so an AxC
+packet waits at most for two others of its own group (114.9 cycles). GUARD
+is therefore 85 and S is 37. Each run is charged 1913.20 cycles (its last
+group) against a period of 4192.67 cycles, so F is 366.27 cycles and k is 2.
 
 .. list-table::
    :header-rows: 1
@@ -625,27 +636,37 @@ cycles and k is 2.
    * - P_cm 64, VSD and Ctrl_AxC with V 640 and K_hf 1, fast C&M burst 512
      - 669
      - 128.12
-     - -23.88
-     - 0
+     - 91.12
+     - 182.24
      - accepted
-   * - the same with the VSD payload at 943 bytes (V 943)
-     - 972
-     - 182.61
-     - 30.61
-     - 61.22
+   * - the same with the VSD payload at 1143 bytes (V 1143)
+     - 1172
+     - 219.43
+     - 182.43
+     - 364.85
      - accepted
-   * - the same with the VSD payload at 944 bytes (V 944)
-     - 973
-     - 184.08
-     - 32.08
-     - 64.16
+   * - the same with the VSD payload at 1144 bytes (V 1144)
+     - 1173
+     - 220.90
+     - 183.90
+     - 367.80
      - PORT_GAP
    * - the first row with VSD at V 2400, K_hf 1 and SEG 1500
      - 1529
      - 285.70
-     - 133.70
-     - 267.39
+     - 248.70
+     - 497.39
      - PORT_GAP
+
+In the first row six flows exceed S (VSD, Ctrl_AxC and fast C&M of both
+links), so every enabled non-AxC flow needs a maximum wait of at least
+25,156.03 cycles. With 1518-byte fast C&M frames (a burst of 1518 or more)
+this load is refused at any GUARD the latency target allows.
+
+GUARD, PORT_RATE and BF_CYCLES are read by the check but are not checked
+when they are written. Software changes them only while every link with the
+port as its primary port has ingress disabled, and commits those links
+again afterwards.
 
 The result follows a table write or a bank flip within 64 core cycles, and a
 change of scalar words or global configuration within 128. The commit logic
