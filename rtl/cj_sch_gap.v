@@ -12,7 +12,8 @@ module cj_sch_gap (
     input wire        tbl_bank,
 
     // CONFIGURATION
-    // Only the enable, port, N_bf and P_cm fields of the scalar vectors are used.
+    // Only the enable, port, N_bf, P_cm and fast C&M burst fields of the
+    // scalar vectors are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [4095:0] reg_lcfg_b0,
     input wire [4095:0] reg_lcfg_b1,
@@ -48,9 +49,53 @@ module cj_sch_gap (
   localparam [BEATS_W-1:0] BEATS_MAX = {BEATS_W{1'b1}};
   localparam [TIME_W:0] TIME_MAX = {1'b0, {TIME_W{1'b1}}};
   localparam [5:0] FLOW_CTL_FIRST = 6'd32;
-  localparam [10:0] CTRL_HEADER_FCS = 11'd29;  // RoE control header, subtype and FCS
-  localparam [10:0] CTRL_LONGEST = 11'd1529;  // 1500 payload bytes
-  localparam [10:0] FCM_LONGEST = 11'd1518;
+  localparam FRAME_W = 12;  // frame bytes with FCS, up to 29 + 2047
+  localparam [FRAME_W-1:0] CTRL_HEADER_FCS = 12'd29;  // RoE control header, subtype and FCS
+  localparam [FRAME_W-1:0] FRAME_MIN = 12'd64;
+  localparam [FRAME_W-1:0] FCM_LONGEST = 12'd1518;
+  localparam [12:0] CTRL_PAYLOAD_MAX = 13'd1500;
+  localparam [2:0] FLOW_WORD_SIZE = 3'd5;
+  localparam [2:0] FLOW_WORD_BYTES = 3'd6;
+
+  // Largest N_c whose packet of N_bf * N_c bits is padded to the shortest
+  // frame (280 bits, 35 payload bytes), floor(280 / N_bf) by ranges of N_bf.
+  function [8:0] small_limit;
+    input [8:0] nbf;
+    begin
+      if (nbf <= 9'd1) small_limit = 9'd280;
+      else if (nbf <= 9'd2) small_limit = 9'd140;
+      else if (nbf <= 9'd3) small_limit = 9'd93;
+      else if (nbf <= 9'd4) small_limit = 9'd70;
+      else if (nbf <= 9'd5) small_limit = 9'd56;
+      else if (nbf <= 9'd6) small_limit = 9'd46;
+      else if (nbf <= 9'd7) small_limit = 9'd40;
+      else if (nbf <= 9'd8) small_limit = 9'd35;
+      else if (nbf <= 9'd9) small_limit = 9'd31;
+      else if (nbf <= 9'd10) small_limit = 9'd28;
+      else if (nbf <= 9'd11) small_limit = 9'd25;
+      else if (nbf <= 9'd12) small_limit = 9'd23;
+      else if (nbf <= 9'd13) small_limit = 9'd21;
+      else if (nbf <= 9'd14) small_limit = 9'd20;
+      else if (nbf <= 9'd15) small_limit = 9'd18;
+      else if (nbf <= 9'd16) small_limit = 9'd17;
+      else if (nbf <= 9'd17) small_limit = 9'd16;
+      else if (nbf <= 9'd18) small_limit = 9'd15;
+      else if (nbf <= 9'd20) small_limit = 9'd14;
+      else if (nbf <= 9'd21) small_limit = 9'd13;
+      else if (nbf <= 9'd23) small_limit = 9'd12;
+      else if (nbf <= 9'd25) small_limit = 9'd11;
+      else if (nbf <= 9'd28) small_limit = 9'd10;
+      else if (nbf <= 9'd31) small_limit = 9'd9;
+      else if (nbf <= 9'd35) small_limit = 9'd8;
+      else if (nbf <= 9'd40) small_limit = 9'd7;
+      else if (nbf <= 9'd46) small_limit = 9'd6;
+      else if (nbf <= 9'd56) small_limit = 9'd5;
+      else if (nbf <= 9'd70) small_limit = 9'd4;
+      else if (nbf <= 9'd93) small_limit = 9'd3;
+      else if (nbf <= 9'd140) small_limit = 9'd2;
+      else small_limit = 9'd1;
+    end
+  endfunction
 
   genvar gl;
   genvar gb;
@@ -61,8 +106,11 @@ module cj_sch_gap (
   wire       axc_w0 = axc_we && (tbl_addr[1:0] == 2'd0);
   wire       axc_w1 = axc_we && (tbl_addr[1:0] == 2'd1);
   wire [CONT_W-1:0] axc_cont = tbl_addr[6:2];
-  wire       ctl_we = tbl_we && (tbl_addr[11:9] == CJ_L_FLOW[13:11]) &&
-      (tbl_addr[8:5] == FLOW_CTL_FIRST[5:2]) && (tbl_addr[2:0] == 3'd0);
+  wire       ctl_table = tbl_we && (tbl_addr[11:9] == CJ_L_FLOW[13:11]) &&
+      (tbl_addr[8:5] == FLOW_CTL_FIRST[5:2]);
+  wire       ctl_we = ctl_table && (tbl_addr[2:0] == 3'd0);
+  wire       size_we = ctl_table && !tbl_addr[4] && (tbl_addr[2:0] == FLOW_WORD_SIZE);
+  wire       bytes_we = ctl_table && !tbl_addr[4] && (tbl_addr[2:0] == FLOW_WORD_BYTES);
   wire [1:0] ctl_flow = tbl_addr[4:3];
 
   // LINK AND BANK RESULTS, index {link, bank}
@@ -82,6 +130,19 @@ module cj_sch_gap (
   reg  [           3:0] cfg_ctl_en    [0:CJ_LINKS*2-1];
   reg  [    TIME_W-1:0] cfg_period    [0:CJ_LINKS*2-1];
   reg  [    TIME_W-1:0] cfg_cmax      [0:CJ_LINKS*2-1];
+  reg  [           8:0] cfg_small_nc  [0:CJ_LINKS*2-1];
+  reg  [           3:0] cfg_long_flow [0:CJ_LINKS*2-1];  // port time above S, per control flow
+
+  // FLOW SCAN for the per-flow slack compare, one control flow per cycle
+  reg  [           1:0] flow_scan;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flow_scan <= 2'd0;
+    end else begin
+      flow_scan <= flow_scan + 2'd1;
+    end
+  end
 
   generate
     for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_cfg
@@ -89,17 +150,8 @@ module cj_sch_gap (
         localparam INDEX = 2 * gl + gb;
         wire [CJ_LCFG_W-1:0] lcfg = gb ? reg_lcfg_b1[CJ_LCFG_W*gl+:CJ_LCFG_W] :
             reg_lcfg_b0[CJ_LCFG_W*gl+:CJ_LCFG_W];
-        wire [10:0] scm_bytes = cfg_ctl_en[INDEX][2] ? (cfg_pcm[INDEX] + CTRL_HEADER_FCS) : 11'd0;
-        wire [10:0] ctl_bytes = (cfg_ctl_en[INDEX][0] || cfg_ctl_en[INDEX][1]) ? CTRL_LONGEST : 11'd0;
-        wire [10:0] fcm_bytes = cfg_ctl_en[INDEX][3] ? FCM_LONGEST : 11'd0;
-        wire [10:0] long_bytes = (scm_bytes > ctl_bytes) ?
-            ((scm_bytes > fcm_bytes) ? scm_bytes : fcm_bytes) :
-            ((ctl_bytes > fcm_bytes) ? ctl_bytes : fcm_bytes);
-        // Only the beat count of the rounded-up length is used.
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire [11:0] long_round = {1'b0, long_bytes} + 12'd27;
-        /* verilator lint_on UNUSEDSIGNAL */
-        wire [8:0] long_beats = long_round[11:3];
+        wire [15:0] fcm_burst = lcfg[CJ_LC_FPI_BURST_LSB+:16];
+        wire size_hit = (tbl_link == gl) && (tbl_bank == gb);
 
         assign cfg_ing[INDEX] = lcfg[CJ_LC_ING_EN];
         assign cfg_port[INDEX] = lcfg[CJ_LC_PORT_PRI];
@@ -110,14 +162,119 @@ module cj_sch_gap (
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             cfg_ctl_en[INDEX] <= 4'd0;
-          end else if (ctl_we && tbl_link == gl && tbl_bank == gb) begin
+          end else if (ctl_we && size_hit) begin
             cfg_ctl_en[INDEX][ctl_flow] <= tbl_wdata[CJ_FL_EN];
           end
         end
 
+        // VSD AND CTRL_AXC FRAMES
+        reg [FRAME_W-1:0] ctl_frame[0:1];
+
+        for (gk = 0; gk < 2; gk = gk + 1) begin : g_ctl
+          reg  [         7:0] khf;
+          reg  [        10:0] seg;
+          reg  [        12:0] vbytes;
+          reg  [        20:0] product;
+          reg                 split;
+          reg  [        10:0] seg_payload;
+          wire [        10:0] whole_payload = (product > {8'd0, CTRL_PAYLOAD_MAX}) ?
+              CTRL_PAYLOAD_MAX[10:0] : product[10:0];
+          wire [        10:0] payload = split ? seg_payload : whole_payload;
+          wire [FRAME_W-1:0] frame = {1'b0, payload} + CTRL_HEADER_FCS;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              khf    <= 8'd0;
+              seg    <= 11'd0;
+              vbytes <= 13'd0;
+            end else begin
+              if (size_we && size_hit && ctl_flow[0] == gk) begin
+                khf <= tbl_wdata[CJ_FL_KHF_LSB+:8];
+                seg <= tbl_wdata[CJ_FL_SEG_LSB+:11];
+              end
+              if (bytes_we && size_hit && ctl_flow[0] == gk) begin
+                vbytes <= tbl_wdata[CJ_FL_VBYTES_LSB+:13];
+              end
+            end
+          end
+
+          always @(posedge clk) begin
+            product     <= {13'd0, khf} * {8'd0, vbytes};
+            split       <= vbytes > CTRL_PAYLOAD_MAX;
+            seg_payload <= ({2'd0, seg} < vbytes) ? seg : vbytes[10:0];
+          end
+
+          // A payload below 35 bytes is padded to the shortest frame.
+          always @(posedge clk) begin
+            if (!cfg_ctl_en[INDEX][gk] || payload == 11'd0) begin
+              ctl_frame[gk] <= {FRAME_W{1'b0}};
+            end else begin
+              ctl_frame[gk] <= (frame < FRAME_MIN) ? FRAME_MIN : frame;
+            end
+          end
+        end
+
+        // LONGEST FRAME AND ITS PORT TIME
+        reg  [FRAME_W-1:0] scm_frame;
+        reg  [FRAME_W-1:0] fcm_frame;
+        reg  [FRAME_W-1:0] long_bytes;
+        reg  [        8:0] long_beats;
+        wire [FRAME_W-1:0] ctl_long = (ctl_frame[0] > ctl_frame[1]) ? ctl_frame[0] : ctl_frame[1];
+        wire [FRAME_W-1:0] own_long = (scm_frame > fcm_frame) ? scm_frame : fcm_frame;
+        // Only the beat count of the rounded-up length is used.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [FRAME_W:0] long_round = {1'b0, long_bytes} + 13'd27;
+        /* verilator lint_on UNUSEDSIGNAL */
+
         always @(posedge clk) begin
-          cfg_period[INDEX] <= {23'd0, cfg_nbf[INDEX]} * {16'd0, bf_cycles};
-          cfg_cmax[INDEX]   <= {23'd0, long_beats} * {16'd0, cfg_rate[INDEX]};
+          scm_frame <= cfg_ctl_en[INDEX][2] ? ({1'b0, cfg_pcm[INDEX]} + CTRL_HEADER_FCS) :
+              {FRAME_W{1'b0}};
+          if (!cfg_ctl_en[INDEX][3] || fcm_burst < {4'd0, FRAME_MIN}) begin
+            fcm_frame <= {FRAME_W{1'b0}};
+          end else begin
+            fcm_frame <= (fcm_burst > {4'd0, FCM_LONGEST}) ? FCM_LONGEST : fcm_burst[FRAME_W-1:0];
+          end
+          long_bytes <= (ctl_long > own_long) ? ctl_long : own_long;
+          long_beats <= (long_bytes == {FRAME_W{1'b0}}) ? 9'd0 : long_round[11:3];
+        end
+
+        always @(posedge clk) begin
+          cfg_period[INDEX]   <= {23'd0, cfg_nbf[INDEX]} * {16'd0, bf_cycles};
+          cfg_cmax[INDEX]     <= {23'd0, long_beats} * {16'd0, cfg_rate[INDEX]};
+          cfg_small_nc[INDEX] <= small_limit(cfg_nbf[INDEX]);
+        end
+
+        // ONE FLOW AGAINST THE SLACK
+        reg  [FRAME_W-1:0] scan_frame;
+        reg  [        1:0] scan_flow_s1;
+        reg  [        8:0] scan_beats;
+        reg  [        1:0] scan_flow_s2;
+        reg  [ TIME_W-1:0] scan_time;
+        reg  [        1:0] scan_flow_s3;
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [FRAME_W:0] scan_round = {1'b0, scan_frame} + 13'd27;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        always @(posedge clk) begin
+          case (flow_scan)
+            2'd0: scan_frame <= ctl_frame[0];
+            2'd1: scan_frame <= ctl_frame[1];
+            2'd2: scan_frame <= scm_frame;
+            default: scan_frame <= fcm_frame;
+          endcase
+          scan_flow_s1 <= flow_scan;
+          scan_beats   <= (scan_frame == {FRAME_W{1'b0}}) ? 9'd0 : scan_round[11:3];
+          scan_flow_s2 <= scan_flow_s1;
+          scan_time    <= {23'd0, scan_beats} * {16'd0, cfg_rate[INDEX]};
+          scan_flow_s3 <= scan_flow_s2;
+        end
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            cfg_long_flow[INDEX] <= 4'd0;
+          end else begin
+            cfg_long_flow[INDEX][scan_flow_s3] <= scan_time > {16'd0, guard_slack, 8'd0};
+          end
         end
       end
     end
@@ -210,12 +367,16 @@ module cj_sch_gap (
       reg [       7:0] phase_s2;
       reg [      13:0] part_nc    [0:7];
       reg [       2:0] part_count [0:7];
+      reg [       2:0] part_small [0:7];
+      wire [8:0] small_nc_s1 = cfg_small_nc[2*gl+bank_s1];
 
       for (gk = 0; gk < 8; gk = gk + 1) begin : g_part
         localparam [2:0] GROUP = gk;
         wire [3:0] later;
         wire [13:0] nc_sum;
         wire [2:0] count_sum;
+        wire [3:0] padded;
+        wire [2:0] small_sum;
 
         assign later[0] = cont_en[{bank_s1, GROUP, 2'd0}] &&
             (cont_phase[{bank_s1, GROUP, 2'd0}] >= phase_s1);
@@ -231,10 +392,17 @@ module cj_sch_gap (
             (later[3] ? {2'd0, cont_nc[{bank_s1, GROUP, 2'd3}]} : 14'd0);
         assign count_sum = {2'd0, later[0]} + {2'd0, later[1]} + {2'd0, later[2]} +
             {2'd0, later[3]};
+        assign padded[0] = later[0] && (cont_nc[{bank_s1, GROUP, 2'd0}] <= {3'd0, small_nc_s1});
+        assign padded[1] = later[1] && (cont_nc[{bank_s1, GROUP, 2'd1}] <= {3'd0, small_nc_s1});
+        assign padded[2] = later[2] && (cont_nc[{bank_s1, GROUP, 2'd2}] <= {3'd0, small_nc_s1});
+        assign padded[3] = later[3] && (cont_nc[{bank_s1, GROUP, 2'd3}] <= {3'd0, small_nc_s1});
+        assign small_sum = {2'd0, padded[0]} + {2'd0, padded[1]} + {2'd0, padded[2]} +
+            {2'd0, padded[3]};
 
         always @(posedge clk) begin
           part_nc[gk]    <= nc_sum;
           part_count[gk] <= count_sum;
+          part_small[gk] <= small_sum;
         end
       end
 
@@ -254,6 +422,7 @@ module cj_sch_gap (
       reg [      7:0] phase_s3;
       reg [SUM_W-1:0] nc_s3;
       reg [      5:0] count_s3;
+      reg [      5:0] small_s3;
 
       always @(posedge clk) begin
         bank_s3  <= bank_s2;
@@ -267,6 +436,9 @@ module cj_sch_gap (
         count_s3 <= {3'd0, part_count[0]} + {3'd0, part_count[1]} + {3'd0, part_count[2]} +
             {3'd0, part_count[3]} + {3'd0, part_count[4]} + {3'd0, part_count[5]} +
             {3'd0, part_count[6]} + {3'd0, part_count[7]};
+        small_s3 <= {3'd0, part_small[0]} + {3'd0, part_small[1]} + {3'd0, part_small[2]} +
+            {3'd0, part_small[3]} + {3'd0, part_small[4]} + {3'd0, part_small[5]} +
+            {3'd0, part_small[6]} + {3'd0, part_small[7]};
       end
 
       // STAGE 4, beats charged to the containers at or after it
@@ -275,7 +447,10 @@ module cj_sch_gap (
       /* verilator lint_off UNUSEDSIGNAL */
       wire [SUM_W+8:0] bits_s3 = nbf_s3 * nc_s3;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [SUM_W+3:0] beats_wide = {1'b0, bits_s3[SUM_W+8:6]} + ({15'd0, count_s3} * 21'd11);
+      // A packet of more than 280 bits is charged 7 beats of overhead and a
+      // padded one 11.
+      wire [SUM_W+3:0] beats_wide = {1'b0, bits_s3[SUM_W+8:6]} + ({15'd0, count_s3} * 21'd7) +
+          ({15'd0, small_s3} * 21'd4);
       reg              bank_s4;
       reg              first_s4;
       reg              last_s4;
@@ -375,6 +550,7 @@ module cj_sch_gap (
   reg  [1:0] check_link;
   reg  [1:0] check_link_c1;
   reg  [1:0] check_link_c2;
+  reg  [1:0] check_link_c3;
   reg  [3:0] bad_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -409,13 +585,22 @@ module cj_sch_gap (
   reg [TIME_W-1:0] wait_c1      [0:CJ_LINKS-1];
   reg [TIME_W-1:0] cmax_c1;
   reg [TIME_W-1:0] cmax_next;
+  reg [       4:0] long_c1;  // control flows of the port whose frames exceed S
+  reg [       4:0] long_next;
 
   always @(*) begin : b_cmax
     integer m;
     cmax_next = {TIME_W{1'b0}};
+    long_next = 5'd0;
     for (m = 0; m < CJ_LINKS; m = m + 1) begin
       if (member[m] && cfg_cmax[2*m+member_bank[m]] > cmax_next) begin
         cmax_next = cfg_cmax[2*m+member_bank[m]];
+      end
+      if (member[m]) begin
+        long_next = long_next + {4'd0, cfg_long_flow[2*m+member_bank[m]][0]} +
+            {4'd0, cfg_long_flow[2*m+member_bank[m]][1]} +
+            {4'd0, cfg_long_flow[2*m+member_bank[m]][2]} +
+            {4'd0, cfg_long_flow[2*m+member_bank[m]][3]};
       end
     end
   end
@@ -463,11 +648,15 @@ module cj_sch_gap (
     if (!rst_n) begin
       check_link_c1 <= 2'd0;
       check_link_c2 <= 2'd0;
+      check_link_c3 <= 2'd0;
       cmax_c1       <= {TIME_W{1'b0}};
+      long_c1       <= 5'd0;
     end else begin
       check_link_c1 <= check_link;
       check_link_c2 <= check_link_c1;
+      check_link_c3 <= check_link_c2;
       cmax_c1       <= cmax_next;
+      long_c1       <= long_next;
     end
   end
 
@@ -476,7 +665,7 @@ module cj_sch_gap (
   reg  [TIME_W+1:0] len_sum;
   reg  [       2:0] runs;
   reg               mixed;
-  reg               wait_short;
+  reg  [TIME_W-1:0] wait_low;
 
   always @(*) begin : b_port_sums
     integer m;
@@ -484,7 +673,7 @@ module cj_sch_gap (
     len_sum    = {(TIME_W + 2) {1'b0}};
     runs       = 3'd0;
     mixed      = 1'b0;
-    wait_short = 1'b0;
+    wait_low   = {TIME_W{1'b1}};
     for (m = 0; m < CJ_LINKS; m = m + 1) begin
       if (has_c1[m]) begin
         if (period_c1[m] < period_min) begin
@@ -498,7 +687,7 @@ module cj_sch_gap (
       if (has_c1[m] && has_c1[0] && nbf_c1[m] != nbf_c1[0]) mixed = 1'b1;
       if (has_c1[m] && has_c1[1] && nbf_c1[m] != nbf_c1[1]) mixed = 1'b1;
       if (has_c1[m] && has_c1[2] && nbf_c1[m] != nbf_c1[2]) mixed = 1'b1;
-      if (member_c1[m] && wait_c1[m] < period_min) wait_short = 1'b1;
+      if (member_c1[m] && wait_c1[m] < wait_low) wait_low = wait_c1[m];
     end
   end
 
@@ -511,32 +700,61 @@ module cj_sch_gap (
   reg               bad_c2;
   reg  [FREE_W-1:0] free_c2;
   reg  [FREE_W+3:0] need_c2;
+  reg  [TIME_W-1:0] period_c2;
+  reg  [TIME_W-1:0] wait_c2;
+  reg  [       4:0] periods_c2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      any_c2  <= 1'b0;
-      bad_c2  <= 1'b0;
-      free_c2 <= {FREE_W{1'b0}};
-      need_c2 <= {(FREE_W + 4) {1'b0}};
+      any_c2     <= 1'b0;
+      bad_c2     <= 1'b0;
+      free_c2    <= {FREE_W{1'b0}};
+      need_c2    <= {(FREE_W + 4) {1'b0}};
+      period_c2  <= {TIME_W{1'b0}};
+      wait_c2    <= {TIME_W{1'b0}};
+      periods_c2 <= 5'd1;
     end else begin
-      any_c2  <= |has_c1;
-      bad_c2  <= |bad_phase_c1 || |overrun_c1 || wait_short;
-      free_c2 <= {2'b00, period_min} - len_sum;
-      need_c2 <= gaps * gap_pos;
+      any_c2     <= |has_c1;
+      bad_c2     <= |bad_phase_c1 || |overrun_c1;
+      free_c2    <= {2'b00, period_min} - len_sum;
+      need_c2    <= gaps * gap_pos;
+      period_c2  <= period_min;
+      wait_c2    <= wait_low;
+      periods_c2 <= (long_c1 == 5'd0) ? 5'd1 : long_c1;
     end
   end
 
-  // STAGE C3, verdict
+  // STAGE C3, gap verdict and the wait needed
   wire free_short = free_c2[FREE_W-1] ||
       ({4'd0, free_c2} < need_c2);
-  wire verdict_bad = any_c2 && (bad_c2 || free_short);
+  reg                bad_c3;
+  reg                any_c3;
+  reg [TIME_W-1:0]   wait_c3;
+  reg [TIME_W+4:0]   wait_need_c3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_c3       <= 1'b0;
+      any_c3       <= 1'b0;
+      wait_c3      <= {TIME_W{1'b0}};
+      wait_need_c3 <= {(TIME_W + 5) {1'b0}};
+    end else begin
+      bad_c3       <= any_c2 && (bad_c2 || free_short);
+      any_c3       <= any_c2;
+      wait_c3      <= wait_c2;
+      wait_need_c3 <= {32'd0, periods_c2} * {5'd0, period_c2};
+    end
+  end
+
+  // STAGE C4, verdict
+  wire verdict_bad = bad_c3 || (any_c3 && ({5'd0, wait_c3} < wait_need_c3));
 
   generate
     for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_bad
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           bad_q[gl] <= 1'b0;
-        end else if (check_link_c2 == gl) begin
+        end else if (check_link_c3 == gl) begin
           bad_q[gl] <= verdict_bad;
         end
       end
