@@ -172,7 +172,9 @@ module cj_fcm_ing #(
   wire ho_shape_ok = !ho_err && (ho_len >= MIN_BYTES);
   wire dq_room;
   wire ho_fits = ({2'd0, ho_words} <= fi_free) && dq_room;
-  wire ho_tokens_ok = (pol_tokens >= {5'd0, ho_fcs_len});
+  // The burst is compared as well because the bucket is only capped to a
+  // lowered burst in the cycle after the ingress bank changes.
+  wire ho_tokens_ok = (pol_tokens >= {5'd0, ho_fcs_len}) && (fi_burst >= {5'd0, ho_fcs_len});
   wire fin_busy;
   wire ho_admit = ho_valid && ho_shape_ok && ho_fits && ho_tokens_ok && !fin_busy;
   wire ho_drop_err = ho_valid && !(ho_shape_ok && ho_fits && !fin_busy);
