@@ -105,9 +105,11 @@ word latency at four links of 10 Gb/s, `load_jitter` for the delay under
 40 us of variation with loss and duplication, `load_burst` for a 40 us hold
 released at port rate) are written, but their configuration, two 10 Gb/s
 links per port at N_bf 28 (263-byte payloads) with VSD, Ctrl_AxC and fast C&M
-enabled, is refused by the port gap check: it leaves each port about 65
-cycles of free time per packet period, where two gaps for a 1529-byte frame
-need about 266 at a guard allowance of 200 cycles. What `make test` checks
+enabled, is refused by the port gap check. Its containers are spread over all
+28 phases, so by the rule each run is charged 4100.4 of the 4192.7 cycles of
+the packet period, and its fast C&M burst of 65535 bytes is charged as a
+1518-byte frame. These figures are worked from the rule, not taken from a
+run. What `make test` checks
 today is that no egress beat slips from its label, with the ingress-to-egress
 time of every basic frame within one beat interval of its first value in
 every top-level test.
@@ -154,9 +156,9 @@ are listed in `doc/implementation.rst`.
 |---|---|
 | failing tests | 29 tests of `dv/tests.txt` fail and are listed one by one in `dv/known_issues.txt`; `timed_start` passed before the playout writer was pipelined and now counts 32 late packets |
 | target measurements | throughput, playout delay under 40 us of variation and ingress-to-wire latency have no figure, because the port gap check refuses the full-load configuration of the load tests (see above) |
-| throughput against latency | with 1529-byte control frames and a guard allowance of 200 cycles the port gap check refuses two 10 Gb/s links of 32 containers per port below about N_bf 40 (375-byte payloads), so the throughput target at 256-byte payloads and the latency target cannot both be met with long control frames enabled |
+| throughput against latency | at full load (two 10 Gb/s links of 32 containers per port, N_bf 28) with the placement of the register chapter example, which meets the latency rule at GUARD 85, the port gap check accepts control frames up to 1172 bytes, so 1500-byte VSD or Ctrl_AxC segments and fast C&M bursts above 1172 bytes cannot run with both targets met |
 | random configurations | the random draws of `load_rand_s*` predate the SCM_SEGS rule and are refused, so no random configuration has run to its end |
-| port gap check | it counts a VSD or Ctrl_AxC frame at 1529 bytes and a fast C&M frame at 1518 bytes whatever the configured sizes, and it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
+| port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time, and GUARD, PORT_RATE and BF_CYCLES are not checked when written, so software changes them only while ingress is disabled on every link of the port (design review finding 44) |
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the scheduler queue proof is bounded at 20 cycles at reduced size; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
 | timing and area | timing at 575 MHz is not met: after buffering `cj_sch` misses by 537 ps and `cj_reg` by 168 ps on earlier RTL, and `cj_prs` by 64 ps on the merged RTL; `cj_sch`, `cj_reg` and `cj_link` have not been measured again on the merged RTL, and `cj_link` has no figure after buffering; whole-top synthesis does not fit the 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
