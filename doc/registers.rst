@@ -552,14 +552,17 @@ N_bf), BF = BF_CYCLES/256 and R = PORT_RATE of P divided by 256:
 - its period is ``N * BF``;
 - its run starts at ``a``, the lowest phase among its enabled containers;
 - its run length is the largest, over its enabled containers i, of
-  ``(phase_i - a) * BF + (floor(N * M_i / 64) + 11 * n_i) * R``, where
-  ``n_i`` is the number of its enabled containers with a phase of at least
-  ``phase_i`` and ``M_i`` the sum of their N_c.
+  ``(phase_i - a) * BF + (floor(N * M_i / 64) + 7 * n_i + 4 * s_i) * R``,
+  where ``n_i`` is the number of its enabled containers with a phase of at
+  least ``phase_i``, ``M_i`` the sum of their N_c and ``s_i`` the number of
+  them with ``N * N_c`` of 280 bits or less.
 
-A packet of N_c bits per basic frame has a port time of at most
-``(N * N_c / 64 + 11) * R`` with header, pad, FCS, preamble and gap, so the
-run length is at least the time at which the link's last packet of the period
-leaves when the port is free at the start of the run.
+A packet of ``q = N * N_c`` bits above 280 bits (36 payload bytes or more)
+takes ``ceil(q/64) + 6`` beats with header, FCS, preamble and gap, which is
+at most ``floor(q/64) + 7``. A packet of 280 bits or less is padded to a
+64-byte frame and takes 11 beats. The run length is therefore at least the
+time at which the link's last packet of the period leaves when the port is
+free at the start of the run.
 
 The check passes when no counted link has an enabled container. Otherwise
 it passes when all of these hold:
@@ -567,19 +570,103 @@ it passes when all of these hold:
 - every enabled container of a counted link has a phase below its N;
 - every run length is at most its link's period;
 - every enabled non-AxC flow of a counted link has a maximum wait (FLOW word
-  3, in the same bank) of at least ``P_0`` cycles;
+  3, in the same bank) of at least ``max(1, m) * P_0`` cycles, m being the
+  number of enabled non-AxC flows of the counted links whose longest frame
+  (below) has a port time above S;
 - the free time ``F = P_0 - (sum of the run lengths)`` is at least
   ``k * max(G, 0)``.
 
 ``P_0`` is the shortest period among the counted links with an enabled
 container, and k is the number of those links when they all have the same N,
 or twice that number plus one when they do not. ``G = C_max - S``, S being
-the guard slack of the scheduler chapter, and ``C_max`` is the port time of
-the longest non-AxC frame that a counted link can send: ``29 + P_cm`` bytes
-with its slow C&M flow enabled, 1529 bytes with VSD or Ctrl_AxC enabled and
-1518 bytes with fast C&M enabled. With equal N each run is one arc of the
-same circle, so the free time falls into at most k gaps. With different N a
-window of ``P_0`` cycles holds at most two pieces of each run.
+the guard slack of the scheduler chapter. With equal N each run is one arc of
+the same circle, so the free time falls into at most k gaps. With different N
+a window of ``P_0`` cycles holds at most two pieces of each run.
+
+``C_max`` is the port time ``ceil((n + 20)/8) * R`` of the longest frame that
+an enabled non-AxC flow of a counted link can send with the bank it is
+counted with, n being the frame length in bytes with the FCS. It is zero when
+no such flow can send a frame. The longest frame of each flow is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Flow
+     - Longest frame n, bytes
+   * - slow C&M
+     - ``29 + P_cm``
+   * - VSD, Ctrl_AxC
+     - ``max(64, 29 + p)``, where the payload p is ``min(K_hf * V, 1500)``
+       when V is 1500 or less and ``min(SEG, V)`` when V is above 1500. No
+       frame when p is 0.
+   * - fast C&M
+     - ``min(1518, B)``, B being the burst of FCM_POL_ING. No frame when B
+       is below 64.
+
+K_hf, SEG (the segment bytes) and V are FLOW words 5 and 6 of the flow. The
+29 bytes are the RoE control header with its subtype and the FCS, and 64 is
+the shortest frame after padding. The fast C&M term follows from the ingress
+policer of the interface chapter, which admits no frame longer than its
+burst.
+
+The maximum wait grows with m because frames above S leave one per gap.
+When several of them fall due together, the last one reaches a gap only m
+periods later.
+
+Example. Two links on port 0 with PORT_RATE 377 (R = 1.473), BF_CYCLES 38333
+(BF = 149.74 cycles) and aligned framers. Each link has N_bf 28 and 32
+containers of 75 bits (263-byte payloads, 57.4 cycles each) on 13
+consecutive phases, three on each even phase and two on each odd one and on
+the last. Link 0 uses phases 0 to 12 and link 1 phases 14 to 26, so an AxC
+packet waits at most for two others of its own group (114.9 cycles). GUARD
+is therefore 85 and S is 37. Each run is charged 1913.20 cycles (its last
+group) against a period of 4192.67 cycles, so F is 366.27 cycles and k is 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 10 12 12 12 10
+
+   * - Control flows of both links
+     - n
+     - C_max
+     - G
+     - k * max(G, 0)
+     - Result
+   * - P_cm 64, VSD and Ctrl_AxC with V 640 and K_hf 1, fast C&M burst 512
+     - 669
+     - 128.12
+     - 91.12
+     - 182.24
+     - accepted
+   * - the same with the VSD payload at 1143 bytes (V 1143)
+     - 1172
+     - 219.43
+     - 182.43
+     - 364.85
+     - accepted
+   * - the same with the VSD payload at 1144 bytes (V 1144)
+     - 1173
+     - 220.90
+     - 183.90
+     - 367.80
+     - PORT_GAP
+   * - the first row with VSD at V 2400, K_hf 1 and SEG 1500
+     - 1529
+     - 285.70
+     - 248.70
+     - 497.39
+     - PORT_GAP
+
+In the first row six flows exceed S (VSD, Ctrl_AxC and fast C&M of both
+links), so every enabled non-AxC flow needs a maximum wait of at least
+25,156.03 cycles. With 1518-byte fast C&M frames (a burst of 1518 or more)
+this load is refused at any GUARD the latency target allows.
+
+GUARD, PORT_RATE and BF_CYCLES are read by the check but are not checked
+when they are written. Software changes them only while every link with the
+port as its primary port has ingress disabled, and commits those links
+again afterwards.
 
 The result follows a table write or a bank flip within 64 core cycles, and a
 change of scalar words or global configuration within 128. The commit logic
