@@ -57,29 +57,42 @@ module cj_axc_scatter #(
   integer        i;
 
   // TABLE BUS INPUT STAGE
-  reg            tbl_we_q;
-  reg     [ 6:0] tbl_addr_q;
-  reg     [12:0] tbl_wdata_q;  // enable and a 12-bit field
-  reg            tbl_bank_q;
+  // Word 0 carries the first bit and word 1 the width, both 12 bits, so
+  // only the field of the word written is registered.
+  wire    [12:0] tbl_field_in = {
+    reg_tbl_wdata[CJ_AX_EN],
+    reg_tbl_addr[0] ? reg_tbl_wdata[CJ_AX_NC_LSB+:12] : reg_tbl_wdata[CJ_AX_FIRST_LSB+:12]
+  };
+  wire           tbl_we_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [11:0] tbl_addr_q;  // container word in bits 6:0
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [12:0] tbl_wdata_q;  // enable and a 12-bit field
+  wire           tbl_bank_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_we_q <= 1'b0;
-    end else begin
-      tbl_we_q <= reg_tbl_we && (reg_tbl_link == LINK[1:0]) &&
-          (reg_tbl_addr[11:7] == AXC_WORD_BASE[11:7]);
-    end
-  end
-
-  // Word 0 carries the first bit and word 1 the width, both 12 bits
-  always @(posedge clk) begin
-    tbl_addr_q  <= reg_tbl_addr[6:0];
-    tbl_wdata_q <= {
-      reg_tbl_wdata[CJ_AX_EN],
-      reg_tbl_addr[0] ? reg_tbl_wdata[CJ_AX_NC_LSB+:12] : reg_tbl_wdata[CJ_AX_FIRST_LSB+:12]
-    };
-    tbl_bank_q  <= reg_tbl_bank;
-  end
+  cj_tbl_in #(
+      .LINK    (LINK),
+      .DW      (13),
+      .HIT_MASK(12'hf80),
+      .HIT_BASE(AXC_WORD_BASE[11:0])
+  ) u_tbl_in (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reg_tbl_we   (reg_tbl_we),
+      .reg_tbl_re   (1'b0),
+      .reg_tbl_link (reg_tbl_link),
+      .reg_tbl_addr (reg_tbl_addr),
+      .reg_tbl_wdata(tbl_field_in),
+      .reg_tbl_bank (reg_tbl_bank),
+      .tbl_we_q     (tbl_we_q),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .tbl_re_q     (),
+      .tbl_link_q   (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .tbl_addr_q   (tbl_addr_q),
+      .tbl_wdata_q  (tbl_wdata_q),
+      .tbl_bank_q   (tbl_bank_q)
+  );
 
   // CONTAINER TABLE COPY
   wire           tbl_hit;

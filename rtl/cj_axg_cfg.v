@@ -39,27 +39,32 @@ module cj_axg_cfg #(
   localparam DINIT_W = 21;
 
   // TABLE BUS INPUT STAGE
-  reg        tbl_we_q;
-  reg        tbl_re_q;
-  reg [11:0] tbl_addr_q;
-  reg [31:0] tbl_wdata_q;
-  reg        tbl_bank_q;
+  wire            tbl_we_q;
+  wire            tbl_re_q;
+  wire [11:0]     tbl_addr_q;
+  wire [31:0]     tbl_wdata_q;
+  wire            tbl_bank_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_we_q <= 1'b0;
-      tbl_re_q <= 1'b0;
-    end else begin
-      tbl_we_q <= reg_tbl_we && (reg_tbl_link == LINK[1:0]);
-      tbl_re_q <= reg_tbl_re && (reg_tbl_link == LINK[1:0]);
-    end
-  end
-
-  always @(posedge clk) begin
-    tbl_addr_q  <= reg_tbl_addr;
-    tbl_wdata_q <= reg_tbl_wdata;
-    tbl_bank_q  <= reg_tbl_bank;
-  end
+  cj_tbl_in #(
+      .LINK(LINK)
+  ) u_tbl_in (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reg_tbl_we   (reg_tbl_we),
+      .reg_tbl_re   (reg_tbl_re),
+      .reg_tbl_link (reg_tbl_link),
+      .reg_tbl_addr (reg_tbl_addr),
+      .reg_tbl_wdata(reg_tbl_wdata),
+      .reg_tbl_bank (reg_tbl_bank),
+      .tbl_we_q     (tbl_we_q),
+      .tbl_re_q     (tbl_re_q),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .tbl_link_q   (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .tbl_addr_q   (tbl_addr_q),
+      .tbl_wdata_q  (tbl_wdata_q),
+      .tbl_bank_q   (tbl_bank_q)
+  );
 
   // ADDRESS DECODE
   wire axg_axc_hit = (tbl_addr_q[11:7] == AXC_WBASE[11:7]);

@@ -74,25 +74,37 @@ module cj_bld_pf #(
   endfunction
 
   // TABLE BUS INPUT STAGE
-  reg                map_we;
-  reg [         7:0] map_waddr;
-  reg [CJ_MAP_W-1:0] map_wdata;
-  reg                map_wbank;
+  wire                map_we;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        11:0] map_addr_q;  // map entry in bits 7:0
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [         7:0] map_waddr = map_addr_q[7:0];
+  wire [CJ_MAP_W-1:0] map_wdata;
+  wire                map_wbank;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_we <= 1'b0;
-    end else begin
-      map_we <= reg_tbl_we && (reg_tbl_link == LINK[1:0]) &&
-          (reg_tbl_addr[11:8] == MAP_WORD_BASE[11:8]);
-    end
-  end
-
-  always @(posedge clk) begin
-    map_waddr <= reg_tbl_addr[7:0];
-    map_wdata <= reg_tbl_wdata[CJ_MAP_W-1:0];
-    map_wbank <= reg_tbl_bank;
-  end
+  cj_tbl_in #(
+      .LINK    (LINK),
+      .DW      (CJ_MAP_W),
+      .HIT_MASK(12'hf00),
+      .HIT_BASE(MAP_WORD_BASE[11:0])
+  ) u_tbl_in (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reg_tbl_we   (reg_tbl_we),
+      .reg_tbl_re   (1'b0),
+      .reg_tbl_link (reg_tbl_link),
+      .reg_tbl_addr (reg_tbl_addr),
+      .reg_tbl_wdata(reg_tbl_wdata[CJ_MAP_W-1:0]),
+      .reg_tbl_bank (reg_tbl_bank),
+      .tbl_we_q     (map_we),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .tbl_re_q     (),
+      .tbl_link_q   (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .tbl_addr_q   (map_addr_q),
+      .tbl_wdata_q  (map_wdata),
+      .tbl_bank_q   (map_wbank)
+  );
 
   // SUBCHANNEL MAP COPY
   // One RAM per bank, because a commit in progress reads both banks at once

@@ -85,27 +85,53 @@ module cj_pob #(
   reg [11:0] tb_nc[0:63];
   reg [63:0] tb_en;
 
-  wire tbl_hit = reg_tbl_we && reg_tbl_link == LINK[1:0];
-  wire [11:0] tbl_axc = reg_tbl_addr - TBL_AXC_W;
-  wire [11:0] tbl_flow = reg_tbl_addr - TBL_FLOW_W;
-  wire tbl_axc_hit = tbl_hit && reg_tbl_addr >= TBL_AXC_W && tbl_axc < 12'd128;
-  wire        tbl_flow_hit = tbl_hit && reg_tbl_addr >= TBL_FLOW_W && tbl_flow < 12'd256 &&
+  // TABLE BUS INPUT STAGE
+  wire        tbl_we_q;
+  wire [11:0] tbl_addr_q;
+  wire [31:0] tbl_wdata_q;
+  wire        tbl_bank_q;
+
+  cj_tbl_in #(
+      .LINK(LINK)
+  ) u_tbl_in (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reg_tbl_we   (reg_tbl_we),
+      .reg_tbl_re   (1'b0),
+      .reg_tbl_link (reg_tbl_link),
+      .reg_tbl_addr (reg_tbl_addr),
+      .reg_tbl_wdata(reg_tbl_wdata),
+      .reg_tbl_bank (reg_tbl_bank),
+      .tbl_we_q     (tbl_we_q),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .tbl_re_q     (),
+      .tbl_link_q   (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .tbl_addr_q   (tbl_addr_q),
+      .tbl_wdata_q  (tbl_wdata_q),
+      .tbl_bank_q   (tbl_bank_q)
+  );
+
+  wire [11:0] tbl_axc = tbl_addr_q - TBL_AXC_W;
+  wire [11:0] tbl_flow = tbl_addr_q - TBL_FLOW_W;
+  wire tbl_axc_hit = tbl_we_q && tbl_addr_q >= TBL_AXC_W && tbl_axc < 12'd128;
+  wire        tbl_flow_hit = tbl_we_q && tbl_addr_q >= TBL_FLOW_W && tbl_flow < 12'd256 &&
                              tbl_flow[2:0] == FLOW_RING_WORD;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tb_en <= 64'd0;
     end else if (tbl_axc_hit && tbl_axc[1:0] == 2'd0) begin
-      tb_en[{reg_tbl_bank, tbl_axc[6:2]}] <= reg_tbl_wdata[CJ_AX_EN];
+      tb_en[{tbl_bank_q, tbl_axc[6:2]}] <= tbl_wdata_q[CJ_AX_EN];
     end
   end
 
   always @(posedge clk) begin
     if (tbl_axc_hit && tbl_axc[1:0] == 2'd1) begin
-      tb_nc[{reg_tbl_bank, tbl_axc[6:2]}] <= reg_tbl_wdata[CJ_AX_NC_LSB+:12];
+      tb_nc[{tbl_bank_q, tbl_axc[6:2]}] <= tbl_wdata_q[CJ_AX_NC_LSB+:12];
     end
     if (tbl_flow_hit) begin
-      tb_ring[{reg_tbl_bank, tbl_flow[7:3]}] <= reg_tbl_wdata[CJ_FL_RING_LSB+:16];
+      tb_ring[{tbl_bank_q, tbl_flow[7:3]}] <= tbl_wdata_q[CJ_FL_RING_LSB+:16];
     end
   end
 
@@ -248,16 +274,13 @@ module cj_pob #(
   wire [51:0] ct_vbytes;
   wire [31:0] ct_ring_hf;
 
-  cj_pob_ctab #(
-      .LINK(LINK)
-  ) u_ctab (
+  cj_pob_ctab u_ctab (
       .clk          (clk),
       .rst_n        (rst_n),
-      .reg_tbl_we   (reg_tbl_we),
-      .reg_tbl_link (reg_tbl_link),
-      .reg_tbl_addr (reg_tbl_addr),
-      .reg_tbl_wdata(reg_tbl_wdata),
-      .reg_tbl_bank (reg_tbl_bank),
+      .tbl_we       (tbl_we_q),
+      .tbl_addr     (tbl_addr_q),
+      .tbl_wdata    (tbl_wdata_q),
+      .tbl_bank     (tbl_bank_q),
       .ct_en        (ct_en),
       .ct_ring      (ct_ring),
       .ct_khf       (ct_khf),

@@ -474,14 +474,40 @@ module cj_prs (
   assign arb_out_ready = ready_or;
 
   // RECEIVED FLOW MAP READBACK, own copy so lookups never wait
-  wire        rb_we = reg_tbl_we && (reg_tbl_addr[11:6] == RXMAP_PAGE);
-  wire        rb_hit = reg_tbl_re && (reg_tbl_addr[11:6] == RXMAP_PAGE);
+  wire        rb_we;
+  wire        rb_re;
+  wire [ 1:0] rb_link;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [11:0] rb_addr;  // map entry in bits 5:0
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        rb_bank;
+  wire [ 8:0] rb_wdata;
   wire [ 8:0] rb_rdata;
-  wire [ 8:0] rb_wdata = {reg_tbl_wdata[8], 2'b00, reg_tbl_wdata[5:0]};  // bits 7:6 are reserved
-  reg         rb_hit_s1;
   reg         rb_hit_s2;
-  reg  [ 8:0] rb_data_s2;
   reg  [31:0] rb_out_s3;
+
+  // Bits 7:6 of a map word are reserved and read as zero
+  cj_tbl_in #(
+      .ALL_LINKS(1),
+      .DW       (9),
+      .HIT_MASK (12'hfc0),
+      .HIT_BASE ({RXMAP_PAGE, 6'd0})
+  ) u_tbl_in (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reg_tbl_we   (reg_tbl_we),
+      .reg_tbl_re   (reg_tbl_re),
+      .reg_tbl_link (reg_tbl_link),
+      .reg_tbl_addr (reg_tbl_addr),
+      .reg_tbl_wdata({reg_tbl_wdata[8], 2'b00, reg_tbl_wdata[5:0]}),
+      .reg_tbl_bank (reg_tbl_bank),
+      .tbl_we_q     (rb_we),
+      .tbl_re_q     (rb_re),
+      .tbl_link_q   (rb_link),
+      .tbl_addr_q   (rb_addr),
+      .tbl_wdata_q  (rb_wdata),
+      .tbl_bank_q   (rb_bank)
+  );
 
   cj_ram_dp #(
       .DW(9),
@@ -489,24 +515,21 @@ module cj_prs (
   ) u_rxmap_rb (
       .clk  (clk),
       .wen  (rb_we),
-      .waddr({reg_tbl_link, reg_tbl_bank, reg_tbl_addr[5:0]}),
+      .waddr({rb_link, rb_bank, rb_addr[5:0]}),
       .wdata(rb_wdata),
-      .ren  (rb_hit),
-      .raddr({reg_tbl_link, reg_tbl_bank, reg_tbl_addr[5:0]}),
+      .ren  (rb_re),
+      .raddr({rb_link, rb_bank, rb_addr[5:0]}),
       .rdata(rb_rdata)
   );
 
+  // The input stage takes the first of the three cycles of read latency
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rb_hit_s1  <= 1'b0;
-      rb_hit_s2  <= 1'b0;
-      rb_data_s2 <= 9'd0;
-      rb_out_s3  <= 32'd0;
+      rb_hit_s2 <= 1'b0;
+      rb_out_s3 <= 32'd0;
     end else begin
-      rb_hit_s1  <= rb_hit;
-      rb_hit_s2  <= rb_hit_s1;
-      rb_data_s2 <= rb_hit_s1 ? rb_rdata : 9'd0;
-      rb_out_s3  <= rb_hit_s2 ? {23'd0, rb_data_s2} : 32'd0;
+      rb_hit_s2 <= rb_re;
+      rb_out_s3 <= rb_hit_s2 ? {23'd0, rb_rdata} : 32'd0;
     end
   end
 

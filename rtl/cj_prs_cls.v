@@ -395,22 +395,38 @@ module cj_prs_cls (
   end
 
   // TABLE BUS INPUT STAGE
-  reg       map_we;
-  reg [8:0] map_waddr;
-  reg [8:0] map_wdata;
+  wire       map_we;
+  wire [1:0] map_link;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [11:0] map_addr;  // map entry in bits 5:0
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire       map_bank;
+  wire [8:0] map_waddr = {map_link, map_bank, map_addr[5:0]};
+  wire [8:0] map_wdata;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_we <= 1'b0;
-    end else begin
-      map_we <= reg_tbl_we && (reg_tbl_addr[11:6] == RXMAP_PAGE);
-    end
-  end
-
-  always @(posedge clk) begin
-    map_waddr <= {reg_tbl_link, reg_tbl_bank, reg_tbl_addr[5:0]};
-    map_wdata <= reg_tbl_wdata[8:0];
-  end
+  cj_tbl_in #(
+      .ALL_LINKS(1),
+      .DW       (9),
+      .HIT_MASK (12'hfc0),
+      .HIT_BASE ({RXMAP_PAGE, 6'd0})
+  ) u_tbl_in (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reg_tbl_we   (reg_tbl_we),
+      .reg_tbl_re   (1'b0),
+      .reg_tbl_link (reg_tbl_link),
+      .reg_tbl_addr (reg_tbl_addr),
+      .reg_tbl_wdata(reg_tbl_wdata[8:0]),
+      .reg_tbl_bank (reg_tbl_bank),
+      .tbl_we_q     (map_we),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .tbl_re_q     (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .tbl_link_q   (map_link),
+      .tbl_addr_q   (map_addr),
+      .tbl_wdata_q  (map_wdata),
+      .tbl_bank_q   (map_bank)
+  );
 
   // RECEIVED FLOW MAP, one copy per parser
   wire [8:0] map_rdata;

@@ -5,6 +5,7 @@ ${CJ_ROOT}/rtl/cj_fifo.v
 ${CJ_ROOT}/rtl/cj_ram_sp.v
 ${CJ_ROOT}/rtl/cj_ram_dp.v
 ${CJ_ROOT}/rtl/cj_ram_dpm.v
+${CJ_ROOT}/rtl/cj_tbl_in.v
 ${CJ_ROOT}/rtl/cj_crc32_d64.v
 ${CJ_ROOT}/rtl/cj_crc16_d8.v
 ${CJ_ROOT}/rtl/cj_trk.v
