@@ -82,39 +82,38 @@ module cj_prs (
   reg [31:0] cfg_nbf_m1_b0;
   reg [31:0] cfg_nbf_m1_b1;
 
-  integer l;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_egr_en    <= 4'd0;
-      cfg_etype     <= 64'd0;
-      cfg_lmac      <= 192'd0;
-      cfg_axc_pt    <= 24'd0;
-      cfg_fsa       <= 192'd0;
-      cfg_fmask     <= 192'd0;
-      cfg_nbf_m1_b0 <= 32'd0;
-      cfg_nbf_m1_b1 <= 32'd0;
-    end else begin
-      for (l = 0; l < CJ_LINKS; l = l + 1) begin
-        if (reg_act_bank[l]) begin
-          cfg_egr_en[l]       <= reg_lcfg_b1[CJ_LCFG_W*l+CJ_LC_EGR_EN];
-          cfg_etype[16*l+:16] <= reg_lcfg_b1[CJ_LCFG_W*l+CJ_LC_ETYPE_LSB+:16];
-          cfg_lmac[48*l+:48]  <= reg_lcfg_b1[CJ_LCFG_W*l+CJ_LC_LMAC_LSB+:48];
-          cfg_axc_pt[6*l+:6]  <= reg_lcfg_b1[CJ_LCFG_W*l+CJ_LC_AXC_PT_LSB+:6];
-          cfg_fsa[48*l+:48]   <= reg_lcfg_b1[CJ_LCFG_W*l+CJ_LC_FSA_LSB+:48];
-          cfg_fmask[48*l+:48] <= reg_lcfg_b1[CJ_LCFG_W*l+CJ_LC_FMASK_LSB+:48];
+  // One block per link keeps loop variables out of the reset branch
+  genvar link;
+  generate
+    for (link = 0; link < CJ_LINKS; link = link + 1) begin : g_cfg
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CJ_LCFG_W-1:0] lcfg_act = reg_act_bank[link] ?
+          reg_lcfg_b1[CJ_LCFG_W*link+:CJ_LCFG_W] : reg_lcfg_b0[CJ_LCFG_W*link+:CJ_LCFG_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cfg_egr_en[link]          <= 1'b0;
+          cfg_etype[16*link+:16]    <= 16'd0;
+          cfg_lmac[48*link+:48]     <= 48'd0;
+          cfg_axc_pt[6*link+:6]     <= 6'd0;
+          cfg_fsa[48*link+:48]      <= 48'd0;
+          cfg_fmask[48*link+:48]    <= 48'd0;
+          cfg_nbf_m1_b0[8*link+:8]  <= 8'd0;
+          cfg_nbf_m1_b1[8*link+:8]  <= 8'd0;
         end else begin
-          cfg_egr_en[l]       <= reg_lcfg_b0[CJ_LCFG_W*l+CJ_LC_EGR_EN];
-          cfg_etype[16*l+:16] <= reg_lcfg_b0[CJ_LCFG_W*l+CJ_LC_ETYPE_LSB+:16];
-          cfg_lmac[48*l+:48]  <= reg_lcfg_b0[CJ_LCFG_W*l+CJ_LC_LMAC_LSB+:48];
-          cfg_axc_pt[6*l+:6]  <= reg_lcfg_b0[CJ_LCFG_W*l+CJ_LC_AXC_PT_LSB+:6];
-          cfg_fsa[48*l+:48]   <= reg_lcfg_b0[CJ_LCFG_W*l+CJ_LC_FSA_LSB+:48];
-          cfg_fmask[48*l+:48] <= reg_lcfg_b0[CJ_LCFG_W*l+CJ_LC_FMASK_LSB+:48];
+          cfg_egr_en[link]          <= lcfg_act[CJ_LC_EGR_EN];
+          cfg_etype[16*link+:16]    <= lcfg_act[CJ_LC_ETYPE_LSB+:16];
+          cfg_lmac[48*link+:48]     <= lcfg_act[CJ_LC_LMAC_LSB+:48];
+          cfg_axc_pt[6*link+:6]     <= lcfg_act[CJ_LC_AXC_PT_LSB+:6];
+          cfg_fsa[48*link+:48]      <= lcfg_act[CJ_LC_FSA_LSB+:48];
+          cfg_fmask[48*link+:48]    <= lcfg_act[CJ_LC_FMASK_LSB+:48];
+          cfg_nbf_m1_b0[8*link+:8]  <= reg_lcfg_b0[CJ_LCFG_W*link+CJ_LC_NBF_M1_LSB+:8];
+          cfg_nbf_m1_b1[8*link+:8]  <= reg_lcfg_b1[CJ_LCFG_W*link+CJ_LC_NBF_M1_LSB+:8];
         end
-        cfg_nbf_m1_b0[8*l+:8] <= reg_lcfg_b0[CJ_LCFG_W*l+CJ_LC_NBF_M1_LSB+:8];
-        cfg_nbf_m1_b1[8*l+:8] <= reg_lcfg_b1[CJ_LCFG_W*l+CJ_LC_NBF_M1_LSB+:8];
       end
     end
-  end
+  endgenerate
 
   // READER POSITION REFERENCE
   wire [111:0] rdb_pos;
