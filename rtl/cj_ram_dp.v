@@ -44,163 +44,43 @@ module cj_ram_dp #(
   localparam LANE_SW = (LANE_AW > 0) ? LANE_AW : 1;
   localparam LANES = 1 << LANE_AW;
   localparam WORD_W = DW * LANES;
-  localparam ROW_AW = AW - LANE_AW;
 
-  // Shallow arrays take fakeregfile_64x64, the rest fakeregfile_128x64
-  localparam MACRO_AW = (ROW_AW <= 6) ? 6 : 7;
-  localparam COLS = (WORD_W + MACRO_W - 1) / MACRO_W;
-  localparam BUS_W = COLS * MACRO_W;
-  localparam BANK_AW = (ROW_AW > MACRO_AW) ? (ROW_AW - MACRO_AW) : 0;
-  localparam BANK_SW = (BANK_AW > 0) ? BANK_AW : 1;
-  localparam BANKS = 1 << BANK_AW;
-  localparam FULL_AW = LANE_SW + MACRO_AW + BANK_SW;
-
-  genvar bank;
-  genvar col;
-  genvar bit_idx;
+  genvar lane;
 
   generate
     if (USE_MACRO) begin : g_macro
 
-      // ADDRESS SPLIT
-      wire [FULL_AW-1:0] wr_full;
-      wire [FULL_AW-1:0] rd_full;
+      // LANE WRITE MASK
+      wire [WORD_W-1:0] row_wdata;
+      wire [WORD_W-1:0] row_wmask;
       wire [LANE_SW-1:0] wr_lane;
-      wire [LANE_SW-1:0] rd_lane;
-      wire [MACRO_AW-1:0] wr_row;
-      wire [MACRO_AW-1:0] rd_row;
-      wire [BANK_SW-1:0] wr_bank;
-      wire [BANK_SW-1:0] rd_bank;
-      wire [BUS_W-1:0] bus_wdata;
-      wire [BUS_W-1:0] bus_wmask;
-      wire [BANKS*BUS_W-1:0] bank_rdata;
-      wire [LANES*DW-1:0] lane_rdata;
-      reg [BUS_W-1:0] bus_rdata;
-      reg [DW-1:0] word_rdata;
-      reg [BANK_SW-1:0] rd_bank_q;
-      reg [LANE_SW-1:0] rd_lane_q;
-      reg rd_valid_q;
-      reg [DW-1:0] hold_q;
-      integer bank_sel;
-      integer lane_sel;
 
-      // Lane, row and bank fields each get at least one bit, padded with
-      // zeros where the array has none.
       if (LANE_AW > 0) begin : g_lane_field
-        assign wr_full[LANE_SW-1:0] = waddr[LANE_AW-1:0];
-        assign rd_full[LANE_SW-1:0] = raddr[LANE_AW-1:0];
+        assign wr_lane = waddr[LANE_AW-1:0];
       end else begin : g_no_lane_field
-        assign wr_full[0] = 1'b0;
-        assign rd_full[0] = 1'b0;
+        assign wr_lane = 1'b0;
       end
 
-      if (AW - LANE_AW >= MACRO_AW + BANK_SW) begin : g_upper_full
-        assign wr_full[FULL_AW-1:LANE_SW] = waddr[AW-1:LANE_AW];
-        assign rd_full[FULL_AW-1:LANE_SW] = raddr[AW-1:LANE_AW];
-      end else begin : g_upper_pad
-        assign wr_full[FULL_AW-1:LANE_SW] = {
-          {(MACRO_AW + BANK_SW - ROW_AW) {1'b0}}, waddr[AW-1:LANE_AW]
-        };
-        assign rd_full[FULL_AW-1:LANE_SW] = {
-          {(MACRO_AW + BANK_SW - ROW_AW) {1'b0}}, raddr[AW-1:LANE_AW]
-        };
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        localparam [LANE_SW-1:0] LANE_ID = lane;
+        assign row_wdata[lane*DW+:DW] = wdata;
+        assign row_wmask[lane*DW+:DW] = {DW{wr_lane == LANE_ID}};
       end
 
-      assign wr_lane = wr_full[LANE_SW-1:0];
-      assign rd_lane = rd_full[LANE_SW-1:0];
-      assign wr_row  = wr_full[LANE_SW+MACRO_AW-1:LANE_SW];
-      assign rd_row  = rd_full[LANE_SW+MACRO_AW-1:LANE_SW];
-      assign wr_bank = wr_full[FULL_AW-1:LANE_SW+MACRO_AW];
-      assign rd_bank = rd_full[FULL_AW-1:LANE_SW+MACRO_AW];
-
-      // WRITE LANES
-      for (bit_idx = 0; bit_idx < BUS_W; bit_idx = bit_idx + 1) begin : g_wbit
-        if (bit_idx < WORD_W) begin : g_used
-          localparam integer LANE_NUM = bit_idx / DW;
-          localparam [LANE_SW-1:0] LANE_ID = LANE_NUM[LANE_SW-1:0];
-          assign bus_wdata[bit_idx] = wdata[bit_idx%DW];
-          assign bus_wmask[bit_idx] = (wr_lane == LANE_ID);
-        end else begin : g_spare
-          assign bus_wdata[bit_idx] = 1'b0;
-          assign bus_wmask[bit_idx] = 1'b0;
-        end
-      end
-
-      // MACRO ARRAY
-      for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-        localparam [BANK_SW-1:0] BANK_ID = bank;
-        wire bank_wen;
-        wire bank_ren;
-        wire [BUS_W-1:0] bank_rd;
-
-        assign bank_wen = wen & (wr_bank == BANK_ID);
-        assign bank_ren = ren & (rd_bank == BANK_ID);
-        assign bank_rdata[bank*BUS_W+:BUS_W] = bank_rd;
-
-        for (col = 0; col < COLS; col = col + 1) begin : g_col
-          if (MACRO_AW == 6) begin : g_64x64
-            fakeregfile_64x64 u_macro (
-                .wclk     (clk),
-                .wen_in   (bank_wen),
-                .waddr_in (wr_row),
-                .wdata_in (bus_wdata[col*MACRO_W+:MACRO_W]),
-                .wmask_in (bus_wmask[col*MACRO_W+:MACRO_W]),
-                .rclk     (clk),
-                .ren_in   (bank_ren),
-                .raddr_in (rd_row),
-                .rdata_out(bank_rd[col*MACRO_W+:MACRO_W])
-            );
-          end else begin : g_128x64
-            fakeregfile_128x64 u_macro (
-                .wclk     (clk),
-                .wen_in   (bank_wen),
-                .waddr_in (wr_row),
-                .wdata_in (bus_wdata[col*MACRO_W+:MACRO_W]),
-                .wmask_in (bus_wmask[col*MACRO_W+:MACRO_W]),
-                .rclk     (clk),
-                .ren_in   (bank_ren),
-                .raddr_in (rd_row),
-                .rdata_out(bank_rd[col*MACRO_W+:MACRO_W])
-            );
-          end
-        end
-      end
-
-      // READ MUX AND HOLD
-      // The macro output is not specified on cycles without a read, so the
-      // last read word is held in flops to match the behavioural model.
-      always @(posedge clk) begin
-        rd_valid_q <= ren;
-        if (ren) begin
-          rd_bank_q <= rd_bank;
-          rd_lane_q <= rd_lane;
-        end
-        if (rd_valid_q) begin
-          hold_q <= word_rdata;
-        end
-      end
-
-      always @(*) begin
-        bus_rdata = {BUS_W{1'b0}};
-        for (bank_sel = 0; bank_sel < BANKS; bank_sel = bank_sel + 1) begin
-          if (rd_bank_q == bank_sel[BANK_SW-1:0]) begin
-            bus_rdata = bus_rdata | bank_rdata[bank_sel*BUS_W+:BUS_W];
-          end
-        end
-      end
-
-      assign lane_rdata = bus_rdata[LANES*DW-1:0];
-
-      always @(*) begin
-        word_rdata = {DW{1'b0}};
-        for (lane_sel = 0; lane_sel < LANES; lane_sel = lane_sel + 1) begin
-          if (rd_lane_q == lane_sel[LANE_SW-1:0]) begin
-            word_rdata = word_rdata | lane_rdata[lane_sel*DW+:DW];
-          end
-        end
-      end
-
-      assign rdata = rd_valid_q ? word_rdata : hold_q;
+      cj_ram_tile #(
+          .DW     (DW),
+          .AW     (AW),
+          .LANE_AW(LANE_AW)
+      ) u_tile (
+          .clk      (clk),
+          .wen      (wen),
+          .waddr    (waddr),
+          .row_wdata(row_wdata),
+          .row_wmask(row_wmask),
+          .ren      (ren),
+          .raddr    (raddr),
+          .rdata    (rdata)
+      );
 
     end else begin : g_flop
 

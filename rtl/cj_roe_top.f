@@ -3,6 +3,7 @@ ${CJ_ROOT}/rtl/cj_rst_sync.v
 ${CJ_ROOT}/rtl/cj_sync.v
 ${CJ_ROOT}/rtl/cj_fifo.v
 ${CJ_ROOT}/rtl/cj_ram_sp.v
+${CJ_ROOT}/rtl/cj_ram_tile.v
 ${CJ_ROOT}/rtl/cj_ram_dp.v
 ${CJ_ROOT}/rtl/cj_ram_dpm.v
 ${CJ_ROOT}/rtl/cj_tbl_in.v
