@@ -205,10 +205,16 @@ their length includes it. Frame byte ``k`` is at byte ``k%256`` of the
 128-bit word ``b/16``.
 
 TX buffer read (``sch_rd_*``, ``pkt_rd_*``). Engine ``e`` raises
-``sch_rd_req[e]`` with ``{page, word}`` and holds it until
-``pkt_rd_gnt[e]``. Data returns with ``pkt_rd_valid[e]`` exactly two cycles
-after the grant, together with ``pkt_rd_next``, the page that follows the
-read page in its chain. ``sch_free_valid[e]`` with the first page of a frame
+``sch_rd_req[e]`` with ``{page, word}`` and holds it until a cycle in which
+``pkt_rd_gnt[e]`` is also high. That cycle takes the read. The grant comes
+from a flop and may be high without a request, so the engine must qualify it
+with its own request. The buffer grants an engine in the cycle after it sees
+its request, and at most one engine per cycle, so a request issued right
+after a taken read is taken in the next cycle and an engine alone can read
+every cycle. Grants are withheld while four or more buffer writes wait. Data
+returns with ``pkt_rd_valid[e]`` exactly two cycles after the read is taken,
+together with ``pkt_rd_next``, the page that follows the read page in its
+chain. ``sch_free_valid[e]`` with the first page of a frame
 frees the whole chain once ``pkt_free_ready[e]`` is high.
 
 Parser to playout buffer (``prs_pb_*``). The payload of one AxC, VSD or

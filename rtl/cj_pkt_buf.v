@@ -64,20 +64,23 @@ module cj_pkt_buf (
   wire dq_full = (dq_cnt == DQ_D[2:0]);
 
   // PORT ARBITER
-  // Engines win unless the write queue is half full, then writes go first.
+  // The grant is a registered offer of the next cycle to an engine that
+  // requests in this one, and a read is taken where request and offer meet.
+  // Offers stop while the write queue is half full so that writes drain.
   reg bf_run;
   reg bf_rr;
-  wire bf_eng_any = bf_run && (sch_rd_req != 2'd0);
-  wire bf_wr_ready = wf_nonempty && !wf_head_mark;
-  wire bf_write = bf_wr_ready && ((wf_cnt >= WF_URGENT) || !bf_eng_any);
-  wire bf_eng_sel = (sch_rd_req == 2'b11) ? bf_rr : sch_rd_req[1];
-  wire bf_read = !bf_write && bf_eng_any;
-  wire [1:0] bf_gnt = bf_read ? (bf_eng_sel ? 2'b10 : 2'b01) : 2'b00;
-  wire [11:0] bf_raddr = bf_eng_sel ? sch_rd_addr[23:12] : sch_rd_addr[11:0];
+  reg [1:0] bf_offer;
+  wire [1:0] bf_take = bf_offer & sch_rd_req;
+  wire bf_read = (bf_take != 2'd0);
+  wire bf_write = !bf_read && wf_nonempty && !wf_head_mark;
+  wire bf_urgent = (wf_cnt >= WF_URGENT);
+  wire [1:0] bf_offer_next = (!bf_run || bf_urgent || sch_rd_req == 2'd0) ? 2'b00 :
+      (sch_rd_req == 2'b11) ? (bf_rr ? 2'b10 : 2'b01) : sch_rd_req;
+  wire [11:0] bf_raddr = bf_offer[1] ? sch_rd_addr[23:12] : sch_rd_addr[11:0];
   wire bf_mark_pop = bf_run && wf_nonempty && wf_head_mark && !dq_full && mk_allow;
   wire wf_pop = bf_write || bf_mark_pop;
 
-  assign pkt_rd_gnt = bf_gnt;
+  assign pkt_rd_gnt = bf_offer;
   assign nx_ren = bf_read;
   assign nx_raddr = bf_raddr[11:4];
 
@@ -95,7 +98,7 @@ module cj_pkt_buf (
       .rdata(bf_rdata)
   );
 
-  // READ RETURN, two cycles after the grant
+  // READ RETURN, two cycles after the read is taken
   reg [  1:0] bf_rd_s1;
   reg [  1:0] bf_rd_s2;
   reg [127:0] bf_data_s2;
@@ -105,6 +108,7 @@ module cj_pkt_buf (
     if (!rst_n) begin
       bf_run <= 1'b0;
       bf_rr <= 1'b0;
+      bf_offer <= 2'd0;
       bf_rd_s1 <= 2'd0;
       bf_rd_s2 <= 2'd0;
       wf_wp <= 3'd0;
@@ -115,10 +119,11 @@ module cj_pkt_buf (
       dq_cnt <= 3'd0;
     end else begin
       bf_run <= 1'b1;
-      if (sch_rd_req == 2'b11 && bf_read) begin
+      bf_offer <= bf_offer_next;
+      if (sch_rd_req == 2'b11 && bf_offer_next != 2'd0) begin
         bf_rr <= !bf_rr;
       end
-      bf_rd_s1 <= bf_gnt;
+      bf_rd_s1 <= bf_take;
       bf_rd_s2 <= bf_rd_s1;
       if (wf_push && !wf_full) begin
         wf_wp <= wf_wp + 3'd1;

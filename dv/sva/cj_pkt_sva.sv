@@ -123,18 +123,27 @@ module cj_pkt_sva (
   ));
 
   // ENGINE READS
+  // The grant is offered one cycle after a request and a read is taken where
+  // both are high
+  wire [1:0] rd_take = pkt_rd_gnt & sch_rd_req;
+
   a_gnt_req :
-  assert property ((pkt_rd_gnt & ~sch_rd_req) == 2'b00);
+  assert property ((pkt_rd_gnt & ~$past(sch_rd_req)) == 2'b00);
   a_gnt_one :
   assert property (pkt_rd_gnt != 2'b11);
   a_rd_lat0 :
-  assert property (pkt_rd_gnt[0] |-> ##2 pkt_rd_valid[0]);
+  assert property (rd_take[0] |-> ##2 pkt_rd_valid[0]);
   a_rd_lat1 :
-  assert property (pkt_rd_gnt[1] |-> ##2 pkt_rd_valid[1]);
+  assert property (rd_take[1] |-> ##2 pkt_rd_valid[1]);
   a_rd_src0 :
-  assert property (pkt_rd_valid[0] |-> $past(pkt_rd_gnt[0], 2));
+  assert property (pkt_rd_valid[0] |-> $past(rd_take[0], 2));
   a_rd_src1 :
-  assert property (pkt_rd_valid[1] |-> $past(pkt_rd_gnt[1], 2));
+  assert property (pkt_rd_valid[1] |-> $past(rd_take[1], 2));
+  // A lone request is offered the next cycle unless writes must drain
+  a_rd_offer0 :
+  assert property (sch_rd_req == 2'b01 && wf_cnt < 4'd4 && $past(rst_n) |=> pkt_rd_gnt[0]);
+  a_rd_offer1 :
+  assert property (sch_rd_req == 2'b10 && wf_cnt < 4'd4 && $past(rst_n) |=> pkt_rd_gnt[1]);
   a_port_one :
   assert property (!(bf_write && bf_read));
   // Frees wait in two-entry queues, so ready falls only after a taken free
@@ -198,9 +207,9 @@ module cj_pkt_sva (
   a_desc_taken :
   assert property (pkt_desc_valid |-> sv_taken[pkt_desc_page]);
   a_read_taken0 :
-  assert property (pkt_rd_gnt[0] |-> sv_taken[sch_rd_addr[11:4]]);
+  assert property (rd_take[0] |-> sv_taken[sch_rd_addr[11:4]]);
   a_read_taken1 :
-  assert property (pkt_rd_gnt[1] |-> sv_taken[sch_rd_addr[23:16]]);
+  assert property (rd_take[1] |-> sv_taken[sch_rd_addr[23:16]]);
   a_rel_taken0 :
   assert property (sch_free_valid[0] && pkt_free_ready[0] |-> sv_taken[sch_free_page[7:0]]);
   a_rel_taken1 :
