@@ -1,7 +1,8 @@
 // AxC container mapper, gather half: IQ bytes to per-container payload words
 
 module cj_axc_gather #(
-    parameter LINK = 0
+    parameter LINK  = 0,
+    parameter AXC_N = 32  // containers per link, a power of two
 ) (
     input  wire          clk,
     input  wire          rst_n,
@@ -63,18 +64,19 @@ module cj_axc_gather #(
   wire [   8:0] axg_mask_raddr;
   wire [  31:0] axg_mask_rdata;
   wire          axg_mask_busy;
-  wire [  63:0] axg_cfg_en;
-  wire [  63:0] axg_cfg_m3;
-  wire [ 767:0] axg_cfg_first;
-  wire [ 767:0] axg_cfg_nc;
-  wire [ 831:0] axg_cfg_end;
-  wire [ 511:0] axg_cfg_phase;
-  wire [ 511:0] axg_cfg_kmask;
-  wire [1343:0] axg_cfg_dinit;
-  wire [ 383:0] axg_cfg_sample;
+  wire [2*AXC_N-1:0] axg_cfg_en;
+  wire [2*AXC_N-1:0] axg_cfg_m3;
+  wire [24*AXC_N-1:0] axg_cfg_first;
+  wire [24*AXC_N-1:0] axg_cfg_nc;
+  wire [26*AXC_N-1:0] axg_cfg_end;
+  wire [16*AXC_N-1:0] axg_cfg_phase;
+  wire [16*AXC_N-1:0] axg_cfg_kmask;
+  wire [42*AXC_N-1:0] axg_cfg_dinit;
+  wire [12*AXC_N-1:0] axg_cfg_sample;
 
   cj_axg_cfg #(
-      .LINK(LINK)
+      .LINK (LINK),
+      .AXC_N(AXC_N)
   ) u_cfg (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -167,7 +169,9 @@ module cj_axc_gather #(
   wire [27:0] axg_pc_pos;
   wire        axg_pc_bank;
 
-  cj_axg_cut u_cut (
+  cj_axg_cut #(
+      .AXC_N(AXC_N)
+  ) u_cut (
       .clk           (clk),
       .rst_n         (rst_n),
       .axg_nbf_m1_b0 (axg_nbf_m1_b0),
@@ -207,7 +211,9 @@ module cj_axc_gather #(
   wire           axg_w1_push;
   wire [W_W-1:0] axg_w1_entry;
 
-  cj_axg_acc u_acc (
+  cj_axg_acc #(
+      .AXC_N(AXC_N)
+  ) u_acc (
       .clk         (clk),
       .rst_n       (rst_n),
       .axg_pc_valid(axg_pc_valid),

@@ -1,7 +1,8 @@
 // AxC container mapper, scatter half: container slots from the playout buffer into IQ areas.
 
 module cj_axc_scatter #(
-    parameter LINK = 0
+    parameter LINK  = 0,
+    parameter AXC_N = 32  // containers per link, a power of two
 ) (
     input  wire          clk,
     input  wire          rst_n,
@@ -53,6 +54,7 @@ module cj_axc_scatter #(
   localparam [1:0] HALF_FILL = 2'd1;
   localparam [1:0] HALF_READY = 2'd2;
   localparam [13:0] AXC_WORD_BASE = CJ_L_AXC >> 2;
+  localparam AXC_W = $clog2(AXC_N);
 
   integer        i;
 
@@ -97,19 +99,20 @@ module cj_axc_scatter #(
   // CONTAINER TABLE COPY
   wire           tbl_hit;
   wire    [ 4:0] tbl_cont;
-  wire    [ 5:0] tbl_index;
+  wire    [AXC_W:0] tbl_index;
   wire    [11:0] tbl_field = tbl_wdata_q[11:0];
 
   reg     [31:0] axs_en_b0;
   reg     [31:0] axs_en_b1;
   reg     [31:0] axs_nz_b0;
   reg     [31:0] axs_nz_b1;
-  reg     [11:0] axs_first [0:63];
-  reg     [11:0] axs_nc    [0:63];
+  reg     [11:0] axs_first [0:2*AXC_N-1];
+  reg     [11:0] axs_nc    [0:2*AXC_N-1];
 
-  assign tbl_hit   = tbl_we_q;
+  // Containers past AXC_N are never written, so their mask bits stay zero
+  assign tbl_hit   = tbl_we_q && ({1'b0, tbl_addr_q[6:2]} < AXC_N[5:0]);
   assign tbl_cont  = tbl_addr_q[6:2];
-  assign tbl_index = {tbl_bank_q, tbl_cont};
+  assign tbl_index = {tbl_bank_q, tbl_cont[AXC_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,7 +120,7 @@ module cj_axc_scatter #(
       axs_en_b1 <= 32'd0;
       axs_nz_b0 <= 32'd0;
       axs_nz_b1 <= 32'd0;
-      for (i = 0; i < 64; i = i + 1) begin
+      for (i = 0; i < 2 * AXC_N; i = i + 1) begin
         axs_first[i] <= 12'd0;
         axs_nc[i]    <= 12'd0;
       end
@@ -228,7 +231,10 @@ module cj_axc_scatter #(
   assign iss_onehot = 32'd1 << iss_cont;
   assign iss_rest = iss_pend & ~iss_onehot;
   assign tag_din = {
-    iss_half, axs_first[{iss_bank, iss_cont}], axs_nc[{iss_bank, iss_cont}], (iss_rest == 32'd0)
+    iss_half,
+    axs_first[{iss_bank, iss_cont[AXC_W-1:0]}],
+    axs_nc[{iss_bank, iss_cont[AXC_W-1:0]}],
+    (iss_rest == 32'd0)
   };
 
   always @(posedge clk or negedge rst_n) begin

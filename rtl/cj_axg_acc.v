@@ -1,6 +1,8 @@
 // Gather back end: per-flow bit accumulators and payload words
 
-module cj_axg_acc (
+module cj_axg_acc #(
+    parameter AXC_N = 32  // containers per link
+) (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         axg_pc_valid,
@@ -23,7 +25,7 @@ module cj_axg_acc (
   `include "cj_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam N = CJ_AXC_N;
+  localparam N = AXC_N;
 
   // WORD ENTRY
   localparam W_DATA_LSB = 0;

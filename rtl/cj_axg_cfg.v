@@ -1,7 +1,8 @@
 // Container table, stuffing masks and their table-bus port for the gather
 
 module cj_axg_cfg #(
-    parameter LINK = 0
+    parameter LINK  = 0,
+    parameter AXC_N = 32  // containers per link, a power of two
 ) (
     input  wire          clk,
     input  wire          rst_n,
@@ -16,15 +17,15 @@ module cj_axg_cfg #(
     input  wire [   8:0] axg_mask_raddr,
     output wire [  31:0] axg_mask_rdata,
     output wire          axg_mask_busy,
-    output wire [  63:0] axg_cfg_en,
-    output wire [  63:0] axg_cfg_m3,
-    output wire [ 767:0] axg_cfg_first,
-    output wire [ 767:0] axg_cfg_nc,
-    output wire [ 831:0] axg_cfg_end,
-    output wire [ 511:0] axg_cfg_phase,
-    output wire [ 511:0] axg_cfg_kmask,
-    output wire [1343:0] axg_cfg_dinit,
-    output wire [ 383:0] axg_cfg_sample
+    output wire [2*AXC_N-1:0] axg_cfg_en,
+    output wire [2*AXC_N-1:0] axg_cfg_m3,
+    output wire [24*AXC_N-1:0] axg_cfg_first,
+    output wire [24*AXC_N-1:0] axg_cfg_nc,
+    output wire [26*AXC_N-1:0] axg_cfg_end,
+    output wire [16*AXC_N-1:0] axg_cfg_phase,
+    output wire [16*AXC_N-1:0] axg_cfg_kmask,
+    output wire [42*AXC_N-1:0] axg_cfg_dinit,
+    output wire [12*AXC_N-1:0] axg_cfg_sample
 );
 
   // The shared include files define constants this module does not use
@@ -33,7 +34,8 @@ module cj_axg_cfg #(
   `include "cj_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam ENTRIES = 2 * CJ_AXC_N;
+  localparam ENTRIES = 2 * AXC_N;
+  localparam AXC_W = $clog2(AXC_N);
   localparam [11:0] AXC_WBASE = {CJ_L_AXC[13:2]};
   localparam [11:0] MASK_WBASE = {CJ_L_MASK[13:2]};
   localparam DINIT_W = 21;
@@ -67,9 +69,10 @@ module cj_axg_cfg #(
   );
 
   // ADDRESS DECODE
-  wire axg_axc_hit = (tbl_addr_q[11:7] == AXC_WBASE[11:7]);
+  wire axg_cont_ok = ({1'b0, tbl_addr_q[6:2]} < AXC_N[5:0]);
+  wire axg_axc_hit = (tbl_addr_q[11:7] == AXC_WBASE[11:7]) && axg_cont_ok;
   wire axg_mask_hit = (tbl_addr_q[11:8] == MASK_WBASE[11:8]);
-  wire [5:0] axg_wentry = {tbl_bank_q, tbl_addr_q[6:2]};
+  wire [AXC_W:0] axg_wentry = {tbl_bank_q, tbl_addr_q[AXC_W+1:2]};
   wire [1:0] axg_wword = tbl_addr_q[1:0];
 
   // CONTAINER FIELDS
@@ -86,7 +89,7 @@ module cj_axg_cfg #(
   reg [DINIT_W-1:0] axg_dinit[0:ENTRIES-1];
 
   reg axg_recalc_s1;
-  reg [5:0] axg_recalc_e_s1;
+  reg [AXC_W:0] axg_recalc_e_s1;
 
   integer i;
   integer ir;
@@ -129,7 +132,7 @@ module cj_axg_cfg #(
   // End bit and the method 1 stuffing start are refreshed the cycle after a
   // write, so they lag the table by one cycle. Lookups use the active bank
   // only and writes go to the pending one, so no lookup sees the lag.
-  wire [5:0] axg_re_entry = axg_recalc_e_s1;
+  wire [AXC_W:0] axg_re_entry = axg_recalc_e_s1;
   wire [3:0] axg_re_k = (axg_klog2[axg_re_entry] > 4'd8) ? 4'd8 : axg_klog2[axg_re_entry];
   wire [DINIT_W-1:0] axg_re_ncw = {{(DINIT_W - 12) {1'b0}}, axg_nc[axg_re_entry]};
   wire [DINIT_W-1:0] axg_re_nstw = {{(DINIT_W - 12) {1'b0}}, axg_nst[axg_re_entry]};
@@ -137,7 +140,7 @@ module cj_axg_cfg #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       axg_recalc_s1   <= 1'b0;
-      axg_recalc_e_s1 <= 6'd0;
+      axg_recalc_e_s1 <= {(AXC_W + 1) {1'b0}};
     end else begin
       axg_recalc_s1   <= tbl_we_q && axg_axc_hit;
       axg_recalc_e_s1 <= axg_wentry;
@@ -198,7 +201,7 @@ module cj_axg_cfg #(
   assign axg_mask_busy = axg_mask_tbl_re;
 
   // READBACK
-  wire [ 5:0] axg_rentry = {tbl_bank_q, tbl_addr_q[6:2]};
+  wire [AXC_W:0] axg_rentry = {tbl_bank_q, tbl_addr_q[AXC_W+1:2]};
   reg  [31:0] axg_rword;
 
   always @(*) begin

@@ -1,19 +1,21 @@
 // Gather middle: cuts groups into container pieces and applies stuffing
 
-module cj_axg_cut (
+module cj_axg_cut #(
+    parameter AXC_N = 32  // containers per link, a power of two
+) (
     input  wire          clk,
     input  wire          rst_n,
     input  wire [   7:0] axg_nbf_m1_b0,
     input  wire [   7:0] axg_nbf_m1_b1,
-    input  wire [  63:0] axg_cfg_en,
-    input  wire [  63:0] axg_cfg_m3,
-    input  wire [ 767:0] axg_cfg_first,
-    input  wire [ 767:0] axg_cfg_nc,
-    input  wire [ 831:0] axg_cfg_end,
-    input  wire [ 511:0] axg_cfg_phase,
-    input  wire [ 511:0] axg_cfg_kmask,
-    input  wire [1343:0] axg_cfg_dinit,
-    input  wire [ 383:0] axg_cfg_sample,
+    input  wire [2*AXC_N-1:0] axg_cfg_en,
+    input  wire [2*AXC_N-1:0] axg_cfg_m3,
+    input  wire [24*AXC_N-1:0] axg_cfg_first,
+    input  wire [24*AXC_N-1:0] axg_cfg_nc,
+    input  wire [26*AXC_N-1:0] axg_cfg_end,
+    input  wire [16*AXC_N-1:0] axg_cfg_phase,
+    input  wire [16*AXC_N-1:0] axg_cfg_kmask,
+    input  wire [42*AXC_N-1:0] axg_cfg_dinit,
+    input  wire [12*AXC_N-1:0] axg_cfg_sample,
     input  wire          axg_q_nonempty,
     input  wire [ 104:0] axg_q_head,
     output wire          axg_q_pop,
@@ -39,7 +41,8 @@ module cj_axg_cut (
   `include "cj_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam N = CJ_AXC_N;
+  localparam N = AXC_N;
+  localparam AXC_W = $clog2(AXC_N);
   localparam DW = 21;  // method 1 stuffing distance, signed
 
   // GROUP ENTRY
@@ -65,10 +68,10 @@ module cj_axg_cut (
 
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
-      axg_h_hit[i] = axg_cfg_en[{axg_h_bank, i[4:0]}] &&
-          (axg_cfg_nc[12*{axg_h_bank, i[4:0]}+:12] != 12'd0) &&
-          ({1'b0, axg_cfg_first[12*{axg_h_bank, i[4:0]}+:12]} < axg_h_ge) &&
-          (axg_cfg_end[13*{axg_h_bank, i[4:0]}+:13] > {1'b0, axg_h_gs});
+      axg_h_hit[i] = axg_cfg_en[{axg_h_bank, i[AXC_W-1:0]}] &&
+          (axg_cfg_nc[12*{axg_h_bank, i[AXC_W-1:0]}+:12] != 12'd0) &&
+          ({1'b0, axg_cfg_first[12*{axg_h_bank, i[AXC_W-1:0]}+:12]} < axg_h_ge) &&
+          (axg_cfg_end[13*{axg_h_bank, i[AXC_W-1:0]}+:13] > {1'b0, axg_h_gs});
     end
   end
 
@@ -203,7 +206,7 @@ module cj_axg_cut (
     axg_data_s1 <= axg_data_g;
   end
 
-  wire [   5:0] axg_e_s1 = {axg_bank_s1, axg_c_s1};
+  wire [AXC_W:0] axg_e_s1 = {axg_bank_s1, axg_c_s1[AXC_W-1:0]};
   wire [  11:0] axg_first_s1 = axg_cfg_first[12*axg_e_s1+:12];
   wire [  11:0] axg_nc_s1 = axg_cfg_nc[12*axg_e_s1+:12];
   wire [  12:0] axg_end_s1 = axg_cfg_end[13*axg_e_s1+:13];

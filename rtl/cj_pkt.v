@@ -1,7 +1,8 @@
 // RoE packetizer of one link: packet framing, TX packet buffer and its pages
 
 module cj_pkt #(
-    parameter LINK = 0
+    parameter LINK  = 0,
+    parameter PAGES = 256  // TX buffer pages, a power of two up to 256
 ) (
     input  wire          clk,
     input  wire          rst_n,
@@ -395,7 +396,9 @@ module cj_pkt #(
   wire [7:0] nx_raddr;
   wire [7:0] nx_rdata;
 
-  cj_pkt_page u_page (
+  cj_pkt_page #(
+      .PAGES(PAGES)
+  ) u_page (
       .clk           (clk),
       .rst_n         (rst_n),
       .pg_alloc      (pg_alloc),
@@ -429,7 +432,9 @@ module cj_pkt #(
   wire [2:0] dq_level;
   wire dq_sent;
 
-  cj_pkt_buf u_buf (
+  cj_pkt_buf #(
+      .PAGES(PAGES)
+  ) u_buf (
       .clk           (clk),
       .rst_n         (rst_n),
       .wf_push       (wf_push),

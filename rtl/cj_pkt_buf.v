@@ -1,6 +1,8 @@
 // TX packet buffer RAM with its write queue, engine read port and descriptor queue
 
-module cj_pkt_buf (
+module cj_pkt_buf #(
+    parameter PAGES = 256  // a power of two
+) (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         wf_push,
@@ -38,6 +40,7 @@ module cj_pkt_buf (
   localparam [3:0] WF_URGENT = 4'd4;
   localparam DQ_D = 4;
   localparam DQ_W = 26;
+  localparam RAM_AW = $clog2(PAGES) + CJ_PWORD_W;
 
   // WRITE QUEUE
   reg [WF_W-1:0] wf_mem[0:WF_D-1];
@@ -88,12 +91,12 @@ module cj_pkt_buf (
 
   cj_ram_sp #(
       .DW(CJ_TXB_DW),
-      .AW(CJ_TXB_AW)
+      .AW(RAM_AW)
   ) u_ram (
       .clk  (clk),
       .en   (bf_write || bf_read),
       .we   (bf_write),
-      .addr (bf_write ? wf_head[CJ_TXB_DW+:CJ_TXB_AW] : bf_raddr),
+      .addr (bf_write ? wf_head[CJ_TXB_DW+:RAM_AW] : bf_raddr[RAM_AW-1:0]),
       .wdata(wf_head[CJ_TXB_DW-1:0]),
       .rdata(bf_rdata)
   );

@@ -1,6 +1,8 @@
 // Page allocator of the TX buffer: free list, chain links, chain release and per-flow page counts
 
-module cj_pkt_page (
+module cj_pkt_page #(
+    parameter PAGES = 256  // a power of two
+) (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         pg_alloc,
@@ -31,6 +33,8 @@ module cj_pkt_page (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam LK_W = 15;  // {owner, end, next}
+  localparam PAGE_AW = $clog2(PAGES);
+  localparam [8:0] PAGE_COUNT = PAGES[8:0];
 
   integer i;
 
@@ -44,27 +48,27 @@ module cj_pkt_page (
 
   cj_ram_dp #(
       .DW(LK_W),
-      .AW(CJ_PAGE_W)
+      .AW(PAGE_AW)
   ) u_link_walk (
       .clk  (clk),
       .wen  (lk_we),
-      .waddr(lk_page),
+      .waddr(lk_page[PAGE_AW-1:0]),
       .wdata(lk_wdata),
       .ren  (wk_ren),
-      .raddr(wk_raddr),
+      .raddr(wk_raddr[PAGE_AW-1:0]),
       .rdata(wk_rdata)
   );
 
   cj_ram_dp #(
       .DW(CJ_PAGE_W),
-      .AW(CJ_PAGE_W)
+      .AW(PAGE_AW)
   ) u_link_read (
       .clk  (clk),
       .wen  (lk_we),
-      .waddr(lk_page),
+      .waddr(lk_page[PAGE_AW-1:0]),
       .wdata(lk_next),
       .ren  (nx_ren),
-      .raddr(nx_raddr),
+      .raddr(nx_raddr[PAGE_AW-1:0]),
       .rdata(nx_rdata)
   );
 
@@ -142,8 +146,8 @@ module cj_pkt_page (
   // Pages that were never used are handed out from a counter first, so the
   // list needs no filling after reset.
   reg [8:0] fl_fresh;
-  reg [7:0] fl_wp;
-  reg [7:0] fl_rp;
+  reg [PAGE_AW-1:0] fl_wp;
+  reg [PAGE_AW-1:0] fl_rp;
   reg [8:0] fl_cnt;
   reg [8:0] pg_free_cnt;
   reg [7:0] pf_page0;
@@ -151,14 +155,14 @@ module cj_pkt_page (
   reg [1:0] pf_cnt;
   reg pf_inflight;
   wire [7:0] fl_rdata;
-  wire fl_fresh_avail = !fl_fresh[8];
+  wire fl_fresh_avail = (fl_fresh < PAGE_COUNT);
   wire pf_pop = pg_alloc && !fl_fresh_avail;
   wire [2:0] pf_level = {1'b0, pf_cnt} + {2'd0, pf_inflight} - {2'd0, pf_pop};
   wire fl_read = (fl_cnt != 9'd0) && (pf_level <= 3'd1);
 
   cj_ram_dp #(
       .DW(CJ_PAGE_W),
-      .AW(CJ_PAGE_W)
+      .AW(PAGE_AW)
   ) u_free_list (
       .clk  (clk),
       .wen  (wk_free),
@@ -182,10 +186,10 @@ module cj_pkt_page (
       wk_page <= 8'd0;
       wk_rr <= 2'd0;
       fl_fresh <= 9'd0;
-      fl_wp <= 8'd0;
-      fl_rp <= 8'd0;
+      fl_wp <= {PAGE_AW{1'b0}};
+      fl_rp <= {PAGE_AW{1'b0}};
       fl_cnt <= 9'd0;
-      pg_free_cnt <= 9'd256;
+      pg_free_cnt <= PAGE_COUNT;
       pf_page0 <= 8'd0;
       pf_page1 <= 8'd0;
       pf_cnt <= 2'd0;
@@ -207,10 +211,10 @@ module cj_pkt_page (
         fl_fresh <= fl_fresh + 9'd1;
       end
       if (wk_free) begin
-        fl_wp <= fl_wp + 8'd1;
+        fl_wp <= fl_wp + 1'b1;
       end
       if (fl_read) begin
-        fl_rp <= fl_rp + 8'd1;
+        fl_rp <= fl_rp + 1'b1;
       end
       fl_cnt <= fl_cnt + {8'd0, wk_free} - {8'd0, fl_read};
       pg_free_cnt <= pg_free_cnt + {8'd0, wk_free} - {8'd0, pg_alloc};
