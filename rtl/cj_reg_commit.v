@@ -195,17 +195,39 @@ module cj_reg_commit #(
   wire [15:0] ram_ring = st_rdata[ST_RING_LSB+:16];
 
   // PENDING SCALARS
-  wire [4:0] pc_cwb = pend_cfg[CJ_LC_CWB_LSB+:5];
-  wire [3:0] pc_nb = {1'b0, pend_cfg[CJ_LC_BEAT_M1_LSB+:3]} + 4'd1;
-  wire [8:0] pc_nbf = {1'b0, pend_cfg[CJ_LC_NBF_M1_LSB+:8]} + 9'd1;
-  wire [10:0] pc_win = {1'b0, pend_cfg[CJ_LC_WIN_M1_LSB+:10]} + 11'd1;
-  wire [10:0] pc_pcm = pend_cfg[CJ_LC_PCM_LSB+:11];
-  wire [15:0] pc_scm_max = pend_cfg[CJ_LC_SCM_MAX_LSB+:16];
-  wire pc_any = pend_cfg[CJ_LC_ING_EN] || pend_cfg[CJ_LC_EGR_EN];
-  wire pc_egr = pend_cfg[CJ_LC_EGR_EN];
-  wire [7:0] pc_lag = pend_cfg[CJ_LC_LAG_LSB+:8];
-  wire [7:0] ac_lag = act_cfg[CJ_LC_LAG_LSB+:8];
-  wire ac_ing = act_cfg[CJ_LC_ING_EN];
+  // The fields the checks use are copied into flops every cycle, which takes
+  // the bank select off the check paths. Both banks are still for many
+  // cycles before a commit reads them, because scalars are written over APB
+  // and the active bank changes only at the end of a commit.
+  reg [4:0] pc_cwb;
+  reg [2:0] pc_beat_m1;
+  reg [7:0] pc_nbf_m1;
+  reg [9:0] pc_win_m1;
+  reg [10:0] pc_pcm;
+  reg [15:0] pc_scm_max;
+  reg pc_ing;
+  reg pc_egr;
+  reg [7:0] cfg_lag_max;
+  reg ac_ing;
+
+  always @(posedge clk) begin
+    pc_cwb      <= pend_cfg[CJ_LC_CWB_LSB+:5];
+    pc_beat_m1  <= pend_cfg[CJ_LC_BEAT_M1_LSB+:3];
+    pc_nbf_m1   <= pend_cfg[CJ_LC_NBF_M1_LSB+:8];
+    pc_win_m1   <= pend_cfg[CJ_LC_WIN_M1_LSB+:10];
+    pc_pcm      <= pend_cfg[CJ_LC_PCM_LSB+:11];
+    pc_scm_max  <= pend_cfg[CJ_LC_SCM_MAX_LSB+:16];
+    pc_ing      <= pend_cfg[CJ_LC_ING_EN];
+    pc_egr      <= pend_cfg[CJ_LC_EGR_EN];
+    cfg_lag_max <= (pend_cfg[CJ_LC_LAG_LSB+:8] > act_cfg[CJ_LC_LAG_LSB+:8]) ?
+        pend_cfg[CJ_LC_LAG_LSB+:8] : act_cfg[CJ_LC_LAG_LSB+:8];
+    ac_ing      <= act_cfg[CJ_LC_ING_EN];
+  end
+
+  wire [3:0] pc_nb = {1'b0, pc_beat_m1} + 4'd1;
+  wire [8:0] pc_nbf = {1'b0, pc_nbf_m1} + 9'd1;
+  wire [10:0] pc_win = {1'b0, pc_win_m1} + 11'd1;
+  wire pc_any = pc_ing || pc_egr;
   wire [8:0] pc_cwb16 = {pc_cwb, 4'd0};
   wire [10:0] pc_nb149 = {pc_nb, 7'd0} + {3'd0, pc_nb, 4'd0} + {5'd0, pc_nb, 2'd0} + {7'd0, pc_nb};
   wire [11:0] pc_iq_bits = {pc_cwb, 7'd0} - {4'd0, pc_cwb, 3'd0};
@@ -370,7 +392,7 @@ module cj_reg_commit #(
   reg [20:0] lb_d_egr;
   reg [20:0] lb_lag_sum;
   reg [19:0] lb_hf_lag;
-  wire [7:0] lb_lag = (pc_lag > ac_lag) ? pc_lag : ac_lag;
+  wire [7:0] lb_lag = cfg_lag_max;
   wire lb_ing_ahead = (lb_d_ing != 21'd0) && (lb_d_ing < {1'b0, CJ_HF_HALF});
   wire lb_egr_ahead = (lb_d_egr != 21'd0) && (lb_d_egr < {1'b0, CJ_HF_HALF});
   wire        lb_ok = (lb_ing_ahead || !lb_ing_on) && (lb_egr_ahead || !lb_egr_on) &&
