@@ -35,7 +35,10 @@ With ``CJ_SYNTH_MACROS`` defined (``config.mk`` defines it), every array over
 in flops. The wrappers tile macros by depth and width. The read word is chosen
 by the registered upper address bits, and the last read word is held in flops
 because the macro output is not specified on cycles without a read. Both rules
-keep the port behaviour of the behavioural model exactly.
+keep the port behaviour of the behavioural model exactly. The tiling, read
+mux and hold sit in ``cj_ram_tile``, which ``cj_ram_dp`` and the byte-mask
+wrapper ``cj_ram_dpm`` share. The two wrappers differ only in the bit mask
+they give it.
 
 A one-write one-read array maps only to a one-read one-write register file
 (fakeregfile), never to a pair of one-port macros, because a write-priority
