@@ -49,23 +49,23 @@ module cj_axc_gather #(
   // LINK CONFIGURATION
   // Only T and N_bf of the link words are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [1023:0] axg_lcfg_b0 = reg_lcfg_b0;
-  wire [1023:0] axg_lcfg_b1 = reg_lcfg_b1;
+  wire [      1023:0] axg_lcfg_b0 = reg_lcfg_b0;
+  wire [      1023:0] axg_lcfg_b1 = reg_lcfg_b1;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [   4:0] axg_cwb_b0 = axg_lcfg_b0[CJ_LC_CWB_LSB+:5];
-  wire [   4:0] axg_cwb_b1 = axg_lcfg_b1[CJ_LC_CWB_LSB+:5];
-  wire [   8:0] axg_iqb_b0 = {axg_cwb_b0, 4'd0} - {4'd0, axg_cwb_b0};
-  wire [   8:0] axg_iqb_b1 = {axg_cwb_b1, 4'd0} - {4'd0, axg_cwb_b1};
-  wire [   7:0] axg_nbf_m1_b0 = axg_lcfg_b0[CJ_LC_NBF_M1_LSB+:8];
-  wire [   7:0] axg_nbf_m1_b1 = axg_lcfg_b1[CJ_LC_NBF_M1_LSB+:8];
+  wire [         4:0] axg_cwb_b0 = axg_lcfg_b0[CJ_LC_CWB_LSB+:5];
+  wire [         4:0] axg_cwb_b1 = axg_lcfg_b1[CJ_LC_CWB_LSB+:5];
+  wire [         8:0] axg_iqb_b0 = {axg_cwb_b0, 4'd0} - {4'd0, axg_cwb_b0};
+  wire [         8:0] axg_iqb_b1 = {axg_cwb_b1, 4'd0} - {4'd0, axg_cwb_b1};
+  wire [         7:0] axg_nbf_m1_b0 = axg_lcfg_b0[CJ_LC_NBF_M1_LSB+:8];
+  wire [         7:0] axg_nbf_m1_b1 = axg_lcfg_b1[CJ_LC_NBF_M1_LSB+:8];
 
   // TABLES
-  wire          axg_mask_re;
-  wire [   8:0] axg_mask_raddr;
-  wire [  31:0] axg_mask_rdata;
-  wire          axg_mask_busy;
-  wire [2*AXC_N-1:0] axg_cfg_en;
-  wire [2*AXC_N-1:0] axg_cfg_m3;
+  wire                axg_mask_re;
+  wire [         8:0] axg_mask_raddr;
+  wire [        31:0] axg_mask_rdata;
+  wire                axg_mask_busy;
+  wire [ 2*AXC_N-1:0] axg_cfg_en;
+  wire [ 2*AXC_N-1:0] axg_cfg_m3;
   wire [24*AXC_N-1:0] axg_cfg_first;
   wire [24*AXC_N-1:0] axg_cfg_nc;
   wire [26*AXC_N-1:0] axg_cfg_end;

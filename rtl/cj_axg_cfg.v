@@ -4,21 +4,21 @@ module cj_axg_cfg #(
     parameter LINK  = 0,
     parameter AXC_N = 32  // containers per link, a power of two
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          reg_tbl_we,
-    input  wire          reg_tbl_re,
-    input  wire [   1:0] reg_tbl_link,
-    input  wire [  11:0] reg_tbl_addr,
-    input  wire [  31:0] reg_tbl_wdata,
-    input  wire          reg_tbl_bank,
-    output wire [  31:0] axg_tbl_rdata,
-    input  wire          axg_mask_re,
-    input  wire [   8:0] axg_mask_raddr,
-    output wire [  31:0] axg_mask_rdata,
-    output wire          axg_mask_busy,
-    output wire [2*AXC_N-1:0] axg_cfg_en,
-    output wire [2*AXC_N-1:0] axg_cfg_m3,
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                reg_tbl_we,
+    input  wire                reg_tbl_re,
+    input  wire [         1:0] reg_tbl_link,
+    input  wire [        11:0] reg_tbl_addr,
+    input  wire [        31:0] reg_tbl_wdata,
+    input  wire                reg_tbl_bank,
+    output wire [        31:0] axg_tbl_rdata,
+    input  wire                axg_mask_re,
+    input  wire [         8:0] axg_mask_raddr,
+    output wire [        31:0] axg_mask_rdata,
+    output wire                axg_mask_busy,
+    output wire [ 2*AXC_N-1:0] axg_cfg_en,
+    output wire [ 2*AXC_N-1:0] axg_cfg_m3,
     output wire [24*AXC_N-1:0] axg_cfg_first,
     output wire [24*AXC_N-1:0] axg_cfg_nc,
     output wire [26*AXC_N-1:0] axg_cfg_end,
@@ -41,11 +41,11 @@ module cj_axg_cfg #(
   localparam DINIT_W = 21;
 
   // TABLE BUS INPUT STAGE
-  wire            tbl_we_q;
-  wire            tbl_re_q;
-  wire [11:0]     tbl_addr_q;
-  wire [31:0]     tbl_wdata_q;
-  wire            tbl_bank_q;
+  wire        tbl_we_q;
+  wire        tbl_re_q;
+  wire [11:0] tbl_addr_q;
+  wire [31:0] tbl_wdata_q;
+  wire        tbl_bank_q;
 
   cj_tbl_in #(
       .LINK(LINK)
@@ -202,7 +202,7 @@ module cj_axg_cfg #(
 
   // READBACK
   wire [AXC_W:0] axg_rentry = {tbl_bank_q, tbl_addr_q[AXC_W+1:2]};
-  reg  [31:0] axg_rword;
+  reg [31:0] axg_rword;
 
   always @(*) begin
     axg_rword = 32'd0;

@@ -3,12 +3,12 @@
 module cj_axg_cut #(
     parameter AXC_N = 32  // containers per link, a power of two
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [   7:0] axg_nbf_m1_b0,
-    input  wire [   7:0] axg_nbf_m1_b1,
-    input  wire [2*AXC_N-1:0] axg_cfg_en,
-    input  wire [2*AXC_N-1:0] axg_cfg_m3,
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire [         7:0] axg_nbf_m1_b0,
+    input  wire [         7:0] axg_nbf_m1_b1,
+    input  wire [ 2*AXC_N-1:0] axg_cfg_en,
+    input  wire [ 2*AXC_N-1:0] axg_cfg_m3,
     input  wire [24*AXC_N-1:0] axg_cfg_first,
     input  wire [24*AXC_N-1:0] axg_cfg_nc,
     input  wire [26*AXC_N-1:0] axg_cfg_end,
@@ -16,24 +16,24 @@ module cj_axg_cut #(
     input  wire [16*AXC_N-1:0] axg_cfg_kmask,
     input  wire [42*AXC_N-1:0] axg_cfg_dinit,
     input  wire [12*AXC_N-1:0] axg_cfg_sample,
-    input  wire          axg_q_nonempty,
-    input  wire [ 104:0] axg_q_head,
-    output wire          axg_q_pop,
-    input  wire          axg_room,
-    output wire          axg_mask_re,
-    output wire [   8:0] axg_mask_raddr,
-    input  wire [  31:0] axg_mask_rdata,
-    input  wire          axg_mask_busy,
-    output wire [   2:0] axg_inflight,
-    output wire          axg_pc_valid,
-    output wire [   4:0] axg_pc_flow,
-    output wire [  63:0] axg_pc_data,
-    output wire [   6:0] axg_pc_nbits,
-    output wire          axg_pc_first,
-    output wire          axg_pc_last,
-    output wire [  27:0] axg_pc_pos,
-    output wire          axg_pc_bank,
-    output wire [   8:0] axg_next_close
+    input  wire                axg_q_nonempty,
+    input  wire [       104:0] axg_q_head,
+    output wire                axg_q_pop,
+    input  wire                axg_room,
+    output wire                axg_mask_re,
+    output wire [         8:0] axg_mask_raddr,
+    input  wire [        31:0] axg_mask_rdata,
+    input  wire                axg_mask_busy,
+    output wire [         2:0] axg_inflight,
+    output wire                axg_pc_valid,
+    output wire [         4:0] axg_pc_flow,
+    output wire [        63:0] axg_pc_data,
+    output wire [         6:0] axg_pc_nbits,
+    output wire                axg_pc_first,
+    output wire                axg_pc_last,
+    output wire [        27:0] axg_pc_pos,
+    output wire                axg_pc_bank,
+    output wire [         8:0] axg_next_close
 );
 
   // The shared include files define constants this module does not use
@@ -207,36 +207,36 @@ module cj_axg_cut #(
   end
 
   wire [AXC_W:0] axg_e_s1 = {axg_bank_s1, axg_c_s1[AXC_W-1:0]};
-  wire [  11:0] axg_first_s1 = axg_cfg_first[12*axg_e_s1+:12];
-  wire [  11:0] axg_nc_s1 = axg_cfg_nc[12*axg_e_s1+:12];
-  wire [  12:0] axg_end_s1 = axg_cfg_end[13*axg_e_s1+:13];
-  wire [  11:0] axg_gs_s1 = {axg_idx_s1, 6'd0};
-  wire [  12:0] axg_ge_s1 = {1'b0, axg_gs_s1} + {6'd0, axg_nb_s1, 3'd0};
-  wire          axg_pfirst_s1 = axg_first_s1 >= axg_gs_s1;
-  wire          axg_plast_s1 = axg_end_s1 <= axg_ge_s1;
-  wire [  11:0] axg_lo_s1 = axg_pfirst_s1 ? axg_first_s1 : axg_gs_s1;
-  wire [   6:0] axg_hi_s1 = axg_plast_s1 ? axg_end_s1[6:0] : axg_ge_s1[6:0];
-  wire [   6:0] axg_n_s1 = axg_hi_s1 - axg_lo_s1[6:0];  // at most 64
-  wire [  11:0] axg_a_s1 = axg_lo_s1 - axg_first_s1;
-  wire [   5:0] axg_sh_s1 = axg_lo_s1[5:0];  // groups start on 64-bit steps
+  wire [   11:0] axg_first_s1 = axg_cfg_first[12*axg_e_s1+:12];
+  wire [   11:0] axg_nc_s1 = axg_cfg_nc[12*axg_e_s1+:12];
+  wire [   12:0] axg_end_s1 = axg_cfg_end[13*axg_e_s1+:13];
+  wire [   11:0] axg_gs_s1 = {axg_idx_s1, 6'd0};
+  wire [   12:0] axg_ge_s1 = {1'b0, axg_gs_s1} + {6'd0, axg_nb_s1, 3'd0};
+  wire           axg_pfirst_s1 = axg_first_s1 >= axg_gs_s1;
+  wire           axg_plast_s1 = axg_end_s1 <= axg_ge_s1;
+  wire [   11:0] axg_lo_s1 = axg_pfirst_s1 ? axg_first_s1 : axg_gs_s1;
+  wire [    6:0] axg_hi_s1 = axg_plast_s1 ? axg_end_s1[6:0] : axg_ge_s1[6:0];
+  wire [    6:0] axg_n_s1 = axg_hi_s1 - axg_lo_s1[6:0];  // at most 64
+  wire [   11:0] axg_a_s1 = axg_lo_s1 - axg_first_s1;
+  wire [    5:0] axg_sh_s1 = axg_lo_s1[5:0];  // groups start on 64-bit steps
 
-  reg  [  63:0] axg_data_s2;
-  reg  [   4:0] axg_c_s2;
-  reg  [   5:0] axg_sh_s2;
-  reg  [   6:0] axg_n_s2;
-  reg  [  11:0] axg_a_s2;
-  reg  [  11:0] axg_nc_s2;
-  reg           axg_pfirst_s2;
-  reg           axg_plast_s2;
-  reg  [   7:0] axg_phase_s2;
-  reg  [   7:0] axg_kmask_s2;
-  reg  [DW-1:0] axg_dinit_s2;
-  reg  [   5:0] axg_sample_s2;
-  reg           axg_m3_s2;
-  reg           axg_mbit_s2;
-  reg  [   7:0] axg_nbf_m1_s2;
-  reg  [  27:0] axg_pos_s2;
-  reg           axg_bank_s2;
+  reg  [   63:0] axg_data_s2;
+  reg  [    4:0] axg_c_s2;
+  reg  [    5:0] axg_sh_s2;
+  reg  [    6:0] axg_n_s2;
+  reg  [   11:0] axg_a_s2;
+  reg  [   11:0] axg_nc_s2;
+  reg            axg_pfirst_s2;
+  reg            axg_plast_s2;
+  reg  [    7:0] axg_phase_s2;
+  reg  [    7:0] axg_kmask_s2;
+  reg  [ DW-1:0] axg_dinit_s2;
+  reg  [    5:0] axg_sample_s2;
+  reg            axg_m3_s2;
+  reg            axg_mbit_s2;
+  reg  [    7:0] axg_nbf_m1_s2;
+  reg  [   27:0] axg_pos_s2;
+  reg            axg_bank_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

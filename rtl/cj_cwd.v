@@ -63,11 +63,11 @@ module cj_cwd #(
   localparam E_BANK = 90;
 
   // TABLE BUS INPUT STAGE
-  wire            tbl_we_q;
-  wire            tbl_re_q;
-  wire [11:0]     tbl_addr_q;
+  wire                tbl_we_q;
+  wire                tbl_re_q;
+  wire [        11:0] tbl_addr_q;
   wire [CJ_MAP_W-1:0] tbl_wdata_q;
-  wire            tbl_bank_q;
+  wire                tbl_bank_q;
 
   cj_tbl_in #(
       .LINK(LINK),

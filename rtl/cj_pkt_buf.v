@@ -121,7 +121,7 @@ module cj_pkt_buf #(
       dq_rp <= 2'd0;
       dq_cnt <= 3'd0;
     end else begin
-      bf_run <= 1'b1;
+      bf_run   <= 1'b1;
       bf_offer <= bf_offer_next;
       if (sch_rd_req == 2'b11 && bf_offer_next != 2'd0) begin
         bf_rr <= !bf_rr;

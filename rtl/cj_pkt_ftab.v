@@ -36,11 +36,11 @@ module cj_pkt_ftab #(
   integer j;
 
   // TABLE BUS INPUT STAGE
-  wire            tbl_we_q;
-  wire            tbl_re_q;
-  wire [11:0]     tbl_addr_q;
-  wire [31:0]     tbl_wdata_q;
-  wire            tbl_bank_q;
+  wire        tbl_we_q;
+  wire        tbl_re_q;
+  wire [11:0] tbl_addr_q;
+  wire [31:0] tbl_wdata_q;
+  wire        tbl_bank_q;
 
   cj_tbl_in #(
       .LINK(LINK)

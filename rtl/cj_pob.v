@@ -86,10 +86,10 @@ module cj_pob #(
   reg [63:0] tb_en;
 
   // TABLE BUS INPUT STAGE
-  wire        tbl_we_q;
+  wire tbl_we_q;
   wire [11:0] tbl_addr_q;
   wire [31:0] tbl_wdata_q;
-  wire        tbl_bank_q;
+  wire tbl_bank_q;
 
   cj_tbl_in #(
       .LINK(LINK)
@@ -275,18 +275,18 @@ module cj_pob #(
   wire [31:0] ct_ring_hf;
 
   cj_pob_ctab u_ctab (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .tbl_we       (tbl_we_q),
-      .tbl_addr     (tbl_addr_q),
-      .tbl_wdata    (tbl_wdata_q),
-      .tbl_bank     (tbl_bank_q),
-      .ct_en        (ct_en),
-      .ct_ring      (ct_ring),
-      .ct_khf       (ct_khf),
-      .ct_seg       (ct_seg),
-      .ct_vbytes    (ct_vbytes),
-      .ct_ring_hf   (ct_ring_hf)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .tbl_we    (tbl_we_q),
+      .tbl_addr  (tbl_addr_q),
+      .tbl_wdata (tbl_wdata_q),
+      .tbl_bank  (tbl_bank_q),
+      .ct_en     (ct_en),
+      .ct_ring   (ct_ring),
+      .ct_khf    (ct_khf),
+      .ct_seg    (ct_seg),
+      .ct_vbytes (ct_vbytes),
+      .ct_ring_hf(ct_ring_hf)
   );
 
   // CONTROL READER

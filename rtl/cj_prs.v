@@ -73,14 +73,14 @@ module cj_prs (
   localparam FC_W = 64 + 4 + 1;
 
   // CONFIGURATION, active bank fields for the link match and N_bf of both banks
-  reg [3:0] cfg_egr_en;
-  reg [63:0] cfg_etype;
+  reg [  3:0] cfg_egr_en;
+  reg [ 63:0] cfg_etype;
   reg [191:0] cfg_lmac;
-  reg [23:0] cfg_axc_pt;
+  reg [ 23:0] cfg_axc_pt;
   reg [191:0] cfg_fsa;
   reg [191:0] cfg_fmask;
-  reg [31:0] cfg_nbf_m1_b0;
-  reg [31:0] cfg_nbf_m1_b1;
+  reg [ 31:0] cfg_nbf_m1_b0;
+  reg [ 31:0] cfg_nbf_m1_b1;
 
   // One block per link keeps loop variables out of the reset branch
   genvar link;
@@ -93,23 +93,23 @@ module cj_prs (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          cfg_egr_en[link]          <= 1'b0;
-          cfg_etype[16*link+:16]    <= 16'd0;
-          cfg_lmac[48*link+:48]     <= 48'd0;
-          cfg_axc_pt[6*link+:6]     <= 6'd0;
-          cfg_fsa[48*link+:48]      <= 48'd0;
-          cfg_fmask[48*link+:48]    <= 48'd0;
-          cfg_nbf_m1_b0[8*link+:8]  <= 8'd0;
-          cfg_nbf_m1_b1[8*link+:8]  <= 8'd0;
+          cfg_egr_en[link]         <= 1'b0;
+          cfg_etype[16*link+:16]   <= 16'd0;
+          cfg_lmac[48*link+:48]    <= 48'd0;
+          cfg_axc_pt[6*link+:6]    <= 6'd0;
+          cfg_fsa[48*link+:48]     <= 48'd0;
+          cfg_fmask[48*link+:48]   <= 48'd0;
+          cfg_nbf_m1_b0[8*link+:8] <= 8'd0;
+          cfg_nbf_m1_b1[8*link+:8] <= 8'd0;
         end else begin
-          cfg_egr_en[link]          <= lcfg_act[CJ_LC_EGR_EN];
-          cfg_etype[16*link+:16]    <= lcfg_act[CJ_LC_ETYPE_LSB+:16];
-          cfg_lmac[48*link+:48]     <= lcfg_act[CJ_LC_LMAC_LSB+:48];
-          cfg_axc_pt[6*link+:6]     <= lcfg_act[CJ_LC_AXC_PT_LSB+:6];
-          cfg_fsa[48*link+:48]      <= lcfg_act[CJ_LC_FSA_LSB+:48];
-          cfg_fmask[48*link+:48]    <= lcfg_act[CJ_LC_FMASK_LSB+:48];
-          cfg_nbf_m1_b0[8*link+:8]  <= reg_lcfg_b0[CJ_LCFG_W*link+CJ_LC_NBF_M1_LSB+:8];
-          cfg_nbf_m1_b1[8*link+:8]  <= reg_lcfg_b1[CJ_LCFG_W*link+CJ_LC_NBF_M1_LSB+:8];
+          cfg_egr_en[link]         <= lcfg_act[CJ_LC_EGR_EN];
+          cfg_etype[16*link+:16]   <= lcfg_act[CJ_LC_ETYPE_LSB+:16];
+          cfg_lmac[48*link+:48]    <= lcfg_act[CJ_LC_LMAC_LSB+:48];
+          cfg_axc_pt[6*link+:6]    <= lcfg_act[CJ_LC_AXC_PT_LSB+:6];
+          cfg_fsa[48*link+:48]     <= lcfg_act[CJ_LC_FSA_LSB+:48];
+          cfg_fmask[48*link+:48]   <= lcfg_act[CJ_LC_FMASK_LSB+:48];
+          cfg_nbf_m1_b0[8*link+:8] <= reg_lcfg_b0[CJ_LCFG_W*link+CJ_LC_NBF_M1_LSB+:8];
+          cfg_nbf_m1_b1[8*link+:8] <= reg_lcfg_b1[CJ_LCFG_W*link+CJ_LC_NBF_M1_LSB+:8];
         end
       end
     end

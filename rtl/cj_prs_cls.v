@@ -395,14 +395,14 @@ module cj_prs_cls (
   end
 
   // TABLE BUS INPUT STAGE
-  wire       map_we;
-  wire [1:0] map_link;
+  wire        map_we;
+  wire [ 1:0] map_link;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [11:0] map_addr;  // map entry in bits 5:0
   /* verilator lint_on UNUSEDSIGNAL */
-  wire       map_bank;
-  wire [8:0] map_waddr = {map_link, map_bank, map_addr[5:0]};
-  wire [8:0] map_wdata;
+  wire        map_bank;
+  wire [ 8:0] map_waddr = {map_link, map_bank, map_addr[5:0]};
+  wire [ 8:0] map_wdata;
 
   cj_tbl_in #(
       .ALL_LINKS(1),

@@ -51,8 +51,8 @@ module cj_ram_dp #(
     if (USE_MACRO) begin : g_macro
 
       // LANE WRITE MASK
-      wire [WORD_W-1:0] row_wdata;
-      wire [WORD_W-1:0] row_wmask;
+      wire [ WORD_W-1:0] row_wdata;
+      wire [ WORD_W-1:0] row_wmask;
       wire [LANE_SW-1:0] wr_lane;
 
       if (LANE_AW > 0) begin : g_lane_field

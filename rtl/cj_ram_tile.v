@@ -5,14 +5,14 @@ module cj_ram_tile #(
     parameter AW      = 10,
     parameter LANE_AW = 0    // low address bits that pick a word within a row
 ) (
-    input  wire                          clk,
-    input  wire                          wen,
-    input  wire [                AW-1:0] waddr,
-    input  wire [(DW<<LANE_AW)-1:0]      row_wdata,
-    input  wire [(DW<<LANE_AW)-1:0]      row_wmask,
-    input  wire                          ren,
-    input  wire [                AW-1:0] raddr,
-    output wire [                DW-1:0] rdata
+    input  wire                     clk,
+    input  wire                     wen,
+    input  wire [           AW-1:0] waddr,
+    input  wire [(DW<<LANE_AW)-1:0] row_wdata,
+    input  wire [(DW<<LANE_AW)-1:0] row_wmask,
+    input  wire                     ren,
+    input  wire [           AW-1:0] raddr,
+    output wire [           DW-1:0] rdata
 );
 
   localparam MACRO_W = 64;
