@@ -37,11 +37,11 @@ synth: $(addprefix synth-,$(SYNTH_UNITS))
 
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	mkdir -p $(SYN_BUILD)/$*
-	$(call orfs,$*) synth
 	( git -C $(CJ_ROOT) log -1 --format=%h -- rtl 2>/dev/null || echo unknown ) > $(SYN_BUILD)/$*/rtl_rev.txt
 	if [ -n "$$(git -C $(CJ_ROOT) status --porcelain -- rtl 2>/dev/null)" ]; then \
 	  sed -i 's/$$/ with local RTL changes/' $(SYN_BUILD)/$*/rtl_rev.txt; \
 	fi
+	$(call orfs,$*) synth
 	$(call orfs,$*) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' > $(SYN_BUILD)/$*/wc_libs.txt
 	CJ_WC_LIBS="$$(cat $(SYN_BUILD)/$*/wc_libs.txt)" \
 	CJ_NETLIST=$(call result_dir,$*)/1_2_yosys.v \
@@ -52,7 +52,8 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 
 # WC TIMING AFTER BUFFERING
 # The netlist from the last synth-<unit> is used as it stands. The last
-# commit that changed rtl/ before that synthesis is copied into the summary.
+# commit that changed rtl/ when that synthesis started is copied into the
+# summary, because the flow reads the RTL only at its start.
 # OpenSTA reads a script line by line as it runs, so a copy is run to keep an
 # edit made during a long run from breaking it.
 timing: $(addprefix timing-,$(TIMING_UNITS))
