@@ -105,8 +105,9 @@ module cj_sch_sva (
           $stable(
           sch_rd_addr[12*i+:12]
       ));
+      // the grant is a registered offer to a lane that requested the cycle before
       a_gnt_with_req :
-      assume property (@(posedge clk) disable iff (!rst_n) pkt_rd_gnt[i] |-> sch_rd_req[i]);
+      assume property (@(posedge clk) disable iff (!rst_n) pkt_rd_gnt[i] |-> $past(sch_rd_req[i]));
 
       // free held until taken, and only for a frame in flight
       a_free_stable :
