@@ -319,7 +319,11 @@ buffering. We ran ``make -C syn synth-<unit>`` again with ``NUM_CORES=2`` on
 the RTL of ``4fbfdc4`` for ``cj_prs``, ``cj_sch`` and ``cj_reg``, and got the
 same cells, area, slack and failing endpoints to the last digit. After the
 later RTL changes, only ``cj_prs`` was run again, on the RTL of
-``d67a9c7``.
+``d67a9c7``. ``make -C syn timing-cj_reg`` then ran on the RTL of ``30e6f44``
+with ``NUM_CORES=2`` on a machine shared by eight builds. Its synthesis took 58
+minutes at a peak of 706 MB, and the whole target 76 minutes at 858 MB. The
+only path that fails before buffering is still the ``init_done`` fanout into
+the flow counter RAM.
 
 .. list-table::
    :header-rows: 1
@@ -364,6 +368,14 @@ later RTL changes, only ``cj_prs`` was run again, on the RTL of
      - 12 ``fakeregfile_128x64``
      - +63
      - 0
+   * - ``cj_prs``
+     - ``5379be4``
+     - 1
+     - 58,791
+     - 11,691
+     - 12 ``fakeregfile_128x64``
+     - -101
+     - 72
    * - ``cj_reg``
      - ``ef353a6``, ``4fbfdc4``
      - 1
@@ -372,6 +384,14 @@ later RTL changes, only ``cj_prs`` was run again, on the RTL of
      - 16 ``fakeregfile_128x64``
      - -85,275 (``pclk`` +6,583)
      - 1,031
+   * - ``cj_reg``
+     - ``30e6f44``
+     - 1
+     - 130,534
+     - 22,619
+     - 20 ``fakeregfile_128x64``
+     - -85,285 (``pclk`` +6,505)
+     - 1,024
    * - whole block (sum)
      -
      -
@@ -516,6 +536,22 @@ unit took between 5 and 15 minutes on a shared machine.
      - -22 (``pclk`` +6,557)
      - -131
      - 9
+   * - ``cj_prs``
+     - ``5379be4``
+     - 64,911
+     - 12,400
+     - 12 ``fakeregfile_128x64``
+     - -85
+     - -1,209
+     - 34
+   * - ``cj_reg``
+     - ``30e6f44``
+     - 153,858
+     - 25,319
+     - 20 ``fakeregfile_128x64``
+     - -98 (``pclk`` +6,495)
+     - -1,933
+     - 37
    * - ``cj_link``
      - not run
      -
@@ -568,6 +604,12 @@ and include the inserted buffers.
      - ``in_sof_s1`` of ``g_port[0].u_rxq`` and ``g_port[1].u_rxq``
      - the same ``u_rxq``, worst at the CRC register ``crc_q``
      - logic depth, 38 cells
+   * - ``cj_prs`` (``5379be4``)
+     - -85
+     - 34
+     - ``in_sof_s1`` of ``g_port[0].u_rxq`` and ``g_port[1].u_rxq``
+     - the same ``u_rxq``, worst at the CRC register ``crc_q``
+     - logic depth, 38 cells
    * - ``cj_sch``
      - -537
      - 272
@@ -610,28 +652,53 @@ and include the inserted buffers.
      - ``u_fmt`` ``a_first_s1`` of both engines
      - ``u_fmt`` of the same engine
      - logic depth, 34 cells
-   * - ``cj_reg``
+   * - ``cj_reg`` (``4fbfdc4``)
      - -168
      - 39
      - ``cm_act_bank`` of each ``g_cmt`` commit unit
      - the same unit, worst at ``lb_lag_sum``
      - logic depth, 45 to 49 cells
-   * - ``cj_reg``
+   * - ``cj_reg`` (``4fbfdc4``)
      - -83
      - 9
      - ports ``pob_fev_valid``
      - ports ``reg_pkt_fev_ready``, ``reg_pob_fev_ready``, ``reg_prs_fev_ready``
      - port to port, 20 cells
+   * - ``cj_reg`` (``30e6f44``)
+     - -98
+     - 37
+     - ``cm_act_bank`` of ``g_cmt[0]`` to ``g_cmt[3]``
+     - the same unit, worst at ``seg_acc``, also ``lb_lag_sum`` and ``seg_done``
+     - logic depth, 44 to 47 cells
 
 In ``cj_sch`` a single register, the ``back_valid`` stage flag of engine 0,
 starts every failing path but the ``reg_gcfg`` and ``u_fmt`` ones. Its
 handshake reaches the guard, the queue link RAMs and both engines in the same
-cycle. The ``pob_fev_valid`` feedthrough in ``cj_reg`` has no flop on either
-side, so it gets only 40 % of the period at any placement. On ``4fbfdc4``, ``cj_prs`` meets
+cycle. On ``4fbfdc4`` the ``pob_fev_valid`` feedthrough in ``cj_reg`` had no
+flop on either side. The flow event sources have since been given two-entry
+queues, and on ``30e6f44`` no port path of ``cj_reg`` fails.
+
+Every failing path of ``cj_reg`` on ``30e6f44`` starts at the active bank flag
+of a commit unit, which selects the pending and active scalar words, and runs
+through the scalar checks or the label arithmetic (``seg_acc`` takes the
+pending P_cm). The commit unit now copies the scalar fields it checks into
+flops every cycle (commit ``2761486``), so none of these paths starts at the
+bank flag any more. Both banks hold still for many cycles before a commit
+reads them, so the copy is never stale when it is used. On ``4fbfdc4``, ``cj_prs`` meets
 timing with 2 ps to spare, from ``u_rxq`` ``in_sof_s1`` to the CRC register
 ``crc_q`` through 36 cells. On ``d67a9c7`` the same path has 38 cells and
 fails by 64 ps, and the ``reg_tbl_wdata`` slew violations are gone. The groups come from
 ``build/syn/<unit>/timing_failing.rpt``.
+
+``cj_prs`` was measured again on ``5379be4``, after the parser and its
+classifiers took the shared table-bus input stage. Synthesis took 15 minutes
+at 224 MB and the whole ``timing-cj_prs`` target 26 minutes at 544 MB on the
+shared machine. Before buffering the worst path runs from ``u_flow``
+``gflow_s2`` into the flow state flops (-101 ps, 72 endpoints), a fanout that
+buffering removes. After buffering the only failing group is again the
+``u_rxq`` CRC path, now at -85 ps, and no slew, capacitance or fanout
+violation is left. No failing path before or after buffering touches the
+table bus.
 
 The scheduler figures above come from the RTL before three changes, and
 ``cj_sch`` has not been synthesized since. It now registers the table bus at
@@ -654,8 +721,16 @@ Not run
   minutes, still in the coarse optimization before technology mapping,
   because at that pace neither step would have finished in the time we had.
   ``cj_link`` has no figure after buffering.
-* ``synth-<unit>`` and ``timing-<unit>`` for ``cj_sch``, ``cj_reg`` and
-  ``cj_link`` on the merged RTL of ``d67a9c7``, for lack of time.
+* ``synth-<unit>`` and ``timing-<unit>`` for ``cj_sch`` and ``cj_link`` on
+  the merged RTL, for lack of time.
+* ``timing-cj_reg`` on the RTL with the commit unit change (``2761486`` and
+  later). It was started once and stopped in its synthesis after eight
+  minutes, because at the 58 minutes of the run before it, it could not have
+  finished in the time we had. The fix is therefore not measured.
+* The whole block in one run, this time. The machine had 1 to 8 GB free while
+  the other engineers built and simulated, and the last attempt passed 20 GB,
+  so we did not start it. Whole-block synthesis does not fit this machine as
+  it is shared, and the unit figures remain the only ones.
 * ``repair_timing`` on ``cj_prs``, which has nothing to repair on ``4fbfdc4``, and on every
   failing endpoint of ``cj_sch``, which was stopped as described above.
 * ``make pnr``. Every unit is well over 40,000 cells (``cj_prs`` is the

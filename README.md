@@ -133,8 +133,9 @@ the yosys netlist before buffering (`make -C syn synth-<unit>`) and the same
 netlist after OpenROAD's `repair_design` with a fanout limit of 16 and no
 wires (`make -C syn timing-<unit>`). Both ran on the RTL of commit `4fbfdc4`,
 except `cj_link`, which has only the first synthesis on the RTL of `ef353a6`.
-Of the units, only `cj_prs` has been measured again on the merged RTL of
-`d67a9c7`.
+Of the units, `cj_prs` has been measured again on the merged RTL of
+`d67a9c7` and after the table-bus change on `5379be4`, and `cj_reg` on the
+RTL of `30e6f44`, before its commit units took their scalar fields from flops.
 Area includes the macros. With `repair_timing` added (`TIMING_REPAIR=1`),
 `cj_reg` comes to -22 ps on 9 endpoints, and `cj_sch`, repaired on its worst
 path only, to -321 ps on 1,068 endpoints. The failing paths and their causes
@@ -146,7 +147,9 @@ are listed in `doc/implementation.rst`.
 | `cj_sch` | 222,878 / 246,884 | 30,157 / 33,299 | 2 `fakeregfile_128x64` | -2,641 / -537 ps | 1,120 / 5,007 |
 | `cj_prs` | 58,273 / 64,230 | 11,628 / 12,328 | 12 `fakeregfile_128x64` | +99 / +2 ps | 0 / 0 |
 | `cj_prs` on `d67a9c7` | 59,001 / 65,018 | 11,715 / 12,422 | 12 `fakeregfile_128x64` | +63 / -64 ps | 0 / 22 |
+| `cj_prs` on `5379be4` | 58,791 / 64,911 | 11,691 / 12,400 | 12 `fakeregfile_128x64` | -101 / -85 ps | 72 / 34 |
 | `cj_reg` | 212,583 / 244,028 | 32,395 / 36,173 | 16 `fakeregfile_128x64` | -85,275 / -168 ps | 1,031 / 48 |
+| `cj_reg` on `30e6f44` | 130,534 / 153,858 | 22,619 / 25,319 | 20 `fakeregfile_128x64` | -85,285 / -98 ps | 1,024 / 37 |
 
 ## Known issues
 
@@ -159,7 +162,7 @@ are listed in `doc/implementation.rst`.
 | port gap check | it counts a VSD or Ctrl_AxC frame at 1529 bytes and a fast C&M frame at 1518 bytes whatever the configured sizes, and it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the scheduler queue proof is bounded at 20 cycles at reduced size; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
-| timing and area | timing at 575 MHz is not met: after buffering `cj_sch` misses by 537 ps and `cj_reg` by 168 ps on earlier RTL, and `cj_prs` by 64 ps on the merged RTL; `cj_sch`, `cj_reg` and `cj_link` have not been measured again on the merged RTL, and `cj_link` has no figure after buffering; whole-top synthesis does not fit the 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
+| timing and area | timing at 575 MHz is not met after buffering: `cj_sch` misses by 537 ps on earlier RTL; `cj_reg` misses by 98 ps on `30e6f44` on 37 endpoints, all from the active bank flag of a commit unit through the scalar checks (`seg_acc`, `lb_lag_sum`), which the commit units now take from flops, but `cj_reg` has not been synthesized on that RTL; `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic); `cj_sch` and `cj_link` have not been measured on the merged RTL, and `cj_link` has no figure after buffering; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | the window has `floor((4096 - L)/P_cm)` places, so at large `P_cm` a third short frame under reordering still drops the frame in progress (design review finding 27) |
