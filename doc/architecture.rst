@@ -131,9 +131,11 @@ Table bus. ``reg_tbl_we`` writes ``reg_tbl_wdata`` to word ``reg_tbl_addr``
 (byte offset in the link window divided by four) of link ``reg_tbl_link``, in
 bank ``reg_tbl_bank``. ``reg_tbl_re`` reads the same word of the pending
 bank. ``cj_reg`` drives the bus from flops, and strobes are at least four
-cycles apart. ``cj_cwd``, ``cj_axg_cfg``, ``cj_axc_scatter``, ``cj_pkt_ftab``,
-``cj_bld_pf``, ``cj_prs_cls`` and ``cj_sch_guard`` register the bus at their
-inputs and decode the address in the next cycle.
+cycles apart. Every unit that decodes the bus registers it at its input and
+decodes the address in the next cycle. ``cj_cwd``, ``cj_axg_cfg``,
+``cj_axc_scatter``, ``cj_pkt_ftab``, ``cj_bld_pf``, ``cj_prs_cls``, ``cj_pob``
+and ``cj_prs`` use the shared input stage ``cj_tbl_in``, and ``cj_sch``
+has its own.
 
 The owner of a word drives its ``*_tbl_rdata`` in exactly the third cycle
 after the strobe and zero in every other cycle, so the read data of all owners
@@ -205,10 +207,16 @@ their length includes it. Frame byte ``k`` is at byte ``k%256`` of the
 128-bit word ``b/16``.
 
 TX buffer read (``sch_rd_*``, ``pkt_rd_*``). Engine ``e`` raises
-``sch_rd_req[e]`` with ``{page, word}`` and holds it until
-``pkt_rd_gnt[e]``. Data returns with ``pkt_rd_valid[e]`` exactly two cycles
-after the grant, together with ``pkt_rd_next``, the page that follows the
-read page in its chain. ``sch_free_valid[e]`` with the first page of a frame
+``sch_rd_req[e]`` with ``{page, word}`` and holds it until a cycle in which
+``pkt_rd_gnt[e]`` is also high. That cycle takes the read. The grant comes
+from a flop and may be high without a request, so the engine must qualify it
+with its own request. The buffer grants an engine in the cycle after it sees
+its request, and at most one engine per cycle, so a request issued right
+after a taken read is taken in the next cycle and an engine alone can read
+every cycle. Grants are withheld while four or more buffer writes wait. Data
+returns with ``pkt_rd_valid[e]`` exactly two cycles after the read is taken,
+together with ``pkt_rd_next``, the page that follows the read page in its
+chain. ``sch_free_valid[e]`` with the first page of a frame
 frees the whole chain once ``pkt_free_ready[e]`` is high.
 
 Parser to playout buffer (``prs_pb_*``). The payload of one AxC, VSD or

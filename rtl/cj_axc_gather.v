@@ -1,7 +1,8 @@
 // AxC container mapper, gather half: IQ bytes to per-container payload words
 
 module cj_axc_gather #(
-    parameter LINK = 0
+    parameter LINK  = 0,
+    parameter AXC_N = 32  // containers per link, a power of two
 ) (
     input  wire          clk,
     input  wire          rst_n,
@@ -49,33 +50,34 @@ module cj_axc_gather #(
   // LINK CONFIGURATION
   // Only T and N_bf of the link words are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [1023:0] axg_lcfg_b0 = reg_lcfg_b0;
-  wire [1023:0] axg_lcfg_b1 = reg_lcfg_b1;
+  wire [      1023:0] axg_lcfg_b0 = reg_lcfg_b0;
+  wire [      1023:0] axg_lcfg_b1 = reg_lcfg_b1;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [   4:0] axg_cwb_b0 = axg_lcfg_b0[CJ_LC_CWB_LSB+:5];
-  wire [   4:0] axg_cwb_b1 = axg_lcfg_b1[CJ_LC_CWB_LSB+:5];
-  wire [   8:0] axg_iqb_b0 = {axg_cwb_b0, 4'd0} - {4'd0, axg_cwb_b0};
-  wire [   8:0] axg_iqb_b1 = {axg_cwb_b1, 4'd0} - {4'd0, axg_cwb_b1};
-  wire [   7:0] axg_nbf_m1_b0 = axg_lcfg_b0[CJ_LC_NBF_M1_LSB+:8];
-  wire [   7:0] axg_nbf_m1_b1 = axg_lcfg_b1[CJ_LC_NBF_M1_LSB+:8];
+  wire [         4:0] axg_cwb_b0 = axg_lcfg_b0[CJ_LC_CWB_LSB+:5];
+  wire [         4:0] axg_cwb_b1 = axg_lcfg_b1[CJ_LC_CWB_LSB+:5];
+  wire [         8:0] axg_iqb_b0 = {axg_cwb_b0, 4'd0} - {4'd0, axg_cwb_b0};
+  wire [         8:0] axg_iqb_b1 = {axg_cwb_b1, 4'd0} - {4'd0, axg_cwb_b1};
+  wire [         7:0] axg_nbf_m1_b0 = axg_lcfg_b0[CJ_LC_NBF_M1_LSB+:8];
+  wire [         7:0] axg_nbf_m1_b1 = axg_lcfg_b1[CJ_LC_NBF_M1_LSB+:8];
 
   // TABLES
-  wire          axg_mask_re;
-  wire [   8:0] axg_mask_raddr;
-  wire [  31:0] axg_mask_rdata;
-  wire          axg_mask_busy;
-  wire [  63:0] axg_cfg_en;
-  wire [  63:0] axg_cfg_m3;
-  wire [ 767:0] axg_cfg_first;
-  wire [ 767:0] axg_cfg_nc;
-  wire [ 831:0] axg_cfg_end;
-  wire [ 511:0] axg_cfg_phase;
-  wire [ 511:0] axg_cfg_kmask;
-  wire [1343:0] axg_cfg_dinit;
-  wire [ 383:0] axg_cfg_sample;
+  wire                axg_mask_re;
+  wire [         8:0] axg_mask_raddr;
+  wire [        31:0] axg_mask_rdata;
+  wire                axg_mask_busy;
+  wire [ 2*AXC_N-1:0] axg_cfg_en;
+  wire [ 2*AXC_N-1:0] axg_cfg_m3;
+  wire [24*AXC_N-1:0] axg_cfg_first;
+  wire [24*AXC_N-1:0] axg_cfg_nc;
+  wire [26*AXC_N-1:0] axg_cfg_end;
+  wire [16*AXC_N-1:0] axg_cfg_phase;
+  wire [16*AXC_N-1:0] axg_cfg_kmask;
+  wire [42*AXC_N-1:0] axg_cfg_dinit;
+  wire [12*AXC_N-1:0] axg_cfg_sample;
 
   cj_axg_cfg #(
-      .LINK(LINK)
+      .LINK (LINK),
+      .AXC_N(AXC_N)
   ) u_cfg (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -169,7 +171,9 @@ module cj_axc_gather #(
   wire [27:0] axg_pc_pos;
   wire        axg_pc_bank;
 
-  cj_axg_cut u_cut (
+  cj_axg_cut #(
+      .AXC_N(AXC_N)
+  ) u_cut (
       .clk           (clk),
       .rst_n         (rst_n),
       .axg_nbf_m1_b0 (axg_nbf_m1_b0),
@@ -210,7 +214,9 @@ module cj_axc_gather #(
   wire           axg_w1_push;
   wire [W_W-1:0] axg_w1_entry;
 
-  cj_axg_acc u_acc (
+  cj_axg_acc #(
+      .AXC_N(AXC_N)
+  ) u_acc (
       .clk         (clk),
       .rst_n       (rst_n),
       .axg_pc_valid(axg_pc_valid),

@@ -1,7 +1,8 @@
 // AxC container mapper, scatter half: container slots from the playout buffer into IQ areas.
 
 module cj_axc_scatter #(
-    parameter LINK = 0
+    parameter LINK  = 0,
+    parameter AXC_N = 32  // containers per link, a power of two
 ) (
     input  wire          clk,
     input  wire          rst_n,
@@ -53,50 +54,65 @@ module cj_axc_scatter #(
   localparam [1:0] HALF_FILL = 2'd1;
   localparam [1:0] HALF_READY = 2'd2;
   localparam [13:0] AXC_WORD_BASE = CJ_L_AXC >> 2;
+  localparam AXC_W = $clog2(AXC_N);
 
   integer        i;
 
   // TABLE BUS INPUT STAGE
-  reg            tbl_we_q;
-  reg     [ 6:0] tbl_addr_q;
-  reg     [12:0] tbl_wdata_q;  // enable and a 12-bit field
-  reg            tbl_bank_q;
+  // Word 0 carries the first bit and word 1 the width, both 12 bits, so
+  // only the field of the word written is registered.
+  wire    [12:0] tbl_field_in = {
+    reg_tbl_wdata[CJ_AX_EN],
+    reg_tbl_addr[0] ? reg_tbl_wdata[CJ_AX_NC_LSB+:12] : reg_tbl_wdata[CJ_AX_FIRST_LSB+:12]
+  };
+  wire           tbl_we_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [11:0] tbl_addr_q;  // container word in bits 6:0
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [12:0] tbl_wdata_q;  // enable and a 12-bit field
+  wire           tbl_bank_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tbl_we_q <= 1'b0;
-    end else begin
-      tbl_we_q <= reg_tbl_we && (reg_tbl_link == LINK[1:0]) &&
-          (reg_tbl_addr[11:7] == AXC_WORD_BASE[11:7]);
-    end
-  end
-
-  // Word 0 carries the first bit and word 1 the width, both 12 bits
-  always @(posedge clk) begin
-    tbl_addr_q  <= reg_tbl_addr[6:0];
-    tbl_wdata_q <= {
-      reg_tbl_wdata[CJ_AX_EN],
-      reg_tbl_addr[0] ? reg_tbl_wdata[CJ_AX_NC_LSB+:12] : reg_tbl_wdata[CJ_AX_FIRST_LSB+:12]
-    };
-    tbl_bank_q  <= reg_tbl_bank;
-  end
+  cj_tbl_in #(
+      .LINK    (LINK),
+      .DW      (13),
+      .HIT_MASK(12'hf80),
+      .HIT_BASE(AXC_WORD_BASE[11:0])
+  ) u_tbl_in (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reg_tbl_we   (reg_tbl_we),
+      .reg_tbl_re   (1'b0),
+      .reg_tbl_link (reg_tbl_link),
+      .reg_tbl_addr (reg_tbl_addr),
+      .reg_tbl_wdata(tbl_field_in),
+      .reg_tbl_bank (reg_tbl_bank),
+      .tbl_we_q     (tbl_we_q),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .tbl_re_q     (),
+      .tbl_link_q   (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .tbl_addr_q   (tbl_addr_q),
+      .tbl_wdata_q  (tbl_wdata_q),
+      .tbl_bank_q   (tbl_bank_q)
+  );
 
   // CONTAINER TABLE COPY
   wire           tbl_hit;
   wire    [ 4:0] tbl_cont;
-  wire    [ 5:0] tbl_index;
+  wire    [AXC_W:0] tbl_index;
   wire    [11:0] tbl_field = tbl_wdata_q[11:0];
 
   reg     [31:0] axs_en_b0;
   reg     [31:0] axs_en_b1;
   reg     [31:0] axs_nz_b0;
   reg     [31:0] axs_nz_b1;
-  reg     [11:0] axs_first [0:63];
-  reg     [11:0] axs_nc    [0:63];
+  reg     [11:0] axs_first [0:2*AXC_N-1];
+  reg     [11:0] axs_nc    [0:2*AXC_N-1];
 
-  assign tbl_hit   = tbl_we_q;
+  // Containers past AXC_N are never written, so their mask bits stay zero
+  assign tbl_hit   = tbl_we_q && ({1'b0, tbl_addr_q[6:2]} < AXC_N[5:0]);
   assign tbl_cont  = tbl_addr_q[6:2];
-  assign tbl_index = {tbl_bank_q, tbl_cont};
+  assign tbl_index = {tbl_bank_q, tbl_cont[AXC_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,7 +120,7 @@ module cj_axc_scatter #(
       axs_en_b1 <= 32'd0;
       axs_nz_b0 <= 32'd0;
       axs_nz_b1 <= 32'd0;
-      for (i = 0; i < 64; i = i + 1) begin
+      for (i = 0; i < 2 * AXC_N; i = i + 1) begin
         axs_first[i] <= 12'd0;
         axs_nc[i]    <= 12'd0;
       end
@@ -215,7 +231,10 @@ module cj_axc_scatter #(
   assign iss_onehot = 32'd1 << iss_cont;
   assign iss_rest = iss_pend & ~iss_onehot;
   assign tag_din = {
-    iss_half, axs_first[{iss_bank, iss_cont}], axs_nc[{iss_bank, iss_cont}], (iss_rest == 32'd0)
+    iss_half,
+    axs_first[{iss_bank, iss_cont[AXC_W-1:0]}],
+    axs_nc[{iss_bank, iss_cont[AXC_W-1:0]}],
+    (iss_rest == 32'd0)
   };
 
   always @(posedge clk or negedge rst_n) begin

@@ -73,48 +73,47 @@ module cj_prs (
   localparam FC_W = 64 + 4 + 1;
 
   // CONFIGURATION, active bank fields for the link match and N_bf of both banks
-  reg [3:0] cfg_egr_en;
-  reg [63:0] cfg_etype;
+  reg [  3:0] cfg_egr_en;
+  reg [ 63:0] cfg_etype;
   reg [191:0] cfg_lmac;
-  reg [23:0] cfg_axc_pt;
+  reg [ 23:0] cfg_axc_pt;
   reg [191:0] cfg_fsa;
   reg [191:0] cfg_fmask;
-  reg [31:0] cfg_nbf_m1_b0;
-  reg [31:0] cfg_nbf_m1_b1;
+  reg [ 31:0] cfg_nbf_m1_b0;
+  reg [ 31:0] cfg_nbf_m1_b1;
 
-  integer l;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_egr_en    <= 4'd0;
-      cfg_etype     <= 64'd0;
-      cfg_lmac      <= 192'd0;
-      cfg_axc_pt    <= 24'd0;
-      cfg_fsa       <= 192'd0;
-      cfg_fmask     <= 192'd0;
-      cfg_nbf_m1_b0 <= 32'd0;
-      cfg_nbf_m1_b1 <= 32'd0;
-    end else begin
-      for (l = 0; l < CJ_LINKS; l = l + 1) begin
-        if (reg_act_bank[l]) begin
-          cfg_egr_en[l]       <= reg_lcfg_b1[CJ_LCFG_W*l+CJ_LC_EGR_EN];
-          cfg_etype[16*l+:16] <= reg_lcfg_b1[CJ_LCFG_W*l+CJ_LC_ETYPE_LSB+:16];
-          cfg_lmac[48*l+:48]  <= reg_lcfg_b1[CJ_LCFG_W*l+CJ_LC_LMAC_LSB+:48];
-          cfg_axc_pt[6*l+:6]  <= reg_lcfg_b1[CJ_LCFG_W*l+CJ_LC_AXC_PT_LSB+:6];
-          cfg_fsa[48*l+:48]   <= reg_lcfg_b1[CJ_LCFG_W*l+CJ_LC_FSA_LSB+:48];
-          cfg_fmask[48*l+:48] <= reg_lcfg_b1[CJ_LCFG_W*l+CJ_LC_FMASK_LSB+:48];
+  // One block per link keeps loop variables out of the reset branch
+  genvar link;
+  generate
+    for (link = 0; link < CJ_LINKS; link = link + 1) begin : g_cfg
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CJ_LCFG_W-1:0] lcfg_act = reg_act_bank[link] ?
+          reg_lcfg_b1[CJ_LCFG_W*link+:CJ_LCFG_W] : reg_lcfg_b0[CJ_LCFG_W*link+:CJ_LCFG_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cfg_egr_en[link]         <= 1'b0;
+          cfg_etype[16*link+:16]   <= 16'd0;
+          cfg_lmac[48*link+:48]    <= 48'd0;
+          cfg_axc_pt[6*link+:6]    <= 6'd0;
+          cfg_fsa[48*link+:48]     <= 48'd0;
+          cfg_fmask[48*link+:48]   <= 48'd0;
+          cfg_nbf_m1_b0[8*link+:8] <= 8'd0;
+          cfg_nbf_m1_b1[8*link+:8] <= 8'd0;
         end else begin
-          cfg_egr_en[l]       <= reg_lcfg_b0[CJ_LCFG_W*l+CJ_LC_EGR_EN];
-          cfg_etype[16*l+:16] <= reg_lcfg_b0[CJ_LCFG_W*l+CJ_LC_ETYPE_LSB+:16];
-          cfg_lmac[48*l+:48]  <= reg_lcfg_b0[CJ_LCFG_W*l+CJ_LC_LMAC_LSB+:48];
-          cfg_axc_pt[6*l+:6]  <= reg_lcfg_b0[CJ_LCFG_W*l+CJ_LC_AXC_PT_LSB+:6];
-          cfg_fsa[48*l+:48]   <= reg_lcfg_b0[CJ_LCFG_W*l+CJ_LC_FSA_LSB+:48];
-          cfg_fmask[48*l+:48] <= reg_lcfg_b0[CJ_LCFG_W*l+CJ_LC_FMASK_LSB+:48];
+          cfg_egr_en[link]         <= lcfg_act[CJ_LC_EGR_EN];
+          cfg_etype[16*link+:16]   <= lcfg_act[CJ_LC_ETYPE_LSB+:16];
+          cfg_lmac[48*link+:48]    <= lcfg_act[CJ_LC_LMAC_LSB+:48];
+          cfg_axc_pt[6*link+:6]    <= lcfg_act[CJ_LC_AXC_PT_LSB+:6];
+          cfg_fsa[48*link+:48]     <= lcfg_act[CJ_LC_FSA_LSB+:48];
+          cfg_fmask[48*link+:48]   <= lcfg_act[CJ_LC_FMASK_LSB+:48];
+          cfg_nbf_m1_b0[8*link+:8] <= reg_lcfg_b0[CJ_LCFG_W*link+CJ_LC_NBF_M1_LSB+:8];
+          cfg_nbf_m1_b1[8*link+:8] <= reg_lcfg_b1[CJ_LCFG_W*link+CJ_LC_NBF_M1_LSB+:8];
         end
-        cfg_nbf_m1_b0[8*l+:8] <= reg_lcfg_b0[CJ_LCFG_W*l+CJ_LC_NBF_M1_LSB+:8];
-        cfg_nbf_m1_b1[8*l+:8] <= reg_lcfg_b1[CJ_LCFG_W*l+CJ_LC_NBF_M1_LSB+:8];
       end
     end
-  end
+  endgenerate
 
   // READER POSITION REFERENCE
   wire [111:0] rdb_pos;
@@ -474,14 +473,40 @@ module cj_prs (
   assign arb_out_ready = ready_or;
 
   // RECEIVED FLOW MAP READBACK, own copy so lookups never wait
-  wire        rb_we = reg_tbl_we && (reg_tbl_addr[11:6] == RXMAP_PAGE);
-  wire        rb_hit = reg_tbl_re && (reg_tbl_addr[11:6] == RXMAP_PAGE);
+  wire        rb_we;
+  wire        rb_re;
+  wire [ 1:0] rb_link;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [11:0] rb_addr;  // map entry in bits 5:0
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        rb_bank;
+  wire [ 8:0] rb_wdata;
   wire [ 8:0] rb_rdata;
-  wire [ 8:0] rb_wdata = {reg_tbl_wdata[8], 2'b00, reg_tbl_wdata[5:0]};  // bits 7:6 are reserved
-  reg         rb_hit_s1;
   reg         rb_hit_s2;
-  reg  [ 8:0] rb_data_s2;
   reg  [31:0] rb_out_s3;
+
+  // Bits 7:6 of a map word are reserved and read as zero
+  cj_tbl_in #(
+      .ALL_LINKS(1),
+      .DW       (9),
+      .HIT_MASK (12'hfc0),
+      .HIT_BASE ({RXMAP_PAGE, 6'd0})
+  ) u_tbl_in (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reg_tbl_we   (reg_tbl_we),
+      .reg_tbl_re   (reg_tbl_re),
+      .reg_tbl_link (reg_tbl_link),
+      .reg_tbl_addr (reg_tbl_addr),
+      .reg_tbl_wdata({reg_tbl_wdata[8], 2'b00, reg_tbl_wdata[5:0]}),
+      .reg_tbl_bank (reg_tbl_bank),
+      .tbl_we_q     (rb_we),
+      .tbl_re_q     (rb_re),
+      .tbl_link_q   (rb_link),
+      .tbl_addr_q   (rb_addr),
+      .tbl_wdata_q  (rb_wdata),
+      .tbl_bank_q   (rb_bank)
+  );
 
   cj_ram_dp #(
       .DW(9),
@@ -489,24 +514,21 @@ module cj_prs (
   ) u_rxmap_rb (
       .clk  (clk),
       .wen  (rb_we),
-      .waddr({reg_tbl_link, reg_tbl_bank, reg_tbl_addr[5:0]}),
+      .waddr({rb_link, rb_bank, rb_addr[5:0]}),
       .wdata(rb_wdata),
-      .ren  (rb_hit),
-      .raddr({reg_tbl_link, reg_tbl_bank, reg_tbl_addr[5:0]}),
+      .ren  (rb_re),
+      .raddr({rb_link, rb_bank, rb_addr[5:0]}),
       .rdata(rb_rdata)
   );
 
+  // The input stage takes the first of the three cycles of read latency
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rb_hit_s1  <= 1'b0;
-      rb_hit_s2  <= 1'b0;
-      rb_data_s2 <= 9'd0;
-      rb_out_s3  <= 32'd0;
+      rb_hit_s2 <= 1'b0;
+      rb_out_s3 <= 32'd0;
     end else begin
-      rb_hit_s1  <= rb_hit;
-      rb_hit_s2  <= rb_hit_s1;
-      rb_data_s2 <= rb_hit_s1 ? rb_rdata : 9'd0;
-      rb_out_s3  <= rb_hit_s2 ? {23'd0, rb_data_s2} : 32'd0;
+      rb_hit_s2 <= rb_re;
+      rb_out_s3 <= rb_hit_s2 ? {23'd0, rb_rdata} : 32'd0;
     end
   end
 
