@@ -8,6 +8,12 @@ module tb_reg_cnt;
   localparam int EV_RX_CRC = 2;
   localparam int EV_TX_BYTES = 8;
   localparam int EV_TX_FRAMES = 7;
+  localparam int EV_TX_ABORT = 9;
+  localparam int EV_FAILOVER = 10;
+  localparam int EV_TX_HELD = 11;
+  localparam int EV_HDI_FRAMES = 3;
+  localparam int EV_HDI_CRC = 4;
+  localparam int EV_CMT_REFUSED = 23;
   localparam int READ_HOLD = 4;
   localparam longint WRAP = 64'd1 << 32;
 
@@ -51,6 +57,37 @@ module tb_reg_cnt;
       .cnt_port_err(cnt_port_err),
       .cnt_failover(cnt_failover)
   );
+
+  // ERROR SUMMARIES SEEN SINCE THE LAST CHECK
+  logic [3:0] link_err_seen = '0;
+  logic [1:0] port_err_seen = '0;
+  logic [1:0] failover_seen = '0;
+  logic       seen_clear = 1'b0;
+
+  always @(posedge clk) begin
+    if (seen_clear) begin
+      link_err_seen <= '0;
+      port_err_seen <= '0;
+      failover_seen <= '0;
+    end else begin
+      link_err_seen <= link_err_seen | cnt_link_err;
+      port_err_seen <= port_err_seen | cnt_port_err;
+      failover_seen <= failover_seen | cnt_failover;
+    end
+  end
+
+  task automatic expect_summary(logic [3:0] link_err, logic [1:0] port_err, logic [1:0] failover, string after);
+    repeat (8) @(negedge clk);
+    checked++;
+    if (link_err_seen !== link_err || port_err_seen !== port_err || failover_seen !== failover) begin
+      errors++;
+      $display("ERROR: after %s link error %b port error %b failover %b, expected %b %b %b", after, link_err_seen,
+               port_err_seen, failover_seen, link_err, port_err, failover);
+    end
+    seen_clear = 1'b1;
+    @(negedge clk);
+    seen_clear = 1'b0;
+  endtask
 
   // READ AND CHECK
   // The address is held for a few cycles with no event, so the read latency does not matter
@@ -118,13 +155,36 @@ module tb_reg_cnt;
     expect_counter(1, 1, EV_RX_CRC, 3, "RX_CRC");
     expect_counter(1, 0, EV_RX_CRC, 0, "RX_CRC");
 
+    // Error summaries, and the counts that raise none
+    expect_summary('0, 2'b10, '0, "RX_CRC of port 1");
+    link_events(2, EV_HDI_FRAMES, 2);
+    expect_summary('0, '0, '0, "HDI_FRAMES");
+    link_events(2, EV_HDI_CRC, 1);
+    expect_summary(4'b0100, '0, '0, "HDI_CRC");
+    @(negedge clk);
+    cmt_refused = 4'b1000;
+    @(negedge clk);
+    cmt_refused = '0;
+    expect_summary('0, '0, '0, "CMT_REFUSED");
+    expect_counter(0, 3, EV_CMT_REFUSED, 1, "CMT_REFUSED");
+    tx_events(0, EV_TX_HELD, 0, 1);
+    expect_summary('0, '0, '0, "TX_HELD");
+    tx_events(1, EV_TX_ABORT, 0, 1);
+    expect_summary('0, 2'b10, '0, "TX_ABORT");
+    tx_events(0, EV_FAILOVER, 0, 1);
+    expect_summary('0, '0, 2'b01, "FAILOVER");
+    rx_events(0, EV_RX_CRC, 64, 1);
+    expect_summary('0, 2'b01, '0, "RX_CRC");
+    rx_events(0, EV_RX_BYTES, 64, 1);
+    expect_summary('0, '0, '0, "RX_BYTES");
+
     // RX_BYTES of port 0 up to just below 2^32 and then past it
     below = WRAP / 1530 - 1;
     past = WRAP / 1530 + 3;
     rx_events(0, EV_RX_BYTES, 1530, below);
-    expect_counter(1, 0, EV_RX_BYTES, below * 1530, "RX_BYTES below the wrap");
+    expect_counter(1, 0, EV_RX_BYTES, 64 + below * 1530, "RX_BYTES below the wrap");
     rx_events(0, EV_RX_BYTES, 1530, past - below);
-    expect_counter(1, 0, EV_RX_BYTES, (past * 1530) % WRAP, "RX_BYTES past the wrap");
+    expect_counter(1, 0, EV_RX_BYTES, (64 + past * 1530) % WRAP, "RX_BYTES past the wrap");
 
     // TX_BYTES of port 1 past 2^32, with TX_FRAMES counting one per frame
     past = WRAP / 1518 + 2;
