@@ -151,6 +151,36 @@ to it; an event in the same cycle as the clear wins, so no event is lost. The
 ``irq`` output is the registered OR of ``IRQ_STATUS & IRQ_ENABLE`` in the core
 clock domain.
 
+A status bit is set in the cycle after its event and ``irq`` follows one core
+cycle later. A write to IRQ_STATUS or IRQ_ENABLE takes effect in the core
+before the access completes on APB, so ``irq`` already shows it then. A
+refused commit sets COMMIT_REF before its COMMIT write completes. The
+testbench checks these bounds from the input that causes an event to the rise
+of ``irq``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Event
+     - Bound (core cycles)
+     - Counted from
+   * - received frame dropped (PORT_ERR)
+     - 64
+     - last beat of the frame
+   * - fast C&M frame with ``fci_error`` (LINK_ERR)
+     - 64
+     - last byte of the frame
+   * - port failure on ``eth_link_up`` (FAILOVER)
+     - 64
+     - first cycle with the input low
+   * - per-flow event of a received packet of up to 256 bytes (FLOW_ERR)
+     - 200
+     - last beat of the packet
+   * - commit of a link whose ingress and egress are idle (COMMIT_DONE)
+     - 16
+     - completion of the COMMIT write
+
 .. list-table::
    :header-rows: 1
    :widths: 12 22 66
@@ -643,8 +673,35 @@ counters. The rules that raise them are in the interface chapter.
    * - port counter 3, RX_MAC_ERR
      - received frames dropped for ``rx_tuser``, a ``rx_tkeep`` fault or a
        length below 64 bytes
+   * - port counter 4, RX_UNKNOWN
+     - received frames that no link takes: the destination address and
+       EtherType are not the local MAC and RoE EtherType of one link, and no
+       link takes the frame as fast C&M
    * - port counter 5, RX_OVERFLOW
      - received frames dropped as too long or for lack of receive-buffer room
+   * - port counter 6, RX_BAD_HDR
+     - received RoE frames with the local MAC and RoE EtherType of a link
+       that break the rest of the classification rule (see below)
+   * - port counter 11, TX_HELD
+     - non-AxC frames that the guard band held for their flow's whole maximum
+       wait (FLOW word 3) and that were then sent regardless
+
+A frame that reaches a link by its destination address and RoE EtherType
+and then fails a header check is a bad header, whichever check fails. This
+covers:
+
+- ``ver`` other than zero;
+- ``pkt_type`` other than 0x00 and the link's AxC data type;
+- a ``flow_id`` whose RXMAP entry is not valid;
+- a kind mismatch, which is an AxC ``pkt_type`` for a control flow, or
+  ``pkt_type`` 0x00 for an AxC flow or with a subtype other than that of the
+  local flow;
+- an AxC payload (frame less header, FCS and pad) other than
+  ``ceil(N_bf·N_c/8)`` bytes of its container, or a pad field larger than
+  the frame holds.
+
+Slow C&M segments of a wrong length are not bad headers. They reach
+reassembly and count as HDO_REASM.
 
 Link and port events can all occur in every cycle and are counted in
 registers. Per-flow events come from nine sources (the packetizers and
