@@ -376,6 +376,13 @@
     fail($sformatf("port %0d frame of %0d bytes is neither RoE nor an expected fast C&M frame", p, d.size()));
   endfunction
 
+  // AxC payload is the frame less header, pad and FCS, and a wrong size is a bad header
+  function automatic bit axc_length_ok(int l, int f, byte unsigned d[$]);
+    int payload = d.size() - 24 - 4 - int'(d[23][5:0]);
+    if (payload == (cfg[l].nbf * cfg[l].axc_nc[f] + 7) / 8) return 1;
+    return cfg_new[l] != null && payload == (cfg_new[l].nbf * cfg_new[l].axc_nc[f] + 7) / 8;
+  endfunction
+
   // Sequence accounting the far end must count, by arrival order
   function automatic void model_rx(int p, byte unsigned d[$]);
     int l = roe_link(d);
@@ -385,6 +392,7 @@
     if (l < 0 || d[14][7:6] != 0) return;
     f = local_flow(l, d[15] & 8'h3F);
     if (f >= 0 && d[14][5:0] != ((f < 32) ? cfg[l].axc_pt : 0)) return;
+    if (f >= 0 && f < 32 && !axc_length_ok(l, f, d)) return;
     if (f >= 0) rx_all_pkts[l][f]++;
     if (d[16][7]) return;
     if (f < 0) return;
