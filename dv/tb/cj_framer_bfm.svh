@@ -104,6 +104,8 @@
   bf_bytes_t src_bf[4][longint];
   longint    src_time[4][longint];
   int        last_bfn_of_hfn[4][150];
+  longint    fr_bad_hfn_hf[4] = '{-1, -1, -1, -1};   // linear hyperframe whose HFN byte is flipped
+  longint    fr_bad_bfn_hf[4] = '{-1, -1, -1, -1};   // same for the BFN low byte
 
   function automatic bf_bytes_t make_bf(int l, longint p);
     bf_bytes_t bytes = '0;
@@ -123,6 +125,7 @@
         CLS_SCM:  value = scm_next_byte(l);
         default:  value = 8'($urandom);
       endcase
+      if ((cls == CLS_HFN && hf == fr_bad_hfn_hf[l]) || (cls == CLS_BFNL && hf == fr_bad_bfn_hf[l])) value ^= 8'h01;
       bytes[8*y+:8] = value;
     end
     for (int j = c.cwb; j < 16 * c.cwb; j++) bytes[8*j+:8] = 8'($urandom);
