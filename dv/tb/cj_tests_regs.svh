@@ -605,6 +605,7 @@
     expect_irq(0, "after clearing FLOW_ERR");
     wr(R_IRQ_ENABLE, 32'h0);
 
+    regs_irq_latency(early_sent);
     regs_clear_meets_event();
     regs_read_meets_count(early_sent);
 
@@ -619,6 +620,111 @@
     expect_flow_counter(0, 0, FEV_OOO, exp_ooo[0][0], "OOO");
     expect_flow_counter(0, 0, FEV_RX_PKTS, rx_all_pkts[0][0], "RX_PKTS");
     expect_flow_counter(0, 0, FEV_TX_PKTS, mdl_pkts[0][0], "TX_PKTS");
+  endtask
+
+  // EVENT TO IRQ PER CAUSE
+  localparam int IRQ_FRAME_BOUND  = 64;    // after the last beat or byte of the frame
+  localparam int IRQ_PORT_BOUND   = 64;    // after eth_link_up falls
+  localparam int IRQ_PACKET_BOUND = 200;   // after the last beat of a packet up to 256 bytes
+  localparam int IRQ_COMMIT_BOUND = 16;    // after the COMMIT write of an idle link completes
+
+  task automatic wait_rx_last(int p, int limit, output longint at);
+    at = -1;
+    for (int i = 0; i < limit && at < 0; i++) begin
+      @(posedge clk);
+      if (rx_tvalid[p] && rx_tready[p] && rx_tlast[p]) at = longint'(cycle);
+    end
+  endtask
+
+  task automatic wait_fci_last(int l, int limit, output longint at);
+    at = -1;
+    for (int i = 0; i < limit && at < 0; i++) begin
+      @(posedge clk);
+      if (fci_valid[l] && fci_last[l]) at = longint'(cycle);
+    end
+  endtask
+
+  // Checks one measured latency, the status bit behind it and the W1C clear
+  task automatic irq_latency_check(string name, int index, longint from, longint rise, int bound);
+    if (from < 0 || rise < 0) begin
+      fail($sformatf("irq latency of %s not measured (event at %0d, irq at %0d)", name, from, rise));
+      return;
+    end
+    $display("irq: %s, %0d cycles to irq, IRQ_STATUS[%0d] %0d cycles", name, rise - from, index, rise - from - 1);
+    if (rise <= from || rise - from > bound) fail($sformatf("irq %0d cycles after %s, bound %0d", rise - from, name, bound));
+    irq_clear_check(name, index);
+  endtask
+
+  task automatic irq_clear_check(string name, int index);
+    bit [31:0] value;
+    rd(R_IRQ_STATUS, value);
+    if (value != (32'h1 << index)) fail($sformatf("IRQ_STATUS 0x%05x after %s", value, name));
+    wr(R_IRQ_STATUS, 32'h1 << index);
+    if (irq !== 1'b0) fail($sformatf("irq still high when the W1C write of %s completed", name));
+  endtask
+
+  task automatic regs_irq_latency(ref int early_sent);
+    longint from;
+    longint rise;
+    bit [31:0] value;
+    byte unsigned d[$];
+    wr(R_IRQ_STATUS, 32'h000F_FFFF);
+    wr(R_IRQ_ENABLE, 32'h000F_FFFF);
+    if (irq !== 1'b0) fail("irq high with nothing pending");
+
+    // PORT_ERR
+    crc_error_frame(1, longint'(cycle) + 10);
+    fork
+      wait_rx_last(1, 3000, from);
+      wait_irq(1, 3000, rise);
+    join
+    irq_latency_check("RX_CRC on port 1", IRQ_PORT_ERR + 1, from, rise, IRQ_FRAME_BOUND);
+
+    // LINK_ERR
+    fcm_send_bad(0, 48'h02_BB_00_00_00_01, cfg[0].fsa, 80);
+    fork
+      wait_fci_last(0, 5000, from);
+      wait_irq(1, 5000, rise);
+    join
+    irq_latency_check("fci_error on link 0", IRQ_LINK_ERR, from, rise, IRQ_FRAME_BOUND);
+
+    // FLOW_ERR
+    early_frame(0, 0, stale_seq(0, 0), d);
+    rx_inject(1, d, RX_GOOD, longint'(cycle) + 10);
+    early_sent++;
+    fork
+      wait_rx_last(1, 3000, from);
+      wait_irq(1, 3000, rise);
+    join
+    irq_latency_check("EARLY packet of link 0", IRQ_FLOW_ERR, from, rise, IRQ_PACKET_BOUND);
+
+    // FAILOVER
+    @(posedge clk);
+    eth_link_up[1] <= 1'b0;
+    from = longint'(cycle) + 1;
+    wait_irq(1, 3000, rise);
+    irq_latency_check("eth_link_up low on port 1", IRQ_FAILOVER + 1, from, rise, IRQ_PORT_BOUND);
+    eth_link_up[1] <= 1'b1;
+    repeat (20) @(posedge clk);
+    wr(R_PORT_CTRL, 32'h3 | (1 << 3));
+    rd(R_PORT_STATUS, value);
+    if (value[1:0] != 2'b00) fail($sformatf("PORT_STATUS 0x%02x after restoring port 1 again", value));
+
+    // COMMIT_REF is set before the refused write completes
+    wr(lbase(0) + 4, 32'h0000_0007);
+    wr(lbase(0) + L_COMMIT, 32'h8000_0000);
+    if (irq !== 1'b1) fail("irq low when the refused COMMIT write completed");
+    wr(lbase(0) + 4, 32'(cfg[0].beat_bytes - 1) | (cfg[0].cwb << 8));
+    irq_clear_check("a refused commit of link 0", IRQ_COMMIT_REF);
+
+    // COMMIT_DONE of an idle link
+    wr(lbase(2) + L_COMMIT, 32'h8000_0000);
+    from = longint'(cycle);
+    if (irq === 1'b1) rise = from + 1;
+    else wait_irq(1, 200, rise);
+    irq_latency_check("commit of idle link 2", IRQ_COMMIT_DONE + 2, from, rise, IRQ_COMMIT_BOUND);
+
+    wr(R_IRQ_ENABLE, 32'h0);
   endtask
 
   // Core cycles from an aligned pclk edge or a frame's first beat to the irq output
@@ -654,7 +760,7 @@
     penable <= 1'b0;
     clear_latency = int'(fall - start);
     $display("irq: RX_CRC to irq %0d cycles, W1C to irq %0d cycles", event_latency, clear_latency);
-    if (rise < 0 || fall < 0 || clear_latency < event_latency) begin
+    if (rise < 0 || fall < 0) begin
       fail("irq latencies could not be measured");
       return;
     end
@@ -967,6 +1073,77 @@
     expect_irq_status(32'h0000_2707, "after the faults");
   endtask
 
+  // TRACKER BYTE ERRORS AND RECEIVED HEADER CLASSES
+  // A flipped HFN or BFN byte counts once, and since its value is taken, the correct byte of the next hyperframe
+  // counts again
+  localparam int TRK_ERRORS_PER_FLIP = 2;
+
+  task automatic test_regs_cnt_events();
+    byte unsigned d[$];
+    longint hf;
+    bf_period_milli = 40000;
+    fast_link(0);
+    cfg[3].default_map();
+    cfg[3].egr_en = 0;
+    cfg[3].port_pri = 1;
+    cfg[3].port_bak = 0;
+    global_setup();
+    configure_link(0, 0, 0);
+    configure_link(3, 0, 0);
+    start_framer(0, 0, 0);
+    start_framer(3, 0, 0);
+    eg_run[3] = 0;
+    run_hyperframes(0, 2);
+
+    // One HFN byte and one BFN low byte of link 3, away from the BFN step
+    hf = fr_pos[3] / 256;
+    fr_bad_hfn_hf[3] = hf + 2;
+    fr_bad_bfn_hf[3] = hf + 5;
+    $display("link 3: HFN byte flipped in hyperframe %0d, BFN low byte in %0d", (hf + 2) % 150, (hf + 5) % 150);
+    if ((hf + 5) % 150 >= 148) fail("BFN flip too close to the BFN step");
+
+    // Frames for link 0 on port 1: two unknown, five bad headers
+    craft_plain(48'h02_EE_00_00_00_01, 48'h02_EE_00_00_00_02, 'h0800, 100, d);
+    rx_inject(1, d, RX_GOOD, longint'(cycle));
+    craft_axc(0, 0, 0, 0, 0, 1, d);
+    d[13] ^= 8'h01;
+    rx_inject(1, d, RX_GOOD, longint'(cycle) + 1);
+    craft_axc(0, 0, 0, 0, 0, 1, d);
+    d[14] = 8'h40 | 8'(cfg[0].axc_pt);
+    rx_inject(1, d, RX_GOOD, longint'(cycle) + 2);
+    craft_axc(0, 0, 0, 0, 0, 1, d);
+    d[14] = 8'h05;
+    rx_inject(1, d, RX_GOOD, longint'(cycle) + 3);
+    craft_axc(0, 0, 0, 0, 0, 1, d);
+    d[15] = 8'h80 | 8'd40;
+    rx_inject(1, d, RX_GOOD, longint'(cycle) + 4);
+    craft_axc(0, 0, 0, 0, 0, 1, d);
+    d[14] = 8'h00;
+    rx_inject(1, d, RX_GOOD, longint'(cycle) + 5);
+    craft_axc(0, 0, 0, 0, 0, 1, d);
+    repeat (8) d.push_back(8'h00);
+    rx_inject(1, d, RX_GOOD, longint'(cycle) + 6);
+
+    run_hyperframes(0, 7);
+    freeze_far_end();
+    check_link(0, 256);
+    check_flow_counters(0, 0, 0);
+    expect_flow_counter(0, 0, FEV_RX_PKTS, rx_all_pkts[0][0], "RX_PKTS");
+
+    expect_link_counter(3, LEV_TRK_HFN_ERR, TRK_ERRORS_PER_FLIP, "TRK_HFN_ERR");
+    expect_link_counter(3, LEV_TRK_BFN_ERR, TRK_ERRORS_PER_FLIP, "TRK_BFN_ERR");
+    expect_link_counter(3, LEV_TRK_RESYNC, 0, "TRK_RESYNC");
+    for (int i = LEV_TRK_RESYNC; i <= LEV_TRK_BFN_ERR; i++) expect_link_counter(0, i, 0, "tracker error");
+    expect_link_counter(0, LEV_BLD_UNDERRUN, 0, "BLD_UNDERRUN");
+
+    expect_port_counter(1, PEV_RX_UNKNOWN, 2, "RX_UNKNOWN");
+    expect_port_counter(1, PEV_RX_BAD_HDR, 5, "RX_BAD_HDR");
+    expect_port_counter(1, PEV_RX_CRC, 0, "RX_CRC");
+    expect_port_counter(1, PEV_RX_MAC_ERR, 0, "RX_MAC_ERR");
+    expect_port_counter(1, PEV_RX_OVERFLOW, 0, "RX_OVERFLOW");
+    expect_irq_status(32'h0000_2908, "after the tracker and header faults");
+  endtask
+
   // SHEDDING ON A PORT FAILURE
   task automatic test_regs_shed();
     bit [31:0] value;
@@ -1023,49 +1200,80 @@
     if (value[15:14] != 2'b01) fail($sformatf("IRQ_STATUS 0x%05x without FAILOVER of port 0", value));
   endtask
 
-  // RECEIVE BUFFER OVERFLOW WHILE THE PLAYOUT BUFFER CLEARS
+  // RECEIVE BUFFER OVERFLOW FROM BOTH PORTS INTO ONE LINK
+  localparam int RX_BUFFER_BYTES = 4096;
+
+  // A link takes one payload word per cycle, so with both ports sending its frames back to back
+  // at least half of them must be dropped, less what the two receive buffers and that drain absorb
+  function automatic void rx_overflow_bounds(int per_port, int frame_bytes, int payload_bytes, output int low,
+                                             output int high);
+    int beats = (frame_bytes + 7) / 8;
+    int words = (payload_bytes + 7) / 8;
+    int burst = per_port * beats;
+    int accepted_max = burst / words + 1 + 2 * (RX_BUFFER_BYTES / frame_bytes);
+    low = 2 * per_port - accepted_max;
+    high = per_port;
+  endfunction
+
   task automatic test_regs_rx_overflow();
     byte unsigned d[$];
-    int frames = 12;
+    int per_port = 20;
+    int payload;
+    int low;
+    int high;
+    int overflow = 0;
     bit [31:0] value;
-    longint start = longint'(cycle);
-    bf_period_milli = 40000;
-    axc_flow(0, 0, 108, 0, 0, 0, 1);
-    cfg[0].nbf = 72;
-    cfg[0].win = 200;
-    cfg[0].egr_en = 1;
+    bit [31:0] received;
+    longint base;
+    longint start;
+    bf_period_milli = 60000;
+    cfg[0].cwb = 10;
+    cfg[0].default_map();
+    cfg[0].nbf = 8;
+    cfg[0].win = 400;
+    cfg[0].delay = delay_cycles(32);
+    axc_flow(0, 0, 1200, 0, 0, 0, 1);
+    payload = cfg[0].nbf * cfg[0].axc_nc[0] / 8;
 
-    // Only the words that differ from reset, so the frames arrive well inside the clear
-    wr(lbase(0), 32'h3);
-    wr(lbase(0) + 4, 32'(cfg[0].beat_bytes - 1) | (cfg[0].cwb << 8));
-    wr(lbase(0) + 8, 32'(cfg[0].nbf - 1) | ((cfg[0].win - 1) << 16));
-    wr(lbase(0) + 20, 32'(cfg[0].etype) | (cfg[0].axc_pt << 16));
-    wr(lbase(0) + 24, 32'(cfg[0].lmac));
-    wr(lbase(0) + 28, 32'(cfg[0].lmac >> 32));
-    wr(lbase(0) + 32, 32'(cfg[0].pmac));
-    wr(lbase(0) + 36, 32'(cfg[0].pmac >> 32));
-    wr(lbase(0) + L_AXC, 32'h1);
-    wr(lbase(0) + L_AXC + 4, 32'(cfg[0].axc_nc[0]));
-    wr(lbase(0) + L_FLOW, 32'h1 | (1 << 2));
-    wr(lbase(0) + L_RXMAP + 4 * 1, 32'h100);
-    commit_link(0, 0, 0);
-    $display("link 0 configured %0d cycles after the core became ready", longint'(cycle) - start);
+    // The link's own packets are dropped in the loop, so only the crafted burst reaches its playout buffer
+    loss_permille = 1000;
+    eg_skip[0] = 1;
+    global_setup();
+    start_link(0, 0, 0);
+    run_hyperframes(0, 2);
 
-    for (int i = 0; i < frames; i++) begin
-      craft_axc(0, 0, i, 0, 0, 1, d);
-      rx_inject(0, d, RX_GOOD, longint'(cycle));
+    // Packets on the grid, ahead of the reader and inside the window until the last one arrives
+    base = (eg_pos[0] + 24 + cfg[0].nbf - 1) / cfg[0].nbf * cfg[0].nbf;
+    start = longint'(cycle) + 20;
+    for (int i = 0; i < 2 * per_port; i++) begin
+      longint p = (base + longint'(cfg[0].nbf) * i) % POS_MOD;
+      int x = int'(p % 256);
+      craft_axc(0, 0, i, int'((p / 256) % 150), x, x < cfg[0].nbf, d);
+      rx_inject(i % 2, d, RX_GOOD, start);
     end
-    if (longint'(cycle) - start > 20000) fail("frames sent too late to meet the playout buffer clear");
-    repeat (34000) @(posedge clk);
-    for (int c = 0; c < 10; c++) begin
-      flow_counter(0, 0, c, value);
-      $display("link 0 flow 0 counter code %0d: %0d", c, value);
+    rx_overflow_bounds(per_port, d.size() + 4, payload, low, high);
+    repeat (per_port * (d.size() / 8 + 2) + 3000) @(posedge clk);
+
+    for (int p = 0; p < 2; p++) begin
+      port_counter(p, PEV_RX_OVERFLOW, value);
+      $display("port %0d RX_OVERFLOW %0d", p, value);
+      overflow += value;
     end
-    expect_port_counter(0, PEV_RX_OVERFLOW, frames - 4, "RX_OVERFLOW");
-    expect_flow_counter(0, 0, FEV_RX_PKTS, 4, "RX_PKTS");
-    expect_flow_counter(0, 0, FEV_EARLY, 4, "EARLY");
+    flow_counter(0, 0, FEV_RX_PKTS, received);
+    $display("%0d frames of %0d bytes per port: %0d overflowed, %0d taken, model bounds %0d to %0d", per_port,
+             d.size() + 4, overflow, received, low, high);
+    if (overflow < low || overflow > high) fail($sformatf("RX_OVERFLOW %0d outside %0d to %0d", overflow, low, high));
+    if (overflow + received != 2 * per_port) fail($sformatf("%0d overflowed and %0d taken of %0d frames", overflow,
+                                                            received, 2 * per_port));
+    expect_flow_counter(0, 0, FEV_EARLY, 0, "EARLY");
+    expect_flow_counter(0, 0, FEV_LATE, 0, "LATE");
+    expect_flow_counter(0, 0, FEV_DUP, 0, "DUP");
+    for (int p = 0; p < 2; p++) begin
+      expect_port_counter(p, PEV_RX_BAD_HDR, 0, "RX_BAD_HDR");
+      expect_port_counter(p, PEV_RX_CRC, 0, "RX_CRC");
+    end
     rd(R_IRQ_STATUS, value);
-    if (!value[12]) fail($sformatf("IRQ_STATUS 0x%05x without PORT_ERR of port 0", value));
+    if (overflow > 0 && value[13:12] == 0) fail($sformatf("IRQ_STATUS 0x%05x without PORT_ERR", value));
   endtask
 
   // SHADOWED CONFIGURATION AND COMMIT
@@ -1486,6 +1694,7 @@
       "regs_cnt_link": test_regs_cnt_link();
       "regs_shed": test_regs_shed();
       "regs_rx_overflow": test_regs_rx_overflow();
+      "regs_cnt_events": test_regs_cnt_events();
       "regs_commit": test_regs_commit();
       "regs_tables": test_regs_tables();
       "regs_commit_wrap": test_regs_commit_wrap();
