@@ -33,7 +33,7 @@ programmed delay out of a 64 KB playout buffer per link.
 | `rtl/` | Verilog-2005 RTL, one module per file, file list `cj_roe_top.f` |
 | `rtl/include/` | `cj_defs.vh` constants, `cj_regmap.vh` register map |
 | `dv/tb/` | top-level testbench, reference model and tests |
-| `dv/unit/` | unit benches of the gather, HDLC engine, packetizer, receive buffer, playout buffer, port gap check and APB bridge |
+| `dv/unit/` | unit benches of the gather, HDLC engine, packetizer, receive buffer, playout buffer, port gap check, APB bridge and link and port counters |
 | `dv/sva/` | bound assertion checkers, one per unit |
 | `dv/scripts/` | pcap check with a scapy RoE layer |
 | `dv/mutants/` | mutant table and its scripts |
@@ -87,6 +87,7 @@ before the last playout writer change, after which `loopback`,
 | HDLC receive and transmit against a bit-serial model; slow C&M reassembly of whole runs from the first segment, reset in mid-frame, a third frame overtaking the first, idle jumps and restarts of the sequence number | `unit_hdlc` |
 | Receive buffer drop rules (FCS, `tuser`, `tkeep` faults, runts, oversize), each followed by a good frame | `unit_rxq` |
 | Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
+| Link and port counters: byte counters past the 32-bit wrap, and the LINK_ERR, PORT_ERR and FAILOVER summaries, raised by error events and not by frame, byte, TX_HELD or CMT_REFUSED counts | `unit_reg_cnt_wrap` |
 
 `make test` prints the result of every test. A test that fails on the design
 stays in the suite and is named in `dv/known_issues.txt` with its reason.
