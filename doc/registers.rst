@@ -154,9 +154,9 @@ clock domain.
 A status bit is set in the cycle after its event and ``irq`` follows one core
 cycle later. A write to IRQ_STATUS or IRQ_ENABLE takes effect in the core
 before the access completes on APB, so ``irq`` already shows it then. A
-refused commit sets COMMIT_REF before its COMMIT write completes. The
-testbench checks these bounds from the input that causes an event to the rise
-of ``irq``:
+refused commit sets COMMIT_REF before its COMMIT write completes. With the
+cause enabled, ``irq`` rises within these bounds of the input that causes the
+event:
 
 .. list-table::
    :header-rows: 1
