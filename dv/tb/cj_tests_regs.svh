@@ -1611,6 +1611,54 @@
     check_flow_counters(0, 0, 0);
   endtask
 
+  // COMMITS WITH A CONTROL LAG, ONE OF THEM ENDING PAST THE BFN WRAP
+  task automatic commit_and_wait(int l, int h, string name);
+    bit [31:0] status;
+    bit [31:0] value;
+    bit [31:0] ing_hf;
+    bit [31:0] egr_hf;
+    longint limit = longint'(cycle) + longint'(16) * 256 * delay_cycles(1);
+    grid_origin[l] = longint'(h) * 256;
+    wr(R_IRQ_STATUS, 32'h100 << l);
+    wr(lbase(l) + L_COMMIT, 32'h8000_0000 | ((h % 150) << 16) | (h / 150));
+    expect_status(l, 1, 0, 0, $sformatf("after the commit %s", name));
+    status = 1;
+    while (status[0] && longint'(cycle) < limit) rd(lbase(l) + L_STATUS, status);
+    rd(lbase(l) + L_ING_HF, ing_hf);
+    rd(lbase(l) + L_EGR_HF, egr_hf);
+    $display("commit %s for label %0d: BUSY %0d at ING_HF %0d EGR_HF %0d", name, h, status[0], ing_hf, egr_hf);
+    if (status[0]) fail($sformatf("commit %s did not complete within 16 hyperframes", name));
+    else if (!hf_at_or_after(egr_hf, (h + cfg[l].lag) % HF_MOD)) fail($sformatf("commit %s completed at EGR_HF %0d", name,
+                                                                               egr_hf));
+    rd(R_IRQ_STATUS, value);
+    if (!status[0] && !value[IRQ_COMMIT_DONE+l]) fail($sformatf("no COMMIT_DONE for the commit %s", name));
+  endtask
+
+  task automatic test_regs_commit_lag();
+    bit [31:0] ing_hf;
+    bf_period_milli = 40000;
+    fast_link(0);
+    global_setup();
+    start_link(0, 4095, 135);
+    run_hyperframes(0, 1);
+
+    // Tables of the pending bank are still zero after the first commit
+    write_nonzero_tables(0);
+    rd(lbase(0) + L_ING_HF, ing_hf);
+    commit_and_wait(0, (ing_hf + 2) % HF_MOD, "with h + L before the wrap");
+
+    // The ingress passes the wrap while the egress still has to reach h + L
+    rd(lbase(0) + L_ING_HF, ing_hf);
+    if (ing_hf > HF_MOD - 3 || ing_hf < HF_MOD - 100) fail($sformatf("ING_HF %0d, too late for a label before the wrap",
+                                                                     ing_hf));
+    commit_and_wait(0, HF_MOD - 1, "with h + L past the wrap");
+    run_hyperframes(0, 1);
+    freeze_far_end();
+    check_link(0, 256);
+    check_flow_counters(0, 0, 0);
+    expect_link_counter(0, LEV_CMT_REFUSED, 0, "CMT_REFUSED");
+  endtask
+
   // TABLE WORDS THROUGH THE TABLE BUS WHILE ALL LINKS RUN
   task automatic test_regs_tables();
     int table_base[] = '{L_MAP, L_AXC, L_MASK, L_FLOW, L_RXMAP};
@@ -1698,6 +1746,7 @@
       "regs_commit": test_regs_commit();
       "regs_tables": test_regs_tables();
       "regs_commit_wrap": test_regs_commit_wrap();
+      "regs_commit_lag": test_regs_commit_lag();
       default: found = 0;
     endcase
   endtask
