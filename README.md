@@ -33,7 +33,7 @@ programmed delay out of a 64 KB playout buffer per link.
 | `rtl/` | Verilog-2005 RTL, one module per file, file list `cj_roe_top.f` |
 | `rtl/include/` | `cj_defs.vh` constants, `cj_regmap.vh` register map |
 | `dv/tb/` | top-level testbench, reference model and tests |
-| `dv/unit/` | unit benches of the gather, HDLC engine, packetizer, receive buffer, playout buffer, port gap check and APB bridge |
+| `dv/unit/` | unit benches of the gather, HDLC engine, packetizer, receive buffer, playout buffer, port gap check, APB bridge and link and port counters |
 | `dv/sva/` | bound assertion checkers, one per unit |
 | `dv/scripts/` | pcap check with a scapy RoE layer |
 | `dv/mutants/` | mutant table and its scripts |
@@ -82,7 +82,9 @@ change):
 | Container table, control map and method 1 and 3 stuffing changed by a commit while the other links run | `cfg_change_axc`, `cfg_change_map`, `cfg_change_stuff` |
 | Ethernet errors at the parsers (FCS, `tuser`, unknown EtherType, DA, flow_id, version, pkt_type), each dropped and counted with the next frame unharmed | `eth_err` |
 | Each reset alone under traffic on four links | `reset_core`, `reset_apb`, `reset_core_load`, `reset_apb_load` |
-| Statistics and interrupts through APB: flow, link and port counters driven by their events, commit at the activation label with its refusal reasons, table readback, TX shedding | `regs_cnt_flow`, `regs_cnt_link`, `regs_shed`, `regs_commit`, `regs_commit_wrap`, `regs_tables`, `cmt_refuse`, `tbl_readback`, `apb_b2b` |
+| Statistics and interrupts through APB: flow, link and port counters driven by their events, commit at the activation label with its refusal reasons and with a control lag across the BFN wrap, table readback, TX shedding | `regs_cnt_flow`, `regs_cnt_link`, `regs_shed`, `regs_commit`, `regs_commit_wrap`, `regs_commit_lag`, `regs_tables`, `cmt_refuse`, `tbl_readback`, `apb_b2b` |
+| Receive buffer overflow with both ports sending one link's packets back to back, counted within the model's bounds | `regs_rx_overflow` |
+| Interrupts: each cause raised, masked and cleared, `irq` within the bounds of the register chapter, an event in the cycle of its W1C clear kept, counter reads meeting increments | `regs_irq`, `regs_commit_wrap` |
 | APB bridge at three clock ratios with back-to-back transfers, wait states and resets of either domain in mid-transfer | `unit_apb`, `unit_apb_slow_core`, `unit_apb_fast_pclk` |
 | Pipelined playout writer at line rate with the reader running, back-to-back duplicates, reset in mid-packet | `unit_pob`, `unit_pob_rate64`, `unit_pob_rate256`, `unit_pob_rate1500`, `unit_pob_slots`, `unit_pob_reset` |
 | Port gap check of the guard band against its own model | `unit_sch_gap` |
@@ -90,6 +92,7 @@ change):
 | HDLC receive and transmit against a bit-serial model; slow C&M reassembly of whole runs from the first segment, reset in mid-frame, a third frame overtaking the first, idle jumps and restarts of the sequence number | `unit_hdlc` |
 | Receive buffer drop rules (FCS, `tuser`, `tkeep` faults, runts, oversize), each followed by a good frame | `unit_rxq` |
 | Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
+| Link and port counters: byte counters past the 32-bit wrap, and the LINK_ERR, PORT_ERR and FAILOVER summaries, raised by error events and not by frame, byte, TX_HELD or CMT_REFUSED counts | `unit_reg_cnt_wrap` |
 
 `make test` prints the result of every test. A test that fails on the design
 stays in the suite and is named in `dv/known_issues.txt` with its reason.
