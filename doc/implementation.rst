@@ -637,6 +637,105 @@ and link state, so ``back_valid`` no longer reaches the queue update and the
 guard in one cycle. The queue tails and token buckets moved behind
 ``cj_ram_dp``, and the port gap check (``cj_sch_gap``) was added.
 
+Scheduler on later RTL
+~~~~~~~~~~~~~~~~~~~~~~
+
+We ran ``make -C syn timing-cj_sch`` again on the scheduler of ``30e6f44``,
+which has the registered table bus, the queue tails and buckets behind
+``cj_ram_dp`` and the first port gap check, but not the configured-size
+charge that came after it. The yosys step read the RTL when it started.
+``rtl_rev.txt`` names ``c985780`` only because rtl/ had new commits by the
+time synthesis ended, 95 minutes later on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Area (um2)
+     - Worst setup slack at 1739 ps
+     - Failing endpoints
+   * - yosys, before buffering
+     - 319,141
+     - 43,239
+     - -4,475 ps
+     - 33,653
+   * - after ``repair_design``
+     - 352,659
+     - 47,540
+     - -943 ps
+     - 28,116
+
+Before buffering every one of the worst paths starts at the registered
+table address ``tbl_addr_q``, which now reaches the write masks of the
+``u_rate_ram`` macros (-4,475 ps), the container copies of ``u_gap``
+(``cont_nc``, ``cont_phase`` and ``cont_en``, -1,510 ps), the maximum wait
+copies in ``u_guard`` (-1,419 ps) and the control flow enables of ``u_gap``
+(-1,390 ps). The cause is the fanout of one decoded address to several
+thousand flop enables and macro pins, and ``repair_design`` (33,518 buffers)
+removes it.
+
+After buffering the failing endpoints fall into these groups, taken from
+``timing_failing.rpt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Worst slack (ps)
+     - Endpoints
+     - Start
+     - End
+     - Cause
+   * - -943
+     - 8,219
+     - port ``trk_bank``
+     - ``u_next_ram`` flop arrays of the four ``g_queue`` instances
+     - input delay of 522 ps and 63 cells, the bank bit is used unregistered in the queue update
+   * - -807
+     - 5,788
+     - port ``trk_bank``
+     - the four ``g_queue`` instances, such as ``head`` and ``head_len``
+     - input delay and 58 cells
+   * - -793
+     - 12,288
+     - port ``trk_bank``
+     - ``u_info_ram`` of the four ``g_queue`` instances
+     - input delay and 59 cells
+   * - -795
+     - 276
+     - ports ``reg_lcfg_b0`` and ``reg_lcfg_b1``
+     - ``u_gap`` ``cfg_cmax``
+     - input delay, longest frame select and port time multiply in one cycle
+   * - -601 to -288
+     - 874
+     - port ``trk_bank`` or ``reg_gcfg``
+     - ``u_gap``, ``u_guard``, ``u_pick``, both engines and output ports
+     - input delay and 37 to 53 cells
+   * - -457 to -171
+     - 69
+     - ``g_eng[0].u_eng`` ``back_valid``
+     - ``u_next_ram`` and both engines
+     - logic depth, 54 to 62 cells
+   * - -370 to -30
+     - 554
+     - ``u_gap`` ``period_c1``, ``bank_s1``, ``has_c1``, ``work_s5``
+     - ``u_gap``
+     - logic depth, 42 to 54 cells, the port sums and run accumulation of the gap check
+   * - -83 and -22
+     - 48
+     - ``sch_link_port``, ``u_fmt`` ``a_first_s1``
+     - ``u_guard``, ``u_fmt``
+     - logic depth
+
+The configured-size change registers the longest frame before its port time
+multiply, which takes the ``reg_lcfg`` to ``cfg_cmax`` group apart, but it
+was not in this netlist and has not been measured.
+
+No RTL change was made for these paths and the run was not repeated, because
+a synthesis of ``cj_sch`` took longer than the time we had left. Decoding the
+table address one stage earlier per unit, into one-hot write enables per
+link, is the change we would make first.
+
 Not run
 -------
 

@@ -136,7 +136,8 @@ netlist after OpenROAD's `repair_design` with a fanout limit of 16 and no
 wires (`make -C syn timing-<unit>`). Both ran on the RTL of commit `4fbfdc4`,
 except `cj_link`, which has only the first synthesis on the RTL of `ef353a6`.
 Of the units, only `cj_prs` has been measured again on the merged RTL of
-`d67a9c7`.
+`d67a9c7`, and `cj_sch` on that of `30e6f44` with `make -C syn
+timing-cj_sch`, which is before the configured-size port gap check.
 Area includes the macros. With `repair_timing` added (`TIMING_REPAIR=1`),
 `cj_reg` comes to -22 ps on 9 endpoints, and `cj_sch`, repaired on its worst
 path only, to -321 ps on 1,068 endpoints. The failing paths and their causes
@@ -146,6 +147,7 @@ are listed in `doc/implementation.rst`.
 |---|---|---|---|---|---|
 | `cj_link` (four in the block) | 652,172 / not run | 152,601 / not run | 16 `fakeram7_2048x39`, 36 `fakeregfile_128x64`, 4 `fakeregfile_64x64` | -9,711 ps / not run | 34,193 / not run |
 | `cj_sch` | 222,878 / 246,884 | 30,157 / 33,299 | 2 `fakeregfile_128x64` | -2,641 / -537 ps | 1,120 / 5,007 |
+| `cj_sch` on `30e6f44` | 319,141 / 352,659 | 43,239 / 47,540 | 2 `fakeregfile_128x64` | -4,475 / -943 ps | 33,653 / 28,116 |
 | `cj_prs` | 58,273 / 64,230 | 11,628 / 12,328 | 12 `fakeregfile_128x64` | +99 / +2 ps | 0 / 0 |
 | `cj_prs` on `d67a9c7` | 59,001 / 65,018 | 11,715 / 12,422 | 12 `fakeregfile_128x64` | +63 / -64 ps | 0 / 22 |
 | `cj_reg` | 212,583 / 244,028 | 32,395 / 36,173 | 16 `fakeregfile_128x64` | -85,275 / -168 ps | 1,031 / 48 |
@@ -161,7 +163,7 @@ are listed in `doc/implementation.rst`.
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time, and GUARD, PORT_RATE and BF_CYCLES are not checked when written, so software changes them only while ingress is disabled on every link of the port (design review finding 44) |
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the scheduler queue proof is bounded at 20 cycles at reduced size; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
-| timing and area | timing at 575 MHz is not met: after buffering `cj_sch` misses by 537 ps and `cj_reg` by 168 ps on earlier RTL, and `cj_prs` by 64 ps on the merged RTL; `cj_sch`, `cj_reg` and `cj_link` have not been measured again on the merged RTL, and `cj_link` has no figure after buffering; whole-top synthesis does not fit the 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
+| timing and area | timing at 575 MHz is not met: after buffering (`make -C syn timing-cj_sch`) `cj_sch` misses by 943 ps on 28,116 endpoints on the RTL of `30e6f44`, mostly from the `trk_bank` input port through 58 to 63 cells into the queue updates and from the table and configuration ports into the port gap check, with no RTL fix made yet; `cj_reg` misses by 168 ps on earlier RTL and `cj_prs` by 64 ps on the merged RTL; `cj_reg` and `cj_link` have not been measured again on the merged RTL, and `cj_link` has no figure after buffering; whole-top synthesis does not fit the 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | the window has `floor((4096 - L)/P_cm)` places, so at large `P_cm` a third short frame under reordering still drops the frame in progress (design review finding 27) |
