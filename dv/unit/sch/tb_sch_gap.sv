@@ -252,6 +252,12 @@ module tb_sch_gap;
     return bad;
   endfunction
 
+  // The rule model is evaluated here only, so that it is compiled once
+  // rather than at every check.
+  bit model_now;
+
+  always @(posedge clk) model_now <= model_bad(0);
+
   task automatic clear_all();
     for (int l = 0; l < 4; l++) begin
       for (int b = 0; b < 2; b++) begin
@@ -269,7 +275,10 @@ module tb_sch_gap;
   // against the model as well, so a model slip shows up as an error.
   task automatic expect_bad(string name, bit intended);
     int settled = -1;
-    bit want = model_bad(0);
+    bit want;
+    @(posedge clk);
+    @(negedge clk);
+    want = model_now;
     for (int i = 1; i <= settle; i++) begin
       @(negedge clk);
       if (gap_bad[0] === want && settled < 0) settled = i;
