@@ -128,8 +128,8 @@ Global registers
      - GUARD
      - RW
      - 0
-     - [7:0] allowed AxC wait A of the guard band, core cycles
-     - reserved configuration word, holds what is written
+     - [7:0] allowed AxC wait A of the guard band, core cycles; [31:8]
+       hold what is written and are not used
    * - ``0x060``
      - PORT_STATUS
      - RO
