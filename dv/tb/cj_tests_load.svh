@@ -943,6 +943,26 @@
     ld_phase_hf = '{9, 0, 0, 0};
   endfunction
 
+  // One link with five-byte beats that straddle its 16-byte basic frames
+  // (B 40, T 8) and eleven containers at one phase, the geometry of a random
+  // draw that underran at the builder. Slow C&M is off, because four bytes
+  // per hyperframe do not finish a frame within the run.
+  function automatic void setup_b40();
+    cfg[0].cwb = 1;
+    cfg[0].beat_bytes = 5;
+    cfg[0].default_map();
+    cfg[0].nbf = 50;
+    cfg[0].win = 252;
+    cfg[0].delay = 17939;
+    cfg[0].lag = 4;
+    axc_flow(0, 0, 10, 0, 36, 0, 0);
+    axc_flow(0, 1, 36, 10, 36, 0, 1);
+    for (int a = 2; a < 11; a++) axc_flow(0, a, 8, 46 + 8 * (a - 2), 36, 0, a);
+    ld_links = 1;
+    ld_min_compared = 256;
+    ld_phase_hf = '{1, 3, 1, 0};
+  endfunction
+
   // Short two-port case at a compressed basic-frame period: odd flow_ids of
   // every link come back on the other port
   function automatic void setup_cross();
@@ -1075,6 +1095,7 @@
       "burst": setup_burst();
       "segments": setup_segments();
       "cross_short": setup_cross();
+      "b40": setup_b40();
       default: setup_full(kind);
     endcase
     if (errors > 0) return;
@@ -1147,6 +1168,7 @@
       "load_burst": load_test("burst");
       "load_segments": load_test("segments");
       "load_cross": load_test("cross_short");
+      "load_b40": load_test("b40");
       default: found = 0;
     endcase
   endtask
