@@ -415,13 +415,35 @@
   int mdl_guard = 200;
   int mdl_port_rate[2] = '{377, 377};
 
-  // Bytes of the longest non-AxC frame the port gap check charges for a link.
-  // The check takes fixed sizes for VSD, Ctrl_AxC and fast C&M today.
+  // PORT GAP CHECK
+  function automatic int gap_max_wait(link_cfg c, int f);
+    return (f >= 32) ? MDL_CTRL_WAIT : MDL_AXC_WAIT;
+  endfunction
+
+  // Longest frame of one enabled non-AxC flow in bytes with the FCS, 0 when it sends none
+  function automatic int gap_flow_bytes(link_cfg c, int f);
+    int khf = c.khf[f] & 'hFF;
+    int seg = c.seg_bytes[f] & 'h7FF;
+    int v = c.vbytes[f] & 'h1FFF;
+    int burst = c.fcm_burst & 'hFFFF;
+    longint payload;
+    if (!c.flow_en[f]) return 0;
+    case (f)
+      34: return 29 + c.pcm;
+      35: return (burst < 64) ? 0 : ((burst < 1518) ? burst : 1518);
+      32, 33: begin
+        if (v <= 1500) payload = (longint'(khf) * v < 1500) ? longint'(khf) * v : 1500;
+        else payload = (seg < v) ? seg : v;
+        if (payload == 0) return 0;
+        return (29 + payload > 64) ? int'(29 + payload) : 64;
+      end
+      default: return 0;
+    endcase
+  endfunction
+
   function automatic int gap_frame_bytes(link_cfg c);
     int bytes = 0;
-    if (c.flow_en[34]) bytes = 29 + c.pcm;
-    if (c.flow_en[32] || c.flow_en[33]) bytes = (bytes > 1529) ? bytes : 1529;
-    if (c.flow_en[35]) bytes = (bytes > 1518) ? bytes : 1518;
+    for (int f = 32; f < 36; f++) if (gap_flow_bytes(c, f) > bytes) bytes = gap_flow_bytes(c, f);
     return bytes;
   endfunction
 
@@ -431,6 +453,10 @@
 
   function automatic real gap_bf_cycles();
     return real'(longint'(bf_period_milli) * 256 / 1000) / 256.0;
+  endfunction
+
+  function automatic real gap_slack();
+    return (mdl_guard > MDL_PIPE_DEPTH) ? real'(mdl_guard - MDL_PIPE_DEPTH) : 0.0;
   endfunction
 
   // Run length of one link's AxC packets, the time its last packet of a period
@@ -443,6 +469,7 @@
     for (int a = 0; a < 32; a++) if (c.axc_en[a] && c.axc_phase[a] < first) first = c.axc_phase[a];
     for (int i = 0; i < 32; i++) begin
       int count = 0;
+      int short_count = 0;
       longint bits = 0;
       real length;
       if (!c.axc_en[i]) continue;
@@ -450,9 +477,10 @@
         if (c.axc_en[j] && c.axc_phase[j] >= c.axc_phase[i]) begin
           count++;
           bits += c.axc_nc[j];
+          if (longint'(c.nbf) * c.axc_nc[j] <= 280) short_count++;
         end
       end
-      length = (c.axc_phase[i] - first) * bf + real'(longint'(c.nbf) * bits / 64 + 11 * count) * rate;
+      length = (c.axc_phase[i] - first) * bf + real'(longint'(c.nbf) * bits / 64 + 7 * count + 4 * short_count) * rate;
       if (length > run) run = length;
     end
     return run;
@@ -465,27 +493,37 @@
 
   // Port gap check of a commit: pending is the link's pending bank and others
   // the ingress banks of the other links. Returns the smallest margin in
-  // cycles, negative when the check fails; gap_need and gap_free give the
-  // free-time figures of the last call.
+  // cycles, negative when the check fails. The figures of the last call are
+  // kept in the gap_* variables below for the test logs.
   real gap_need;
   real gap_free;
+  real gap_period;
+  real gap_cmax;
+  int  gap_k;
+  int  gap_m;
 
   function automatic real port_gap_margin(link_cfg pending, link_cfg others[$]);
     link_cfg counted[$];
     int p = pending.port_pri;
     real bf = gap_bf_cycles();
+    real slack = gap_slack();
     real period = 0;
     real runs = 0;
     real margin = 1.0e9;
-    real slack = 0;
-    int bytes = 0;
     int links = 0;
     bit same_n = 1;
+    int first_n = 0;
+
     counted.push_back(pending);
     foreach (others[i]) if (others[i] != null && others[i].ing_en && others[i].port_pri == p) counted.push_back(others[i]);
     gap_need = 0;
     gap_free = 0;
-    foreach (counted[i]) if (gap_frame_bytes(counted[i]) > bytes) bytes = gap_frame_bytes(counted[i]);
+    gap_period = 0;
+    gap_cmax = 0;
+    gap_k = 0;
+    gap_m = 0;
+
+    // Runs and periods
     foreach (counted[i]) begin
       link_cfg c = counted[i];
       real run;
@@ -494,17 +532,35 @@
       run = gap_run(c, p);
       if (c.nbf * bf - run < margin) margin = c.nbf * bf - run;
       if (links == 0 || c.nbf * bf < period) period = c.nbf * bf;
-      if (links > 0 && c.nbf != counted[0].nbf) same_n = 0;
+      if (links == 0) first_n = c.nbf;
+      else if (c.nbf != first_n) same_n = 0;
       runs += run;
       links++;
     end
     if (links == 0) return 1.0e9;
+    gap_period = period;
+    gap_k = same_n ? links : 2 * links + 1;
+
+    // Longest frame and flows above the slack
     foreach (counted[i]) begin
-      for (int f = 32; f < 36; f++) if (counted[i].flow_en[f] && MDL_CTRL_WAIT < period) return -1.0e9;
+      for (int f = 32; f < 36; f++) begin
+        int bytes = gap_flow_bytes(counted[i], f);
+        if (bytes == 0) continue;
+        if (gap_port_time(bytes, p) > gap_cmax) gap_cmax = gap_port_time(bytes, p);
+        if (gap_port_time(bytes, p) > slack) gap_m++;
+      end
     end
-    if (mdl_guard > MDL_PIPE_DEPTH) slack = mdl_guard - MDL_PIPE_DEPTH;
+
+    // Maximum wait of every enabled flow
+    foreach (counted[i]) begin
+      for (int f = 32; f < 36; f++) begin
+        if (counted[i].flow_en[f] && gap_max_wait(counted[i], f) < ((gap_m > 1) ? gap_m : 1) * period) return -1.0e9;
+      end
+    end
+
+    // Free time against the gaps
     gap_free = period - runs;
-    if (bytes > 0 && gap_port_time(bytes, p) > slack) gap_need = (same_n ? links : 2 * links + 1) * (gap_port_time(bytes, p) - slack);
+    if (gap_cmax > slack) gap_need = gap_k * (gap_cmax - slack);
     if (gap_free - gap_need < margin) margin = gap_free - gap_need;
     return margin;
   endfunction
