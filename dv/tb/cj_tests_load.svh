@@ -810,6 +810,9 @@
     for (int l = 0; l < 4; l++) begin
       full_link(l, nbf, long_frames ? 30 : 8, win, delay_bf);
       ld_fcm_frames[l] = 4;
+      // Fast C&M frames stay within 504 bytes here. The port gap check charges
+      // the policer burst, so it is lowered from 65535 to 512
+      if (!long_frames) cfg[l].fcm_burst = 512;
       // Under 40 us of variation slow C&M is the only non-AxC flow, so that the port gap check accepts N_bf 28
       if (jitter) begin
         for (int f = 32; f < 36; f++) if (f != 34) cfg[l].flow_en[f] = 0;
