@@ -113,21 +113,23 @@ last basic frame to its first beat on the port, against 200 cycles.
 |---|---|---|---|
 | Throughput | no drop and no underrun on any link over four hyperframes, 9.11 to 9.33 Gb/s of AxC payload per link | N_bf 28 (263-byte payloads), slow C&M as the only control flow, 40 us of delay variation | `load_jitter`, `make test` |
 | Throughput with every control flow | no drop and no underrun, 8.87 to 9.19 Gb/s of AxC payload per link | N_bf 48 (450-byte payloads), slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes | `load_full_nbf48`, `make test-long` |
+| Throughput with every control flow at N_bf 28 | 9.11 to 9.33 Gb/s of AxC payload per link over 149,334 cycles, flow counters as the model expects | N_bf 28, slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes with a policer burst of 512, GUARD 200 | `load_full`, `load_full_cross`, `make test` |
 | Playout delay | every egress sample at its label, delay 29,058 cycles against 29,049 programmed on every link, within one beat | N_bf 28, 40 us of variation with 0.8 % loss and 0.8 % duplication | `load_jitter`, `make test` |
+| Playout delay with every control flow at N_bf 28 | 978 egress basic frames compared per link, delay 6,597 cycles against 6,588 programmed, variation 1 cycle | N_bf 28 with every control flow as above | `load_full`, `load_full_cross`, `make test` |
 | Latency | worst 145 cycles, no packet above 200 | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48`, `make test-long` |
+| Latency at N_bf 28 | worst 180 cycles, none of 2,278 packets per port above 200 | N_bf 28 with every control flow as above, GUARD 200 | `load_full`, `load_full_cross`, `make test` |
+| Latency with long control frames | worst 180 cycles, none of 1,984 packets per port above 200, 9.16 Gb/s of AxC payload per link | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, GUARD 200 | `load_full_long_nbf32`, `make test-long` |
 
 These cases are not met:
 
-- At N_bf 28 with VSD, Ctrl_AxC or fast C&M enabled the port gap check
-  refuses the second link of each port. The free time is 63.3 cycles per
-  period, and two gaps for a 1529-byte frame need 267.4 cycles at GUARD 200
-  and 157.4 at GUARD 255, so no GUARD value is accepted (`load_full`,
-  `load_full_cross`, `load_full_long`, `load_gap`).
-- At N_bf 32 with 1500-byte VSD segments and 1518-byte fast C&M frames, the
-  lowest accepted GUARD is 224. Latency then reaches 308 cycles (37 of 3,968
-  packets above 200), and the receive buffers overflow (RX_OVERFLOW 9 and
-  11), so the IQ of the dropped AxC packets plays as zeros
-  (`load_full_long_nbf32`, `make test-long`).
+- With 1500-byte VSD segments and 1518-byte fast C&M frames at N_bf 28 the
+  load is accepted at GUARD 200, but the worst latency is 276 cycles and 3 of
+  2,278 packets per port are above 200 (`load_full_long`). GUARD was not
+  lowered for the AxC packets that fall due together in this run.
+- With the same frames at N_bf 23 the free time is 245.4 cycles against two
+  gaps of 133.7 cycles, so the second link of each port is refused with
+  PORT_GAP at GUARD 200. The lowest accepted GUARD is 212
+  (`load_gap_nbf23`).
 - After a 40 us hold released at port rate, the last bits of some containers
   of link 1 play as zeros (`load_burst`).
 
@@ -172,9 +174,9 @@ are listed in `doc/implementation.rst`.
 | Item | Reason |
 |---|---|
 | failing tests | the tests of `dv/tests.txt` that fail are listed one by one in `dv/known_issues.txt` |
-| target measurements | the targets are met at N_bf 48 with every control flow and at N_bf 28 with slow C&M alone; at N_bf 28 with VSD, Ctrl_AxC or fast C&M the port gap check refuses the configuration at every GUARD value, and at N_bf 32 with long control frames latency reaches 308 cycles (see Measured results) |
+| target measurements | the targets are met at N_bf 28 and 48 with every control flow and short control frames, and at N_bf 32 with long control frames; at N_bf 28 with long control frames latency reaches 276 cycles (see Measured results) |
 | random configurations | every draw of `load_rand_s*` passes the commit rules as the model computes them; `load_rand_s2` passes, `load_rand_s1` and `load_rand_s3` fail on the design (see `dv/known_issues.txt`), and the seeds of `make test-long` have not been run |
-| port gap check | it counts a VSD or Ctrl_AxC frame at 1529 bytes and a fast C&M frame at 1518 bytes whatever the configured sizes, and it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
+| port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the scheduler queue proof is bounded at 20 cycles at reduced size; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
 | timing and area | timing at 575 MHz is not met: after buffering `cj_sch` misses by 537 ps and `cj_reg` by 168 ps on earlier RTL, and `cj_prs` by 64 ps on the merged RTL; `cj_sch`, `cj_reg` and `cj_link` have not been measured again on the merged RTL, and `cj_link` has no figure after buffering; whole-top synthesis does not fit the 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
