@@ -60,14 +60,10 @@ what it needs, runs that command and then `make mutants`.
 ## Features
 
 All eleven units are in place in their final microarchitecture, and every
-link instance carries both directions. What passes at the top level and in
-the unit benches in the last full run of `make test` (54 of 83 tests passed
-and the other 29 are listed in `dv/known_issues.txt`; that run was made
-before the last playout writer change, after which `loopback`,
-`window_late`, `window_early`, `timed_start`, `regs_rx_overflow` and
-`cfg_change_axc` were run again with the results listed, and the port failure
-and container change tests below were run again after the last scheduler
-change):
+link instance carries both directions. The table lists what the tests check;
+the result of each test in the last full run of `make test` is given under
+Measured results, and every test that fails is named in
+`dv/known_issues.txt` with its reason.
 
 | Feature | Test |
 |---|---|
@@ -133,8 +129,12 @@ These cases are not met:
   gaps of 133.7 cycles, so the second link of each port is refused with
   PORT_GAP at GUARD 200. The lowest accepted GUARD is 212
   (`load_gap_nbf23`).
-- After a 40 us hold released at port rate, the last bits of some containers
-  of link 1 play as zeros (`load_burst`).
+- The burst after a 40 us hold (`load_burst`) has no figure. Its MAC model
+  sends the frames that arrive after the hold back to back behind the held
+  burst, at 36.8 Gb/s, which is above the port line rate that the playout
+  rate rule covers, so the receive buffers overflow and whole containers play
+  as zeros. The stimulus must be paced at port rate before this test can
+  measure the writer.
 
 The playout unit testbench (`unit_pob_rate*`, `unit_pob_slots`) measures the
 writer with packets queued at once and the reader running:
@@ -185,6 +185,11 @@ are listed in `doc/implementation.rst`.
 | target measurements | the targets are met at N_bf 28 and 48 with every control flow and short control frames, and at N_bf 32 with long control frames; at N_bf 28 with long control frames latency reaches 276 cycles (see Measured results) |
 | random configurations | every draw of `load_rand_s*` passes the commit rules as the model computes them; `load_rand_s2` passes, `load_rand_s1` and `load_rand_s3` fail on the design (see `dv/known_issues.txt`), and the seeds of `make test-long` have not been run |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
+| parser held by slow C&M | a slow C&M segment that arrives while reassembly waits for its output line to start the next frame holds the port's parser output queue, so AxC and other frames of every link on that port wait in the receive buffer and are dropped when it fills; the wait lasts up to one frame time on the HDLC line (calculated, not simulated; interface chapter, slow C&M flow) |
+| random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry does not reproduce it on its own |
+| short AxC payload | a packet whose payload is shorter than N_bf x N_c with a good FCS passes every receive rule and is written shifted by one basic frame (`eth_err_malformed`); the parser needs a per-flow length check |
+| timestamped flow counts | in `load_full` the per-flow receive counts of the T=1 flows read zero while their IQ is played correctly; not investigated |
+| unchecked registers | BLD_UNDERRUN, FCO_CRC, FCO_OVERFLOW, PKT_NOPAGE and PKT_CAP are only checked at zero, because the specification gives no FIFO depths or underrun condition that the model could use; TX_HELD is defined but not driven by a test |
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the scheduler queue proof is bounded at 20 cycles at reduced size; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
 | timing and area | timing at 575 MHz is not met after buffering: `cj_sch` misses by 943 ps on 28,116 endpoints on the RTL of `30e6f44`, mostly from the `trk_bank` input port through 58 to 63 cells into the queue updates and from the table and configuration ports into the port gap check, with no RTL fix made yet; `cj_reg` misses by 98 ps on `30e6f44` on 37 endpoints, all from the active bank flag of a commit unit through the scalar checks (`seg_acc`, `lb_lag_sum`), which the commit units now take from flops, but `cj_reg` has not been synthesized on that RTL; `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic); `cj_link` has no figure after buffering; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
