@@ -190,6 +190,7 @@ are listed in `doc/implementation.rst`.
 | short AxC payload | a packet whose payload is shorter than N_bf x N_c with a good FCS passes every receive rule and is written shifted by one basic frame (`eth_err_malformed`); the parser needs a per-flow length check |
 | timestamped flow counts | in `load_full` the per-flow receive counts of the T=1 flows read zero while their IQ is played correctly; not investigated |
 | unchecked registers | BLD_UNDERRUN, FCO_CRC, FCO_OVERFLOW, PKT_NOPAGE and PKT_CAP are only checked at zero, because the specification gives no FIFO depths or underrun condition that the model could use; TX_HELD is defined but not driven by a test |
+| design review rows without a test | findings 27, 33, 36, 41, 43, 44, 46, 47 and 48 of `doc/design_review.rst` have no covering test or run yet, and finding 2 has no test beyond the playout limit |
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the scheduler queue proof is bounded at 20 cycles at reduced size; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
 | timing and area | timing at 575 MHz is not met after buffering: `cj_sch` misses by 943 ps on 28,116 endpoints on the RTL of `30e6f44`, mostly from the `trk_bank` input port through 58 to 63 cells into the queue updates and from the table and configuration ports into the port gap check, with no RTL fix made yet; `cj_reg` misses by 98 ps on `30e6f44` on 37 endpoints, all from the active bank flag of a commit unit through the scalar checks (`seg_acc`, `lb_lag_sum`), which the commit units now take from flops, but `cj_reg` has not been synthesized on that RTL; `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic); `cj_link` has no figure after buffering; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
