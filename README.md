@@ -108,6 +108,13 @@ starts half a packet period later, which is the placement the port gap check
 accepts. Latency is counted from the ingress beat that completes a packet's
 last basic frame to its first beat on the port, against 200 cycles.
 
+In the last full run of `make test` on this tree, 80 of 89 tests passed and
+the other 9 are the entries of `dv/known_issues.txt`. The `make test-long`
+figures below were taken on the branches before their final merge, where the
+TX buffer read grant was still combinational, and `make test-long` has not
+been run on this tree; that change added one cycle to the worst latency of
+`load_full` (180 to 181).
+
 | Target | Best figure | Configuration | Test and make target |
 |---|---|---|---|
 | Throughput | no drop and no underrun on any link over four hyperframes, 9.11 to 9.33 Gb/s of AxC payload per link | N_bf 28 (263-byte payloads), slow C&M as the only control flow, 40 us of delay variation | `load_jitter`, `make test` |
@@ -116,13 +123,13 @@ last basic frame to its first beat on the port, against 200 cycles.
 | Playout delay | every egress sample at its label, delay 29,058 cycles against 29,049 programmed on every link, within one beat | N_bf 28, 40 us of variation with 0.8 % loss and 0.8 % duplication | `load_jitter`, `make test` |
 | Playout delay with every control flow at N_bf 28 | 978 egress basic frames compared per link, delay 6,597 cycles against 6,588 programmed, variation 1 cycle | N_bf 28 with every control flow as above | `load_full`, `load_full_cross`, `make test` |
 | Latency | worst 145 cycles, no packet above 200 | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48`, `make test-long` |
-| Latency at N_bf 28 | worst 180 cycles, none of 2,278 packets per port above 200 | N_bf 28 with every control flow as above, GUARD 200 | `load_full`, `load_full_cross`, `make test` |
+| Latency at N_bf 28 | worst 181 cycles, none of 2,278 packets per port above 200 | N_bf 28 with every control flow as above, GUARD 200 | `load_full`, `load_full_cross`, `make test` |
 | Latency with long control frames | worst 180 cycles, none of 1,984 packets per port above 200, 9.16 Gb/s of AxC payload per link | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, GUARD 200 | `load_full_long_nbf32`, `make test-long` |
 
 These cases are not met:
 
 - With 1500-byte VSD segments and 1518-byte fast C&M frames at N_bf 28 the
-  load is accepted at GUARD 200, but the worst latency is 276 cycles and 3 of
+  load is accepted at GUARD 200, but the worst latency is 279 cycles and 3 of
   2,278 packets per port are above 200 (`load_full_long`). GUARD was not
   lowered for the AxC packets that fall due together in this run.
 - With the same frames at N_bf 23 the free time is 245.4 cycles against two
@@ -182,11 +189,11 @@ are listed in `doc/implementation.rst`.
 | Item | Reason |
 |---|---|
 | failing tests | the tests of `dv/tests.txt` that fail are listed one by one in `dv/known_issues.txt` |
-| target measurements | the targets are met at N_bf 28 and 48 with every control flow and short control frames, and at N_bf 32 with long control frames; at N_bf 28 with long control frames latency reaches 276 cycles (see Measured results) |
+| target measurements | the targets are met at N_bf 28 and 48 with every control flow and short control frames, and at N_bf 32 with long control frames; at N_bf 28 with long control frames latency reaches 279 cycles (see Measured results) |
 | random configurations | every draw of `load_rand_s*` passes the commit rules as the model computes them; `load_rand_s2` passes, `load_rand_s1` and `load_rand_s3` fail on the design (see `dv/known_issues.txt`), and the seeds of `make test-long` have not been run |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | parser held by slow C&M | a slow C&M segment that arrives while reassembly waits for its output line to start the next frame holds the port's parser output queue, so AxC and other frames of every link on that port wait in the receive buffer and are dropped when it fills; the wait lasts up to one frame time on the HDLC line (calculated, not simulated; interface chapter, slow C&M flow) |
-| random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry does not reproduce it on its own |
+| random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry passes, so the draw is not reproduced |
 | short AxC payload | a packet whose payload is shorter than N_bf x N_c with a good FCS passes every receive rule and is written shifted by one basic frame (`eth_err_malformed`); the parser needs a per-flow length check |
 | timestamped flow counts | in `load_full` the per-flow receive counts of the T=1 flows read zero while their IQ is played correctly; not investigated |
 | unchecked registers | BLD_UNDERRUN, FCO_CRC, FCO_OVERFLOW, PKT_NOPAGE and PKT_CAP are only checked at zero, because the specification gives no FIFO depths or underrun condition that the model could use; TX_HELD is defined but not driven by a test |
