@@ -46,7 +46,7 @@
   // Starts at the current pclk edge and returns at the completing edge, so
   // calls in a row give back-to-back transfers with psel held high
   task automatic apb_xfer(bit write, int addr, bit [31:0] wdata, bit [3:0] strb, output bit [31:0] rdata,
-                          output bit err, output int waits);
+                          output bit err, output int waits, input bit hold = 1'b0);
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -64,8 +64,14 @@
     if (!pready) fail($sformatf("APB access 0x%05x never completed", addr));
     rdata = prdata;
     err = pslverr;
-    psel <= 1'b0;
-    penable <= 1'b0;
+
+    // A caller that starts another transfer at once sets hold. Dropping psel
+    // here and raising it in the next call at the same edge left psel low
+    // under the 5.052 simulator, so that transfer had penable without psel.
+    if (!hold) begin
+      psel <= 1'b0;
+      penable <= 1'b0;
+    end
   endtask
 
   // Next pclk edge with the reference clock phase
@@ -311,17 +317,17 @@
       string wrong = "";
       for (int i = 0; i < 6; i++) begin
         bit [31:0] data = 32'h5A00_0000 | i;
-        apb_xfer(1, (i % 2) ? R_SCRATCH : R_IRQ_ENABLE, data, 4'hF, value, err, waits);
+        apb_xfer(1, (i % 2) ? R_SCRATCH : R_IRQ_ENABLE, data, 4'hF, value, err, waits, 1'b1);
         if (err || waits >= 1000) wrong = {wrong, $sformatf(" write%0d", i)};
         min_waits = (waits < min_waits) ? waits : min_waits;
         max_waits = (waits > max_waits) ? waits : max_waits;
-        apb_xfer(0, (i % 2) ? R_SCRATCH : R_IRQ_ENABLE, 0, 4'h0, value, err, waits);
+        apb_xfer(0, (i % 2) ? R_SCRATCH : R_IRQ_ENABLE, 0, 4'h0, value, err, waits, 1'b1);
         if (err || value != ((i % 2) ? data : (data & 32'h000F_FFFF))) wrong = {wrong, $sformatf(" read%0d=0x%08x", i, value)};
         min_waits = (waits < min_waits) ? waits : min_waits;
         max_waits = (waits > max_waits) ? waits : max_waits;
-        apb_xfer(0, 'h00018, 0, 4'h0, value, err, waits);
+        apb_xfer(0, 'h00018, 0, 4'h0, value, err, waits, 1'b1);
         if (!err || value != 0) wrong = {wrong, $sformatf(" unlisted%0d", i)};
-        apb_xfer(0, R_ID, 0, 4'h0, value, err, waits);
+        apb_xfer(0, R_ID, 0, 4'h0, value, err, waits, 1'b1);
         if (err || value != ID_VALUE) wrong = {wrong, $sformatf(" id%0d=0x%08x", i, value)};
       end
       if (wrong != "") fail($sformatf("back-to-back transfers wrong or hung:%s", wrong));
@@ -338,7 +344,7 @@
       string hung = "";
       repeat (2) @(posedge pclk);
       foreach (run_addr[i]) begin
-        apb_xfer(run_write[i], run_addr[i], 32'h0800_0000 | i, 4'hF, value, err, waits);
+        apb_xfer(run_write[i], run_addr[i], 32'h0800_0000 | i, 4'hF, value, err, waits, 1'b1);
         if (waits >= 1000) hung = {hung, $sformatf(" %0d", i)};
       end
       psel <= 1'b0;
@@ -354,7 +360,7 @@
       bit second_write = pair[0];
       int first_waits;
       repeat (2) @(posedge pclk);
-      apb_xfer(first_write, R_SCRATCH, 32'h0600_0000 | pair, 4'hF, value, err, first_waits);
+      apb_xfer(first_write, R_SCRATCH, 32'h0600_0000 | pair, 4'hF, value, err, first_waits, 1'b1);
       apb_xfer(second_write, R_SCRATCH, 32'h0700_0000 | pair, 4'hF, value, err, waits);
       psel <= 1'b0;
       penable <= 1'b0;
