@@ -108,8 +108,11 @@ starts half a packet period later, which is the placement the port gap check
 accepts. Latency is counted from the ingress beat that completes a packet's
 last basic frame to its first beat on the port, against 200 cycles.
 
-In the last full run of `make test` on this tree, 80 of 89 tests passed and
-the other 9 are the entries of `dv/known_issues.txt`. The `make test-long`
+In the last full run of `make test`, 80 of 89 tests passed and the other 9
+were the entries of `dv/known_issues.txt` at the time. After that run the
+back-to-back section of `regs_apb` was fixed (it left `psel` low for the
+first transfer of each loop pass), and `regs_apb`, `apb_b2b` and `loopback`
+were run again and passed, so 8 tests stay listed. The `make test-long`
 figures below were taken on the branches before their final merge, where the
 TX buffer read grant was still combinational, and `make test-long` has not
 been run on this tree; that change added one cycle to the worst latency of
