@@ -108,6 +108,8 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build"))
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--build-only", action="store_true",
+                        help="build the benches of the named tests and run nothing")
     parser.add_argument("--no-build", action="store_true",
                         help="run the executables already in the build folder")
     parser.add_argument("--list", default=os.path.join("dv", "tests.txt"),
@@ -133,6 +135,9 @@ def main():
                 failed_builds.add(name)
                 with open(log) as handle:
                     sys.stdout.write("".join(handle.readlines()[-30:]))
+
+    if opts.build_only:
+        return 1 if failed_builds else 0
 
     passed = failed = expected = 0
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:

@@ -7,6 +7,7 @@ import os
 import shutil
 import subprocess
 import sys
+import threading
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -35,6 +36,11 @@ def locate(lines, number, old):
     return None
 
 
+# A copy's build takes several GB, while its run takes one core and little
+# memory, so fewer builds than runs go at once
+BUILD_SLOTS = threading.Semaphore(3)
+
+
 def run_row(row, build):
     ident, path, number, _kind, _unit, test, old, new = row
     work = os.path.join(build, ident)
@@ -52,13 +58,16 @@ def run_row(row, build):
     # A mutant runs one test, so a quick build at -O0 costs less than an optimised one
     env = dict(os.environ, CJ_BUILD_JOBS="2")
     env.setdefault("CJ_VERILATOR_FLAGS", "-CFLAGS -O0")
-    result = subprocess.run([sys.executable, os.path.join(work, "dv", "run_tests.py"),
-                             "--build", os.path.join(work, "build"), "--jobs", "1", "--timeout", "2400", test],
-                            cwd=work, capture_output=True, text=True, env=env)
+    runner = [sys.executable, os.path.join(work, "dv", "run_tests.py"), "--build", os.path.join(work, "build"),
+              "--jobs", "1", "--timeout", "2400"]
+    with BUILD_SLOTS:
+        built = subprocess.run(runner + ["--build-only", test], cwd=work, capture_output=True, text=True, env=env)
+    if built.returncode != 0:
+        shutil.rmtree(work, ignore_errors=True)
+        return "does not build"
+    result = subprocess.run(runner + ["--no-build", test], cwd=work, capture_output=True, text=True, env=env)
     out = result.stdout.splitlines()
     shutil.rmtree(work, ignore_errors=True)
-    if any(l.startswith("build ") and ": FAILED" in l for l in out):
-        return "does not build"
     # A wall-clock time-out is no kill; the testbench's cycle watchdog is one
     if any("exit timeout" in l for l in out):
         return "survived (wall-clock time-out)"
@@ -69,7 +78,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--tests", default="", help="comma list of tests whose mutants run")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
     parser.add_argument("ids", nargs="*")
     opts = parser.parse_args()
     enabled = set(opts.tests.split(",")) if opts.tests else None
