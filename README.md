@@ -81,6 +81,8 @@ Measured results, and every test that fails is named in
 | Statistics and interrupts through APB: flow, link and port counters driven by their events, commit at the activation label with its refusal reasons and with a control lag across the BFN wrap, table readback, TX shedding | `regs_cnt_flow`, `regs_cnt_link`, `regs_shed`, `regs_commit`, `regs_commit_wrap`, `regs_commit_lag`, `regs_tables`, `cmt_refuse`, `tbl_readback`, `apb_b2b` |
 | Receive buffer overflow with both ports sending one link's packets back to back, counted within the model's bounds | `regs_rx_overflow` |
 | Interrupts: each cause raised, masked and cleared, `irq` within the bounds of the register chapter, an event in the cycle of its W1C clear kept, counter reads meeting increments | `regs_irq`, `regs_commit_wrap` |
+| Random per-link configurations on four links and both ports (word width, rate, 1 to 32 containers, method 1 and 3, N_bf, phases, T=0 and T=1, control map, delay, ports), commit refusals predicted by the model in the documented order, port gap refusals and the lowest accepted GUARD, both ports delivering one link's packets, a link of five-byte beats at T=8, VSD and Ctrl_AxC in segments | `load_rand_s1`, `load_rand_s2`, `load_rand_s3`, `load_refuse_s1`, `load_gap`, `load_gap_nbf23`, `load_cross`, `load_b40`, `load_segments` |
+| Counters of tracker byte errors and of each kind of bad RoE header | `regs_cnt_events` |
 | APB bridge at three clock ratios with back-to-back transfers, wait states and resets of either domain in mid-transfer | `unit_apb`, `unit_apb_slow_core`, `unit_apb_fast_pclk` |
 | Pipelined playout writer at line rate with the reader running, back-to-back duplicates, reset in mid-packet | `unit_pob`, `unit_pob_rate64`, `unit_pob_rate256`, `unit_pob_rate1500`, `unit_pob_slots`, `unit_pob_reset` |
 | Port gap check of the guard band against its own model | `unit_sch_gap` |
