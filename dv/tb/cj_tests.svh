@@ -87,7 +87,7 @@
     expect_link_counter(l, LEV_BLD_UNDERRUN, 0, "BLD_UNDERRUN");
     expect_link_counter(l, LEV_TRK_RESYNC, 0, "TRK_RESYNC");
     for (int f = 0; f < 34; f++) begin
-      if (cfg[l].flow_en[f]) $display("link %0d flow %0d: %0d packets sent, %0d received", l, f, mdl_pkts[l][f], rx_pkts[l][f]);
+      if (cfg[l].flow_en[f]) $display("link %0d flow %0d: %0d packets sent, %0d received", l, f, mdl_pkts[l][f], rx_all_pkts[l][f]);
       if (cfg[l].flow_en[f] && mdl_pkts[l][f] == 0) fail($sformatf("link %0d flow %0d sent nothing", l, f));
     end
   endtask
