@@ -918,8 +918,9 @@
   // VSD of 2000 bytes and Ctrl_AxC of 1600 bytes per hyperframe in seven
   // segments each. A segment leaves before its hyperframe ends, so the ring
   // holds the lag, the hyperframe in progress and two more.
+  // The basic frame keeps its CPRI period, because 320 bytes every 40 cycles
+  // would run the link at 36.8 Gb/s, far above the 10 Gb/s a link carries.
   function automatic void setup_segments();
-    bf_period_milli = 40000;
     cfg[0].cwb = 20;
     cfg[0].beat_bytes = 8;
     cfg[0].default_map();
@@ -943,7 +944,7 @@
     end
     ld_links = 1;
     ld_min_compared = 2048;
-    ld_phase_hf = '{9, 0, 0, 0};
+    ld_phase_hf = '{10, 0, 0, 0};
   endfunction
 
   // One link with five-byte beats that straddle its 16-byte basic frames
