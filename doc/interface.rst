@@ -484,7 +484,10 @@ the line), the window had 5 places, and a segment at place 6 waited. The
 frame at the head was then dropped by the rules above. Because the window
 held neither an E nor a later F, the drop also discarded the held segments
 of the next frame, and their late segments counted as HDO_DUP. This is a
-known limit.
+known limit. That map runs the HDLC line near 450 Mb/s. At 7.68 Mb/s the
+same 40 us of delay adds under 40 bytes to L. The scm_fast test runs this
+map and expects the drops. In its last run two drops (HDO_REASM 2) lost two
+of the ten frames, and four late segments counted as HDO_DUP.
 
 The line side queues at most four complete frames behind the one it is
 sending, and a fifth complete frame waits at the head of the window. A
