@@ -73,7 +73,7 @@ module cj_fcm_egr #(
   wire dq_full;
   wire fe_admit = fe_end && fe_fits && !fe_short && fe_tokens_ok && !dq_full;
   wire fe_drop_crc = fe_end && fe_short;
-  wire fe_drop_pol = fe_end && fe_fits && !fe_short && !fe_tokens_ok;
+  wire fe_drop_pol = fe_end && !fe_short && !fe_tokens_ok;
   wire fe_drop_over = fe_end && !fe_short && fe_tokens_ok && (!fe_fits || dq_full);
 
   always @(posedge clk or negedge rst_n) begin
