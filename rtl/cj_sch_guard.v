@@ -199,7 +199,6 @@ module cj_sch_guard (
         localparam ACTIVE1 = CJ_LINKS * CTL_N + INDEX;
 
         reg  [  WAIT_W-1:0] wait_cnt;
-        reg                 held_q;
         // The port time counts 20 bytes of preamble and gap, and only the
         // beat count of the rounded-up length is used.
         /* verilator lint_off UNUSEDSIGNAL */
@@ -220,26 +219,21 @@ module cj_sch_guard (
           if (!rst_n) begin
             hold_g3[INDEX] <= 1'b0;
             wait_cnt       <= {WAIT_W{1'b0}};
-            held_q         <= 1'b0;
           end else begin
             hold_g3[INDEX] <= axc_port_g3[link_port[gl]] ||
                 ({1'b0, fin_g2[INDEX]} > slack_g3[link_port[gl]]);
             if (ctl_change[INDEX] || !ctl_nonempty[INDEX]) begin
               wait_cnt <= {WAIT_W{1'b0}};
-              held_q   <= 1'b0;
-            end else begin
-              if (hold_g3[INDEX] && wait_cnt != {WAIT_W{1'b1}}) begin
-                wait_cnt <= wait_cnt + 1'b1;
-              end
-              if (hold[INDEX]) begin
-                held_q <= 1'b1;
-              end
+            end else if (hold_g3[INDEX] && wait_cnt != {WAIT_W{1'b1}}) begin
+              wait_cnt <= wait_cnt + 1'b1;
             end
           end
         end
 
         assign hold[INDEX] = hold_g3[INDEX] && !waited;
-        assign held[INDEX] = held_q;
+        // Only a frame forced out past its maximum wait is held, not one
+        // that the guard delayed and then let go.
+        assign held[INDEX] = hold_g3[INDEX] && waited;
       end
     end
   endgenerate
