@@ -36,9 +36,12 @@ in flops. The wrappers tile macros by depth and width. The read word is chosen
 by the registered upper address bits, and the last read word is held in flops
 because the macro output is not specified on cycles without a read. Both rules
 keep the port behaviour of the behavioural model exactly. The tiling, read
-mux and hold sit in ``cj_ram_tile``, which ``cj_ram_dp`` and the byte-mask
-wrapper ``cj_ram_dpm`` share. The two wrappers differ only in the bit mask
-they give it.
+mux and hold sit in ``cj_ram_tile``, which all three wrappers share.
+``cj_ram_dp`` and the byte-mask wrapper ``cj_ram_dpm`` differ only in the bit
+mask they give it. ``cj_ram_sp`` sets its ``ONE_PORT`` parameter, which
+selects the one-port fakeram (``fakeram7_2048x39`` for 2048 words or more,
+``fakeram_256x64`` otherwise) and drives each macro with the write address
+when writing and the read address otherwise.
 
 A one-write one-read array maps only to a one-read one-write register file
 (fakeregfile), never to a pair of one-port macros, because a write-priority

@@ -1,9 +1,10 @@
-// Register-file macro tiling shared by the one-write one-read RAM wrappers
+// Macro tiling shared by the RAM wrappers
 
 module cj_ram_tile #(
-    parameter DW      = 64,  // read word
-    parameter AW      = 10,
-    parameter LANE_AW = 0    // low address bits that pick a word within a row
+    parameter DW       = 64,  // read word
+    parameter AW       = 10,
+    parameter LANE_AW  = 0,   // low address bits that pick a word within a row
+    parameter ONE_PORT = 0    // one-port fakeram, no write mask
 ) (
     input  wire                     clk,
     input  wire                     wen,
@@ -15,14 +16,17 @@ module cj_ram_tile #(
     output wire [           DW-1:0] rdata
 );
 
-  localparam MACRO_W = 64;
   localparam LANE_SW = (LANE_AW > 0) ? LANE_AW : 1;
   localparam LANES = 1 << LANE_AW;
   localparam WORD_W = DW * LANES;
   localparam ROW_AW = AW - LANE_AW;
 
-  // Shallow arrays take fakeregfile_64x64, the rest fakeregfile_128x64
-  localparam MACRO_AW = (ROW_AW <= 6) ? 6 : 7;
+  // MACRO KIND
+  // One-port arrays take fakeram7_2048x39 when deep and fakeram_256x64
+  // otherwise. Register-file arrays take fakeregfile_64x64 when shallow and
+  // fakeregfile_128x64 otherwise.
+  localparam MACRO_AW = ONE_PORT ? ((ROW_AW >= 11) ? 11 : 8) : ((ROW_AW <= 6) ? 6 : 7);
+  localparam MACRO_W = (ONE_PORT && (ROW_AW >= 11)) ? 39 : 64;
   localparam COLS = (WORD_W + MACRO_W - 1) / MACRO_W;
   localparam BUS_W = COLS * MACRO_W;
   localparam BANK_AW = (ROW_AW > MACRO_AW) ? (ROW_AW - MACRO_AW) : 0;
@@ -72,9 +76,15 @@ module cj_ram_tile #(
   assign wr_bank = wr_full[FULL_AW-1:LANE_SW+MACRO_AW];
   assign rd_bank = rd_full[FULL_AW-1:LANE_SW+MACRO_AW];
 
+  // A one-port macro takes the write address when writing. Register files
+  // leave this unused, and one-port macros leave the write mask unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MACRO_AW-1:0] port_row = wen ? wr_row : rd_row;
+
   // MACRO BUS
   wire [BUS_W-1:0] bus_wdata;
   wire [BUS_W-1:0] bus_wmask;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     if (BUS_W > WORD_W) begin : g_bus_pad
@@ -101,7 +111,25 @@ module cj_ram_tile #(
       assign bank_rdata[bank*BUS_W+:BUS_W] = bank_rd;
 
       for (col = 0; col < COLS; col = col + 1) begin : g_col
-        if (MACRO_AW == 6) begin : g_64x64
+        if (ONE_PORT && (MACRO_AW == 11)) begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+              .clk    (clk),
+              .ce_in  (bank_wen | bank_ren),
+              .we_in  (wen),
+              .addr_in(port_row),
+              .wd_in  (bus_wdata[col*MACRO_W+:MACRO_W]),
+              .rd_out (bank_rd[col*MACRO_W+:MACRO_W])
+          );
+        end else if (ONE_PORT) begin : g_256x64
+          fakeram_256x64 u_macro (
+              .clk    (clk),
+              .ce_in  (bank_wen | bank_ren),
+              .we_in  (wen),
+              .addr_in(port_row),
+              .wd_in  (bus_wdata[col*MACRO_W+:MACRO_W]),
+              .rd_out (bank_rd[col*MACRO_W+:MACRO_W])
+          );
+        end else if (MACRO_AW == 6) begin : g_64x64
           fakeregfile_64x64 u_macro (
               .wclk     (clk),
               .wen_in   (bank_wen),
