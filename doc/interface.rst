@@ -773,8 +773,9 @@ Each frame is judged once, at its last byte, in this order:
 
 #. Tokens. The bucket fills at the FCM_POL_EGR rate and is capped at the
    FCM_POL_EGR burst, both from the bank the builder is using (it changes
-   at egress label h), and starts empty after a core reset. A frame with more bytes (n, with FCS) than the bucket
-   holds is dropped and counted as FCO_POLICE, and takes no tokens.
+   at egress label h), and starts empty after a core reset. A frame with
+   more bytes (n, with FCS) than the bucket holds is dropped and counted as
+   FCO_POLICE, and takes no tokens.
 #. Room. A frame that arrives while 4 frames are queued, or for one of
    whose words no free word was left when it was written, is dropped and
    counted as FCO_OVERFLOW, and takes no tokens.
@@ -815,8 +816,8 @@ correct sideband.
 
 BLD_UNDERRUN counts one for every such beat taken with ``fo_ready``. A
 starved basic frame therefore counts once per beat that carries a byte of
-it: ``16*T/B`` counts when B divides 16T, one more when a beat spans its
-start or end. The bytes of a neighbouring basic frame in a shared beat are
+it, which is ``16*T/B`` counts when B divides 16T and no beat spans two
+basic frames. The bytes of a neighbouring basic frame in a shared beat are
 zero as well and are not counted elsewhere. Beats that were played as zeros
 because the playout buffer had no data for them are not underruns. They are
 counted as lost per flow.
