@@ -133,9 +133,9 @@ bank ``reg_tbl_bank``. ``reg_tbl_re`` reads the same word of the pending
 bank. ``cj_reg`` drives the bus from flops, and strobes are at least four
 cycles apart. Every unit that decodes the bus registers it at its input and
 decodes the address in the next cycle. ``cj_cwd``, ``cj_axg_cfg``,
-``cj_axc_scatter``, ``cj_pkt_ftab``, ``cj_bld_pf``, ``cj_prs_cls``, ``cj_pob``
-and ``cj_prs`` use the shared input stage ``cj_tbl_in``, and ``cj_sch``
-has its own.
+``cj_axc_scatter``, ``cj_pkt_ftab``, ``cj_bld_pf``, ``cj_prs_cls``,
+``cj_prs_len``, ``cj_pob`` and ``cj_prs`` use the shared input stage
+``cj_tbl_in``, and ``cj_sch`` has its own.
 
 The owner of a word drives its ``*_tbl_rdata`` in exactly the third cycle
 after the strobe and zero in every other cycle, so the read data of all owners

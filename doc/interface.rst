@@ -524,9 +524,12 @@ Demapper rules
 Classification. A frame goes to link L when its destination address is the
 link's local MAC and its EtherType the link's RoE EtherType, ``ver`` is zero,
 ``pkt_type`` is 0x00 or the link's AxC type, and its ``flow_id`` is valid in
-the link's received flow map and names a local flow of the same kind. Other
-RoE frames are counted as bad headers or unknown and dropped. A frame that
-is dropped never touches flow state.
+the link's received flow map and names a local flow of the same kind. An AxC
+packet must also hold the payload length of its container, with N_bf and
+N_c taken from the bank that the packet's position selects. A frame with the
+local MAC and RoE EtherType of a link that fails any other check is counted
+as a bad header, and a frame that no link takes is counted as unknown. Both
+are dropped, and a frame that is dropped never touches flow state.
 
 Position of a packet. The HFN and X (or segment) come from the extended
 header. The BFN is the one of ``b-1``, ``b`` and ``b+1`` (modulo 4096) that

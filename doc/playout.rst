@@ -525,7 +525,6 @@ Known limits
   the next three laps, and it can be played four laps later if no packet for
   the slot arrives in between.
 - The control window does not follow a change of RING_HF between banks.
-- The payload length is not checked against N_bf x N_c.
 - A packet with more than about 200 slots (N_c below about 10 bits at
   256-byte payloads) cannot keep up with a port, because the writer sets at
   most four slots per cycle.

@@ -784,7 +784,8 @@ covers:
   ``pkt_type`` 0x00 for an AxC flow or with a subtype other than that of the
   local flow;
 - an AxC payload (frame less header, FCS and pad) other than
-  ``ceil(N_bf·N_c/8)`` bytes of its container, or a pad field larger than
+  ``ceil(N_bf·N_c/8)`` bytes of its container, N_bf and N_c being those of
+  the bank that the packet's position selects, or a pad field larger than
   the frame holds.
 
 Slow C&M segments of a wrong length are not bad headers. They reach

@@ -118,17 +118,20 @@ module cj_prs_cls (
   // STAGE 1: link match on the active bank
   reg [3:0] roe_hit_s1;
   reg [3:0] fc_hit_s1;
+  reg [3:0] pt_ok_s1;
   reg [3:0] roe_hit_c;
   reg [3:0] fc_hit_c;
+  reg [3:0] pt_ok_c;
   integer l;
 
+  // A link is reached by address and EtherType alone, so a wrong ver or pkt_type is a bad header
   always @(*) begin
     for (l = 0; l < CJ_LINKS; l = l + 1) begin
       roe_hit_c[l] = cfg_egr_en[l] && hdr_long &&
                      (hdr_etype == cfg_etype[16*l+:16]) &&
-                     (hdr_da == cfg_lmac[48*l+:48]) &&
-                     (hdr_type[7:6] == 2'b00) &&
-                     ((hdr_type[5:0] == CJ_PT_CTRL) || (hdr_type[5:0] == cfg_axc_pt[6*l+:6]));
+                     (hdr_da == cfg_lmac[48*l+:48]);
+      pt_ok_c[l] = (hdr_type[7:6] == 2'b00) &&
+                   ((hdr_type[5:0] == CJ_PT_CTRL) || (hdr_type[5:0] == cfg_axc_pt[6*l+:6]));
       fc_hit_c[l] = cfg_egr_en[l] && hdr_long &&
                     (((hdr_sa ^ cfg_fsa[48*l+:48]) & cfg_fmask[48*l+:48]) == 48'd0);
     end
@@ -138,9 +141,11 @@ module cj_prs_cls (
     if (!rst_n) begin
       roe_hit_s1 <= 4'd0;
       fc_hit_s1  <= 4'd0;
+      pt_ok_s1   <= 4'd0;
     end else begin
       roe_hit_s1 <= roe_hit_c;
       fc_hit_s1  <= fc_hit_c;
+      pt_ok_s1   <= pt_ok_c;
     end
   end
 
@@ -225,7 +230,8 @@ module cj_prs_cls (
   wire          uses_pos_c = (type_c != TY_SCM);
   wire          hfn_bad_c = uses_pos_c && (hfn_s1 >= CJ_HFN_MOD[7:0]);
   wire          ts_bad_c = uses_pos_c && tbit_s1 && ({3'd0, CJ_POS_MOD} <= seq_s1);
-  wire          bad_c = bad_sub_c || pay_bad_c || hfn_bad_c || ts_bad_c;
+  wire          pt_bad_c = !pt_ok_s1[roe_link_c];
+  wire          bad_c = pt_bad_c || bad_sub_c || pay_bad_c || hfn_bad_c || ts_bad_c;
 
   reg           valid_s2;
   reg  [CW-1:0] carry_s2;
@@ -444,7 +450,7 @@ module cj_prs_cls (
       .rdata(map_rdata)
   );
 
-  // STAGE 10: flow check, S check and verdict
+  // STAGE 10: flow check and S check
   wire [ 1:0] link_s9 = carry_s9[CW-1-:2];
   wire        roe_s9 = carry_s9[CW-3];
   wire        fc_s9 = carry_s9[CW-4];
@@ -483,10 +489,8 @@ module cj_prs_cls (
     unknown_c = 1'b0;
     bad_hdr_c = 1'b0;
     if (roe_s9) begin
-      if (bad_s9) begin
+      if (bad_s9 || !map_valid) begin
         bad_hdr_c = 1'b1;
-      end else if (!map_valid) begin
-        unknown_c = 1'b1;
       end else if (!type_ok_c) begin
         bad_hdr_c = 1'b1;
       end else begin
@@ -499,22 +503,125 @@ module cj_prs_cls (
     end
   end
 
+  // STAGE 11 AND 12: payload length of AxC packets
+  localparam OW = 6 + 28 + 8 + 31 + 1 + 1 + 1 + 3 + 11 + 1 + 1;
+
+  reg           valid_s10;
+  reg  [   1:0] action_s10;
+  reg           unknown_s10;
+  reg           bad_hdr_s10;
+  reg           len_chk_s10;
+  reg  [   1:0] link_s10;
+  reg           bank_s10;
+  reg  [   7:0] nbf_m1_s10;
+  reg  [OW-1:0] out_s10;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s10   <= 1'b0;
+      action_s10  <= ACT_DROP;
+      unknown_s10 <= 1'b0;
+      bad_hdr_s10 <= 1'b0;
+      len_chk_s10 <= 1'b0;
+    end else begin
+      valid_s10   <= valid_s9;
+      action_s10  <= action_c;
+      unknown_s10 <= valid_s9 && unknown_c;
+      bad_hdr_s10 <= valid_s9 && bad_hdr_c;
+      len_chk_s10 <= valid_s9 && (action_c == ACT_PB) && (type_s9 == TY_AXC);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_s9) begin
+      link_s10   <= link_s9;
+      bank_s10   <= bank_s9;
+      nbf_m1_s10 <= nbf_m1_c;
+      out_s10 <= {
+        map_flow,
+        pos_s9,
+        (type_s9 == TY_AXC) ? 8'd0 : x_s9,
+        seq_s9,
+        tbit_s9,
+        ebit_s9,
+        abort_s9,
+        lbits_s9,
+        pay_len_s9,
+        (type_s9 != TY_AXC),
+        align_c && (type_s9 != TY_SCM)
+      };
+    end
+  end
+
+  wire len_bad;
+
+  cj_prs_len u_len (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reg_tbl_we   (reg_tbl_we),
+      .reg_tbl_link (reg_tbl_link),
+      .reg_tbl_addr (reg_tbl_addr),
+      .reg_tbl_wdata(reg_tbl_wdata[11:0]),
+      .reg_tbl_bank (reg_tbl_bank),
+      .chk_valid    (len_chk_s10),
+      .chk_link     (link_s10),
+      .chk_bank     (bank_s10),
+      .chk_axc      (out_s10[OW-2-:5]),
+      .chk_nbf_m1   (nbf_m1_s10),
+      .chk_pay_len  (out_s10[12:2]),
+      .len_bad      (len_bad)
+  );
+
+  // Verdict fields wait for the length check
+  reg          valid_s11;
+  reg [   1:0] action_s11;
+  reg          unknown_s11;
+  reg          bad_hdr_s11;
+  reg [   1:0] link_s11;
+  reg [OW-1:0] out_s11;
+  reg          valid_s12;
+  reg [   1:0] action_s12;
+  reg          unknown_s12;
+  reg          bad_hdr_s12;
+  reg [   1:0] link_s12;
+  reg [OW-1:0] out_s12;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s11   <= 1'b0;
+      action_s11  <= ACT_DROP;
+      unknown_s11 <= 1'b0;
+      bad_hdr_s11 <= 1'b0;
+      valid_s12   <= 1'b0;
+      action_s12  <= ACT_DROP;
+      unknown_s12 <= 1'b0;
+      bad_hdr_s12 <= 1'b0;
+    end else begin
+      valid_s11   <= valid_s10;
+      action_s11  <= action_s10;
+      unknown_s11 <= unknown_s10;
+      bad_hdr_s11 <= bad_hdr_s10;
+      valid_s12   <= valid_s11;
+      action_s12  <= action_s11;
+      unknown_s12 <= unknown_s11;
+      bad_hdr_s12 <= bad_hdr_s11;
+    end
+  end
+
+  always @(posedge clk) begin
+    link_s11 <= link_s10;
+    out_s11  <= out_s10;
+    link_s12 <= link_s11;
+    out_s12  <= out_s11;
+  end
+
+  // STAGE 13: verdict
   reg        valid_q;
   reg [ 1:0] action_q;
   reg        unknown_q;
   reg        bad_hdr_q;
   reg [ 1:0] link_q;
-  reg [ 5:0] flow_q;
-  reg [27:0] pos_q;
-  reg [ 7:0] seg_q;
-  reg [30:0] seq_q;
-  reg        ts_q;
-  reg        end_q;
-  reg        abort_q;
-  reg [ 2:0] lbits_q;
-  reg [10:0] pay_len_q;
-  reg        shift_q;
-  reg        align_q;
+  reg [OW-1:0] out_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -523,44 +630,34 @@ module cj_prs_cls (
       unknown_q <= 1'b0;
       bad_hdr_q <= 1'b0;
     end else begin
-      valid_q   <= valid_s9;
-      action_q  <= action_c;
-      unknown_q <= valid_s9 && unknown_c;
-      bad_hdr_q <= valid_s9 && bad_hdr_c;
+      valid_q   <= valid_s12;
+      action_q  <= len_bad ? ACT_DROP : action_s12;
+      unknown_q <= unknown_s12;
+      bad_hdr_q <= bad_hdr_s12 || len_bad;
     end
   end
 
   always @(posedge clk) begin
-    if (valid_s9) begin
-      link_q    <= link_s9;
-      flow_q    <= map_flow;
-      pos_q     <= pos_s9;
-      seg_q     <= (type_s9 == TY_AXC) ? 8'd0 : x_s9;
-      seq_q     <= seq_s9;
-      ts_q      <= tbit_s9;
-      end_q     <= ebit_s9;
-      abort_q   <= abort_s9;
-      lbits_q   <= lbits_s9;
-      pay_len_q <= pay_len_s9;
-      shift_q   <= (type_s9 != TY_AXC);
-      align_q   <= align_c && (type_s9 != TY_SCM);
+    if (valid_s12) begin
+      link_q <= link_s12;
+      out_q  <= out_s12;
     end
   end
 
   assign cls_valid      = valid_q;
   assign cls_action     = action_q;
   assign cls_link       = link_q;
-  assign cls_flow       = flow_q;
-  assign cls_pos        = pos_q;
-  assign cls_seg        = seg_q;
-  assign cls_seq        = seq_q;
-  assign cls_ts         = ts_q;
-  assign cls_end        = end_q;
-  assign cls_abort      = abort_q;
-  assign cls_last_bits  = lbits_q;
-  assign cls_pay_len    = pay_len_q;
-  assign cls_shift      = shift_q;
-  assign cls_align      = align_q;
+  assign cls_flow       = out_q[OW-1-:6];
+  assign cls_pos        = out_q[OW-7-:28];
+  assign cls_seg        = out_q[OW-35-:8];
+  assign cls_seq        = out_q[OW-43-:31];
+  assign cls_ts         = out_q[OW-74];
+  assign cls_end        = out_q[OW-75];
+  assign cls_abort      = out_q[OW-76];
+  assign cls_last_bits  = out_q[OW-77-:3];
+  assign cls_pay_len    = out_q[12:2];
+  assign cls_shift      = out_q[1];
+  assign cls_align      = out_q[0];
   assign cls_ev_unknown = unknown_q;
   assign cls_ev_bad_hdr = bad_hdr_q;
 

@@ -49,6 +49,7 @@ ${CJ_ROOT}/rtl/cj_pob_crd.v
 ${CJ_ROOT}/rtl/cj_pob.v
 ${CJ_ROOT}/rtl/cj_bld.v
 ${CJ_ROOT}/rtl/cj_prs_rxq.v
+${CJ_ROOT}/rtl/cj_prs_len.v
 ${CJ_ROOT}/rtl/cj_prs_cls.v
 ${CJ_ROOT}/rtl/cj_prs_disp.v
 ${CJ_ROOT}/rtl/cj_prs_flow.v

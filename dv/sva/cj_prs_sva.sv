@@ -58,12 +58,20 @@ module cj_prs_sva (
     input logic [ 15:0] fl_gflow,
     input logic [ 61:0] fl_seq,
     input logic         eq_push,
-    input logic [  3:0] eq_count
+    input logic [  3:0] eq_count,
+    // verdicts and dispatch of dropped frames, index 0 and 1
+    input logic [  3:0] cls_action,
+    input logic [  1:0] cls_unknown,
+    input logic [  1:0] cls_bad_hdr,
+    input logic [  1:0] len_bad,
+    input logic [  1:0] head_ok,
+    input logic [  3:0] head_action
 );
 
   localparam int FIFO_WORDS = 512;
   localparam int WQ_DEPTH = 16;
   localparam int VQ_DEPTH = 4;
+  localparam logic [1:0] ACT_DROP = 2'd0;
 
   // RX READY
   a_tready_reset :
@@ -243,6 +251,18 @@ module cj_prs_sva (
       ));
       a_fl_ready :
       assert property (@(posedge clk) disable iff (!rst_n) fl_ready[p] |-> fl_valid[p]);
+
+      // Dropped frames: counted once, no flow state, nothing toward a link
+      a_drop_counted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (cls_unknown[p] || cls_bad_hdr[p]) |-> cls_valid[p] && cls_action[2*p+:2] == ACT_DROP &&
+          !(cls_unknown[p] && cls_bad_hdr[p]));
+      a_len_drop :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          len_bad[p] |=> cls_valid[p] && cls_bad_hdr[p] && cls_action[2*p+:2] == ACT_DROP);
+      a_drop_no_emit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          head_ok[p] && head_action[2*p+:2] == ACT_DROP |-> !emit[p]);
     end
   endgenerate
 
@@ -305,5 +325,11 @@ bind cj_prs cj_prs_sva u_cj_prs_sva (
     .fl_gflow         (dsp_fl_gflow),
     .fl_seq           (dsp_fl_seq),
     .eq_push          (u_flow.valid_s2),
-    .eq_count         (u_flow.eq_count)
+    .eq_count         (u_flow.eq_count),
+    .cls_action       ({g_port[1].u_cls.cls_action, g_port[0].u_cls.cls_action}),
+    .cls_unknown      ({g_port[1].u_cls.cls_ev_unknown, g_port[0].u_cls.cls_ev_unknown}),
+    .cls_bad_hdr      ({g_port[1].u_cls.cls_ev_bad_hdr, g_port[0].u_cls.cls_ev_bad_hdr}),
+    .len_bad          ({g_port[1].u_cls.len_bad, g_port[0].u_cls.len_bad}),
+    .head_ok          ({g_port[1].u_disp.head_ok, g_port[0].u_disp.head_ok}),
+    .head_action      ({g_port[1].u_disp.h_action, g_port[0].u_disp.h_action})
 );

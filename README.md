@@ -89,6 +89,7 @@ Measured results, and every test that fails is named in
 | Gather bit-exact at T=160/B=64 with 32 containers of 75 bits and N_bf=27, T=128/B=16, method 1 and 3 stuffing | `unit_axg` |
 | HDLC receive and transmit against a bit-serial model; slow C&M reassembly of whole runs from the first segment, reset in mid-frame, a third frame overtaking the first, idle jumps and restarts of the sequence number | `unit_hdlc` |
 | Receive buffer drop rules (FCS, `tuser`, `tkeep` faults, runts, oversize), each followed by a good frame | `unit_rxq` |
+| Parser payload length check against ceil(N_bf x N_c / 8) on every link, bank and container, one check per cycle | `unit_prs_len` |
 | Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
 | Link and port counters: byte counters past the 32-bit wrap, and the LINK_ERR, PORT_ERR and FAILOVER summaries, raised by error events and not by frame, byte, TX_HELD or CMT_REFUSED counts | `unit_reg_cnt_wrap` |
 
@@ -199,7 +200,6 @@ are listed in `doc/implementation.rst`.
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | parser held by slow C&M | a slow C&M segment that arrives while reassembly waits for its output line to start the next frame holds the port's parser output queue, so AxC and other frames of every link on that port wait in the receive buffer and are dropped when it fills; the wait lasts up to one frame time on the HDLC line (calculated, not simulated; interface chapter, slow C&M flow) |
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry passes, so the draw is not reproduced |
-| short AxC payload | a packet whose payload is shorter than N_bf x N_c with a good FCS passes every receive rule and is written shifted by one basic frame (`eth_err_malformed`); the parser needs a per-flow length check |
 | timestamped flow counts | in `load_full` the per-flow receive counts of the T=1 flows read zero while their IQ is played correctly; not investigated |
 | unchecked registers | BLD_UNDERRUN, FCO_CRC, FCO_OVERFLOW, PKT_NOPAGE and PKT_CAP are only checked at zero, because the specification gives no FIFO depths or underrun condition that the model could use; TX_HELD is defined but not driven by a test |
 | design review rows without a test | findings 27, 33, 36, 41, 43, 44, 46, 47 and 48 of `doc/design_review.rst` have no covering test or run yet, and finding 2 has no test beyond the playout limit |
