@@ -161,9 +161,12 @@ The tracker labels beats from the sideband and counts BFN. It takes the BFN
 from the control bytes mapped as BFN low and high, and the link goes live at
 the first hyperframe start after both have been seen. Before that, IQ bytes,
 slow C&M, VSD and Ctrl_AxC bytes are not used and no ingress hyperframe start
-is signalled, so no packet and no egress start carries a counted BFN. A BFN or
-HFN byte that disagrees with the count later is counted and the received
-value is taken.
+is signalled, so no packet and no egress start carries a counted BFN. A BFN
+byte that disagrees with the count later is counted and the received value
+is taken, so the correct byte of the next hyperframe counts again. An
+HFN byte is compared with the HFN that the sideband gives its hyperframe and
+counted once when it differs. Its value is not taken, because the labels
+come from the sideband.
 
 Egress beats are pulled. Once the link's egress timeline has started,
 ``fo_valid`` stays high and ``fo_data`` with its sideband shows the next
