@@ -1080,9 +1080,10 @@
   endtask
 
   // TRACKER BYTE ERRORS AND RECEIVED HEADER CLASSES
-  // A flipped HFN or BFN byte counts once, and since its value is taken, the correct byte of the next hyperframe
-  // counts again
-  localparam int TRK_ERRORS_PER_FLIP = 2;
+  // A flipped BFN byte counts once, and since its value is taken, the correct byte of the next hyperframe
+  // counts again. A flipped HFN byte is compared with the sideband label and counts once.
+  localparam int TRK_BFN_ERRORS_PER_FLIP = 2;
+  localparam int TRK_HFN_ERRORS_PER_FLIP = 1;
 
   task automatic test_regs_cnt_events();
     byte unsigned d[$];
@@ -1136,8 +1137,8 @@
     check_flow_counters(0, 0, 0);
     expect_flow_counter(0, 0, FEV_RX_PKTS, rx_all_pkts[0][0], "RX_PKTS");
 
-    expect_link_counter(3, LEV_TRK_HFN_ERR, TRK_ERRORS_PER_FLIP, "TRK_HFN_ERR");
-    expect_link_counter(3, LEV_TRK_BFN_ERR, TRK_ERRORS_PER_FLIP, "TRK_BFN_ERR");
+    expect_link_counter(3, LEV_TRK_HFN_ERR, TRK_HFN_ERRORS_PER_FLIP, "TRK_HFN_ERR");
+    expect_link_counter(3, LEV_TRK_BFN_ERR, TRK_BFN_ERRORS_PER_FLIP, "TRK_BFN_ERR");
     expect_link_counter(3, LEV_TRK_RESYNC, 0, "TRK_RESYNC");
     for (int i = LEV_TRK_RESYNC; i <= LEV_TRK_BFN_ERR; i++) expect_link_counter(0, i, 0, "tracker error");
     expect_link_counter(0, LEV_BLD_UNDERRUN, 0, "BLD_UNDERRUN");
