@@ -77,6 +77,7 @@ Measured results, and every test that fails is named in
 | Port failure under load on four links at the first beat, mid-frame, on a held last beat, with backpressure on the backup port and with a shed link | `port_fail_load_first`, `port_fail_load_mid`, `port_fail_load_last`, `port_fail_load_bp`, `port_fail_load_shed` |
 | Container table, control map and method 1 and 3 stuffing changed by a commit while the other links run | `cfg_change_axc`, `cfg_change_map`, `cfg_change_stuff` |
 | Ethernet errors at the parsers (FCS, `tuser`, unknown EtherType, DA, flow_id, version, pkt_type), each dropped and counted with the next frame unharmed | `eth_err` |
+| Malformed frames at the parsers (runt, `tkeep` faults, an AxC payload 8 bytes short with a good FCS), each dropped and counted with the next frame unharmed | `eth_err_malformed` |
 | Each reset alone under traffic on four links | `reset_core`, `reset_apb`, `reset_core_load`, `reset_apb_load` |
 | Statistics and interrupts through APB: flow, link and port counters driven by their events, commit at the activation label with its refusal reasons and with a control lag across the BFN wrap, table readback, TX shedding | `regs_cnt_flow`, `regs_cnt_link`, `regs_shed`, `regs_commit`, `regs_commit_wrap`, `regs_commit_lag`, `regs_tables`, `cmt_refuse`, `tbl_readback`, `apb_b2b` |
 | Receive buffer overflow with both ports sending one link's packets back to back, counted within the model's bounds | `regs_rx_overflow` |
