@@ -161,9 +161,12 @@ The tracker labels beats from the sideband and counts BFN. It takes the BFN
 from the control bytes mapped as BFN low and high, and the link goes live at
 the first hyperframe start after both have been seen. Before that, IQ bytes,
 slow C&M, VSD and Ctrl_AxC bytes are not used and no ingress hyperframe start
-is signalled, so no packet and no egress start carries a counted BFN. A BFN or
-HFN byte that disagrees with the count later is counted and the received
-value is taken.
+is signalled, so no packet and no egress start carries a counted BFN. A BFN
+byte that disagrees with the count later is counted and the received value
+is taken, so the correct byte of the next hyperframe counts again. An
+HFN byte is compared with the HFN that the sideband gives its hyperframe and
+counted once when it differs. Its value is not taken, because the labels
+come from the sideband.
 
 Egress beats are pulled. Once the link's egress timeline has started,
 ``fo_valid`` stays high and ``fo_data`` with its sideband shows the next
@@ -527,9 +530,12 @@ Demapper rules
 Classification. A frame goes to link L when its destination address is the
 link's local MAC and its EtherType the link's RoE EtherType, ``ver`` is zero,
 ``pkt_type`` is 0x00 or the link's AxC type, and its ``flow_id`` is valid in
-the link's received flow map and names a local flow of the same kind. Other
-RoE frames are counted as bad headers or unknown and dropped. A frame that
-is dropped never touches flow state.
+the link's received flow map and names a local flow of the same kind. An AxC
+packet must also hold the payload length of its container, with N_bf and
+N_c taken from the bank that the packet's position selects. A frame with the
+local MAC and RoE EtherType of a link that fails any other check is counted
+as a bad header, and a frame that no link takes is counted as unknown. Both
+are dropped, and a frame that is dropped never touches flow state.
 
 Position of a packet. The HFN and X (or segment) come from the extended
 header. The BFN is the one of ``b-1``, ``b`` and ``b+1`` (modulo 4096) that
