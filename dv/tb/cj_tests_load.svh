@@ -182,7 +182,10 @@
   bit     ld_hold_on;                 // burst: hold every RoE frame until the release cycle
   longint ld_hold_from;
   longint ld_hold_until;
-  longint ld_release_at[2];
+  longint ld_release_at[2];           // milli-cycles, when each receive line is next free
+  int     ld_paced[2];
+  localparam int LD_WIRE_EXTRA = 20;   // preamble and gap bytes
+  localparam int LD_BYTE_MILLI = 184;  // one byte at 25 Gb/s in milli-cycles of 575 MHz
   bit     ld_jitter_roe_only;         // fast and slow C&M keep the fixed loop delay
   bit     ld_lost_pos[4][36][longint];
   int     ld_lost_units[4][36];
@@ -207,13 +210,18 @@
       to_port = 1 - p;
       extra -= 20;
     end
-    if (ld_hold_on && longint'(cycle) >= ld_hold_from && longint'(cycle) < ld_hold_until) begin
-      // Release the held frames back to back at 25 Gb/s, 5.43 bytes per cycle with the 20-byte gap
+    // From the start of the hold every frame of a port queues for its receive
+    // line, so the frames that follow the burst stay paced behind it
+    if (ld_hold_on && longint'(cycle) >= ld_hold_from) begin
       int q = to_port;
-      if (ld_release_at[q] < ld_hold_until) ld_release_at[q] = ld_hold_until;
-      extra = int'(ld_release_at[q] - longint'(cycle) - loop_delay);
-      ld_release_at[q] += (data.size() + 20) * 100 / 543 + 1;
-      ld_held[q]++;
+      longint start = (longint'(cycle) + loop_delay + extra) * 1000;
+      if (longint'(cycle) < ld_hold_until) begin
+        start = ld_hold_until * 1000;
+        ld_held[q]++;
+      end else ld_paced[q]++;
+      if (start < ld_release_at[q]) start = ld_release_at[q];
+      extra = int'((start + 999) / 1000 - longint'(cycle) - loop_delay);
+      ld_release_at[q] = start + longint'(data.size() + LD_WIRE_EXTRA) * LD_BYTE_MILLI;
     end
     if (!ld_impair_on || f >= 34) return;
     if (ld_loss_permille > 0 && $urandom_range(0, 999) < ld_loss_permille) begin
@@ -1026,7 +1034,10 @@
       end
       if (ld_impair) $display("link %0d: %0d basic frames or hyperframes lost, %0d packets duplicated", l, lost, dup);
     end
-    for (int p = 0; p < 2; p++) if (ld_hold) $display("port %0d: %0d frames held for 40 us and released at 25 Gb/s", p, ld_held[p]);
+    for (int p = 0; p < 2; p++) begin
+      if (ld_hold) $display("port %0d: %0d frames held for 40 us and released at 25 Gb/s, %0d more paced behind them", p,
+                            ld_held[p], ld_paced[p]);
+    end
   endfunction
 
   task automatic ld_check_refusal(int refused_link);
