@@ -285,11 +285,14 @@
         mdl_new_side[l][f] = switched_at(l, hf);
         mdl_pos_next[l][f] = -1;
       end
+      // V bytes of each hyperframe, up to 1500 in all; the rest of the map is not sent
       for (int k = 0; k < c.khf[f]; k++) begin
-        if (!ctrl_bytes(l, cls, hf + k, source)) begin
+        byte unsigned part[$];
+        if (!ctrl_bytes(l, cls, hf + k, part, v)) begin
           fail($sformatf("link %0d flow %0d hyperframe %0d not sent yet", l, f, hf + k));
           return;
         end
+        for (int i = 0; i < part.size() && i < v && source.size() < 1500; i++) source.push_back(part[i]);
       end
       expected = source;
       if (!s_bit) fail($sformatf("link %0d flow %0d S clear on a packet that starts a hyperframe", l, f));
