@@ -362,7 +362,7 @@ written while its review was under way and was changed afterwards.
      - Not fixed in hardware, because the scheduler does not see the commit
        state of other links. The specification requires software to commit
        links that share a port one at a time.
-     - None
+     - Software rule, not tested
 
    * - 37
      - With short non-AxC frames G went negative, and a single link with
@@ -404,7 +404,7 @@ written while its review was under way and was changed afterwards.
      - low
      - Port times include 20 bytes per frame, and a packet is charged 11
        beats of overhead.
-     - Not written yet
+     - ``dr41_port_time``
 
    * - 42
      - Two links of the N_bf 10 example with 1529-byte VSD segments on both
@@ -428,7 +428,7 @@ written while its review was under way and was changed afterwards.
        the rest of V, and does not send the surplus. The interface chapter
        now says so, and that a flow with V, K_hf or a needed segment size at
        zero sends nothing.
-     - None
+     - ``dr43_vsd_surplus``
 
    * - 44
      - GUARD, PORT_RATE or BF_CYCLES written after an accepted commit took
@@ -437,7 +437,7 @@ written while its review was under way and was changed afterwards.
      - Not fixed in hardware. Software changes these words only while every
        link with that primary port has ingress disabled, and commits again.
        Listed as a known limit.
-     - None
+     - Software rule, not tested
 
    * - 45
      - The register example placed all 32 containers of a link at one
@@ -459,7 +459,7 @@ written while its review was under way and was changed afterwards.
      - The specification states that such a frame is dropped whole at its
        last byte, takes no tokens and counts in FCI_POLICE, which is what
        the bridge already did.
-     - None for a frame longer than the burst
+     - ``dr46_fcm_over_burst``
 
    * - 47
      - The policer exception named the bank flip, while the policer follows
@@ -469,7 +469,7 @@ written while its review was under way and was changed afterwards.
      - The policer compares each frame against the burst in force as well
        as the bucket, so no frame above the new burst is admitted, and the
        exception is gone.
-     - None
+     - ``dr47_policer_burst_change``
 
    * - 48
      - The bank that gives a held frame its maximum wait was not stated, so
