@@ -114,7 +114,8 @@ In the last full run of `make test`, 80 of 89 tests passed and the other 9
 were the entries of `dv/known_issues.txt` at the time. After that run the
 back-to-back section of `regs_apb` was fixed (it left `psel` low for the
 first transfer of each loop pass), and `regs_apb`, `apb_b2b` and `loopback`
-were run again and passed, so 8 tests stay listed. The `make test-long`
+were run again and passed, so 8 tests stay listed. Since then `load_burst` passes with its
+stimulus paced at the port line rate and has left the list. The `make test-long`
 figures below were taken on the branches before their final merge, where the
 TX buffer read grant was still combinational, and `make test-long` has not
 been run on this tree; that change added one cycle to the worst latency of
@@ -126,6 +127,7 @@ been run on this tree; that change added one cycle to the worst latency of
 | Throughput with every control flow | no drop and no underrun, 8.87 to 9.19 Gb/s of AxC payload per link | N_bf 48 (450-byte payloads), slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes | `load_full_nbf48`, `make test-long` |
 | Throughput with every control flow at N_bf 28 | 9.11 to 9.33 Gb/s of AxC payload per link over 149,334 cycles, flow counters as the model expects | N_bf 28, slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes with a policer burst of 512, GUARD 200 | `load_full`, `load_full_cross`, `make test` |
 | Playout delay | every egress sample at its label, delay 29,058 cycles against 29,049 programmed on every link, within one beat | N_bf 28, 40 us of variation with 0.8 % loss and 0.8 % duplication | `load_jitter`, `make test` |
+| Playout after a 40 us hold | 572 egress basic frames compared per link, delay 29,058 cycles against 29,049 programmed, variation 1 cycle, RX_OVERFLOW 0 and flow counters as the model expects | one 10 Gb/s link per port at N_bf 28, every RoE frame held for 40 us and then released, as are all later frames, at the 25 Gb/s line rate with 20 bytes of preamble and gap per frame | `load_burst` |
 | Playout delay with every control flow at N_bf 28 | 978 egress basic frames compared per link, delay 6,597 cycles against 6,588 programmed, variation 1 cycle | N_bf 28 with every control flow as above | `load_full`, `load_full_cross`, `make test` |
 | Latency | worst 145 cycles, no packet above 200 | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48`, `make test-long` |
 | Latency at N_bf 28 | worst 181 cycles, none of 2,278 packets per port above 200 | N_bf 28 with every control flow as above, GUARD 200 | `load_full`, `load_full_cross`, `make test` |
@@ -141,12 +143,6 @@ These cases are not met:
   gaps of 133.7 cycles, so the second link of each port is refused with
   PORT_GAP at GUARD 200. The lowest accepted GUARD is 212
   (`load_gap_nbf23`).
-- The burst after a 40 us hold (`load_burst`) has no figure. Its MAC model
-  sends the frames that arrive after the hold back to back behind the held
-  burst, at 36.8 Gb/s, which is above the port line rate that the playout
-  rate rule covers, so the receive buffers overflow and whole containers play
-  as zeros. The stimulus must be paced at port rate before this test can
-  measure the writer.
 
 The playout unit testbench (`unit_pob_rate*`, `unit_pob_slots`) measures the
 writer with packets queued at once and the reader running:
