@@ -110,7 +110,8 @@
 
   // VSD PAYLOAD BELOW THE MAP
   // Link 0: the map steers 1500 VSD bytes per hyperframe to a flow with V 640,
-  // and Ctrl_AxC has V 0. Link 1: the same VSD map with K_hf 0.
+  // and Ctrl_AxC has V 0. Link 1: the same VSD map with K_hf 0. Words of 20
+  // bytes need the real basic-frame period to stay within 10 Gb/s.
   function automatic void rv_vsd_link(int l, int vsd_v, int vsd_khf, int ctrl_v);
     link_cfg c = cfg[l];
     c.cwb = 20;
@@ -143,7 +144,6 @@
 
   task automatic test_dr43_vsd_surplus();
     int expect_len = 29 + 640;
-    bf_period_milli = 40000;
     rv_vsd_link(0, 640, 1, 0);
     rv_vsd_link(1, 640, 0, 640);
     cfg[1].flow_en[33] = 0;
@@ -302,9 +302,52 @@
     if (fco_frames[0] != passed) fail($sformatf("%0d frames at the far framer, %0d admitted", fco_frames[0], passed));
   endtask
 
+  // SLOW C&M THIRD-FRAME LIMIT
+  // With P_cm 1400 the window has two places. The second of four short frames
+  // is delayed, so the fourth finds no place while the head waits for it.
+  task automatic test_dr27_third_frame();
+    int first_seq = 200;
+    int matched;
+    bf_period_milli = 40000;
+    cfg[0].default_map();
+    wide_scm_map(0);
+    cfg[0].pcm = 1400;
+    cfg[0].delay = delay_cycles(40);
+    axc_flow(0, 0, 32, 0, 0, 0, 5);
+    scm_flow(0, first_seq);
+    scm_random[0] = 0;
+    global_setup();
+    start_link(0, 0, 0);
+    rules.push_back('{34, first_seq + 1, IMP_DELAY, 6000});
+    run_hyperframes(0, 1);
+
+    // One frame to open the window, then three behind the delayed one
+    scm_enable[0] = 1;
+    scm_send(0, 40 * 8);
+    run_hyperframes(0, 1);
+    for (int i = 0; i < 3; i++) scm_send(0, 40 * 8);
+    run_hyperframes(0, 4);
+    matched = check_scm(0);
+    $display("link 0: %0d HDLC frames matched of %0d sent, window of %0d places", matched, scm_sent[0].size(),
+             4096 / cfg[0].pcm);
+    if (mdl_pkts[0][34] != 4) fail($sformatf("%0d slow C&M packets sent, expected 4", mdl_pkts[0][34]));
+    if (scm_got[0].exists(1)) fail("the delayed frame reached the far framer");
+    for (int i = 0; i < 4; i++) begin
+      if (i != 1 && !scm_got[0].exists(i)) fail($sformatf("frame %0d did not reach the far framer", i));
+    end
+    freeze_far_end();
+    check_link(0, 256);
+    check_flow_counters(0, 0, 0);
+    expect_link_counter(0, LEV_HDI_FRAMES, 4, "HDI_FRAMES");
+    expect_link_counter(0, LEV_HDO_FRAMES, 3, "HDO_FRAMES");
+    expect_link_counter(0, LEV_HDO_REASM, 1, "HDO_REASM");
+    expect_link_counter(0, LEV_HDO_DUP, 1, "HDO_DUP");
+  endtask
+
   task automatic run_test_review(string name, output bit found);
     found = 1;
     case (name)
+      "dr27_third_frame": test_dr27_third_frame();
       "dr41_port_time": test_dr41_port_time();
       "dr43_vsd_surplus": test_dr43_vsd_surplus();
       "dr46_fcm_over_burst": test_dr46_fcm_over_burst();
