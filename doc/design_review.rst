@@ -273,7 +273,7 @@ written while its review was under way and was changed afterwards.
        incomplete frames, and space per segment length needs a chunk list
        and a new line-side reader. The limit ``floor((4096 - L)/P_cm)`` is
        stated with the values of ``P_cm`` where it bites.
-     - None yet
+     - ``dr27_third_frame``
 
    * - 28
      - SCM_SEGS at ``32*P_cm`` refused less than the ring needs.
