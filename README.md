@@ -70,6 +70,8 @@ Measured results, and every test that fails is named in
 | AxC round trip, one and two containers, T=0 and T=1, bit-exact egress at a constant delay, pcap and FCS check | `loopback`, `loopback_ts`, `hf_inside`, `seq_wrap`, `bfn_wrap` |
 | Slow C&M frame ending off a byte boundary over three packets, with a repeated, lost or reordered middle segment; frames of exactly 32 and 33 segments | `scm_split3`, `scm_split3_dup`, `scm_split3_loss`, `scm_split3_reorder`, `scm_seg32`, `scm_seg33` |
 | Fast C&M round trip with CRC-32 appended, checked and stripped, and policing both ways | `fcm_roundtrip`, `fcm_police` |
+| Fast C&M ingress policer: a frame longer than the burst dropped whole without taking tokens, and a burst lowered by a commit while frames flow | `dr46_fcm_over_burst`, `dr47_policer_burst_change` |
+| Port gap check at the GUARD boundary with padded packets and a 1529-byte frame, VSD packets of V bytes under a larger map | `dr41_port_time`, `dr43_vsd_surplus` |
 | VSD and Ctrl_AxC round trip with the hyperframe lag, and over 1500 bytes per hyperframe | `vsd_ctrl`, `vsd_big` |
 | All four links at word widths from 8 to 64 bits | `wide`, `wide_sweep1`, `wide_sweep2` |
 | 40 us of reordering at N_bf 1 and 2, late and early packets at the window edges | `reorder_nbf1`, `reorder_nbf2`, `window_late`, `window_early` |
