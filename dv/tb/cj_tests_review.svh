@@ -312,6 +312,7 @@
     cfg[0].default_map();
     wide_scm_map(0);
     cfg[0].pcm = 1400;
+    cfg[0].scm_max = 1400;
     cfg[0].delay = delay_cycles(40);
     axc_flow(0, 0, 32, 0, 0, 0, 5);
     scm_flow(0, first_seq);
