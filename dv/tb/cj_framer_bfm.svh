@@ -148,6 +148,7 @@
   bit either_zero[4][longint];    // IQ area of this label may be data or all zeros
   bit either_seen[4][longint];    // set when it came out as zeros
   bit ctrl_dropped[4][longint];   // control segments lost on the way, by (hyperframe * 8 + segment) * 2 + flow - 32
+  bit ctrl_either_zero[4][longint];   // VSD and Ctrl_AxC bytes of this egress hyperframe may be data or all zeros
 
   // A control byte whose segment never arrived plays as zero
   function automatic bit ctrl_segment_lost(int l, link_cfg c, int cls, longint p, int x, int y);
@@ -399,6 +400,15 @@
       iq_mask = iq_mask << (8 * cfg[l].cwb);
       either_seen[l][e] = (got & iq_mask) == '0;
       if (either_seen[l][e]) care &= ~iq_mask;
+    end
+    if (ctrl_either_zero[l].exists(e / 256)) begin
+      bf_bytes_t ctrl_mask = '0;
+      for (int y = 0; y < cfg[l].cwb; y++) begin
+        if ((cfg[l].map_cls[x] == CLS_VSD || cfg[l].map_cls[x] == CLS_CTRL) && y >= cfg[l].map_y0[x] && y <= cfg[l].map_y1[x]) begin
+          ctrl_mask[8*y+:8] = 8'hFF;
+        end
+      end
+      if ((got & ctrl_mask) == '0) care &= ~ctrl_mask;
     end
     if (!known || !eg_compare || eg_skip[l]) return;
     eg_compared[l]++;

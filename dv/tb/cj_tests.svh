@@ -726,6 +726,7 @@
         run_test_load(name, found);
         if (!found) run_test_fault(name, found);
         if (!found) run_test_regs(name, found);
+        if (!found) run_test_restart(name, found);
         if (!found) fail($sformatf("unknown test %s", name));
       end
     endcase

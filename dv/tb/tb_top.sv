@@ -435,6 +435,7 @@ module tb_top;
   `include "cj_tests_load.svh"
   `include "cj_tests_fault.svh"
   `include "cj_tests_regs.svh"
+  `include "cj_tests_restart.svh"
   `include "cj_tests.svh"
 
   initial begin
