@@ -83,6 +83,30 @@ module cj_sch (
   wire [RATE_W-1:0] bf_cycles = reg_gcfg[CJ_G_BF_CYCLES_LSB+:RATE_W];
   wire [       7:0] guard_allow = reg_gcfg[CJ_G_GUARD_LSB+:8];
 
+  // INPUT REGISTERS
+  // Register the ingress bank and the port times at the input, because from
+  // the port they reached the queue updates and the gap multipliers in one
+  // cycle. Every user in the scheduler takes this copy, so the scheduler sees
+  // a new bank one cycle after the tracker switches it.
+  reg  [       3:0] trk_bank_q;
+  reg  [RATE_W-1:0] port_rate0_q;
+  reg  [RATE_W-1:0] port_rate1_q;
+  reg  [RATE_W-1:0] bf_cycles_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_bank_q   <= 4'd0;
+      port_rate0_q <= {RATE_W{1'b0}};
+      port_rate1_q <= {RATE_W{1'b0}};
+      bf_cycles_q  <= {RATE_W{1'b0}};
+    end else begin
+      trk_bank_q   <= trk_bank;
+      port_rate0_q <= port_rate0;
+      port_rate1_q <= port_rate1;
+      bf_cycles_q  <= bf_cycles;
+    end
+  end
+
   // GUARD SLACK
   // The allowed AxC wait less the close-to-port depth of an idle scheduler.
   reg  [       7:0] guard_slack;
@@ -102,9 +126,9 @@ module cj_sch (
   wire [       3:0] port_bak;
   generate
     for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_lcfg
-      assign port_pri[gl] = trk_bank[gl] ? reg_lcfg_b1[CJ_LCFG_W*gl+CJ_LC_PORT_PRI] :
+      assign port_pri[gl] = trk_bank_q[gl] ? reg_lcfg_b1[CJ_LCFG_W*gl+CJ_LC_PORT_PRI] :
           reg_lcfg_b0[CJ_LCFG_W*gl+CJ_LC_PORT_PRI];
-      assign port_bak[gl] = trk_bank[gl] ? reg_lcfg_b1[CJ_LCFG_W*gl+CJ_LC_PORT_BAK] :
+      assign port_bak[gl] = trk_bank_q[gl] ? reg_lcfg_b1[CJ_LCFG_W*gl+CJ_LC_PORT_BAK] :
           reg_lcfg_b0[CJ_LCFG_W*gl+CJ_LC_PORT_BAK];
     end
   endgenerate
@@ -254,7 +278,7 @@ module cj_sch (
       .waddr({tbl_bank_q, tbl_link_q, tbl_flow}),
       .wdata(tbl_wdata_q),
       .ren  (sweep_active),
-      .raddr({trk_bank[sweep_link], sweep_link, sweep_flow}),
+      .raddr({trk_bank_q[sweep_link], sweep_link, sweep_flow}),
       .rdata(rate_rdata)
   );
 
@@ -398,12 +422,12 @@ module cj_sch (
       .tbl_link      (tbl_link_q),
       .tbl_flow      (tbl_flow[1:0]),
       .tbl_wait      (tbl_wdata_q[CJ_FL_WAIT_LSB+:WAIT_W]),
-      .trk_bank      (trk_bank),
+      .trk_bank      (trk_bank_q),
       .link_port     (link_port_q),
       .shed          (shed_q),
-      .port_rate0    (port_rate0),
-      .port_rate1    (port_rate1),
-      .bf_cycles     (bf_cycles),
+      .port_rate0    (port_rate0_q),
+      .port_rate1    (port_rate1_q),
+      .bf_cycles     (bf_cycles_q),
       .guard_slack   (guard_slack),
       .axg_next_close(axg_next_close),
       .axc_queued    (axc_queued),
@@ -427,10 +451,10 @@ module cj_sch (
       .tbl_bank   (tbl_bank_q),
       .reg_lcfg_b0(reg_lcfg_b0),
       .reg_lcfg_b1(reg_lcfg_b1),
-      .trk_bank   (trk_bank),
-      .port_rate0 (port_rate0),
-      .port_rate1 (port_rate1),
-      .bf_cycles  (bf_cycles),
+      .trk_bank   (trk_bank_q),
+      .port_rate0 (port_rate0_q),
+      .port_rate1 (port_rate1_q),
+      .bf_cycles  (bf_cycles_q),
       .guard_slack(guard_slack),
       .wait_table (wait_table),
       .gap_bad    (sch_gap_bad)

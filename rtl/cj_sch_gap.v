@@ -122,11 +122,12 @@ module cj_sch_gap (
   reg  [    TIME_W-1:0] res_len       [0:CJ_LINKS*2-1];
 
   // SCALARS PER LINK AND BANK
-  wire [CJ_LINKS*2-1:0] cfg_ing;
-  wire [CJ_LINKS*2-1:0] cfg_port;
-  wire [           8:0] cfg_nbf       [0:CJ_LINKS*2-1];
-  wire [          15:0] cfg_rate      [0:CJ_LINKS*2-1];
-  wire [          10:0] cfg_pcm       [0:CJ_LINKS*2-1];
+  reg  [CJ_LINKS*2-1:0] cfg_ing;
+  reg  [CJ_LINKS*2-1:0] cfg_port;
+  reg  [           8:0] cfg_nbf       [0:CJ_LINKS*2-1];
+  reg  [          15:0] cfg_rate      [0:CJ_LINKS*2-1];
+  reg  [          10:0] cfg_pcm       [0:CJ_LINKS*2-1];
+  reg  [          15:0] cfg_burst     [0:CJ_LINKS*2-1];  // fast C&M ingress burst
   reg  [           3:0] cfg_ctl_en    [0:CJ_LINKS*2-1];
   reg  [    TIME_W-1:0] cfg_period    [0:CJ_LINKS*2-1];
   reg  [    TIME_W-1:0] cfg_cmax      [0:CJ_LINKS*2-1];
@@ -150,14 +151,27 @@ module cj_sch_gap (
         localparam INDEX = 2 * gl + gb;
         wire [CJ_LCFG_W-1:0] lcfg = gb ? reg_lcfg_b1[CJ_LCFG_W*gl+:CJ_LCFG_W] :
             reg_lcfg_b0[CJ_LCFG_W*gl+:CJ_LCFG_W];
-        wire [15:0] fcm_burst = lcfg[CJ_LC_FPI_BURST_LSB+:16];
         wire size_hit = (tbl_link == gl) && (tbl_bank == gb);
 
-        assign cfg_ing[INDEX] = lcfg[CJ_LC_ING_EN];
-        assign cfg_port[INDEX] = lcfg[CJ_LC_PORT_PRI];
-        assign cfg_nbf[INDEX] = {1'b0, lcfg[CJ_LC_NBF_M1_LSB+:8]} + 9'd1;
-        assign cfg_pcm[INDEX] = lcfg[CJ_LC_PCM_LSB+:11];
-        assign cfg_rate[INDEX] = cfg_port[INDEX] ? port_rate1 : port_rate0;
+        // Scalars are copied into flops before any arithmetic, because the
+        // scalar vectors come straight from the register block.
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            cfg_ing[INDEX]   <= 1'b0;
+            cfg_port[INDEX]  <= 1'b0;
+            cfg_nbf[INDEX]   <= 9'd1;
+            cfg_pcm[INDEX]   <= 11'd0;
+            cfg_burst[INDEX] <= 16'd0;
+            cfg_rate[INDEX]  <= 16'd0;
+          end else begin
+            cfg_ing[INDEX]   <= lcfg[CJ_LC_ING_EN];
+            cfg_port[INDEX]  <= lcfg[CJ_LC_PORT_PRI];
+            cfg_nbf[INDEX]   <= {1'b0, lcfg[CJ_LC_NBF_M1_LSB+:8]} + 9'd1;
+            cfg_pcm[INDEX]   <= lcfg[CJ_LC_PCM_LSB+:11];
+            cfg_burst[INDEX] <= lcfg[CJ_LC_FPI_BURST_LSB+:16];
+            cfg_rate[INDEX]  <= lcfg[CJ_LC_PORT_PRI] ? port_rate1 : port_rate0;
+          end
+        end
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
@@ -229,10 +243,11 @@ module cj_sch_gap (
         always @(posedge clk) begin
           scm_frame <= cfg_ctl_en[INDEX][2] ? ({1'b0, cfg_pcm[INDEX]} + CTRL_HEADER_FCS) :
               {FRAME_W{1'b0}};
-          if (!cfg_ctl_en[INDEX][3] || fcm_burst < {4'd0, FRAME_MIN}) begin
+          if (!cfg_ctl_en[INDEX][3] || cfg_burst[INDEX] < {4'd0, FRAME_MIN}) begin
             fcm_frame <= {FRAME_W{1'b0}};
           end else begin
-            fcm_frame <= (fcm_burst > {4'd0, FCM_LONGEST}) ? FCM_LONGEST : fcm_burst[FRAME_W-1:0];
+            fcm_frame <= (cfg_burst[INDEX] > {4'd0, FCM_LONGEST}) ? FCM_LONGEST :
+                cfg_burst[INDEX][FRAME_W-1:0];
           end
           long_bytes <= (ctl_long > own_long) ? ctl_long : own_long;
           long_beats <= (long_bytes == {FRAME_W{1'b0}}) ? 9'd0 : long_round[11:3];
