@@ -1,6 +1,8 @@
 // Register file, configuration banks, table bus master, counters and interrupts.
 
-module cj_reg (
+module cj_reg #(
+    parameter LINKS = 4  // links with scalar banks, a commit unit and counters
+) (
     input  wire          clk,
     input  wire          rst_n,
     input  wire          pclk,
@@ -84,6 +86,7 @@ module cj_reg (
   localparam [2:0] CNT_RD_WAIT = 3'd2;  // counter read data two cycles after its strobe
   localparam [2:0] TBL_RD_WAIT = CJ_CFG_RD_LAT;
   localparam INIT_W = 12;  // clearing sweep covers the whole flow counter RAM
+  localparam FLOW_AW = $clog2(LINKS * CJ_FLOWS);
 
   localparam [13:0] L_TBL_END_MAP = CJ_L_MAP + 14'h0400;
   localparam [13:0] L_TBL_END_AXC = CJ_L_AXC + 14'h0200;
@@ -334,7 +337,7 @@ module cj_reg (
   // whole by the link units, so they stay in flops.
   genvar sl;
   generate
-    for (sl = 0; sl < CJ_LINKS; sl = sl + 1) begin : g_scalar
+    for (sl = 0; sl < LINKS; sl = sl + 1) begin : g_scalar
       localparam [1:0] LINK_ID = sl;
       wire                 wr_here = eng_wr_scalar && (eng_link == LINK_ID);
       reg  [CJ_LCFG_W-1:0] bank0;
@@ -364,6 +367,12 @@ module cj_reg (
 
       assign lcfg_b0[CJ_LCFG_W*sl+:CJ_LCFG_W] = bank0;
       assign lcfg_b1[CJ_LCFG_W*sl+:CJ_LCFG_W] = bank1;
+    end
+
+    // Links past LINKS read as zero and drop scalar writes
+    for (sl = LINKS; sl < CJ_LINKS; sl = sl + 1) begin : g_scalar_off
+      assign lcfg_b0[CJ_LCFG_W*sl+:CJ_LCFG_W] = {CJ_LCFG_W{1'b0}};
+      assign lcfg_b1[CJ_LCFG_W*sl+:CJ_LCFG_W] = {CJ_LCFG_W{1'b0}};
     end
   endgenerate
 
@@ -640,7 +649,7 @@ module cj_reg (
   // COMMIT, ONE PER LINK
   genvar l;
   generate
-    for (l = 0; l < CJ_LINKS; l = l + 1) begin : g_cmt
+    for (l = 0; l < LINKS; l = l + 1) begin : g_cmt
       cj_reg_commit #(
           .LINK(l)
       ) u_commit (
@@ -672,10 +681,24 @@ module cj_reg (
           .cm_st_reason(cm_st_reason[4*l+:4])
       );
     end
+
+    // A commit of a link past LINKS is answered at once and does nothing
+    for (l = LINKS; l < CJ_LINKS; l = l + 1) begin : g_cmt_off
+      assign cm_act_bank[l] = 1'b0;
+      assign cm_busy[l] = 1'b0;
+      assign cm_hf[20*l+:20] = 20'd0;
+      assign cm_done[l] = 1'b0;
+      assign cm_refused[l] = 1'b0;
+      assign cm_answer[l] = 1'b1;
+      assign cm_st_refused[l] = 1'b0;
+      assign cm_st_reason[4*l+:4] = 4'd0;
+    end
   endgenerate
 
   // COUNTERS
-  cj_reg_cnt u_cnt (
+  cj_reg_cnt #(
+      .LINKS(LINKS)
+  ) u_cnt (
       .clk         (clk),
       .rst_n       (rst_n),
       .lnk_ev      (lnk_ev),
@@ -697,7 +720,9 @@ module cj_reg (
   // Flow counter address is {link * 36 + flow, code}
   wire [CJ_GFLOW_W-1:0] fc_gflow = {eng_link, 5'd0} + {3'd0, eng_link, 2'd0} + {2'd0, dec_off[11:6]};
 
-  cj_reg_fcnt u_fcnt (
+  cj_reg_fcnt #(
+      .FLOW_AW(FLOW_AW)
+  ) u_fcnt (
       .clk              (clk),
       .rst_n            (rst_n),
       .fc_init          (!init_done),

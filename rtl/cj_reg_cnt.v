@@ -1,6 +1,8 @@
 // Link and port event counters with their error summaries.
 
-module cj_reg_cnt (
+module cj_reg_cnt #(
+    parameter LINKS = 4  // links with counters, the others read as zero
+) (
     input  wire        clk,
     input  wire        rst_n,
     input  wire [95:0] lnk_ev,
@@ -27,6 +29,7 @@ module cj_reg_cnt (
   localparam CNT_W = 32;
   localparam LEN_W = 11;
   localparam LCNT_N = CJ_LINKS * CJ_LEV_N;
+  localparam LCNT_USED = LINKS * CJ_LEV_N;
   localparam PCNT_N = CJ_PORTS * CJ_PEV_N;
 
   // Events that are not errors: frame and hyperframe counts, and refusals,
@@ -97,7 +100,7 @@ module cj_reg_cnt (
 
   // LINK COUNTERS
   generate
-    for (k = 0; k < LCNT_N; k = k + 1) begin : g_lcnt
+    for (k = 0; k < LCNT_USED; k = k + 1) begin : g_lcnt
       reg [CNT_W-1:0] count;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -107,6 +110,10 @@ module cj_reg_cnt (
         end
       end
       assign cnt_link_all[CNT_W*k+:CNT_W] = count;
+    end
+
+    for (k = LCNT_USED; k < LCNT_N; k = k + 1) begin : g_lcnt_off
+      assign cnt_link_all[CNT_W*k+:CNT_W] = {CNT_W{1'b0}};
     end
   endgenerate
 

@@ -1,6 +1,8 @@
 // Per-flow event counters in RAM, updated by a read-modify-write pipeline.
 
-module cj_reg_fcnt (
+module cj_reg_fcnt #(
+    parameter FLOW_AW = 8  // global flow index bits kept in the counter RAM
+) (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        fc_init,
@@ -31,6 +33,7 @@ module cj_reg_fcnt (
 
   localparam CNT_W = 32;
   localparam FC_AW = CJ_GFLOW_W + CJ_FEV_W;
+  localparam RAM_AW = FLOW_AW + CJ_FEV_W;
   localparam SRC_N = 9;
   localparam SRC_W = 4;
   localparam SRC_PRS = 8;
@@ -241,21 +244,33 @@ module cj_reg_fcnt (
 
   // COUNTER RAM
   // A read passes through unchanged and is written back with its own value.
+  // Flows past the RAM are neither written nor read back, so they cannot
+  // alias onto a kept flow.
+  wire fc_kept_s3;
+
+  generate
+    if (RAM_AW < FC_AW) begin : g_part
+      assign fc_kept_s3 = (fc_addr_s3[FC_AW-1:RAM_AW] == {(FC_AW - RAM_AW) {1'b0}});
+    end else begin : g_whole
+      assign fc_kept_s3 = 1'b1;
+    end
+  endgenerate
+
   cj_ram_dp #(
       .DW(CNT_W),
-      .AW(FC_AW)
+      .AW(RAM_AW)
   ) u_ram (
       .clk  (clk),
-      .wen  (fc_init || fc_valid_s3),
-      .waddr(fc_init ? fc_init_addr : fc_addr_s3),
+      .wen  (fc_init || (fc_valid_s3 && fc_kept_s3)),
+      .waddr(fc_init ? fc_init_addr[RAM_AW-1:0] : fc_addr_s3[RAM_AW-1:0]),
       .wdata(fc_init ? {CNT_W{1'b0}} : fc_sum_s3),
       .ren  (fc_valid_s1),
-      .raddr(fc_addr_s1),
+      .raddr(fc_addr_s1[RAM_AW-1:0]),
       .rdata(fc_ram_rdata)
   );
 
   assign fc_rd_valid = fc_valid_s3 && fc_read_s3;
-  assign fc_rd_data  = fc_sum_s3;
+  assign fc_rd_data  = fc_kept_s3 ? fc_sum_s3 : {CNT_W{1'b0}};
   assign fc_flow_err = fc_err_s2;
 
 endmodule

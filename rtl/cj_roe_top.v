@@ -393,7 +393,9 @@ module cj_roe_top (
   );
 
   // REGISTERS, STATISTICS AND INTERRUPTS
-  cj_reg u_reg (
+  cj_reg #(
+      .LINKS(CJ_LINKS)
+  ) u_reg (
       .clk              (clk),
       .rst_n            (core_rst_n),
       .pclk             (pclk),
