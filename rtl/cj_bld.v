@@ -1,7 +1,8 @@
 // Egress frame builder: egress timeline, control word synthesis and the framer pull interface.
 
 module cj_bld #(
-    parameter LINK = 0
+    parameter LINK   = 0,
+    parameter SLOT_W = 2   // frame slot index bits, 1 to 3
 ) (
     input  wire          clk,
     input  wire          rst_n,
@@ -63,6 +64,7 @@ module cj_bld #(
   localparam [1:0] SLOT_FILL = 2'd1;
   localparam [1:0] SLOT_READY = 2'd2;
   localparam [1:0] SLOT_DROP = 2'd3;
+  localparam SLOTS = 1 << SLOT_W;
 
   // CONFIGURATION
   wire [1023:0] cfg_act;
@@ -139,17 +141,18 @@ module cj_bld #(
   );
 
   // PREFETCH ISSUE
-  wire        pf_late;
-  wire [ 3:0] pf_slot_free;
-  wire        asm_cr_credit;
-  wire        pf_job_valid;
-  wire [39:0] pf_job;
-  wire        pf_alloc;
-  wire [ 3:0] pf_alloc_tag;
-  wire        pf_adv;
+  wire             pf_late;
+  wire [SLOTS-1:0] pf_slot_free;
+  wire             asm_cr_credit;
+  wire             pf_job_valid;
+  wire [     39:0] pf_job;
+  wire             pf_alloc;
+  wire [      3:0] pf_alloc_tag;
+  wire             pf_adv;
 
   cj_bld_pf #(
-      .LINK(LINK)
+      .LINK  (LINK),
+      .SLOT_W(SLOT_W)
   ) u_pf (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -194,15 +197,17 @@ module cj_bld #(
   );
 
   // FRAME ASSEMBLY
-  wire        asm_wen_even;
-  wire        asm_wen_odd;
-  wire [ 6:0] asm_waddr;
-  wire [63:0] asm_wdata;
-  wire        asm_done;
-  wire [ 3:0] asm_done_tag;
-  wire        asm_cr_idle;
+  wire              asm_wen_even;
+  wire              asm_wen_odd;
+  wire [SLOT_W+4:0] asm_waddr;
+  wire [      63:0] asm_wdata;
+  wire              asm_done;
+  wire [       3:0] asm_done_tag;
+  wire              asm_cr_idle;
 
-  cj_bld_asm u_asm (
+  cj_bld_asm #(
+      .SLOT_W(SLOT_W)
+  ) u_asm (
       .clk          (clk),
       .rst_n        (rst_n),
       .tl_active    (tl_active),
@@ -233,16 +238,16 @@ module cj_bld #(
       .asm_cr_idle  (asm_cr_idle)
   );
 
-  // FRAME SLOTS, four basic frames split by word parity
-  wire        gen_ren;
-  wire [ 6:0] gen_raddr_even;
-  wire [ 6:0] gen_raddr_odd;
-  wire [63:0] gen_rdata_even;
-  wire [63:0] gen_rdata_odd;
+  // FRAME SLOTS, basic frames split by word parity
+  wire              gen_ren;
+  wire [SLOT_W+4:0] gen_raddr_even;
+  wire [SLOT_W+4:0] gen_raddr_odd;
+  wire [      63:0] gen_rdata_even;
+  wire [      63:0] gen_rdata_odd;
 
   cj_ram_dp #(
       .DW(64),
-      .AW(7)
+      .AW(SLOT_W + 5)
   ) u_slot_even (
       .clk  (clk),
       .wen  (asm_wen_even),
@@ -255,7 +260,7 @@ module cj_bld #(
 
   cj_ram_dp #(
       .DW(64),
-      .AW(7)
+      .AW(SLOT_W + 5)
   ) u_slot_odd (
       .clk  (clk),
       .wen  (asm_wen_odd),
@@ -269,25 +274,25 @@ module cj_bld #(
   // SLOT STATE
   // A slot that the generator passes while it is still being filled is
   // dropped on completion, so late data never lands in a reused slot.
-  reg  [ 1:0] slot_state      [0:3];
-  reg  [ 3:0] slot_tag        [0:3];
-  wire [ 3:0] slot_ready;
-  wire [15:0] slot_tags;
-  wire        gen_release;
-  wire [ 3:0] gen_release_tag;
-  wire        gen_off_nz;
+  reg  [        1:0] slot_state      [0:SLOTS-1];
+  reg  [        3:0] slot_tag        [0:SLOTS-1];
+  wire [  SLOTS-1:0] slot_ready;
+  wire [4*SLOTS-1:0] slot_tags;
+  wire               gen_release;
+  wire [        3:0] gen_release_tag;
+  wire               gen_off_nz;
 
   genvar s;
   generate
-    for (s = 0; s < 4; s = s + 1) begin : g_slot
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
       wire alloc;
       wire done;
       wire release_hit;
 
-      assign alloc = pf_alloc && (pf_alloc_tag[1:0] == s);
-      assign done = asm_done && (asm_done_tag == slot_tag[s]) && (asm_done_tag[1:0] == s);
+      assign alloc = pf_alloc && (pf_alloc_tag[SLOT_W-1:0] == s);
+      assign done = asm_done && (asm_done_tag == slot_tag[s]) && (asm_done_tag[SLOT_W-1:0] == s);
       assign release_hit = gen_release && (gen_release_tag == slot_tag[s]) &&
-                           (gen_release_tag[1:0] == s);
+                           (gen_release_tag[SLOT_W-1:0] == s);
       assign slot_ready[s] = (slot_state[s] == SLOT_READY);
       assign slot_tags[4*s+:4] = slot_tag[s];
       assign pf_slot_free[s] = (slot_state[s] == SLOT_FREE);
@@ -361,7 +366,9 @@ module cj_bld #(
   wire gen_ev_underrun;
   wire gen_ev_hf;
 
-  cj_bld_gen u_gen (
+  cj_bld_gen #(
+      .SLOT_W(SLOT_W)
+  ) u_gen (
       .clk            (clk),
       .rst_n          (rst_n),
       .tl_active      (tl_active),

@@ -1,37 +1,39 @@
 // Builder frame assembly: control word bytes and the scattered IQ area packed into a frame slot.
 
-module cj_bld_asm (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         tl_active,
-    input  wire         pf_job_valid,
-    input  wire [ 39:0] pf_job,
-    input  wire [  4:0] cfg_cwb_b0,
-    input  wire [  4:0] cfg_cwb_b1,
-    input  wire [159:0] cfg_sync_b0,
-    input  wire [159:0] cfg_sync_b1,
-    input  wire         cr_accept,
-    input  wire         pob_cr_valid,
-    input  wire [ 63:0] pob_cr_data,
-    input  wire         pob_cr_last,
-    input  wire         pob_cr_hit,
-    output wire         asm_cr_credit,
-    input  wire         axs_iq_valid,
-    output wire         bld_iq_ready,
-    input  wire [ 63:0] axs_iq_data,
+module cj_bld_asm #(
+    parameter SLOT_W = 2  // frame slot index bits, 1 to 3
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              tl_active,
+    input  wire              pf_job_valid,
+    input  wire [      39:0] pf_job,
+    input  wire [       4:0] cfg_cwb_b0,
+    input  wire [       4:0] cfg_cwb_b1,
+    input  wire [     159:0] cfg_sync_b0,
+    input  wire [     159:0] cfg_sync_b1,
+    input  wire              cr_accept,
+    input  wire              pob_cr_valid,
+    input  wire [      63:0] pob_cr_data,
+    input  wire              pob_cr_last,
+    input  wire              pob_cr_hit,
+    output wire              asm_cr_credit,
+    input  wire              axs_iq_valid,
+    output wire              bld_iq_ready,
+    input  wire [      63:0] axs_iq_data,
     /* verilator lint_off UNUSEDSIGNAL */
     // The word count is known from the word width, so last is only checked by assertions
-    input  wire         axs_iq_last,
+    input  wire              axs_iq_last,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [  7:0] hdo_byte,
-    output wire         bld_cm_take,
-    output wire         asm_wen_even,
-    output wire         asm_wen_odd,
-    output wire [  6:0] asm_waddr,
-    output wire [ 63:0] asm_wdata,
-    output wire         asm_done,
-    output wire [  3:0] asm_done_tag,
-    output wire         asm_cr_idle
+    input  wire [       7:0] hdo_byte,
+    output wire              bld_cm_take,
+    output wire              asm_wen_even,
+    output wire              asm_wen_odd,
+    output wire [SLOT_W+4:0] asm_waddr,
+    output wire [      63:0] asm_wdata,
+    output wire              asm_done,
+    output wire [       3:0] asm_done_tag,
+    output wire              asm_cr_idle
 );
 
   // Shared constant headers, of which this unit uses a few
@@ -71,7 +73,7 @@ module cj_bld_asm (
 
   cj_fifo #(
       .DW(40),
-      .AW(2)
+      .AW(SLOT_W)
   ) u_job_fifo (
       .clk  (clk),
       .rst_n(rst_n),
@@ -312,21 +314,21 @@ module cj_bld_asm (
   assign pk_in_bytes = (a_state == A_EMIT) ? a_chunk_bytes : (a_iq_last_word ? a_iq_tail : 4'd8);
 
   // BYTE PACKER, aligned frame words into the slot
-  reg  [ 63:0] pk_carry;
-  reg  [  2:0] pk_count;
-  reg  [  5:0] pk_word;
-  reg          pk_wen_q;
-  reg  [  6:0] pk_waddr_q;
-  reg          pk_odd_q;
-  reg  [ 63:0] pk_wdata_q;
-  reg          pk_done_q;
-  reg  [  3:0] pk_tag_q;
+  reg  [      63:0] pk_carry;
+  reg  [       2:0] pk_count;
+  reg  [       5:0] pk_word;
+  reg               pk_wen_q;
+  reg  [SLOT_W+4:0] pk_waddr_q;
+  reg               pk_odd_q;
+  reg  [      63:0] pk_wdata_q;
+  reg               pk_done_q;
+  reg  [       3:0] pk_tag_q;
 
-  wire [  2:0] pk_base_count;
-  wire [ 63:0] pk_base_carry;
-  wire [  5:0] pk_base_word;
-  wire [127:0] pk_merged;
-  wire [  3:0] pk_total;
+  wire [       2:0] pk_base_count;
+  wire [      63:0] pk_base_carry;
+  wire [       5:0] pk_base_word;
+  wire [     127:0] pk_merged;
+  wire [       3:0] pk_total;
 
   assign pk_base_count = pk_in_first ? 3'd0 : pk_count;
   assign pk_base_carry = pk_in_first ? 64'd0 : pk_carry;
@@ -340,7 +342,7 @@ module cj_bld_asm (
       pk_count   <= 3'd0;
       pk_word    <= 6'd0;
       pk_wen_q   <= 1'b0;
-      pk_waddr_q <= 7'd0;
+      pk_waddr_q <= {(SLOT_W + 5) {1'b0}};
       pk_odd_q   <= 1'b0;
       pk_wdata_q <= 64'd0;
       pk_done_q  <= 1'b0;
@@ -354,7 +356,7 @@ module cj_bld_asm (
           pk_count   <= pk_total[2:0];
           pk_word    <= pk_base_word + 6'd1;
           pk_wen_q   <= 1'b1;
-          pk_waddr_q <= {a_tag[1:0], pk_base_word[5:1]};
+          pk_waddr_q <= {a_tag[SLOT_W-1:0], pk_base_word[5:1]};
           pk_odd_q   <= pk_base_word[0];
           pk_wdata_q <= pk_merged[63:0];
           pk_done_q  <= pk_in_end;

@@ -1,6 +1,8 @@
 // Builder beat generator: cuts framer beats from the frame slots and holds them for the pull.
 
-module cj_bld_gen (
+module cj_bld_gen #(
+    parameter SLOT_W = 2  // frame slot index bits, 1 to 3
+) (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        tl_active,
@@ -16,11 +18,11 @@ module cj_bld_gen (
     input  wire [ 4:0] cfg_cwb_b1,
     input  wire [ 2:0] cfg_beat_b0,
     input  wire [ 2:0] cfg_beat_b1,
-    input  wire [ 3:0] slot_ready,
-    input  wire [15:0] slot_tags,
+    input  wire [(1<<SLOT_W)-1:0] slot_ready,
+    input  wire [4*(1<<SLOT_W)-1:0] slot_tags,
     output wire        gen_ren,
-    output wire [ 6:0] gen_raddr_even,
-    output wire [ 6:0] gen_raddr_odd,
+    output wire [SLOT_W+4:0] gen_raddr_even,
+    output wire [SLOT_W+4:0] gen_raddr_odd,
     input  wire [63:0] gen_rdata_even,
     input  wire [63:0] gen_rdata_odd,
     output wire        gen_release,
@@ -104,6 +106,8 @@ module cj_bld_gen (
   wire       g_spill;
   wire       g_straddle;
   wire [3:0] g_tag_next;
+  wire [SLOT_W-1:0] g_slot;
+  wire [SLOT_W-1:0] g_slot_next;
   wire       g_ready_cur;
   wire       g_ready_next;
   wire       g_ready;
@@ -121,8 +125,10 @@ module cj_bld_gen (
   assign g_spill = ({1'b0, g_shift} + g_beat_bytes) > 4'd8;
   assign g_straddle = (g_word == g_last_word) && g_spill;
   assign g_tag_next = g_tag + 4'd1;
-  assign g_ready_cur = slot_ready[g_tag[1:0]] && (slot_tags[4*g_tag[1:0]+:4] == g_tag);
-  assign g_ready_next  = slot_ready[g_tag_next[1:0]] && (slot_tags[4*g_tag_next[1:0]+:4] == g_tag_next);
+  assign g_slot = g_tag[SLOT_W-1:0];
+  assign g_slot_next = g_tag_next[SLOT_W-1:0];
+  assign g_ready_cur = slot_ready[g_slot] && (slot_tags[4*g_slot+:4] == g_tag);
+  assign g_ready_next = slot_ready[g_slot_next] && (slot_tags[4*g_slot_next+:4] == g_tag_next);
   assign g_ready = g_ready_cur && (!g_straddle || g_ready_next);
   assign g_off_sum = {1'b0, g_off} + {6'd0, g_beat_bytes};
   assign g_frame_end = (g_off_sum >= g_frame_bytes);
@@ -140,8 +146,8 @@ module cj_bld_gen (
   // Both words of a beat are read at once, one from each parity
   assign gen_ren = g_issue;
   assign gen_raddr_even = g_word[0] ?
-      (g_straddle ? {g_tag_next[1:0], 5'd0} : {g_tag[1:0], g_pair_next}) : {g_tag[1:0], g_pair};
-  assign gen_raddr_odd = {g_tag[1:0], g_pair};
+      (g_straddle ? {g_slot_next, 5'd0} : {g_slot, g_pair_next}) : {g_slot, g_pair};
+  assign gen_raddr_odd = {g_slot, g_pair};
 
   wire [19:0] g_tl_hf_inc = hf_inc(tl_hf);
   wire [19:0] g_hf_next_inc = hf_inc(g_hf_next);

@@ -1,7 +1,8 @@
 // Builder prefetch issue: walks the egress labels, reads the subchannel map and requests each basic frame.
 
 module cj_bld_pf #(
-    parameter LINK = 0
+    parameter LINK   = 0,
+    parameter SLOT_W = 2   // frame slot index bits, 1 to 3
 ) (
     input  wire        clk,
     input  wire        rst_n,
@@ -28,7 +29,7 @@ module cj_bld_pf #(
     input  wire [11:0] tl_bfn,
     input  wire        tl_window,
     input  wire        pf_late,
-    input  wire [ 3:0] pf_slot_free,
+    input  wire [(1<<SLOT_W)-1:0] pf_slot_free,
     input  wire        pf_cr_credit,
     output wire        bld_sc_valid,
     input  wire        axs_sc_ready,
@@ -324,7 +325,7 @@ module cj_bld_pf #(
   assign sc_free = !sc_valid_q || axs_sc_ready;
   assign cr_free = !cr_valid_q || pob_cr_ready;
   assign m_skip = m_ready && pf_late;
-  assign m_issue = m_ready && !pf_late && pf_slot_free[m_tag[1:0]] && sc_free &&
+  assign m_issue = m_ready && !pf_late && pf_slot_free[m_tag[SLOT_W-1:0]] && sc_free &&
                    (!d_cb || (cr_free && pf_cr_credit));
   assign m_done = m_skip || m_issue;
 

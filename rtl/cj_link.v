@@ -655,7 +655,8 @@ module cj_link #(
   );
 
   cj_bld #(
-      .LINK(LINK)
+      .LINK  (LINK),
+      .SLOT_W(CJ_BLD_SLOT_W)
   ) u_bld (
       .clk          (clk),
       .rst_n        (rst_n),

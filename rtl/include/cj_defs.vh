@@ -93,6 +93,9 @@ localparam CJ_POB_AW         = 13;            // 8192 words of 64 bits, two bank
 localparam CJ_POB_BIT_W      = 19;            // bit address in 64 KB
 localparam CJ_WIN_W          = 11;            // window D, 1..1024 basic frames
 
+// FRAME BUILDER
+localparam CJ_BLD_SLOT_W     = 2;             // four frame slots
+
 // CONFIGURATION BUS
 localparam CJ_CFG_AW         = 16;            // byte address bits [15:0] inside a window
 localparam CJ_CFG_RD_LAT     = 3;             // table read data valid this many cycles after the strobe
