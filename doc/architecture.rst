@@ -335,7 +335,10 @@ What the scheduler keeps for this:
 The check runs per link on the bank that ``reg_tbl_bank`` names and on the
 active bank, one container per cycle, and restarts its pass on the pending
 bank after a table write or a bank flip, so its result is at most 64 cycles
-old. The run length needs, for every container, the sum over the containers
+old. ``cj_sch`` registers ``trk_bank``, PORT_RATE and BF_CYCLES at its input,
+and the check copies its scalar fields into flops, so a bank flip reaches the
+check one cycle after the tracker makes it and a scalar change one cycle
+after it is written. The run length needs, for every container, the sum over the containers
 of the link with a later or equal phase, so the container copies sit in
 flops and are compared all at once.
 

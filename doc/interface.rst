@@ -601,7 +601,9 @@ shed links. A frame that has been held for its flow's maximum wait is taken
 regardless and counts TX_HELD. The maximum wait counts the cycles in which
 the guard holds the frame at the head of its flow, and restarts when the head
 changes. The maximum wait is taken from the ingress bank of the link, which
-changes at the activation label h.
+changes at the activation label h. The scheduler registers the bank at its
+input, so its maximum wait, token rates and port choice follow a bank change
+one cycle after the tracker makes it.
 
 The guard slack is ``S = max(0, A - D)``. A is the allowed AxC wait, set in
 GUARD. D is the close-to-port pipeline depth, 48 cycles: an AxC packet shows
