@@ -158,6 +158,76 @@ one cycle:
 - the builder copy of the subchannel map (``cj_bld_pf``, two 3,584-bit
   arrays), because both banks are read in one cycle during a commit.
 
+Size parameters
+---------------
+
+Every count that sets the size of a unit is a parameter whose default is the
+full size, so the block is always built and simulated at full size. Smaller
+values are meant for synthesis and layout of a unit at reduced size. The ports
+of a unit keep their full widths at every size. Where a parent passes the
+value, it takes it from the include files: ``cj_roe_top`` passes ``CJ_LINKS``
+to ``cj_reg``, and ``cj_link`` passes ``CJ_BLD_SLOT_W`` to ``cj_bld``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameter
+     - Default
+     - Sizes
+   * - ``cj_axc_gather``, ``cj_axc_scatter``
+     - ``AXC_N``
+     - 32
+     - container tables and accumulators of the gather, container copy of the
+       scatter
+   * - ``cj_pkt``
+     - ``PAGES``
+     - 256
+     - TX buffer RAM, page chain and free list
+   * - ``cj_pob``
+     - ``FLOW_AW``, ``SLOT_AW``, ``RING_AW``
+     - 5, 10, 13
+     - validity table (flows and slots per flow) and ring RAM
+   * - ``cj_prs_rxq``
+     - ``FIFO_AW``, ``DESC_AW``
+     - 9, 6
+     - receive FIFO and its frame descriptors
+   * - ``cj_hdlc_egr``
+     - ``RING_AW``, ``SEG_AW``
+     - 12, 5
+     - slow C&M reassembly ring and sequence window
+   * - ``cj_sch_queue``
+     - ``FLOWS``
+     - 36
+     - flow queues of one link
+   * - ``cj_bld``
+     - ``SLOT_W``
+     - 2 (four slots)
+     - frame slot RAMs, slot state and job queue
+   * - ``cj_reg``
+     - ``LINKS``
+     - 4
+     - scalar banks, commit units, link counters and flow counter RAM
+
+``SLOT_W`` of ``cj_bld`` can be 1 to 3. A single slot would stall the
+generator, because a beat that straddles two basic frames needs the next slot
+ready. The slot tag stays four bits wide, so at least one bit is left to tell
+a reused slot from its previous frame.
+
+In ``cj_reg`` every link at or above ``LINKS`` reads its scalar words as zero
+and drops scalar writes, and a commit of such a link is answered at once and
+changes nothing. The flow counter RAM keeps ``ceil(log2(36 * LINKS))`` flow
+index bits. Events of flows past the RAM are not counted and their counters
+read as zero, so they never alias onto a kept flow.
+
+Only the full size has been simulated. At reduced size we ran Verilator
+``-Wall`` lint and slang on ``cj_reg`` with ``LINKS`` 1 and 3 and on
+``cj_bld`` with ``SLOT_W`` 1 and 3. Slang reported nothing. Verilator reported
+only unused bits of ``cj_reg`` at ``LINKS`` below 4 (``sch_gap_bad`` and
+``cm_go`` of the missing links, and the upper bits of the counter clearing
+address), which are expected there. Neither unit has been synthesized at
+reduced size.
+
 Constraints
 -----------
 

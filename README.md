@@ -211,5 +211,5 @@ are listed in `doc/implementation.rst`.
 | slow C&M reassembly | the window has `floor((4096 - L)/P_cm)` places, so at large `P_cm` a third short frame under reordering still drops the frame in progress (design review finding 27) |
 | slow C&M first-segment bit | a far end that does not set the first-segment bit of the extended header gets no slow C&M frame through |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
-| size parameters | the playout buffer, the receive FIFO, the HDLC engine and the scheduler queue have size parameters, and so do the gather and scatter (container count `AXC_N`) and the packetizer (page count `PAGES`), all at full size by default; the reduced sizes of the last three have only been elaborated (slang at 8 containers and 32 pages), never simulated; the builder and the register unit have none |
+| size parameters | the playout buffer, the receive FIFO, the HDLC engine and the scheduler queue have size parameters, and so do the gather and scatter (container count `AXC_N`) and the packetizer (page count `PAGES`), all at full size by default; the reduced sizes of the last three have only been elaborated (slang at 8 containers and 32 pages), never simulated; the builder (frame slots `SLOT_W`) and the register unit (links `LINKS`) have them too, and their reduced sizes have only been linted (`doc/implementation.rst`) |
 | surviving mutants | rows of `dv/mutants/mutants.tsv` listed in `dv/mutants/survivors.tsv` survive every test run against them; each needs a new test, and `make mutants` reports them without failing; two more are waived with reasons in `dv/mutants/waived.tsv` |
