@@ -86,8 +86,9 @@ module cj_sch (
   // INPUT REGISTERS
   // Register the ingress bank and the port times at the input, because from
   // the port they reached the queue updates and the gap multipliers in one
-  // cycle. Every user in the scheduler takes this copy, so the scheduler sees
-  // a new bank one cycle after the tracker switches it.
+  // cycle. The scheduler therefore sees a new bank one cycle after the
+  // tracker switches it. The guard gets the raw bank only to precompute its
+  // wait compare for the next cycle, so it agrees with this copy.
   reg  [       3:0] trk_bank_q;
   reg  [RATE_W-1:0] port_rate0_q;
   reg  [RATE_W-1:0] port_rate1_q;
@@ -422,7 +423,7 @@ module cj_sch (
       .tbl_link      (tbl_link_q),
       .tbl_flow      (tbl_flow[1:0]),
       .tbl_wait      (tbl_wdata_q[CJ_FL_WAIT_LSB+:WAIT_W]),
-      .trk_bank      (trk_bank_q),
+      .trk_bank_next (trk_bank),
       .link_port     (link_port_q),
       .shed          (shed_q),
       .port_rate0    (port_rate0_q),

@@ -12,7 +12,7 @@ module cj_sch_guard (
     input wire [15:0] tbl_wait,
 
     // LINK AND PORT STATE
-    input wire [ 3:0] trk_bank,
+    input wire [ 3:0] trk_bank_next,  // the ingress bank of the next cycle
     input wire [ 3:0] link_port,
     input wire [ 3:0] shed,
     input wire [15:0] port_rate0,
@@ -56,6 +56,7 @@ module cj_sch_guard (
 
   // MAXIMUM WAIT TABLE
   reg  [WAIT_W-1:0] wait_cfg[0:2*CJ_LINKS*CTL_N-1];  // {bank, link, control flow}
+  wire [WAIT_W-1:0] wait_cfg_next[0:2*CJ_LINKS*CTL_N-1];
   wire [       4:0] wait_index = {tbl_bank, tbl_link, tbl_flow};
 
   generate
@@ -68,6 +69,7 @@ module cj_sch_guard (
         end
       end
 
+      assign wait_cfg_next[gc] = (tbl_wait_we && wait_index == gc) ? tbl_wait : wait_cfg[gc];
       assign wait_table[WAIT_W*gc+:WAIT_W] = wait_cfg[gc];
     end
   endgenerate
@@ -199,6 +201,8 @@ module cj_sch_guard (
         localparam ACTIVE1 = CJ_LINKS * CTL_N + INDEX;
 
         reg  [  WAIT_W-1:0] wait_cnt;
+        reg  [  WAIT_W-1:0] wait_cnt_next;
+        reg                 waited_q;
         reg                 held_q;
         // The port time counts 20 bytes of preamble and gap, and only the
         // beat count of the rounded-up length is used.
@@ -207,8 +211,20 @@ module cj_sch_guard (
             {8'd0, ctl_fcs[INDEX], 2'b00} + 11'd27;
         /* verilator lint_on UNUSEDSIGNAL */
         wire [         7:0] wire_beats = wire_len[CJ_LEN_W-1:3];
-        wire [  WAIT_W-1:0] wait_max = trk_bank[gl] ? wait_cfg[ACTIVE1] : wait_cfg[ACTIVE0];
-        wire                waited = (wait_cnt >= wait_max);
+        // The wait compare is made a cycle early on the next count, bank and
+        // table word, so the hold leaves a flop straight into the take.
+        wire [  WAIT_W-1:0] wait_max_next = trk_bank_next[gl] ? wait_cfg_next[ACTIVE1] :
+            wait_cfg_next[ACTIVE0];
+
+        always @(*) begin
+          if (ctl_change[INDEX] || !ctl_nonempty[INDEX]) begin
+            wait_cnt_next = {WAIT_W{1'b0}};
+          end else if (hold_g3[INDEX] && wait_cnt != {WAIT_W{1'b1}}) begin
+            wait_cnt_next = wait_cnt + 1'b1;
+          end else begin
+            wait_cnt_next = wait_cnt;
+          end
+        end
 
         always @(posedge clk) begin
           beats_g0[INDEX] <= wire_beats;
@@ -220,25 +236,22 @@ module cj_sch_guard (
           if (!rst_n) begin
             hold_g3[INDEX] <= 1'b0;
             wait_cnt       <= {WAIT_W{1'b0}};
+            waited_q       <= 1'b1;
             held_q         <= 1'b0;
           end else begin
             hold_g3[INDEX] <= axc_port_g3[link_port[gl]] ||
                 ({1'b0, fin_g2[INDEX]} > slack_g3[link_port[gl]]);
+            wait_cnt <= wait_cnt_next;
+            waited_q <= (wait_cnt_next >= wait_max_next);
             if (ctl_change[INDEX] || !ctl_nonempty[INDEX]) begin
-              wait_cnt <= {WAIT_W{1'b0}};
-              held_q   <= 1'b0;
-            end else begin
-              if (hold_g3[INDEX] && wait_cnt != {WAIT_W{1'b1}}) begin
-                wait_cnt <= wait_cnt + 1'b1;
-              end
-              if (hold[INDEX]) begin
-                held_q <= 1'b1;
-              end
+              held_q <= 1'b0;
+            end else if (hold[INDEX]) begin
+              held_q <= 1'b1;
             end
           end
         end
 
-        assign hold[INDEX] = hold_g3[INDEX] && !waited;
+        assign hold[INDEX] = hold_g3[INDEX] && !waited_q;
         assign held[INDEX] = held_q;
       end
     end
