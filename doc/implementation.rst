@@ -462,6 +462,14 @@ the flow counter RAM.
      - 20 ``fakeregfile_128x64``
      - -85,285 (``pclk`` +6,505)
      - 1,024
+   * - ``cj_reg``
+     - ``ad8a755``
+     - 1
+     - 130,528
+     - 22,674
+     - 20 ``fakeregfile_128x64``
+     - -83,822 (``pclk`` +6,505)
+     - 1,024
    * - whole block (sum)
      -
      -
@@ -622,6 +630,14 @@ unit took between 5 and 15 minutes on a shared machine.
      - -98 (``pclk`` +6,495)
      - -1,933
      - 37
+   * - ``cj_reg``
+     - ``ad8a755``
+     - 153,749
+     - 25,370
+     - 20 ``fakeregfile_128x64``
+     - +381 (``pclk`` +6,495)
+     - 0
+     - 0
    * - ``cj_link``
      - not run
      -
@@ -754,7 +770,17 @@ through the scalar checks or the label arithmetic (``seg_acc`` takes the
 pending P_cm). The commit unit now copies the scalar fields it checks into
 flops every cycle (commit ``2761486``), so none of these paths starts at the
 bank flag any more. Both banks hold still for many cycles before a commit
-reads them, so the copy is never stale when it is used. On ``4fbfdc4``, ``cj_prs`` meets
+reads them, so the copy is never stale when it is used.
+
+We ran ``make -C syn timing-cj_reg`` with ``NUM_CORES=2`` on the RTL of
+``ad8a755``, which contains ``2761486``. Its synthesis took 22 minutes at a
+peak of 708 MB, and the whole target 27 minutes on the shared machine. Before
+buffering the only failing path is again the ``init_done`` fanout into the
+flow counter RAM (-83,822 ps). After buffering ``cj_reg`` meets timing with
++381 ps and no slew, capacitance or fanout violation. The worst path runs from
+the bank select register of the flow counter RAM to ``fc_rd_data`` through 29
+cells, and the bank flag paths of the commit units now keep +478 ps or more
+(34 cells to ``cfg_lag_max``). On ``4fbfdc4``, ``cj_prs`` meets
 timing with 2 ps to spare, from ``u_rxq`` ``in_sof_s1`` to the CRC register
 ``crc_q`` through 36 cells. On ``d67a9c7`` the same path has 38 cells and
 fails by 64 ps, and the ``reg_tbl_wdata`` slew violations are gone. The groups come from
@@ -892,10 +918,6 @@ Not run
   ``cj_link`` has no figure after buffering.
 * ``synth-<unit>`` and ``timing-<unit>`` for ``cj_sch`` and ``cj_link`` on
   the merged RTL, for lack of time.
-* ``timing-cj_reg`` on the RTL with the commit unit change (``2761486`` and
-  later). It was started once and stopped in its synthesis after eight
-  minutes, because at the 58 minutes of the run before it, it could not have
-  finished in the time we had. The fix is therefore not measured.
 * The whole block in one run, this time. The machine had 1 to 8 GB free while
   the other engineers built and simulated, and the last attempt passed 20 GB,
   so we did not start it. Whole-block synthesis does not fit this machine as

@@ -205,7 +205,7 @@ are listed in `doc/implementation.rst`.
 | design review rows without a test | findings 27, 33, 36, 41, 43, 44, 46, 47 and 48 of `doc/design_review.rst` have no covering test or run yet, and finding 2 has no test beyond the playout limit |
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the scheduler queue proof is bounded at 20 cycles at reduced size; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
-| timing and area | timing at 575 MHz is not met after buffering: `cj_sch` misses by 943 ps on 28,116 endpoints on the RTL of `30e6f44`, mostly from the `trk_bank` input port through 58 to 63 cells into the queue updates and from the table and configuration ports into the port gap check, with no RTL fix made yet; `cj_reg` misses by 98 ps on `30e6f44` on 37 endpoints, all from the active bank flag of a commit unit through the scalar checks (`seg_acc`, `lb_lag_sum`), which the commit units now take from flops, but `cj_reg` has not been synthesized on that RTL; `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic); `cj_link` has no figure after buffering; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
+| timing and area | timing at 575 MHz is not met after buffering: `cj_sch` misses by 943 ps on 28,116 endpoints on the RTL of `30e6f44`, mostly from the `trk_bank` input port through 58 to 63 cells into the queue updates and from the table and configuration ports into the port gap check; the scheduler now registers the bank, the port times and the gap check scalars at its inputs and precomputes the guard's wait compare, which has not been measured; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic); `cj_link` has no figure after buffering; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | the window has `floor((4096 - L)/P_cm)` places, so at large `P_cm` a third short frame under reordering still drops the frame in progress (design review finding 27) |
