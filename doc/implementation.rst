@@ -897,10 +897,25 @@ The configured-size change registers the longest frame before its port time
 multiply, which takes the ``reg_lcfg`` to ``cfg_cmax`` group apart, but it
 was not in this netlist and has not been measured.
 
-No RTL change was made for these paths and the run was not repeated, because
-a synthesis of ``cj_sch`` took longer than the time we had left. Decoding the
-table address one stage earlier per unit, into one-hot write enables per
-link, is the change we would make first.
+Since that run the scheduler takes its port inputs through flops before they
+reach the queue updates or any arithmetic:
+
+- ``trk_bank``, PORT_RATE and BF_CYCLES are registered at the input of
+  ``cj_sch``, and every user takes the registered copies;
+- ``cj_sch_gap`` copies the scalar fields it uses (ingress enable, primary
+  port, N_bf, P_cm, fast C&M burst and the port rate of the primary port)
+  into flops before its multipliers and longest-frame selection;
+- ``cj_sch_guard`` compares the maximum wait one cycle early, on the next
+  wait count, the next table word and the raw ingress bank, so ``hold``
+  leaves a flop and an AND gate before the take.
+
+The guard change keeps ``hold`` and ``held`` the same in every cycle. We ran
+the old and new guards side by side in Verilator on random inputs (three
+seeds of 400,000 cycles, in each about 120,000 flow cycles in which the
+maximum wait released a held frame), and their outputs never differed. These changes have not been synthesized yet. The
+``back_valid`` paths of engine 0 and the internal depth of the gap check
+(``period_c1`` to ``free_c2``, ``work_s5`` to the run accumulation) are not
+changed.
 
 Not run
 -------
