@@ -920,6 +920,12 @@ changed.
 Not run
 -------
 
+* ``make -C syn timing-cj_sch`` on the RTL of ``753f354``, which has the
+  scheduler input registers and the early wait compare. It was started with
+  ``NUM_CORES=2`` once the scheduler tests passed and was still in synthesis
+  when these notes were last changed, so the scheduler has no figure on that
+  RTL.
+
 * The whole top level in one synthesis run. It was stopped at 20 GB during
   technology mapping, and the figures above are the sum of the units. The unit
   netlists add up to about 3.10 million cells (with ``cj_link`` from the first
