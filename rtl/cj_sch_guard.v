@@ -122,9 +122,13 @@ module cj_sch_guard (
           now_g1[gl] <= (close_hold_g0[gl] != {CLOSE_HOLD_W{1'b0}}) ||
               ((close_g0[gl] == 9'd1) && ({since_g0[gl], 8'd0} >= bf_wide));
 
-          if (none_g1[gl]) begin
+          // A close just seen stays due even when no packet is open yet,
+          // because the gather shows no count until the next packet opens.
+          if (now_g1[gl]) begin
+            due_g2[gl] <= {DUE_W{1'b0}};
+          end else if (none_g1[gl]) begin
             due_g2[gl] <= DUE_NEVER;
-          end else if (now_g1[gl] || ({1'b0, elapsed_g1[gl]} >= close_at_g1[gl])) begin
+          end else if ({1'b0, elapsed_g1[gl]} >= close_at_g1[gl]) begin
             due_g2[gl] <= {DUE_W{1'b0}};
           end else begin
             due_g2[gl] <= close_at_g1[gl] - {1'b0, elapsed_g1[gl]};

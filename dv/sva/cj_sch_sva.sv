@@ -311,7 +311,7 @@ module cj_sch_guard_sva (
       // a close just seen counts as due at once
       a_close_due_now :
       assert property (@(posedge clk) disable iff (!rst_n)
-        close_hold_g0[7*l+:7] != 7'd0 && close_g0[9*l+:9] != 9'd256 |=> ##1
+        close_hold_g0[7*l+:7] != 7'd0 |=> ##1
           due_g2[25*l+:25] == 25'd0);
 
       for (c = 0; c < 4; c++) begin : g_flow
