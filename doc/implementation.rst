@@ -161,6 +161,76 @@ one cycle:
 - the builder copy of the subchannel map (``cj_bld_pf``, two 3,584-bit
   arrays), because both banks are read in one cycle during a commit.
 
+Size parameters
+---------------
+
+Every count that sets the size of a unit is a parameter whose default is the
+full size, so the block is always built and simulated at full size. Smaller
+values are meant for synthesis and layout of a unit at reduced size. The ports
+of a unit keep their full widths at every size. Where a parent passes the
+value, it takes it from the include files: ``cj_roe_top`` passes ``CJ_LINKS``
+to ``cj_reg``, and ``cj_link`` passes ``CJ_BLD_SLOT_W`` to ``cj_bld``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameter
+     - Default
+     - Sizes
+   * - ``cj_axc_gather``, ``cj_axc_scatter``
+     - ``AXC_N``
+     - 32
+     - container tables and accumulators of the gather, container copy of the
+       scatter
+   * - ``cj_pkt``
+     - ``PAGES``
+     - 256
+     - TX buffer RAM, page chain and free list
+   * - ``cj_pob``
+     - ``FLOW_AW``, ``SLOT_AW``, ``RING_AW``
+     - 5, 10, 13
+     - validity table (flows and slots per flow) and ring RAM
+   * - ``cj_prs_rxq``
+     - ``FIFO_AW``, ``DESC_AW``
+     - 9, 6
+     - receive FIFO and its frame descriptors
+   * - ``cj_hdlc_egr``
+     - ``RING_AW``, ``SEG_AW``
+     - 12, 5
+     - slow C&M reassembly ring and sequence window
+   * - ``cj_sch_queue``
+     - ``FLOWS``
+     - 36
+     - flow queues of one link
+   * - ``cj_bld``
+     - ``SLOT_W``
+     - 2 (four slots)
+     - frame slot RAMs, slot state and job queue
+   * - ``cj_reg``
+     - ``LINKS``
+     - 4
+     - scalar banks, commit units, link counters and flow counter RAM
+
+``SLOT_W`` of ``cj_bld`` can be 1 to 3. A single slot would stall the
+generator, because a beat that straddles two basic frames needs the next slot
+ready. The slot tag stays four bits wide, so at least one bit is left to tell
+a reused slot from its previous frame.
+
+In ``cj_reg`` every link at or above ``LINKS`` reads its scalar words as zero
+and drops scalar writes, and a commit of such a link is answered at once and
+changes nothing. The flow counter RAM keeps ``ceil(log2(36 * LINKS))`` flow
+index bits. Events of flows past the RAM are not counted and their counters
+read as zero, so they never alias onto a kept flow.
+
+Only the full size has been simulated. At reduced size we ran Verilator
+``-Wall`` lint and slang on ``cj_reg`` with ``LINKS`` 1 and 3 and on
+``cj_bld`` with ``SLOT_W`` 1 and 3. Slang reported nothing. Verilator reported
+only unused bits of ``cj_reg`` at ``LINKS`` below 4 (``sch_gap_bad`` and
+``cm_go`` of the missing links, and the upper bits of the counter clearing
+address), which are expected there. Neither unit has been synthesized at
+reduced size.
+
 Constraints
 -----------
 
@@ -395,6 +465,14 @@ the flow counter RAM.
      - 20 ``fakeregfile_128x64``
      - -85,285 (``pclk`` +6,505)
      - 1,024
+   * - ``cj_reg``
+     - ``ad8a755``
+     - 1
+     - 130,528
+     - 22,674
+     - 20 ``fakeregfile_128x64``
+     - -83,822 (``pclk`` +6,505)
+     - 1,024
    * - whole block (sum)
      -
      -
@@ -555,6 +633,14 @@ unit took between 5 and 15 minutes on a shared machine.
      - -98 (``pclk`` +6,495)
      - -1,933
      - 37
+   * - ``cj_reg``
+     - ``ad8a755``
+     - 153,749
+     - 25,370
+     - 20 ``fakeregfile_128x64``
+     - +381 (``pclk`` +6,495)
+     - 0
+     - 0
    * - ``cj_link``
      - not run
      -
@@ -687,7 +773,17 @@ through the scalar checks or the label arithmetic (``seg_acc`` takes the
 pending P_cm). The commit unit now copies the scalar fields it checks into
 flops every cycle (commit ``2761486``), so none of these paths starts at the
 bank flag any more. Both banks hold still for many cycles before a commit
-reads them, so the copy is never stale when it is used. On ``4fbfdc4``, ``cj_prs`` meets
+reads them, so the copy is never stale when it is used.
+
+We ran ``make -C syn timing-cj_reg`` with ``NUM_CORES=2`` on the RTL of
+``ad8a755``, which contains ``2761486``. Its synthesis took 22 minutes at a
+peak of 708 MB, and the whole target 27 minutes on the shared machine. Before
+buffering the only failing path is again the ``init_done`` fanout into the
+flow counter RAM (-83,822 ps). After buffering ``cj_reg`` meets timing with
++381 ps and no slew, capacitance or fanout violation. The worst path runs from
+the bank select register of the flow counter RAM to ``fc_rd_data`` through 29
+cells, and the bank flag paths of the commit units now keep +478 ps or more
+(34 cells to ``cfg_lag_max``). On ``4fbfdc4``, ``cj_prs`` meets
 timing with 2 ps to spare, from ``u_rxq`` ``in_sof_s1`` to the CRC register
 ``crc_q`` through 36 cells. On ``d67a9c7`` the same path has 38 cells and
 fails by 64 ps, and the ``reg_tbl_wdata`` slew violations are gone. The groups come from
@@ -804,13 +900,34 @@ The configured-size change registers the longest frame before its port time
 multiply, which takes the ``reg_lcfg`` to ``cfg_cmax`` group apart, but it
 was not in this netlist and has not been measured.
 
-No RTL change was made for these paths and the run was not repeated, because
-a synthesis of ``cj_sch`` took longer than the time we had left. Decoding the
-table address one stage earlier per unit, into one-hot write enables per
-link, is the change we would make first.
+Since that run the scheduler takes its port inputs through flops before they
+reach the queue updates or any arithmetic:
+
+- ``trk_bank``, PORT_RATE and BF_CYCLES are registered at the input of
+  ``cj_sch``, and every user takes the registered copies;
+- ``cj_sch_gap`` copies the scalar fields it uses (ingress enable, primary
+  port, N_bf, P_cm, fast C&M burst and the port rate of the primary port)
+  into flops before its multipliers and longest-frame selection;
+- ``cj_sch_guard`` compares the maximum wait one cycle early, on the next
+  wait count, the next table word and the raw ingress bank, so ``hold``
+  leaves a flop and an AND gate before the take.
+
+The guard change keeps ``hold`` and ``held`` the same in every cycle. We ran
+the old and new guards side by side in Verilator on random inputs (three
+seeds of 400,000 cycles, in each about 120,000 flow cycles in which the
+maximum wait released a held frame), and their outputs never differed. These changes have not been synthesized yet. The
+``back_valid`` paths of engine 0 and the internal depth of the gap check
+(``period_c1`` to ``free_c2``, ``work_s5`` to the run accumulation) are not
+changed.
 
 Not run
 -------
+
+* ``make -C syn timing-cj_sch`` on the RTL of ``753f354``, which has the
+  scheduler input registers and the early wait compare. It was started with
+  ``NUM_CORES=2`` once the scheduler tests passed and was still in synthesis
+  when these notes were last changed, so the scheduler has no figure on that
+  RTL.
 
 * The whole top level in one synthesis run. It was stopped at 20 GB during
   technology mapping, and the figures above are the sum of the units. The unit
@@ -825,10 +942,6 @@ Not run
   ``cj_link`` has no figure after buffering.
 * ``synth-<unit>`` and ``timing-<unit>`` for ``cj_sch`` and ``cj_link`` on
   the merged RTL, for lack of time.
-* ``timing-cj_reg`` on the RTL with the commit unit change (``2761486`` and
-  later). It was started once and stopped in its synthesis after eight
-  minutes, because at the 58 minutes of the run before it, it could not have
-  finished in the time we had. The fix is therefore not measured.
 * The whole block in one run, this time. The machine had 1 to 8 GB free while
   the other engineers built and simulated, and the last attempt passed 20 GB,
   so we did not start it. Whole-block synthesis does not fit this machine as

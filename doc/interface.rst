@@ -610,7 +610,9 @@ shed links. A frame that has been held for its flow's maximum wait is taken
 regardless. The maximum wait counts the cycles in which the guard holds the
 frame at the head of its flow, and restarts when the head changes or the
 flow's queue empties. The maximum wait is taken from the ingress bank of the
-link, which changes at the activation label h.
+link, which changes at the activation label h. The scheduler registers the
+bank at its input, so its maximum wait, token rates and port choice follow a
+bank change one cycle after the tracker makes it.
 
 TX_HELD of a port counts a non-AxC frame once, when that port takes it while
 both rules above would still hold it, which is only possible once its wait
