@@ -154,6 +154,7 @@
     end
     mdl_pkts[l][f]++;
 
+    if (f >= 32) model_guard(p, d.size() + 4);
     if (f < 32) model_axc(l, f, s_bit, e_bit, t_bit, seq_ts, ext, payload);
     else if (f == 34) model_scm(l, s_bit, e_bit, ext, payload);
     else model_ctrl(l, f, s_bit, e_bit, t_bit, seq_ts, ext, payload);
@@ -366,6 +367,7 @@
     for (int l = 0; l < 4; l++) begin
       if (fcm_tx_idx[l] < fcm_expect[l].size() && fcm_expect[l][fcm_tx_idx[l]] == d) begin
         fcm_tx_idx[l]++;
+        model_guard(p, d.size() + 4);
         return;
       end
     end
@@ -376,6 +378,7 @@
           fcm_tx_skipped[l] += i - fcm_tx_idx[l];
           fcm_tx_idx[l] = i + 1;
           fcm_tx_seen[l]++;
+          model_guard(p, d.size() + 4);
           return;
         end
       end
@@ -571,6 +574,36 @@
     if (gap_cmax > slack) gap_need = gap_k * (gap_cmax - slack);
     if (gap_free - gap_need < margin) margin = gap_free - gap_need;
     return margin;
+  endfunction
+
+  // GUARD BAND HOLDS
+  int mdl_tx_held[2];
+  int mdl_held_unknown[2];   // non-AxC frames whose hold the rule below cannot tell
+  bit mdl_port_down[2];
+
+  function automatic int carrier_port(int l);
+    return mdl_port_down[cfg[l].port_pri] ? cfg[l].port_bak : cfg[l].port_pri;
+  endfunction
+
+  // A close is always due within N*BF cycles, so a frame whose port time less
+  // the slack is longer than that period is held for its whole maximum wait.
+  // With one AxC link on the port, a shorter frame passes in the stretch left
+  // after the 64-cycle close window and the run. Shed links are not modelled.
+  function automatic void model_guard(int p, int bytes);
+    real hold = gap_port_time(bytes, p) - gap_slack();
+    real bf = gap_bf_cycles();
+    int links = 0;
+    bit has_gap = 0;
+    for (int l = 0; l < 4; l++) begin
+      if (cfg[l] == null || !cfg[l].ing_en || !gap_has_axc(cfg[l]) || carrier_port(l) != p) continue;
+      if (hold > cfg[l].nbf * bf) begin
+        mdl_tx_held[p]++;
+        return;
+      end
+      if (cfg[l].nbf * bf - 64 - gap_run(cfg[l], p) > hold) has_gap = 1;
+      links++;
+    end
+    if (links > 1 || (links == 1 && !has_gap)) mdl_held_unknown[p]++;
   endfunction
 
   // Reason code of a commit, the first failing rule in the order of the commit table

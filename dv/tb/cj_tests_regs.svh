@@ -20,6 +20,7 @@
   localparam int PEV_RX_MAC_ERR   = 3;
   localparam int PEV_RX_OVERFLOW  = 5;
   localparam int PEV_TX_BYTES     = 8;
+  localparam int PEV_TX_HELD      = 11;
 
   localparam int REF_BUSY    = 1;
   localparam int REF_LABEL   = 2;
@@ -1206,6 +1207,89 @@
     if (value[15:14] != 2'b01) fail($sformatf("IRQ_STATUS 0x%05x without FAILOVER of port 0", value));
   endtask
 
+  // GUARD BAND HOLDS AFTER A FAILOVER
+  localparam int HELD_FRAME_BYTES  = 1200;
+  localparam int SHORT_FRAME_BYTES = 64;
+
+  task automatic wait_fcm_wire(int l, int count, int limit, string name);
+    longint from = longint'(cycle);
+    int seen = fcm_tx_idx[l];
+    for (int i = 0; i < limit && fcm_tx_idx[l] < count; i++) begin
+      @(posedge clk);
+      if (fcm_tx_idx[l] != seen) begin
+        seen = fcm_tx_idx[l];
+        $display("%s: fast C&M frame %0d of link %0d on the wire %0d cycles after the hand-over", name, seen, l,
+                 longint'(cycle) - from);
+      end
+    end
+    if (fcm_tx_idx[l] < count) fail($sformatf("%s: %0d of %0d fast C&M frames on the wire", name, fcm_tx_idx[l], count));
+  endtask
+
+  task automatic test_regs_tx_held();
+    bit [31:0] value;
+    bit [47:0] da = 48'h02_BB_00_00_00_01;
+    bf_period_milli = 40000;
+    mdl_guard = MDL_PIPE_DEPTH;
+
+    // Link 0: one AxC flow, a packet every four basic frames on port 0
+    fast_link(0);
+    cfg[0].nbf = 4;
+
+    // Link 1: fast C&M only, port 1 with port 0 as backup
+    cfg[1].default_map();
+    cfg[1].egr_en = 0;
+    cfg[1].port_pri = 1;
+    cfg[1].port_bak = 0;
+    cfg[1].flow_en[35] = 1;
+    cfg[1].flow_id[35] = 35;
+
+    global_setup();
+    for (int l = 0; l < 2; l++) configure_link(l, 0, 0);
+    for (int l = 0; l < 2; l++) start_framer(l, 0, 0);
+    eg_run[1] = 0;
+    run_hyperframes(0, 1);
+    $display("guard slack %0.1f cycles, AxC period %0.1f cycles, port time %0.1f and %0.1f cycles", gap_slack(),
+             cfg[0].nbf * gap_bf_cycles(), gap_port_time(HELD_FRAME_BYTES + 4, 0),
+             gap_port_time(SHORT_FRAME_BYTES + 4, 0));
+
+    // Port 1 carries no AxC link
+    fcm_send(1, da, cfg[1].fsa, HELD_FRAME_BYTES);
+    fcm_send(1, da, cfg[1].fsa, SHORT_FRAME_BYTES);
+    wait_fcm_wire(1, 2, 20000, "port 1");
+
+    // Fail port 1 while it is idle, so link 1 moves onto port 0
+    eth_link_up[1] <= 1'b0;
+    mdl_port_down[1] = 1;
+    repeat (200) @(posedge clk);
+    rd(R_PORT_STATUS, value);
+    if (value[1:0] != 2'b10 || value[5] != 1'b0) fail($sformatf("PORT_STATUS 0x%02x after port 1 failed", value));
+
+    // A long frame waits out its maximum wait, the short one behind it finds a gap
+    fcm_send(1, da, cfg[1].fsa, HELD_FRAME_BYTES);
+    fcm_send(1, da, cfg[1].fsa, SHORT_FRAME_BYTES);
+    wait_fcm_wire(1, 4, 2 * MDL_CTRL_WAIT, "port 0");
+    fcm_send(1, da, cfg[1].fsa, HELD_FRAME_BYTES);
+    wait_fcm_wire(1, 5, 2 * MDL_CTRL_WAIT, "port 0");
+
+    run_hyperframes(0, 1);
+    freeze_far_end();
+    check_link(0, 256);
+    check_flow_counters(0, 0, 0);
+    for (int p = 0; p < 2; p++) begin
+      $display("port %0d: model expects TX_HELD %0d, %0d frames it cannot place", p, mdl_tx_held[p],
+               mdl_held_unknown[p]);
+      if (mdl_held_unknown[p] != 0) fail($sformatf("port %0d: the model cannot tell %0d holds", p, mdl_held_unknown[p]));
+      expect_port_counter(p, PEV_TX_HELD, mdl_tx_held[p], "TX_HELD");
+    end
+    expect_port_counter(0, PEV_TX_FRAMES, tx_frames[0], "TX_FRAMES");
+    expect_port_counter(1, PEV_TX_FRAMES, tx_frames[1], "TX_FRAMES");
+    expect_port_counter(1, PEV_FAILOVER, 1, "FAILOVER");
+    expect_link_counter(1, LEV_FCI_FRAMES, 5, "FCI_FRAMES");
+    expect_link_counter(1, LEV_FCI_POLICE, 0, "FCI_POLICE");
+    rd(R_IRQ_STATUS, value);
+    if (value[15:14] != 2'b10) fail($sformatf("IRQ_STATUS 0x%05x without FAILOVER of port 1 alone", value));
+  endtask
+
   // RECEIVE BUFFER OVERFLOW FROM BOTH PORTS INTO ONE LINK
   localparam int RX_BUFFER_BYTES = 4096;
 
@@ -1747,6 +1831,7 @@
       "regs_cnt_flow": test_regs_cnt_flow();
       "regs_cnt_link": test_regs_cnt_link();
       "regs_shed": test_regs_shed();
+      "regs_tx_held": test_regs_tx_held();
       "regs_rx_overflow": test_regs_rx_overflow();
       "regs_cnt_events": test_regs_cnt_events();
       "regs_commit": test_regs_commit();
