@@ -598,10 +598,17 @@ is taken only when both of these hold for its port:
 
 The links carried by a port are those that PORT_STATUS shows on it, except
 shed links. A frame that has been held for its flow's maximum wait is taken
-regardless and counts TX_HELD. The maximum wait counts the cycles in which
-the guard holds the frame at the head of its flow, and restarts when the head
-changes. The maximum wait is taken from the ingress bank of the link, which
-changes at the activation label h.
+regardless. The maximum wait counts the cycles in which the guard holds the
+frame at the head of its flow, and restarts when the head changes or the
+flow's queue empties. The maximum wait is taken from the ingress bank of the
+link, which changes at the activation label h.
+
+TX_HELD of a port counts a non-AxC frame once, when that port takes it while
+both rules above would still hold it, which is only possible once its wait
+has reached the maximum. A frame that the guard held for a while and that is
+then taken because the rules let it go does not count. With a maximum wait
+of zero, every non-AxC frame that the port takes while the rules would hold
+it counts.
 
 The guard slack is ``S = max(0, A - D)``. A is the allowed AxC wait, set in
 GUARD. D is the close-to-port pipeline depth, 48 cycles: an AxC packet shows
@@ -670,6 +677,165 @@ wait, and AxC packets behind it can then miss the latency target. This
 happens with more non-AxC traffic than one frame per gap, and on a port that
 has taken over links after a failover, because the check covers only the
 links of each primary port.
+
+Buffer limits and drops
+-----------------------
+
+Three buffers of each link can run out: the TX packet buffer of the
+packetizer, the fast C&M FIFO toward the framer and the builder's frame
+slots. Each drop or starved beat is counted once, in the link counter named
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Size per link
+     - Unit of count
+     - Counter
+   * - TX packet buffer
+     - 256 pages of 256 bytes (64 KB)
+     - packet
+     - PKT_NOPAGE, PKT_CAP
+   * - fast C&M FIFO toward the framer
+     - 2048 bytes (256 words of 8 bytes) and at most 4 frames
+     - frame
+     - FCO_OVERFLOW
+   * - builder beat queue
+     - 4 beats ahead of ``fo_ready``
+     - beat
+     - BLD_UNDERRUN
+
+TX packet buffer
+~~~~~~~~~~~~~~~~
+
+Every packet the link sends, AxC, VSD, Ctrl_AxC, slow C&M and fast C&M
+alike, is written into the link's TX buffer before the scheduler may send
+it. A packet of n bytes takes ``ceil(n/256)`` pages, where n counts the
+frame without pad and FCS:
+
+- AxC: 24 header bytes and the payload;
+- VSD, Ctrl_AxC and slow C&M: 25 bytes (header and subtype) and the payload;
+- fast C&M: the frame as the framer delivered it, from DA to the last byte.
+
+The packet takes its first page with its first bytes and one more page each
+time its next bytes do not fit the page it is filling. The pages of a packet
+return to the pool after the MAC has taken the last beat of its frame (or
+after a shed link drains it), at one page per core cycle a few cycles later.
+A packet still queued, or shown at ``tx_tvalid`` and not yet taken, keeps
+all of its pages. The pages held by a flow are the pages of its packets that
+are being written, queued or on the port and not yet returned.
+
+When a packet asks for a page, it is dropped if:
+
+- no page of the pool is free, counted as PKT_NOPAGE;
+- otherwise, its flow has a nonzero page cap and already holds that many
+  pages or more, counted as PKT_CAP.
+
+The page cap is FLOW word 0 bits [16:8] in the bank that was in force when
+the packet opened. Zero means no cap, and a cap above 256 never bites.
+
+The dropped packet is the one asking. Packets queued before it are kept, and
+the next packet of the flow is judged again when it asks for its first
+page. A packet refused a later page is dropped whole and gives back the
+pages it already took. Every dropped packet counts once, when its last byte
+has been taken from the mapper, whichever page request failed, and also
+counts in the flow's per-flow TX_DROP counter (code 1). It still uses its
+sequence number, so the far end sees a gap. PKT_NOPAGE wins over PKT_CAP,
+and both win over PKT_SHED.
+
+A packet above six pages (1536 bytes) would also be dropped as PKT_NOPAGE.
+The commit rules (12000 bits of AxC payload, 1500 bytes of control payload)
+and the 1514-byte limit on framer fast C&M frames keep every packet below
+it, so this cannot be reached from the ports.
+
+Examples a testbench can drive:
+
+- A cap of 1 on an AxC flow whose payload is 233 bytes or more (two pages)
+  drops every packet of that flow at its second page, so PKT_CAP counts
+  every packet the flow closes.
+- With ``tx_tready`` held low on the link's port and PORT_STALL zero (no
+  stall limit), nothing leaves and pages are not returned. With one-page
+  packets (payload up to 232 bytes for AxC) and no caps, the first 256
+  packets of the link are kept, including the frame shown at ``tx_tvalid``,
+  and every later packet counts PKT_NOPAGE until ``tx_tready`` rises.
+
+Fast C&M toward the framer
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A fast C&M frame taken from Ethernet enters the link's FIFO as it was
+received, with pad and FCS. A frame of n bytes occupies ``ceil(n/8)`` of the
+256 words. The output stage reads words ahead of ``fco_data``, and a word
+returns to the FIFO as soon as it is read, so the frame being delivered
+frees up to 4 words (32 bytes) before ``fco_ready`` takes anything.
+
+Each frame is judged once, at its last byte, in this order:
+
+#. Tokens. The bucket fills at the FCM_POL_EGR rate and is capped at the
+   FCM_POL_EGR burst, both from the bank the builder is using (it changes
+   at egress label h), and starts empty after a core reset. A frame with more bytes (n, with FCS) than the bucket
+   holds is dropped and counted as FCO_POLICE, and takes no tokens.
+#. Room. A frame that arrives while 4 frames are queued, or for one of
+   whose words no free word was left when it was written, is dropped and
+   counted as FCO_OVERFLOW, and takes no tokens.
+#. Otherwise the frame is queued and takes n tokens.
+
+Frames already queued are never dropped. A frame counts as queued until its
+last word has been read out of the FIFO. A queued frame counts FCO_FRAMES
+when its last byte is taken at ``fco``.
+
+With ``fco_ready`` held low and enough tokens, for instance:
+
+- 64-byte frames: four are kept and every later one counts FCO_OVERFLOW;
+- 600-byte frames (75 words): three are kept, the fourth finds 35 free words
+  and counts FCO_OVERFLOW;
+- 1518-byte frames (190 words): one is kept, the second finds 70 free words
+  and counts FCO_OVERFLOW.
+
+The bridge checks the CRC-32 of every frame at the output stage and counts
+FCO_CRC, with ``fco_error`` on the last byte, when it is wrong. It also drops
+and counts a frame shorter than 5 bytes. Neither can be reached from the
+ports. The FCS that the bridge checks is the Ethernet FCS of the received
+frame, because a fast C&M frame carries no CRC of its own, and the parser
+has already dropped every frame with a wrong FCS (RX_CRC) or shorter than 64
+bytes (RX_MAC_ERR). FCO_CRC and ``fco_error`` therefore stay zero unless data
+is corrupted inside the block.
+
+Builder underrun
+~~~~~~~~~~~~~~~~
+
+The builder assembles each basic frame of the egress timeline in one of four
+frame slots, reading the playout buffer and the scatter, and queues beats up
+to 4 ahead of ``fo_ready``. Before the timeline starts it queues only beats
+of assembled basic frames. Once it has started, it queues the next beat
+whenever the queue has room. A beat whose basic frame, or either basic frame
+of a beat that spans two, is not assembled when it is queued is queued with
+every lane zero, including the sync word, HFN and BFN bytes, and with the
+correct sideband.
+
+BLD_UNDERRUN counts one for every such beat taken with ``fo_ready``. A
+starved basic frame therefore counts once per beat that carries a byte of
+it: ``16*T/B`` counts when B divides 16T, one more when a beat spans its
+start or end. The bytes of a neighbouring basic frame in a shared beat are
+zero as well and are not counted elsewhere. Beats that were played as zeros
+because the playout buffer had no data for them are not underruns. They are
+counted as lost per flow.
+
+Underruns can be reached from the ports in two ways:
+
+- The playout buffer answers no read while it clears its validity RAM after
+  a core reset (32768 cycles). An egress timeline that starts in that time
+  underruns until the clearing has ended.
+- A framer that pulls faster than the link's basic-frame rate can starve the
+  builder. The number of underruns then depends on the builder pipeline and
+  is not specified. The top-level tests pull at the basic-frame rate and see
+  none.
+
+A counted beat is all zero, and a beat that is not counted carries its
+assembled data. A testbench can therefore check BLD_UNDERRUN against the
+number of taken beats that are all zero where its model expects a nonzero
+byte, provided every expected beat holds one and no playout data is lost
+(nonzero IQ in every beat, for instance).
 
 Configuration and commit
 ------------------------

@@ -737,8 +737,9 @@ wrap. Nothing else clears them.
    * - FLOW_CNT flow ``f`` code ``c``
      - per-flow events of flow ``f`` with counter code ``c``
 
-The slow C&M reassembly and receive-buffer drops are counted in these
-counters. The rules that raise them are in the interface chapter.
+The slow C&M reassembly, receive-buffer, TX buffer, fast C&M and builder
+drops are counted in these counters. The rules that raise them are in the
+interface chapter.
 
 .. list-table::
    :header-rows: 1
@@ -746,6 +747,21 @@ counters. The rules that raise them are in the interface chapter.
 
    * - Counter
      - Counts
+   * - LINK_CNT 10, PKT_NOPAGE
+     - packets dropped because no page of the link's 256-page TX buffer was
+       free when they asked for one
+   * - LINK_CNT 11, PKT_CAP
+     - packets dropped because their flow held its page cap (FLOW word 0
+       [16:8]) when they asked for a page
+   * - LINK_CNT 14, FCO_CRC
+     - fast C&M frames toward the framer with a wrong CRC-32 or shorter than
+       5 bytes, which the ports cannot produce
+   * - LINK_CNT 15, FCO_POLICE
+     - fast C&M frames toward the framer dropped for lack of FCM_POL_EGR
+       tokens
+   * - LINK_CNT 16, FCO_OVERFLOW
+     - fast C&M frames toward the framer dropped because 4 frames were queued
+       or the 2048-byte FIFO had no room
    * - LINK_CNT 17, HDO_FRAMES
      - slow C&M frames sent to the framer
    * - LINK_CNT 18, HDO_REASM
@@ -755,6 +771,9 @@ counters. The rules that raise them are in the interface chapter.
    * - LINK_CNT 19, HDO_DUP
      - repeated slow C&M segments and late ones of frames already sent or
        dropped
+   * - LINK_CNT 20, BLD_UNDERRUN
+     - egress beats taken while their basic frame was not assembled, each
+       sent with every lane zero
    * - port counter 2, RX_CRC
      - received frames dropped for a wrong CRC-32
    * - port counter 3, RX_MAC_ERR
@@ -770,8 +789,8 @@ counters. The rules that raise them are in the interface chapter.
      - received RoE frames with the local MAC and RoE EtherType of a link
        that break the rest of the classification rule (see below)
    * - port counter 11, TX_HELD
-     - non-AxC frames that the guard band held for their flow's whole maximum
-       wait (FLOW word 3) and that were then sent regardless
+     - non-AxC frames taken by the port while the guard band would still
+       hold them, after their flow's maximum wait (FLOW word 3)
 
 A frame that reaches a link by its destination address and RoE EtherType
 and then fails a header check is a bad header, whichever check fails. This
