@@ -606,6 +606,29 @@
     if (links > 1 || (links == 1 && !has_gap)) mdl_held_unknown[p]++;
   endfunction
 
+  // FAST C&M FIFO TOWARD THE FRAMER
+  localparam int MDL_FCO_WORDS    = 256;
+  localparam int MDL_FCO_FRAMES   = 4;
+  localparam int MDL_FCO_PREFETCH = 4;
+
+  // Frames kept and dropped with fco_ready low and enough tokens; bytes include pad and FCS
+  function automatic void model_fco_fill(int bytes[$], output int kept, output int dropped);
+    int words[$];
+    kept = 0;
+    dropped = 0;
+    foreach (bytes[i]) begin
+      int need = (bytes[i] + 7) / 8;
+      int free_words = MDL_FCO_WORDS;
+      foreach (words[j]) free_words -= words[j];
+      if (words.size() > 0) free_words += (words[0] < MDL_FCO_PREFETCH) ? words[0] : MDL_FCO_PREFETCH;
+      if (words.size() >= MDL_FCO_FRAMES || need > free_words) dropped++;
+      else begin
+        words.push_back(need);
+        kept++;
+      end
+    end
+  endfunction
+
   // Reason code of a commit, the first failing rule in the order of the commit table
   function automatic int commit_reason(link_cfg c, int h_hfn, int h, bit ingress_active, int ing_hf, bit egress_running,
                                        int egr_hf, link_cfg others[$]);

@@ -122,6 +122,7 @@ package cj_tb_pkg;
     int        vbytes[36];
     int        ring_hf[36];
     int        seg_bytes[36];
+    int        page_cap[36];        // 0 is no cap
     bit [47:0] fsa;
     bit [47:0] fmask = '1;
     int        fcm_rate = 'hFFFF;
@@ -162,6 +163,7 @@ package cj_tb_pkg;
         vbytes[f] = 0;
         ring_hf[f] = 4;
         seg_bytes[f] = 1500;
+        page_cap[f] = 0;
       end
       fsa = 48'h02_AA_00_00_00_00 | link_index;
     endfunction

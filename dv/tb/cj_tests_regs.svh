@@ -14,6 +14,7 @@
   localparam int LEV_TRK_BFN_ERR  = 2;
   localparam int LEV_HDI_ABORT    = 5;
   localparam int LEV_HDI_LONG     = 6;
+  localparam int LEV_PKT_CAP      = 11;
   localparam int LEV_FCO_OVERFLOW = 16;
   localparam int LEV_CMT_REFUSED  = 23;
   localparam int PEV_RX_BYTES     = 1;
@@ -1290,6 +1291,217 @@
     if (value[15:14] != 2'b10) fail($sformatf("IRQ_STATUS 0x%05x without FAILOVER of port 1 alone", value));
   endtask
 
+  // TX PACKET BUFFER DROPS
+  localparam int TX_PAGES         = 256;
+  localparam int NOPAGE_EXTRA     = 16;     // packets past the full pool
+
+  function automatic longint live_frames(int l);
+    return (fr_pos[l] - grid_origin[l] + POS_MOD) % POS_MOD;
+  endfunction
+
+  task automatic wait_mid_packet(int l);
+    while (live_frames(l) >= POS_MOD / 2 || live_frames(l) % cfg[l].nbf != cfg[l].nbf / 2) @(posedge clk);
+  endtask
+
+  task automatic test_regs_pkt_cap();
+    longint closed;
+    bit [31:0] value;
+    bf_period_milli = 40000;
+
+    // Flow 0 needs two pages a packet against a cap of one, flow 1 one page and no cap
+    cfg[0].default_map();
+    cfg[0].delay = delay_cycles(32);
+    axc_flow(0, 0, 240, 0, 0, 0, 1);
+    axc_flow(0, 1, 32, 240, 0, 0, 2);
+    cfg[0].page_cap[0] = 1;
+    eg_skip[0] = 1;
+    global_setup();
+    start_link(0, 0, 0);
+    run_hyperframes(0, 2);
+    freeze_far_end();
+
+    closed = live_frames(0) / cfg[0].nbf;
+    $display("link 0: %0d packets closed per flow, flow 0 payload %0d bytes, flow 1 sent %0d", closed,
+             cfg[0].nbf * cfg[0].axc_nc[0] / 8, mdl_pkts[0][1]);
+    if (mdl_pkts[0][0] != 0) fail($sformatf("%0d packets of the capped flow on the wire", mdl_pkts[0][0]));
+    if (mdl_pkts[0][1] != closed) fail($sformatf("flow 1 sent %0d packets of %0d", mdl_pkts[0][1], closed));
+    expect_link_counter(0, LEV_PKT_CAP, closed, "PKT_CAP");
+    expect_link_counter(0, LEV_PKT_NOPAGE, 0, "PKT_NOPAGE");
+    expect_link_counter(0, LEV_PKT_SHED, 0, "PKT_SHED");
+    expect_flow_counter(0, 0, FEV_TX_DROP, closed, "flow 0 TX_DROP");
+    expect_flow_counter(0, 0, FEV_TX_PKTS, 0, "flow 0 TX_PKTS");
+    expect_flow_counter(0, 1, FEV_TX_DROP, 0, "flow 1 TX_DROP");
+    expect_flow_counter(0, 1, FEV_TX_PKTS, mdl_pkts[0][1], "flow 1 TX_PKTS");
+    rd(R_IRQ_STATUS, value);
+    if (value[3:0] != 4'b0001 || value[16] != 1'b1) fail($sformatf("IRQ_STATUS 0x%05x without LINK_ERR and FLOW_ERR of link 0", value));
+  endtask
+
+  task automatic test_regs_pkt_nopage();
+    longint first;
+    longint last;
+    longint asked;
+    int expected;
+    bit [31:0] value;
+    bf_period_milli = 40000;
+
+    // One-page packets, one per eight basic frames
+    fast_link(0);
+    eg_skip[0] = 1;
+    allow_seq_gaps = 1;
+    global_setup();
+    wr(R_PORT_STALL, 32'd0);
+    start_link(0, 0, 0);
+    run_hyperframes(0, 1);
+    expect_link_counter(0, LEV_PKT_NOPAGE, 0, "PKT_NOPAGE before the hold");
+
+    // Hold tready low from the middle of one packet to the middle of a later one, so the
+    // open packet and every packet opened meanwhile ask for a page while nothing returns
+    wait_mid_packet(0);
+    ready_pct[0] = 0;
+    first = live_frames(0) / cfg[0].nbf;
+    while (live_frames(0) / cfg[0].nbf < first + TX_PAGES + NOPAGE_EXTRA) @(posedge clk);
+    wait_mid_packet(0);
+    ready_pct[0] = 100;
+    last = live_frames(0) / cfg[0].nbf;
+    asked = last - first + 1;
+    expected = (asked > TX_PAGES) ? int'(asked - TX_PAGES) : 0;
+    $display("link 0: tready low from packet %0d to packet %0d, %0d packets asked for a page, %0d expected drops",
+             first, last, asked, expected);
+
+    run_hyperframes(0, 1);
+    freeze_far_end();
+    $display("link 0: %0d packets on the wire, %0d sequence numbers skipped", mdl_pkts[0][0], mdl_seq_skipped[0][0]);
+    if (mdl_seq_skipped[0][0] != expected) fail($sformatf("%0d sequence numbers missing on the wire, expected %0d",
+                                                          mdl_seq_skipped[0][0], expected));
+    expect_link_counter(0, LEV_PKT_NOPAGE, expected, "PKT_NOPAGE");
+    expect_link_counter(0, LEV_PKT_CAP, 0, "PKT_CAP");
+    expect_flow_counter(0, 0, FEV_TX_DROP, expected, "TX_DROP");
+    expect_flow_counter(0, 0, FEV_TX_PKTS, mdl_pkts[0][0], "TX_PKTS");
+    rd(R_IRQ_STATUS, value);
+    if (value[3:0] != 4'b0001 || value[16] != 1'b1) fail($sformatf("IRQ_STATUS 0x%05x without LINK_ERR and FLOW_ERR of link 0", value));
+  endtask
+
+  // FAST C&M FIFO OVERFLOW TOWARD THE FRAMER
+  task automatic fco_burst(int nbytes, int count, ref int kept_total, ref int dropped_total);
+    int on_wire[$];
+    int kept;
+    int dropped;
+    int sent = fcm_tx_idx[0];
+    int delivered = fco_frames[0];
+    fco_ready_pct = 0;
+    repeat (20) @(posedge clk);
+    for (int i = 0; i < count; i++) begin
+      fcm_send(0, 48'h02_BB_00_00_00_01, cfg[0].fsa, nbytes);
+      on_wire.push_back(((nbytes < 60) ? 60 : nbytes) + 4);
+    end
+    for (int i = 0; i < 200000 && fcm_tx_idx[0] < sent + count; i++) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    model_fco_fill(on_wire, kept, dropped);
+    kept_total += kept;
+    dropped_total += dropped;
+    $display("%0d frames of %0d bytes with fco_ready low: model keeps %0d and drops %0d", count, on_wire[0], kept, dropped);
+    if (fcm_tx_idx[0] != sent + count) fail($sformatf("%0d of %0d fast C&M frames on the wire", fcm_tx_idx[0] - sent, count));
+    if (fco_frames[0] != delivered) fail("a frame reached the framer with fco_ready low");
+    expect_link_counter(0, LEV_FCO_OVERFLOW, dropped_total, "FCO_OVERFLOW while fco_ready is low");
+    fco_ready_pct = 100;
+    for (int i = 0; i < 20000 && fco_frames[0] < delivered + kept; i++) @(posedge clk);
+    repeat (200) @(posedge clk);
+    if (fco_frames[0] != delivered + kept) fail($sformatf("%0d frames reached the framer, expected %0d",
+                                                           fco_frames[0] - delivered, kept));
+  endtask
+
+  task automatic test_regs_fco_overflow();
+    int kept = 0;
+    int dropped = 0;
+    bit [31:0] value;
+    bf_period_milli = 40000;
+    fast_link(0);
+    cfg[0].flow_en[35] = 1;
+    cfg[0].flow_id[35] = 35;
+    fcm_far_gaps[0] = 1;
+    global_setup();
+    start_link(0, 0, 0);
+    run_hyperframes(0, 1);
+    rd(R_IRQ_STATUS, value);
+    if (value[3:0] != 4'b0000) fail($sformatf("IRQ_STATUS 0x%05x with LINK_ERR before the bursts", value));
+
+    fco_burst(60, 7, kept, dropped);
+    fco_burst(596, 4, kept, dropped);
+    fco_burst(1514, 2, kept, dropped);
+
+    freeze_far_end();
+    check_link(0, 256);
+    check_flow_counters(0, 0, 0);
+    expect_link_counter(0, LEV_FCO_OVERFLOW, dropped, "FCO_OVERFLOW");
+    expect_link_counter(0, LEV_FCO_FRAMES, kept, "FCO_FRAMES");
+    expect_link_counter(0, LEV_FCO_POLICE, 0, "FCO_POLICE");
+    expect_link_counter(0, LEV_FCO_CRC, 0, "FCO_CRC");
+    expect_link_counter(0, LEV_FCI_FRAMES, 13, "FCI_FRAMES");
+    rd(R_IRQ_STATUS, value);
+    if (value[3:0] != 4'b0001) fail($sformatf("IRQ_STATUS 0x%05x without LINK_ERR of link 0 alone", value));
+  endtask
+
+  // BUILDER UNDERRUN WHILE THE PLAYOUT BUFFER CLEARS
+  localparam int POB_CLEAR_CYCLES = 32768;
+  localparam int UNDERRUN_WINDOW  = 2000;   // planned egress cycles before the clearing ends
+
+  longint core_reset_cycle;
+  bit     underrun_watch;
+  int     zero_beats;
+  int     live_beats;
+  longint last_zero_cycle;
+
+  always @(posedge rst_n) core_reset_cycle = longint'(cycle);
+
+  // Every live beat holds at least seven random IQ bytes, so an all-zero one is starved
+  always @(posedge clk) begin
+    if (underrun_watch && fo_valid[0] && fo_ready[0] && longint'(fo_hfn[7:0]) >= grid_origin[0] / 256) begin
+      live_beats++;
+      if (fo_data[63:0] == 64'd0) begin
+        zero_beats++;
+        last_zero_cycle = longint'(cycle);
+      end
+    end
+  end
+
+  task automatic test_regs_bld_underrun();
+    longint clear_end;
+    longint start_at;
+    bf_period_milli = 40000;
+    cfg[0].cwb = 1;
+    cfg[0].default_map();
+    cfg[0].delay = delay_cycles(32);
+    axc_flow(0, 0, 120, 0, 0, 0, 1);
+    eg_skip[0] = 1;
+    global_setup();
+    configure_link(0, 0, 0);
+
+    // Start the framer so that the timeline begins shortly before the playout buffer answers reads
+    clear_end = core_reset_cycle + 2 + POB_CLEAR_CYCLES;
+    start_at = clear_end - UNDERRUN_WINDOW - cfg[0].delay - 256 * bf_period_milli / 1000;
+    $display("core reset ended at cycle %0d, clearing ends at %0d, framer planned at %0d, now %0d", core_reset_cycle,
+             clear_end, start_at, cycle);
+    if (longint'(cycle) > start_at) fail("configuration ends too late for an egress start inside the clearing");
+    while (longint'(cycle) < start_at) @(posedge clk);
+    underrun_watch = 1;
+    start_framer(0, 0, 0);
+    run_hyperframes(0, 2);
+    underrun_watch = 0;
+    freeze_far_end();
+
+    $display("link 0: egress started at cycle %0d, %0d live beats taken, %0d all zero, the last at cycle %0d",
+             eg_start_cycle[0], live_beats, zero_beats, last_zero_cycle);
+    if (zero_beats == 0) fail("no starved beat, the timeline did not start inside the clearing");
+    expect_link_counter(0, LEV_BLD_UNDERRUN, zero_beats, "BLD_UNDERRUN");
+    expect_link_counter(0, LEV_TRK_RESYNC, 0, "TRK_RESYNC");
+    expect_flow_counter(0, 0, FEV_EARLY, 0, "EARLY");
+    begin
+      bit [31:0] value;
+      rd(R_IRQ_STATUS, value);
+      if (value[3:0] != 4'b0001) fail($sformatf("IRQ_STATUS 0x%05x without LINK_ERR of link 0 alone", value));
+    end
+  endtask
+
   // RECEIVE BUFFER OVERFLOW FROM BOTH PORTS INTO ONE LINK
   localparam int RX_BUFFER_BYTES = 4096;
 
@@ -1832,6 +2044,10 @@
       "regs_cnt_link": test_regs_cnt_link();
       "regs_shed": test_regs_shed();
       "regs_tx_held": test_regs_tx_held();
+      "regs_pkt_cap": test_regs_pkt_cap();
+      "regs_pkt_nopage": test_regs_pkt_nopage();
+      "regs_fco_overflow": test_regs_fco_overflow();
+      "regs_bld_underrun": test_regs_bld_underrun();
       "regs_rx_overflow": test_regs_rx_overflow();
       "regs_cnt_events": test_regs_cnt_events();
       "regs_commit": test_regs_commit();

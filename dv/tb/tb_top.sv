@@ -297,7 +297,8 @@ module tb_top;
     end
     for (int f = 0; f < 36; f++) begin
       if (fast_program && !c.flow_en[f]) continue;
-      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f, 32'(c.flow_en[f] | (c.flow_ts[f] << 1) | (c.flow_id[f] << 2)));
+      queue_write(addr, data, lbase(l) + L_FLOW + 32 * f, 32'(c.flow_en[f] | (c.flow_ts[f] << 1) | (c.flow_id[f] << 2) |
+                                                             (c.page_cap[f] << 8)));
       queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 4, 32'(c.flow_seq[f]));
       queue_write(addr, data, lbase(l) + L_FLOW + 32 * f + 8, 32'h0100_0100);
       // Non-AxC flows wait at least one packet period, as the port gap check requires
