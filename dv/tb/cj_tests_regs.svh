@@ -1474,7 +1474,9 @@
     axc_flow(0, 0, 120, 0, 0, 0, 1);
     eg_skip[0] = 1;
     global_setup();
+    fast_program = 1;
     configure_link(0, 0, 0);
+    fast_program = 0;
 
     // Start the framer so that the timeline begins shortly before the playout buffer answers reads
     clear_end = core_reset_cycle + 2 + POB_CLEAR_CYCLES;
