@@ -1475,8 +1475,12 @@
     eg_skip[0] = 1;
     global_setup();
     fast_program = 1;
-    configure_link(0, 0, 0);
+    cfg[0].alloc_rings();
+    program_link(0);
     fast_program = 0;
+    $display("link 0 tables written at cycle %0d", cycle);
+    commit_link(0, 0, 0);
+    $display("link 0 commit completed at cycle %0d", cycle);
 
     // Start the framer so that the timeline begins shortly before the playout buffer answers reads
     clear_end = core_reset_cycle + 2 + POB_CLEAR_CYCLES;
