@@ -728,8 +728,8 @@ wrap. Nothing else clears them.
    * - Counter
      - Counts
    * - LINK_CNT ``i`` of link ``L``
-     - one-cycle event ``i`` of the link (``CJ_LEV_*`` order); CMT_REFUSED
-       counts refused commits
+     - event ``i`` of link ``L``, numbered as in the link counter table
+       below, each adding one
    * - port counter ``i`` of port ``p``
      - receive events 0 to 6 from the parser, transmit events 7 to 11 from the
        scheduler; RX_BYTES and TX_BYTES add the frame length, the others add
@@ -737,9 +737,105 @@ wrap. Nothing else clears them.
    * - FLOW_CNT flow ``f`` code ``c``
      - per-flow events of flow ``f`` with counter code ``c``
 
-The slow C&M reassembly, receive-buffer, TX buffer, fast C&M and builder
-drops are counted in these counters. The rules that raise them are in the
-interface chapter.
+The link counters are numbered as follows. The rules that raise them are in
+the interface chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - TRK_RESYNC
+     - ingress beats whose sideband is not the expected next position
+   * - 1
+     - TRK_HFN_ERR
+     - received HFN bytes that differ from the HFN of their hyperframe
+   * - 2
+     - TRK_BFN_ERR
+     - ingress hyperframe starts at which the received BFN differs from the
+       count
+   * - 3
+     - HDI_FRAMES
+     - slow C&M frames from the framer with a good FCS
+   * - 4
+     - HDI_CRC
+     - slow C&M frames from the framer with a wrong FCS, or with 16 bits or
+       fewer of body and FCS
+   * - 5
+     - HDI_ABORT
+     - slow C&M frames from the framer aborted on the line, or cut off when
+       a resynchronization or an input overflow flushes the HDLC input
+   * - 6
+     - HDI_LONG
+     - slow C&M frames from the framer longer than the programmed maximum
+   * - 7
+     - FCI_FRAMES
+     - fast C&M frames from the framer admitted toward Ethernet
+   * - 8
+     - FCI_ERROR
+     - fast C&M frames from the framer dropped for ``fci_error``, a length
+       above 1514 or below 14 bytes, or lack of room in the bridge
+   * - 9
+     - FCI_POLICE
+     - fast C&M frames from the framer dropped by the FCM_POL_ING policer
+   * - 10
+     - PKT_NOPAGE
+     - packets dropped because no page of the link's 256-page TX buffer was
+       free when they asked for one
+   * - 11
+     - PKT_CAP
+     - packets dropped because their flow held its page cap (FLOW word 0
+       [16:8]) when they asked for a page
+   * - 12
+     - PKT_SHED
+     - packets of a shed link dropped at the packetizer, and frames of a
+       shed link dropped from the scheduler queue
+   * - 13
+     - FCO_FRAMES
+     - fast C&M frames whose last byte is taken at ``fco``
+   * - 14
+     - FCO_CRC
+     - fast C&M frames toward the framer with a wrong CRC-32 or shorter than
+       5 bytes, which the ports cannot produce
+   * - 15
+     - FCO_POLICE
+     - fast C&M frames toward the framer dropped for lack of FCM_POL_EGR
+       tokens
+   * - 16
+     - FCO_OVERFLOW
+     - fast C&M frames toward the framer dropped because 4 frames were queued
+       or the 2048-byte FIFO had no room
+   * - 17
+     - HDO_FRAMES
+     - slow C&M frames sent to the framer
+   * - 18
+     - HDO_REASM
+     - frames dropped by reassembly, and segments discarded because they
+       break the length rule, find no ring space in an empty window or arrive
+       while reassembly waits for a first segment
+   * - 19
+     - HDO_DUP
+     - repeated slow C&M segments and late ones of frames already sent or
+       dropped
+   * - 20
+     - BLD_UNDERRUN
+     - egress beats taken while their basic frame was not assembled, each
+       sent with every lane zero
+   * - 21
+     - BLD_HF
+     - egress hyperframe starts, counted when the beat that holds the first
+       byte of a hyperframe is taken
+   * - 22
+     - TRK_HF
+     - ingress hyperframe starts while the link is live
+   * - 23
+     - CMT_REFUSED
+     - refused commits of the link
+
+The port counters that count drops are these.
 
 .. list-table::
    :header-rows: 1
@@ -747,33 +843,6 @@ interface chapter.
 
    * - Counter
      - Counts
-   * - LINK_CNT 10, PKT_NOPAGE
-     - packets dropped because no page of the link's 256-page TX buffer was
-       free when they asked for one
-   * - LINK_CNT 11, PKT_CAP
-     - packets dropped because their flow held its page cap (FLOW word 0
-       [16:8]) when they asked for a page
-   * - LINK_CNT 14, FCO_CRC
-     - fast C&M frames toward the framer with a wrong CRC-32 or shorter than
-       5 bytes, which the ports cannot produce
-   * - LINK_CNT 15, FCO_POLICE
-     - fast C&M frames toward the framer dropped for lack of FCM_POL_EGR
-       tokens
-   * - LINK_CNT 16, FCO_OVERFLOW
-     - fast C&M frames toward the framer dropped because 4 frames were queued
-       or the 2048-byte FIFO had no room
-   * - LINK_CNT 17, HDO_FRAMES
-     - slow C&M frames sent to the framer
-   * - LINK_CNT 18, HDO_REASM
-     - frames dropped by reassembly, and segments discarded because they
-       break the length rule, find no ring space in an empty window or arrive
-       while reassembly waits for a first segment
-   * - LINK_CNT 19, HDO_DUP
-     - repeated slow C&M segments and late ones of frames already sent or
-       dropped
-   * - LINK_CNT 20, BLD_UNDERRUN
-     - egress beats taken while their basic frame was not assembled, each
-       sent with every lane zero
    * - port counter 2, RX_CRC
      - received frames dropped for a wrong CRC-32
    * - port counter 3, RX_MAC_ERR
