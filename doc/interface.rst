@@ -510,9 +510,11 @@ The framer's frame is sent as it is, with the addresses and type copied, zero
 padding to 60 bytes and a CRC-32 FCS added, and no RoE header. Toward the
 framer the FCS is checked and removed, and the frame is delivered with the
 zero padding it had on the wire, because its original length is not carried.
-Both directions are policed by a token bucket per link. A received frame goes to a link when its source address
-under the link's mask equals the link's fast C&M address, and its EtherType
-is not the RoE EtherType of a matching link.
+Both directions are policed by a token bucket per link. A received frame
+that no link matches as RoE (see the demapper rules) goes to the
+lowest-numbered link with egress enabled whose fast C&M address equals the
+frame's source address under the link's mask. The EtherType is not looked at
+for this match.
 
 Toward Ethernet the bucket fills at the FCM_POL_ING rate and is capped at
 the FCM_POL_ING burst, both counted in bytes. Both fields come from the
@@ -527,15 +529,37 @@ of more than 1514 bytes from the framer is dropped before the policer.
 Demapper rules
 --------------
 
-Classification. A frame goes to link L when its destination address is the
-link's local MAC and its EtherType the link's RoE EtherType, ``ver`` is zero,
-``pkt_type`` is 0x00 or the link's AxC type, and its ``flow_id`` is valid in
-the link's received flow map and names a local flow of the same kind. An AxC
-packet must also hold the payload length of its container, with N_bf and
-N_c taken from the bank that the packet's position selects. A frame with the
-local MAC and RoE EtherType of a link that fails any other check is counted
-as a bad header, and a frame that no link takes is counted as unknown. Both
-are dropped, and a frame that is dropped never touches flow state.
+Classification. A received frame is matched against the links that have
+egress enabled in their active bank. A link matches it as RoE when the
+destination address is the link's local MAC and the EtherType the link's RoE
+EtherType. If several links match, the frame goes to the lowest-numbered one
+and is judged against that link alone. The link takes it when ``ver`` is
+zero, ``pkt_type`` is 0x00 or the link's AxC type, and its ``flow_id`` is
+valid in the link's received flow map and names a local flow of the same
+kind. An AxC packet must also hold the payload length of its container (see
+the bank rule below). A frame that fails any of these checks is counted as a
+bad header (RX_BAD_HDR), also when another matching link would have taken
+it. A frame that matches no link as RoE is offered to fast C&M, and a frame
+that fast C&M does not take either is counted as unknown. Bad headers and
+unknown frames are dropped, and a frame that is dropped never touches flow
+state. A RoE match always wins over a fast C&M match, so a frame with the
+local MAC and RoE EtherType of a link never reaches the framer as fast C&M,
+whatever its source address.
+
+Software must give every link with egress enabled its own pair of local MAC
+and RoE EtherType. Links that share a pair cannot split the flow_ids between
+them. Every frame of the pair goes to the lowest-numbered of them, and those
+whose flow_id is not valid there count RX_BAD_HDR.
+
+Bank for the length check. N_bf and N_c are taken from the pending bank
+while a commit of the link is under way (BUSY) and the packet's first basic
+frame lies in hyperframe h or later, and from the active bank otherwise.
+Before BUSY rises, every packet is checked against the active bank, also one
+at or after h. After the commit completes, every packet is checked against
+the new active bank, also one before h, so a late packet of a container
+whose length changed counts RX_BAD_HDR and is not counted as late. The
+software rule that keeps packets of h from arriving before BUSY rises is
+given under configuration and commit.
 
 Position of a packet. The HFN and X (or segment) come from the extended
 header. The BFN is the one of ``b-1``, ``b`` and ``b+1`` (modulo 4096) that
@@ -854,11 +878,25 @@ Configuration and commit
 
 Per-link configuration and tables have an active and a pending bank.
 Software writes the pending bank and commits with an activation label h.
-The mapper side switches at its hyperframe start with label h. The parser and
-playout writer choose the bank per packet, by whether its position is before
-or after h. The builder switches AxC at egress label h and VSD and Ctrl_AxC
-at ``h + L``. The commit completes when both sides have switched. The
-register chapter gives the commit rules and the reasons a commit is refused.
+The mapper side switches at its hyperframe start with label h. While the
+commit is under way (BUSY), the parser and playout writer choose the bank per
+packet, by whether its position is before or after h. Before BUSY rises and
+after the commit completes they use the active bank for every packet. The
+builder switches AxC at egress label h and VSD and Ctrl_AxC at ``h + L``.
+The commit completes when both sides have switched. The register chapter
+gives the commit rules and the reasons a commit is refused.
+
+The LABEL check only asks for h to be ahead of ING_HF and EGR_HF, so a
+commit can be accepted after packets of h have already arrived. Packets can
+arrive up to D basic frames before they are played, so software must write
+COMMIT while EGR_HF is more than ``ceil(D/256) + 1`` hyperframes before h,
+and the far end must not send packets of h before that. If software commits
+later, packets at or after h that arrive before BUSY rises are judged by the
+active bank. A packet of a container whose length changed counts RX_BAD_HDR
+and is dropped, and its positions are played as zeros and counted as lost.
+A packet of a container whose length did not change is placed by the active
+bank, and which of its samples are then played is not specified. The
+hardware does not refuse such a commit, which is a known issue.
 
 Requests that meet
 ------------------

@@ -849,21 +849,22 @@ The port counters that count drops are these.
      - received frames dropped for ``rx_tuser``, a ``rx_tkeep`` fault or a
        length below 64 bytes
    * - port counter 4, RX_UNKNOWN
-     - received frames that no link takes: the destination address and
-       EtherType are not the local MAC and RoE EtherType of one link, and no
-       link takes the frame as fast C&M
+     - received frames that no link matches as RoE (destination address
+       and RoE EtherType of a link with egress enabled) and no link takes as
+       fast C&M
    * - port counter 5, RX_OVERFLOW
      - received frames dropped as too long or for lack of receive-buffer room
    * - port counter 6, RX_BAD_HDR
-     - received RoE frames with the local MAC and RoE EtherType of a link
-       that break the rest of the classification rule (see below)
+     - received frames that match a link as RoE and fail a header check of
+       the link they go to (see below)
    * - port counter 11, TX_HELD
-     - non-AxC frames taken by the port while the guard band would still
-       hold them, after their flow's maximum wait (FLOW word 3)
+     - non-AxC frames taken by the port while at least one of the two guard
+       conditions fails, after their flow's maximum wait (FLOW word 3)
 
-A frame that reaches a link by its destination address and RoE EtherType
-and then fails a header check is a bad header, whichever check fails. This
-covers:
+A frame that matches a link as RoE goes to the lowest-numbered matching
+link, and if it fails a header check there it is a bad header, whichever
+check fails and whether or not another matching link would take it. The
+checks are:
 
 - ``ver`` other than zero;
 - ``pkt_type`` other than 0x00 and the link's AxC data type;
@@ -873,8 +874,8 @@ covers:
   local flow;
 - an AxC payload (frame less header, FCS and pad) other than
   ``ceil(N_bf·N_c/8)`` bytes of its container, N_bf and N_c being those of
-  the bank that the packet's position selects, or a pad field larger than
-  the frame holds.
+  the bank given by the bank rule for the length check in the interface
+  chapter, or a pad field larger than the frame holds.
 
 Slow C&M segments of a wrong length are not bad headers. They reach
 reassembly and count as HDO_REASM.
