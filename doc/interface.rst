@@ -747,11 +747,17 @@ TX packet buffer
 Every packet the link sends, AxC, VSD, Ctrl_AxC, slow C&M and fast C&M
 alike, is written into the link's TX buffer before the scheduler may send
 it. A packet of n bytes takes ``ceil(n/256)`` pages, where n counts the
-frame without pad and FCS:
+bytes the buffer holds:
 
-- AxC: 24 header bytes and the payload;
-- VSD, Ctrl_AxC and slow C&M: 25 bytes (header and subtype) and the payload;
-- fast C&M: the frame as the framer delivered it, from DA to the last byte.
+- AxC: 24 header bytes and the payload, without pad and FCS;
+- VSD, Ctrl_AxC and slow C&M: 25 bytes (header and subtype) and the
+  payload, without pad and FCS;
+- fast C&M: ``max(60, L) + 4`` bytes, L being the length of the frame as the
+  framer delivered it, because the bridge adds the pad and the FCS before
+  the buffer.
+
+A fast C&M frame of 252 bytes from the framer therefore takes one page and
+one of 253 bytes takes two.
 
 The packet takes its first page with its first bytes and one more page each
 time its next bytes do not fit the page it is filling. The pages of a packet
@@ -781,8 +787,8 @@ and both win over PKT_SHED.
 
 A packet above six pages (1536 bytes) would also be dropped as PKT_NOPAGE.
 The commit rules (12000 bits of AxC payload, 1500 bytes of control payload)
-and the 1514-byte limit on framer fast C&M frames keep every packet below
-it, so this cannot be reached from the ports.
+and the 1514-byte limit on framer fast C&M frames (1518 bytes in the buffer)
+keep every packet below it, so this cannot be reached from the ports.
 
 Examples a testbench can drive:
 
@@ -791,9 +797,10 @@ Examples a testbench can drive:
   every packet the flow closes.
 - With ``tx_tready`` held low on the link's port and PORT_STALL zero (no
   stall limit), nothing leaves and pages are not returned. With one-page
-  packets (payload up to 232 bytes for AxC) and no caps, the first 256
-  packets of the link are kept, including the frame shown at ``tx_tvalid``,
-  and every later packet counts PKT_NOPAGE until ``tx_tready`` rises.
+  packets (payload up to 232 bytes for AxC, framer frames up to 252 bytes
+  for fast C&M) and no caps, the first 256 packets of the link are kept,
+  including the frame shown at ``tx_tvalid``, and every later packet counts
+  PKT_NOPAGE until ``tx_tready`` rises.
 
 Fast C&M toward the framer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
