@@ -203,8 +203,8 @@ the programmed stall limit inside a frame, or when software disables it.
 ``eth_link_up`` is registered, so the port fails two cycles after the first
 cycle in which it is low, and the rules above apply to the beat shown in that
 cycle. Every link it served moves to its backup port. Links listed in the
-failed port's shed mask are shed instead, and their packets are dropped and
-counted at the packetizer (PKT_SHED). Frames of a shed link that were already
+failed port's shed mask are shed instead, and their packets are dropped at
+their close and counted at the packetizer (PKT_SHED). Frames of a shed link that were already
 queued are dropped from the queue and counted there as well. TX_ABORT counts
 only frames ended by a closing beat.
 
@@ -761,8 +761,13 @@ one of 253 bytes takes two.
 
 The packet takes its first page with its first bytes and one more page each
 time its next bytes do not fit the page it is filling. The pages of a packet
-return to the pool after the MAC has taken the last beat of its frame (or
-after a shed link drains it), at one page per core cycle a few cycles later.
+go back after the MAC has taken the last beat of its frame, after the
+scheduler drops its frame from the queue of a shed link, or after the packet
+is dropped. They reach the pool one page per core cycle. The number of cycles
+until a page is back in the pool is not specified, because the frames of
+both ports and the dropped packets of the link share that return path. A
+page request fails as PKT_NOPAGE exactly when the pool has no page in the
+cycle of the request, and pages still on their way back are not in the pool.
 A packet still queued, or shown at ``tx_tvalid`` and not yet taken, keeps
 all of its pages. The pages held by a flow are the pages of its packets that
 are being written, queued or on the port and not yet returned.
@@ -784,6 +789,13 @@ has been taken from the mapper, whichever page request failed, and also
 counts in the flow's per-flow TX_DROP counter (code 1). It still uses its
 sequence number, so the far end sees a gap. PKT_NOPAGE wins over PKT_CAP,
 and both win over PKT_SHED.
+
+A packet of a shed link still asks for pages while it is written. At its
+close it is dropped, counts PKT_SHED and gives its pages back, unless a page
+request has already failed, in which case it counts PKT_NOPAGE or PKT_CAP
+instead. While the queued frames of a newly shed link drain, a packet of
+that link can therefore count PKT_NOPAGE or PKT_SHED (see requests that
+meet).
 
 A packet above six pages (1536 bytes) would also be dropped as PKT_NOPAGE.
 The commit rules (12000 bits of AxC payload, 1500 bytes of control payload)
@@ -945,6 +957,12 @@ Requests that meet
      - both chains are freed, in a free order
    * - a descriptor requeued by a failed port and a new one of its flow
      - the requeued descriptor goes ahead of the new one
+   * - a page request of a link while pages of that link are on their way
+       back to the pool
+     - the request is served if a page has reached the pool by the cycle of
+       the request and counts PKT_NOPAGE otherwise; which one is free until
+       every page on its way back has returned, and this includes the drain
+       of a newly shed link, where the packet counts PKT_NOPAGE or PKT_SHED
 
 Registers
 ---------
