@@ -819,25 +819,39 @@ Fast C&M toward the framer
 
 A fast C&M frame taken from Ethernet enters the link's FIFO as it was
 received, with pad and FCS. A frame of n bytes occupies ``ceil(n/8)`` of the
-256 words. The output stage reads words ahead of ``fco_data``, and a word
-returns to the FIFO as soon as it is read, so the frame being delivered
-frees up to 4 words (32 bytes) before ``fco_ready`` takes anything.
+256 words. The output stage reads words ahead of ``fco_data`` into a queue of
+4 words, and a word returns to the FIFO as soon as it is read. A word is read
+whenever that queue holds fewer than 4 words, counting the one being read,
+except that reading stops at the end of each frame until the last data byte
+of that frame has been passed on. The frame being delivered therefore frees
+up to 4 words (32 bytes) before ``fco_ready`` takes anything.
 
-Each frame is judged once, at its last byte, in this order:
+Each frame is judged once, in the cycle its last byte is written, in this
+order:
 
 #. Tokens. The bucket fills at the FCM_POL_EGR rate and is capped at the
    FCM_POL_EGR burst, both from the bank the builder is using (it changes
    at egress label h), and starts empty after a core reset. A frame with
    more bytes (n, with FCS) than the bucket holds is dropped and counted as
    FCO_POLICE, and takes no tokens.
-#. Room. A frame that arrives while 4 frames are queued, or for one of
-   whose words no free word was left when it was written, is dropped and
-   counted as FCO_OVERFLOW, and takes no tokens.
+#. Room. A frame is dropped and counted as FCO_OVERFLOW, and takes no
+   tokens, if 4 frames are queued in that cycle, or if no free word was left
+   for one of its words when it was written.
 #. Otherwise the frame is queued and takes n tokens.
 
-Frames already queued are never dropped. A frame counts as queued until its
-last word has been read out of the FIFO. A queued frame counts FCO_FRAMES
-when its last byte is taken at ``fco``.
+Frames already queued are never dropped. A frame counts as queued until the
+cycle in which its last word is read out of the FIFO, and that read can fall
+anywhere in the delivery of the frame's last 40 bytes (with FCS), so the
+exact cycle is not specified. A queued frame counts FCO_FRAMES when its last
+byte is taken at ``fco``.
+
+The bucket is compared with the frame only, not with the burst in force. When
+a commit lowers the burst, the bucket is clipped to the new burst one cycle
+after the builder changes bank. A frame judged in the cycle of the change
+still sees the old bucket and is admitted if it holds enough tokens, up to
+the old burst. This is a known issue. Software that must never pass a frame
+above the new burst keeps fast C&M traffic toward the link stopped while the
+builder passes egress label h of a commit that lowers the burst.
 
 With ``fco_ready`` held low and enough tokens, for instance:
 
@@ -957,6 +971,13 @@ Requests that meet
      - both chains are freed, in a free order
    * - a descriptor requeued by a failed port and a new one of its flow
      - the requeued descriptor goes ahead of the new one
+   * - the last byte of a fast C&M frame written into the FIFO toward the
+       framer while 4 frames are queued and the head frame is being
+       delivered
+     - the frame is kept or counted FCO_OVERFLOW, free from the start of the
+       head frame's last 40 bytes (with FCS) until its last byte is taken at
+       ``fco``; before that window it is dropped, and after it the head
+       frame no longer counts as queued
    * - a page request of a link while pages of that link are on their way
        back to the pool
      - the request is served if a page has reached the pool by the cycle of
