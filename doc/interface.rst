@@ -161,20 +161,29 @@ The tracker labels beats from the sideband and counts BFN. It takes the BFN
 from the control bytes mapped as BFN low and high, and the link goes live at
 the first hyperframe start after both have been seen. Before that, IQ bytes,
 slow C&M, VSD and Ctrl_AxC bytes are not used and no ingress hyperframe start
-is signalled, so no packet and no egress start carries a counted BFN. A BFN
-byte that disagrees with the count later is counted and the received value
-is taken, so the correct byte of the next hyperframe counts again. An
-HFN byte is compared with the HFN that the sideband gives its hyperframe and
-counted once when it differs. Its value is not taken, because the labels
+is signalled, so no packet and no egress start carries a counted BFN.
+
+Once the link is live, the BFN is checked once per hyperframe, at the start
+of the next one. The received BFN (the low byte and bits 3:0 of the high
+byte, as one 12-bit value) is compared with the count. If they differ,
+TRK_BFN_ERR counts one and the count continues from the received value. A
+hyperframe in which either byte did not arrive is not checked, and the count
+advances. A BFN corrupted in one hyperframe therefore counts twice, once at
+the end of that hyperframe and once at the end of the next, when the correct
+value is taken back, and this holds also when a BFN increment lies between
+them.
+
+An HFN byte is compared with the HFN that the sideband gives its hyperframe
+and counted once when it differs. Its value is not taken, because the labels
 come from the sideband.
 
 Egress beats are pulled. Once the link's egress timeline has started,
 ``fo_valid`` stays high and ``fo_data`` with its sideband shows the next
 beat. The beat is taken in a cycle with ``fo_ready`` high and the next one is
-shown in the following cycle. Lanes above ``B/8`` are zero. If the next beat
-is not ready when it is taken, it goes out as zeros with the correct
-sideband and counts as an underrun. Before the start, and while egress is
-disabled, ``fo_valid`` is low.
+shown in the following cycle. Lanes above ``B/8`` are zero. A beat whose
+data was not assembled when the builder queued it goes out as zeros with the
+correct sideband and counts as an underrun (see builder underrun). Before the
+start, and while egress is disabled, ``fo_valid`` is low.
 
 Fast C&M frames from the framer are byte streams without FCS: DA, SA, type
 and payload, ``fci_last`` on the last byte. ``fci_error`` on any byte drops
@@ -639,11 +648,11 @@ bank at its input, so its maximum wait, token rates and port choice follow a
 bank change one cycle after the tracker makes it.
 
 TX_HELD of a port counts a non-AxC frame once, when that port takes it while
-both rules above would still hold it, which is only possible once its wait
-has reached the maximum. A frame that the guard held for a while and that is
-then taken because the rules let it go does not count. With a maximum wait
-of zero, every non-AxC frame that the port takes while the rules would hold
-it counts.
+at least one of the two conditions above fails, which is only possible once
+its wait has reached the maximum. A frame that the guard held for a while and
+that is then taken because both conditions hold does not count. With a
+maximum wait of zero, every non-AxC frame that the port takes while at least
+one condition fails counts.
 
 The guard slack is ``S = max(0, A - D)``. A is the allowed AxC wait, set in
 GUARD. D is the close-to-port pipeline depth, 48 cycles: an AxC packet shows
