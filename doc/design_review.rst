@@ -478,3 +478,117 @@ written while its review was under way and was changed afterwards.
      - The guard takes the maximum wait from the ingress bank, which changes
        at h, and the interface chapter says so.
      - None
+
+Review of the changed specification
+-----------------------------------
+
+Rows 49 to 59 came from one reviewer who read the requirements and the
+changed specification, without the RTL. We checked each case against the
+RTL and wrote down what the block does. Two of them (49 and 54) need a
+hardware change that has not been made, and both are listed as known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 49
+     - A commit with h one hyperframe ahead of EGR_HF and D of 1024 was
+       accepted after packets of h had arrived. Those of a container whose
+       length changed were checked against the active bank, counted
+       RX_BAD_HDR and dropped, about 22 packets of container 0.
+     - medium
+     - Not fixed in hardware, because the LABEL check does not look at D.
+       Software writes COMMIT while EGR_HF is more than ``ceil(D/256) + 1``
+       hyperframes before h, and the interface chapter gives the outcome
+       when it does not. Listed as a known issue.
+     - None yet
+   * - 50
+     - Two links with one local MAC and RoE EtherType and the flow_ids split
+       between them counted every frame of the second link as a bad header
+       of the first. A frame with the RoE pair of one link and the fast C&M
+       source address of another had no stated outcome.
+     - medium
+     - The specification states what the parser does. A frame goes to the
+       lowest-numbered link that matches it as RoE and is judged there
+       alone, a RoE match wins over fast C&M, and software gives every link
+       its own pair.
+     - None yet
+   * - 51
+     - A 254-byte fast C&M frame from the framer fills 258 bytes of the TX
+       buffer and needs two pages, while the page rule counted one.
+     - medium
+     - For fast C&M, n is ``max(60, L) + 4``, which is what the bridge
+       writes. A 252-byte frame takes one page and a 253-byte frame two.
+     - None yet
+   * - 52
+     - PKT_SHED and LINK_CNT 12 and 13 had no index in the specification, so
+       the drop precedence and the shed rule could not be checked.
+     - medium
+     - The registers chapter lists LINK_CNT 0 to 23 with the event of each.
+     - None yet
+   * - 53
+     - A late packet of the old bank with a changed length, arriving just
+       after the commit completed, was to be checked against a bank that no
+       longer exists, and the count depended on its arrival cycle.
+     - low
+     - The interface chapter states that after completion every packet is
+       checked against the new active bank, so such a packet counts
+       RX_BAD_HDR and not LATE.
+     - None yet
+   * - 54
+     - With the egress fast C&M burst lowered from 1518 to 128 at h and a
+       full bucket, a 600-byte frame could pass, because the bucket alone is
+       compared.
+     - low
+     - Not fixed in hardware. The bucket is clipped to the new burst one
+       cycle after the builder changes bank, so only a frame judged in that
+       cycle passes, up to the old burst. Software stops fast C&M traffic
+       toward the link while egress passes h when it lowers the burst.
+       Listed as a known issue.
+     - None yet
+   * - 55
+     - With four 64-byte frames queued toward the framer, a fifth frame
+       ending while the head frame's last word was read could be read as
+       kept or dropped.
+     - low
+     - The frame count is taken in the cycle the last byte is written, the
+       read-ahead is stated, and a row of requests that meet makes the
+       outcome free over the head frame's last 40 bytes.
+     - None yet
+   * - 56
+     - A packet that asked for a page while pages were returning, or while
+       a shed link drained, could count PKT_NOPAGE, PKT_SHED or be kept.
+     - low
+     - A request fails exactly when the pool is empty, and the outcome is
+       free while pages are on their way back (requests that meet). A
+       packet of a shed link still takes pages and counts PKT_SHED at its
+       close unless a page request failed first, because that is what the
+       packetizer does.
+     - None yet
+   * - 57
+     - TX_HELD counted a frame taken while "both rules would hold it",
+       which left a frame with only one condition failing open.
+     - low
+     - The text says at least one of the two conditions fails, which is
+       what the guard counts.
+     - None yet
+   * - 58
+     - One section decided an underrun when the beat was taken and another
+       when it was queued.
+     - low
+     - The framer streams section now refers to the builder rule, where
+       the decision is made when the beat is queued.
+     - None yet
+   * - 59
+     - A flipped BFN byte at HFN 149 counted three times by the text,
+       because of the increment between the two hyperframes.
+     - low
+     - The tracker checks the whole 12-bit BFN once per hyperframe, so a
+       corrupted BFN counts exactly twice, also across an increment. The
+       interface chapter now says so.
+     - None yet
