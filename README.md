@@ -201,7 +201,7 @@ are listed in `doc/implementation.rst`.
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry passes, so the draw is not reproduced |
 | timestamped flow counts | in `load_full` the per-flow receive counts of the T=1 flows read zero while their IQ is played correctly; not investigated |
 | unchecked registers | BLD_UNDERRUN, FCO_CRC, FCO_OVERFLOW, PKT_NOPAGE and PKT_CAP are only checked at zero, because the specification gives no FIFO depths or underrun condition that the model could use; TX_HELD is defined but not driven by a test |
-| design review rows without a test | findings 27, 33, 36, 41, 43, 44, 46, 47 and 48 of `doc/design_review.rst` have no covering test or run yet, and finding 2 has no test beyond the playout limit |
+| design review rows without a test | findings 27, 33, 36, 41, 43, 44, 46, 47, 48 and 49 to 59 of `doc/design_review.rst` have no covering test or run yet, and finding 2 has no test beyond the playout limit |
 | coverage target | not built, so CI does not run it |
 | `make formal` | the two page-allocator proofs time out (undecided) and the scheduler queue proof is bounded at 20 cycles at reduced size; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
 | timing and area | timing at 575 MHz is not met after buffering: `cj_sch` misses by 943 ps on 28,116 endpoints on the RTL of `30e6f44`, mostly from the `trk_bank` input port through 58 to 63 cells into the queue updates and from the table and configuration ports into the port gap check; the scheduler now registers the bank, the port times and the gap check scalars at its inputs and precomputes the guard's wait compare, which has not been measured; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic); `cj_link` has no figure after buffering; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
@@ -209,6 +209,8 @@ are listed in `doc/implementation.rst`.
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | the window has `floor((4096 - L)/P_cm)` places, so at large `P_cm` a third short frame under reordering still drops the frame in progress (design review finding 27) |
 | slow C&M first-segment bit | a far end that does not set the first-segment bit of the extended header gets no slow C&M frame through |
+| late commit | the LABEL check does not look at the playout window, so a commit accepted after packets of h arrived drops those of a changed container length as RX_BAD_HDR; software commits more than `ceil(D/256) + 1` hyperframes before h (design review finding 49) |
+| egress fast C&M burst | the policer toward the framer compares the bucket but not the burst, so a frame judged in the cycle a lowered burst takes effect can pass up to the old burst (design review finding 54) |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
 | size parameters | the playout buffer, the receive FIFO, the HDLC engine and the scheduler queue have size parameters, and so do the gather and scatter (container count `AXC_N`) and the packetizer (page count `PAGES`), all at full size by default; the reduced sizes of the last three have only been elaborated (slang at 8 containers and 32 pages), never simulated; the builder (frame slots `SLOT_W`) and the register unit (links `LINKS`) have them too, and their reduced sizes have only been linted (`doc/implementation.rst`) |
 | surviving mutants | rows of `dv/mutants/mutants.tsv` listed in `dv/mutants/survivors.tsv` survive every test run against them; each needs a new test, and `make mutants` reports them without failing; two more are waived with reasons in `dv/mutants/waived.tsv` |
