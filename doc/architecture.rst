@@ -159,9 +159,10 @@ in Y order. ``trk_cw_hf`` is the linear hyperframe.
 
 Demultiplexer to tracker (``cwd_sw_*``). For control words of class sync,
 HFN, BFN low and BFN high, the byte at the entry's first Y, with its class
-and hyperframe. The tracker checks HFN and BFN against them and counts a
-mismatch; BFN is taken from these bytes at the first lock and counted
-afterwards.
+and hyperframe. The tracker checks every HFN byte against the sideband and
+counts a mismatch. It takes BFN from these bytes at the first lock, then
+compares the received BFN with its count once per hyperframe, counts a
+mismatch and continues from the received value.
 
 Tracker to gather (``trk_iq_*``). One output per beat that holds IQ bytes,
 in beat lanes with ``trk_iq_mask``. When the first IQ byte of a basic frame
