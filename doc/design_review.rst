@@ -558,7 +558,7 @@ hardware change that has not been made, and both are listed as known issues.
      - low
      - The frame count is taken in the cycle the last byte is written, the
        read-ahead is stated, and a row of requests that meet makes the
-       outcome free over the head frame's last 40 bytes.
+       outcome free over the head frame's last 32 bytes.
      - None yet
    * - 56
      - A packet that asked for a page while pages were returning, or while

@@ -850,7 +850,7 @@ order:
 
 Frames already queued are never dropped. A frame counts as queued until the
 cycle in which its last word is read out of the FIFO, and that read can fall
-anywhere in the delivery of the frame's last 40 bytes (with FCS), so the
+anywhere in the delivery of the frame's last 32 bytes (with FCS), so the
 exact cycle is not specified. A queued frame counts FCO_FRAMES when its last
 byte is taken at ``fco``.
 
@@ -984,7 +984,7 @@ Requests that meet
        framer while 4 frames are queued and the head frame is being
        delivered
      - the frame is kept or counted FCO_OVERFLOW, free from the start of the
-       head frame's last 40 bytes (with FCS) until its last byte is taken at
+       head frame's last 32 bytes (with FCS) until its last byte is taken at
        ``fco``; before that window it is dropped, and after it the head
        frame no longer counts as queued
    * - a page request of a link while pages of that link are on their way
