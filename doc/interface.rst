@@ -213,8 +213,8 @@ the programmed stall limit inside a frame, or when software disables it.
 cycle in which it is low, and the rules above apply to the beat shown in that
 cycle. Every link it served moves to its backup port. Links listed in the
 failed port's shed mask are shed instead, and their packets are dropped at
-their close and counted at the packetizer (PKT_SHED). Frames of a shed link that were already
-queued are dropped from the queue and counted there as well. TX_ABORT counts
+their close and counted at the packetizer (PKT_SHED). Frames of a shed link
+that were already queued are dropped from the queue and counted there as well. TX_ABORT counts
 only frames ended by a closing beat.
 
 RX accepts a beat in every cycle outside core reset. A frame is stored whole
@@ -984,9 +984,9 @@ Requests that meet
        framer while 4 frames are queued and the head frame is being
        delivered
      - the frame is kept or counted FCO_OVERFLOW, free from the start of the
-       head frame's last 32 bytes (with FCS) until its last byte is taken at
-       ``fco``; before that window it is dropped, and after it the head
-       frame no longer counts as queued
+       head frame's last 32 bytes (with FCS) until the head frame's last
+       byte is taken at ``fco``; before that window it is dropped, and after
+       it the head frame no longer counts as queued
    * - a page request of a link while pages of that link are on their way
        back to the pool
      - the request is served if a page has reached the pool by the cycle of
