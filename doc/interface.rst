@@ -214,8 +214,8 @@ cycle in which it is low, and the rules above apply to the beat shown in that
 cycle. Every link it served moves to its backup port. Links listed in the
 failed port's shed mask are shed instead, and their packets are dropped at
 their close and counted at the packetizer (PKT_SHED). Frames of a shed link
-that were already queued are dropped from the queue and counted there as well. TX_ABORT counts
-only frames ended by a closing beat.
+that were already queued are dropped from the queue and counted there as
+well. TX_ABORT counts only frames ended by a closing beat.
 
 RX accepts a beat in every cycle outside core reset. A frame is stored whole
 before it is looked at, and a frame that breaks one of these rules is dropped
