@@ -565,6 +565,10 @@ across it, so BUSY rises in the cycle after a comparison that saw ``h``
 ahead. A unit must choose its bank for label ``h`` no earlier than the cycle
 in which it presents ``h`` on its position output.
 
+The LABEL check does not look at the playout window D, so it can accept a
+commit after packets of ``h`` have arrived. The interface chapter gives the
+software rule that avoids this, under configuration and commit.
+
 Port gap check
 ~~~~~~~~~~~~~~
 
