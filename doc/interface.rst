@@ -161,20 +161,29 @@ The tracker labels beats from the sideband and counts BFN. It takes the BFN
 from the control bytes mapped as BFN low and high, and the link goes live at
 the first hyperframe start after both have been seen. Before that, IQ bytes,
 slow C&M, VSD and Ctrl_AxC bytes are not used and no ingress hyperframe start
-is signalled, so no packet and no egress start carries a counted BFN. A BFN
-byte that disagrees with the count later is counted and the received value
-is taken, so the correct byte of the next hyperframe counts again. An
-HFN byte is compared with the HFN that the sideband gives its hyperframe and
-counted once when it differs. Its value is not taken, because the labels
+is signalled, so no packet and no egress start carries a counted BFN.
+
+Once the link is live, the BFN is checked once per hyperframe, at the start
+of the next one. The received BFN (the low byte and bits 3:0 of the high
+byte, as one 12-bit value) is compared with the count. If they differ,
+TRK_BFN_ERR counts one and the count continues from the received value. A
+hyperframe in which either byte did not arrive is not checked, and the count
+advances. A BFN corrupted in one hyperframe therefore counts twice, once at
+the end of that hyperframe and once at the end of the next, when the correct
+value is taken back, and this holds also when a BFN increment lies between
+them.
+
+An HFN byte is compared with the HFN that the sideband gives its hyperframe
+and counted once when it differs. Its value is not taken, because the labels
 come from the sideband.
 
 Egress beats are pulled. Once the link's egress timeline has started,
 ``fo_valid`` stays high and ``fo_data`` with its sideband shows the next
 beat. The beat is taken in a cycle with ``fo_ready`` high and the next one is
-shown in the following cycle. Lanes above ``B/8`` are zero. If the next beat
-is not ready when it is taken, it goes out as zeros with the correct
-sideband and counts as an underrun. Before the start, and while egress is
-disabled, ``fo_valid`` is low.
+shown in the following cycle. Lanes above ``B/8`` are zero. A beat whose
+data was not assembled when the builder queued it goes out as zeros with the
+correct sideband and counts as an underrun (see builder underrun). Before the
+start, and while egress is disabled, ``fo_valid`` is low.
 
 Fast C&M frames from the framer are byte streams without FCS: DA, SA, type
 and payload, ``fci_last`` on the last byte. ``fci_error`` on any byte drops
@@ -203,10 +212,10 @@ the programmed stall limit inside a frame, or when software disables it.
 ``eth_link_up`` is registered, so the port fails two cycles after the first
 cycle in which it is low, and the rules above apply to the beat shown in that
 cycle. Every link it served moves to its backup port. Links listed in the
-failed port's shed mask are shed instead, and their packets are dropped and
-counted at the packetizer (PKT_SHED). Frames of a shed link that were already
-queued are dropped from the queue and counted there as well. TX_ABORT counts
-only frames ended by a closing beat.
+failed port's shed mask are shed instead, and their packets are dropped at
+their close and counted at the packetizer (PKT_SHED). Frames of a shed link
+that were already queued are dropped from the queue and counted there as
+well. TX_ABORT counts only frames ended by a closing beat.
 
 RX accepts a beat in every cycle outside core reset. A frame is stored whole
 before it is looked at, and a frame that breaks one of these rules is dropped
@@ -510,9 +519,11 @@ The framer's frame is sent as it is, with the addresses and type copied, zero
 padding to 60 bytes and a CRC-32 FCS added, and no RoE header. Toward the
 framer the FCS is checked and removed, and the frame is delivered with the
 zero padding it had on the wire, because its original length is not carried.
-Both directions are policed by a token bucket per link. A received frame goes to a link when its source address
-under the link's mask equals the link's fast C&M address, and its EtherType
-is not the RoE EtherType of a matching link.
+Both directions are policed by a token bucket per link. A received frame
+that no link matches as RoE (see the demapper rules) goes to the
+lowest-numbered link with egress enabled whose fast C&M address equals the
+frame's source address under the link's mask. The EtherType is not looked at
+for this match.
 
 Toward Ethernet the bucket fills at the FCM_POL_ING rate and is capped at
 the FCM_POL_ING burst, both counted in bytes. Both fields come from the
@@ -527,15 +538,37 @@ of more than 1514 bytes from the framer is dropped before the policer.
 Demapper rules
 --------------
 
-Classification. A frame goes to link L when its destination address is the
-link's local MAC and its EtherType the link's RoE EtherType, ``ver`` is zero,
-``pkt_type`` is 0x00 or the link's AxC type, and its ``flow_id`` is valid in
-the link's received flow map and names a local flow of the same kind. An AxC
-packet must also hold the payload length of its container, with N_bf and
-N_c taken from the bank that the packet's position selects. A frame with the
-local MAC and RoE EtherType of a link that fails any other check is counted
-as a bad header, and a frame that no link takes is counted as unknown. Both
-are dropped, and a frame that is dropped never touches flow state.
+Classification. A received frame is matched against the links that have
+egress enabled in their active bank. A link matches it as RoE when the
+destination address is the link's local MAC and the EtherType the link's RoE
+EtherType. If several links match, the frame goes to the lowest-numbered one
+and is judged against that link alone. The link takes it when ``ver`` is
+zero, ``pkt_type`` is 0x00 or the link's AxC type, and its ``flow_id`` is
+valid in the link's received flow map and names a local flow of the same
+kind. An AxC packet must also hold the payload length of its container (see
+the bank rule below). A frame that fails any of these checks is counted as a
+bad header (RX_BAD_HDR), also when another matching link would have taken
+it. A frame that matches no link as RoE is offered to fast C&M, and a frame
+that fast C&M does not take either is counted as unknown. Bad headers and
+unknown frames are dropped, and a frame that is dropped never touches flow
+state. A RoE match always wins over a fast C&M match, so a frame with the
+local MAC and RoE EtherType of a link never reaches the framer as fast C&M,
+whatever its source address.
+
+Software must give every link with egress enabled its own pair of local MAC
+and RoE EtherType. Links that share a pair cannot split the flow_ids between
+them. Every frame of the pair goes to the lowest-numbered of them, and those
+whose flow_id is not valid there count RX_BAD_HDR.
+
+Bank for the length check. N_bf and N_c are taken from the pending bank
+while a commit of the link is under way (BUSY) and the packet's first basic
+frame lies in hyperframe h or later, and from the active bank otherwise.
+Before BUSY rises, every packet is checked against the active bank, also one
+at or after h. After the commit completes, every packet is checked against
+the new active bank, also one before h, so a late packet of a container
+whose length changed counts RX_BAD_HDR and is not counted as late. The
+software rule that keeps packets of h from arriving before BUSY rises is
+given under configuration and commit.
 
 Position of a packet. The HFN and X (or segment) come from the extended
 header. The BFN is the one of ``b-1``, ``b`` and ``b+1`` (modulo 4096) that
@@ -615,11 +648,11 @@ bank at its input, so its maximum wait, token rates and port choice follow a
 bank change one cycle after the tracker makes it.
 
 TX_HELD of a port counts a non-AxC frame once, when that port takes it while
-both rules above would still hold it, which is only possible once its wait
-has reached the maximum. A frame that the guard held for a while and that is
-then taken because the rules let it go does not count. With a maximum wait
-of zero, every non-AxC frame that the port takes while the rules would hold
-it counts.
+at least one of the two conditions above fails, which is only possible once
+its wait has reached the maximum. A frame that the guard held for a while and
+that is then taken because both conditions hold does not count. With a
+maximum wait of zero, every non-AxC frame that the port takes while at least
+one condition fails counts.
 
 The guard slack is ``S = max(0, A - D)``. A is the allowed AxC wait, set in
 GUARD. D is the close-to-port pipeline depth, 48 cycles: an AxC packet shows
@@ -723,16 +756,27 @@ TX packet buffer
 Every packet the link sends, AxC, VSD, Ctrl_AxC, slow C&M and fast C&M
 alike, is written into the link's TX buffer before the scheduler may send
 it. A packet of n bytes takes ``ceil(n/256)`` pages, where n counts the
-frame without pad and FCS:
+bytes the buffer holds:
 
-- AxC: 24 header bytes and the payload;
-- VSD, Ctrl_AxC and slow C&M: 25 bytes (header and subtype) and the payload;
-- fast C&M: the frame as the framer delivered it, from DA to the last byte.
+- AxC: 24 header bytes and the payload, without pad and FCS;
+- VSD, Ctrl_AxC and slow C&M: 25 bytes (header and subtype) and the
+  payload, without pad and FCS;
+- fast C&M: ``max(60, L) + 4`` bytes, L being the length of the frame as the
+  framer delivered it, because the bridge adds the pad and the FCS before
+  the buffer.
+
+A fast C&M frame of 252 bytes from the framer therefore takes one page and
+one of 253 bytes takes two.
 
 The packet takes its first page with its first bytes and one more page each
 time its next bytes do not fit the page it is filling. The pages of a packet
-return to the pool after the MAC has taken the last beat of its frame (or
-after a shed link drains it), at one page per core cycle a few cycles later.
+go back after the MAC has taken the last beat of its frame, after the
+scheduler drops its frame from the queue of a shed link, or after the packet
+is dropped. They reach the pool one page per core cycle. The number of cycles
+until a page is back in the pool is not specified, because the frames of
+both ports and the dropped packets of the link share that return path. A
+page request fails as PKT_NOPAGE exactly when the pool has no page in the
+cycle of the request, and pages still on their way back are not in the pool.
 A packet still queued, or shown at ``tx_tvalid`` and not yet taken, keeps
 all of its pages. The pages held by a flow are the pages of its packets that
 are being written, queued or on the port and not yet returned.
@@ -755,10 +799,17 @@ counts in the flow's per-flow TX_DROP counter (code 1). It still uses its
 sequence number, so the far end sees a gap. PKT_NOPAGE wins over PKT_CAP,
 and both win over PKT_SHED.
 
+A packet of a shed link still asks for pages while it is written. At its
+close it is dropped, counts PKT_SHED and gives its pages back, unless a page
+request has already failed, in which case it counts PKT_NOPAGE or PKT_CAP
+instead. While the queued frames of a newly shed link drain, a packet of
+that link can therefore count PKT_NOPAGE or PKT_SHED (see requests that
+meet).
+
 A packet above six pages (1536 bytes) would also be dropped as PKT_NOPAGE.
 The commit rules (12000 bits of AxC payload, 1500 bytes of control payload)
-and the 1514-byte limit on framer fast C&M frames keep every packet below
-it, so this cannot be reached from the ports.
+and the 1514-byte limit on framer fast C&M frames (1518 bytes in the buffer)
+keep every packet below it, so this cannot be reached from the ports.
 
 Examples a testbench can drive:
 
@@ -767,34 +818,49 @@ Examples a testbench can drive:
   every packet the flow closes.
 - With ``tx_tready`` held low on the link's port and PORT_STALL zero (no
   stall limit), nothing leaves and pages are not returned. With one-page
-  packets (payload up to 232 bytes for AxC) and no caps, the first 256
-  packets of the link are kept, including the frame shown at ``tx_tvalid``,
-  and every later packet counts PKT_NOPAGE until ``tx_tready`` rises.
+  packets (payload up to 232 bytes for AxC, framer frames up to 252 bytes
+  for fast C&M) and no caps, the first 256 packets of the link are kept,
+  including the frame shown at ``tx_tvalid``, and every later packet counts
+  PKT_NOPAGE until ``tx_tready`` rises.
 
 Fast C&M toward the framer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A fast C&M frame taken from Ethernet enters the link's FIFO as it was
 received, with pad and FCS. A frame of n bytes occupies ``ceil(n/8)`` of the
-256 words. The output stage reads words ahead of ``fco_data``, and a word
-returns to the FIFO as soon as it is read, so the frame being delivered
-frees up to 4 words (32 bytes) before ``fco_ready`` takes anything.
+256 words. The output stage reads words ahead of ``fco_data`` into a queue of
+4 words, and a word returns to the FIFO as soon as it is read. A word is read
+whenever that queue holds fewer than 4 words, counting the one being read,
+except that reading stops at the end of each frame until the last data byte
+of that frame has been passed on. The frame being delivered therefore frees
+up to 4 words (32 bytes) before ``fco_ready`` takes anything.
 
-Each frame is judged once, at its last byte, in this order:
+Each frame is judged once, in the cycle its last byte is written, in this
+order:
 
 #. Tokens. The bucket fills at the FCM_POL_EGR rate and is capped at the
    FCM_POL_EGR burst, both from the bank the builder is using (it changes
    at egress label h), and starts empty after a core reset. A frame with
    more bytes (n, with FCS) than the bucket holds is dropped and counted as
    FCO_POLICE, and takes no tokens.
-#. Room. A frame that arrives while 4 frames are queued, or for one of
-   whose words no free word was left when it was written, is dropped and
-   counted as FCO_OVERFLOW, and takes no tokens.
+#. Room. A frame is dropped and counted as FCO_OVERFLOW, and takes no
+   tokens, if 4 frames are queued in that cycle, or if no free word was left
+   for one of its words when it was written.
 #. Otherwise the frame is queued and takes n tokens.
 
-Frames already queued are never dropped. A frame counts as queued until its
-last word has been read out of the FIFO. A queued frame counts FCO_FRAMES
-when its last byte is taken at ``fco``.
+Frames already queued are never dropped. A frame counts as queued until the
+cycle in which its last word is read out of the FIFO, and that read can fall
+anywhere in the delivery of the frame's last 32 bytes (with FCS), so the
+exact cycle is not specified. A queued frame counts FCO_FRAMES when its last
+byte is taken at ``fco``.
+
+The bucket is compared with the frame only, not with the burst in force. When
+a commit lowers the burst, the bucket is clipped to the new burst one cycle
+after the builder changes bank. A frame judged in the cycle of the change
+still sees the old bucket and is admitted if it holds enough tokens, up to
+the old burst. This is a known issue. Software that must never pass a frame
+above the new burst keeps fast C&M traffic toward the link stopped while the
+builder passes egress label h of a commit that lowers the burst.
 
 With ``fco_ready`` held low and enough tokens, for instance:
 
@@ -854,11 +920,25 @@ Configuration and commit
 
 Per-link configuration and tables have an active and a pending bank.
 Software writes the pending bank and commits with an activation label h.
-The mapper side switches at its hyperframe start with label h. The parser and
-playout writer choose the bank per packet, by whether its position is before
-or after h. The builder switches AxC at egress label h and VSD and Ctrl_AxC
-at ``h + L``. The commit completes when both sides have switched. The
-register chapter gives the commit rules and the reasons a commit is refused.
+The mapper side switches at its hyperframe start with label h. While the
+commit is under way (BUSY), the parser and playout writer choose the bank per
+packet, by whether its position is before or after h. Before BUSY rises and
+after the commit completes they use the active bank for every packet. The
+builder switches AxC at egress label h and VSD and Ctrl_AxC at ``h + L``.
+The commit completes when both sides have switched. The register chapter
+gives the commit rules and the reasons a commit is refused.
+
+The LABEL check only asks for h to be ahead of ING_HF and EGR_HF, so a
+commit can be accepted after packets of h have already arrived. Packets can
+arrive up to D basic frames before they are played, so software must write
+COMMIT while EGR_HF is more than ``ceil(D/256) + 1`` hyperframes before h,
+and the far end must not send packets of h before that. If software commits
+later, packets at or after h that arrive before BUSY rises are judged by the
+active bank. A packet of a container whose length changed counts RX_BAD_HDR
+and is dropped, and its positions are played as zeros and counted as lost.
+A packet of a container whose length did not change is placed by the active
+bank, and which of its samples are then played is not specified. The
+hardware does not refuse such a commit, which is a known issue.
 
 Requests that meet
 ------------------
@@ -900,6 +980,19 @@ Requests that meet
      - both chains are freed, in a free order
    * - a descriptor requeued by a failed port and a new one of its flow
      - the requeued descriptor goes ahead of the new one
+   * - the last byte of a fast C&M frame written into the FIFO toward the
+       framer while 4 frames are queued and the head frame is being
+       delivered
+     - the frame is kept or counted FCO_OVERFLOW, free from the start of the
+       head frame's last 32 bytes (with FCS) until the head frame's last
+       byte is taken at ``fco``; before that window it is dropped, and after
+       it the head frame no longer counts as queued
+   * - a page request of a link while pages of that link are on their way
+       back to the pool
+     - the request is served if a page has reached the pool by the cycle of
+       the request and counts PKT_NOPAGE otherwise; which one is free until
+       every page on its way back has returned, and this includes the drain
+       of a newly shed link, where the packet counts PKT_NOPAGE or PKT_SHED
 
 Registers
 ---------

@@ -565,6 +565,10 @@ across it, so BUSY rises in the cycle after a comparison that saw ``h``
 ahead. A unit must choose its bank for label ``h`` no earlier than the cycle
 in which it presents ``h`` on its position output.
 
+The LABEL check does not look at the playout window D, so it can accept a
+commit after packets of ``h`` have arrived. The interface chapter gives the
+software rule that avoids this, under configuration and commit.
+
 Port gap check
 ~~~~~~~~~~~~~~
 
@@ -728,8 +732,8 @@ wrap. Nothing else clears them.
    * - Counter
      - Counts
    * - LINK_CNT ``i`` of link ``L``
-     - one-cycle event ``i`` of the link (``CJ_LEV_*`` order); CMT_REFUSED
-       counts refused commits
+     - event ``i`` of link ``L``, numbered as in the link counter table
+       below, each adding one
    * - port counter ``i`` of port ``p``
      - receive events 0 to 6 from the parser, transmit events 7 to 11 from the
        scheduler; RX_BYTES and TX_BYTES add the frame length, the others add
@@ -737,9 +741,105 @@ wrap. Nothing else clears them.
    * - FLOW_CNT flow ``f`` code ``c``
      - per-flow events of flow ``f`` with counter code ``c``
 
-The slow C&M reassembly, receive-buffer, TX buffer, fast C&M and builder
-drops are counted in these counters. The rules that raise them are in the
-interface chapter.
+The link counters are numbered as follows. The rules that raise them are in
+the interface chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - TRK_RESYNC
+     - ingress beats whose sideband is not the expected next position
+   * - 1
+     - TRK_HFN_ERR
+     - received HFN bytes that differ from the HFN of their hyperframe
+   * - 2
+     - TRK_BFN_ERR
+     - ingress hyperframe starts at which the received BFN differs from the
+       count
+   * - 3
+     - HDI_FRAMES
+     - slow C&M frames from the framer with a good FCS
+   * - 4
+     - HDI_CRC
+     - slow C&M frames from the framer with a wrong FCS, or with 16 bits or
+       fewer of body and FCS
+   * - 5
+     - HDI_ABORT
+     - slow C&M frames from the framer aborted on the line, or cut off when
+       a resynchronization or an input overflow flushes the HDLC input
+   * - 6
+     - HDI_LONG
+     - slow C&M frames from the framer longer than the programmed maximum
+   * - 7
+     - FCI_FRAMES
+     - fast C&M frames from the framer admitted toward Ethernet
+   * - 8
+     - FCI_ERROR
+     - fast C&M frames from the framer dropped for ``fci_error``, a length
+       above 1514 or below 14 bytes, or lack of room in the bridge
+   * - 9
+     - FCI_POLICE
+     - fast C&M frames from the framer dropped by the FCM_POL_ING policer
+   * - 10
+     - PKT_NOPAGE
+     - packets dropped because no page of the link's 256-page TX buffer was
+       free when they asked for one
+   * - 11
+     - PKT_CAP
+     - packets dropped because their flow held its page cap (FLOW word 0
+       [16:8]) when they asked for a page
+   * - 12
+     - PKT_SHED
+     - packets of a shed link dropped at the packetizer, and frames of a
+       shed link dropped from the scheduler queue
+   * - 13
+     - FCO_FRAMES
+     - fast C&M frames whose last byte is taken at ``fco``
+   * - 14
+     - FCO_CRC
+     - fast C&M frames toward the framer with a wrong CRC-32 or shorter than
+       5 bytes, which the ports cannot produce
+   * - 15
+     - FCO_POLICE
+     - fast C&M frames toward the framer dropped for lack of FCM_POL_EGR
+       tokens
+   * - 16
+     - FCO_OVERFLOW
+     - fast C&M frames toward the framer dropped because 4 frames were queued
+       or the 2048-byte FIFO had no room
+   * - 17
+     - HDO_FRAMES
+     - slow C&M frames sent to the framer
+   * - 18
+     - HDO_REASM
+     - frames dropped by reassembly, and segments discarded because they
+       break the length rule, find no ring space in an empty window or arrive
+       while reassembly waits for a first segment
+   * - 19
+     - HDO_DUP
+     - repeated slow C&M segments and late ones of frames already sent or
+       dropped
+   * - 20
+     - BLD_UNDERRUN
+     - egress beats taken while their basic frame was not assembled, each
+       sent with every lane zero
+   * - 21
+     - BLD_HF
+     - egress hyperframe starts, counted when the beat that holds the first
+       byte of a hyperframe is taken
+   * - 22
+     - TRK_HF
+     - ingress hyperframe starts while the link is live
+   * - 23
+     - CMT_REFUSED
+     - refused commits of the link
+
+The port counters that count drops are these.
 
 .. list-table::
    :header-rows: 1
@@ -747,54 +847,28 @@ interface chapter.
 
    * - Counter
      - Counts
-   * - LINK_CNT 10, PKT_NOPAGE
-     - packets dropped because no page of the link's 256-page TX buffer was
-       free when they asked for one
-   * - LINK_CNT 11, PKT_CAP
-     - packets dropped because their flow held its page cap (FLOW word 0
-       [16:8]) when they asked for a page
-   * - LINK_CNT 14, FCO_CRC
-     - fast C&M frames toward the framer with a wrong CRC-32 or shorter than
-       5 bytes, which the ports cannot produce
-   * - LINK_CNT 15, FCO_POLICE
-     - fast C&M frames toward the framer dropped for lack of FCM_POL_EGR
-       tokens
-   * - LINK_CNT 16, FCO_OVERFLOW
-     - fast C&M frames toward the framer dropped because 4 frames were queued
-       or the 2048-byte FIFO had no room
-   * - LINK_CNT 17, HDO_FRAMES
-     - slow C&M frames sent to the framer
-   * - LINK_CNT 18, HDO_REASM
-     - frames dropped by reassembly, and segments discarded because they
-       break the length rule, find no ring space in an empty window or arrive
-       while reassembly waits for a first segment
-   * - LINK_CNT 19, HDO_DUP
-     - repeated slow C&M segments and late ones of frames already sent or
-       dropped
-   * - LINK_CNT 20, BLD_UNDERRUN
-     - egress beats taken while their basic frame was not assembled, each
-       sent with every lane zero
    * - port counter 2, RX_CRC
      - received frames dropped for a wrong CRC-32
    * - port counter 3, RX_MAC_ERR
      - received frames dropped for ``rx_tuser``, a ``rx_tkeep`` fault or a
        length below 64 bytes
    * - port counter 4, RX_UNKNOWN
-     - received frames that no link takes: the destination address and
-       EtherType are not the local MAC and RoE EtherType of one link, and no
-       link takes the frame as fast C&M
+     - received frames that no link matches as RoE (destination address
+       and RoE EtherType of a link with egress enabled) and no link takes as
+       fast C&M
    * - port counter 5, RX_OVERFLOW
      - received frames dropped as too long or for lack of receive-buffer room
    * - port counter 6, RX_BAD_HDR
-     - received RoE frames with the local MAC and RoE EtherType of a link
-       that break the rest of the classification rule (see below)
+     - received frames that match a link as RoE and fail a header check of
+       the link they go to (see below)
    * - port counter 11, TX_HELD
-     - non-AxC frames taken by the port while the guard band would still
-       hold them, after their flow's maximum wait (FLOW word 3)
+     - non-AxC frames taken by the port while at least one of the two guard
+       conditions fails, after their flow's maximum wait (FLOW word 3)
 
-A frame that reaches a link by its destination address and RoE EtherType
-and then fails a header check is a bad header, whichever check fails. This
-covers:
+A frame that matches a link as RoE goes to the lowest-numbered matching
+link, and if it fails a header check there it is a bad header, whichever
+check fails and whether or not another matching link would take it. The
+checks are:
 
 - ``ver`` other than zero;
 - ``pkt_type`` other than 0x00 and the link's AxC data type;
@@ -804,8 +878,8 @@ covers:
   local flow;
 - an AxC payload (frame less header, FCS and pad) other than
   ``ceil(N_bf·N_c/8)`` bytes of its container, N_bf and N_c being those of
-  the bank that the packet's position selects, or a pad field larger than
-  the frame holds.
+  the bank given by the bank rule for the length check in the interface
+  chapter, or a pad field larger than the frame holds.
 
 Slow C&M segments of a wrong length are not bad headers. They reach
 reassembly and count as HDO_REASM.
