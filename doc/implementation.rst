@@ -915,19 +915,53 @@ reach the queue updates or any arithmetic:
 The guard change keeps ``hold`` and ``held`` the same in every cycle. We ran
 the old and new guards side by side in Verilator on random inputs (three
 seeds of 400,000 cycles, in each about 120,000 flow cycles in which the
-maximum wait released a held frame), and their outputs never differed. These changes have not been synthesized yet. The
-``back_valid`` paths of engine 0 and the internal depth of the gap check
-(``period_c1`` to ``free_c2``, ``work_s5`` to the run accumulation) are not
-changed.
+maximum wait released a held frame), and their outputs never differed.
+
+``make -C syn timing-cj_sch`` on the RTL of ``753f354``, which has these
+input registers and the early wait compare but not the later change that
+keeps a close due for 64 cycles when no packet is open, gives 379,841 cells
+after buffering (345,004 before), 51,403 um2 and a worst slack of -714 ps
+on 5,566 endpoints. No path starts at an input port any more. The failing
+endpoints fall into three groups, taken from ``timing_failing.rpt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Worst slack (ps)
+     - Endpoints
+     - Start
+     - End
+     - Cause
+   * - -714
+     - 160
+     - ``g_eng[0].u_eng`` ``back_valid``
+     - ``u_guard`` ``waited_q`` of every control flow
+     - logic depth, 60 to 66 cells; the early wait compare now sits behind the queue head and count updates
+   * - -518 to -45
+     - 4,414
+     - ``g_eng[0].u_eng`` ``back_valid``
+     - ``u_next_ram`` and head state of the four ``g_queue`` instances, both engines
+     - logic depth, 46 to 58 cells
+   * - -504 to -33
+     - 992
+     - ``u_gap`` stage flops (``len_c1``, ``has_c1``, ``work_s5``, ``bank_s1`` to ``bank_s4``, ``check_link``)
+     - ``u_gap``
+     - logic depth, 42 to 57 cells, the port sums and run accumulation of the gap check
+   * - -88 to -56
+     - 25
+     - ``sch_link_port``, ``sch_shed``, ``bf_cycles_q``
+     - ``u_guard``, ``u_gap``
+     - logic depth, 43 to 44 cells
+
+This is the third timing run of the scheduler after buffering (-537 ps on
+``4fbfdc4``, -943 ps on ``30e6f44``, -714 ps on ``753f354``), and timing at
+575 MHz is not met. The next change is to register ``back_valid`` and the
+requeue decision of each engine before they reach the queues and the guard,
+and to split the gap check's run accumulation over two more stages. Neither
+has been made.
 
 Not run
 -------
-
-* ``make -C syn timing-cj_sch`` on the RTL of ``753f354``, which has the
-  scheduler input registers and the early wait compare. It was started with
-  ``NUM_CORES=2`` once the scheduler tests passed and was still in synthesis
-  when these notes were last changed, so the scheduler has no figure on that
-  RTL.
 
 * The whole top level in one synthesis run. It was stopped at 20 GB during
   technology mapping, and the figures above are the sum of the units. The unit
