@@ -140,6 +140,7 @@ module cj_reg_fcnt (
   reg     [SRC_W-1:0] fc_pick;
   reg                 fc_found;
   reg     [SRC_W-1:0] fc_probe;
+  reg     [  SRC_W:0] fc_sum;  // one bit wider, fc_rr + o reaches 16
   wire                fc_hold;
   integer             o;
 
@@ -149,10 +150,13 @@ module cj_reg_fcnt (
     fc_found = 1'b0;
     fc_pick  = {SRC_W{1'b0}};
     for (o = 0; o < SRC_N; o = o + 1) begin
-      fc_probe = fc_rr + o[SRC_W-1:0];
-      if (fc_probe >= SRC_N) begin
-        fc_probe = fc_probe - SRC_N[SRC_W-1:0];
+      // The sum is taken one bit wider because rr 8 plus offset 8 wrapped to
+      // 0 in four bits and skipped source 7, the playout events of link 3.
+      fc_sum = {1'b0, fc_rr} + o[SRC_W:0];
+      if (fc_sum >= SRC_N) begin
+        fc_sum = fc_sum - SRC_N[SRC_W:0];
       end
+      fc_probe = fc_sum[SRC_W-1:0];
       if (!fc_found && sq_valid[fc_probe]) begin
         fc_found = 1'b1;
         fc_pick  = fc_probe;
