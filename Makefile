@@ -11,7 +11,10 @@ JOBS    ?= $(shell nproc)
 # Mutant rows of these tests run; empty means every row
 MUTANT_TESTS ?=
 
-.PHONY: all lint lint-verilator lint-slang elab test test-long mutants model formal synth timing pnr clean
+# Coverage runs these tests; empty means all of dv/tests.txt
+COVERAGE_TESTS ?=
+
+.PHONY: all lint lint-verilator lint-slang elab test test-long coverage mutants model formal synth timing pnr clean
 
 all: lint elab test
 
@@ -32,6 +35,9 @@ test:
 
 test-long:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --timeout 5400 --list dv/tests_long.txt
+
+coverage:
+	$(PYTHON) dv/run_tests.py --coverage --build $(BUILD)/coverage --jobs $(JOBS) --timeout 5400 $(COVERAGE_TESTS)
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --tests "$(MUTANT_TESTS)"

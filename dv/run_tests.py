@@ -36,12 +36,15 @@ def read_known(path):
     return known
 
 
-def build(bench, build_dir):
+COVERAGE = ["--coverage-line", "--coverage-user"]
+
+
+def build(bench, build_dir, coverage=False):
     """Compile one testbench; bench is a line of dv/benches.txt."""
     name, top, *sources = bench
     out_dir = os.path.join(build_dir, name)
     os.makedirs(out_dir, exist_ok=True)
-    cmd = VERILATOR + ["-j", os.environ.get("CJ_BUILD_JOBS", str(os.cpu_count() or 2)), "--Mdir", out_dir, "--top-module", top,
+    cmd = VERILATOR + (COVERAGE if coverage else []) + ["-j", os.environ.get("CJ_BUILD_JOBS", str(os.cpu_count() or 2)), "--Mdir", out_dir, "--top-module", top,
                        "-o", name]
     for src in sources:
         src = src.replace("${CJ_ROOT}", ROOT)
@@ -73,7 +76,7 @@ def post_check(post, log, timeout):
         return False
 
 
-def run(test, build_dir, timeout):
+def run(test, build_dir, timeout, coverage=False):
     name, bench, *args = test
     exe = os.path.join(build_dir, bench, bench)
     log = os.path.join(build_dir, "logs", name + ".log")
@@ -83,6 +86,12 @@ def run(test, build_dir, timeout):
     if "--post" in args:
         split = args.index("--post")
         args, post = args[:split], args[split + 1:]
+    if coverage:
+        data = coverage_file(build_dir, name)
+        os.makedirs(os.path.dirname(data), exist_ok=True)
+        if os.path.exists(data):
+            os.remove(data)
+        args.append("+verilator+coverage+file+" + data)
     start = time.time()
     try:
         with open(log, "w") as handle:
@@ -100,7 +109,149 @@ def run(test, build_dir, timeout):
                          and not any(l.strip() == "FAIL" for l in lines)) else "FAIL"
     if post and code != "timeout" and not post_check(post, log, timeout):
         verdict = "FAIL"
+    if coverage and not os.path.exists(coverage_file(build_dir, name)):
+        with open(log, "a") as handle:
+            handle.write("coverage data missing\n")
+        verdict, code = "FAIL", "no coverage"
     return name, verdict, code, log, time.time() - start
+
+
+def coverage_file(build_dir, name):
+    return os.path.join(build_dir, "coverage", name + ".dat")
+
+
+UNITS = [
+    ("trk", ("cj_trk",)),
+    ("cwd", ("cj_cwd",)),
+    ("hdlc", ("cj_hdlc_", "cj_crc16_d8")),
+    ("fcm", ("cj_fcm_",)),
+    ("axc", ("cj_axc_", "cj_axg_")),
+    ("pkt", ("cj_pkt",)),
+    ("sch", ("cj_sch",)),
+    ("prs", ("cj_prs", "cj_crc32_d64")),
+    ("pob", ("cj_pob",)),
+    ("bld", ("cj_bld",)),
+    ("reg", ("cj_reg", "cj_sync", "cj_rst_sync")),
+    ("top", ("cj_link", "cj_roe_top")),
+    ("shared", ("cj_ram_", "cj_fifo", "cj_tbl_in")),
+]
+
+TARGET = 90.0
+
+
+def unit_of(path):
+    base = os.path.basename(path)
+    for unit, prefixes in UNITS:
+        if base.startswith(prefixes):
+            return unit
+    return "other"
+
+
+def read_waivers(path):
+    """Waived lines per file; a line of the list is file:first[-last] reason."""
+    waived = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split(None, 1)
+            if len(fields) < 2 or ":" not in fields[0]:
+                raise SystemExit(f"{path}:{number}: expected file:line and a reason")
+            name, span = fields[0].rsplit(":", 1)
+            first, _, last = span.partition("-")
+            waived.setdefault(name, set()).update(range(int(first), int(last or first) + 1))
+    return waived
+
+
+def read_info(path):
+    """Line and branch counts per rtl/ file from an lcov file."""
+    files = {}
+    current = None
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            if line.startswith("SF:"):
+                source = os.path.relpath(os.path.realpath(line[3:]), ROOT)
+                current = files.setdefault(source, {"lines": {}, "branches": {}}) \
+                    if source.startswith("rtl" + os.sep) else None
+            elif current is None:
+                continue
+            elif line.startswith("DA:"):
+                number, count = line[3:].split(",")[:2]
+                lines = current["lines"]
+                lines[int(number)] = lines.get(int(number), 0) + int(count)
+            elif line.startswith("BRDA:"):
+                number, block, branch, count = line[5:].split(",")
+                key = (int(number), block, branch)
+                branches = current["branches"]
+                branches[key] = branches.get(key, 0) + (0 if count == "-" else int(count))
+    return files
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def coverage_report(build_dir, tests, failing, waiver_path):
+    """Merge the data files, print line and branch figures for rtl/, return False below target."""
+    out_dir = os.path.join(build_dir, "coverage")
+    data = [coverage_file(build_dir, t[0]) for t in tests]
+    data = [d for d in data if os.path.exists(d)]
+    if not data:
+        print("coverage: no data files")
+        return False
+    merged = os.path.join(out_dir, "merged.dat")
+    info = os.path.join(out_dir, "merged.info")
+    for cmd in (["verilator_coverage", "--write", merged] + data,
+                ["verilator_coverage", "--write-info", info, merged]):
+        if subprocess.run(cmd, cwd=ROOT).returncode != 0:
+            print("coverage: " + " ".join(cmd[:3]) + " failed")
+            return False
+
+    waived = read_waivers(waiver_path)
+    files = read_info(info)
+    for name in waived:
+        if name not in files:
+            print(f"coverage: waiver names {name}, which has no coverage data")
+            return False
+
+    # Per file, after waivers
+    rows = []
+    for name in sorted(files):
+        skip = waived.get(name, set())
+        lines = {n: c for n, c in files[name]["lines"].items() if n not in skip}
+        branches = {k: c for k, c in files[name]["branches"].items() if k[0] not in skip}
+        rows.append((name, unit_of(name),
+                     sum(1 for c in lines.values() if c), len(lines),
+                     sum(1 for c in branches.values() if c), len(branches)))
+
+    report = [f"coverage from {len(data)} test(s): " + " ".join(t[0] for t in tests),
+              "failing tests counted: " + (" ".join(failing) or "none"), "",
+              f"{'file':32} {'unit':7} {'lines':>15} {'branches':>15}"]
+    for name, unit, lhit, ltotal, bhit, btotal in rows:
+        report.append(f"{name:32} {unit:7} {lhit:5}/{ltotal:<5} {percent(lhit, ltotal):5.1f}%"
+                      f" {bhit:5}/{btotal:<5} {percent(bhit, btotal):5.1f}%")
+
+    # Per unit
+    report += ["", f"{'unit':7} {'lines':>15} {'branches':>15}  result"]
+    passed = True
+    for unit in [u for u, _ in UNITS] + ["other"]:
+        mine = [r for r in rows if r[1] == unit]
+        if not mine:
+            continue
+        lhit, ltotal, bhit, btotal = (sum(r[i] for r in mine) for i in range(2, 6))
+        ok = percent(lhit, ltotal) >= TARGET and percent(bhit, btotal) >= TARGET
+        passed = passed and ok
+        report.append(f"{unit:7} {lhit:5}/{ltotal:<5} {percent(lhit, ltotal):5.1f}%"
+                      f" {bhit:5}/{btotal:<5} {percent(bhit, btotal):5.1f}%  "
+                      + ("ok" if ok else f"below {TARGET:.0f}%"))
+
+    text = "\n".join(report) + "\n"
+    with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
+        handle.write(text)
+    sys.stdout.write(text)
+    return passed
 
 
 def main():
@@ -114,6 +265,10 @@ def main():
                         help="run the executables already in the build folder")
     parser.add_argument("--list", default=os.path.join("dv", "tests.txt"),
                         help="test list, relative to the project root")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage and keep one data file per test")
+    parser.add_argument("--waivers", default=os.path.join("dv", "coverage_waivers.txt"),
+                        help="coverage exclusions, relative to the project root")
     parser.add_argument("tests", nargs="*")
     opts = parser.parse_args()
 
@@ -129,7 +284,8 @@ def main():
     if opts.no_build:
         benches = []
     with concurrent.futures.ThreadPoolExecutor(max(1, opts.jobs // 2)) as pool:
-        for name, code, log, secs in pool.map(lambda b: build(b, opts.build), benches):
+        for name, code, log, secs in pool.map(lambda b: build(b, opts.build, opts.coverage),
+                                                  benches):
             print(f"build {name}: {'ok' if code == 0 else 'FAILED'} ({secs:.0f} s)", flush=True)
             if code != 0:
                 failed_builds.add(name)
@@ -140,6 +296,7 @@ def main():
         return 1 if failed_builds else 0
 
     passed = failed = expected = 0
+    crashed, counted_fails = [], []
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
         jobs = []
         for test in tests:
@@ -147,7 +304,7 @@ def main():
                     os.path.join(opts.build, test[1], test[1])):
                 jobs.append(None)
             else:
-                jobs.append(pool.submit(run, test, opts.build, opts.timeout))
+                jobs.append(pool.submit(run, test, opts.build, opts.timeout, opts.coverage))
         for test, job in zip(tests, jobs):
             if job is None:
                 name, verdict, code, log, secs = test[0], "FAIL", "build", "-", 0.0
@@ -162,6 +319,10 @@ def main():
             else:
                 failed += 1
             print(f"{verdict} {name} ({secs:.0f} s, exit {code}){note}", flush=True)
+            if not isinstance(code, int) or code < 0:
+                crashed.append(name)
+            elif verdict == "FAIL":
+                counted_fails.append(name)
             if verdict == "FAIL" and log != "-":
                 with open(log) as handle:
                     tail = [l for l in handle.read().splitlines() if l.strip()][-15:]
@@ -170,7 +331,19 @@ def main():
     if expected:
         print(f"known issues: {expected} listed test(s) failed as expected")
     print(f"tests: {passed} passed, {failed} failed")
-    return 1 if failed or not (passed or expected) else 0
+    result = 1 if failed or not (passed or expected) else 0
+
+    # Coverage merge and summary
+    if opts.coverage:
+        if crashed:
+            print("coverage: no usable data from " + " ".join(crashed))
+            result = 1
+        if counted_fails:
+            print("coverage: counted from failing test(s) " + " ".join(counted_fails))
+        ran = [t for t in tests if t[0] not in crashed]
+        if not coverage_report(opts.build, ran, counted_fails, os.path.join(ROOT, opts.waivers)):
+            result = 1
+    return result
 
 
 if __name__ == "__main__":
