@@ -148,7 +148,7 @@ def unit_of(path):
 
 
 def read_waivers(path):
-    """Waived lines per file; a line of the list is file:first[-last] reason."""
+    """Waived lines per file; a line of the list is file:first[-last] or file:* and a reason."""
     waived = {}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -159,6 +159,9 @@ def read_waivers(path):
             if len(fields) < 2 or ":" not in fields[0]:
                 raise SystemExit(f"{path}:{number}: expected file:line and a reason")
             name, span = fields[0].rsplit(":", 1)
+            if span == "*":
+                waived.setdefault(name, set()).add("*")
+                continue
             first, _, last = span.partition("-")
             waived.setdefault(name, set()).update(range(int(first), int(last or first) + 1))
     return waived
@@ -212,13 +215,20 @@ def coverage_report(build_dir, tests, failing, waiver_path):
     waived = read_waivers(waiver_path)
     files = read_info(info)
     for name in waived:
-        if name not in files:
+        if name not in files and "*" not in waived[name]:
             print(f"coverage: waiver names {name}, which has no coverage data")
             return False
 
     # Per file, after waivers
+    rtl = sorted(os.path.join("rtl", f) for f in os.listdir(os.path.join(ROOT, "rtl"))
+                 if f.endswith(".v"))
     rows = []
-    for name in sorted(files):
+    for name in sorted(set(rtl) | set(files)):
+        if name not in files and "*" in waived.get(name, set()):
+            continue
+        if name not in files:
+            rows.append((name, unit_of(name), None, None, None, None))
+            continue
         skip = waived.get(name, set())
         lines = {n: c for n, c in files[name]["lines"].items() if n not in skip}
         branches = {k: c for k, c in files[name]["branches"].items() if k[0] not in skip}
@@ -230,6 +240,9 @@ def coverage_report(build_dir, tests, failing, waiver_path):
               "failing tests counted: " + (" ".join(failing) or "none"), "",
               f"{'file':32} {'unit':7} {'lines':>15} {'branches':>15}"]
     for name, unit, lhit, ltotal, bhit, btotal in rows:
+        if ltotal is None:
+            report.append(f"{name:32} {unit:7} {'no data':>15} {'no data':>15}")
+            continue
         report.append(f"{name:32} {unit:7} {lhit:5}/{ltotal:<5} {percent(lhit, ltotal):5.1f}%"
                       f" {bhit:5}/{btotal:<5} {percent(bhit, btotal):5.1f}%")
 
@@ -240,12 +253,17 @@ def coverage_report(build_dir, tests, failing, waiver_path):
         mine = [r for r in rows if r[1] == unit]
         if not mine:
             continue
+        missing = [os.path.basename(r[0]) for r in mine if r[3] is None]
+        mine = [r for r in mine if r[3] is not None]
         lhit, ltotal, bhit, btotal = (sum(r[i] for r in mine) for i in range(2, 6))
         ok = percent(lhit, ltotal) >= TARGET and percent(bhit, btotal) >= TARGET
+        result = "ok" if ok else f"below {TARGET:.0f}%"
+        if missing:
+            ok = False
+            result = "no data for " + " ".join(missing)
         passed = passed and ok
         report.append(f"{unit:7} {lhit:5}/{ltotal:<5} {percent(lhit, ltotal):5.1f}%"
-                      f" {bhit:5}/{btotal:<5} {percent(bhit, btotal):5.1f}%  "
-                      + ("ok" if ok else f"below {TARGET:.0f}%"))
+                      f" {bhit:5}/{btotal:<5} {percent(bhit, btotal):5.1f}%  " + result)
 
     text = "\n".join(report) + "\n"
     with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
