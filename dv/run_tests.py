@@ -168,7 +168,12 @@ def read_waivers(path):
 
 
 def read_info(path):
-    """Line and branch counts per rtl/ file from an lcov file."""
+    """Line and branch counts per rtl/ file from an lcov file.
+
+    Verilator writes a statement block as a branch named "block"; those are
+    lines, not decisions, and are left out of the branch count. Points of one
+    kind on one line are merged, so a branch is counted once per line and kind.
+    """
     files = {}
     current = None
     with open(path) as handle:
@@ -186,6 +191,8 @@ def read_info(path):
                 lines[int(number)] = lines.get(int(number), 0) + int(count)
             elif line.startswith("BRDA:"):
                 number, block, branch, count = line[5:].split(",")
+                if branch == "block":
+                    continue
                 key = (int(number), block, branch)
                 branches = current["branches"]
                 branches[key] = branches.get(key, 0) + (0 if count == "-" else int(count))
