@@ -269,6 +269,9 @@ def coverage_report(build_dir, tests, failing, waiver_path):
             ok = False
             result = "no data for " + " ".join(missing)
         passed = passed and ok
+        if not mine:
+            report.append(f"{unit:7} {'-':>15} {'-':>15}  " + result)
+            continue
         report.append(f"{unit:7} {lhit:5}/{ltotal:<5} {percent(lhit, ltotal):5.1f}%"
                       f" {bhit:5}/{btotal:<5} {percent(bhit, btotal):5.1f}%  " + result)
 

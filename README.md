@@ -216,14 +216,14 @@ level reaches have no data.
 | Unit | Lines | Branches | Result |
 |---|---|---|---|
 | HDLC engine | 699/699 (100.0%) | 297/311 (95.5%) | met |
-| AxC mapper (`cj_axg_*`) | 495/496 (99.8%) | 196/202 (97.0%) | no data for `cj_axc_gather`, `cj_axc_scatter` |
+| AxC mapper (`cj_axg_*`) | 495/496 (99.8%) | 196/202 (97.0%) | no data for `cj_axc_scatter` |
 | RoE packetizer | 517/522 (99.0%) | 264/272 (97.1%) | met |
 | Egress scheduler (`cj_sch_gap`) | 295/322 (91.6%) | 128/135 (94.8%) | no data for the other six files |
 | Parser (`cj_prs_rxq`, `cj_prs_arb`, CRC-32) | 184/184 (100.0%) | 71/72 (98.6%) | no data for the other five files |
 | Playout buffer | 771/864 (89.2%) | 269/323 (83.3%) | below 90% |
 | Registers (APB, counters, synchronizers) | 97/99 (98.0%) | 40/41 (97.6%) | no data for `cj_reg`, `cj_reg_commit`, `cj_reg_fcnt` |
-| Shared RAM wrappers, FIFO, table input | 43/52 (82.7%) | 41/47 (87.2%) | below 90% |
-| Tracker, demultiplexer, fast C&M, builder, `cj_link`, `cj_roe_top` | no data | no data | not reached by a unit bench |
+| Shared RAM wrappers, FIFO, table input | 43/45 (95.6%) | 41/44 (93.2%) | met |
+| Tracker, demultiplexer, fast C&M, builder, `cj_link` | no data | no data | not reached by a unit bench |
 
 The test plan has no covergroups or cover properties in `dv/`, so the user
 coverage of the build contains no points.
@@ -242,7 +242,7 @@ coverage of the build contains no points.
 | timestamped flow counts | in `load_full` the per-flow receive counts of the T=1 flows read zero while their IQ is played correctly; not investigated |
 | unchecked registers | BLD_UNDERRUN, FCO_CRC, FCO_OVERFLOW, PKT_NOPAGE and PKT_CAP are only checked at zero, because the specification gives no FIFO depths or underrun condition that the model could use; TX_HELD is defined but not driven by a test |
 | design review rows without a test | findings 27, 33, 36, 41, 43, 44, 46, 47 and 48 of `doc/design_review.rst` have no covering test or run yet, and finding 2 has no test beyond the playout limit |
-| coverage target | `make coverage` has been run on the unit benches only (see Coverage), where the playout buffer (89.2% lines, 83.3% branches) and the shared RAM wrappers and FIFO (82.7% lines, 87.2% branches) are below 90%; no top-level test has been run with coverage, so the tracker, demultiplexer, fast C&M bridge, builder, gather, scatter, most of the scheduler, parser and register unit, `cj_link` and `cj_roe_top` have no figure; the test plan has no cover points; coverage is not in CI |
+| coverage target | `make coverage` has been run on the unit benches only (see Coverage), where the playout buffer is below 90% (89.2% lines, 83.3% branches); no top-level test has been run with coverage, so the tracker, demultiplexer, fast C&M bridge, builder, scatter, most of the scheduler, parser and register unit and `cj_link` have no figure; the test plan has no cover points; coverage is not in CI |
 | `make formal` | the two page-allocator proofs time out (undecided) and the scheduler queue proof is bounded at 20 cycles at reduced size; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
 | timing and area | timing at 575 MHz is not met after buffering: `cj_sch` misses by 943 ps on 28,116 endpoints on the RTL of `30e6f44`, mostly from the `trk_bank` input port through 58 to 63 cells into the queue updates and from the table and configuration ports into the port gap check, with no RTL fix made yet; `cj_reg` misses by 98 ps on `30e6f44` on 37 endpoints, all from the active bank flag of a commit unit through the scalar checks (`seg_acc`, `lb_lag_sum`), which the commit units now take from flops, but `cj_reg` has not been synthesized on that RTL; `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic); `cj_link` has no figure after buffering; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
