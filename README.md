@@ -209,9 +209,12 @@ Verilator writes. Points of one kind on one line are merged, so the branch
 figures are per line and kind, not per instance.
 
 The figures below come from the 15 unit-bench tests of `dv/tests.txt` only,
-all of which passed. The coverage build of `tb_top` took longer than the time
-available, so no top-level test is included and the units that only the top
-level reaches have no data.
+run with `--jobs 2`, all of which passed. The coverage build of `tb_top` took
+longer than the time available, so no top-level test is included and the
+units that only the top level reaches have no data. In the playout buffer the
+missed lines are mostly in `cj_pob_ctab` (control table writes, 9 of 21
+lines), `cj_pob_crd`, `cj_pob_cwin` and `cj_pob_wr`, which the unit bench does
+not drive with control flows.
 
 | Unit | Lines | Branches | Result |
 |---|---|---|---|
