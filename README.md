@@ -212,9 +212,9 @@ The figures below come from the 15 unit-bench tests of `dv/tests.txt` only,
 run with `--jobs 2`, all of which passed. The coverage build of `tb_top` took
 longer than the time available, so no top-level test is included and the
 units that only the top level reaches have no data. In the playout buffer the
-missed lines are mostly in `cj_pob_ctab` (control table writes, 9 of 21
-lines), `cj_pob_crd`, `cj_pob_cwin` and `cj_pob_wr`, which the unit bench does
-not drive with control flows.
+missed lines are in `cj_pob_ctab` (the control table write cases, 12 of 21
+lines), `cj_pob_crd` (36), `cj_pob_wr` (19), `cj_pob_cwin` (13) and a few
+elsewhere, none of which the unit bench reaches.
 
 | Unit | Lines | Branches | Result |
 |---|---|---|---|
