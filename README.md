@@ -95,6 +95,9 @@ Measured results, and every test that fails is named in
 | Receive buffer drop rules (FCS, `tuser`, `tkeep` faults, runts, oversize), each followed by a good frame | `unit_rxq` |
 | Parser payload length check against ceil(N_bf x N_c / 8) on every link, bank and container, one check per cycle | `unit_prs_len` |
 | Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
+| Flow counter event intake: every source served in turn when it is the only one with events | `unit_reg_fcnt_rr` |
+| Slow C&M reassembly at the third-frame limit of the window with P_cm 1400 | `dr27_third_frame` |
+| Egress stopped and restarted by commits with Ctrl_AxC segments dropped across the restart, no stale control slot played | `egress_restart` |
 | Link and port counters: byte counters past the 32-bit wrap, and the LINK_ERR, PORT_ERR and FAILOVER summaries, raised by error events and not by frame, byte, TX_HELD or CMT_REFUSED counts | `unit_reg_cnt_wrap` |
 
 `make test` prints the result of every test. A test that fails on the design
@@ -115,16 +118,11 @@ starts half a packet period later, which is the placement the port gap check
 accepts. Latency is counted from the ingress beat that completes a packet's
 last basic frame to its first beat on the port, against 200 cycles.
 
-In the last full run of `make test`, 80 of 89 tests passed and the other 9
-were the entries of `dv/known_issues.txt` at the time. After that run the
-back-to-back section of `regs_apb` was fixed (it left `psel` low for the
-first transfer of each loop pass), and `regs_apb`, `apb_b2b` and `loopback`
-were run again and passed, so 8 tests stay listed. Since then `load_burst` passes with its
-stimulus paced at the port line rate and has left the list. The `make test-long`
-figures below were taken on the branches before their final merge, where the
-TX buffer read grant was still combinational, and `make test-long` has not
-been run on this tree; that change added one cycle to the worst latency of
-`load_full` (180 to 181).
+In the last full run of `make test` from a clean clone, 95 of 101 tests
+passed and the other 6 were entries of `dv/known_issues.txt`. That run was
+made before the flow counter round-robin fix and its unit test were merged.
+The `make test-long` figures were taken on earlier trees and `make test-long` has not been run on
+this one.
 
 | Target | Best figure | Configuration | Test and make target |
 |---|---|---|---|
