@@ -641,14 +641,22 @@ unit took between 5 and 15 minutes on a shared machine.
      - +381 (``pclk`` +6,495)
      - 0
      - 0
+   * - ``cj_sch``
+     - ``753f354``
+     - 379,841
+     - 51,403
+     - 2 ``fakeregfile_128x64``
+     - -714
+     - -464,568
+     - 5,566
    * - ``cj_link``
-     - not run
-     -
-     -
-     -
-     -
-     -
-     -
+     - ``ad8a755``
+     - 491,776
+     - 132,955
+     - 16 ``fakeram7_2048x39``, 44 ``fakeregfile_128x64``, 4 ``fakeregfile_64x64``
+     - -293
+     - -420,822
+     - 8,832
 
 Buffering adds 10 to 15 % to the cells and 6 to 12 % to the area of each
 unit, and it removes every fanout path of these three units. The ``init_done`` path in ``cj_reg``
@@ -960,6 +968,55 @@ requeue decision of each engine before they reach the queues and the guard,
 and to split the gap check's run accumulation over two more stages. Neither
 has been made.
 
+``make -C syn timing-cj_link`` ran on the RTL of ``ad8a755`` with
+``NUM_CORES=2`` on the shared machine, and its synthesis alone took about
+two hours. The netlist has 443,391 cells and 126,953 um2 before buffering
+(worst slack -2,712 ps on 12,471 endpoints, mostly fanout) and 491,776 cells
+after it. The failing endpoints after buffering, from
+``timing_failing.rpt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Worst slack (ps)
+     - Endpoints
+     - Start
+     - End
+     - Cause
+   * - -293 and -277
+     - 2
+     - port ``fci_data``
+     - CRC registers of ``u_fcm_ing``
+     - input delay of 522 ps and 30 cells of CRC-32 logic
+   * - -289
+     - 27
+     - ``u_fcm_egr`` RAM macro output
+     - ``u_fcm_egr`` ``ck_ok`` and the check pipeline
+     - macro clock-to-output of 218 ps and 36 cells
+   * - -171 to -10
+     - 2,466
+     - ports ``reg_lcfg_b0`` and ``reg_act_bank``
+     - ``u_hdlc_ing`` FIFO count, ``u_axc_gather`` container RAMs ``u_gq``, ``u_bld`` ``u_tl``, ``u_fcm_egr``
+     - input delay and 26 to 35 cells, the configuration words are decoded in the first cycle
+   * - -156 to -51
+     - 6,336
+     - ``u_pkt.u_in`` ``op_s1``
+     - ``u_pkt.u_page`` link RAM read and walk, ``u_pkt.u_buf``, ``u_pkt.u_wr``
+     - logic depth, 45 to 48 cells from the packetizer input stage into the page allocator
+   * - -115 and -89
+     - 11
+     - ``u_axc_gather.u_cut`` ``axg_c_s2`` and ``axg_min4_s1``
+     - ``u_axc_gather.u_cut``
+     - logic depth, 44 cells of the next-close search
+
+Registering ``fci_data`` and the configuration ports at the unit boundary,
+one more stage between the packetizer input and the page allocator, and a
+register after the fast C&M egress RAM would remove these groups. None of
+them has been made. This is the first figure of ``cj_link`` after
+buffering. Its earlier runs were a synthesis without buffering on
+``ef353a6`` (-9,711 ps) and a synthesis stopped after 31 minutes on
+``4fbfdc4``.
+
 Not run
 -------
 
@@ -968,16 +1025,10 @@ Not run
   netlists add up to about 3.10 million cells (with ``cj_link`` from the first
   synthesis), far above the 400,000 at which we would try the top level
   again, so it was not attempted.
-* ``make -C syn synth-cj_link`` and ``timing-cj_link`` on ``4fbfdc4``. Memory
-  was not the limit (yosys held 5.7 GB with 15 GB available). The synthesis
-  ran with ``NUM_CORES=2`` on a shared machine and was stopped after 31
-  minutes, still in the coarse optimization before technology mapping,
-  because at that pace neither step would have finished in the time we had.
-  ``cj_link`` has no figure after buffering.
-* ``synth-<unit>`` and ``timing-<unit>`` for ``cj_sch`` and ``cj_link`` on
-  the merged RTL, for lack of time.
-* The whole block in one run, this time. The machine had 1 to 8 GB free while
-  the other engineers built and simulated, and the last attempt passed 20 GB,
+* The whole block in one run, this time. The unit netlists after buffering
+  add up to about 2.6 million cells (four ``cj_link``, ``cj_sch``,
+  ``cj_prs`` and ``cj_reg``), the machine had 1 to 8 GB free while the
+  other engineers built and simulated, and the last attempt passed 20 GB,
   so we did not start it. Whole-block synthesis does not fit this machine as
   it is shared, and the unit figures remain the only ones.
 * ``repair_timing`` on ``cj_prs``, which has nothing to repair on ``4fbfdc4``, and on every
