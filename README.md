@@ -118,9 +118,8 @@ starts half a packet period later, which is the placement the port gap check
 accepts. Latency is counted from the ingress beat that completes a packet's
 last basic frame to its first beat on the port, against 200 cycles.
 
-In the last full run of `make test` from a clean clone, 95 of 101 tests
-passed and the other 6 were entries of `dv/known_issues.txt`. That run was
-made before the flow counter round-robin fix and its unit test were merged.
+In the last full run of `make test` from a clean clone of this tree, 97 of
+102 tests passed and the other 5 are the entries of `dv/known_issues.txt`.
 The `make test-long` figures were taken on earlier trees and `make test-long` has not been run on
 this one.
 
@@ -237,7 +236,7 @@ coverage of the build contains no points.
 |---|---|
 | failing tests | the tests of `dv/tests.txt` that fail are listed one by one in `dv/known_issues.txt` |
 | target measurements | the targets are met at N_bf 28 and 48 with every control flow and short control frames, and at N_bf 32 with long control frames; at N_bf 28 with long control frames latency reaches 279 cycles (see Measured results) |
-| random configurations | every draw of `load_rand_s*` passes the commit rules as the model computes them; `load_rand_s2` passes, `load_rand_s1` and `load_rand_s3` fail on the design (see `dv/known_issues.txt`), and the seeds of `make test-long` have not been run |
+| random configurations | every draw of `load_rand_s*` passes the commit rules as the model computes them; `load_rand_s2` and `load_rand_s3` pass, `load_rand_s1` plays wrong IQ bits on one link (see `dv/known_issues.txt`), and the seeds of `make test-long` have not been run |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | parser held by slow C&M | a slow C&M segment that arrives while reassembly waits for its output line to start the next frame holds the port's parser output queue, so AxC and other frames of every link on that port wait in the receive buffer and are dropped when it fills; the wait lasts up to one frame time on the HDLC line (calculated, not simulated; interface chapter, slow C&M flow) |
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry passes, so the draw is not reproduced |
