@@ -236,7 +236,8 @@ coverage of the build contains no points.
 |---|---|
 | failing tests | the tests of `dv/tests.txt` that fail are listed one by one in `dv/known_issues.txt` |
 | target measurements | the targets are met at N_bf 28 and 48 with every control flow and short control frames, and at N_bf 32 with long control frames; at N_bf 28 with long control frames latency reaches 279 cycles (see Measured results) |
-| random configurations | every draw of `load_rand_s*` passes the commit rules as the model computes them; `load_rand_s2` and `load_rand_s3` pass, `load_rand_s1` plays wrong IQ bits on one link (see `dv/known_issues.txt`), and the seeds of `make test-long` have not been run |
+| MAC model rate | in the load tests the MAC model holds `tx_tready` high and loops frames back at the beat rate, so a port sends and receives at up to 36.8 Gb/s instead of the 25 Gb/s line rate that the guard band and the playout rate rule assume; only `load_burst` paces received frames at 25 Gb/s. The latency and throughput figures above are therefore measured against a faster port than the specification describes, and `load_rand_s1` overflows a receive buffer with 86-byte payloads at that rate. With its loopback paced at 25 Gb/s, `load_rand_s1` passed once (not committed) |
+| random configurations | every draw of `load_rand_s*` passes the commit rules as the model computes them; `load_rand_s2` and `load_rand_s3` pass, `load_rand_s1` loses 18 frames to receive buffer overflow because its loopback runs above the line rate (see `dv/known_issues.txt` and the row below), and the seeds of `make test-long` have not been run |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | parser held by slow C&M | a slow C&M segment that arrives while reassembly waits for its output line to start the next frame holds the port's parser output queue, so AxC and other frames of every link on that port wait in the receive buffer and are dropped when it fills; the wait lasts up to one frame time on the HDLC line (calculated, not simulated; interface chapter, slow C&M flow) |
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry passes, so the draw is not reproduced |
