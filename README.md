@@ -117,6 +117,9 @@ containers close over consecutive basic frames, and the second link of a port
 starts half a packet period later, which is the placement the port gap check
 accepts. Latency is counted from the ingress beat that completes a packet's
 last basic frame to its first beat on the port, against 200 cycles.
+The MAC model of these tests takes a beat in every cycle, so the ports run
+faster than the 25 Gb/s line rate (known issues, MAC model rate), and the
+figures must be measured again with the model paced at line rate.
 
 In the last full run of `make test` from a clean clone of this tree, 97 of
 102 tests passed and the other 5 are the entries of `dv/known_issues.txt`.
