@@ -257,4 +257,4 @@ coverage of the build contains no points.
 | egress fast C&M burst | the policer toward the framer compares the bucket but not the burst, so a frame judged in the cycle a lowered burst takes effect can pass up to the old burst (design review finding 54) |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
 | size parameters | the playout buffer, the receive FIFO, the HDLC engine and the scheduler queue have size parameters, and so do the gather and scatter (container count `AXC_N`) and the packetizer (page count `PAGES`), all at full size by default; the reduced sizes of the last three have only been elaborated (slang at 8 containers and 32 pages), never simulated; the builder (frame slots `SLOT_W`) and the register unit (links `LINKS`) have them too, and their reduced sizes have only been linted (`doc/implementation.rst`) |
-| surviving mutants | rows of `dv/mutants/mutants.tsv` listed in `dv/mutants/survivors.tsv` survive every test run against them; each needs a new test, and `make mutants` reports them without failing; two more are waived with reasons in `dv/mutants/waived.tsv` |
+| surviving mutants | in the last full `make mutants` (clean clone, before the flow counter fix) 24 rows were killed; M02, M03, M24 and M26, listed in `dv/mutants/survivors.tsv`, survive every test run against them; each needs a new test, and `make mutants` reports them without failing; two more are waived with reasons in `dv/mutants/waived.tsv` |
