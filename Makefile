@@ -8,6 +8,10 @@ RTL_F   := rtl/cj_roe_top.f
 PYTHON  ?= python3
 JOBS    ?= $(shell nproc)
 
+# Compiler cache shared by the test build and the mutant copies
+CJ_CCACHE_DIR ?= $(BUILD)/ccache
+export CJ_CCACHE_DIR
+
 # Mutant rows of these tests run; empty means every row
 MUTANT_TESTS ?=
 

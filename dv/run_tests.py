@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -46,16 +47,22 @@ def build(bench, build_dir, coverage=False):
     os.makedirs(out_dir, exist_ok=True)
     cmd = VERILATOR + (COVERAGE if coverage else []) + ["-j", os.environ.get("CJ_BUILD_JOBS", str(os.cpu_count() or 2)), "--Mdir", out_dir, "--top-module", top,
                        "-o", name]
+    # Sources are named relative to the root, so that the generated C++ of
+    # two copies of the tree is the same text and the compiler cache hits
     for src in sources:
-        src = src.replace("${CJ_ROOT}", ROOT)
+        src = src.replace("${CJ_ROOT}", ".")
         cmd += src.split() if src.startswith("-") else [src]
     # Extra Verilator options last, for example "-CFLAGS -O0" for a quick build
     cmd += shlex.split(os.environ.get("CJ_VERILATOR_FLAGS", ""))
+    env = dict(os.environ, CJ_ROOT=".")
+    cache = os.environ.get("CJ_CCACHE_DIR")
+    if cache and shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_DIR=os.path.abspath(cache), CCACHE_MAXSIZE="20G",
+                   CCACHE_NOHASHDIR="1", CCACHE_SLOPPINESS="pch_defines,time_macros")
     log = os.path.join(out_dir, "build.log")
     start = time.time()
     with open(log, "w") as handle:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                env=dict(os.environ, CJ_ROOT=ROOT))
+        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, env=env)
     return name, result.returncode, log, time.time() - start
 
 
@@ -180,7 +187,7 @@ def read_info(path):
         for line in handle:
             line = line.strip()
             if line.startswith("SF:"):
-                source = os.path.relpath(os.path.realpath(line[3:]), ROOT)
+                source = os.path.relpath(os.path.realpath(os.path.join(ROOT, line[3:])), ROOT)
                 current = files.setdefault(source, {"lines": {}, "branches": {}}) \
                     if source.startswith("rtl" + os.sep) else None
             elif current is None:
@@ -326,13 +333,15 @@ def main():
     passed = failed = expected = 0
     crashed, counted_fails = [], []
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        jobs = []
-        for test in tests:
-            if test[1] in failed_builds or not os.path.exists(
+        # Long top-level tests start first so that short ones fill the tail
+        jobs = [None] * len(tests)
+        order = sorted(range(len(tests)), key=lambda i: (tests[i][1] != "tb_top",
+                                                         not tests[i][0].startswith("load_")))
+        for index in order:
+            test = tests[index]
+            if test[1] not in failed_builds and os.path.exists(
                     os.path.join(opts.build, test[1], test[1])):
-                jobs.append(None)
-            else:
-                jobs.append(pool.submit(run, test, opts.build, opts.timeout, opts.coverage))
+                jobs[index] = pool.submit(run, test, opts.build, opts.timeout, opts.coverage)
         for test, job in zip(tests, jobs):
             if job is None:
                 name, verdict, code, log, secs = test[0], "FAIL", "build", "-", 0.0

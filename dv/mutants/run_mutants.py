@@ -55,9 +55,9 @@ def run_row(row, build):
     lines[index] = lines[index].replace(old, new)
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
-    # A mutant runs one test, so a quick build at -O0 costs less than an optimised one
+    # Built like the test run, so the compiler cache holds the test sequence
+    # object, which is most of the build and the same in every copy
     env = dict(os.environ, CJ_BUILD_JOBS="2")
-    env.setdefault("CJ_VERILATOR_FLAGS", "-CFLAGS -O0")
     runner = [sys.executable, os.path.join(work, "dv", "run_tests.py"), "--build", os.path.join(work, "build"),
               "--jobs", "1", "--timeout", "2400"]
     with BUILD_SLOTS:
@@ -114,6 +114,9 @@ def main():
         print(f"{ident} {unit:5} {test:14} {verdict}")
 
     print(f"mutants: {killed} passed, {survived} failed, {skipped} skipped")
+    cache = os.environ.get("CJ_CCACHE_DIR")
+    if cache and shutil.which("ccache"):
+        subprocess.run(["ccache", "--show-stats"], env=dict(os.environ, CCACHE_DIR=os.path.abspath(cache)))
     return 1 if survived or not killed else 0
 
 

@@ -107,7 +107,12 @@ The top-level bench is built with the model at `-O1`, except the file that
 holds the compiled test sequence, which is built at `-O0` because it is one
 very large function. `CJ_VERILATOR_FLAGS="-CFLAGS -O0"` in the environment
 builds everything at `-O0`, which is quicker to build and slower to run.
-`make mutants` builds its copies that way.
+
+Benches are built through `ccache` when it is installed, with the cache in
+`BUILD/ccache` (`CJ_CCACHE_DIR`). Verilator is given the sources by paths
+relative to the project root, so a copy of the tree generates the same C++.
+`make mutants` builds each copy like `make test`, and the compiled test
+sequence, which is most of a build, comes from the cache.
 
 ## Measured results
 
