@@ -1,40 +1,41 @@
 // Page allocator of the TX buffer: free list, chain links, chain release and per-flow page counts
 
 module cj_pkt_page #(
-    parameter PAGES = 256  // a power of two
+    parameter PAGES  = 256,  // a power of two
+    parameter PAGE_W = 8,    // page index, wide enough for PAGES - 1
+    parameter FLOWS  = 36,
+    parameter FLOW_W = 6
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         pg_alloc,
-    input  wire [  5:0] pg_alloc_flow,
-    output wire         pg_avail,
-    output wire [  7:0] pg_page,
-    output wire         pg_none,
-    output wire [323:0] pg_held,
-    input  wire         lk_we,
-    input  wire [  7:0] lk_page,
-    input  wire [  7:0] lk_next,
-    input  wire         lk_end,
-    input  wire [  5:0] lk_owner,
-    input  wire         nx_ren,
-    input  wire [  7:0] nx_raddr,
-    output wire [  7:0] nx_rdata,
-    input  wire [  1:0] sch_free_valid,
-    input  wire [ 15:0] sch_free_page,
-    output wire [  1:0] pkt_free_ready,
-    input  wire         dr_valid,
-    input  wire [  7:0] dr_page,
-    output wire         dr_ready
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        pg_alloc,
+    input  wire [          FLOW_W-1:0] pg_alloc_flow,
+    output wire                        pg_avail,
+    output wire [          PAGE_W-1:0] pg_page,
+    output wire                        pg_none,
+    output wire [FLOWS*(PAGE_W+1)-1:0] pg_held,
+    input  wire                        lk_we,
+    input  wire [          PAGE_W-1:0] lk_page,
+    input  wire [          PAGE_W-1:0] lk_next,
+    input  wire                        lk_end,
+    input  wire [          FLOW_W-1:0] lk_owner,
+    input  wire                        nx_ren,
+    input  wire [          PAGE_W-1:0] nx_raddr,
+    output wire [          PAGE_W-1:0] nx_rdata,
+    input  wire [                 1:0] sch_free_valid,
+    input  wire [        2*PAGE_W-1:0] sch_free_page,
+    output wire [                 1:0] pkt_free_ready,
+    input  wire                        dr_valid,
+    input  wire [          PAGE_W-1:0] dr_page,
+    output wire                        dr_ready
 );
 
-  // Shared constant file, most of its names serve other units
-  /* verilator lint_off UNUSEDPARAM */
-  `include "cj_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
-
-  localparam LK_W = 15;  // {owner, end, next}
+  localparam LK_W = FLOW_W + 1 + PAGE_W;  // {owner, end, next}
   localparam PAGE_AW = $clog2(PAGES);
-  localparam [8:0] PAGE_COUNT = PAGES[8:0];
+  localparam COUNT_W = PAGE_W + 1;
+  localparam [COUNT_W-1:0] PAGE_COUNT = PAGES;
+  localparam [COUNT_W-1:0] COUNT_ZERO = {COUNT_W{1'b0}};
+  localparam [PAGE_W-1:0] PAGE_ZERO = {PAGE_W{1'b0}};
 
   integer i;
 
@@ -44,7 +45,7 @@ module cj_pkt_page #(
   wire [LK_W-1:0] lk_wdata = {lk_owner, lk_end, lk_next};
   wire [LK_W-1:0] wk_rdata;
   wire wk_ren;
-  wire [7:0] wk_raddr;
+  wire [PAGE_W-1:0] wk_raddr;
 
   cj_ram_dp #(
       .DW(LK_W),
@@ -60,7 +61,7 @@ module cj_pkt_page #(
   );
 
   cj_ram_dp #(
-      .DW(CJ_PAGE_W),
+      .DW(PAGE_W),
       .AW(PAGE_AW)
   ) u_link_read (
       .clk  (clk),
@@ -75,25 +76,25 @@ module cj_pkt_page #(
   // FREE REQUEST QUEUES
   // Two entries per engine give a ready from flops only, so the walk
   // arbitration never reaches back to the scheduler in the same cycle.
-  wire [ 1:0] fq_empty;
-  wire [ 1:0] fq_full;
-  wire [15:0] fq_page;
-  wire [ 2:0] wk_gnt;
+  wire [1:0] fq_empty;
+  wire [1:0] fq_full;
+  wire [2*PAGE_W-1:0] fq_page;
+  wire [2:0] wk_gnt;
 
   genvar e;
   generate
     for (e = 0; e < 2; e = e + 1) begin : g_free_queue
       cj_fifo #(
-          .DW(CJ_PAGE_W),
+          .DW(PAGE_W),
           .AW(1)
       ) u_queue (
           .clk  (clk),
           .rst_n(rst_n),
           .clr  (1'b0),
           .push (sch_free_valid[e] && pg_run),
-          .din  (sch_free_page[8*e+:8]),
+          .din  (sch_free_page[PAGE_W*e+:PAGE_W]),
           .pop  (wk_gnt[e]),
-          .dout (fq_page[8*e+:8]),
+          .dout (fq_page[PAGE_W*e+:PAGE_W]),
           .empty(fq_empty[e]),
           .full (fq_full[e]),
           /* verilator lint_off PINCONNECTEMPTY */
@@ -107,11 +108,11 @@ module cj_pkt_page #(
 
   // RELEASE WALK
   reg wk_busy;
-  reg [7:0] wk_page;
+  reg [PAGE_W-1:0] wk_page;
   reg [1:0] wk_rr;
-  wire [5:0] wk_owner = wk_rdata[14:9];
-  wire wk_end = wk_rdata[8];
-  wire [7:0] wk_next = wk_rdata[7:0];
+  wire [FLOW_W-1:0] wk_owner = wk_rdata[LK_W-1:PAGE_W+1];
+  wire wk_end = wk_rdata[PAGE_W];
+  wire [PAGE_W-1:0] wk_next = wk_rdata[PAGE_W-1:0];
   wire [2:0] wk_req = {dr_valid, ~fq_empty};
   reg [1:0] wk_pick;
 
@@ -126,12 +127,12 @@ module cj_pkt_page #(
 
   wire wk_accept = pg_run && !wk_busy && (wk_req != 3'd0);
   assign wk_gnt = wk_accept ? (3'd1 << wk_pick) : 3'd0;
-  reg [7:0] wk_new_page;
+  reg [PAGE_W-1:0] wk_new_page;
 
   always @(*) begin
     case (wk_pick)
-      2'd0: wk_new_page = fq_page[7:0];
-      2'd1: wk_new_page = fq_page[15:8];
+      2'd0: wk_new_page = fq_page[PAGE_W-1:0];
+      2'd1: wk_new_page = fq_page[2*PAGE_W-1:PAGE_W];
       default: wk_new_page = dr_page;
     endcase
   end
@@ -145,23 +146,23 @@ module cj_pkt_page #(
   // FREE LIST
   // Pages that were never used are handed out from a counter first, so the
   // list needs no filling after reset.
-  reg [8:0] fl_fresh;
+  reg [COUNT_W-1:0] fl_fresh;
   reg [PAGE_AW-1:0] fl_wp;
   reg [PAGE_AW-1:0] fl_rp;
-  reg [8:0] fl_cnt;
-  reg [8:0] pg_free_cnt;
-  reg [7:0] pf_page0;
-  reg [7:0] pf_page1;
+  reg [COUNT_W-1:0] fl_cnt;
+  reg [COUNT_W-1:0] pg_free_cnt;
+  reg [PAGE_W-1:0] pf_page0;
+  reg [PAGE_W-1:0] pf_page1;
   reg [1:0] pf_cnt;
   reg pf_inflight;
-  wire [7:0] fl_rdata;
+  wire [PAGE_W-1:0] fl_rdata;
   wire fl_fresh_avail = (fl_fresh < PAGE_COUNT);
   wire pf_pop = pg_alloc && !fl_fresh_avail;
   wire [2:0] pf_level = {1'b0, pf_cnt} + {2'd0, pf_inflight} - {2'd0, pf_pop};
-  wire fl_read = (fl_cnt != 9'd0) && (pf_level <= 3'd1);
+  wire fl_read = (fl_cnt != COUNT_ZERO) && (pf_level <= 3'd1);
 
   cj_ram_dp #(
-      .DW(CJ_PAGE_W),
+      .DW(PAGE_W),
       .AW(PAGE_AW)
   ) u_free_list (
       .clk  (clk),
@@ -174,8 +175,8 @@ module cj_pkt_page #(
   );
 
   assign pg_avail = fl_fresh_avail || (pf_cnt != 2'd0);
-  assign pg_page  = fl_fresh_avail ? fl_fresh[7:0] : pf_page0;
-  assign pg_none  = (pg_free_cnt == 9'd0);
+  assign pg_page  = fl_fresh_avail ? fl_fresh[PAGE_W-1:0] : pf_page0;
+  assign pg_none  = (pg_free_cnt == COUNT_ZERO);
 
   wire [1:0] pf_cnt_pop = pf_cnt - {1'b0, pf_pop};
 
@@ -183,15 +184,15 @@ module cj_pkt_page #(
     if (!rst_n) begin
       pg_run <= 1'b0;
       wk_busy <= 1'b0;
-      wk_page <= 8'd0;
+      wk_page <= PAGE_ZERO;
       wk_rr <= 2'd0;
-      fl_fresh <= 9'd0;
+      fl_fresh <= COUNT_ZERO;
       fl_wp <= {PAGE_AW{1'b0}};
       fl_rp <= {PAGE_AW{1'b0}};
-      fl_cnt <= 9'd0;
+      fl_cnt <= COUNT_ZERO;
       pg_free_cnt <= PAGE_COUNT;
-      pf_page0 <= 8'd0;
-      pf_page1 <= 8'd0;
+      pf_page0 <= PAGE_ZERO;
+      pf_page1 <= PAGE_ZERO;
       pf_cnt <= 2'd0;
       pf_inflight <= 1'b0;
     end else begin
@@ -208,7 +209,7 @@ module cj_pkt_page #(
 
       // List
       if (pg_alloc && fl_fresh_avail) begin
-        fl_fresh <= fl_fresh + 9'd1;
+        fl_fresh <= fl_fresh + 1'b1;
       end
       if (wk_free) begin
         fl_wp <= fl_wp + 1'b1;
@@ -216,8 +217,8 @@ module cj_pkt_page #(
       if (fl_read) begin
         fl_rp <= fl_rp + 1'b1;
       end
-      fl_cnt <= fl_cnt + {8'd0, wk_free} - {8'd0, fl_read};
-      pg_free_cnt <= pg_free_cnt + {8'd0, wk_free} - {8'd0, pg_alloc};
+      fl_cnt <= fl_cnt + {PAGE_ZERO, wk_free} - {PAGE_ZERO, fl_read};
+      pg_free_cnt <= pg_free_cnt + {PAGE_ZERO, wk_free} - {PAGE_ZERO, pg_alloc};
 
       // Prefetched heads
       pf_inflight <= fl_read;
@@ -236,25 +237,25 @@ module cj_pkt_page #(
   end
 
   // PAGES HELD PER FLOW
-  reg [8:0] pg_held_q[0:CJ_FLOWS-1];
+  reg [COUNT_W-1:0] pg_held_q[0:FLOWS-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (i = 0; i < CJ_FLOWS; i = i + 1) begin
-        pg_held_q[i] <= 9'd0;
+      for (i = 0; i < FLOWS; i = i + 1) begin
+        pg_held_q[i] <= COUNT_ZERO;
       end
     end else begin
-      for (i = 0; i < CJ_FLOWS; i = i + 1) begin
-        pg_held_q[i] <= pg_held_q[i] + {8'd0, pg_alloc && (pg_alloc_flow == i[5:0])} -
-            {8'd0, wk_free && (wk_owner == i[5:0])};
+      for (i = 0; i < FLOWS; i = i + 1) begin
+        pg_held_q[i] <= pg_held_q[i] + {PAGE_ZERO, pg_alloc && (pg_alloc_flow == i[FLOW_W-1:0])} -
+            {PAGE_ZERO, wk_free && (wk_owner == i[FLOW_W-1:0])};
       end
     end
   end
 
   genvar g;
   generate
-    for (g = 0; g < CJ_FLOWS; g = g + 1) begin : g_held
-      assign pg_held[9*g+:9] = pg_held_q[g];
+    for (g = 0; g < FLOWS; g = g + 1) begin : g_held
+      assign pg_held[COUNT_W*g+:COUNT_W] = pg_held_q[g];
     end
   endgenerate
 
