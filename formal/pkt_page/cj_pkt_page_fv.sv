@@ -1,21 +1,28 @@
 // Formal wrapper of the page allocator: page ownership and free count.
 
-module cj_pkt_page_fv (
-    input logic         clk,
-    input logic         pg_alloc,
-    input logic [  5:0] pg_alloc_flow,
-    input logic         lk_we,
-    input logic [  7:0] lk_page,
-    input logic [  7:0] lk_next,
-    input logic         lk_end,
-    input logic [  5:0] lk_owner,
-    input logic [  1:0] sch_free_valid,
-    input logic [ 15:0] sch_free_page,
-    input logic         dr_valid,
-    input logic [  7:0] dr_page
+module cj_pkt_page_fv #(
+    parameter int PAGES  = 16,
+    parameter int PAGE_W = 4,
+    parameter int FLOWS  = 3,
+    parameter int FLOW_W = 2
+) (
+    input logic                clk,
+    input logic                pg_alloc,
+    input logic [  FLOW_W-1:0] pg_alloc_flow,
+    input logic                lk_we,
+    input logic [  PAGE_W-1:0] lk_page,
+    input logic [  PAGE_W-1:0] lk_next,
+    input logic                lk_end,
+    input logic [  FLOW_W-1:0] lk_owner,
+    input logic [         1:0] sch_free_valid,
+    input logic [2*PAGE_W-1:0] sch_free_page,
+    input logic                dr_valid,
+    input logic [  PAGE_W-1:0] dr_page
 );
 
-  localparam int FLOWS = 36;
+  localparam int COUNT_W = PAGE_W + 1;
+  localparam int SUM_W = PAGE_W + 2;
+  localparam logic [SUM_W-1:0] TOTAL = SUM_W'(PAGES);
 
   // RESET
   logic rst_n = 1'b0;
@@ -23,19 +30,24 @@ module cj_pkt_page_fv (
   always @(posedge clk) rst_n <= 1'b1;
 
   // Registers without reset or initial value hold an arbitrary constant
-  logic [7:0] page;  // tracked page
+  logic [PAGE_W-1:0] page;  // tracked page
 
   always @(posedge clk) page <= page;
 
-  logic         pg_avail;
-  logic [  7:0] pg_page;
-  logic         pg_none;
-  logic [323:0] pg_held;
-  logic [  7:0] nx_rdata;
-  logic [  1:0] pkt_free_ready;
-  logic         dr_ready;
+  logic                         pg_avail;
+  logic [           PAGE_W-1:0] pg_page;
+  logic                         pg_none;
+  logic [FLOWS*COUNT_W-1:0] pg_held;
+  logic [           PAGE_W-1:0] nx_rdata;
+  logic [                  1:0] pkt_free_ready;
+  logic                         dr_ready;
 
-  cj_pkt_page u_dut (
+  cj_pkt_page #(
+      .PAGES (PAGES),
+      .PAGE_W(PAGE_W),
+      .FLOWS (FLOWS),
+      .FLOW_W(FLOW_W)
+  ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
       .pg_alloc      (pg_alloc),
@@ -50,7 +62,7 @@ module cj_pkt_page_fv (
       .lk_end        (lk_end),
       .lk_owner      (lk_owner),
       .nx_ren        (1'b0),
-      .nx_raddr      (8'd0),
+      .nx_raddr      ('0),
       .nx_rdata      (nx_rdata),
       .sch_free_valid(sch_free_valid),
       .sch_free_page (sch_free_page),
@@ -61,19 +73,19 @@ module cj_pkt_page_fv (
   );
 
   // DUT STATE
-  wire       wk_free = u_dut.wk_free;
-  wire [7:0] wk_page = u_dut.wk_page;
-  wire [8:0] fl_fresh = u_dut.fl_fresh;
-  wire [7:0] fl_rp = u_dut.fl_rp;
-  wire [7:0] fl_wp = u_dut.fl_wp;
-  wire [8:0] fl_cnt = u_dut.fl_cnt;
-  wire [8:0] free_cnt = u_dut.pg_free_cnt;
-  wire [1:0] pf_cnt = u_dut.pf_cnt;
-  wire       pf_inflight = u_dut.pf_inflight;
-  wire [7:0] pf_page0 = u_dut.pf_page0;
-  wire [7:0] pf_page1 = u_dut.pf_page1;
-  wire [7:0] fl_rdata = u_dut.fl_rdata;
-  wire [7:0] list_at_index;
+  wire               wk_free = u_dut.wk_free;
+  wire [ PAGE_W-1:0] wk_page = u_dut.wk_page;
+  wire [COUNT_W-1:0] fl_fresh = u_dut.fl_fresh;
+  wire [ PAGE_W-1:0] fl_rp = u_dut.fl_rp;
+  wire [ PAGE_W-1:0] fl_wp = u_dut.fl_wp;
+  wire [COUNT_W-1:0] fl_cnt = u_dut.fl_cnt;
+  wire [COUNT_W-1:0] free_cnt = u_dut.pg_free_cnt;
+  wire [        1:0] pf_cnt = u_dut.pf_cnt;
+  wire               pf_inflight = u_dut.pf_inflight;
+  wire [ PAGE_W-1:0] pf_page0 = u_dut.pf_page0;
+  wire [ PAGE_W-1:0] pf_page1 = u_dut.pf_page1;
+  wire [ PAGE_W-1:0] fl_rdata = u_dut.fl_rdata;
+  wire [ PAGE_W-1:0] list_at_index;
 
   // ENVIRONMENT
   always @(*) begin
@@ -86,9 +98,9 @@ module cj_pkt_page_fv (
   // The release walk follows chains written by the packetizer, whose own
   // checks keep every chain on pages it holds. Here the walk may release any
   // allocated page, so the allocator is judged alone.
-  logic [255:0] held;  // allocated pages
-  logic [7:0] index;  // free list slot of the tracked page
-  logic [8:0] held_cnt;
+  logic [ PAGES-1:0] held;  // allocated pages
+  logic [PAGE_W-1:0] index;  // free list slot of the tracked page
+  logic [ SUM_W-1:0] held_cnt;
   wire taken = held[page];
 
   always @(*) begin
@@ -98,7 +110,7 @@ module cj_pkt_page_fv (
   always @(posedge clk) begin
     if (!rst_n) begin
       held  <= '0;
-      index <= 8'd0;
+      index <= '0;
     end else begin
       if (wk_free) held[wk_page] <= 1'b0;
       if (pg_alloc) held[pg_page] <= 1'b1;
@@ -107,17 +119,17 @@ module cj_pkt_page_fv (
   end
 
   always @(*) begin
-    held_cnt = 9'd0;
-    for (int p = 0; p < 256; p++) held_cnt = held_cnt + {8'd0, held[p]};
+    held_cnt = '0;
+    for (int p = 0; p < PAGES; p++) held_cnt = held_cnt + SUM_W'(held[p]);
   end
 
   // WHERE THE TRACKED PAGE IS
   assign list_at_index = u_dut.u_free_list.g_flop.mem[index];
 
-  wire [7:0] index_off = index - fl_rp;
-  wire       index_live = {1'b0, index_off} < fl_cnt;
+  wire [PAGE_W-1:0] index_off = index - fl_rp;
+  wire              index_live = {1'b0, index_off} < fl_cnt;
 
-  wire       at_fresh = !fl_fresh[8] && page >= fl_fresh[7:0];
+  wire       at_fresh = !fl_fresh[PAGE_W] && page >= fl_fresh[PAGE_W-1:0];
   wire       at_list = index_live && list_at_index == page;
   wire       at_fly = pf_inflight && fl_rdata == page;
   wire       at_pf0 = pf_cnt != 2'd0 && pf_page0 == page;
@@ -129,9 +141,9 @@ module cj_pkt_page_fv (
 
   always @(*) begin
     list_single = 1'b1;
-    for (int s = 0; s < 256; s++) begin
-      if ({1'b0, 8'(s[7:0] - fl_rp)} < fl_cnt) begin
-        if (u_dut.u_free_list.g_flop.mem[s] == page && !(at_list && s[7:0] == index))
+    for (int s = 0; s < PAGES; s++) begin
+      if ({1'b0, PAGE_W'(PAGE_W'(s) - fl_rp)} < fl_cnt) begin
+        if (u_dut.u_free_list.g_flop.mem[s] == page && !(at_list && PAGE_W'(s) == index))
           list_single = 1'b0;
       end
     end
@@ -152,10 +164,10 @@ module cj_pkt_page_fv (
   // each uses the other only through registered state, so together they hold.
   wire alloc_free = !(pg_alloc && held[pg_page]);
   wire count_ok =
-      {1'b0, free_cnt} == 10'd256 - {1'b0, fl_fresh} + {1'b0, fl_cnt} + {8'd0, pf_cnt} +
-      {9'd0, pf_inflight} && {1'b0, free_cnt} + {1'b0, held_cnt} == 10'd256;
-  wire bounds_ok = fl_fresh <= 9'd256 && fl_cnt <= 9'd256 && fl_wp - fl_rp == fl_cnt[7:0] &&
-      {1'b0, pf_cnt} + {2'd0, pf_inflight} <= 3'd2;
+      SUM_W'(free_cnt) == TOTAL - SUM_W'(fl_fresh) + SUM_W'(fl_cnt) + SUM_W'(pf_cnt) +
+      SUM_W'(pf_inflight) && SUM_W'(free_cnt) + held_cnt == TOTAL;
+  wire bounds_ok = SUM_W'(fl_fresh) <= TOTAL && SUM_W'(fl_cnt) <= TOTAL &&
+      fl_wp - fl_rp == fl_cnt[PAGE_W-1:0] && {1'b0, pf_cnt} + {2'd0, pf_inflight} <= 3'd2;
 
 `ifdef PAGE_COUNT
   always @(*) if (rst_n) assume (alloc_free);
@@ -164,7 +176,7 @@ module cj_pkt_page_fv (
     if (rst_n) begin
       a_count : assert (count_ok);
       a_bounds : assert (bounds_ok);
-      a_none : assert (pg_none == (free_cnt == 9'd0));
+      a_none : assert (pg_none == (free_cnt == '0));
       a_prefetch : assert (starve <= 3'd2);
     end
   end
