@@ -68,12 +68,32 @@ module cj_pkt_sva (
     input logic [  1:0] pf_cnt,
     input logic         pf_inflight,
     input logic [323:0] pg_held,
+    input logic         pg_none,
+    input logic [  8:0] fl_fresh,
+    input logic [  7:0] fl_wp,
+    input logic [  7:0] fl_rp,
+    input logic [  7:0] fl_mem          [256],
+    input logic [  7:0] fl_rdata,
+    input logic [  7:0] pf_page0,
+    input logic [  7:0] pf_page1,
     input logic         dr_valid,
     input logic         dr_ready,
     input logic [  7:0] dr_page,
     input logic [  3:0] fev_cnt,
     input logic         cl_fev_valid,
-    input logic         dq_sent
+    input logic         dq_sent,
+    input logic [  5:0] pg_alloc_flow,
+    input logic         lk_we,
+    input logic [  7:0] lk_page,
+    input logic [ 14:0] lk_word,
+    input logic [  2:0] wk_req,
+    input logic [  2:0] wk_gnt,
+    input logic [  1:0] wk_rr,
+    input logic [  7:0] wk_new_page,
+    input logic         wk_ren,
+    input logic [  7:0] wk_raddr,
+    input logic         wk_busy,
+    input logic [ 14:0] wk_rdata
 );
 
   localparam int PAGES = 256;
@@ -228,6 +248,125 @@ module cj_pkt_sva (
   a_pages_map :
   assert property (int'(pg_free_cnt) + $countones(sv_taken) == PAGES);
 
+  // FREE LIST
+  a_free_sum :
+  assert property (int'(pg_free_cnt) == PAGES - int'(fl_fresh) + int'(fl_cnt) + int'(pf_cnt) +
+                   int'(pf_inflight));
+  a_fl_ptr :
+  assert property (fl_fresh <= 9'(PAGES) && fl_wp - fl_rp == fl_cnt[7:0]);
+  a_none_exact :
+  assert property (pg_none == (pg_free_cnt == 9'd0));
+  // A free page is offered again at most two cycles after the fresh pages run out
+  a_prefetch :
+  assert property (!pg_avail && !pg_none ##1 !pg_avail && !pg_none |=> pg_avail || pg_none);
+
+  // Every free page sits in exactly one place: the fresh range, one live list
+  // slot, the list read in flight or a prefetch head
+  logic [1:0] sv_list_hits [PAGES];
+  logic [1:0] sv_places    [PAGES];
+  logic       sv_places_ok;
+  logic       sv_list_ok;
+
+  always_comb begin
+    for (int p = 0; p < PAGES; p++) begin
+      sv_list_hits[p] = 2'd0;
+      sv_places[p] = (fl_fresh <= 9'(p)) ? 2'd1 : 2'd0;
+    end
+    for (int s = 0; s < PAGES; s++) begin
+      if ({1'b0, 8'(8'(s) - fl_rp)} < fl_cnt && sv_list_hits[fl_mem[s]] != 2'd2) begin
+        sv_list_hits[fl_mem[s]] = sv_list_hits[fl_mem[s]] + 2'd1;
+      end
+    end
+    if (pf_inflight && sv_places[fl_rdata] != 2'd3) sv_places[fl_rdata] += 2'd1;
+    if (pf_cnt != 2'd0 && sv_places[pf_page0] != 2'd3) sv_places[pf_page0] += 2'd1;
+    if (pf_cnt == 2'd2 && sv_places[pf_page1] != 2'd3) sv_places[pf_page1] += 2'd1;
+    sv_places_ok = 1'b1;
+    sv_list_ok = 1'b1;
+    for (int p = 0; p < PAGES; p++) begin
+      if (sv_list_hits[p] == 2'd2) sv_list_ok = 1'b0;
+      if ({1'b0, sv_places[p]} + {1'b0, sv_list_hits[p]} != (sv_taken[p] ? 3'd0 : 3'd1)) begin
+        sv_places_ok = 1'b0;
+      end
+    end
+  end
+
+  a_one_place :
+  assert property (sv_places_ok);
+  a_no_copy :
+  assert property (sv_list_ok);
+
+  // RELEASE WALK
+  // Shadow link map: the walk follows it from the granted page to the chain
+  // end and charges each freed page to the owner it names
+  logic [14:0] sv_links      [PAGES];
+  logic [PAGES-1:0] sv_written;
+  logic [14:0] sv_link_read;
+  logic [ 8:0] sv_held_flow  [FLOWS];
+  logic [ 1:0] sv_waited     [3];
+  logic        sv_held_ok;
+  logic        sv_fair_ok;
+
+  wire  [ 5:0] sv_owner = sv_link_read[14:9];
+  wire         sv_last = sv_link_read[8];
+  wire  [ 7:0] sv_next = sv_link_read[7:0];
+
+  always_ff @(posedge clk) begin
+    if (lk_we) sv_links[lk_page] <= lk_word;
+    if (wk_ren) sv_link_read <= sv_links[wk_raddr];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sv_written <= '0;
+      for (int f = 0; f < FLOWS; f++) sv_held_flow[f] <= 9'd0;
+      for (int r = 0; r < 3; r++) sv_waited[r] <= 2'd0;
+    end else begin
+      if (lk_we) sv_written[lk_page] <= 1'b1;
+      for (int f = 0; f < FLOWS; f++) begin
+        sv_held_flow[f] <= sv_held_flow[f] + 9'(pg_alloc && pg_alloc_flow == 6'(f)) -
+            9'(wk_free && sv_owner == 6'(f));
+      end
+      for (int r = 0; r < 3; r++) begin
+        if (wk_gnt[r] || !wk_req[r]) sv_waited[r] <= 2'd0;
+        else if (wk_gnt != 3'd0 && sv_waited[r] != 2'd3) sv_waited[r] <= sv_waited[r] + 2'd1;
+      end
+    end
+  end
+
+  // A waiting request sees at most two grants to others, and the
+  // round-robin pointer shows how many it has seen
+  always_comb begin
+    sv_held_ok = 1'b1;
+    for (int f = 0; f < FLOWS; f++) begin
+      if (pg_held[9*f+:9] != sv_held_flow[f]) sv_held_ok = 1'b0;
+    end
+    sv_fair_ok = 1'b1;
+    for (int r = 0; r < 3; r++) begin
+      if (sv_waited[r] == 2'd3) sv_fair_ok = 1'b0;
+      if (sv_waited[r] == 2'd2 && wk_rr != 2'(r)) sv_fair_ok = 1'b0;
+      if (sv_waited[r] == 2'd1 && wk_rr == 2'((r + 1) % 3)) sv_fair_ok = 1'b0;
+    end
+  end
+
+  a_walk_written :
+  assert property (wk_ren |-> sv_written[wk_raddr]);
+  a_walk_read :
+  assert property (wk_busy |-> wk_rdata == sv_link_read);
+  a_walk_first :
+  assert property (wk_gnt != 3'd0 |=> wk_free && wk_page == $past(wk_new_page));
+  a_walk_next :
+  assert property (wk_free && !sv_last |=> wk_free && wk_page == $past(sv_next));
+  a_walk_stop :
+  assert property (wk_free && sv_last |=> !wk_free);
+  a_walk_idle :
+  assert property (wk_free |-> $past(wk_gnt != 3'd0) || $past(wk_free && !sv_last));
+  a_rr_range :
+  assert property (wk_rr != 2'd3);
+  a_fair :
+  assert property (sv_fair_ok);
+  a_held_flow :
+  assert property (sv_held_ok);
+
   // UNIT INVARIANTS
   a_tbl_slot :
   assert property (pkt_tbl_rdata != 32'd0 |-> $past(reg_tbl_re, 3));
@@ -315,10 +454,30 @@ bind cj_pkt cj_pkt_sva u_cj_pkt_sva (
     .pf_cnt           (u_page.pf_cnt),
     .pf_inflight      (u_page.pf_inflight),
     .pg_held          (pg_held),
+    .pg_none          (pg_none),
+    .fl_fresh         (u_page.fl_fresh),
+    .fl_wp            (u_page.fl_wp),
+    .fl_rp            (u_page.fl_rp),
+    .fl_mem           (u_page.u_free_list.g_flop.mem),
+    .fl_rdata         (u_page.fl_rdata),
+    .pf_page0         (u_page.pf_page0),
+    .pf_page1         (u_page.pf_page1),
     .dr_valid         (dr_valid),
     .dr_ready         (dr_ready),
     .dr_page          (dr_page),
     .fev_cnt          (fq_cnt),
     .cl_fev_valid     (cl_fev_valid),
-    .dq_sent          (dq_sent)
+    .dq_sent          (dq_sent),
+    .pg_alloc_flow    (pg_alloc_flow),
+    .lk_we            (lk_we),
+    .lk_page          (lk_page),
+    .lk_word          ({lk_owner, lk_end, lk_next}),
+    .wk_req           (u_page.wk_req),
+    .wk_gnt           (u_page.wk_gnt),
+    .wk_rr            (u_page.wk_rr),
+    .wk_new_page      (u_page.wk_new_page),
+    .wk_ren           (u_page.wk_ren),
+    .wk_raddr         (u_page.wk_raddr),
+    .wk_busy          (u_page.wk_busy),
+    .wk_rdata         (u_page.wk_rdata)
 );
