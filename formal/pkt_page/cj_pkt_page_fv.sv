@@ -103,9 +103,11 @@ module cj_pkt_page_fv #(
   logic [ SUM_W-1:0] held_cnt;
   wire taken = held[page];
 
+`ifndef PAGE_WALK
   always @(*) begin
     if (rst_n && wk_free) assume (held[wk_page]);
   end
+`endif
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -169,7 +171,113 @@ module cj_pkt_page_fv #(
   wire bounds_ok = SUM_W'(fl_fresh) <= TOTAL && SUM_W'(fl_cnt) <= TOTAL &&
       fl_wp - fl_rp == fl_cnt[PAGE_W-1:0] && {1'b0, pf_cnt} + {2'd0, pf_inflight} <= 3'd2;
 
-`ifdef PAGE_COUNT
+`ifdef PAGE_WALK
+  // RELEASE WALK
+  // A shadow copy of the link map gives the chain that every walk must
+  // follow and the flow that each freed page is charged to.
+  localparam int LK_W = FLOW_W + 1 + PAGE_W;
+
+  logic [   LK_W-1:0] links      [PAGES];
+  logic [   LK_W-1:0] link_read;  // link word the walk reads this cycle
+  logic [COUNT_W-1:0] held_flow  [FLOWS];
+  logic [        1:0] waited     [    3];  // grants to others while a request waits
+  logic [ PAGE_W-1:0] head;  // page of the last granted request
+  logic               granted;
+  logic               chain_on;  // last freed page had a successor
+  logic [ PAGE_W-1:0] chain_next;
+  logic               chain_end;
+  logic               drop_wait;
+  logic [ PAGE_W-1:0] drop_page;
+
+  wire  [        2:0] gnt = u_dut.wk_gnt;
+  wire  [        2:0] req = u_dut.wk_req;
+  wire  [        1:0] rr = u_dut.wk_rr;
+  wire  [ FLOW_W-1:0] owner = link_read[LK_W-1:PAGE_W+1];
+  wire                last = link_read[PAGE_W];
+  wire  [ PAGE_W-1:0] next = link_read[PAGE_W-1:0];
+  logic               copy_ok;
+  logic               fair_ok;
+  logic               held_ok;
+
+  // Drop requests hold their page until taken, and the walk is only sent to
+  // pages whose link was written since reset
+  logic [PAGES-1:0] written;
+
+  always @(*) begin
+    if (rst_n && drop_wait) assume (dr_valid && dr_page == drop_page);
+    if (rst_n && u_dut.wk_ren) assume (written[u_dut.wk_raddr]);
+  end
+
+  always @(posedge clk) begin
+    if (lk_we) links[lk_page] <= {lk_owner, lk_end, lk_next};
+    if (u_dut.wk_ren) link_read <= links[u_dut.wk_raddr];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      written <= '0;
+      for (int f = 0; f < FLOWS; f++) held_flow[f] <= '0;
+      for (int r = 0; r < 3; r++) waited[r] <= 2'd0;
+      head       <= '0;
+      granted    <= 1'b0;
+      chain_on   <= 1'b0;
+      chain_next <= '0;
+      chain_end  <= 1'b0;
+      drop_wait  <= 1'b0;
+      drop_page  <= '0;
+    end else begin
+      if (lk_we) written[lk_page] <= 1'b1;
+      for (int f = 0; f < FLOWS; f++) begin
+        held_flow[f] <= held_flow[f] + COUNT_W'(pg_alloc && pg_alloc_flow == FLOW_W'(f)) -
+            COUNT_W'(wk_free && owner == FLOW_W'(f));
+      end
+      for (int r = 0; r < 3; r++) begin
+        if (gnt[r] || !req[r]) waited[r] <= 2'd0;
+        else if (gnt != 3'd0 && waited[r] != 2'd3) waited[r] <= waited[r] + 2'd1;
+      end
+      granted <= gnt != 3'd0;
+      if (gnt != 3'd0) head <= u_dut.wk_new_page;
+      chain_on   <= wk_free && !last;
+      chain_next <= next;
+      chain_end  <= wk_free && last;
+      drop_wait  <= dr_valid && !dr_ready;
+      drop_page  <= dr_page;
+    end
+  end
+
+  // A waiting request sees at most two grants to others, and the
+  // round-robin pointer shows how many it has seen
+  always @(*) begin
+    copy_ok = 1'b1;
+    for (int p = 0; p < PAGES; p++) begin
+      if (written[p] && u_dut.u_link_walk.g_flop.mem[p] != links[p]) copy_ok = 1'b0;
+    end
+    fair_ok = 1'b1;
+    for (int r = 0; r < 3; r++) begin
+      if (waited[r] == 2'd3) fair_ok = 1'b0;
+      if (waited[r] == 2'd2 && rr != 2'(r)) fair_ok = 1'b0;
+      if (waited[r] == 2'd1 && rr == 2'((r + 1) % 3)) fair_ok = 1'b0;
+    end
+    held_ok = 1'b1;
+    for (int f = 0; f < FLOWS; f++) begin
+      if (pg_held[COUNT_W*f+:COUNT_W] != held_flow[f]) held_ok = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_link_copy : assert (copy_ok);
+      a_walk_read : assert (!u_dut.wk_busy || u_dut.wk_rdata == link_read);
+      a_rr_range : assert (rr != 2'd3);
+      a_fair : assert (fair_ok);
+      a_walk_first : assert (!granted || (wk_free && wk_page == head));
+      a_walk_next : assert (!chain_on || (wk_free && wk_page == chain_next));
+      a_walk_stop : assert (!chain_end || !wk_free);
+      a_walk_idle : assert (wk_free == (granted || chain_on));
+      a_held_flow : assert (held_ok);
+    end
+  end
+`elsif PAGE_COUNT
   always @(*) if (rst_n) assume (alloc_free);
 
   always @(posedge clk) begin
