@@ -4,29 +4,34 @@ CJ_ROOT ?= $(abspath ..)
 BUILD   ?= $(CJ_ROOT)/build
 RUN     := $(BUILD)/formal
 SBY     ?= sby
+JOBS    ?= 2
 
-PROOFS  := pkt_page/pkt_page.sby:count \
-           pkt_page/pkt_page.sby:own \
-           sch_queue/sch_queue.sby:
+# Proof name, then its .sby file and task
+sby_prs_rxq        := prs_rxq/prs_rxq.sby
+sby_sch_queue      := sch_queue/sch_queue.sby
+sby_pkt_page_count := pkt_page/pkt_page.sby count
+sby_pkt_page_own   := pkt_page/pkt_page.sby own
+sby_pkt_page_walk  := pkt_page/pkt_page.sby walk
+
+PROOFS  := prs_rxq sch_queue pkt_page_count pkt_page_own pkt_page_walk
+RESULTS := $(addprefix $(RUN)/,$(addsuffix .result,$(PROOFS)))
 
 .PHONY: formal clean
 
-# The proofs run side by side, each under the time limit of its own .sby
+# At most JOBS proofs run at once, each under the time limit of its own .sby
 # file. The target fails if any of them did not pass, so a time-out fails.
 formal:
 	@mkdir -p $(RUN)
-	@rm -f $(RUN)/*.result
-	@for entry in $(PROOFS); do \
-	  file=$${entry%%:*}; task=$${entry#*:}; \
-	  name=$$(basename $$file .sby)$${task:+_$$task}; \
-	  ( start=$$(date +%s); \
-	    $(SBY) -f -d $(RUN)/$$name $$file $$task > $(RUN)/$$name.log 2>&1; \
-	    result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(RUN)/$$name.log | tail -n 1); \
-	    echo "$$name $${result:-ERROR} $$(( $$(date +%s) - start ))s" > $(RUN)/$$name.result ) & \
-	done; \
-	wait
-	@cat $(RUN)/*.result
-	@! grep -qv ' PASS ' $(RUN)/*.result
+	@rm -f $(RESULTS)
+	@$(MAKE) --no-print-directory -j$(JOBS) $(RESULTS)
+	@cat $(RESULTS)
+	@! grep -qv ' PASS ' $(RESULTS)
+
+$(RUN)/%.result:
+	@start=$$(date +%s); \
+	$(SBY) -f -d $(RUN)/$* $(sby_$*) > $(RUN)/$*.log 2>&1; \
+	result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $(RUN)/$*.log | tail -n 1); \
+	echo "$* $${result:-ERROR} $$(( $$(date +%s) - start ))s" > $@
 
 clean:
 	rm -rf $(RUN)
