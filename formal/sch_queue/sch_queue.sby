@@ -1,5 +1,5 @@
 [options]
-timeout 300
+timeout 600
 mode bmc
 depth 20
 
