@@ -1,4 +1,4 @@
-// Formal wrapper of the page allocator: page ownership and free count.
+// Formal wrapper of the page allocator: free count, page ownership and release walk.
 
 module cj_pkt_page_fv #(
     parameter int PAGES  = 16,
