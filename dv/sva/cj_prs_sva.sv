@@ -268,6 +268,127 @@ module cj_prs_sva (
 
 endmodule
 
+module cj_prs_rxq_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [63:0] rx_tdata,
+    input logic [ 7:0] rx_tkeep,
+    input logic        rx_tlast,
+    input logic        rx_tvalid,
+    input logic        rxq_tready,
+    input logic        rxq_ev_frame,
+    input logic        rxq_ev_crc,
+    input logic        rxq_ev_mac_err,
+    input logic        rxq_ev_overflow,
+    input logic        dsp_wq_pop,
+    input logic [63:0] rxq_wq_data,
+    input logic [ 3:0] rxq_wq_count,
+    input logic        rxq_wq_last
+);
+
+  localparam int VERDICT_DELAY = 3;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // SHADOW FRAMES
+  // Words of every received frame wait here for the verdict, and the words of
+  // kept frames wait again until they are popped.
+  logic [63:0] sv_open_words [$];
+  logic [63:0] sv_wait_words [$];
+  logic [63:0] sv_kept_words [$];
+  int          sv_wait_size  [$];
+  int          sv_wait_bytes [$];
+  int          sv_kept_size  [$];
+  int          sv_kept_bytes [$];
+  int          sv_out_index;
+
+  wire         sv_take = rx_tvalid && rxq_tready;
+  wire         sv_verdict = rxq_ev_frame || rxq_ev_crc || rxq_ev_mac_err || rxq_ev_overflow;
+  wire         sv_expect_valid = sv_kept_size.size() != 0;
+  logic [63:0] sv_expect_word;
+  logic        sv_expect_last;
+  logic [ 3:0] sv_expect_count;
+
+  always_comb begin
+    sv_expect_word  = 64'd0;
+    sv_expect_last  = 1'b0;
+    sv_expect_count = 4'd8;
+    if (sv_expect_valid) begin
+      sv_expect_word = sv_kept_words[0];
+      sv_expect_last = sv_out_index + 1 == sv_kept_size[0];
+      if (sv_expect_last) sv_expect_count = 4'(sv_kept_bytes[0]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sv_open_words.delete();
+      sv_wait_words.delete();
+      sv_kept_words.delete();
+      sv_wait_size.delete();
+      sv_wait_bytes.delete();
+      sv_kept_size.delete();
+      sv_kept_bytes.delete();
+      sv_out_index <= 0;
+    end else begin
+      if (sv_take) begin
+        sv_wait_words.push_back(rx_tdata);
+        if (rx_tlast) begin
+          sv_wait_size.push_back(sv_open_words.size() + 1);
+          sv_wait_bytes.push_back($countones(rx_tkeep));
+          sv_open_words.delete();
+        end else begin
+          sv_open_words.push_back(rx_tdata);
+        end
+      end
+
+      if (sv_verdict && sv_wait_size.size() != 0) begin
+        for (int w = 0; w < sv_wait_size[0]; w++) begin
+          if (rxq_ev_frame) sv_kept_words.push_back(sv_wait_words[0]);
+          void'(sv_wait_words.pop_front());
+        end
+        if (rxq_ev_frame) begin
+          sv_kept_size.push_back(sv_wait_size[0]);
+          sv_kept_bytes.push_back(sv_wait_bytes[0]);
+        end
+        void'(sv_wait_size.pop_front());
+        void'(sv_wait_bytes.pop_front());
+      end
+
+      if (dsp_wq_pop && sv_expect_valid) begin
+        void'(sv_kept_words.pop_front());
+        if (rxq_wq_last) begin
+          void'(sv_kept_size.pop_front());
+          void'(sv_kept_bytes.pop_front());
+          sv_out_index <= 0;
+        end else begin
+          sv_out_index <= sv_out_index + 1;
+        end
+      end
+    end
+  end
+
+  // VERDICTS, one per frame a fixed time after its last beat
+  a_rxq_verdict :
+  assert property (sv_verdict == $past(sv_take && rx_tlast, VERDICT_DELAY));
+  a_rxq_verdict_one :
+  assert property ($countones({rxq_ev_frame, rxq_ev_crc, rxq_ev_mac_err, rxq_ev_overflow}) <= 1);
+
+  // Only kept frames leave, whole, once and in the order they were kept
+  a_rxq_kept :
+  assert property (dsp_wq_pop |-> sv_expect_valid);
+  a_rxq_order :
+  assert property (dsp_wq_pop && sv_expect_valid |-> rxq_wq_data == sv_expect_word);
+  a_rxq_length :
+  assert property (dsp_wq_pop && sv_expect_valid |-> rxq_wq_last == sv_expect_last);
+  a_rxq_bytes :
+  assert property (dsp_wq_pop && sv_expect_valid |-> rxq_wq_count == sv_expect_count);
+
+endmodule
+
 bind cj_prs cj_prs_sva u_cj_prs_sva (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -332,4 +453,22 @@ bind cj_prs cj_prs_sva u_cj_prs_sva (
     .len_bad          ({g_port[1].u_cls.len_bad, g_port[0].u_cls.len_bad}),
     .head_ok          ({g_port[1].u_disp.head_ok, g_port[0].u_disp.head_ok}),
     .head_action      ({g_port[1].u_disp.h_action, g_port[0].u_disp.h_action})
+);
+
+bind cj_prs_rxq cj_prs_rxq_sva u_cj_prs_rxq_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rx_tdata       (rx_tdata),
+    .rx_tkeep       (rx_tkeep),
+    .rx_tlast       (rx_tlast),
+    .rx_tvalid      (rx_tvalid),
+    .rxq_tready     (rxq_tready),
+    .rxq_ev_frame   (rxq_ev_frame),
+    .rxq_ev_crc     (rxq_ev_crc),
+    .rxq_ev_mac_err (rxq_ev_mac_err),
+    .rxq_ev_overflow(rxq_ev_overflow),
+    .dsp_wq_pop     (dsp_wq_pop),
+    .rxq_wq_data    (rxq_wq_data),
+    .rxq_wq_count   (rxq_wq_count),
+    .rxq_wq_last    (rxq_wq_last)
 );
