@@ -256,7 +256,7 @@ module cj_pkt_sva (
   assert property (fl_fresh <= 9'(PAGES) && fl_wp - fl_rp == fl_cnt[7:0]);
   a_none_exact :
   assert property (pg_none == (pg_free_cnt == 9'd0));
-  // A free page is offered again at most two cycles after the fresh pages run out
+  // While a page is free, pg_avail is low for at most two cycles in a row
   a_prefetch :
   assert property (!pg_avail && !pg_none ##1 !pg_avail && !pg_none |=> pg_avail || pg_none);
 
