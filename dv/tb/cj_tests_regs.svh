@@ -1449,6 +1449,7 @@
   longint core_reset_cycle;
   bit     underrun_watch;
   int     zero_beats;
+  int     zero_beats_after;   // taken after the clearing ended
   int     live_beats;
   longint last_zero_cycle;
 
@@ -1460,46 +1461,72 @@
       live_beats++;
       if (fo_data[63:0] == 64'd0) begin
         zero_beats++;
+        if (longint'(cycle) >= core_reset_cycle + 2 + POB_CLEAR_CYCLES) zero_beats_after++;
         last_zero_cycle = longint'(cycle);
       end
     end
   end
 
-  task automatic test_regs_bld_underrun();
+  // A pause stops the pulls for that many cycles from shortly before the clearing ends
+  task automatic test_regs_bld_underrun(int pause = 0);
     longint clear_end;
     longint start_at;
+    longint pause_at;
+    bit [31:0] lost;
+    bit [31:0] underruns;
     bf_period_milli = 40000;
     cfg[0].cwb = 1;
     cfg[0].default_map();
     cfg[0].delay = delay_cycles(32);
     axc_flow(0, 0, 120, 0, 0, 0, 1);
     eg_skip[0] = 1;
+
+    // The test dispatch waits out the clearing after the first reset, so a second core reset starts another one
+    rst_n <= 1'b0;
+    repeat (20) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (10) @(posedge clk);
+    wait_core_ready();
     global_setup();
     fast_program = 1;
     cfg[0].alloc_rings();
     program_link(0);
     fast_program = 0;
-    $display("link 0 tables written at cycle %0d", cycle);
     commit_link(0, 0, 0);
-    $display("link 0 commit completed at cycle %0d", cycle);
+    $display("link 0 configured at cycle %0d", cycle);
 
-    // Start the framer so that the timeline begins shortly before the playout buffer answers reads
+    // The link goes live one hyperframe after the framer starts, and egress follows after the delay
     clear_end = core_reset_cycle + 2 + POB_CLEAR_CYCLES;
     start_at = clear_end - UNDERRUN_WINDOW - cfg[0].delay - 256 * bf_period_milli / 1000;
-    $display("core reset ended at cycle %0d, clearing ends at %0d, framer planned at %0d, now %0d", core_reset_cycle,
-             clear_end, start_at, cycle);
+    $display("core reset ended at cycle %0d, clearing ends at %0d, framer planned at %0d", core_reset_cycle, clear_end,
+             start_at);
     if (longint'(cycle) > start_at) fail("configuration ends too late for an egress start inside the clearing");
     while (longint'(cycle) < start_at) @(posedge clk);
     underrun_watch = 1;
     start_framer(0, 0, 0);
+    if (pause > 0) begin
+      pause_at = clear_end - 40;
+      while (longint'(cycle) < pause_at) @(posedge clk);
+      eg_run[0] = 0;
+      repeat (pause) @(posedge clk);
+      eg_run[0] = 1;
+      $display("pulls paused from cycle %0d for %0d cycles", pause_at, pause);
+    end
     run_hyperframes(0, 2);
     underrun_watch = 0;
     freeze_far_end();
 
-    $display("link 0: egress started at cycle %0d, %0d live beats taken, %0d all zero, the last at cycle %0d",
-             eg_start_cycle[0], live_beats, zero_beats, last_zero_cycle);
+    // A lost basic frame away from the sync, HFN and BFN words plays two zero beats that are not underruns
+    flow_counter(0, 0, FEV_LOST, lost);
+    link_counter(0, LEV_BLD_UNDERRUN, underruns);
+    $display("link 0: egress started at cycle %0d, %0d live beats taken, %0d all zero, %0d after the clearing, the last at cycle %0d",
+             eg_start_cycle[0], live_beats, zero_beats, zero_beats_after, last_zero_cycle);
+    $display("link 0: BLD_UNDERRUN %0d, LOST %0d", underruns, lost);
+    if (eg_start_cycle[0] >= clear_end) fail("egress started after the clearing");
     if (zero_beats == 0) fail("no starved beat, the timeline did not start inside the clearing");
-    expect_link_counter(0, LEV_BLD_UNDERRUN, zero_beats, "BLD_UNDERRUN");
+    if (underruns != zero_beats - 2 * lost) fail($sformatf("BLD_UNDERRUN %0d, expected %0d all-zero beats less %0d of lost basic frames",
+                                                           underruns, zero_beats, 2 * lost));
+    if (pause > 0 && zero_beats_after == 0) fail("no starved beat was taken after the clearing");
     expect_link_counter(0, LEV_TRK_RESYNC, 0, "TRK_RESYNC");
     expect_flow_counter(0, 0, FEV_EARLY, 0, "EARLY");
     begin
