@@ -345,6 +345,564 @@
     expect_link_counter(0, LEV_HDO_DUP, 1, "HDO_DUP");
   endtask
 
+  // BFN FLIP ACROSS THE BFN STEP
+  // Links 2 and 3 run the tracker alone. Each flips the low BFN byte in the
+  // hyperframe with HFN 149, just before the BFN count steps.
+  localparam int DR59_ERRORS_PER_FLIP = 2;
+
+  task automatic test_dr59_bfn_flip_step();
+    int start_bfn[4] = '{0, 0, 4095, 255};
+    bf_period_milli = 40000;
+    for (int l = 2; l < 4; l++) begin
+      cfg[l].default_map();
+      cfg[l].egr_en = 0;
+      cfg[l].port_pri = 1;
+      cfg[l].port_bak = 0;
+    end
+    global_setup();
+    for (int l = 2; l < 4; l++) configure_link(l, start_bfn[l], 146);
+    for (int l = 2; l < 4; l++) begin
+      start_framer(l, start_bfn[l], 146);
+      eg_run[l] = 0;
+      fr_bad_bfn_hf[l] = pos_of(start_bfn[l], 149, 0) / 256;
+    end
+    run_hyperframes(3, 7);
+    freeze_far_end();
+
+    for (int l = 2; l < 4; l++) begin
+      bit [31:0] value;
+      link_counter(l, LEV_TRK_BFN_ERR, value);
+      $display("link %0d: BFN low byte flipped at BFN %0d HFN 149, TRK_BFN_ERR %0d", l, start_bfn[l], value);
+      if (value != DR59_ERRORS_PER_FLIP) fail($sformatf("link %0d TRK_BFN_ERR %0d, expected %0d", l, value,
+                                                        DR59_ERRORS_PER_FLIP));
+      expect_link_counter(l, LEV_TRK_HFN_ERR, 0, "TRK_HFN_ERR");
+      expect_link_counter(l, LEV_TRK_RESYNC, 0, "TRK_RESYNC");
+    end
+  endtask
+
+  // SHARED LOCAL MAC AND ROE ETHERTYPE
+  // Link 1 has the local MAC and EtherType of link 0, egress alone and its
+  // AxC flow under flow_id 2. Every frame of the pair goes to link 0, where
+  // flow_id 2 is not valid.
+  localparam int DR50_FRAMES = 3;   // per port
+
+  task automatic test_dr50_shared_pair();
+    byte unsigned d[$];
+    byte unsigned plain[$];
+    int fco_outcomes[3] = '{LEV_FCO_FRAMES, LEV_FCO_POLICE, LEV_FCO_OVERFLOW};
+    bit [31:0] taken;
+    bit [31:0] value;
+    bf_period_milli = 40000;
+    fast_link(0);
+    cfg[1].default_map();
+    cfg[1].ing_en = 0;
+    cfg[1].port_pri = 1;
+    cfg[1].port_bak = 0;
+    cfg[1].lmac = cfg[0].lmac;
+    cfg[1].pmac = cfg[0].pmac;
+    axc_flow(1, 0, 32, 0, 0, 0, 2);
+    cfg[1].flow_en[35] = 1;
+    cfg[1].flow_id[35] = 35;
+    global_setup();
+    configure_link(0, 0, 0);
+    configure_link(1, 0, 0);
+    start_framer(0, 0, 0);
+    run_hyperframes(0, 2);
+
+    // Link 1 packets on both ports
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < DR50_FRAMES; i++) begin
+        craft_axc(1, 0, 10 * p + i, 3, 8 * i, 1'b0, d);
+        rx_inject(p, d, RX_GOOD, longint'(cycle) + 20 * i);
+      end
+    end
+
+    // The RoE pair with the fast C&M source address of link 1, then a plain frame from that address
+    craft_axc(1, 0, 20, 3, 0, 1'b0, d);
+    for (int i = 0; i < 6; i++) d[6+i] = cfg[1].fsa[47-8*i-:8];
+    rx_inject(1, d, RX_GOOD, longint'(cycle) + 200);
+    craft_plain(48'h02_BB_00_00_00_01, cfg[1].fsa, 'h88B5, 64, plain);
+    fcm_expect[1].push_back(plain);
+    rx_inject(1, plain, RX_GOOD, longint'(cycle) + 400);
+    run_hyperframes(0, 2);
+    freeze_far_end();
+
+    check_link(0, 512);
+    check_flow_counters(0, 0, 0);
+    expect_flow_counter(0, 0, FEV_RX_PKTS, rx_all_pkts[0][0], "RX_PKTS");
+    expect_port_counter(0, PEV_RX_BAD_HDR, DR50_FRAMES, "RX_BAD_HDR");
+    expect_port_counter(1, PEV_RX_BAD_HDR, DR50_FRAMES + 1, "RX_BAD_HDR");
+    expect_port_counter(0, PEV_RX_UNKNOWN, 0, "RX_UNKNOWN");
+    expect_port_counter(1, PEV_RX_UNKNOWN, 0, "RX_UNKNOWN");
+    for (int code = FEV_RX_PKTS; code <= FEV_ALIGN; code++) expect_flow_counter(1, 0, code, 0, "receive");
+
+    // Link 1 takes the plain frame as fast C&M and nothing else
+    taken = 0;
+    foreach (fco_outcomes[i]) begin
+      link_counter(1, fco_outcomes[i], value);
+      taken += value;
+    end
+    $display("link 1: %0d fast C&M frames taken, %0d at the framer", taken, fco_frames[1]);
+    if (taken != 1) fail($sformatf("link 1 took %0d fast C&M frames, expected 1", taken));
+    if (fco_frames[0] != 0) fail("a frame reached the fast C&M framer port of link 0");
+  endtask
+
+  // FAST C&M PAGES
+  // tready is held low, so no page returns. Two 252-byte frames take one
+  // page each and 127 of 253 bytes two each, which fills the 256 pages.
+  task automatic test_dr51_fcm_pages();
+    bit [47:0] sa = 48'h02_CC_00_00_00_01;    // no link's fast C&M address, counted unknown on return
+    int sizes[$];
+    int one_page = 0;
+    int two_pages = 0;
+    bit [31:0] value;
+    bf_period_milli = 40000;
+    cfg[0].default_map();
+    cfg[0].delay = delay_cycles(32);
+    cfg[0].flow_en[35] = 1;
+    cfg[0].flow_id[35] = 35;
+    eg_skip[0] = 1;
+    global_setup();
+    wr(R_PORT_STALL, 32'd0);
+    start_link(0, 0, 0);
+    run_hyperframes(0, 1);
+
+    ready_pct[0] = 0;
+    sizes = '{252, 252};
+    repeat (127) sizes.push_back(253);
+    sizes.push_back(252);
+    sizes.push_back(253);
+    foreach (sizes[i]) fcm_send(0, 48'h02_BB_00_00_00_01, sa, sizes[i]);
+    for (int i = 0; i < 400000 && fcm_queue[0].size() + fcm_cur[0].size() > 0; i++) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    link_counter(0, LEV_PKT_NOPAGE, value);
+    $display("link 0: %0d frames from the framer, PKT_NOPAGE %0d with tready low, %0d frames taken by the MAC", sizes.size(),
+             value, tx_frames[0]);
+    if (value != 2) fail($sformatf("PKT_NOPAGE %0d with tready low, expected 2", value));
+
+    // Release the port
+    ready_pct[0] = 100;
+    for (int i = 0; i < 100000 && fcm_tx_idx[0] < sizes.size() - 2; i++) @(posedge clk);
+    run_hyperframes(0, 1);
+    freeze_far_end();
+    foreach (rv_fcm_len[i]) begin
+      if (rv_fcm_len[i] == 256) one_page++;
+      else if (rv_fcm_len[i] == 257) two_pages++;
+    end
+    $display("link 0: %0d frames of 256 bytes and %0d of 257 bytes on the wire", one_page, two_pages);
+    if (one_page != 2 || two_pages != 127) fail("frames on the wire differ from the page rule");
+    if (fcm_tx_idx[0] != sizes.size() - 2) fail($sformatf("%0d fast C&M frames in order on the wire, expected %0d",
+                                                           fcm_tx_idx[0], sizes.size() - 2));
+    expect_link_counter(0, LEV_PKT_NOPAGE, 2, "PKT_NOPAGE");
+    expect_link_counter(0, LEV_PKT_CAP, 0, "PKT_CAP");
+    expect_link_counter(0, LEV_FCI_POLICE, 0, "FCI_POLICE");
+    expect_flow_counter(0, 35, FEV_TX_DROP, 2, "fast C&M TX_DROP");
+    expect_flow_counter(0, 35, FEV_TX_PKTS, sizes.size() - 2, "fast C&M TX_PKTS");
+  endtask
+
+  // LINK COUNTER INDEX
+  // Link 0 delivers three fast C&M frames to its framer and is then shed by
+  // a failure of port 0. Every one of the 24 counters is read.
+  localparam int DR52_LINK_COUNTERS = 24;
+  localparam int DR52_FCM_FRAMES = 3;
+
+  task automatic test_dr52_link_cnt_index();
+    int expected[DR52_LINK_COUNTERS];
+    bit [31:0] value;
+    bit err;
+    longint closed;
+    longint started;
+    longint ingress_end;
+    int starts;
+    bf_period_milli = 40000;
+    fast_link(0);
+    cfg[0].flow_en[35] = 1;
+    cfg[0].flow_id[35] = 35;
+    global_setup();
+    wr(R_SHED, 32'h1);
+    start_link(0, 0, 0);
+    run_hyperframes(0, 1);
+
+    for (int i = 0; i < DR52_FCM_FRAMES; i++) fcm_send(0, 48'h02_BB_00_00_00_01, cfg[0].fsa, 100);
+    for (int i = 0; i < 100000 && fco_frames[0] < DR52_FCM_FRAMES; i++) @(posedge clk);
+
+    // Fail port 0 between frames
+    for (int quiet = 0; quiet < 20; quiet++) begin
+      @(posedge clk);
+      if (tx_tvalid[0]) quiet = 0;
+    end
+    eth_link_up[0] <= 1'b0;
+    eg_run[0] = 0;
+    run_hyperframes(0, 1);
+    freeze_far_end();
+
+    closed = live_frames(0) / cfg[0].nbf;
+    started = eg_bf_count[0] + ((eg_off[0] > 0) ? 1 : 0);
+    ingress_end = (fr_pos[0] + ((fr_off[0] > 0) ? 1 : 0) - grid_origin[0] + POS_MOD) % POS_MOD;
+    starts = int'((ingress_end + 255) / 256);
+    foreach (expected[i]) expected[i] = 0;
+    expected[LEV_FCI_FRAMES] = DR52_FCM_FRAMES;
+    expected[LEV_PKT_SHED] = int'(closed - mdl_pkts[0][0]);
+    expected[LEV_FCO_FRAMES] = DR52_FCM_FRAMES;
+    expected[21] = int'((started + 255) / 256);
+    expected[22] = starts;
+    $display("link 0: %0d packets closed, %0d on the wire, %0d egress and %0d ingress basic frames", closed,
+             mdl_pkts[0][0], started, ingress_end);
+    for (int i = 0; i < DR52_LINK_COUNTERS; i++) begin
+      link_counter(0, i, value);
+      $display("LINK_CNT %2d: %0d, expected %0d", i, value, expected[i]);
+
+      // TRK_HF may or may not count the start at which the link went live
+      if (i == 22 && (value == expected[i] || value + 1 == expected[i])) continue;
+      if (value != expected[i]) fail($sformatf("LINK_CNT %0d is %0d, expected %0d", i, value, expected[i]));
+    end
+    if (expected[LEV_PKT_SHED] == 0) fail("no packet was shed");
+    apb_read(lbase(0) + L_LINK_CNT + 4 * DR52_LINK_COUNTERS, value, err);
+    if (!err) fail("LINK_CNT 24 answered without PSLVERR");
+  endtask
+
+  // FIFTH FAST C&M FRAME AGAINST THE HEAD FRAME
+  // Four 64-byte frames wait in the FIFO toward the framer of link 0 with
+  // fco_ready low. A fifth arrives on port 1 and fco_ready rises at a cycle
+  // that moves against its arrival in steps of DR55_STEP.
+  localparam int DR55_STEPS = 40;
+  localparam int DR55_STEP = 6;
+  localparam int DR55_FIRST = -150;   // release minus the due cycle of the fifth frame
+
+  longint rv_rx_last[2][$];         // cycle of every rx_tlast, by port
+  longint rv_fco_last[4][$];        // cycle of every fco_last taken, by link
+
+  always @(posedge clk) begin
+    for (int p = 0; p < 2; p++) if (rx_tvalid[p] && rx_tlast[p]) rv_rx_last[p].push_back(longint'(cycle));
+    for (int l = 0; l < 4; l++) if (fco_valid[l] && fco_ready[l] && fco_last[l]) rv_fco_last[l].push_back(longint'(cycle));
+  end
+
+  task automatic test_dr55_fco_head();
+    byte unsigned d[$];
+    bit kept[DR55_STEPS];
+    longint margin[DR55_STEPS];
+    int drops = 0;
+    int changes = 0;
+    bit [31:0] value;
+    bf_period_milli = 40000;
+    fast_link(0);
+    cfg[0].flow_en[35] = 1;
+    cfg[0].flow_id[35] = 35;
+    fcm_far_gaps[0] = 1;
+    global_setup();
+    start_link(0, 0, 0);
+    run_hyperframes(0, 2);
+
+    for (int k = 0; k < DR55_STEPS; k++) begin
+      int offset = DR55_FIRST + DR55_STEP * k;
+      int delivered = fco_frames[0];
+      int head = rv_fco_last[0].size();
+      int arrivals;
+      longint due;
+      longint released;
+      longint fifth_end;
+
+      // Four frames queued
+      fco_ready_pct = 0;
+      repeat (20) @(posedge clk);
+      for (int i = 0; i < 4; i++) begin
+        craft_plain(48'h02_BB_00_00_00_01, cfg[0].fsa, 'h88B5, 64, d);
+        fcm_expect[0].push_back(d);
+        rx_inject(1, d, RX_GOOD, longint'(cycle) + i);
+      end
+      repeat (400) @(posedge clk);
+
+      // The fifth frame and the release of fco_ready
+      craft_plain(48'h02_BB_00_00_00_01, cfg[0].fsa, 'h88B5, 64, d);
+      fcm_expect[0].push_back(d);
+      arrivals = rv_rx_last[1].size();
+      due = longint'(cycle) + 200;
+      rx_inject(1, d, RX_GOOD, due);
+      while (longint'(cycle) < due + offset) @(posedge clk);
+      fco_ready_pct = 100;
+      released = longint'(cycle) + 1;
+      for (int i = 0; i < 3000 && rv_rx_last[1].size() == arrivals; i++) @(posedge clk);
+      repeat (1000) @(posedge clk);
+      fifth_end = (rv_rx_last[1].size() > arrivals) ? rv_rx_last[1][arrivals] : -1;
+      if (fifth_end < 0 || rv_fco_last[0].size() <= head) begin
+        fail($sformatf("step %0d: the fifth frame or the head frame did not end", k));
+        continue;
+      end
+      kept[k] = fco_frames[0] - delivered == 5;
+      margin[k] = fifth_end - rv_fco_last[0][head];
+      if (!kept[k]) drops++;
+      $display("step %0d: fco_ready rises %0d cycles before the fifth frame ends, head frame ends %0d cycles before it, %s",
+               k, fifth_end - released, margin[k], kept[k] ? "kept" : "dropped");
+      if (fco_frames[0] - delivered != 4 + kept[k]) fail($sformatf("step %0d: %0d frames at the framer", k,
+                                                                     fco_frames[0] - delivered));
+
+      // Once the head frame has left, it no longer counts as queued
+      if (!kept[k] && margin[k] >= 0) fail($sformatf("step %0d: fifth frame dropped after the head frame ended", k));
+      if (k > 0 && kept[k] != kept[k-1]) changes++;
+    end
+    $display("%0d of %0d fifth frames dropped, %0d changes of outcome", drops, DR55_STEPS, changes);
+    if (drops == 0 || drops == DR55_STEPS) fail("the sweep did not cross the head frame");
+    if (changes > 1) fail("outcome of the fifth frame is not monotonic in the release");
+    expect_link_counter(0, LEV_FCO_OVERFLOW, drops, "FCO_OVERFLOW");
+    expect_link_counter(0, LEV_FCO_FRAMES, fco_frames[0], "FCO_FRAMES");
+    expect_link_counter(0, LEV_FCO_POLICE, 0, "FCO_POLICE");
+    freeze_far_end();
+    check_link(0, 256);
+  endtask
+
+  // ARRIVALS AND PLAYOUT BY POSITION
+  longint rv_rx_at[longint];        // last rx_tlast of a RoE frame on port 0, by flow_id * 2^31 + sequence
+  longint rv_fo_at[longint];        // first taken egress beat of each label of link 0 in BFN 0
+  int     rv_rx_beat;
+  longint rv_rx_key;
+
+  function automatic longint rv_key(int flow_id, longint seq);
+    return (longint'(flow_id) << 31) + seq;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rx_tvalid[0]) begin
+      if (rv_rx_beat == 1) rv_rx_key = longint'(rx_tdata[61:56]) << 31;
+      if (rv_rx_beat == 2) rv_rx_key += {rx_tdata[6:0], rx_tdata[15:8], rx_tdata[23:16], rx_tdata[31:24]};
+      rv_rx_beat++;
+      if (rx_tlast[0]) begin
+        rv_rx_at[rv_rx_key] = longint'(cycle);
+        rv_rx_beat = 0;
+      end
+    end
+    if (fo_valid[0] && fo_ready[0] && fo_offset[8:0] == 0 && fo_hfn[7:0] < 150) begin
+      longint p = longint'(fo_hfn[7:0]) * 256 + fo_bf[7:0];
+      if (!rv_fo_at.exists(p)) rv_fo_at[p] = longint'(cycle);
+    end
+  end
+
+  // PLAYOUT WRITER AGAINST THE READER
+  // Flow 0 carries one basic frame per packet, so sequence n is position
+  // 256 + n. Every third packet is held back by 2 cycles more than the one
+  // before, across the edge where the reader fetches its position. The
+  // packet one lap later is dropped, so its position must play zeros.
+  localparam int DR33_PACKETS = 350;
+  localparam int DR33_STEP = 2;
+  localparam int DR33_SPACING = 3;
+  localparam int DR33_WINDOW = 50;
+  localparam int DR33_FIRST_DELAY = 1000;
+  localparam int DR33_FIRST_SEQ = 600;
+  localparam int DR33_DECISION = 40;   // cycles in which a decided packet can still lose a position
+
+  task automatic test_dr33_writer_reader();
+    longint margin[$];
+    bit zero[$];
+    int order[$];
+    int zeros = 0;
+    int stale = 0;
+    int changes = 0;
+    bit [31:0] late;
+    bit [31:0] early;
+    bit [31:0] dup;
+    bit [31:0] lost;
+    bf_period_milli = 40000;
+    cfg[0].default_map();
+    cfg[0].nbf = 1;
+    cfg[0].win = DR33_WINDOW;
+    cfg[0].delay = delay_cycles(64);
+    axc_flow(0, 0, 32, 0, 0, 0, 1);
+    loop_delay = 1000;
+    for (int k = 0; k < DR33_PACKETS; k++) begin
+      int seq = DR33_FIRST_SEQ + DR33_SPACING * k;
+      longint p = 256 + seq;
+      rules.push_back('{1, seq, IMP_DELAY, DR33_FIRST_DELAY + DR33_STEP * k});
+      rules.push_back('{1, seq + DR33_WINDOW, IMP_DROP, 0});
+      either_zero[0][p] = 1;
+      either_zero[0][p+DR33_WINDOW] = 1;
+    end
+    global_setup();
+    start_link(0, 0, 0);
+    run_hyperframes(0, 8);
+    freeze_far_end();
+    check_link(0, 1024);
+
+    // Outcome of each held packet against its arrival before the playout of its position
+    for (int k = 0; k < DR33_PACKETS; k++) begin
+      int seq = DR33_FIRST_SEQ + DR33_SPACING * k;
+      longint p = 256 + seq;
+      if (!either_seen[0].exists(p) || !rv_rx_at.exists(rv_key(1, seq)) || !rv_fo_at.exists(p)) begin
+        fail($sformatf("position %0d not played or its packet not received", p));
+        continue;
+      end
+      margin.push_back(rv_fo_at[p] - rv_rx_at[rv_key(1, seq)]);
+      zero.push_back(either_seen[0][p]);
+      zeros += either_seen[0][p];
+      if (!(either_seen[0].exists(p + DR33_WINDOW) && either_seen[0][p+DR33_WINDOW])) stale++;
+    end
+    // Sort by margin, largest first
+    foreach (margin[i]) order.push_back(i);
+    for (int i = 0; i < order.size(); i++) begin
+      for (int j = i + 1; j < order.size(); j++) begin
+        if (margin[order[j]] > margin[order[i]]) begin
+          int swap = order[i];
+          order[i] = order[j];
+          order[j] = swap;
+        end
+      end
+    end
+    for (int i = 1; i < order.size(); i++) if (zero[order[i]] != zero[order[i-1]]) changes++;
+    if (zeros > 0 && zeros < margin.size()) begin
+      longint data_min = 1000000;
+      longint zero_max = -1000000;
+      foreach (margin[i]) begin
+        if (!zero[i] && margin[i] < data_min) data_min = margin[i];
+        if (zero[i] && margin[i] > zero_max) zero_max = margin[i];
+      end
+      $display("data played with arrivals at least %0d cycles ahead of playout, zeros with at most %0d", data_min,
+               zero_max);
+    end
+    flow_counter(0, 0, FEV_LATE, late);
+    flow_counter(0, 0, FEV_EARLY, early);
+    flow_counter(0, 0, FEV_DUP, dup);
+    flow_counter(0, 0, FEV_LOST, lost);
+    $display("%0d held packets, %0d played as zeros, %0d changes of outcome by arrival; LATE %0d EARLY %0d DUP %0d LOST %0d",
+             margin.size(), zeros, changes, late, early, dup, lost);
+    if (zeros == 0 || zeros == margin.size()) fail("the sweep did not cross the reader");
+    if (changes > 1) fail("outcome is not monotonic in the arrival ahead of playout");
+    if (stale > 0) fail($sformatf("%0d positions one lap after a held packet played data instead of zeros", stale));
+
+    // A zero position is late or accepted and lost, and is counted lost once
+    if (late > zeros) fail($sformatf("LATE %0d above the %0d positions played as zeros", late, zeros));
+    if (zeros - late > DR33_DECISION / DR33_STEP) fail($sformatf("%0d packets accepted and lost, more than %0d cycles of decision",
+                                                                zeros - late, DR33_DECISION));
+    if (lost != zeros + DR33_PACKETS) fail($sformatf("LOST %0d, expected %0d", lost, zeros + DR33_PACKETS));
+    if (early != 0 || dup != 0) fail("held packets counted early or duplicate");
+  endtask
+
+  // LATE PACKET OF THE OLD BANK AFTER COMPLETION
+  // Container 0 shrinks from 32 to 24 bits at h. The last packet before h is
+  // held back until after the commit has completed, so it is checked against
+  // the new bank.
+  localparam int DR53_HOLD = 30000;
+
+  task automatic test_dr53_late_old_bank();
+    link_cfg next;
+    bit [31:0] value;
+    int h;
+    int seq;
+    longint done_at;
+    bf_period_milli = 40000;
+    fast_link(0);
+    global_setup();
+    start_link(0, 0, 0);
+    run_hyperframes(0, 1);
+
+    next = new cfg[0];
+    next.axc_nc[0] = 24;
+    next.alloc_rings();
+    next.ring_base[0] += rings_end(cfg[0]);
+    program_link(0, next);
+    rd(lbase(0) + L_ING_HF, value);
+    h = (value[19:0] + 2) % HF_MOD;
+    seq = int'((longint'(h) * 256 - cfg[0].nbf - grid_origin[0]) / cfg[0].nbf);
+    rules.push_back('{1, seq, IMP_LOSE_LATE, DR53_HOLD});
+    cfg_new[0] = next;
+    grid_origin_new[0] = longint'(h) * 256;
+    cfg_switch_hf[0] = h;
+    $display("link 0: commit at hyperframe %0d, ingress at %0d, sequence %0d held back", h, value[19:0], seq);
+    wr(lbase(0) + L_COMMIT, 32'h8000_0000 | ((h % 150) << 16) | (h / 150));
+    read_status(0, value);
+    if (value[2] || !value[0]) fail($sformatf("commit not accepted, STATUS 0x%03x", value));
+    wait_commit_done(0, 3000);
+    done_at = longint'(cycle);
+    run_hyperframes(0, 3);
+    freeze_far_end();
+
+    if (!rv_rx_at.exists(rv_key(1, seq))) fail("the held packet never arrived");
+    else begin
+      $display("commit completed at cycle %0d, the held packet arrived at %0d", done_at, rv_rx_at[rv_key(1, seq)]);
+      if (rv_rx_at[rv_key(1, seq)] <= done_at) fail("the held packet arrived before the commit completed");
+    end
+    check_link(0, 1024);
+    expect_port_counter(0, PEV_RX_BAD_HDR, 1, "RX_BAD_HDR");
+    expect_flow_counter(0, 0, FEV_LATE, 0, "LATE");
+    expect_flow_counter(0, 0, FEV_EARLY, 0, "EARLY");
+    expect_flow_counter(0, 0, FEV_DUP, 0, "DUP");
+    expect_flow_counter(0, 0, FEV_ALIGN, 0, "ALIGN");
+    expect_flow_counter(0, 0, FEV_LOST, cfg[0].nbf, "LOST");
+    expect_flow_counter(0, 0, FEV_SEQ_GAP, exp_gap[0][0], "SEQ_GAP");
+
+    // The model takes the held packet as an arrival of the old length
+    expect_flow_counter(0, 0, FEV_OOO, exp_ooo[0][0] - 1, "OOO");
+    expect_flow_counter(0, 0, FEV_RX_PKTS, rx_all_pkts[0][0] - 1, "RX_PKTS");
+  endtask
+
+  // PAGE REQUESTS WHILE PAGES RETURN
+  // Fifteen one-page flows hold tready low until the pool is empty and then
+  // release it at a different basic frame of the packet period each time, so
+  // page requests meet pages on their way back.
+  localparam int DR56_CONTAINERS = 15;
+  localparam int DR56_HOLDS = 3;
+  localparam int DR56_EXTRA = 4;       // packet periods with tready low after the pool is used up
+
+  task automatic test_dr56_page_return();
+    longint low = 0;
+    int dropped = 0;
+    bit [31:0] sent;
+    bit [31:0] count;
+    bit [31:0] settled;
+    bf_period_milli = 40000;
+    cfg[0].default_map();
+    cfg[0].nbf = 16;
+    cfg[0].delay = delay_cycles(32);
+    for (int c = 0; c < DR56_CONTAINERS; c++) axc_flow(0, c, 32, 32 * c, 0, 0, c + 1);
+    eg_skip[0] = 1;
+    allow_seq_gaps = 1;
+    global_setup();
+    wr(R_PORT_STALL, 32'd0);
+    start_link(0, 0, 0);
+    run_hyperframes(0, 1);
+
+    for (int hold = 0; hold < DR56_HOLDS; hold++) begin
+      longint first;
+      longint last;
+      wait_mid_packet(0);
+      ready_pct[0] = 0;
+      first = live_frames(0) / cfg[0].nbf + 1;
+      while (live_frames(0) / cfg[0].nbf < first + TX_PAGES / DR56_CONTAINERS + DR56_EXTRA) @(posedge clk);
+      while (live_frames(0) % cfg[0].nbf != 2 * hold) @(posedge clk);
+      ready_pct[0] = 100;
+      last = live_frames(0) / cfg[0].nbf - 1;
+      low += (last - first + 1) * DR56_CONTAINERS - TX_PAGES;
+      $display("hold %0d: packets %0d to %0d asked with tready low, released at basic frame %0d of the period", hold, first,
+               last, 2 * hold);
+      repeat (6000) @(posedge clk);
+    end
+
+    // No drop once every page is back
+    link_counter(0, LEV_PKT_NOPAGE, settled);
+    run_hyperframes(0, 1);
+    freeze_far_end();
+    expect_link_counter(0, LEV_PKT_NOPAGE, settled, "PKT_NOPAGE after the pages returned");
+    for (int c = 0; c < DR56_CONTAINERS; c++) begin
+      flow_counter(0, c, FEV_TX_DROP, count);
+      flow_counter(0, c, FEV_TX_PKTS, sent);
+      dropped += count;
+      if (count != mdl_seq_skipped[0][c]) fail($sformatf("flow %0d TX_DROP %0d, %0d sequence numbers missing on the wire", c,
+                                                         count, mdl_seq_skipped[0][c]));
+      if (sent != mdl_pkts[0][c]) fail($sformatf("flow %0d TX_PKTS %0d, %0d packets on the wire", c, sent, mdl_pkts[0][c]));
+    end
+    $display("link 0: %0d packets dropped, at least %0d expected while no page returned", dropped, low);
+    if (dropped < low) fail($sformatf("%0d drops, fewer than the %0d requests that found the pool empty", dropped, low));
+    expect_link_counter(0, LEV_PKT_NOPAGE, dropped, "PKT_NOPAGE");
+    expect_link_counter(0, LEV_PKT_CAP, 0, "PKT_CAP");
+    expect_link_counter(0, LEV_PKT_SHED, 0, "PKT_SHED");
+  endtask
+
+  // UNDERRUN DECIDED WHEN QUEUED
+  // The builder underrun case with the pulls stopped across the end of the
+  // clearing, so beats queued while starved are taken after it.
+  localparam int DR58_PAUSE = 200;
+
+  task automatic test_dr58_underrun_queued();
+    test_regs_bld_underrun(DR58_PAUSE);
+  endtask
+
   task automatic run_test_review(string name, output bit found);
     found = 1;
     case (name)
@@ -353,6 +911,15 @@
       "dr43_vsd_surplus": test_dr43_vsd_surplus();
       "dr46_fcm_over_burst": test_dr46_fcm_over_burst();
       "dr47_policer_burst_change": test_dr47_policer_burst_change();
+      "dr33_writer_reader": test_dr33_writer_reader();
+      "dr50_shared_pair": test_dr50_shared_pair();
+      "dr51_fcm_pages": test_dr51_fcm_pages();
+      "dr52_link_cnt_index": test_dr52_link_cnt_index();
+      "dr53_late_old_bank": test_dr53_late_old_bank();
+      "dr55_fco_head": test_dr55_fco_head();
+      "dr56_page_return": test_dr56_page_return();
+      "dr58_underrun_queued": test_dr58_underrun_queued();
+      "dr59_bfn_flip_step": test_dr59_bfn_flip_step();
       default: found = 0;
     endcase
   endtask
