@@ -1505,10 +1505,13 @@
     underrun_watch = 1;
     start_framer(0, 0, 0);
     if (pause > 0) begin
-      pause_at = clear_end - 40;
-      while (longint'(cycle) < pause_at) @(posedge clk);
+      // Switch the pulls at a falling edge with fo_ready low, so that no taken beat escapes the deframer
+      while (longint'(cycle) < clear_end - 40) @(posedge clk);
+      do @(negedge clk); while (fo_ready[0]);
+      pause_at = longint'(cycle);
       eg_run[0] = 0;
       repeat (pause) @(posedge clk);
+      @(negedge clk);
       eg_run[0] = 1;
       $display("pulls paused from cycle %0d for %0d cycles", pause_at, pause);
     end
@@ -1516,7 +1519,8 @@
     underrun_watch = 0;
     freeze_far_end();
 
-    // A lost basic frame away from the sync, HFN and BFN words plays two zero beats that are not underruns
+    // Beats taken during the clearing are all starved. After it an all-zero beat is
+    // starved or belongs to a lost basic frame, which plays at most two zero beats.
     flow_counter(0, 0, FEV_LOST, lost);
     link_counter(0, LEV_BLD_UNDERRUN, underruns);
     $display("link 0: egress started at cycle %0d, %0d live beats taken, %0d all zero, %0d after the clearing, the last at cycle %0d",
@@ -1524,8 +1528,12 @@
     $display("link 0: BLD_UNDERRUN %0d, LOST %0d", underruns, lost);
     if (eg_start_cycle[0] >= clear_end) fail("egress started after the clearing");
     if (zero_beats == 0) fail("no starved beat, the timeline did not start inside the clearing");
-    if (underruns != zero_beats - 2 * lost) fail($sformatf("BLD_UNDERRUN %0d, expected %0d all-zero beats less %0d of lost basic frames",
-                                                           underruns, zero_beats, 2 * lost));
+    if (underruns < zero_beats - zero_beats_after || underruns > zero_beats) begin
+      fail($sformatf("BLD_UNDERRUN %0d outside %0d all-zero beats taken during the clearing and %0d in all", underruns,
+                     zero_beats - zero_beats_after, zero_beats));
+    end
+    if (zero_beats - underruns > 2 * lost) fail($sformatf("%0d all-zero beats are not underruns, more than two for each of %0d lost basic frames",
+                                                          zero_beats - underruns, lost));
     if (pause > 0 && zero_beats_after == 0) fail("no starved beat was taken after the clearing");
     expect_link_counter(0, LEV_TRK_RESYNC, 0, "TRK_RESYNC");
     expect_flow_counter(0, 0, FEV_EARLY, 0, "EARLY");
