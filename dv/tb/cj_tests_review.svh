@@ -525,6 +525,7 @@
 
     for (int i = 0; i < DR52_FCM_FRAMES; i++) fcm_send(0, 48'h02_BB_00_00_00_01, cfg[0].fsa, 100);
     for (int i = 0; i < 100000 && fco_frames[0] < DR52_FCM_FRAMES; i++) @(posedge clk);
+    run_hyperframes(0, 1);
 
     // Fail port 0 between frames
     for (int quiet = 0; quiet < 20; quiet++) begin
@@ -655,6 +656,7 @@
   longint rv_fo_at[longint];        // first taken egress beat of each label of link 0 in BFN 0
   int     rv_rx_beat;
   longint rv_rx_key;
+  longint rv_fo_label;
 
   function automatic longint rv_key(int flow_id, longint seq);
     return (longint'(flow_id) << 31) + seq;
@@ -671,8 +673,8 @@
       end
     end
     if (fo_valid[0] && fo_ready[0] && fo_offset[8:0] == 0 && fo_hfn[7:0] < 150) begin
-      longint p = longint'(fo_hfn[7:0]) * 256 + fo_bf[7:0];
-      if (!rv_fo_at.exists(p)) rv_fo_at[p] = longint'(cycle);
+      rv_fo_label = longint'(fo_hfn[7:0]) * 256 + fo_bf[7:0];
+      if (!rv_fo_at.exists(rv_fo_label)) rv_fo_at[rv_fo_label] = longint'(cycle);
     end
   end
 
