@@ -329,8 +329,8 @@ written while its review was under way and was changed afterwards.
      - low
      - The interface gives the outcome (accepted, the position counted lost
        and never played) and the bound from arrival to decision.
-     - Not written yet; the unit testbench refuses stimulus inside that
-       bound
+     - ``dr33_writer_reader``; the unit testbench refuses stimulus inside
+       that bound
 
    * - 34
      - Pipelined writer: the time from decision to last validity write was
@@ -517,20 +517,20 @@ hardware change that has not been made, and both are listed as known issues.
        lowest-numbered link that matches it as RoE and is judged there
        alone, a RoE match wins over fast C&M, and software gives every link
        its own pair.
-     - None yet
+     - ``dr50_shared_pair``
    * - 51
      - A 254-byte fast C&M frame from the framer fills 258 bytes of the TX
        buffer and needs two pages, while the page rule counted one.
      - medium
      - For fast C&M, n is ``max(60, L) + 4``, which is what the bridge
        writes. A 252-byte frame takes one page and a 253-byte frame two.
-     - None yet
+     - ``dr51_fcm_pages``
    * - 52
      - PKT_SHED and LINK_CNT 12 and 13 had no index in the specification, so
        the drop precedence and the shed rule could not be checked.
      - medium
      - The registers chapter lists LINK_CNT 0 to 23 with the event of each.
-     - None yet
+     - ``dr52_link_cnt_index``
    * - 53
      - A late packet of the old bank with a changed length, arriving just
        after the commit completed, was to be checked against a bank that no
@@ -539,7 +539,7 @@ hardware change that has not been made, and both are listed as known issues.
      - The interface chapter states that after completion every packet is
        checked against the new active bank, so such a packet counts
        RX_BAD_HDR and not LATE.
-     - None yet
+     - ``dr53_late_old_bank``
    * - 54
      - With the egress fast C&M burst lowered from 1518 to 128 at h and a
        full bucket, a 600-byte frame could pass, because the bucket alone is
@@ -559,7 +559,7 @@ hardware change that has not been made, and both are listed as known issues.
      - The frame count is taken in the cycle the last byte is written, the
        read-ahead is stated, and a row of requests that meet makes the
        outcome free over the head frame's last 32 bytes.
-     - None yet
+     - ``dr55_fco_head``
    * - 56
      - A packet that asked for a page while pages were returning, or while
        a shed link drained, could count PKT_NOPAGE, PKT_SHED or be kept.
@@ -569,7 +569,7 @@ hardware change that has not been made, and both are listed as known issues.
        packet of a shed link still takes pages and counts PKT_SHED at its
        close unless a page request failed first, because that is what the
        packetizer does.
-     - None yet
+     - ``dr56_page_return``; the drain of a shed link is not tested
    * - 57
      - TX_HELD counted a frame taken while "both rules would hold it",
        which left a frame with only one condition failing open.
@@ -583,7 +583,7 @@ hardware change that has not been made, and both are listed as known issues.
      - low
      - The framer streams section now refers to the builder rule, where
        the decision is made when the beat is queued.
-     - None yet
+     - ``dr58_underrun_queued``, ``regs_bld_underrun``
    * - 59
      - A flipped BFN byte at HFN 149 counted three times by the text,
        because of the increment between the two hyperframes.
@@ -591,4 +591,4 @@ hardware change that has not been made, and both are listed as known issues.
      - The tracker checks the whole 12-bit BFN once per hyperframe, so a
        corrupted BFN counts exactly twice, also across an increment. The
        interface chapter now says so.
-     - None yet
+     - ``dr59_bfn_flip_step``

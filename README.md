@@ -244,8 +244,8 @@ coverage of the build contains no points.
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | parser held by slow C&M | a slow C&M segment that arrives while reassembly waits for its output line to start the next frame holds the port's parser output queue, so AxC and other frames of every link on that port wait in the receive buffer and are dropped when it fills; the wait lasts up to one frame time on the HDLC line (calculated, not simulated; interface chapter, slow C&M flow) |
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry passes, so the draw is not reproduced |
-| unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero; `regs_tx_held` and `regs_bld_underrun` fail and are listed in `dv/known_issues.txt` |
-| design review rows without a test | findings 33, 48 and 49 to 59 of `doc/design_review.rst` have no covering test yet, findings 36 and 44 are software rules and are not tested, and finding 2 has no test beyond the playout limit |
+| unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero; `regs_tx_held` fails and is listed in `dv/known_issues.txt` |
+| design review rows without a test | findings 48, 49, 54 and 57 of `doc/design_review.rst` have no covering test yet, and the drain of a shed link in finding 56 is not tested; findings 36 and 44 are software rules and are not tested, and finding 2 has no test beyond the playout limit |
 | coverage target | `make coverage` has been run on the unit benches only (see Coverage), where the playout buffer is below 90% (89.2% lines, 83.3% branches); no top-level test has been run with coverage, so the tracker, demultiplexer, fast C&M bridge, builder, scatter, most of the scheduler, parser and register unit and `cj_link` have no figure; the test plan has no cover points; coverage is not in CI |
 | `make formal` | the two page-allocator proofs time out (undecided) and the scheduler queue proof is bounded at 20 cycles at reduced size; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
 | timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 714 ps on 5,566 endpoints on the RTL of `753f354`, all by logic depth inside the unit (from `back_valid` of engine 0 through 46 to 66 cells into the queue updates and the guard's wait compare, and the port sums and run accumulation of the gap check), with no path from an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic), and the parser's new length check has not been synthesized; `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
