@@ -15,6 +15,9 @@ export CJ_CCACHE_DIR
 # Mutant rows of these tests run; empty means every row
 MUTANT_TESTS ?=
 
+# Proofs that run at once
+FORMAL_JOBS ?= 2
+
 # Coverage runs these tests; empty means all of dv/tests.txt
 COVERAGE_TESTS ?=
 
@@ -51,7 +54,7 @@ model:
 	$(MAKE) -C model BUILD=$(BUILD)/model
 
 formal:
-	$(MAKE) -C formal formal
+	$(MAKE) -C formal formal JOBS=$(FORMAL_JOBS)
 
 synth:
 	$(MAKE) -C syn synth SYN_BUILD=$(BUILD)/syn

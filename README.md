@@ -44,7 +44,7 @@ programmed delay out of a 64 KB playout buffer per link.
 ## Use
 
 The test command is `make lint elab test`. CI runs `.ci/run`, which installs
-what it needs, runs that command and then `make mutants`.
+what it needs, runs that command and then `make formal` and `make mutants`.
 
 | Target | What it does |
 |---|---|
@@ -55,7 +55,7 @@ what it needs, runs that command and then `make mutants`.
 | `make mutants` | applies each row of the mutant table to a copy of the RTL and runs the test named in the row |
 | `make coverage` | line, branch and user coverage of `rtl/` over the tests of `dv/tests.txt` (outside CI) |
 | `make model` | Murphi models of the playout buffer (outside CI, needs the Debian package `rumur`) |
-| `make formal` | SymbiYosys proofs at reduced sizes, two at a time (outside CI for now) |
+| `make formal` | SymbiYosys proofs at reduced sizes, `FORMAL_JOBS` at a time (two unless given; CI runs five) |
 | `make synth`, `make timing`, `make pnr` | synthesis, WC timing after buffering, and layout on ASAP7 (outside CI) |
 
 ## Features
@@ -252,7 +252,7 @@ coverage of the build contains no points.
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero; `regs_tx_held` fails and is listed in `dv/known_issues.txt` |
 | design review rows without a test | findings 48, 49, 54 and 57 of `doc/design_review.rst` have no covering test yet, and the drain of a shed link in finding 56 is not tested; findings 36 and 44 are software rules and are not tested, and finding 2 has no test beyond the playout limit |
 | coverage target | `make coverage` has been run on the unit benches only (see Coverage), where the playout buffer is below 90% (89.2% lines, 83.3% branches); no top-level test has been run with coverage, so the tracker, demultiplexer, fast C&M bridge, builder, scatter, most of the scheduler, parser and register unit and `cj_link` have no figure; the test plan has no cover points; coverage is not in CI |
-| `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and the receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles. The scheduler queue's order and no-loss properties have no concurrent twin yet, and the playout window has no proof. The last run passed in 449 s on a loaded machine, and `make formal` is not in CI (`doc/formal.rst`). |
+| `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and the receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles. The scheduler queue's order and no-loss properties have no concurrent twin yet, and the playout window has no proof. The last run passed in 449 s on a loaded machine, two proofs at a time. CI runs `make formal` (`doc/formal.rst`). |
 | timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 714 ps on 5,566 endpoints on the RTL of `753f354`, all by logic depth inside the unit (from `back_valid` of engine 0 through 46 to 66 cells into the queue updates and the guard's wait compare, and the port sums and run accumulation of the gap check), with no path from an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic), and the parser's new length check has not been synthesized; `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
