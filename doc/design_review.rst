@@ -484,8 +484,9 @@ Review of the changed specification
 
 Rows 49 to 59 came from one reviewer who read the requirements and the
 changed specification, without the RTL. We checked each case against the
-RTL and wrote down what the block does. Two of them (49 and 54) need a
-hardware change that has not been made, and both are listed as known issues.
+RTL and wrote down what the block does. Two of them (49 and 54) needed a
+hardware change. Finding 54 is fixed in the policer toward the framer, and
+finding 49 is still listed as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -545,12 +546,10 @@ hardware change that has not been made, and both are listed as known issues.
        full bucket, a 600-byte frame could pass, because the bucket alone is
        compared.
      - low
-     - Not fixed in hardware. The bucket is clipped to the new burst one
-       cycle after the builder changes bank, so only a frame judged in that
-       cycle passes, up to the old burst. Software stops fast C&M traffic
-       toward the link while egress passes h when it lowers the burst.
-       Listed as a known issue.
-     - None yet
+     - The policer toward the framer compares each frame against the burst
+       in force as well as the bucket, as the ingress policer does (47).
+     - ``unit_fcm_egr_burst`` (a 600-byte and a 1518-byte frame judged in
+       the cycle the burst drops to 128)
    * - 55
      - With four 64-byte frames queued toward the framer, a fifth frame
        ending while the head frame's last word was read could be read as

@@ -841,8 +841,8 @@ order:
 #. Tokens. The bucket fills at the FCM_POL_EGR rate and is capped at the
    FCM_POL_EGR burst, both from the bank the builder is using (it changes
    at egress label h), and starts empty after a core reset. A frame with
-   more bytes (n, with FCS) than the bucket holds is dropped and counted as
-   FCO_POLICE, and takes no tokens.
+   more bytes (n, with FCS) than the bucket holds, or than the burst in
+   force, is dropped and counted as FCO_POLICE, and takes no tokens.
 #. Room. A frame is dropped and counted as FCO_OVERFLOW, and takes no
    tokens, if 4 frames are queued in that cycle, or if no free word was left
    for one of its words when it was written.
@@ -854,13 +854,10 @@ anywhere in the delivery of the frame's last 32 bytes (with FCS), so the
 exact cycle is not specified. A queued frame counts FCO_FRAMES when its last
 byte is taken at ``fco``.
 
-The bucket is compared with the frame only, not with the burst in force. When
-a commit lowers the burst, the bucket is clipped to the new burst one cycle
-after the builder changes bank. A frame judged in the cycle of the change
-still sees the old bucket and is admitted if it holds enough tokens, up to
-the old burst. This is a known issue. Software that must never pass a frame
-above the new burst keeps fast C&M traffic toward the link stopped while the
-builder passes egress label h of a commit that lowers the burst.
+The bucket is clipped to a lowered burst only one cycle after the builder
+changes bank. Because the frame is also compared with the burst in force, a
+frame judged in the cycle of the change is dropped when it is longer than the
+new burst, so no frame longer than the burst in force is ever queued.
 
 With ``fco_ready`` held low and enough tokens, for instance:
 

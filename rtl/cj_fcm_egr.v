@@ -69,7 +69,9 @@ module cj_fcm_egr #(
   wire [  15:0] pol_fill = (pol_tokens >= fe_burst) ? fe_burst : pol_tokens + {15'd0, pol_frac_sum[16]};
   wire fe_end = fe_take && prs_fc_last;
   wire fe_short = (fe_total[10:0] < MIN_BYTES);
-  wire fe_tokens_ok = (pol_tokens >= {5'd0, fe_total[10:0]});
+  // The burst is compared as well because the bucket is only capped to a
+  // lowered burst in the cycle after the builder changes bank.
+  wire fe_tokens_ok = (pol_tokens >= {5'd0, fe_total[10:0]}) && (fe_burst >= {5'd0, fe_total[10:0]});
   wire dq_full;
   wire fe_admit = fe_end && fe_fits && !fe_short && fe_tokens_ok && !dq_full;
   wire fe_drop_crc = fe_end && fe_short;

@@ -72,6 +72,7 @@ Measured results, and every test that fails is named in
 | Slow C&M frame ending off a byte boundary over three packets, with a repeated, lost or reordered middle segment; frames of exactly 32 and 33 segments | `scm_split3`, `scm_split3_dup`, `scm_split3_loss`, `scm_split3_reorder`, `scm_seg32`, `scm_seg33` |
 | Fast C&M round trip with CRC-32 appended, checked and stripped, and policing both ways | `fcm_roundtrip`, `fcm_police` |
 | Fast C&M ingress policer: a frame longer than the burst dropped whole without taking tokens, and a burst lowered by a commit while frames flow | `dr46_fcm_over_burst`, `dr47_policer_burst_change` |
+| Fast C&M egress policer: a frame judged in the cycle a lowered burst takes effect | `unit_fcm_egr_burst` |
 | Port gap check at the GUARD boundary with padded packets and a 1529-byte frame, VSD packets of V bytes under a larger map | `dr41_port_time`, `dr43_vsd_surplus` |
 | VSD and Ctrl_AxC round trip with the hyperframe lag, and over 1500 bytes per hyperframe | `vsd_ctrl`, `vsd_big` |
 | All four links at word widths from 8 to 64 bits | `wide`, `wide_sweep1`, `wide_sweep2` |
@@ -245,7 +246,7 @@ coverage of the build contains no points.
 | parser held by slow C&M | a slow C&M segment that arrives while reassembly waits for its output line to start the next frame holds the port's parser output queue, so AxC and other frames of every link on that port wait in the receive buffer and are dropped when it fills; the wait lasts up to one frame time on the HDLC line (calculated, not simulated; interface chapter, slow C&M flow) |
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry passes, so the draw is not reproduced |
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero; `regs_tx_held` and `regs_bld_underrun` fail and are listed in `dv/known_issues.txt` |
-| design review rows without a test | findings 33, 48 and 49 to 59 of `doc/design_review.rst` have no covering test yet, findings 36 and 44 are software rules and are not tested, and finding 2 has no test beyond the playout limit |
+| design review rows without a test | findings 33, 48, 49 to 53 and 55 to 59 of `doc/design_review.rst` have no covering test yet, findings 36 and 44 are software rules and are not tested, and finding 2 has no test beyond the playout limit |
 | coverage target | `make coverage` has been run on the unit benches only (see Coverage), where the playout buffer is below 90% (89.2% lines, 83.3% branches); no top-level test has been run with coverage, so the tracker, demultiplexer, fast C&M bridge, builder, scatter, most of the scheduler, parser and register unit and `cj_link` have no figure; the test plan has no cover points; coverage is not in CI |
 | `make formal` | the two page-allocator proofs time out (undecided) and the scheduler queue proof is bounded at 20 cycles at reduced size; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
 | timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 714 ps on 5,566 endpoints on the RTL of `753f354`, all by logic depth inside the unit (from `back_valid` of engine 0 through 46 to 66 cells into the queue updates and the guard's wait compare, and the port sums and run accumulation of the gap check), with no path from an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic), and the parser's new length check has not been synthesized; `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
@@ -254,7 +255,6 @@ coverage of the build contains no points.
 | slow C&M reassembly | the window has `floor((4096 - L)/P_cm)` places, so at large `P_cm` a third short frame under reordering still drops the frame in progress (design review finding 27) |
 | slow C&M first-segment bit | a far end that does not set the first-segment bit of the extended header gets no slow C&M frame through |
 | late commit | the LABEL check does not look at the playout window, so a commit accepted after packets of h arrived drops those of a changed container length as RX_BAD_HDR, and software must commit more than `ceil(D/256) + 1` hyperframes before h (design review finding 49) |
-| egress fast C&M burst | the policer toward the framer compares the bucket but not the burst, so a frame judged in the cycle a lowered burst takes effect can pass up to the old burst (design review finding 54) |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
 | size parameters | the playout buffer, the receive FIFO, the HDLC engine and the scheduler queue have size parameters, and so do the gather and scatter (container count `AXC_N`) and the packetizer (page count `PAGES`), all at full size by default; the reduced sizes of the last three have only been elaborated (slang at 8 containers and 32 pages), never simulated; the builder (frame slots `SLOT_W`) and the register unit (links `LINKS`) have them too, and their reduced sizes have only been linted (`doc/implementation.rst`) |
 | surviving mutants | in the last full `make mutants` (clean clone, before the flow counter fix) 24 rows were killed; M02, M03, M24 and M26, listed in `dv/mutants/survivors.tsv`, survive every test run against them; each needs a new test, and `make mutants` reports them without failing; two more are waived with reasons in `dv/mutants/waived.tsv` |
