@@ -65,6 +65,7 @@ module cj_link #(
     output wire        pob_fev_valid,
     output wire [ 5:0] pob_fev_flow,
     output wire [ 3:0] pob_fev_code,
+    output wire [ 7:0] pob_fev_amount,
     input  wire        reg_pob_fev_ready,
 
     // TO THE SCHEDULER
@@ -574,6 +575,7 @@ module cj_link #(
       .pob_fev_valid    (pob_fev_valid),
       .pob_fev_flow     (pob_fev_flow),
       .pob_fev_code     (pob_fev_code),
+      .pob_fev_amount   (pob_fev_amount),
       .reg_pob_fev_ready(reg_pob_fev_ready)
   );
 

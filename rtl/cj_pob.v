@@ -53,6 +53,7 @@ module cj_pob #(
     output wire          pob_fev_valid,
     output wire [   5:0] pob_fev_flow,
     output wire [   3:0] pob_fev_code,
+    output wire [   7:0] pob_fev_amount,
     input  wire          reg_pob_fev_ready
 );
 
@@ -652,33 +653,53 @@ module cj_pob #(
   assign out_ram_rdata = bank_rdata[arb_rd_bank];
 
   // FLOW EVENTS
-  reg [5:0] fev_flow[0:FEV_D-1];
-  reg [3:0] fev_code[0:FEV_D-1];
-  reg [2:0] fev_rp;
-  reg [2:0] fev_wp;
-  reg [3:0] fev_cnt;
-  wire fev_push = rd_ev_valid || (crd_ev_valid && crd_ev_ready) || (wr_ev_valid && wr_ev_ready);
-  wire fev_pop = pob_fev_valid && reg_pob_fev_ready;
+  // LOST is merged per flow into a pending count, and a sweep hands each
+  // count to the counter unit as one event. The readers therefore never wait
+  // for the counter unit, whatever the rate of misses. DUP, LATE and EARLY
+  // of the writer queue as single events, and the writer waits when the
+  // queue is full.
+  localparam LOST_FLOWS = 34;  // 32 AxC, then VSD and Ctrl_AxC
+  localparam AMT_W = CJ_FEV_AMOUNT_W;
+  localparam [5:0] LOST_LAST = LOST_FLOWS - 1;
+  localparam [AMT_W-1:0] AMT_ONE = 1;
 
-  // The reader cannot stall after stage 0, so it stops taking requests while its events might not fit.
-  // The AxC reader goes first, then control LOST, then the writer.
-  assign rd_hold      = clr_busy || fev_cnt >= 4'd3;
-  assign crd_hold     = clr_busy || fev_cnt >= 4'd3;
-  assign crd_ev_ready = !rd_ev_valid && fev_cnt < 4'd3;
-  assign wr_ev_ready  = !rd_ev_valid && !crd_ev_valid && fev_cnt < 4'd3;
+  // writer event queue
+  reg  [      5:0] fev_flow           [0:FEV_D-1];
+  reg  [      3:0] fev_code           [0:FEV_D-1];
+  reg  [      2:0] fev_rp;
+  reg  [      2:0] fev_wp;
+  reg  [      3:0] fev_cnt;
+  wire             fev_push = wr_ev_valid && wr_ev_ready;
+  wire             fev_pop;
+
+  // merged LOST counts
+  reg  [AMT_W-1:0] lost_cnt           [0:LOST_FLOWS-1];
+  wire [ LOST_FLOWS-1:0] lost_full;
+  reg  [      5:0] lost_ptr;
+  wire [AMT_W-1:0] lost_head = lost_cnt[lost_ptr];
+  wire             lost_pend = lost_head != {AMT_W{1'b0}};
+  wire [      5:0] crd_ev_gflow = {5'b10000, crd_ev_flow};
+
+  // output register
+  reg              ev_valid;
+  reg  [      5:0] ev_flow;
+  reg  [      3:0] ev_code;
+  reg  [AMT_W-1:0] ev_amount;
+  reg              ev_lost_turn;
+  wire             ev_free = !ev_valid || reg_pob_fev_ready;
+  wire             ev_take_lost = ev_free && lost_pend && (ev_lost_turn || fev_cnt == 4'd0);
+  wire             ev_take_wr = ev_free && fev_cnt != 4'd0 && !ev_take_lost;
+
+  assign rd_hold      = clr_busy;
+  assign crd_hold     = clr_busy;
+  assign crd_ev_ready = 1'b1;
+  assign wr_ev_ready  = fev_cnt != FEV_D[3:0];
+  assign fev_pop      = ev_take_wr;
 
   always @(posedge clk) begin
     if (fev_push) begin
-      if (rd_ev_valid) begin
-        fev_flow[fev_wp] <= rd_ev_flow;
-        fev_code[fev_wp] <= CJ_FEV_LOST;
-      end else if (crd_ev_valid) begin
-        fev_flow[fev_wp] <= {5'b10000, crd_ev_flow};
-        fev_code[fev_wp] <= CJ_FEV_LOST;
-      end else begin
-        fev_flow[fev_wp] <= wr_ev_flow;
-        fev_code[fev_wp] <= wr_ev_code;
-      end
+      fev_flow[fev_wp] <= wr_ev_flow;
+      fev_code[fev_wp] <= wr_ev_code;
     end
   end
 
@@ -698,9 +719,67 @@ module cj_pob #(
     end
   end
 
-  assign pob_fev_valid = fev_cnt != 4'd0;
-  assign pob_fev_flow = fev_flow[fev_rp];
-  assign pob_fev_code = fev_code[fev_rp];
+  // A count taken by the sweep restarts from the event of the same cycle.
+  // A full count stays full, which the checker rules out.
+  genvar lf;
+  generate
+    for (lf = 0; lf < LOST_FLOWS; lf = lf + 1) begin : g_lost
+      wire hit = (rd_ev_valid && rd_ev_flow == lf) || (crd_ev_valid && crd_ev_gflow == lf);
+      wire taken = ev_take_lost && lost_ptr == lf;
+      wire [AMT_W-1:0] base = taken ? {AMT_W{1'b0}} : lost_cnt[lf];
+
+      assign lost_full[lf] = &lost_cnt[lf];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          lost_cnt[lf] <= {AMT_W{1'b0}};
+        end else if (hit && (taken || !lost_full[lf])) begin
+          lost_cnt[lf] <= base + AMT_ONE;
+        end else begin
+          lost_cnt[lf] <= base;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_ptr     <= 6'd0;
+      ev_valid     <= 1'b0;
+      ev_lost_turn <= 1'b0;
+    end else begin
+      if (!lost_pend || ev_take_lost) begin
+        lost_ptr <= (lost_ptr == LOST_LAST) ? 6'd0 : lost_ptr + 6'd1;
+      end
+      if (ev_take_lost) begin
+        ev_lost_turn <= 1'b0;
+      end else if (ev_take_wr) begin
+        ev_lost_turn <= 1'b1;
+      end
+      if (ev_take_lost || ev_take_wr) begin
+        ev_valid <= 1'b1;
+      end else if (reg_pob_fev_ready) begin
+        ev_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ev_take_lost) begin
+      ev_flow   <= lost_ptr;
+      ev_code   <= CJ_FEV_LOST;
+      ev_amount <= lost_head;
+    end else if (ev_take_wr) begin
+      ev_flow   <= fev_flow[fev_rp];
+      ev_code   <= fev_code[fev_rp];
+      ev_amount <= AMT_ONE;
+    end
+  end
+
+  assign pob_fev_valid  = ev_valid;
+  assign pob_fev_flow   = ev_flow;
+  assign pob_fev_code   = ev_code;
+  assign pob_fev_amount = ev_amount;
 
   assign pob_rd_pos = rd_f;
 

@@ -14,6 +14,7 @@ module cj_reg_fcnt #(
     input  wire [ 3:0] pob_fev_valid,
     input  wire [23:0] pob_fev_flow,
     input  wire [15:0] pob_fev_code,
+    input  wire [31:0] pob_fev_amount,
     output wire [ 3:0] reg_pob_fev_ready,
     input  wire        prs_fev_valid,
     input  wire [ 7:0] prs_fev_flow,
@@ -32,6 +33,7 @@ module cj_reg_fcnt #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam CNT_W = 32;
+  localparam AMT_W = CJ_FEV_AMOUNT_W;
   localparam FC_AW = CJ_GFLOW_W + CJ_FEV_W;
   localparam RAM_AW = FLOW_AW + CJ_FEV_W;
   localparam SRC_N = 9;
@@ -46,6 +48,7 @@ module cj_reg_fcnt #(
   wire [          SRC_N-1:0] fc_src_valid;
   wire [    SRC_N*FC_AW-1:0] fc_src_addr;
   wire [SRC_N*CJ_LINK_W-1:0] fc_src_link;
+  wire [    SRC_N*AMT_W-1:0] fc_src_amount;
   wire [     CJ_GFLOW_W-1:0] fc_prs_gflow;
   reg  [      CJ_LINK_W-1:0] fc_prs_link;
 
@@ -63,6 +66,8 @@ module cj_reg_fcnt #(
       };
       assign fc_src_link[CJ_LINK_W*l+:CJ_LINK_W] = l;
       assign fc_src_link[CJ_LINK_W*(CJ_LINKS+l)+:CJ_LINK_W] = l;
+      assign fc_src_amount[AMT_W*l+:AMT_W] = {{(AMT_W - 1) {1'b0}}, 1'b1};
+      assign fc_src_amount[AMT_W*(CJ_LINKS+l)+:AMT_W] = pob_fev_amount[AMT_W*l+:AMT_W];
     end
   endgenerate
 
@@ -83,12 +88,13 @@ module cj_reg_fcnt #(
   assign fc_src_valid[SRC_PRS] = prs_fev_valid;
   assign fc_src_addr[FC_AW*SRC_PRS+:FC_AW] = {fc_prs_gflow, prs_fev_code};
   assign fc_src_link[CJ_LINK_W*SRC_PRS+:CJ_LINK_W] = fc_prs_link;
+  assign fc_src_amount[AMT_W*SRC_PRS+:AMT_W] = {{(AMT_W - 1) {1'b0}}, 1'b1};
 
   // SOURCE QUEUES
   // Two entries per source give a ready that depends on flops only, so no
   // path runs from one source valid to another source ready, and a lone
   // source still moves one event per cycle.
-  localparam SQ_W = FC_AW + CJ_LINK_W;
+  localparam SQ_W = AMT_W + FC_AW + CJ_LINK_W;
 
   wire [SRC_N-1:0] sq_full;
   wire [SRC_N-1:0] sq_empty;
@@ -120,7 +126,11 @@ module cj_reg_fcnt #(
           .rst_n(rst_n),
           .clr  (1'b0),
           .push (fc_src_valid[q] && sq_ready[q]),
-          .din  ({fc_src_link[CJ_LINK_W*q+:CJ_LINK_W], fc_src_addr[FC_AW*q+:FC_AW]}),
+          .din  ({
+            fc_src_amount[AMT_W*q+:AMT_W],
+            fc_src_link[CJ_LINK_W*q+:CJ_LINK_W],
+            fc_src_addr[FC_AW*q+:FC_AW]
+          }),
           .pop  (fc_grant[q]),
           .dout (sq_head[SQ_W*q+:SQ_W]),
           .empty(sq_empty[q]),
@@ -180,9 +190,11 @@ module cj_reg_fcnt #(
   reg                  fc_valid_s1;
   reg                  fc_read_s1;
   reg  [    FC_AW-1:0] fc_addr_s1;
+  reg  [    AMT_W-1:0] fc_amount_s1;  // zero for a read
   reg                  fc_valid_s2;
   reg                  fc_read_s2;
   reg  [    FC_AW-1:0] fc_addr_s2;
+  reg  [    AMT_W-1:0] fc_amount_s2;
   reg                  fc_hit3_s2;
   reg                  fc_hit4_s2;
   reg                  fc_valid_s3;
@@ -198,11 +210,13 @@ module cj_reg_fcnt #(
   wire [    FC_AW-1:0] fc_pick_addr;
   wire [ CJ_FEV_W-1:0] fc_pick_code;
   wire [CJ_LINK_W-1:0] fc_pick_link;
+  wire [    AMT_W-1:0] fc_pick_amount;
   wire                 fc_pick_err;
 
   assign fc_pick_addr = sq_head[SQ_W*fc_pick+:FC_AW];
   assign fc_pick_code = fc_pick_addr[CJ_FEV_W-1:0];
   assign fc_pick_link = sq_head[SQ_W*fc_pick+FC_AW+:CJ_LINK_W];
+  assign fc_pick_amount = sq_head[SQ_W*fc_pick+FC_AW+CJ_LINK_W+:AMT_W];
   assign fc_pick_err  = (fc_pick_code != CJ_FEV_TX_PKTS) && (fc_pick_code != CJ_FEV_RX_PKTS);
 
   always @(posedge clk or negedge rst_n) begin
@@ -235,10 +249,12 @@ module cj_reg_fcnt #(
   end
 
   always @(posedge clk) begin
-    fc_addr_s1 <= fc_rd_req ? fc_rd_addr : fc_pick_addr;
-    fc_addr_s2 <= fc_addr_s1;
-    fc_addr_s3 <= fc_addr_s2;
-    fc_sum_s3  <= fc_base_s2 + {{(CNT_W - 1) {1'b0}}, !fc_read_s2};
+    fc_addr_s1   <= fc_rd_req ? fc_rd_addr : fc_pick_addr;
+    fc_amount_s1 <= fc_rd_req ? {AMT_W{1'b0}} : fc_pick_amount;
+    fc_addr_s2   <= fc_addr_s1;
+    fc_amount_s2 <= fc_amount_s1;
+    fc_addr_s3   <= fc_addr_s2;
+    fc_sum_s3    <= fc_base_s2 + {{(CNT_W - AMT_W) {1'b0}}, fc_amount_s2};
     fc_sum_s4  <= fc_sum_s3;
   end
 

@@ -108,6 +108,7 @@ module cj_roe_top (
   wire [   3:0] pob_fev_valid;
   wire [  23:0] pob_fev_flow;
   wire [  15:0] pob_fev_code;
+  wire [  31:0] pob_fev_amount;
   wire [   3:0] reg_pob_fev_ready;
   wire          prs_fev_valid;
   wire [   7:0] prs_fev_flow;
@@ -242,6 +243,7 @@ module cj_roe_top (
           .pob_fev_valid    (pob_fev_valid[l]),
           .pob_fev_flow     (pob_fev_flow[6*l+:6]),
           .pob_fev_code     (pob_fev_code[4*l+:4]),
+          .pob_fev_amount   (pob_fev_amount[8*l+:8]),
           .reg_pob_fev_ready(reg_pob_fev_ready[l]),
           .pkt_desc_valid   (pkt_desc_valid[l]),
           .sch_desc_ready   (sch_desc_ready[l]),
@@ -443,6 +445,7 @@ module cj_roe_top (
       .pob_fev_valid    (pob_fev_valid),
       .pob_fev_flow     (pob_fev_flow),
       .pob_fev_code     (pob_fev_code),
+      .pob_fev_amount   (pob_fev_amount),
       .reg_pob_fev_ready(reg_pob_fev_ready),
       .prs_fev_valid    (prs_fev_valid),
       .prs_fev_flow     (prs_fev_flow),

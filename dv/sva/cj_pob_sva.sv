@@ -30,9 +30,18 @@ module cj_pob_sva (
     input logic        pob_fev_valid,
     input logic [ 5:0] pob_fev_flow,
     input logic [ 3:0] pob_fev_code,
+    input logic [ 7:0] pob_fev_amount,
     input logic        reg_pob_fev_ready,
     input logic [ 3:0] fev_cnt,
     input logic        fev_push,
+    input logic        fev_pop,
+    input logic        rd_hold,
+    input logic        crd_hold,
+    input logic        rd_ev_valid,
+    input logic [ 5:0] rd_ev_flow,
+    input logic        crd_ev_valid,
+    input logic        crd_ev_flow,
+    input logic [33:0] lost_full,
     input logic        out_ram_req,
     input logic        out_ram_gnt,
     input logic [12:0] out_ram_addr,
@@ -156,7 +165,21 @@ module cj_pob_sva (
       pob_fev_flow
   ) && $stable(
       pob_fev_code
+  ) && $stable(
+      pob_fev_amount
   ));
+
+  // EVENT PATH
+  a_readers_not_held_by_events :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_hold || crd_hold) |-> clr_busy);
+
+  a_lost_count_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(rd_ev_valid && lost_full[rd_ev_flow]) && !(crd_ev_valid && lost_full[32+crd_ev_flow]));
+
+  a_fev_amount :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pob_fev_valid |-> pob_fev_amount != 0 && (pob_fev_code == 4'd8 || pob_fev_amount == 1));
 
   a_closed_while_clearing :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -167,7 +190,7 @@ module cj_pob_sva (
   assert property (@(posedge clk) disable iff (!rst_n) fev_cnt <= FEV_D && !(fev_push && fev_cnt == FEV_D));
 
   a_fev_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) pob_fev_valid |-> fev_cnt != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) fev_pop |-> fev_cnt != 0);
 
   a_wq_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) wq_cnt <= WQ_D && !(wq_push && wq_cnt == WQ_D));
@@ -338,9 +361,18 @@ bind cj_pob cj_pob_sva u_pob_sva (
     .pob_fev_valid    (pob_fev_valid),
     .pob_fev_flow     (pob_fev_flow),
     .pob_fev_code     (pob_fev_code),
+    .pob_fev_amount   (pob_fev_amount),
     .reg_pob_fev_ready(reg_pob_fev_ready),
     .fev_cnt          (fev_cnt),
     .fev_push         (fev_push),
+    .fev_pop          (fev_pop),
+    .rd_hold          (rd_hold),
+    .crd_hold         (crd_hold),
+    .rd_ev_valid      (rd_ev_valid),
+    .rd_ev_flow       (rd_ev_flow),
+    .crd_ev_valid     (crd_ev_valid),
+    .crd_ev_flow      (crd_ev_flow),
+    .lost_full        (lost_full),
     .out_ram_req      (out_ram_req),
     .out_ram_gnt      (out_ram_gnt),
     .out_ram_addr     (out_ram_addr),

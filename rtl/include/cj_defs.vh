@@ -141,6 +141,7 @@ localparam [3:0] CJ_FEV_LATE     = 4'd6;
 localparam [3:0] CJ_FEV_EARLY    = 4'd7;
 localparam [3:0] CJ_FEV_LOST     = 4'd8;
 localparam [3:0] CJ_FEV_ALIGN    = 4'd9;
+localparam CJ_FEV_AMOUNT_W       = 8;           // merged LOST count of one playout event
 
 // PORT EVENTS, one counter each; byte counters take the frame length
 localparam CJ_PEV_N              = 12;

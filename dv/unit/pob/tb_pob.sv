@@ -51,6 +51,9 @@ module tb_pob;
   logic fev_valid;
   logic [5:0] fev_flow;
   logic [3:0] fev_code;
+  logic [7:0] fev_amount;
+  logic fev_ready;
+  int fev_every = 1;  // counter unit takes one event every so many cycles
 
   // port word fields
   logic [63:0] pw_data[2];
@@ -134,8 +137,11 @@ module tb_pob;
       .pob_fev_valid    (fev_valid),
       .pob_fev_flow     (fev_flow),
       .pob_fev_code     (fev_code),
-      .reg_pob_fev_ready(1'b1)
+      .pob_fev_amount   (fev_amount),
+      .reg_pob_fev_ready(fev_ready)
   );
+
+  assign fev_ready = (cycle % fev_every) == 0;
 
   // CONFIGURATION
   int payload;  // bytes per packet of a full-size flow
@@ -421,7 +427,7 @@ module tb_pob;
         ans_word++;
       end
     end
-    if (fev_valid) got_ev[fev_code]++;
+    if (fev_valid && fev_ready) got_ev[fev_code] += int'(fev_amount);
   end
 
   // TRAFFIC
@@ -729,12 +735,57 @@ module tb_pob;
     while (reads_open > 0 || reader_next < p + nbf) @(posedge clk);
   endtask
 
+  // LOST EVENTS AT A SLOW COUNTER UNIT
+  // No packet arrives, so every request of 32 flows misses, while the counter
+  // unit serves this source once every fev_every cycles. The reader must
+  // still take each position's requests within its basic frame.
+  task automatic run_events();
+    longint due;
+    longint lag;
+    longint lag_max = 0;
+    longint held = 0;
+
+    nflows = 0;
+    nread = NFLOW;
+    for (int c = 0; c < NFLOW; c++) begin
+      nc[c] = 16;
+      enabled[c] = 1'b1;
+    end
+    tbf = 150.0;
+    configure();
+    start(2000);
+    while (reader_next < 2000 + 400) begin
+      @(posedge clk);
+      if (dut.rd_hold && !dut.clr_busy) held++;
+      if (ax_valid && ax_ready && reader_flow == nread - 1) begin
+        due = reader_t0 + longint'(real'(reader_next - reader_e0) * tbf);
+        lag = cycle - due;
+        if (lag > lag_max) lag_max = lag;
+      end
+    end
+    $display("events: %0d flows lost at every position, counter unit every %0d cycles", nread, fev_every);
+    $display("events: last request of a position at most %0d cycles after it fell due, reader held %0d cycles",
+             lag_max, held);
+    if (lag_max >= longint'(tbf)) begin
+      $display("ERROR the reader falls behind its basic frames");
+      errors++;
+    end
+    if (held != 0) begin
+      $display("ERROR the reader was held by the event path");
+      errors++;
+    end
+    reader_pause = 1'b1;
+    while (reads_open > 0) @(posedge clk);
+    repeat (2000) @(posedge clk);
+  endtask
+
   // MAIN
   initial begin
     string mode;
     int bytes;
     if (!$value$plusargs("MODE=%s", mode)) mode = "mix";
     if (!$value$plusargs("PAYLOAD=%d", bytes)) bytes = 256;
+    if (!$value$plusargs("FEV_EVERY=%d", fev_every)) fev_every = 1;
     void'($urandom(SEED));
     for (int i = 0; i < 16; i++) begin
       exp_ev[i] = 0;
@@ -747,6 +798,7 @@ module tb_pob;
     if (mode == "rate") run_rate(bytes);
     else if (mode == "slots") run_slots();
     else if (mode == "reset") run_reset();
+    else if (mode == "events") run_events();
     else run_mix();
     reader_pause = 1'b1;
     repeat (20) @(posedge clk);

@@ -15,6 +15,7 @@ module tb_reg_fcnt;
   logic [ 3:0] pob_fev_valid = '0;
   logic [23:0] pob_fev_flow = '0;
   logic [15:0] pob_fev_code = '0;
+  logic [31:0] pob_fev_amount = '0;
   logic        prs_fev_valid = 0;
   logic [ 7:0] prs_fev_flow = '0;
   logic [ 3:0] prs_fev_code = '0;
@@ -42,6 +43,7 @@ module tb_reg_fcnt;
       .pob_fev_valid    (pob_fev_valid),
       .pob_fev_flow     (pob_fev_flow),
       .pob_fev_code     (pob_fev_code),
+      .pob_fev_amount   (pob_fev_amount),
       .reg_pob_fev_ready(reg_pob_fev_ready),
       .prs_fev_valid    (prs_fev_valid),
       .prs_fev_flow     (prs_fev_flow),
@@ -66,6 +68,12 @@ module tb_reg_fcnt;
     return 3 * 36 + 20;
   endfunction
 
+  // The playout sources merge LOST events, so each of their events counts more than one
+  function automatic int source_amount(int s);
+    if (s >= 4 && s < 8) return s - 3;
+    return 1;
+  endfunction
+
   task automatic drive(int s, bit valid);
     if (s < 4) begin
       pkt_fev_valid[s] = valid;
@@ -75,6 +83,7 @@ module tb_reg_fcnt;
       pob_fev_valid[s-4] = valid;
       pob_fev_flow[6*(s-4)+:6] = 6'(s);
       pob_fev_code[4*(s-4)+:4] = 4'(CODE_LOST);
+      pob_fev_amount[8*(s-4)+:8] = 8'(source_amount(s));
     end else begin
       prs_fev_valid = valid;
       prs_fev_flow  = 8'(source_gflow(s));
@@ -140,7 +149,7 @@ module tb_reg_fcnt;
     end
 
     // Every source ran once per loop as the first and once as the second
-    for (int s = 0; s < SOURCES; s++) check_count(s, 2 * SOURCES * EVENTS);
+    for (int s = 0; s < SOURCES; s++) check_count(s, 2 * SOURCES * EVENTS * source_amount(s));
 
     if (errors == 0) $display("PASS");
     else $display("FAIL: %0d errors", errors);
