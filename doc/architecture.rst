@@ -259,7 +259,9 @@ PORT_GAP while bit L is high.
 
 Events. ``*_ev`` outputs are one-cycle pulses, each counted once by
 ``cj_reg``. Flow events (``*_fev_*``) carry a flow and a counter code with
-valid and ready; the source buffers them.
+valid and ready; the source buffers them. The playout buffer merges its
+LOST events per flow and adds a count (``pob_fev_amount``), so one of its
+events can stand for several misses.
 
 Guard band
 ----------

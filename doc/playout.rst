@@ -394,9 +394,9 @@ Arbitration
      - reset sweep, control reader invalidate, writer
    * - Segment validity read ports
      - control reader, writer
-   * - Flow event FIFO (8)
-     - AxC reader LOST, control reader LOST (through its own four-entry
-       queue), writer DUP, LATE or EARLY
+   * - Flow event output
+     - merged LOST counts and the writer queue of DUP, LATE or EARLY (8
+       entries) take turns when both wait
 
 Reader and writer never use one bank in the same cycle, so the ring RAM needs
 no bypass. A validity read in the cycle the writer sets the same entry
@@ -424,6 +424,24 @@ Flow events
    * - ``CJ_FEV_LOST``
      - slot read while not valid for its lap, once per flow and basic frame
        (AxC) or hyperframe (VSD, Ctrl_AxC)
+
+The readers are never held by the event path. Each of the 34 flows (32 AxC,
+VSD and Ctrl_AxC) has its own 8-bit count of LOST events not yet handed to
+the counter unit, and a miss only adds one to it. A sweep visits the flows
+in turn and hands a nonzero count over as one event that carries the count
+(``pob_fev_amount``). The writer's events still queue one by one, and the
+writer waits when its queue of 8 is full. When both wait, a count and a
+queued event take turns.
+
+We size the count from the worst case. The counter unit serves its nine
+sources in turn, so this buffer gets an event through at least every 9
+cycles, plus one cycle for each counter read in between. A count is handed
+over after at most 34 counts and 34 writer events, about 680 cycles or five
+basic frames. A flow has at most one LOST per basic frame, so its count
+stays near five and cannot reach 255 unless a basic frame is shorter than
+three cycles. The checker asserts that no miss finds its count full
+(``a_lost_count_room``) and that the readers are held only while the
+validity RAMs are swept (``a_readers_not_held_by_events``).
 
 Protocol models
 ---------------

@@ -96,7 +96,8 @@ Measured results, and every test that fails is named in
 | Receive buffer drop rules (FCS, `tuser`, `tkeep` faults, runts, oversize), each followed by a good frame | `unit_rxq` |
 | Parser payload length check against ceil(N_bf x N_c / 8) on every link, bank and container, one check per cycle | `unit_prs_len` |
 | Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
-| Flow counter event intake: every source served in turn when it is the only one with events | `unit_reg_fcnt_rr` |
+| Flow counter event intake: every source served in turn when it is the only one with events, merged playout counts added whole | `unit_reg_fcnt_rr` |
+| Playout reader with every request of 32 flows lost while the counter unit takes one event in 9 cycles | `unit_pob_events` |
 | Slow C&M reassembly at the third-frame limit of the window with P_cm 1400 | `dr27_third_frame` |
 | Egress stopped and restarted by commits with Ctrl_AxC segments dropped across the restart, no stale control slot played | `egress_restart` |
 | Link and port counters: byte counters past the 32-bit wrap, and the LINK_ERR, PORT_ERR and FAILOVER summaries, raised by error events and not by frame, byte, TX_HELD or CMT_REFUSED counts | `unit_reg_cnt_wrap` |
