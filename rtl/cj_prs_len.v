@@ -13,7 +13,7 @@ module cj_prs_len (
     input  wire        chk_bank,
     input  wire [ 4:0] chk_axc,
     input  wire [ 7:0] chk_nbf_m1,
-    input  wire [10:0] chk_pay_len,
+    input  wire [10:0] chk_pay_len_s2,  // two cycles after chk_valid
     output wire        len_bad
 );
 
@@ -79,7 +79,6 @@ module cj_prs_len (
   // STAGE 1: table read
   reg        valid_s1;
   reg [ 8:0] nbf_s1;
-  reg [10:0] pay_len_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,15 +90,13 @@ module cj_prs_len (
 
   always @(posedge clk) begin
     if (chk_valid) begin
-      nbf_s1     <= {1'b0, chk_nbf_m1} + 9'd1;
-      pay_len_s1 <= chk_pay_len;
+      nbf_s1 <= {1'b0, chk_nbf_m1} + 9'd1;
     end
   end
 
   // STAGE 2: payload bits of the configuration
   reg        valid_s2;
   reg [20:0] bits_s2;
-  reg [10:0] pay_len_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,14 +108,13 @@ module cj_prs_len (
 
   always @(posedge clk) begin
     if (valid_s1) begin
-      bits_s2    <= nbf_s1 * nc_rdata;
-      pay_len_s2 <= pay_len_s1;
+      bits_s2 <= nbf_s1 * nc_rdata;
     end
   end
 
   // STAGE 3: byte count compare
   wire [18:0] bytes_c = {1'b0, bits_s2[20:3]} + {18'd0, (bits_s2[2:0] != 3'd0)};
 
-  assign len_bad = valid_s2 && (bytes_c != {8'd0, pay_len_s2});
+  assign len_bad = valid_s2 && (bytes_c != {8'd0, chk_pay_len_s2});
 
 endmodule

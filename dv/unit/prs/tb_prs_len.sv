@@ -17,9 +17,17 @@ module tb_prs_len;
   logic [ 4:0] chk_axc = '0;
   logic [ 7:0] chk_nbf_m1 = '0;
   logic [10:0] chk_pay_len = '0;
+  logic [10:0] chk_pay_len_s1 = '0;
+  logic [10:0] chk_pay_len_s2 = '0;
   logic        len_bad;
 
   always #1 clk = ~clk;
+
+  // The classifier gives the length with its stage 12 fields
+  always @(posedge clk) begin
+    chk_pay_len_s1 <= chk_pay_len;
+    chk_pay_len_s2 <= chk_pay_len_s1;
+  end
 
   cj_prs_len dut (.*);
 
