@@ -553,25 +553,6 @@ module cj_prs_cls (
     end
   end
 
-  wire len_bad;
-
-  cj_prs_len u_len (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .reg_tbl_we    (reg_tbl_we),
-      .reg_tbl_link  (reg_tbl_link),
-      .reg_tbl_addr  (reg_tbl_addr),
-      .reg_tbl_wdata (reg_tbl_wdata[11:0]),
-      .reg_tbl_bank  (reg_tbl_bank),
-      .chk_valid     (len_chk_s10),
-      .chk_link      (link_s10),
-      .chk_bank      (bank_s10),
-      .chk_axc       (out_s10[OW-2-:5]),
-      .chk_nbf_m1    (nbf_m1_s10),
-      .chk_pay_len_s2(out_s12[12:2]),
-      .len_bad       (len_bad)
-  );
-
   // Verdict fields wait for the length check
   reg          valid_s11;
   reg [   1:0] action_s11;
@@ -614,6 +595,25 @@ module cj_prs_cls (
     link_s12 <= link_s11;
     out_s12  <= out_s11;
   end
+
+  wire len_bad;
+
+  cj_prs_len u_len (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reg_tbl_we    (reg_tbl_we),
+      .reg_tbl_link  (reg_tbl_link),
+      .reg_tbl_addr  (reg_tbl_addr),
+      .reg_tbl_wdata (reg_tbl_wdata[11:0]),
+      .reg_tbl_bank  (reg_tbl_bank),
+      .chk_valid     (len_chk_s10),
+      .chk_link      (link_s10),
+      .chk_bank      (bank_s10),
+      .chk_axc       (out_s10[OW-2-:5]),
+      .chk_nbf_m1    (nbf_m1_s10),
+      .chk_pay_len_s2(out_s12[12:2]),
+      .len_bad       (len_bad)
+  );
 
   // STAGE 13: verdict
   reg        valid_q;
