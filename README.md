@@ -125,6 +125,8 @@ figures must be measured again with the model paced at line rate.
 
 In the last full run of `make test` from a clean clone of this tree, 97 of
 102 tests passed and the other 5 are the entries of `dv/known_issues.txt`.
+The unit tests `unit_fcm_egr_burst` and `unit_pob_events` were added after
+that run and pass on their own.
 The `make test-long` figures were taken on earlier trees and `make test-long` has not been run on
 this one.
 
