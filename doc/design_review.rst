@@ -591,3 +591,31 @@ finding 49 is still listed as a known issue.
        corrupted BFN counts exactly twice, also across an increment. The
        interface chapter now says so.
      - None yet
+
+Found in the RTL
+----------------
+
+Row 60 was found by reading the RTL against the playout chapter, which did
+not mention the limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 60
+     - The playout reader stopped taking requests while three flow events
+       waited for the counter unit. With every source busy the unit serves
+       one playout buffer every 9 cycles, while 32 lost AxC flows make 32
+       LOST events per basic frame of 149.7 cycles. The reader fell behind,
+       the builder underran, and its lap restart discarded the ring.
+     - high
+     - LOST is merged per flow into 8-bit counts that a sweep hands over as
+       one event with an amount, so the readers are never held by the event
+       path. The playout chapter gives the bound.
+     - ``unit_pob_events``, ``a_readers_not_held_by_events`` and
+       ``a_lost_count_room`` in ``cj_pob_sva``, ``unit_reg_fcnt_rr``
