@@ -611,8 +611,10 @@ not mention the limit.
      - The playout reader stopped taking requests while three flow events
        waited for the counter unit. With every source busy the unit serves
        one playout buffer every 9 cycles, while 32 lost AxC flows make 32
-       LOST events per basic frame of 149.7 cycles. The reader fell behind,
-       the builder underran, and its lap restart discarded the ring.
+       LOST events per basic frame of 149.7 cycles. In the unit testbench
+       the reader was 55,310 cycles late after 400 basic frames. At the top
+       level such a stall underruns the builder, whose lap restart then
+       discards the ring.
      - high
      - LOST is merged per flow into 8-bit counts that a sweep hands over as
        one event with an amount, so the readers are never held by the event
