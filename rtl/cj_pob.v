@@ -653,42 +653,39 @@ module cj_pob #(
   assign out_ram_rdata = bank_rdata[arb_rd_bank];
 
   // FLOW EVENTS
-  // LOST is merged per flow into a pending count, and a sweep hands each
-  // count to the counter unit as one event. The readers therefore never wait
-  // for the counter unit, whatever the rate of misses. DUP, LATE and EARLY
-  // of the writer queue as single events, and the writer waits when the
-  // queue is full.
+  // LOST is merged per flow and handed to the counter unit by a sweep, so the
+  // readers never wait for it. Writer events still queue one by one.
   localparam LOST_FLOWS = 34;  // 32 AxC, then VSD and Ctrl_AxC
   localparam AMT_W = CJ_FEV_AMOUNT_W;
   localparam [5:0] LOST_LAST = LOST_FLOWS - 1;
   localparam [AMT_W-1:0] AMT_ONE = 1;
 
   // writer event queue
-  reg  [      5:0] fev_flow           [0:FEV_D-1];
-  reg  [      3:0] fev_code           [0:FEV_D-1];
-  reg  [      2:0] fev_rp;
-  reg  [      2:0] fev_wp;
-  reg  [      3:0] fev_cnt;
-  wire             fev_push = wr_ev_valid && wr_ev_ready;
-  wire             fev_pop;
+  reg [5:0] fev_flow[0:FEV_D-1];
+  reg [3:0] fev_code[0:FEV_D-1];
+  reg [2:0] fev_rp;
+  reg [2:0] fev_wp;
+  reg [3:0] fev_cnt;
+  wire fev_push = wr_ev_valid && wr_ev_ready;
+  wire fev_pop;
 
   // merged LOST counts
-  reg  [AMT_W-1:0] lost_cnt           [0:LOST_FLOWS-1];
-  wire [ LOST_FLOWS-1:0] lost_full;
-  reg  [      5:0] lost_ptr;
+  reg [AMT_W-1:0] lost_cnt[0:LOST_FLOWS-1];
+  wire [LOST_FLOWS-1:0] lost_full;
+  reg [5:0] lost_ptr;
   wire [AMT_W-1:0] lost_head = lost_cnt[lost_ptr];
-  wire             lost_pend = lost_head != {AMT_W{1'b0}};
-  wire [      5:0] crd_ev_gflow = {5'b10000, crd_ev_flow};
+  wire lost_pend = lost_head != {AMT_W{1'b0}};
+  wire [5:0] crd_ev_gflow = {5'b10000, crd_ev_flow};
 
   // output register
-  reg              ev_valid;
-  reg  [      5:0] ev_flow;
-  reg  [      3:0] ev_code;
-  reg  [AMT_W-1:0] ev_amount;
-  reg              ev_lost_turn;
-  wire             ev_free = !ev_valid || reg_pob_fev_ready;
-  wire             ev_take_lost = ev_free && lost_pend && (ev_lost_turn || fev_cnt == 4'd0);
-  wire             ev_take_wr = ev_free && fev_cnt != 4'd0 && !ev_take_lost;
+  reg ev_valid;
+  reg [5:0] ev_flow;
+  reg [3:0] ev_code;
+  reg [AMT_W-1:0] ev_amount;
+  reg ev_lost_turn;
+  wire ev_free = !ev_valid || reg_pob_fev_ready;
+  wire ev_take_lost = ev_free && lost_pend && (ev_lost_turn || fev_cnt == 4'd0);
+  wire ev_take_wr = ev_free && fev_cnt != 4'd0 && !ev_take_lost;
 
   assign rd_hold      = clr_busy;
   assign crd_hold     = clr_busy;
@@ -776,9 +773,9 @@ module cj_pob #(
     end
   end
 
-  assign pob_fev_valid  = ev_valid;
-  assign pob_fev_flow   = ev_flow;
-  assign pob_fev_code   = ev_code;
+  assign pob_fev_valid = ev_valid;
+  assign pob_fev_flow = ev_flow;
+  assign pob_fev_code = ev_code;
   assign pob_fev_amount = ev_amount;
 
   assign pob_rd_pos = rd_f;

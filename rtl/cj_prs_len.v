@@ -77,8 +77,8 @@ module cj_prs_len (
   );
 
   // STAGE 1: table read
-  reg        valid_s1;
-  reg [ 8:0] nbf_s1;
+  reg       valid_s1;
+  reg [8:0] nbf_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

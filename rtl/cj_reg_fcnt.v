@@ -118,6 +118,12 @@ module cj_reg_fcnt #(
   genvar q;
   generate
     for (q = 0; q < SRC_N; q = q + 1) begin : g_queue
+      wire [SQ_W-1:0] sq_din = {
+        fc_src_amount[AMT_W*q+:AMT_W],
+        fc_src_link[CJ_LINK_W*q+:CJ_LINK_W],
+        fc_src_addr[FC_AW*q+:FC_AW]
+      };
+
       cj_fifo #(
           .DW(SQ_W),
           .AW(1)
@@ -126,11 +132,7 @@ module cj_reg_fcnt #(
           .rst_n(rst_n),
           .clr  (1'b0),
           .push (fc_src_valid[q] && sq_ready[q]),
-          .din  ({
-            fc_src_amount[AMT_W*q+:AMT_W],
-            fc_src_link[CJ_LINK_W*q+:CJ_LINK_W],
-            fc_src_addr[FC_AW*q+:FC_AW]
-          }),
+          .din  (sq_din),
           .pop  (fc_grant[q]),
           .dout (sq_head[SQ_W*q+:SQ_W]),
           .empty(sq_empty[q]),
