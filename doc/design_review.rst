@@ -484,8 +484,9 @@ Review of the changed specification
 
 Rows 49 to 59 came from one reviewer who read the requirements and the
 changed specification, without the RTL. We checked each case against the
-RTL and wrote down what the block does. Two of them (49 and 54) need a
-hardware change that has not been made, and both are listed as known issues.
+RTL and wrote down what the block does. Two of them (49 and 54) needed a
+hardware change. Finding 54 is fixed in the policer toward the framer, and
+finding 49 is still listed as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -545,12 +546,10 @@ hardware change that has not been made, and both are listed as known issues.
        full bucket, a 600-byte frame could pass, because the bucket alone is
        compared.
      - low
-     - Not fixed in hardware. The bucket is clipped to the new burst one
-       cycle after the builder changes bank, so only a frame judged in that
-       cycle passes, up to the old burst. Software stops fast C&M traffic
-       toward the link while egress passes h when it lowers the burst.
-       Listed as a known issue.
-     - None yet
+     - The policer toward the framer compares each frame against the burst
+       in force as well as the bucket, as the ingress policer does (47).
+     - ``unit_fcm_egr_burst`` (a 600-byte and a 1518-byte frame judged in
+       the cycle the burst drops to 128)
    * - 55
      - With four 64-byte frames queued toward the framer, a fifth frame
        ending while the head frame's last word was read could be read as
@@ -592,3 +591,33 @@ hardware change that has not been made, and both are listed as known issues.
        corrupted BFN counts exactly twice, also across an increment. The
        interface chapter now says so.
      - ``dr59_bfn_flip_step``
+
+Found in the RTL
+----------------
+
+Row 60 was found by reading the RTL against the playout chapter, which did
+not mention the limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 60
+     - The playout reader stopped taking requests while three flow events
+       waited for the counter unit. With every source busy the unit serves
+       one playout buffer every 9 cycles, while 32 lost AxC flows make 32
+       LOST events per basic frame of 149.7 cycles. In the unit testbench
+       the reader was 55,310 cycles late after 400 basic frames. At the top
+       level such a stall underruns the builder, whose lap restart then
+       discards the ring.
+     - high
+     - LOST is merged per flow into 8-bit counts that a sweep hands over as
+       one event with an amount, so the readers are never held by the event
+       path. The playout chapter gives the bound.
+     - ``unit_pob_events``, ``a_readers_not_held_by_events`` and
+       ``a_lost_count_room`` in ``cj_pob_sva``, ``unit_reg_fcnt_rr``
