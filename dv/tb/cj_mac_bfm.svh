@@ -34,6 +34,25 @@
   longint       rx_bytes_in[2];
   bit           mark_gone_on_drop = 0;   // a dropped AxC packet is expected as zeros at egress
 
+  // Line-rate pacing of both directions. Credit is kept in 1/23 bit, so that 25 Gb/s at 575 MHz
+  // is exactly 1000 units per cycle. Clear line_rate (or pass +MAC_BEAT_RATE) for a port that
+  // takes and delivers a beat in every cycle.
+  localparam int LINE_UNITS_PER_BIT = 23;
+  localparam int LINE_UNITS_PER_CYCLE = 1000;
+  localparam int LINE_WIRE_BYTES = 20;          // preamble and inter-frame gap
+  localparam int LINE_TX_CREDIT_MAX = 64 * LINE_UNITS_PER_BIT;
+  bit           line_rate = 1;
+  int           tx_credit[2];
+  int           rx_credit[2];
+
+  initial begin
+    if ($test$plusargs("MAC_BEAT_RATE")) line_rate = 0;
+  end
+
+  function automatic int line_units(int bytes);
+    return bytes * 8 * LINE_UNITS_PER_BIT;
+  endfunction
+
   // Port failure injection
   int           fail_mode[2];          // 1 link down mid-frame, 2 stall mid-frame, 3 stall on the last beat
                                        // 4 link down on the first beat, 5 link down on a held last beat
@@ -90,7 +109,16 @@
           fail_mode[p] = 0;
         end
       end
-      tx_tready[p] <= !stalled && ($urandom_range(1, 100) <= ready_pct[p]);
+
+      // Transmit credit
+      if (tx_tvalid[p] && tx_tready[p]) begin
+        tx_credit[p] -= line_units($countones(tx_tkeep[8*p+:8]));
+        if (tx_tlast[p]) tx_credit[p] -= line_units(LINE_WIRE_BYTES);
+      end
+      tx_credit[p] += LINE_UNITS_PER_CYCLE;
+      if (tx_credit[p] > LINE_TX_CREDIT_MAX) tx_credit[p] = LINE_TX_CREDIT_MAX;
+
+      tx_tready[p] <= !stalled && ($urandom_range(1, 100) <= ready_pct[p]) && (!line_rate || tx_credit[p] >= 0);
     end
   end
 
@@ -295,6 +323,14 @@
 
   always @(posedge clk) begin
     for (int p = 0; p < 2; p++) begin
+      bit rx_line_free;
+
+      // Receive credit never builds up while the line is idle, so a frame starts at most once its
+      // predecessor and the gap would have left a 25 Gb/s line
+      rx_credit[p] += LINE_UNITS_PER_CYCLE;
+      if (rx_credit[p] > 0) rx_credit[p] = 0;
+      rx_line_free = !line_rate || rx_credit[p] >= 0;
+
       rx_tvalid[p] <= 1'b0;
       rx_tlast[p] <= 1'b0;
       rx_tuser[p] <= 1'b0;
@@ -304,14 +340,18 @@
         rx_tvalid[p] <= 1'b1;
         rx_tlast[p] <= 1'b1;
         rx_tail[p] = 0;
-      end else if (!rx_busy[p] && !rx_hold && rx_err_q[p].size() > 0 && rx_err_q[p][0].due <= longint'(cycle)) begin
+      end else if (!rx_busy[p] && !rx_hold && rx_line_free && rx_err_q[p].size() > 0 &&
+                   rx_err_q[p][0].due <= longint'(cycle)) begin
         rx_cur[p] = rx_err_q[p].pop_front();
+        rx_credit[p] -= line_units(rx_cur[p].data.size() + LINE_WIRE_BYTES);
         rx_cur_err[p] = rx_err_kind_q[p].pop_front();
         rx_idx[p] = 0;
         rx_beat[p] = 0;
         rx_busy[p] = 1;
-      end else if (!rx_busy[p] && !rx_hold && loop_q[p].size() > 0 && loop_q[p][0].due <= longint'(cycle)) begin
+      end else if (!rx_busy[p] && !rx_hold && rx_line_free && loop_q[p].size() > 0 &&
+                   loop_q[p][0].due <= longint'(cycle)) begin
         rx_cur[p] = loop_q[p].pop_front();
+        rx_credit[p] -= line_units(rx_cur[p].data.size() + LINE_WIRE_BYTES);
         rx_cur_err[p] = RXE_NONE;
         rx_idx[p] = 0;
         rx_beat[p] = 0;
@@ -360,6 +400,8 @@
       rx_busy[p] = 0;
       tx_cur[p].data.delete();
       tx_beats[p] = 0;
+      tx_credit[p] = 0;
+      rx_credit[p] = 0;
     end
   endfunction
 
