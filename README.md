@@ -117,33 +117,64 @@ containers close over consecutive basic frames, and the second link of a port
 starts half a packet period later, which is the placement the port gap check
 accepts. Latency is counted from the ingress beat that completes a packet's
 last basic frame to its first beat on the port, against 200 cycles.
-The MAC model of these tests takes a beat in every cycle, so the ports run
-faster than the 25 Gb/s line rate (known issues, MAC model rate), and the
-figures must be measured again with the model paced at line rate.
 
-In the last full run of `make test` from a clean clone of this tree, 97 of
-102 tests passed and the other 5 are the entries of `dv/known_issues.txt`.
-The `make test-long` figures were taken on earlier trees and `make test-long` has not been run on
-this one.
+The MAC model runs both directions at the 25 Gb/s line rate. Its transmit
+side keeps a credit in bits, gains 25e9/575e6 bits per core cycle and holds
+`tx_tready` low while the credit is short, charging every frame 20 bytes of
+preamble and gap. Its receive side starts a looped frame only when the
+previous frame and its gap would have left a 25 Gb/s line, and then sends the
+frame at one beat per cycle. Backpressure, delay variation, reordering, loss,
+duplication and port failures act on top of the pacing. A test can ask for
+the old beat-rate port with `+MAC_BEAT_RATE`, which only `regs_rx_overflow`
+does, because its bounds need both ports delivering back to back. All figures
+below were taken with the paced model. The worst latencies taken earlier
+with the model at the beat rate (36.8 Gb/s) were 145 to 181 cycles, except
+279 in `load_full_long`, so the misses below appear with the slower port.
 
-| Target | Best figure | Configuration | Test and make target |
+We ran the 85 top-level tests of `make test` with the paced model on this
+tree. The 17 unit tests do not use the MAC model and were not run again. 76
+top-level tests passed, and the 9 that fail are the entries of
+`dv/known_issues.txt`:
+
+- the latency misses below (`load_full`, `load_full_cross`, `load_full_long`),
+- an AxC packet sent late behind a long fast C&M frame (`fcm_roundtrip`,
+  `fcm_police`),
+- a slow C&M frame lost without a count under 40 us of variation
+  (`scm_fast`),
+- the three failures listed before (`regs_tx_held`, `regs_bld_underrun`,
+  `egress_restart`).
+
+`load_rand_s1`, which lost frames to receive buffer overflow at the beat
+rate, passes. Of `make test-long` only `load_full_nbf48` and
+`load_full_long_nbf32` were run, and both miss the latency target.
+
+| Target | Figure | Configuration | Test and make target |
 |---|---|---|---|
-| Throughput | no drop and no underrun on any link over four hyperframes, 9.11 to 9.33 Gb/s of AxC payload per link | N_bf 28 (263-byte payloads), slow C&M as the only control flow, 40 us of delay variation | `load_jitter`, `make test` |
-| Throughput with every control flow | no drop and no underrun, 8.87 to 9.19 Gb/s of AxC payload per link | N_bf 48 (450-byte payloads), slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes | `load_full_nbf48`, `make test-long` |
-| Throughput with every control flow at N_bf 28 | 9.11 to 9.33 Gb/s of AxC payload per link over 149,334 cycles, flow counters as the model expects | N_bf 28, slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes with a policer burst of 512, GUARD 200 | `load_full`, `load_full_cross`, `make test` |
-| Playout delay | every egress sample at its label, delay 29,058 cycles against 29,049 programmed on every link, within one beat | N_bf 28, 40 us of variation with 0.8 % loss and 0.8 % duplication | `load_jitter`, `make test` |
-| Playout after a 40 us hold | 572 egress basic frames compared per link, delay 29,058 cycles against 29,049 programmed, variation 1 cycle, RX_OVERFLOW 0 and flow counters as the model expects | one 10 Gb/s link per port at N_bf 28, every RoE frame held for 40 us and then released, as are all later frames, at the 25 Gb/s line rate with 20 bytes of preamble and gap per frame | `load_burst` |
+| Throughput | no drop and no underrun on any link over four hyperframes, 9.10 to 9.33 Gb/s of AxC payload per link | N_bf 28 (263-byte payloads), slow C&M as the only control flow, 40 us of delay variation | `load_jitter`, `make test` |
+| Throughput with every control flow | no drop and no underrun, 8.87 to 9.21 Gb/s of AxC payload per link, flow counters as the model expects | N_bf 48 (450-byte payloads), slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes | `load_full_nbf48`, `make test-long` |
+| Throughput with every control flow at N_bf 28 | 9.10 to 9.33 Gb/s of AxC payload per link over 149,334 cycles, flow counters as the model expects | N_bf 28, slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes with a policer burst of 512, GUARD 200 | `load_full`, `load_full_cross`, `make test` |
+| Playout delay | every egress sample at its label, delay 29,058 cycles against 29,049 programmed on every link, variation 1 cycle | N_bf 28, 40 us of variation with 0.8 % loss and 0.8 % duplication | `load_jitter`, `make test` |
+| Playout after a 40 us hold | 572 egress basic frames compared per link, delay 29,058 cycles against 29,049 programmed, variation 1 cycle, RX_OVERFLOW 0 and flow counters as the model expects | one 10 Gb/s link per port at N_bf 28, every RoE frame held for 40 us and then released, as are all later frames, at the line rate | `load_burst`, `make test` |
 | Playout delay with every control flow at N_bf 28 | 978 egress basic frames compared per link, delay 6,597 cycles against 6,588 programmed, variation 1 cycle | N_bf 28 with every control flow as above | `load_full`, `load_full_cross`, `make test` |
-| Latency | worst 145 cycles, no packet above 200 | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48`, `make test-long` |
-| Latency at N_bf 28 | worst 181 cycles, none of 2,278 packets per port above 200 | N_bf 28 with every control flow as above, GUARD 200 | `load_full`, `load_full_cross`, `make test` |
-| Latency with long control frames | worst 180 cycles, none of 1,984 packets per port above 200, 9.16 Gb/s of AxC payload per link | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, GUARD 200 | `load_full_long_nbf32`, `make test-long` |
+| Latency | missed, worst 285 cycles, 36 of 1,307 packets per port above 200 | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48`, `make test-long` |
+| Latency at N_bf 28 | missed, worst 278 cycles, 63 of 2,278 packets per port above 200 | N_bf 28 with every control flow as above, GUARD 200 | `load_full`, `load_full_cross`, `make test` |
+| Latency with long control frames | missed, worst 297 cycles, 123 of 1,984 packets per port above 200, 9.16 Gb/s of AxC payload per link | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, GUARD 200 | `load_full_long_nbf32`, `make test-long` |
+| Latency with long control frames at N_bf 28 | missed, worst 301 cycles, 200 and 189 of 2,278 packets above 200 on ports 0 and 1 | N_bf 28, frames as in the row above, GUARD 200 | `load_full_long`, `make test` |
 
 These cases are not met:
 
-- With 1500-byte VSD segments and 1518-byte fast C&M frames at N_bf 28 the
-  load is accepted at GUARD 200, but the worst latency is 279 cycles and 3 of
-  2,278 packets per port are above 200 (`load_full_long`). GUARD was not
-  lowered for the AxC packets that fall due together in this run.
+- The latency target is missed in every load test that measures it. The
+  packets above 200 cycles are the second and third of those that close in
+  one basic frame, which queue behind each other at the port. At N_bf 28 a
+  packet takes about 57 cycles of port time, and the test places 32
+  containers over 12 basic frames, so two or three close together. Software
+  is meant to lower GUARD by the longest such wait, but the tests keep GUARD
+  200, and a lower value has not been tried with the paced model.
+- In `load_full_cross` links 0 and 2 never arrive on both ports at once,
+  because a frame sent across now queues behind the paced frames of the
+  other port. Links 1 and 3 did (68 and 60 cycles).
+- In `load_full_long` the TX_PKTS counter of link 0 flow 32 reads 8 where
+  the port had carried 7 VSD packets when the counters were read.
 - With the same frames at N_bf 23 the free time is 245.4 cycles against two
   gaps of 133.7 cycles, so the second link of each port is refused with
   PORT_GAP at GUARD 200. The lowest accepted GUARD is 212
@@ -238,9 +269,9 @@ coverage of the build contains no points.
 | Item | Reason |
 |---|---|
 | failing tests | the tests of `dv/tests.txt` that fail are listed one by one in `dv/known_issues.txt` |
-| target measurements | the targets are met at N_bf 28 and 48 with every control flow and short control frames, and at N_bf 32 with long control frames; at N_bf 28 with long control frames latency reaches 279 cycles (see Measured results) |
-| MAC model rate | in the load tests the MAC model holds `tx_tready` high and loops frames back at the beat rate, so a port sends and receives at up to 36.8 Gb/s instead of the 25 Gb/s line rate that the guard band and the playout rate rule assume; only `load_burst` paces received frames at 25 Gb/s. The latency and throughput figures above are therefore measured against a faster port than the specification describes, and `load_rand_s1` overflows a receive buffer with 86-byte payloads at that rate. With its loopback paced at 25 Gb/s, `load_rand_s1` passed once (not committed) |
-| random configurations | every draw of `load_rand_s*` passes the commit rules as the model computes them; `load_rand_s2` and `load_rand_s3` pass, `load_rand_s1` loses 18 frames to receive buffer overflow because its loopback runs above the line rate (see `dv/known_issues.txt` and the row below), and the seeds of `make test-long` have not been run |
+| target measurements | with the MAC model at the 25 Gb/s line rate, throughput and playout delay are met at N_bf 28 and 48, and latency is missed in every load test that measures it, by up to 301 cycles against 200 (see Measured results) |
+| MAC model rate | the MAC model paces both directions at 25 Gb/s with 20 bytes of preamble and gap per frame; `regs_rx_overflow` alone runs it at the beat rate (36.8 Gb/s). `load_burst` still adds its own receive pacing behind the 40 us hold, which gives the same rate |
+| random configurations | every draw of `load_rand_s*` passes the commit rules as the model computes them; `load_rand_s1`, `load_rand_s2` and `load_rand_s3` pass with the paced MAC model, and the seeds of `make test-long` have not been run |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | parser held by slow C&M | a slow C&M segment that arrives while reassembly waits for its output line to start the next frame holds the port's parser output queue, so AxC and other frames of every link on that port wait in the receive buffer and are dropped when it fills; the wait lasts up to one frame time on the HDLC line (calculated, not simulated; interface chapter, slow C&M flow) |
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry passes, so the draw is not reproduced |
