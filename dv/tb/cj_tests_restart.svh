@@ -116,6 +116,6 @@
     found = 1;
     case (name)
       "egress_restart": test_egress_restart();
-      default: found = 0;
+      default: run_test_mut(name, found);
     endcase
   endtask

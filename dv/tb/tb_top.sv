@@ -438,6 +438,7 @@ module tb_top;
   `include "cj_tests_regs.svh"
   `include "cj_tests_review.svh"
   `include "cj_tests_restart.svh"
+  `include "cj_tests_mut.svh"
   `include "cj_tests.svh"
 
   initial begin
