@@ -22,6 +22,9 @@
     cfg[0] = next;
     grid_origin[0] = grid_origin_new[0];
     cfg_switch_hf[0] = -1;
+
+    // Every flow is back on the old side, so the next commit opens a new grid only at its own label
+    foreach (mdl_new_side[0][f]) mdl_new_side[0][f] = 0;
   endtask
 
   // Egress is stopped while packets keep arriving, then started again. The reader must not take
