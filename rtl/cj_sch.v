@@ -557,30 +557,50 @@ module cj_sch (
   endgenerate
 
   // SHED DRAIN
-  reg        drain;
+  // The frame to drop is chosen a cycle ahead and registered, so the
+  // dequeue starts from flops. No choice is made in the cycle of a drain,
+  // because that drain may empty the chosen flow. A shed link takes no frame,
+  // so a choice stays valid for the next cycle. The registered block is
+  // checked again because it covers the block of the next cycle.
+  reg        drain_found;
+  reg  [1:0] drain_find_link;
+  reg  [5:0] drain_find_flow;
+  reg        drain_pick;
   reg  [1:0] drain_link;
   reg  [5:0] drain_flow;
-  reg        drain_found;
   wire       drain_port = drain_port_q[drain_link];
+  wire       drain = drain_pick && shed_q[drain_link] && !link_block_q[drain_link] &&
+      q_dq_ready[drain_link] && eng_drain_room[drain_port];
 
-  always @(*) begin : b_drain
+  always @(*) begin : b_drain_find
     integer l;
     integer c;
-    drain_found = 1'b0;
-    drain_link  = 2'd0;
-    drain_flow  = 6'd0;
+    drain_found     = 1'b0;
+    drain_find_link = 2'd0;
+    drain_find_flow = 6'd0;
     for (l = CJ_LINKS - 1; l >= 0; l = l - 1) begin
-      if (shed_q[l] && !link_block[l] && q_dq_ready[l] && |q_nonempty[36*l+:36]) begin
-        drain_found = 1'b1;
-        drain_link  = l[1:0];
+      if (shed_q[l] && !link_block[l] && |q_nonempty[36*l+:36]) begin
+        drain_found     = 1'b1;
+        drain_find_link = l[1:0];
       end
     end
     for (c = CJ_FLOWS - 1; c >= 0; c = c - 1) begin
-      if (q_nonempty[36*drain_link+c]) begin
-        drain_flow = c[5:0];
+      if (q_nonempty[36*drain_find_link+c]) begin
+        drain_find_flow = c[5:0];
       end
     end
-    drain = drain_found && eng_drain_room[drain_port];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_pick <= 1'b0;
+      drain_link <= 2'd0;
+      drain_flow <= 6'd0;
+    end else begin
+      drain_pick <= drain_found && !drain;
+      drain_link <= drain_find_link;
+      drain_flow <= drain_find_flow;
+    end
   end
 
   // DEQUEUE, CHARGE AND REQUEUE ROUTING

@@ -103,6 +103,15 @@ module cj_sch_eng (
   reg failed_q;
   reg flushing;
 
+  // REQUEUE REGISTER
+  reg rq_valid_q;
+  reg [CJ_LINK_W-1:0] rq_link_q;
+  reg [CJ_FLOW_W-1:0] rq_flow_q;
+  reg [CJ_PAGE_W-1:0] rq_page_q;
+  reg [CJ_LEN_W-1:0] rq_len_q;
+  reg rq_fcs_q;
+  reg drain_room_q;
+
   // FETCH STATE
   reg fetch_active;
   reg [CJ_LINK_W-1:0] fetch_link;
@@ -151,7 +160,7 @@ module cj_sch_eng (
   // TAKE
   wire [2:0] frames_held = {2'd0, front_valid} + {2'd0, back_valid};
   wire free_room_take = ({1'b0, free_cnt} + {1'b0, frames_held}) < FREE_DEPTH;
-  wire quiet = !flushing && !close_busy && !front_requeue && !back_requeue;
+  wire quiet = !flushing && !close_busy && !front_requeue && !back_requeue && !rq_valid_q;
   wire slot_free = !front_valid || (!back_valid && front_fetch && !fetch_active);
   reg take_ready_q;
   reg take_q;
@@ -332,7 +341,8 @@ module cj_sch_eng (
   wire back_onbus_set = bus_load && back_valid && (bus_load_id == back_id);
   wire rq_back = back_valid && back_requeue;
   wire rq_front = front_valid && front_requeue && !rq_back;
-  wire rq_accept = rq_valid && rq_ready;
+  wire rq_load = (rq_back || rq_front) && !rq_valid_q && !complete;
+  wire rq_accept = rq_valid_q && rq_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -400,11 +410,11 @@ module cj_sch_eng (
         if (fail_start && back_valid) begin
           back_requeue <= 1'b1;
         end
-        if (rq_accept && rq_back) begin
+        if (rq_load && rq_back) begin
           back_valid   <= 1'b0;
           back_requeue <= 1'b0;
         end
-        if (rq_accept && rq_front) begin
+        if (rq_load && rq_front) begin
           front_valid   <= 1'b0;
           front_requeue <= 1'b0;
         end
@@ -442,23 +452,59 @@ module cj_sch_eng (
   end
 
   // REQUEUE, back first so that the front ends up ahead of it
-  assign rq_valid = rq_back || rq_front;
-  assign rq_link = rq_back ? back_link : front_link;
-  assign rq_flow = rq_back ? back_flow : front_flow;
-  assign rq_page = rq_back ? back_page : front_page;
-  assign rq_len = rq_back ? back_len : front_len;
-  assign rq_fcs = rq_back ? back_fcs : front_fcs;
+  // A frame leaves its slot for a register before it is offered, so the
+  // queue update starts from flops. The register takes the next frame only
+  // once it is empty, which costs a cycle per frame on a failure.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_valid_q <= 1'b0;
+      rq_link_q  <= {CJ_LINK_W{1'b0}};
+      rq_flow_q  <= {CJ_FLOW_W{1'b0}};
+      rq_page_q  <= {CJ_PAGE_W{1'b0}};
+      rq_len_q   <= {CJ_LEN_W{1'b0}};
+      rq_fcs_q   <= 1'b0;
+    end else if (rq_load) begin
+      rq_valid_q <= 1'b1;
+      rq_link_q  <= rq_back ? back_link : front_link;
+      rq_flow_q  <= rq_back ? back_flow : front_flow;
+      rq_page_q  <= rq_back ? back_page : front_page;
+      rq_len_q   <= rq_back ? back_len : front_len;
+      rq_fcs_q   <= rq_back ? back_fcs : front_fcs;
+    end else if (rq_accept) begin
+      rq_valid_q <= 1'b0;
+    end
+  end
+
+  assign rq_valid = rq_valid_q;
+  assign rq_link  = rq_link_q;
+  assign rq_flow  = rq_flow_q;
+  assign rq_page  = rq_page_q;
+  assign rq_len   = rq_len_q;
+  assign rq_fcs   = rq_fcs_q;
 
   assign held_links = ({4{front_valid}} & (4'b0001 << front_link)) |
-      ({4{back_valid}} & (4'b0001 << back_link));
+      ({4{back_valid}} & (4'b0001 << back_link)) |
+      ({4{rq_valid_q}} & (4'b0001 << rq_link_q));
 
   // FREE FIFO, completions first, drains of shed links when there is room
   wire free_pop = (free_cnt != {FREE_CNT_W{1'b0}}) &&
       |(free_ready & (4'b0001 << free_link_mem[free_rd]));
   // Drains come only while the port is failed, when no frame can complete
-  // except in the first cycle, so the room needs no tready term.
-  assign drain_room = failed && !fail_start &&
-      (({1'b0, free_cnt} + {1'b0, frames_held}) < FREE_DEPTH);
+  // except in the first cycle, so the room needs no tready term. The room is
+  // registered and counts a drain in every cycle it was offered, because the
+  // drain decision comes back too late to be added.
+  wire [FREE_CNT_W:0] drain_fill = {1'b0, free_cnt} + {1'b0, frames_held} +
+      {{FREE_CNT_W{1'b0}}, drain_room};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_room_q <= 1'b0;
+    end else begin
+      drain_room_q <= failed && (drain_fill < FREE_DEPTH);
+    end
+  end
+
+  assign drain_room = drain_room_q && failed && failed_q;
   wire free_push = complete || drain_push;
 
   always @(posedge clk) begin

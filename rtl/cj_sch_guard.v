@@ -206,6 +206,7 @@ module cj_sch_guard (
 
         reg  [  WAIT_W-1:0] wait_cnt;
         reg  [  WAIT_W-1:0] wait_cnt_next;
+        reg                 waited_next;
         reg                 waited_q;
         // The port time counts 20 bytes of preamble and gap, and only the
         // beat count of the rounded-up length is used.
@@ -219,13 +220,24 @@ module cj_sch_guard (
         wire [  WAIT_W-1:0] wait_max_next = trk_bank_next[gl] ? wait_cfg_next[ACTIVE1] :
             wait_cfg_next[ACTIVE0];
 
+        // The compare is made for each of the three next counts, so the head
+        // change from the queue only selects a result.
+        wire [  WAIT_W-1:0] wait_cnt_step = (wait_cnt != {WAIT_W{1'b1}}) ? wait_cnt + 1'b1 :
+            wait_cnt;
+        wire                waited_clear = (wait_max_next == {WAIT_W{1'b0}});
+        wire                waited_step = (wait_cnt_step >= wait_max_next);
+        wire                waited_keep = (wait_cnt >= wait_max_next);
+
         always @(*) begin
           if (ctl_change[INDEX] || !ctl_nonempty[INDEX]) begin
             wait_cnt_next = {WAIT_W{1'b0}};
-          end else if (hold_g3[INDEX] && wait_cnt != {WAIT_W{1'b1}}) begin
-            wait_cnt_next = wait_cnt + 1'b1;
+            waited_next   = waited_clear;
+          end else if (hold_g3[INDEX]) begin
+            wait_cnt_next = wait_cnt_step;
+            waited_next   = waited_step;
           end else begin
             wait_cnt_next = wait_cnt;
+            waited_next   = waited_keep;
           end
         end
 
@@ -244,7 +256,7 @@ module cj_sch_guard (
             hold_g3[INDEX] <= axc_port_g3[link_port[gl]] ||
                 ({1'b0, fin_g2[INDEX]} > slack_g3[link_port[gl]]);
             wait_cnt <= wait_cnt_next;
-            waited_q <= (wait_cnt_next >= wait_max_next);
+            waited_q <= waited_next;
           end
         end
 
