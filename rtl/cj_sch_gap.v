@@ -45,7 +45,7 @@ module cj_sch_gap (
   localparam CTL_N = 4;
   localparam WAIT_BANK = CJ_LINKS * CTL_N;  // wait table index is {bank, link, control flow}
   localparam [CONT_W-1:0] LAST_CONT = 5'd31;
-  localparam STAGES = 5;
+  localparam STAGES = 8;
   localparam [BEATS_W-1:0] BEATS_MAX = {BEATS_W{1'b1}};
   localparam [TIME_W:0] TIME_MAX = {1'b0, {TIME_W{1'b1}}};
   localparam [5:0] FLOW_CTL_FIRST = 6'd32;
@@ -374,50 +374,25 @@ module cj_sch_gap (
         phase_s1 <= cont_phase[{pass_bank, pass_index}];
       end
 
-      // STAGE 2, containers at or after it, summed in groups of four
+      // STAGE 2, containers at or after it
       reg              bank_s2;
       reg              first_s2;
       reg              last_s2;
       reg              en_s2;
       reg [       7:0] phase_s2;
-      reg [      13:0] part_nc    [0:7];
-      reg [       2:0] part_count [0:7];
-      reg [       2:0] part_small [0:7];
+      reg [  CONT-1:0] later_s2;
+      reg [  CONT-1:0] padded_s2;
+      reg [  NC_W-1:0] nc_s2      [0:CONT-1];
       wire [8:0] small_nc_s1 = cfg_small_nc[2*gl+bank_s1];
 
-      for (gk = 0; gk < 8; gk = gk + 1) begin : g_part
-        localparam [2:0] GROUP = gk;
-        wire [3:0] later;
-        wire [13:0] nc_sum;
-        wire [2:0] count_sum;
-        wire [3:0] padded;
-        wire [2:0] small_sum;
-
-        assign later[0] = cont_en[{bank_s1, GROUP, 2'd0}] &&
-            (cont_phase[{bank_s1, GROUP, 2'd0}] >= phase_s1);
-        assign later[1] = cont_en[{bank_s1, GROUP, 2'd1}] &&
-            (cont_phase[{bank_s1, GROUP, 2'd1}] >= phase_s1);
-        assign later[2] = cont_en[{bank_s1, GROUP, 2'd2}] &&
-            (cont_phase[{bank_s1, GROUP, 2'd2}] >= phase_s1);
-        assign later[3] = cont_en[{bank_s1, GROUP, 2'd3}] &&
-            (cont_phase[{bank_s1, GROUP, 2'd3}] >= phase_s1);
-        assign nc_sum = (later[0] ? {2'd0, cont_nc[{bank_s1, GROUP, 2'd0}]} : 14'd0) +
-            (later[1] ? {2'd0, cont_nc[{bank_s1, GROUP, 2'd1}]} : 14'd0) +
-            (later[2] ? {2'd0, cont_nc[{bank_s1, GROUP, 2'd2}]} : 14'd0) +
-            (later[3] ? {2'd0, cont_nc[{bank_s1, GROUP, 2'd3}]} : 14'd0);
-        assign count_sum = {2'd0, later[0]} + {2'd0, later[1]} + {2'd0, later[2]} +
-            {2'd0, later[3]};
-        assign padded[0] = later[0] && (cont_nc[{bank_s1, GROUP, 2'd0}] <= {3'd0, small_nc_s1});
-        assign padded[1] = later[1] && (cont_nc[{bank_s1, GROUP, 2'd1}] <= {3'd0, small_nc_s1});
-        assign padded[2] = later[2] && (cont_nc[{bank_s1, GROUP, 2'd2}] <= {3'd0, small_nc_s1});
-        assign padded[3] = later[3] && (cont_nc[{bank_s1, GROUP, 2'd3}] <= {3'd0, small_nc_s1});
-        assign small_sum = {2'd0, padded[0]} + {2'd0, padded[1]} + {2'd0, padded[2]} +
-            {2'd0, padded[3]};
+      for (gk = 0; gk < CONT; gk = gk + 1) begin : g_later
+        localparam [CONT_W-1:0] SLOT = gk;
+        wire later = cont_en[{bank_s1, SLOT}] && (cont_phase[{bank_s1, SLOT}] >= phase_s1);
 
         always @(posedge clk) begin
-          part_nc[gk]    <= nc_sum;
-          part_count[gk] <= count_sum;
-          part_small[gk] <= small_sum;
+          later_s2[gk]  <= later;
+          padded_s2[gk] <= later && (cont_nc[{bank_s1, SLOT}] <= {3'd0, small_nc_s1});
+          nc_s2[gk]     <= later ? cont_nc[{bank_s1, SLOT}] : {NC_W{1'b0}};
         end
       end
 
@@ -429,15 +404,26 @@ module cj_sch_gap (
         phase_s2 <= phase_s1;
       end
 
-      // STAGE 3, totals
-      reg             bank_s3;
-      reg             first_s3;
-      reg             last_s3;
-      reg             en_s3;
-      reg [      7:0] phase_s3;
-      reg [SUM_W-1:0] nc_s3;
-      reg [      5:0] count_s3;
-      reg [      5:0] small_s3;
+      // STAGE 3, sums in groups of four
+      reg              bank_s3;
+      reg              first_s3;
+      reg              last_s3;
+      reg              en_s3;
+      reg [       7:0] phase_s3;
+      reg [      13:0] part_nc    [0:7];
+      reg [       2:0] part_count [0:7];
+      reg [       2:0] part_small [0:7];
+
+      for (gk = 0; gk < 8; gk = gk + 1) begin : g_part
+        always @(posedge clk) begin
+          part_nc[gk] <= {2'd0, nc_s2[4*gk]} + {2'd0, nc_s2[4*gk+1]} +
+              {2'd0, nc_s2[4*gk+2]} + {2'd0, nc_s2[4*gk+3]};
+          part_count[gk] <= {2'd0, later_s2[4*gk]} + {2'd0, later_s2[4*gk+1]} +
+              {2'd0, later_s2[4*gk+2]} + {2'd0, later_s2[4*gk+3]};
+          part_small[gk] <= {2'd0, padded_s2[4*gk]} + {2'd0, padded_s2[4*gk+1]} +
+              {2'd0, padded_s2[4*gk+2]} + {2'd0, padded_s2[4*gk+3]};
+        end
+      end
 
       always @(posedge clk) begin
         bank_s3  <= bank_s2;
@@ -445,80 +431,139 @@ module cj_sch_gap (
         last_s3  <= last_s2;
         en_s3    <= en_s2;
         phase_s3 <= phase_s2;
-        nc_s3 <= {3'd0, part_nc[0]} + {3'd0, part_nc[1]} + {3'd0, part_nc[2]} +
+      end
+
+      // STAGE 4, totals
+      reg             bank_s4;
+      reg             first_s4;
+      reg             last_s4;
+      reg             en_s4;
+      reg [      7:0] phase_s4;
+      reg [SUM_W-1:0] nc_s4;
+      reg [      5:0] count_s4;
+      reg [      5:0] small_s4;
+
+      always @(posedge clk) begin
+        bank_s4  <= bank_s3;
+        first_s4 <= first_s3;
+        last_s4  <= last_s3;
+        en_s4    <= en_s3;
+        phase_s4 <= phase_s3;
+        nc_s4 <= {3'd0, part_nc[0]} + {3'd0, part_nc[1]} + {3'd0, part_nc[2]} +
             {3'd0, part_nc[3]} + {3'd0, part_nc[4]} + {3'd0, part_nc[5]} +
             {3'd0, part_nc[6]} + {3'd0, part_nc[7]};
-        count_s3 <= {3'd0, part_count[0]} + {3'd0, part_count[1]} + {3'd0, part_count[2]} +
+        count_s4 <= {3'd0, part_count[0]} + {3'd0, part_count[1]} + {3'd0, part_count[2]} +
             {3'd0, part_count[3]} + {3'd0, part_count[4]} + {3'd0, part_count[5]} +
             {3'd0, part_count[6]} + {3'd0, part_count[7]};
-        small_s3 <= {3'd0, part_small[0]} + {3'd0, part_small[1]} + {3'd0, part_small[2]} +
+        small_s4 <= {3'd0, part_small[0]} + {3'd0, part_small[1]} + {3'd0, part_small[2]} +
             {3'd0, part_small[3]} + {3'd0, part_small[4]} + {3'd0, part_small[5]} +
             {3'd0, part_small[6]} + {3'd0, part_small[7]};
       end
 
-      // STAGE 4, beats charged to the containers at or after it
-      wire [          8:0] nbf_s3 = cfg_nbf[2*gl+bank_s3];
-      // The bit count is divided by 64 bits per beat, rounding down.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [SUM_W+8:0] bits_s3 = nbf_s3 * nc_s3;
-      /* verilator lint_on UNUSEDSIGNAL */
+      // STAGE 5, bits and overhead beats
       // A packet of more than 280 bits is charged 7 beats of overhead and a
       // padded one 11.
-      wire [SUM_W+3:0] beats_wide = {1'b0, bits_s3[SUM_W+8:6]} + ({15'd0, count_s3} * 21'd7) +
-          ({15'd0, small_s3} * 21'd4);
-      reg              bank_s4;
-      reg              first_s4;
-      reg              last_s4;
-      reg              en_s4;
-      reg              bad_phase_s4;
-      reg [       7:0] phase_s4;
-      reg [BEATS_W-1:0] beats_s4;
-
-      always @(posedge clk) begin
-        bank_s4      <= bank_s3;
-        first_s4     <= first_s3;
-        last_s4      <= last_s3;
-        en_s4        <= en_s3;
-        bad_phase_s4 <= en_s3 && ({1'b0, phase_s3} >= nbf_s3);
-        phase_s4     <= phase_s3;
-        beats_s4     <= (beats_wide > {{(SUM_W + 4 - BEATS_W) {1'b0}}, BEATS_MAX}) ? BEATS_MAX :
-            beats_wide[BEATS_W-1:0];
-      end
-
-      // STAGE 5, time in 8.8 cycles
-      reg              bank_s5;
-      reg              first_s5;
-      reg              last_s5;
-      reg              en_s5;
-      reg              bad_phase_s5;
-      reg [       7:0] phase_s5;
-      reg [TIME_W-1:0] work_s5;
-      reg [      23:0] offset_s5;
+      wire [          8:0] nbf_s4 = cfg_nbf[2*gl+bank_s4];
+      reg                  bank_s5;
+      reg                  first_s5;
+      reg                  last_s5;
+      reg                  en_s5;
+      reg                  bad_phase_s5;
+      reg [           7:0] phase_s5;
+      reg [     SUM_W+8:0] bits_s5;
+      reg [           9:0] overhead_s5;
 
       always @(posedge clk) begin
         bank_s5      <= bank_s4;
         first_s5     <= first_s4;
         last_s5      <= last_s4;
         en_s5        <= en_s4;
-        bad_phase_s5 <= bad_phase_s4;
+        bad_phase_s5 <= en_s4 && ({1'b0, phase_s4} >= nbf_s4);
         phase_s5     <= phase_s4;
-        work_s5      <= beats_s4 * cfg_rate[2*gl+bank_s4];
-        offset_s5    <= phase_s4 * bf_cycles;
+        bits_s5      <= nbf_s4 * nc_s4;
+        overhead_s5  <= ({4'd0, count_s4} * 10'd7) + ({4'd0, small_s4} * 10'd4);
       end
 
-      // STAGE 6, run start and end over the pass
-      wire [TIME_W:0] end_s5 = {1'b0, work_s5} + {9'd0, offset_s5};
-      wire [TIME_W-1:0] end_sat = (end_s5 > TIME_MAX) ? {TIME_W{1'b1}} : end_s5[TIME_W-1:0];
+      // STAGE 6, beats charged to the containers at or after it
+      // The bit count is divided by 64 bits per beat, rounding down.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SUM_W+8:0] bits_wide = bits_s5;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [SUM_W+3:0] beats_wide = {1'b0, bits_wide[SUM_W+8:6]} +
+          {{(SUM_W - 6) {1'b0}}, overhead_s5};
+      reg              bank_s6;
+      reg              first_s6;
+      reg              last_s6;
+      reg              en_s6;
+      reg              bad_phase_s6;
+      reg [       7:0] phase_s6;
+      reg [BEATS_W-1:0] beats_s6;
+      reg [      15:0] rate_s6;
+
+      always @(posedge clk) begin
+        bank_s6      <= bank_s5;
+        first_s6     <= first_s5;
+        last_s6      <= last_s5;
+        en_s6        <= en_s5;
+        bad_phase_s6 <= bad_phase_s5;
+        phase_s6     <= phase_s5;
+        beats_s6     <= (beats_wide > {{(SUM_W + 4 - BEATS_W) {1'b0}}, BEATS_MAX}) ? BEATS_MAX :
+            beats_wide[BEATS_W-1:0];
+        rate_s6      <= cfg_rate[2*gl+bank_s5];
+      end
+
+      // STAGE 7, time in 8.8 cycles
+      reg              bank_s7;
+      reg              first_s7;
+      reg              last_s7;
+      reg              en_s7;
+      reg              bad_phase_s7;
+      reg [       7:0] phase_s7;
+      reg [TIME_W-1:0] work_s7;
+      reg [      23:0] offset_s7;
+
+      always @(posedge clk) begin
+        bank_s7      <= bank_s6;
+        first_s7     <= first_s6;
+        last_s7      <= last_s6;
+        en_s7        <= en_s6;
+        bad_phase_s7 <= bad_phase_s6;
+        phase_s7     <= phase_s6;
+        work_s7      <= beats_s6 * rate_s6;
+        offset_s7    <= phase_s6 * bf_cycles;
+      end
+
+      // STAGE 8, end of the container's packets
+      wire [TIME_W:0] end_s7 = {1'b0, work_s7} + {9'd0, offset_s7};
+      reg              bank_s8;
+      reg              first_s8;
+      reg              last_s8;
+      reg              en_s8;
+      reg              bad_phase_s8;
+      reg [       7:0] phase_s8;
+      reg [TIME_W-1:0] end_s8;
+
+      always @(posedge clk) begin
+        bank_s8      <= bank_s7;
+        first_s8     <= first_s7;
+        last_s8      <= last_s7;
+        en_s8        <= en_s7;
+        bad_phase_s8 <= bad_phase_s7;
+        phase_s8     <= phase_s7;
+        end_s8       <= (end_s7 > TIME_MAX) ? {TIME_W{1'b1}} : end_s7[TIME_W-1:0];
+      end
+
+      // RUN START AND END OVER THE PASS
       reg              acc_any;
       reg              acc_bad_phase;
       reg [       7:0] acc_start;
       reg [TIME_W-1:0] acc_end;
-      wire             take_any = first_s5 ? en_s5 : (acc_any || en_s5);
-      wire             take_bad = first_s5 ? bad_phase_s5 : (acc_bad_phase || bad_phase_s5);
-      wire [       7:0] take_start = (en_s5 && (first_s5 || phase_s5 < acc_start)) ? phase_s5 :
-          (first_s5 ? 8'hFF : acc_start);
-      wire [TIME_W-1:0] take_end = (en_s5 && (first_s5 || end_sat > acc_end)) ? end_sat :
-          (first_s5 ? {TIME_W{1'b0}} : acc_end);
+      wire             take_any = first_s8 ? en_s8 : (acc_any || en_s8);
+      wire             take_bad = first_s8 ? bad_phase_s8 : (acc_bad_phase || bad_phase_s8);
+      wire [       7:0] take_start = (en_s8 && (first_s8 || phase_s8 < acc_start)) ? phase_s8 :
+          (first_s8 ? 8'hFF : acc_start);
+      wire [TIME_W-1:0] take_end = (en_s8 && (first_s8 || end_s8 > acc_end)) ? end_s8 :
+          (first_s8 ? {TIME_W{1'b0}} : acc_end);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -543,7 +588,7 @@ module cj_sch_gap (
             res_bad_phase[INDEX] <= 1'b0;
             res_start[INDEX]     <= 8'd0;
             res_end[INDEX]       <= {TIME_W{1'b0}};
-          end else if (stage_valid[STAGES-1] && !restart && last_s5 && bank_s5 == gb) begin
+          end else if (stage_valid[STAGES-1] && !restart && last_s8 && bank_s8 == gb) begin
             res_any[INDEX]       <= take_any;
             res_bad_phase[INDEX] <= take_bad;
             res_start[INDEX]     <= take_start;
@@ -563,10 +608,6 @@ module cj_sch_gap (
   // One link is checked per cycle: its pending bank against the ingress
   // banks of the other links with the same primary port.
   reg  [1:0] check_link;
-  reg  [1:0] check_link_c1;
-  reg  [1:0] check_link_c2;
-  reg  [1:0] check_link_c3;
-  reg  [3:0] bad_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -576,20 +617,31 @@ module cj_sch_gap (
     end
   end
 
-  wire [3:0] member_bank;
-  wire [3:0] member;
+  // STAGE C0, members
   wire       check_port = cfg_port[2*check_link+!trk_bank[check_link]];
+  reg  [1:0] check_link_c0;
+  reg  [3:0] member_c0;
+  reg  [3:0] bank_c0;
 
   generate
     for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_member
       localparam [1:0] LINK_ID = gl;
-      assign member_bank[gl] = (check_link == LINK_ID) ? !trk_bank[gl] : trk_bank[gl];
-      assign member[gl] = cfg_ing[2*gl+member_bank[gl]] &&
-          (cfg_port[2*gl+member_bank[gl]] == check_port);
+      wire bank = (check_link == LINK_ID) ? !trk_bank[gl] : trk_bank[gl];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          member_c0[gl] <= 1'b0;
+          bank_c0[gl]   <= 1'b0;
+        end else begin
+          member_c0[gl] <= cfg_ing[2*gl+bank] && (cfg_port[2*gl+bank] == check_port);
+          bank_c0[gl]   <= bank;
+        end
+      end
     end
   endgenerate
 
   // STAGE C1, member data
+  reg [       1:0] check_link_c1;
   reg [       3:0] has_c1;
   reg [       3:0] member_c1;
   reg [       3:0] bad_phase_c1;
@@ -598,33 +650,15 @@ module cj_sch_gap (
   reg [TIME_W-1:0] len_c1       [0:CJ_LINKS-1];
   reg [TIME_W-1:0] period_c1    [0:CJ_LINKS-1];
   reg [TIME_W-1:0] wait_c1      [0:CJ_LINKS-1];
-  reg [TIME_W-1:0] cmax_c1;
-  reg [TIME_W-1:0] cmax_next;
-  reg [       4:0] long_c1;  // control flows of the port whose frames exceed S
-  reg [       4:0] long_next;
-
-  always @(*) begin : b_cmax
-    integer m;
-    cmax_next = {TIME_W{1'b0}};
-    long_next = 5'd0;
-    for (m = 0; m < CJ_LINKS; m = m + 1) begin
-      if (member[m] && cfg_cmax[2*m+member_bank[m]] > cmax_next) begin
-        cmax_next = cfg_cmax[2*m+member_bank[m]];
-      end
-      if (member[m]) begin
-        long_next = long_next + {4'd0, cfg_long_flow[2*m+member_bank[m]][0]} +
-            {4'd0, cfg_long_flow[2*m+member_bank[m]][1]} +
-            {4'd0, cfg_long_flow[2*m+member_bank[m]][2]} +
-            {4'd0, cfg_long_flow[2*m+member_bank[m]][3]};
-      end
-    end
-  end
+  reg [TIME_W-1:0] cmax_c1      [0:CJ_LINKS-1];
+  reg [       2:0] long_c1      [0:CJ_LINKS-1];  // control flows whose frames exceed S
 
   generate
     for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_c1
       localparam INDEX0 = 2 * gl;
-      wire        bank = member_bank[gl];
+      wire        bank = bank_c0[gl];
       wire [ 3:0] ctl_en = cfg_ctl_en[INDEX0+bank];
+      wire [ 3:0] long_flow = cfg_long_flow[INDEX0+bank];
       wire [15:0] wait0 = wait_table[WAIT_TBL_W*(WAIT_BANK*bank+CTL_N*gl+0)+:WAIT_TBL_W];
       wire [15:0] wait1 = wait_table[WAIT_TBL_W*(WAIT_BANK*bank+CTL_N*gl+1)+:WAIT_TBL_W];
       wire [15:0] wait2 = wait_table[WAIT_TBL_W*(WAIT_BANK*bank+CTL_N*gl+2)+:WAIT_TBL_W];
@@ -642,10 +676,10 @@ module cj_sch_gap (
           bad_phase_c1[gl] <= 1'b0;
           overrun_c1[gl]   <= 1'b0;
         end else begin
-          has_c1[gl]       <= member[gl] && res_any[INDEX0+bank];
-          member_c1[gl]    <= member[gl];
-          bad_phase_c1[gl] <= member[gl] && res_bad_phase[INDEX0+bank];
-          overrun_c1[gl]   <= member[gl] && res_any[INDEX0+bank] &&
+          has_c1[gl]       <= member_c0[gl] && res_any[INDEX0+bank];
+          member_c1[gl]    <= member_c0[gl];
+          bad_phase_c1[gl] <= member_c0[gl] && res_bad_phase[INDEX0+bank];
+          overrun_c1[gl]   <= member_c0[gl] && res_any[INDEX0+bank] &&
               (res_len[INDEX0+bank] > cfg_period[INDEX0+bank]);
         end
       end
@@ -655,121 +689,156 @@ module cj_sch_gap (
         len_c1[gl]    <= res_len[INDEX0+bank];
         period_c1[gl] <= cfg_period[INDEX0+bank];
         wait_c1[gl]   <= {8'd0, wait_min, 8'd0};
+        cmax_c1[gl]   <= member_c0[gl] ? cfg_cmax[INDEX0+bank] : {TIME_W{1'b0}};
+        long_c1[gl]   <= member_c0[gl] ? ({2'd0, long_flow[0]} + {2'd0, long_flow[1]} +
+            {2'd0, long_flow[2]} + {2'd0, long_flow[3]}) : 3'd0;
+      end
+    end
+  endgenerate
+
+  // STAGE C2, pairs of links
+  reg               any_c2;
+  reg               bad_c2;
+  reg  [       2:0] runs_c2;
+  reg               mixed_c2;
+  reg  [TIME_W-1:0] period_c2    [0:1];
+  reg  [TIME_W:0]   len_c2       [0:1];
+  reg  [TIME_W-1:0] wait_c2      [0:1];
+  reg  [TIME_W-1:0] cmax_c2      [0:1];
+  reg  [       3:0] long_c2      [0:1];
+  reg               mixed;
+
+  always @(*) begin : b_mixed
+    integer m;
+    mixed = 1'b0;
+    for (m = 0; m < CJ_LINKS; m = m + 1) begin
+      if (has_c1[m] && has_c1[0] && nbf_c1[m] != nbf_c1[0]) mixed = 1'b1;
+      if (has_c1[m] && has_c1[1] && nbf_c1[m] != nbf_c1[1]) mixed = 1'b1;
+      if (has_c1[m] && has_c1[2] && nbf_c1[m] != nbf_c1[2]) mixed = 1'b1;
+    end
+  end
+
+  generate
+    for (gk = 0; gk < 2; gk = gk + 1) begin : g_pair
+      localparam FIRST = 2 * gk;
+      localparam SECOND = 2 * gk + 1;
+      wire [TIME_W-1:0] period_first = has_c1[FIRST] ? period_c1[FIRST] : {TIME_W{1'b1}};
+      wire [TIME_W-1:0] period_second = has_c1[SECOND] ? period_c1[SECOND] : {TIME_W{1'b1}};
+      wire [TIME_W-1:0] wait_first = member_c1[FIRST] ? wait_c1[FIRST] : {TIME_W{1'b1}};
+      wire [TIME_W-1:0] wait_second = member_c1[SECOND] ? wait_c1[SECOND] : {TIME_W{1'b1}};
+
+      always @(posedge clk) begin
+        period_c2[gk] <= (period_second < period_first) ? period_second : period_first;
+        len_c2[gk] <= (has_c1[FIRST] ? {1'b0, len_c1[FIRST]} : {(TIME_W + 1) {1'b0}}) +
+            (has_c1[SECOND] ? {1'b0, len_c1[SECOND]} : {(TIME_W + 1) {1'b0}});
+        wait_c2[gk] <= (wait_second < wait_first) ? wait_second : wait_first;
+        cmax_c2[gk] <= (cmax_c1[SECOND] > cmax_c1[FIRST]) ? cmax_c1[SECOND] : cmax_c1[FIRST];
+        long_c2[gk] <= {1'b0, long_c1[FIRST]} + {1'b0, long_c1[SECOND]};
       end
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      check_link_c0 <= 2'd0;
       check_link_c1 <= 2'd0;
-      check_link_c2 <= 2'd0;
-      check_link_c3 <= 2'd0;
-      cmax_c1       <= {TIME_W{1'b0}};
-      long_c1       <= 5'd0;
+      any_c2        <= 1'b0;
+      bad_c2        <= 1'b0;
+      runs_c2       <= 3'd0;
+      mixed_c2      <= 1'b0;
     end else begin
-      check_link_c1 <= check_link;
-      check_link_c2 <= check_link_c1;
-      check_link_c3 <= check_link_c2;
-      cmax_c1       <= cmax_next;
-      long_c1       <= long_next;
+      check_link_c0 <= check_link;
+      check_link_c1 <= check_link_c0;
+      any_c2        <= |has_c1;
+      bad_c2        <= |bad_phase_c1 || |overrun_c1;
+      runs_c2       <= {2'd0, has_c1[0]} + {2'd0, has_c1[1]} + {2'd0, has_c1[2]} +
+          {2'd0, has_c1[3]};
+      mixed_c2      <= mixed;
     end
   end
 
-  // STAGE C2, shortest period, total run length and gaps needed
-  reg  [TIME_W-1:0] period_min;
-  reg  [TIME_W+1:0] len_sum;
-  reg  [       2:0] runs;
-  reg               mixed;
-  reg  [TIME_W-1:0] wait_low;
-
-  always @(*) begin : b_port_sums
-    integer m;
-    period_min = {TIME_W{1'b1}};
-    len_sum    = {(TIME_W + 2) {1'b0}};
-    runs       = 3'd0;
-    mixed      = 1'b0;
-    wait_low   = {TIME_W{1'b1}};
-    for (m = 0; m < CJ_LINKS; m = m + 1) begin
-      if (has_c1[m]) begin
-        if (period_c1[m] < period_min) begin
-          period_min = period_c1[m];
-        end
-        len_sum = len_sum + {2'b00, len_c1[m]};
-        runs    = runs + 3'd1;
-      end
-    end
-    for (m = 0; m < CJ_LINKS; m = m + 1) begin
-      if (has_c1[m] && has_c1[0] && nbf_c1[m] != nbf_c1[0]) mixed = 1'b1;
-      if (has_c1[m] && has_c1[1] && nbf_c1[m] != nbf_c1[1]) mixed = 1'b1;
-      if (has_c1[m] && has_c1[2] && nbf_c1[m] != nbf_c1[2]) mixed = 1'b1;
-      if (member_c1[m] && wait_c1[m] < wait_low) wait_low = wait_c1[m];
-    end
-  end
-
-  wire signed [FREE_W-1:0] gap_need = $signed({2'b00, cmax_c1}) -
+  // STAGE C3, shortest period, total run length and the longest frame
+  wire [TIME_W-1:0] cmax_port = (cmax_c2[1] > cmax_c2[0]) ? cmax_c2[1] : cmax_c2[0];
+  wire signed [FREE_W-1:0] gap_need = $signed({2'b00, cmax_port}) -
       $signed({{(FREE_W - 16) {1'b0}}, guard_slack, 8'd0});
-  wire [FREE_W-1:0] gap_pos = gap_need[FREE_W-1] ? {FREE_W{1'b0}} : gap_need;
-  wire [3:0] gaps = mixed ? {runs, 1'b1} : {1'b0, runs};
-
-  reg               any_c2;
-  reg               bad_c2;
-  reg  [FREE_W-1:0] free_c2;
-  reg  [FREE_W+3:0] need_c2;
-  reg  [TIME_W-1:0] period_c2;
-  reg  [TIME_W-1:0] wait_c2;
-  reg  [       4:0] periods_c2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      any_c2     <= 1'b0;
-      bad_c2     <= 1'b0;
-      free_c2    <= {FREE_W{1'b0}};
-      need_c2    <= {(FREE_W + 4) {1'b0}};
-      period_c2  <= {TIME_W{1'b0}};
-      wait_c2    <= {TIME_W{1'b0}};
-      periods_c2 <= 5'd1;
-    end else begin
-      any_c2     <= |has_c1;
-      bad_c2     <= |bad_phase_c1 || |overrun_c1;
-      free_c2    <= {2'b00, period_min} - len_sum;
-      need_c2    <= gaps * gap_pos;
-      period_c2  <= period_min;
-      wait_c2    <= wait_low;
-      periods_c2 <= (long_c1 == 5'd0) ? 5'd1 : long_c1;
-    end
-  end
-
-  // STAGE C3, gap verdict and the wait needed
-  wire free_short = free_c2[FREE_W-1] ||
-      ({4'd0, free_c2} < need_c2);
-  reg                bad_c3;
-  reg                any_c3;
-  reg [TIME_W-1:0]   wait_c3;
-  reg [TIME_W+4:0]   wait_need_c3;
+  wire [4:0] long_port = {1'b0, long_c2[0]} + {1'b0, long_c2[1]};
+  reg  [       1:0] check_link_c2;
+  reg               any_c3;
+  reg               bad_c3;
+  reg  [       3:0] gaps_c3;
+  reg  [TIME_W-1:0] period_c3;
+  reg  [TIME_W+1:0] len_c3;
+  reg  [TIME_W-1:0] wait_c3;
+  reg  [FREE_W-1:0] gap_c3;
+  reg  [       4:0] periods_c3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bad_c3       <= 1'b0;
-      any_c3       <= 1'b0;
-      wait_c3      <= {TIME_W{1'b0}};
-      wait_need_c3 <= {(TIME_W + 5) {1'b0}};
+      check_link_c2 <= 2'd0;
+      any_c3        <= 1'b0;
+      bad_c3        <= 1'b0;
+      gaps_c3       <= 4'd0;
+      period_c3     <= {TIME_W{1'b0}};
+      len_c3        <= {(TIME_W + 2) {1'b0}};
+      wait_c3       <= {TIME_W{1'b0}};
+      gap_c3        <= {FREE_W{1'b0}};
+      periods_c3    <= 5'd1;
     end else begin
-      bad_c3       <= any_c2 && (bad_c2 || free_short);
-      any_c3       <= any_c2;
-      wait_c3      <= wait_c2;
-      wait_need_c3 <= {32'd0, periods_c2} * {5'd0, period_c2};
+      check_link_c2 <= check_link_c1;
+      any_c3        <= any_c2;
+      bad_c3        <= bad_c2;
+      gaps_c3       <= mixed_c2 ? {runs_c2, 1'b1} : {1'b0, runs_c2};
+      period_c3     <= (period_c2[1] < period_c2[0]) ? period_c2[1] : period_c2[0];
+      len_c3        <= {1'b0, len_c2[0]} + {1'b0, len_c2[1]};
+      wait_c3       <= (wait_c2[1] < wait_c2[0]) ? wait_c2[1] : wait_c2[0];
+      gap_c3        <= gap_need[FREE_W-1] ? {FREE_W{1'b0}} : gap_need;
+      periods_c3    <= (long_port == 5'd0) ? 5'd1 : long_port;
     end
   end
 
-  // STAGE C4, verdict
-  wire verdict_bad = bad_c3 || (any_c3 && ({5'd0, wait_c3} < wait_need_c3));
+  // STAGE C4, free time, gaps needed and the wait needed
+  reg  [       1:0] check_link_c3;
+  reg  [       1:0] check_link_c4;
+  reg               any_c4;
+  reg               bad_c4;
+  reg  [FREE_W-1:0] free_c4;
+  reg  [FREE_W+3:0] need_c4;
+  reg  [TIME_W-1:0] wait_c4;
+  reg  [TIME_W+4:0] wait_need_c4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_link_c3 <= 2'd0;
+      check_link_c4 <= 2'd0;
+      any_c4        <= 1'b0;
+      bad_c4        <= 1'b0;
+      free_c4       <= {FREE_W{1'b0}};
+      need_c4       <= {(FREE_W + 4) {1'b0}};
+      wait_c4       <= {TIME_W{1'b0}};
+      wait_need_c4  <= {(TIME_W + 5) {1'b0}};
+    end else begin
+      check_link_c3 <= check_link_c2;
+      check_link_c4 <= check_link_c3;
+      any_c4        <= any_c3;
+      bad_c4        <= bad_c3;
+      free_c4       <= {2'b00, period_c3} - len_c3;
+      need_c4       <= gaps_c3 * gap_c3;
+      wait_c4       <= wait_c3;
+      wait_need_c4  <= {32'd0, periods_c3} * {5'd0, period_c3};
+    end
+  end
+
+  // STAGE C5, verdict
+  wire free_short = free_c4[FREE_W-1] || ({4'd0, free_c4} < need_c4);
+  wire verdict_bad = any_c4 && (bad_c4 || free_short || ({5'd0, wait_c4} < wait_need_c4));
+  reg  [3:0] bad_q;
 
   generate
     for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_bad
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           bad_q[gl] <= 1'b0;
-        end else if (check_link_c3 == gl) begin
+        end else if (check_link_c4 == gl) begin
           bad_q[gl] <= verdict_bad;
         end
       end
