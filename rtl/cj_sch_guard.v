@@ -193,10 +193,24 @@ module cj_sch_guard (
   reg [       FIN_W-1:0] fin_g2   [0:CJ_LINKS*CTL_N-1];
   reg [ CJ_LINKS*CTL_N-1:0] hold_g3;
 
+  reg [      CJ_LINKS-1:0] link_port_g0;
+  // Read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CJ_LINKS*CTL_N-1:0] settle_flag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   generate
     for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_guard_link
       always @(posedge clk) begin
         rate_g0[gl] <= link_port[gl] ? port_rate1 : port_rate0;
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          link_port_g0[gl] <= 1'b0;
+        end else begin
+          link_port_g0[gl] <= link_port[gl];
+        end
       end
 
       for (gc = 0; gc < CTL_N; gc = gc + 1) begin : g_guard_flow
@@ -208,6 +222,8 @@ module cj_sch_guard (
         reg  [  WAIT_W-1:0] wait_cnt_next;
         reg                 waited_next;
         reg                 waited_q;
+        reg                 nonempty_g0;
+        reg  [         2:0] settle_q;
         // The port time counts 20 bytes of preamble and gap, and only the
         // beat count of the rounded-up length is used.
         /* verilator lint_off UNUSEDSIGNAL */
@@ -219,6 +235,16 @@ module cj_sch_guard (
         // table word, so the hold leaves a flop straight into the take.
         wire [  WAIT_W-1:0] wait_max_next = trk_bank_next[gl] ? wait_cfg_next[ACTIVE1] :
             wait_cfg_next[ACTIVE0];
+
+        // A frame that reaches the head of an empty flow, or whose link has
+        // just moved to another port, is held for the four cycles that its
+        // port time and the port slack take to reach hold_g3. Otherwise the
+        // hold of the frame before it, or of the old port, would let it go.
+        // Heads that follow a take or a requeue are covered by the blackout.
+        wire                settle_start = (ctl_nonempty[INDEX] && !nonempty_g0) ||
+            (link_port[gl] != link_port_g0[gl]);
+        wire                settle = settle_start || (settle_q != 3'd0);
+        wire                holding = hold_g3[INDEX] || settle;
 
         // The compare is made for each of the three next counts, so the head
         // change from the queue only selects a result.
@@ -232,7 +258,7 @@ module cj_sch_guard (
           if (ctl_change[INDEX] || !ctl_nonempty[INDEX]) begin
             wait_cnt_next = {WAIT_W{1'b0}};
             waited_next   = waited_clear;
-          end else if (hold_g3[INDEX]) begin
+          end else if (holding) begin
             wait_cnt_next = wait_cnt_step;
             waited_next   = waited_step;
           end else begin
@@ -252,7 +278,11 @@ module cj_sch_guard (
             hold_g3[INDEX] <= 1'b0;
             wait_cnt       <= {WAIT_W{1'b0}};
             waited_q       <= 1'b1;
+            nonempty_g0    <= 1'b0;
+            settle_q       <= 3'd0;
           end else begin
+            nonempty_g0    <= ctl_nonempty[INDEX];
+            settle_q       <= {settle_q[1:0], settle_start};
             hold_g3[INDEX] <= axc_port_g3[link_port[gl]] ||
                 ({1'b0, fin_g2[INDEX]} > slack_g3[link_port[gl]]);
             wait_cnt <= wait_cnt_next;
@@ -260,7 +290,8 @@ module cj_sch_guard (
           end
         end
 
-        assign hold[INDEX] = hold_g3[INDEX] && !waited_q;
+        assign settle_flag[INDEX] = settle;
+        assign hold[INDEX] = settle || (hold_g3[INDEX] && !waited_q);
         // Only a frame forced out past its maximum wait is held, not one
         // that the guard delayed and then let go.
         assign held[INDEX] = hold_g3[INDEX] && waited_q;

@@ -292,6 +292,8 @@ module cj_sch_guard_sva (
     input logic [ 1:0] axc_port_g3,
     input logic [15:0] hold_g3,
     input logic [15:0] hold,
+    input logic [15:0] settle_flag,
+    input logic [15:0] ctl_nonempty,
     input logic [49:0] slack_g3,
     input logic [383:0] fin_g2,
     input logic [99:0] due_g2,
@@ -328,7 +330,13 @@ module cj_sch_guard_sva (
         // only the maximum wait releases a held frame
         a_hold_follows :
         assert property (@(posedge clk) disable iff (!rst_n)
-          hold[4*l+c] |-> hold_g3[4*l+c]);
+          hold[4*l+c] |-> hold_g3[4*l+c] || settle_flag[4*l+c]);
+
+        // a frame new at the head of its flow waits for its own port time
+        a_head_settles :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          ctl_nonempty[4*l+c] && !$past(ctl_nonempty[4*l+c]) |->
+            hold[4*l+c] ##1 hold[4*l+c] ##1 hold[4*l+c] ##1 hold[4*l+c]);
       end
     end
   endgenerate
@@ -419,6 +427,8 @@ bind cj_sch_guard cj_sch_guard_sva u_cj_sch_guard_sva (
     .axc_port_g3  (axc_port_g3),
     .hold_g3      (hold_g3),
     .hold         (hold),
+    .settle_flag  (settle_flag),
+    .ctl_nonempty (ctl_nonempty),
     .slack_g3     ({slack_g3[1], slack_g3[0]}),
     .fin_g2       ({fin_g2[15], fin_g2[14], fin_g2[13], fin_g2[12], fin_g2[11], fin_g2[10],
                     fin_g2[9], fin_g2[8], fin_g2[7], fin_g2[6], fin_g2[5], fin_g2[4],
