@@ -963,10 +963,34 @@ endpoints fall into three groups, taken from ``timing_failing.rpt``:
 
 This is the third timing run of the scheduler after buffering (-537 ps on
 ``4fbfdc4``, -943 ps on ``30e6f44``, -714 ps on ``753f354``), and timing at
-575 MHz is not met. The next change is to register ``back_valid`` and the
-requeue decision of each engine before they reach the queues and the guard,
-and to split the gap check's run accumulation over two more stages. Neither
-has been made.
+575 MHz is not met.
+
+Requeue, drain and gap stages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We then took ``back_valid`` out of the queue update and split the gap check
+further:
+
+- Each engine moves a frame to requeue from its slot into a requeue register
+  and offers it to the queue from there. The register takes the next frame
+  only once it is empty, so a failed port hands back its two frames in four
+  cycles instead of two. The register counts among the frames the engine
+  holds, so the link stays blocked until it is empty.
+- The drain room of each engine is registered. It counts a drain in every
+  cycle in which it was offered, because the drain decision comes back too
+  late to be added, so a shed link drains at most every other cycle.
+- The shed drain picks its link and flow a cycle ahead, from the queue
+  state and the link block, and makes no pick in the cycle of a drain.
+- The guard makes the maximum wait compare for each of the three possible
+  next counts, and the head change from the queue selects one of them.
+- The gap check has three more run stages (the later-container test, the
+  bit product and the run end) and two more port stages (the members are
+  registered, then the sums, minima and maxima are taken in pairs).
+
+None of these changes touches the take or the path of an AxC packet, so the
+close-to-port depth D stays at 48 cycles. In ``unit_sch_gap`` the gap result
+settles at most 48 cycles after a table write, within the 64 cycles of the
+register chapter.
 
 ``make -C syn timing-cj_link`` ran on the RTL of ``ad8a755`` with
 ``NUM_CORES=2`` on the shared machine, and its synthesis alone took about

@@ -642,8 +642,12 @@ The links carried by a port are those that PORT_STATUS shows on it, except
 shed links. A frame that has been held for its flow's maximum wait is taken
 regardless. The maximum wait counts the cycles in which the guard holds the
 frame at the head of its flow, and restarts when the head changes or the
-flow's queue empties. The maximum wait is taken from the ingress bank of the
-link, which changes at the activation label h. The scheduler registers the
+flow's queue empties. Whatever the maximum wait, a frame is also held in the
+first four cycles after it reaches the head of an empty flow and in the
+first four cycles after its link moves to another port, because the guard
+needs them to evaluate it. These cycles count toward the wait. The maximum
+wait is taken from the ingress bank of the link, which changes at the
+activation label h. The scheduler registers the
 bank at its input, so its maximum wait, token rates and port choice follow a
 bank change one cycle after the tracker makes it.
 
