@@ -992,6 +992,57 @@ close-to-port depth D stays at 48 cycles. In ``unit_sch_gap`` the gap result
 settles at most 48 cycles after a table write, within the 64 cycles of the
 register chapter.
 
+We ran ``make -C syn timing-cj_sch`` with ``NUM_CORES=2`` on the RTL of
+``0e2e362``, which has these changes but not the later guard hold of a new
+head. Synthesis took 72 minutes at a peak of 1.0 GB, and the whole target 82
+minutes on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Area (um2)
+     - Worst setup slack at 1739 ps
+     - Failing endpoints
+   * - yosys, before buffering
+     - 354,096
+     - 48,348
+     - -5,580 ps
+     - 6,577
+   * - after ``repair_design``
+     - 390,012
+     - 53,028
+     - -114 ps (TNS -2,461 ps)
+     - 45
+
+After buffering no path starts at ``back_valid`` or inside ``u_gap`` any
+more, and no slew, capacitance or fanout violation is left. The worst gap
+check path (``beats_s6`` to ``work_s7``, 38 cells) keeps +62 ps. The 45
+failing endpoints, from ``timing_failing.rpt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Worst slack (ps)
+     - Endpoints
+     - Start
+     - End
+     - Cause
+   * - -114
+     - 25
+     - ``sch_link_port`` (``link_port_q``)
+     - ``u_guard`` ``slack_g3``
+     - logic depth, 48 cells, the port select of each link's due, the minimum over four links and the slack add
+   * - -26
+     - 20
+     - ``sch_shed`` (``shed_q``)
+     - ``u_guard`` ``slack_g3``
+     - logic depth, 42 cells, the same minimum
+
+Registering the dues of each port, masked by port and shed state, before
+the minimum would take this group apart. It has not been made.
+
 ``make -C syn timing-cj_link`` ran on the RTL of ``ad8a755`` with
 ``NUM_CORES=2`` on the shared machine, and its synthesis alone took about
 two hours. The netlist has 443,391 cells and 126,953 um2 before buffering

@@ -186,6 +186,7 @@ are listed in `doc/implementation.rst`.
 | `cj_sch` | 222,878 / 246,884 | 30,157 / 33,299 | 2 `fakeregfile_128x64` | -2,641 / -537 ps | 1,120 / 5,007 |
 | `cj_sch` on `30e6f44` | 319,141 / 352,659 | 43,239 / 47,540 | 2 `fakeregfile_128x64` | -4,475 / -943 ps | 33,653 / 28,116 |
 | `cj_sch` on `753f354` | 345,004 / 379,841 | 46,826 / 51,403 | 2 `fakeregfile_128x64` | -5,371 / -714 ps | 7,458 / 5,566 |
+| `cj_sch` on `0e2e362` | 354,096 / 390,012 | 48,348 / 53,028 | 2 `fakeregfile_128x64` | -5,580 / -114 ps | 6,577 / 45 |
 | `cj_prs` | 58,273 / 64,230 | 11,628 / 12,328 | 12 `fakeregfile_128x64` | +99 / +2 ps | 0 / 0 |
 | `cj_prs` on `d67a9c7` | 59,001 / 65,018 | 11,715 / 12,422 | 12 `fakeregfile_128x64` | +63 / -64 ps | 0 / 22 |
 | `cj_prs` on `5379be4` | 58,791 / 64,911 | 11,691 / 12,400 | 12 `fakeregfile_128x64` | -101 / -85 ps | 72 / 34 |
@@ -248,7 +249,7 @@ coverage of the build contains no points.
 | design review rows without a test | findings 33, 48 and 49 to 59 of `doc/design_review.rst` have no covering test yet, findings 36 and 44 are software rules and are not tested, and finding 2 has no test beyond the playout limit |
 | coverage target | `make coverage` has been run on the unit benches only (see Coverage), where the playout buffer is below 90% (89.2% lines, 83.3% branches); no top-level test has been run with coverage, so the tracker, demultiplexer, fast C&M bridge, builder, scatter, most of the scheduler, parser and register unit and `cj_link` have no figure; the test plan has no cover points; coverage is not in CI |
 | `make formal` | the two page-allocator proofs time out (undecided) and the scheduler queue proof is bounded at 20 cycles at reduced size; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
-| timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 714 ps on 5,566 endpoints on the RTL of `753f354`, all by logic depth inside the unit (from `back_valid` of engine 0 through 46 to 66 cells into the queue updates and the guard's wait compare, and the port sums and run accumulation of the gap check), with no path from an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic), and the parser's new length check has not been synthesized; `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
+| timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic), and the parser's new length check has not been synthesized; `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | the window has `floor((4096 - L)/P_cm)` places, so at large `P_cm` a third short frame under reordering still drops the frame in progress (design review finding 27) |
