@@ -963,10 +963,85 @@ endpoints fall into three groups, taken from ``timing_failing.rpt``:
 
 This is the third timing run of the scheduler after buffering (-537 ps on
 ``4fbfdc4``, -943 ps on ``30e6f44``, -714 ps on ``753f354``), and timing at
-575 MHz is not met. The next change is to register ``back_valid`` and the
-requeue decision of each engine before they reach the queues and the guard,
-and to split the gap check's run accumulation over two more stages. Neither
-has been made.
+575 MHz is not met.
+
+Requeue, drain and gap stages
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We then took ``back_valid`` out of the queue update and split the gap check
+further:
+
+- Each engine moves a frame to requeue from its slot into a requeue register
+  and offers it to the queue from there. The register takes the next frame
+  only once it is empty, so a failed port hands back its two frames in four
+  cycles instead of two. The register counts among the frames the engine
+  holds, so the link stays blocked until it is empty.
+- The drain room of each engine is registered. It counts a drain in every
+  cycle in which it was offered, because the drain decision comes back too
+  late to be added, so a shed link drains at most every other cycle.
+- The shed drain picks its link and flow a cycle ahead, from the queue
+  state and the link block, and makes no pick in the cycle of a drain.
+- The guard makes the maximum wait compare for each of the three possible
+  next counts, and the head change from the queue selects one of them.
+- The gap check has three more run stages (the later-container test, the
+  bit product and the run end) and two more port stages (the members are
+  registered, then the sums, minima and maxima are taken in pairs).
+
+None of these changes touches the take or the path of an AxC packet, so the
+close-to-port depth D stays at 48 cycles. In ``unit_sch_gap`` the gap result
+settles at most 48 cycles after a table write, within the 64 cycles of the
+register chapter.
+
+We ran ``make -C syn timing-cj_sch`` with ``NUM_CORES=2`` on the RTL of
+``0e2e362``, which has these changes but not the later guard hold of a new
+head. Synthesis took 72 minutes at a peak of 1.0 GB, and the whole target 82
+minutes on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Area (um2)
+     - Worst setup slack at 1739 ps
+     - Failing endpoints
+   * - yosys, before buffering
+     - 354,096
+     - 48,348
+     - -5,580 ps
+     - 6,577
+   * - after ``repair_design``
+     - 390,012
+     - 53,028
+     - -114 ps (TNS -2,461 ps)
+     - 45
+
+After buffering no path starts at ``back_valid`` or inside ``u_gap`` any
+more, and no slew, capacitance or fanout violation is left. The worst gap
+check path (``beats_s6`` to ``work_s7``, 38 cells) keeps +62 ps. The 45
+failing endpoints, from ``timing_failing.rpt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Worst slack (ps)
+     - Endpoints
+     - Start
+     - End
+     - Cause
+   * - -114
+     - 25
+     - ``sch_link_port`` (``link_port_q``)
+     - ``u_guard`` ``slack_g3``
+     - logic depth, 48 cells, the port select of each link's due, the minimum over four links and the slack add
+   * - -26
+     - 20
+     - ``sch_shed`` (``shed_q``)
+     - ``u_guard`` ``slack_g3``
+     - logic depth, 42 cells, the same minimum
+
+Registering the dues of each port, masked by port and shed state, before
+the minimum would take this group apart. It has not been made.
 
 ``make -C syn timing-cj_link`` ran on the RTL of ``ad8a755`` with
 ``NUM_CORES=2`` on the shared machine, and its synthesis alone took about

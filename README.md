@@ -223,6 +223,7 @@ are listed in `doc/implementation.rst`.
 | `cj_sch` | 222,878 / 246,884 | 30,157 / 33,299 | 2 `fakeregfile_128x64` | -2,641 / -537 ps | 1,120 / 5,007 |
 | `cj_sch` on `30e6f44` | 319,141 / 352,659 | 43,239 / 47,540 | 2 `fakeregfile_128x64` | -4,475 / -943 ps | 33,653 / 28,116 |
 | `cj_sch` on `753f354` | 345,004 / 379,841 | 46,826 / 51,403 | 2 `fakeregfile_128x64` | -5,371 / -714 ps | 7,458 / 5,566 |
+| `cj_sch` on `0e2e362` | 354,096 / 390,012 | 48,348 / 53,028 | 2 `fakeregfile_128x64` | -5,580 / -114 ps | 6,577 / 45 |
 | `cj_prs` | 58,273 / 64,230 | 11,628 / 12,328 | 12 `fakeregfile_128x64` | +99 / +2 ps | 0 / 0 |
 | `cj_prs` on `d67a9c7` | 59,001 / 65,018 | 11,715 / 12,422 | 12 `fakeregfile_128x64` | +63 / -64 ps | 0 / 22 |
 | `cj_prs` on `5379be4` | 58,791 / 64,911 | 11,691 / 12,400 | 12 `fakeregfile_128x64` | -101 / -85 ps | 72 / 34 |
@@ -281,11 +282,11 @@ coverage of the build contains no points.
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | parser held by slow C&M | a slow C&M segment that arrives while reassembly waits for its output line to start the next frame holds the port's parser output queue, so AxC and other frames of every link on that port wait in the receive buffer and are dropped when it fills; the wait lasts up to one frame time on the HDLC line (calculated, not simulated; interface chapter, slow C&M flow) |
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry passes, so the draw is not reproduced |
-| unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero; `regs_tx_held` fails and is listed in `dv/known_issues.txt` |
+| unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero |
 | design review rows without a test | findings 48, 49 and 57 of `doc/design_review.rst` have no covering test yet, and the drain of a shed link in finding 56 is not tested; findings 36 and 44 are software rules and are not tested, and finding 2 has no test beyond the playout limit |
 | coverage target | `make coverage` has been run on the unit benches only (see Coverage), where the playout buffer is below 90% (89.2% lines, 83.3% branches); no top-level test has been run with coverage, so the tracker, demultiplexer, fast C&M bridge, builder, scatter, most of the scheduler, parser and register unit and `cj_link` have no figure; the test plan has no cover points; coverage is not in CI |
 | `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and the receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles. The scheduler queue's order and no-loss properties have no concurrent twin yet, and the playout window has no proof. The last run passed in 449 s on a loaded machine, two proofs at a time. CI runs `make formal` (`doc/formal.rst`). |
-| timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 714 ps on 5,566 endpoints on the RTL of `753f354`, all by logic depth inside the unit (from `back_valid` of engine 0 through 46 to 66 cells into the queue updates and the guard's wait compare, and the port sums and run accumulation of the gap check), with no path from an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic), and the parser's new length check has not been synthesized; `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
+| timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic), and the parser's new length check has not been synthesized; `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | the window has `floor((4096 - L)/P_cm)` places, so at large `P_cm` a third short frame under reordering still drops the frame in progress (design review finding 27) |
