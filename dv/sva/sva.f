@@ -10,3 +10,7 @@ ${CJ_ROOT}/dv/sva/cj_sch_sva.sv
 ${CJ_ROOT}/dv/sva/cj_pob_sva.sv
 ${CJ_ROOT}/dv/sva/cj_hdlc_sva.sv
 ${CJ_ROOT}/dv/sva/cj_fcm_sva.sv
+${CJ_ROOT}/dv/sva/cj_cover_reg.sv
+${CJ_ROOT}/dv/sva/cj_cover_pkt.sv
+${CJ_ROOT}/dv/sva/cj_cover_link.sv
+${CJ_ROOT}/dv/sva/cj_cover_top.sv
