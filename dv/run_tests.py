@@ -156,6 +156,8 @@ def read_waivers(path):
             if not line:
                 continue
             fields = line.split(None, 1)
+            if fields[0].startswith("cover:"):
+                continue
             if len(fields) < 2 or ":" not in fields[0]:
                 raise SystemExit(f"{path}:{number}: expected file:line and a reason")
             name, span = fields[0].rsplit(":", 1)
@@ -164,6 +166,20 @@ def read_waivers(path):
                 continue
             first, _, last = span.partition("-")
             waived.setdefault(name, set()).update(range(int(first), int(last or first) + 1))
+    return waived
+
+
+def read_cover_waivers(path):
+    """Cover points that the ports cannot reach; a line is cover:name and a reason."""
+    waived = set()
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split("#", 1)[0].split(None, 1)
+            if not fields or not fields[0].startswith("cover:"):
+                continue
+            if len(fields) < 2:
+                raise SystemExit(f"{path}:{number}: expected cover:name and a reason")
+            waived.add(fields[0][len("cover:"):])
     return waived
 
 
@@ -197,6 +213,28 @@ def read_info(path):
                 branches = current["branches"]
                 branches[key] = branches.get(key, 0) + (0 if count == "-" else int(count))
     return files
+
+
+def read_cover_points(path):
+    """Counts of the test plan's cover points (dv/sva/cj_cover*.sv) in a data file.
+
+    Verilator merges the instances of one bound checker under one point per
+    source line, so a point's count is summed over links and ports.
+    """
+    points = {}
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            if not line.startswith("C '"):
+                continue
+            key, _, count = line.rstrip().rpartition(" ")
+            fields = dict(f.split("\x02", 1) for f in key[3:-1].split("\x01") if "\x02" in f)
+            if fields.get("t") != "user":
+                continue
+            if not os.path.basename(fields.get("f", "")).startswith("cj_cover"):
+                continue
+            name = fields.get("page", "").split("/")[-1] + " " + fields.get("o", "")
+            points[name] = points.get(name, 0) + int(count)
+    return points
 
 
 def percent(hit, total):
@@ -243,8 +281,13 @@ def coverage_report(build_dir, tests, failing, waiver_path):
                      sum(1 for c in lines.values() if c), len(lines),
                      sum(1 for c in branches.values() if c), len(branches)))
 
-    report = [f"coverage from {len(data)} test(s): " + " ".join(t[0] for t in tests),
-              "failing tests counted: " + (" ".join(failing) or "none"), "",
+    commit = subprocess.run(["git", "describe", "--always", "--dirty", "--abbrev=12"], cwd=ROOT,
+                            capture_output=True, text=True).stdout.strip() or "unknown"
+    used = [t[0] for t in tests if os.path.exists(coverage_file(build_dir, t[0]))]
+    report = [f"commit {commit}",
+              f"coverage from {len(data)} test(s): " + " ".join(used),
+              "failing tests counted: " + ("not known, merged without a run" if failing is None
+                                           else " ".join(failing) or "none"), "",
               f"{'file':32} {'unit':7} {'lines':>15} {'branches':>15}"]
     for name, unit, lhit, ltotal, bhit, btotal in rows:
         if ltotal is None:
@@ -275,6 +318,35 @@ def coverage_report(build_dir, tests, failing, waiver_path):
         report.append(f"{unit:7} {lhit:5}/{ltotal:<5} {percent(lhit, ltotal):5.1f}%"
                       f" {bhit:5}/{btotal:<5} {percent(bhit, btotal):5.1f}%  " + result)
 
+    # Cover points; one never hit fails like a unit below target
+    points = read_cover_points(merged)
+    hits = {}
+    for name, path in zip(used, data):
+        for point, count in read_cover_points(path).items():
+            if count:
+                hits.setdefault(point, []).append(name)
+    cover_waived = read_cover_waivers(waiver_path)
+    labels = {point.split()[-1] for point in points}
+    for label in sorted(cover_waived - labels):
+        report.append(f"coverage: waiver names cover point {label}, which has no data")
+        passed = False
+    report += ["", f"{'cover point':44} {'count':>10} {'tests':>5}  result"]
+    if not points:
+        report.append("no cover points in the data")
+        passed = False
+    for point in sorted(points):
+        waived_point = point.split()[-1] in cover_waived
+        ok = points[point] > 0 or waived_point
+        passed = passed and ok
+        result = "ok" if points[point] else "waived" if waived_point else "never hit"
+        report.append(f"{point:44} {points[point]:10} {len(hits.get(point, [])):5}  " + result)
+    missed = sum(1 for c in points.values() if not c)
+    report.append(f"cover points: {len(points) - missed} of {len(points)} hit, "
+                  f"{len(cover_waived & labels)} waived")
+    with open(os.path.join(out_dir, "cover_tests.txt"), "w") as handle:
+        for point in sorted(points):
+            handle.write(point + ": " + " ".join(hits.get(point, [])) + "\n")
+
     text = "\n".join(report) + "\n"
     with open(os.path.join(out_dir, "summary.txt"), "w") as handle:
         handle.write(text)
@@ -297,14 +369,24 @@ def main():
                         help="build with line and user coverage and keep one data file per test")
     parser.add_argument("--waivers", default=os.path.join("dv", "coverage_waivers.txt"),
                         help="coverage exclusions, relative to the project root")
+    parser.add_argument("--merge-only", action="store_true",
+                        help="merge the coverage data files already in the build folder")
     parser.add_argument("tests", nargs="*")
     opts = parser.parse_args()
+    started = time.time()
 
     benches = read_list(os.path.join(ROOT, "dv", "benches.txt"))
     tests = read_list(os.path.join(ROOT, opts.list))
     known = read_known(os.path.join(ROOT, "dv", "known_issues.txt"))
     if opts.tests:
         tests = [t for t in tests if t[0] in opts.tests]
+    if opts.merge_only:
+        found = [t for t in tests if os.path.exists(coverage_file(opts.build, t[0]))]
+        absent = [t[0] for t in tests if t not in found]
+        passed = coverage_report(opts.build, found, None, os.path.join(ROOT, opts.waivers))
+        if absent:
+            print(f"coverage: no data for {len(absent)} test(s): " + " ".join(absent))
+        return 0 if passed and not absent else 1
     needed = {t[1] for t in tests}
     benches = [b for b in benches if b[0] in needed]
 
@@ -371,6 +453,7 @@ def main():
         ran = [t for t in tests if t[0] not in crashed]
         if not coverage_report(opts.build, ran, counted_fails, os.path.join(ROOT, opts.waivers)):
             result = 1
+        print(f"coverage: run took {(time.time() - started) / 60:.0f} min")
     return result
 
 
