@@ -2,20 +2,19 @@ Test plan
 =========
 
 The tests of ``dv/tests.txt`` run on the top-level testbench ``tb_top`` and
-on a few unit benches. Each test is self-checking against the reference
-model and ends with ``PASS``. This chapter lists the cover points that show
-which of the required situations the tests reach, and the coverage measured
-with them.
+on a few unit benches. Every test checks itself against the reference model
+and ends with ``PASS``. We use cover points to show that the tests reach the
+situations the block must handle, and line and branch coverage to find RTL
+that no test runs.
 
 Cover points
 ------------
 
 The cover points are ``cover property`` statements in checkers bound into
-the design (``dv/sva/cj_cover_*.sv``), so only ``tb_top`` carries them.
-Verilator counts each one once per cycle in which its condition holds. A
-checker bound into a unit that has four instances (one per link) gives one
-count summed over the four links, because Verilator merges bound instances
-into one point per source line.
+the design (``dv/sva/cj_cover_*.sv``). Only ``tb_top`` compiles them.
+Verilator counts each one once per cycle in which its condition holds. The
+summary adds up the counts of every instance of a checker, so a point in a
+unit that has one instance per link counts all four links.
 
 ``make coverage`` reads the counts from the merged coverage data and lists
 every cover point with its count and the number of tests that hit it. A
@@ -262,7 +261,7 @@ frame counters and have no point of their own.
      - ``regs_cnt_flow``
 
 FCO_CRC counts a fast C&M frame whose CRC-32 fails inside the block, which
-the ports cannot produce (interface chapter, fast C&M toward the framer). Its cover
-point is kept so that a change to that rule shows, and it is waived in
-``dv/coverage_waivers.txt`` with a line ``cover:c_lev_fco_crc`` and the
-reason. A waived point at zero does not fail the target.
+the ports cannot produce (interface chapter, fast C&M toward the framer).
+Its cover point is kept so that a change to that rule shows, and it is
+waived in ``dv/coverage_waivers.txt`` with a line ``cover:c_lev_fco_crc``
+and the reason. A waived point at zero does not fail the target.
