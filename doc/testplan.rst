@@ -265,3 +265,14 @@ the ports cannot produce (interface chapter, fast C&M toward the framer).
 Its cover point is kept so that a change to that rule shows, and it is
 waived in ``dv/coverage_waivers.txt`` with a line ``cover:c_lev_fco_crc``
 and the reason. A waived point at zero does not fail the target.
+
+Results
+-------
+
+``make coverage`` measures the cover points together with line and branch
+coverage. On commit ``76f9782`` the coverage build of ``tb_top`` did not
+finish in the time available on the shared machine (over 80 minutes, most
+of it in the C++ compile of the test sequence), so none of the cover points
+above has a count yet and the target is not met. The 17 unit-bench tests
+ran with coverage and passed. Their line and branch figures are in the
+README, and the unit benches carry no cover points.

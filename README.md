@@ -198,40 +198,56 @@ are listed in `doc/implementation.rst`.
 and user coverage, runs the tests of `dv/tests.txt` (or those named in
 `COVERAGE_TESTS`) with one data file per test, and merges the files with
 `verilator_coverage`. The summary in `BUILD/coverage/coverage/summary.txt`
-gives lines and branches per file and per unit of `rtl/` only. The target is
-90% of both in every unit after the exclusions of `dv/coverage_waivers.txt`,
-which gives one line range and its reason per line. The target fails when a
-unit is below that, when an `rtl/` file has no data, or when a test times out,
-crashes or leaves no data file. A test that fails normally still counts and is
-named in the summary. Coverage runs outside CI because CI already uses about
-106 of its 120 minutes.
+gives lines and branches per file and per unit of `rtl/`, then every cover
+point of the test plan (`doc/testplan.rst`) with its count and the number of
+tests that hit it. `cover_tests.txt` next to it names those tests.
+
+The target is 90% of lines and branches in every unit after the exclusions
+of `dv/coverage_waivers.txt`, and a count above zero for every cover point
+that is not waived there. Each exclusion has its reason on its line. The
+target fails when a unit is below 90%, when a cover point is never hit, when
+an `rtl/` file has no data, or when a test times out, crashes or leaves no
+data file. A test that fails normally still counts and is named in the
+summary. `dv/run_tests.py --merge-only --build BUILD/coverage` merges the
+data files already present without running anything, and fails when a test
+of the list has no data file.
 
 Branches are the `if`, `else`, `case` and conditional-operator points that
 Verilator writes. Points of one kind on one line are merged, so the branch
 figures are per line and kind, not per instance.
 
-The figures below come from the 15 unit-bench tests of `dv/tests.txt` only,
-run with `--jobs 2`, all of which passed. The coverage build of `tb_top` took
-longer than the time available, so no top-level test is included and the
-units that only the top level reaches have no data. In the playout buffer the
-missed lines are in `cj_pob_ctab` (the control table write cases, 12 of 21
-lines), `cj_pob_crd` (36), `cj_pob_wr` (19), `cj_pob_cwin` (13) and a few
-elsewhere, none of which the unit bench reaches.
+Coverage runs outside CI. The coverage build of `tb_top` alone takes longer
+than a CI run has left (CI already uses about 106 of its 120 minutes).
+
+We started the full run (`make coverage BUILD=... JOBS=2`) with
+`CJ_BUILD_JOBS=2` on the shared machine under a load average of about 20 on
+eight cores. The coverage build of `tb_top` had not finished after 80
+minutes, most of it in the C++ compile of `Vtb_top_tb_top__0.cpp` at `-O0`
+(about 60 minutes and 6 GB), so no top-level test has coverage data yet and
+no cover point has a count. The full run therefore has no runtime to report.
+The unit benches took 69 s to 857 s each to build under that load, and
+their 17 tests ran in 55 s at `--jobs 2`.
+
+The figures below come from those 17 unit-bench tests, all of which passed,
+on commit `76f9782` (the RTL is unchanged since `369cb0f`). The target is not
+met, because the units that only the top level reaches have no data and no
+cover point has been counted.
 
 | Unit | Lines | Branches | Result |
 |---|---|---|---|
 | HDLC engine | 699/699 (100.0%) | 297/311 (95.5%) | met |
 | AxC mapper (`cj_axg_*`) | 495/496 (99.8%) | 196/202 (97.0%) | no data for `cj_axc_scatter` |
 | RoE packetizer | 517/522 (99.0%) | 264/272 (97.1%) | met |
-| Egress scheduler (`cj_sch_gap`) | 295/322 (91.6%) | 128/135 (94.8%) | no data for the other six files |
-| Parser (`cj_prs_rxq`, `cj_prs_arb`, CRC-32) | 184/184 (100.0%) | 71/72 (98.6%) | no data for the other five files |
+| Egress scheduler (`cj_sch_gap`) | 310/337 (92.0%) | 131/138 (94.9%) | no data for the other six files |
+| Parser (`cj_prs_rxq`, `cj_prs_len`, `cj_prs_arb`, CRC-32) | 202/202 (100.0%) | 79/80 (98.8%) | no data for the other five files |
 | Playout buffer | 771/864 (89.2%) | 269/323 (83.3%) | below 90% |
-| Registers (APB, counters, synchronizers) | 97/99 (98.0%) | 40/41 (97.6%) | no data for `cj_reg`, `cj_reg_commit`, `cj_reg_fcnt` |
+| Registers (APB, counters, synchronizers) | 158/163 (96.9%) | 64/67 (95.5%) | no data for `cj_reg`, `cj_reg_commit` |
 | Shared RAM wrappers, FIFO, table input | 43/45 (95.6%) | 41/44 (93.2%) | met |
 | Tracker, demultiplexer, fast C&M, builder, `cj_link` | no data | no data | not reached by a unit bench |
 
-The test plan has no covergroups or cover properties in `dv/`, so the user
-coverage of the build contains no points.
+In the playout buffer the missed lines are in `cj_pob_ctab` (the control
+table write cases, 12 of 21 lines), `cj_pob_crd` (36), `cj_pob_wr` (19),
+`cj_pob_cwin` (13) and a few elsewhere, none of which the unit bench reaches.
 
 ## Known issues
 
@@ -246,7 +262,7 @@ coverage of the build contains no points.
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry passes, so the draw is not reproduced |
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero; `regs_tx_held` and `regs_bld_underrun` fail and are listed in `dv/known_issues.txt` |
 | design review rows without a test | findings 33, 48 and 49 to 59 of `doc/design_review.rst` have no covering test yet, findings 36 and 44 are software rules and are not tested, and finding 2 has no test beyond the playout limit |
-| coverage target | `make coverage` has been run on the unit benches only (see Coverage), where the playout buffer is below 90% (89.2% lines, 83.3% branches); no top-level test has been run with coverage, so the tracker, demultiplexer, fast C&M bridge, builder, scatter, most of the scheduler, parser and register unit and `cj_link` have no figure; the test plan has no cover points; coverage is not in CI |
+| coverage target | `make coverage` has data from the 17 unit-bench tests only (see Coverage), where the playout buffer is below 90% (89.2% lines, 83.3% branches); the coverage build of `tb_top` did not finish in the time available, so the tracker, demultiplexer, fast C&M bridge, builder, scatter, most of the scheduler, parser and register unit and `cj_link` have no figure and none of the test plan's cover points has a count; coverage is not in CI |
 | `make formal` | the two page-allocator proofs time out (undecided) and the scheduler queue proof is bounded at 20 cycles at reduced size; receive FIFO and playout window proofs are not written; not in CI (`doc/formal.rst`) |
 | timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 714 ps on 5,566 endpoints on the RTL of `753f354`, all by logic depth inside the unit (from `back_valid` of engine 0 through 46 to 66 cells into the queue updates and the guard's wait compare, and the port sums and run accumulation of the gap check), with no path from an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic), and the parser's new length check has not been synthesized; `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
