@@ -146,7 +146,7 @@ Configuration and flows
      - the playout buffer answers an AxC read with no data, so the scatter
        plays zeros
      - ``cj_link``, ``pob_ax_hit``
-     - ``scm_split3_loss``, ``window_late``
+     - ``window_late``
    * - ``c_zero_fill_ctrl``
      - the same for a control flow read
      - ``cj_link``, ``pob_cr_hit``
