@@ -221,10 +221,11 @@ than a CI run has left (CI already uses about 106 of its 120 minutes).
 
 We started the full run (`make coverage BUILD=... JOBS=2`) with
 `CJ_BUILD_JOBS=2` on the shared machine under a load average of about 20 on
-eight cores. The coverage build of `tb_top` had not finished after 80
-minutes, most of it in the C++ compile of `Vtb_top_tb_top__0.cpp` at `-O0`
-(about 60 minutes and 6 GB), so no top-level test has coverage data yet and
-no cover point has a count. The full run therefore has no runtime to report.
+eight cores. We stopped the coverage build of `tb_top` unfinished after 94
+minutes. The C++ compile of `Vtb_top_tb_top__0.cpp` at `-O0` had taken
+about 60 minutes and up to 6 GB, and `Vtb_top_vm_classes_Slow_1.cpp` was
+still compiling after 63 minutes. No top-level test has coverage data yet,
+no cover point has a count, and the full run has no runtime to report.
 The unit benches took 69 s to 857 s each to build under that load, and
 their 17 tests ran in 55 s at `--jobs 2`.
 
