@@ -271,8 +271,8 @@ Results
 
 ``make coverage`` measures the cover points together with line and branch
 coverage. On commit ``76f9782`` the coverage build of ``tb_top`` did not
-finish in the time available on the shared machine (stopped after 94
-minutes in the C++ compile), so none of the cover points
-above has a count yet and the target is not met. The 17 unit-bench tests
-ran with coverage and passed. Their line and branch figures are in the
-README, and the unit benches carry no cover points.
+finish in the time available on the shared machine (stopped after 94 minutes
+in the C++ compile), so none of the cover points above has a count yet and
+the target is not met. The 17 unit-bench tests ran with coverage and passed.
+Their line and branch figures are in the README, and the unit benches carry
+no cover points.
