@@ -216,8 +216,9 @@ Branches are the `if`, `else`, `case` and conditional-operator points that
 Verilator writes. Points of one kind on one line are merged, so the branch
 figures are per line and kind, not per instance.
 
-Coverage runs outside CI. The coverage build of `tb_top` alone takes longer
-than a CI run has left (CI already uses about 106 of its 120 minutes).
+Coverage runs outside CI. CI already uses about 106 of its 120 minutes, and
+the coverage build of `tb_top` alone ran for more than 94 minutes on the
+loaded machine (below).
 
 We started the full run (`make coverage BUILD=... JOBS=2`) with
 `CJ_BUILD_JOBS=2` on the shared machine under a load average of about 20 on
@@ -226,7 +227,9 @@ minutes. The C++ compile of `Vtb_top_tb_top__0.cpp` at `-O0` had taken
 about 60 minutes and up to 6 GB, and `Vtb_top_vm_classes_Slow_1.cpp` was
 still compiling after 63 minutes. No top-level test has coverage data yet,
 no cover point has a count, and the full run has no runtime to report.
-The unit benches took 69 s to 857 s each to build under that load, and
+While `tb_top` compiled, we built the unit benches into the same folder
+with `dv/run_tests.py --coverage --build-only` and ran their tests with
+`--no-build`. They took 69 s to 857 s each to build under that load, and
 their 17 tests ran in 55 s at `--jobs 2`.
 
 The figures below come from those 17 unit-bench tests, all of which passed,
