@@ -415,6 +415,10 @@ number not yet sent on or dropped. A segment is judged by its distance
 - Any other segment while the window holds one: the segment waits at the
   input while the frame at the head is sent if it is complete and dropped if
   it is not, and is then judged again.
+- ``d`` from 1 to 31 while the window holds nothing, place ``d`` outside the
+  free ring space: the segment waits at the input in the same way. The empty
+  window is dropped, which counts the frame in front of the segment, because
+  that frame is late or lost and nothing of it is held.
 - Any other segment while the window holds nothing: reassembly waits for a
   first segment from then on, and this segment is the first one judged that
   way.

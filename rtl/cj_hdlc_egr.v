@@ -270,8 +270,11 @@ module cj_hdlc_egr #(
   wire cl_empty = (rs_map == {SEGS{1'b0}});
   wire cl_fits = cl_win && pr_room;
 
-  // An empty window meets a segment it cannot place as if it were hunting
-  wire cl_open = !rs_sync || rs_hunt || (cl_empty && !cl_behind && !cl_fits);
+  // An empty window meets a segment it cannot place as if it were hunting.
+  // A segment inside the 32 numbers but past the head waits instead, so the
+  // numbers it would skip are dropped and counted before it is judged again.
+  wire cl_skip = cl_win && (cl_idx != {SEG_AW{1'b0}});
+  wire cl_open = !rs_sync || rs_hunt || (cl_empty && !cl_behind && !cl_fits && !cl_skip);
   wire [SEG_AW-1:0] cl_place = cl_open ? {SEG_AW{1'b0}} : cl_idx;
   wire cl_repeat = (rs_sync && cl_behind) || (!cl_open && cl_win && rs_map[cl_idx]);
   wire cl_new_head = cl_open && !cl_repeat && sg_fseg && pr_room0;

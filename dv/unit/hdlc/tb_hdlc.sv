@@ -809,6 +809,24 @@ module tb_hdlc;
     tx_frame(8 * 50, 0, 0);
     tx_wait_idle(4000);
 
+    // Late frame overtaken while the line holds most of the ring
+    // Two long frames leave room for four places of 256 bytes, so the first
+    // segment of the frame after the late one finds no place in an empty
+    // window. The late frame is dropped and counted, and its segments come
+    // in as repeats.
+    set_cfg(1'b0, 256, 2000);
+    pool_clear();
+    pool_add(8 * 1500);
+    pool_add(8 * 1500);
+    pool_add(8 * 1100);
+    pool_add(8 * 100);
+    pool_expect('{0, 1, 3});
+    tx_ev_exp[1]++;
+    tx_ev_exp[2] += 5;
+    pool_send('{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 17, 12, 13, 14, 15, 16});
+    tx_wait_idle(40000);
+    set_cfg(1'b0, 64, 2000);
+
     // Far-end restart far below the head, then within the repeat range
     tx_seq -= 5000;
     tx_frame(8 * 50 + 3, 0, 0);
