@@ -635,6 +635,7 @@
     foreach (sizes[i]) begin
       if (!scm_got[0].exists(i)) begin
         missing++;
+        $display("link 0: frame %0d of %0d bits missing", i, scm_sent_bits[0][i]);
         missing_segments += ((scm_sent_bits[0][i] + 7) / 8 + cfg[0].pcm - 1) / cfg[0].pcm;
       end
     end
