@@ -502,8 +502,9 @@ held neither an E nor a later F, the drop also discarded the held segments
 of the next frame, and their late segments counted as HDO_DUP. This is a
 known limit. That map runs the HDLC line near 450 Mb/s. At 7.68 Mb/s the
 same 40 us of delay adds under 40 bytes to L. The scm_fast test runs this
-map and expects the drops. In its last run two drops (HDO_REASM 2) lost two
-of the ten frames, and four late segments counted as HDO_DUP.
+map and expects the drops. In its last run, with the MAC model at the line
+rate, one drop (HDO_REASM 1) lost one of the ten frames (777 bytes, four
+segments), and its four late segments counted as HDO_DUP.
 
 The line side queues at most four complete frames behind the one it is
 sending, and a fifth complete frame waits at the head of the window. A
