@@ -415,6 +415,10 @@ number not yet sent on or dropped. A segment is judged by its distance
 - Any other segment while the window holds one: the segment waits at the
   input while the frame at the head is sent if it is complete and dropped if
   it is not, and is then judged again.
+- ``d`` from 1 to 31 while the window holds nothing, place ``d`` outside the
+  free ring space: the segment waits at the input in the same way. The empty
+  window is dropped, which counts the frame in front of the segment, because
+  that frame is late or lost and nothing of it is held.
 - Any other segment while the window holds nothing: reassembly waits for a
   first segment from then on, and this segment is the first one judged that
   way.
@@ -498,8 +502,9 @@ held neither an E nor a later F, the drop also discarded the held segments
 of the next frame, and their late segments counted as HDO_DUP. This is a
 known limit. That map runs the HDLC line near 450 Mb/s. At 7.68 Mb/s the
 same 40 us of delay adds under 40 bytes to L. The scm_fast test runs this
-map and expects the drops. In its last run two drops (HDO_REASM 2) lost two
-of the ten frames, and four late segments counted as HDO_DUP.
+map and expects the drops. In its last run, with the MAC model at the line
+rate, one drop (HDO_REASM 1) lost one of the ten frames (777 bytes, four
+segments), and its four late segments counted as HDO_DUP.
 
 The line side queues at most four complete frames behind the one it is
 sending, and a fifth complete frame waits at the head of the window. A
