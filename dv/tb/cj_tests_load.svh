@@ -57,6 +57,9 @@
   longint ld_tx_axc[4];
   longint ld_rate_from = -1;
   longint ld_rate_to = -1;
+  bit     ld_trace;                   // log every frame on the ports
+
+  initial ld_trace = $test$plusargs("TX_TRACE");
 
   always @(posedge clk) begin
     for (int p = 0; p < 2 && rst_n; p++) begin
@@ -69,6 +72,10 @@
           end
         end
         if (tx_tlast[p]) begin
+          if (ld_trace) begin
+            $display("TX port %0d: %0d bytes from cycle %0d to %0d, port time %0.1f cycles", p, ld_tx_count[p],
+                     ld_tx_start[p], cycle, gap_port_time(ld_tx_count[p], p));
+          end
           if (!tx_tuser[p]) ld_tx_frame(p, ld_tx_count[p]);
           ld_tx_count[p] = 0;
         end
@@ -98,12 +105,17 @@
       ld_tx_payload[l] += (nbf * cfg[l].axc_nc[f] + 7) / 8;
       ld_tx_axc[l]++;
     end
-    if (!ld_lat_on) return;
+    if (!ld_lat_on && !ld_trace) return;
     hfn = head[20];
     x = head[21];
     // From the beat that carried the container's last bit in the packet's last basic frame
     key = (hfn * 256 + x + nbf - 1) % 38400;
     taken = ld_in_byte(l, key, cfg[l].cwb + (cfg[l].axc_first[f] + cfg[l].axc_nc[f] - 1) / 8);
+    if (ld_trace) begin
+      $display("TX port %0d: link %0d flow %0d HFN %0d X %0d closed by the ingress beat of cycle %0d, first beat %0d cycles later",
+               p, l, f, hfn, x, taken, ld_tx_start[p] - taken);
+    end
+    if (!ld_lat_on) return;
     if (taken < 0 || taken > ld_tx_start[p]) begin
       fail($sformatf("link %0d flow %0d packet at HFN %0d X %0d has no ingress time", l, f, hfn, x));
       return;
@@ -740,7 +752,7 @@
   // FULL LOAD: FOUR LINKS AT 10 GB/S, TWO PER PORT
   // Every byte of the IQ area in 32 containers of 75 bits, slow C&M, VSD,
   // Ctrl_AxC and fast C&M positions in the map
-  function automatic void full_link(int l, int nbf, int vsd_words, int win, int delay_bf);
+  function automatic void full_link(int l, int nbf, int vsd_words, int win, int delay_bf, int spread = 0);
     link_cfg c = cfg[l];
     c.cwb = 20;
     c.beat_bytes = 8;
@@ -761,13 +773,24 @@
         c.map_y1[x] = c.cwb - 1;
       end
     end
-    // The packets of a link close over as many basic frames as its run takes
-    // when they all close together, and the second link of a port starts half
-    // a period later
+    // The packets of a link close over spread basic frames. With spread 0
+    // they close over the whole basic frames of the run they take when they
+    // all close together, and with spread -1 over the run rounded up, so that
+    // they do not fall due faster than the port sends them. The second link
+    // of a port starts half a period later.
     for (int a = 0; a < 32; a++) axc_flow(l, a, 75, 75 * a, 0, a % 2, a);
     begin
-      int phases = imax(1, $rtoi(gap_run(c, c.port_pri) / gap_bf_cycles()));
-      for (int a = 0; a < 32; a++) c.axc_phase[a] = l % 2 * (nbf / 2) + a * phases / 32;
+      real run_bf = gap_run(c, c.port_pri) / gap_bf_cycles();
+      int phases = (spread > 0) ? spread : imax(1, (spread < 0) ? $rtoi($ceil(run_bf)) : $rtoi(run_bf));
+
+      // A container late in the basic frame closes up to 0.9 basic frames
+      // after its phase, which the port gap check does not charge. Placed in
+      // reverse, the last phase of a run holds containers 0 and 1, so the gap
+      // before the other link's run stays open.
+      for (int a = 0; a < 32; a++) begin
+        int order = (spread != 0) ? 31 - a : a;
+        c.axc_phase[a] = l % 2 * (nbf / 2) + order * phases / 32;
+      end
     end
     for (int f = 32; f < 34; f++) begin
       int v = c.class_bytes((f == 32) ? CLS_VSD : CLS_CTRL);
@@ -805,7 +828,10 @@
     int nbf = 28;
     int delay_bf;
     int win;
+    int spread = jitter ? 0 : -1;
+    int guard = -1;
     if ($value$plusargs("NBF=%d", nbf)) $display("N_bf %0d from the command line", nbf);
+    if ($value$plusargs("PHASES=%d", spread)) $display("containers spread over %0d basic frames from the command line", spread);
     if (jitter) begin
       // 40 us of variation needs the window and delay near the ring limit
       ld_jitter = 23000;
@@ -816,7 +842,7 @@
       win = delay_bf + 20;
     end
     for (int l = 0; l < 4; l++) begin
-      full_link(l, nbf, long_frames ? 30 : 8, win, delay_bf);
+      full_link(l, nbf, long_frames ? 30 : 8, win, delay_bf, spread);
       ld_fcm_frames[l] = 4;
       // Fast C&M frames stay within 504 bytes here. The port gap check charges
       // the policer burst, so it is lowered from 65535 to 512
@@ -837,21 +863,44 @@
     ld_cross = variant == "cross";
     ld_impair = jitter;
     ld_figures = 1;
-    if (long_frames) void'(ld_lowest_guard());
+
+    // GUARD is 200 less the longest wait of an AxC packet behind the others
+    // that fall due with it on its port
+    if (!jitter) begin
+      real wait_worst = 0;
+      for (int p = 0; p < 2; p++) if (ld_group_wait(p) > wait_worst) wait_worst = ld_group_wait(p);
+      guard = imax(0, LD_LAT_TARGET - $rtoi($ceil(wait_worst)));
+      $display("longest AxC group wait %0.1f cycles, GUARD %0d by the software rule", wait_worst, guard);
+    end
+    if ($value$plusargs("GUARD=%d", guard)) $display("GUARD %0d from the command line", guard);
+    if (guard >= 0) mdl_guard = guard;
   endfunction
 
-  // Lowest GUARD at which the model accepts every commit in link order; it
-  // stays at 255 when there is none
-  function automatic int ld_lowest_guard();
-    for (int guard = 200; guard < 256; guard++) begin
-      mdl_guard = guard;
-      if (ld_first_refusal() < 0) begin
-        $display("GUARD %0d is the lowest value the port gap check accepts", guard);
-        return guard;
+  // Longest wait of an AxC packet behind the others that fall due with it on
+  // port p, over two periods, with aligned framers and an idle port before
+  // the first close
+  function automatic real ld_group_wait(int p);
+    real bf = gap_bf_cycles();
+    real rate = mdl_port_rate[p] / 256.0;
+    real free_at = 0;
+    real worst = 0;
+    int nbf = 0;
+    for (int l = 0; l < ld_links; l++) if (cfg[l].port_pri == p) nbf = imax(nbf, cfg[l].nbf);
+    for (int slot = 0; slot < 2 * nbf; slot++) begin
+      for (int l = 0; l < ld_links; l++) begin
+        if (cfg[l].port_pri != p) continue;
+        for (int a = 0; a < 32; a++) begin
+          longint bits = longint'(cfg[l].nbf) * cfg[l].axc_nc[a];
+          real close_at = slot * bf;
+          real start;
+          if (!cfg[l].axc_en[a] || cfg[l].axc_phase[a] != slot % cfg[l].nbf) continue;
+          start = (free_at > close_at) ? free_at : close_at;
+          if (start - close_at > worst) worst = start - close_at;
+          free_at = start + real'((bits <= 280) ? 11 : (bits + 63) / 64 + 6) * rate;
+        end
       end
     end
-    $display("no GUARD value up to 255 is accepted");
-    return -1;
+    return worst;
   endfunction
 
   // First link whose commit the model refuses, committing in link order
