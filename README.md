@@ -165,7 +165,7 @@ rate, passes. Of `make test-long` only `load_full_nbf48` and
 | Latency | missed, worst 285 cycles, 36 of 1,307 packets per port above 200 | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48`, `make test-long` |
 | Latency at N_bf 28 | missed, worst 278 cycles, 63 of 2,278 packets per port above 200 | N_bf 28 with every control flow as above, GUARD 200 | `load_full`, `load_full_cross`, `make test` |
 | Latency with long control frames | missed, worst 297 cycles, 123 of 1,984 packets per port above 200, 9.16 Gb/s of AxC payload per link | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, GUARD 200 | `load_full_long_nbf32`, `make test-long` |
-| Latency with long control frames at N_bf 28 | missed, worst 301 cycles, 200 and 189 of 2,278 packets above 200 on ports 0 and 1 | N_bf 28, frames as in the row above, GUARD 200 | `load_full_long`, `make test` |
+| Latency with long control frames at N_bf 28 | not measured, link 1 refused with PORT_GAP (free 366.3 cycles, gaps need 497.4) | N_bf 28, frames as in the row above, containers over 13 basic frames, GUARD 85 | `load_full_long`, `make test` |
 
 These cases are not met:
 
@@ -179,8 +179,11 @@ These cases are not met:
 - In `load_full_cross` links 0 and 2 never arrive on both ports at once,
   because a frame sent across now queues behind the paced frames of the
   other port. Links 1 and 3 did (68 and 60 cycles).
-- In `load_full_long` the TX_PKTS counter of link 0 flow 32 reads 8 where
-  the port had carried 7 VSD packets when the counters were read.
+- `load_full_long` sets GUARD by the same rule as `load_full`, and its
+  commits are refused, as the register chapter says for 1518-byte fast C&M
+  frames. Over 16 basic frames the two runs of a port no longer fit in the
+  period. With `+GUARD=151`, the lowest value the check accepts, the worst
+  latency was 449 cycles with the containers placed in forward order.
 - With the same frames at N_bf 23 the free time is 245.4 cycles against two
   gaps of 133.7 cycles, so the second link of each port is refused with
   PORT_GAP at GUARD 200. The lowest accepted GUARD is 212
