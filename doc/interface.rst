@@ -502,9 +502,13 @@ held neither an E nor a later F, the drop also discarded the held segments
 of the next frame, and their late segments counted as HDO_DUP. This is a
 known limit. That map runs the HDLC line near 450 Mb/s. At 7.68 Mb/s the
 same 40 us of delay adds under 40 bytes to L. The scm_fast test runs this
-map and expects the drops. In its last run, with the MAC model at the line
-rate, one drop (HDO_REASM 1) lost one of the ten frames (777 bytes, four
-segments), and its four late segments counted as HDO_DUP.
+map and expects one drop counted per lost frame. In one run on a branch, with
+the MAC model at the line rate, one drop (HDO_REASM 1) lost one of the ten
+frames (777 bytes, four segments), and its four late segments counted as
+HDO_DUP. In the last full ``make test`` five of the ten frames were lost
+with HDO_REASM 6, because a waiting segment that is not a first segment
+costs the dropped empty window and then its own discard, and the test is a
+listed known issue.
 
 The line side queues at most four complete frames behind the one it is
 sending, and a fifth complete frame waits at the head of the window. A

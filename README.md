@@ -120,9 +120,9 @@ sequence, which is most of a build, comes from the cache.
 
 The three targets are measured by the load tests at four links of T=160 and
 B=64 with 32 containers of 75 bits each, two links per port. Each link's
-containers close over consecutive basic frames, and the second link of a port
-starts half a packet period later, which is the placement the port gap check
-accepts. Latency is counted from the ingress beat that completes a packet's
+containers close over consecutive basic frames (13 of them at N_bf 28 in
+`load_full`), and the second link of a port starts half a packet period
+later, which is the placement the port gap check accepts. Latency is counted from the ingress beat that completes a packet's
 last basic frame to its first beat on the port, against 200 cycles.
 
 The MAC model runs both directions at the 25 Gb/s line rate. Its transmit
@@ -138,21 +138,14 @@ below were taken with the paced model. The worst latencies taken earlier
 with the model at the beat rate (36.8 Gb/s) were 145 to 181 cycles, except
 279 in `load_full_long`, so the misses below appear with the slower port.
 
-We ran the 85 top-level tests of `make test` with the paced model on this
-tree. The 17 unit tests do not use the MAC model and were not run again. 76
-top-level tests passed, and the 9 that fail are the entries of
-`dv/known_issues.txt`:
-
-- the latency misses below (`load_full`, `load_full_cross`, `load_full_long`),
-- an AxC packet sent late behind a long fast C&M frame (`fcm_roundtrip`,
-  `fcm_police`),
-- a slow C&M frame lost without a count under 40 us of variation
-  (`scm_fast`),
-- the two failures listed before (`regs_tx_held`, `egress_restart`).
-
-`load_rand_s1`, which lost frames to receive buffer overflow at the beat
-rate, passes. Of `make test-long` only `load_full_nbf48` and
-`load_full_long_nbf32` were run, and both miss the latency target.
+In the last full run of `make test`, from a clean clone of this tree's
+test content with the paced model, 111 of 114 tests passed and the other 3
+are the entries of `dv/known_issues.txt`, which are the latency misses below
+(`load_full`, `load_full_cross`, `load_full_long`). `load_rand_s1`, which
+lost frames to receive buffer overflow at the beat rate, passes. Of
+`make test-long` only `load_full_nbf48` and `load_full_long_nbf32` were run
+with the paced model, on an earlier tree with GUARD 200, and both miss the
+latency target.
 
 | Target | Figure | Configuration | Test and make target |
 |---|---|---|---|
@@ -317,4 +310,7 @@ table write cases, 12 of 21 lines), `cj_pob_crd` (36), `cj_pob_wr` (19),
 | late commit | the LABEL check does not look at the playout window, so a commit accepted after packets of h arrived drops those of a changed container length as RX_BAD_HDR, and software must commit more than `ceil(D/256) + 1` hyperframes before h (design review finding 49) |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
 | size parameters | the playout buffer, the receive FIFO, the HDLC engine and the scheduler queue have size parameters, and so do the gather and scatter (container count `AXC_N`) and the packetizer (page count `PAGES`), all at full size by default; the reduced sizes of the last three have only been elaborated (slang at 8 containers and 32 pages), never simulated; the builder (frame slots `SLOT_W`) and the register unit (links `LINKS`) have them too, and their reduced sizes have only been linted (`doc/implementation.rst`) |
-| surviving mutants | in the last full `make mutants` (clean clone, before the flow counter fix) 24 rows were killed; M02, M03, M24 and M26, listed in `dv/mutants/survivors.tsv`, survive every test run against them; each needs a new test, and `make mutants` reports them without failing; two more are waived with reasons in `dv/mutants/waived.tsv` |
+| port gap check placement | the check's run length ignores the 48-cycle close-to-port depth D and the point in the basic frame where a container closes, so with the register chapter's example placement in forward order the last AxC frames of one link ended about 6 cycles before the other link's first close, and VSD and Ctrl_AxC frames seemed to leave only at their maximum wait (inferred from frame spacing in `load_full`, not from TX_HELD); `load_full` places its containers in reverse order to avoid it |
+| close-to-port depth | with nothing ahead of it on the port an AxC packet's first beat came 49 to 51 cycles after its closing ingress beat in `load_full`, against the 48 cycles of the interface chapter; not analysed |
+| bench build time | the top-level test sequence compiles into one function of about 45 MB of C++, which takes 20 to 25 minutes at `-O0` on one core and is most of every `tb_top` build; the compiler cache serves it to mutant copies unless the mutant changes the model's member list |
+MUTROW
