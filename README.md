@@ -139,9 +139,10 @@ with the model at the beat rate (36.8 Gb/s) were 145 to 181 cycles, except
 279 in `load_full_long`, so the misses below appear with the slower port.
 
 In the last full run of `make test`, from a clean clone of this tree's
-test content with the paced model, 111 of 114 tests passed and the other 3
-are the entries of `dv/known_issues.txt`, which are the latency misses below
-(`load_full`, `load_full_cross`, `load_full_long`). `load_rand_s1`, which
+test content with the paced model, 110 of 114 tests passed and the other 4
+are the entries of `dv/known_issues.txt`: the latency misses below
+(`load_full`, `load_full_cross`, `load_full_long`) and `scm_fast`, which
+counts one slow C&M reassembly drop more than the frames it loses. `load_rand_s1`, which
 lost frames to receive buffer overflow at the beat rate, passes. Of
 `make test-long` only `load_full_nbf48` and `load_full_long_nbf32` were run
 with the paced model, on an earlier tree with GUARD 200, and both miss the
@@ -313,4 +314,4 @@ table write cases, 12 of 21 lines), `cj_pob_crd` (36), `cj_pob_wr` (19),
 | port gap check placement | the check's run length ignores the 48-cycle close-to-port depth D and the point in the basic frame where a container closes, so with the register chapter's example placement in forward order the last AxC frames of one link ended about 6 cycles before the other link's first close, and VSD and Ctrl_AxC frames seemed to leave only at their maximum wait (inferred from frame spacing in `load_full`, not from TX_HELD); `load_full` places its containers in reverse order to avoid it |
 | close-to-port depth | with nothing ahead of it on the port an AxC packet's first beat came 49 to 51 cycles after its closing ingress beat in `load_full`, against the 48 cycles of the interface chapter; not analysed |
 | bench build time | the top-level test sequence compiles into one function of about 45 MB of C++, which takes 20 to 25 minutes at `-O0` on one core and is most of every `tb_top` build; the compiler cache serves it to mutant copies unless the mutant changes the model's member list |
-MUTROW
+| surviving mutants | in the last full `make mutants` (the CI rehearsal on a clean clone, before the slow C&M reassembly fix and the cover points) 27 rows were killed; M24 survives and is shown equivalent by eqy at reduced size (`dv/mutants/survivors.tsv` gives the run), and M18 and M20 are waived with reasons in `dv/mutants/waived.tsv` |
