@@ -213,7 +213,6 @@ module cj_pob #(
   );
 
   // AXC READER
-  wire              rd_hold;
   wire              rd_vrd_en;
   wire [VAL_AW-1:0] rd_vrd_addr;
   wire              rd_vwr_en;
@@ -236,7 +235,7 @@ module cj_pob #(
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg_d        (cfg_d),
-      .rd_hold      (rd_hold),
+      .rd_hold      (clr_busy),
       .bld_org_valid(bld_org_valid),
       .bld_org_pos  (bld_org_pos),
       .axs_rd_valid (axs_rd_valid),
@@ -295,7 +294,6 @@ module cj_pob #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [       7:0] cr_pos_x = bld_cr_pos[7:0];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire              crd_hold;
   wire [      39:0] crd_fc;
   wire [      15:0] crd_sf;
   wire [       3:0] crd_lf;
@@ -313,7 +311,6 @@ module cj_pob #(
   wire              wr_cv_wr_gnt;
   wire              crd_ev_valid;
   wire              crd_ev_flow;
-  wire              crd_ev_ready;
   wire              wr_vrd_ctl;
   wire              wr_vwr_ctl;
   wire [VAL_AW-1:0] wr_vrd_addr;
@@ -327,7 +324,7 @@ module cj_pob #(
   cj_pob_crd u_crd (
       .clk          (clk),
       .rst_n        (rst_n),
-      .crd_hold     (crd_hold),
+      .crd_hold     (clr_busy),
       .cfg_lag      (lcfg_act[CJ_LC_LAG_LSB+:8]),
       .bld_org_valid(bld_org_valid),
       .bld_org_hf   (bld_org_pos[27:8]),
@@ -365,8 +362,7 @@ module cj_pob #(
       .wr_cv_wr_data(wr_vwr_data),
       .wr_cv_wr_gnt (wr_cv_wr_gnt),
       .crd_ev_valid (crd_ev_valid),
-      .crd_ev_flow  (crd_ev_flow),
-      .crd_ev_ready (crd_ev_ready)
+      .crd_ev_flow  (crd_ev_flow)
   );
 
   // CONTROL WINDOW
@@ -687,11 +683,8 @@ module cj_pob #(
   wire ev_take_lost = ev_free && lost_pend && (ev_lost_turn || fev_cnt == 4'd0);
   wire ev_take_wr = ev_free && fev_cnt != 4'd0 && !ev_take_lost;
 
-  assign rd_hold      = clr_busy;
-  assign crd_hold     = clr_busy;
-  assign crd_ev_ready = 1'b1;
-  assign wr_ev_ready  = fev_cnt != FEV_D[3:0];
-  assign fev_pop      = ev_take_wr;
+  assign wr_ev_ready = fev_cnt != FEV_D[3:0];
+  assign fev_pop     = ev_take_wr;
 
   always @(posedge clk) begin
     if (fev_push) begin

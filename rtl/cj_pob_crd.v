@@ -41,8 +41,7 @@ module cj_pob_crd (
     input  wire [ 2:0] wr_cv_wr_data,
     output wire        wr_cv_wr_gnt,
     output wire        crd_ev_valid,
-    output wire        crd_ev_flow,
-    input  wire        crd_ev_ready
+    output wire        crd_ev_flow
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -51,8 +50,6 @@ module cj_pob_crd (
 
   localparam QD = 4;  // read job queue
   localparam QW = 2;
-  localparam ED = 4;  // LOST events waiting for the flow event FIFO
-  localparam EW = 2;
   localparam CV_AW = 11;  // {flow, segment pair, slot}
   localparam [20:0] HF_MOD21 = {1'b0, CJ_HF_MOD};
 
@@ -147,11 +144,9 @@ module cj_pob_crd (
   wire q_full;  // cannot rise, see the job queue
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // EVENT QUEUE
-  reg ev_flow_q[0:ED-1];
-  reg [EW-1:0] ev_rp;
-  reg [EW-1:0] ev_wp;
-  reg [EW:0] ev_cnt;
+  // EVENT REGISTER
+  reg ev_valid_q;
+  reg ev_flow_q;
 
   // STAGE 0
   wire [1:0] in_ent = {bld_cr_bank, bld_cr_ctrl};
@@ -167,7 +162,7 @@ module cj_pob_crd (
   // the writer cannot reuse the slot of the old fc under a queued read.
   assign c0_fire = c0_v && org_v == 3'd0 && (c0_same || pend == 4'd0) &&
                    ({1'b0, q_cnt} + {1'b0, c_inflight}) < QD[3:0];
-  assign c0_take = !crd_hold && ev_cnt == {(EW + 1) {1'b0}} && (!c0_v || c0_fire);
+  assign c0_take = !crd_hold && (!c0_v || c0_fire);
   assign pob_cr_ready = c0_take;
 
   always @(posedge clk or negedge rst_n) begin
@@ -478,32 +473,23 @@ module cj_pob_crd (
   // LOST EVENTS
   // Counted once per flow and hyperframe, at the first request that misses.
   wire ev_push = c4_v && c4_ok && !c4_hit && !lost_q[c4_flow];
-  wire ev_pop = crd_ev_valid && crd_ev_ready;
-
-  always @(posedge clk) begin
-    if (ev_push) begin
-      ev_flow_q[ev_wp] <= c4_flow;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_rp  <= {EW{1'b0}};
-      ev_wp  <= {EW{1'b0}};
-      ev_cnt <= {(EW + 1) {1'b0}};
+      ev_valid_q <= 1'b0;
     end else begin
-      if (ev_push) begin
-        ev_wp <= ev_wp + 1'b1;
-      end
-      if (ev_pop) begin
-        ev_rp <= ev_rp + 1'b1;
-      end
-      ev_cnt <= ev_cnt + {{EW{1'b0}}, ev_push} - {{EW{1'b0}}, ev_pop};
+      ev_valid_q <= ev_push;
     end
   end
 
-  assign crd_ev_valid = ev_cnt != {(EW + 1) {1'b0}};
-  assign crd_ev_flow = ev_flow_q[ev_rp];
+  always @(posedge clk) begin
+    if (ev_push) begin
+      ev_flow_q <= c4_flow;
+    end
+  end
+
+  assign crd_ev_valid = ev_valid_q;
+  assign crd_ev_flow  = ev_flow_q;
 
   // PUBLISHED WINDOW
   assign crd_fc = {fc_q[1], fc_q[0]};

@@ -96,8 +96,6 @@ module cj_pob_sva (
     input logic        crd_job_done,
     input logic [ 2:0] crd_q_cnt,
     input logic        crd_c4_v,
-    input logic [ 2:0] crd_ev_cnt,
-    input logic        crd_ev_push,
     input logic [ 1:0] crd_clr,
     input logic        wr_cv_wr_req,
     input logic        wr_cv_wr_gnt,
@@ -259,9 +257,6 @@ module cj_pob_sva (
   a_ctl_job_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) crd_q_cnt <= QD && !(crd_c4_v && crd_q_cnt == QD));
 
-  a_ctl_ev_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) crd_ev_cnt <= 4 && !(crd_ev_push && crd_ev_cnt == 4));
-
   // The writer never sets a control slot in the cycle the reader clears one in the same RAM.
   a_ctl_val_write_single :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -366,8 +361,8 @@ bind cj_pob cj_pob_sva u_pob_sva (
     .fev_cnt          (fev_cnt),
     .fev_push         (fev_push),
     .fev_pop          (fev_pop),
-    .rd_hold          (rd_hold),
-    .crd_hold         (crd_hold),
+    .rd_hold          (u_rd.rd_hold),
+    .crd_hold         (u_crd.crd_hold),
     .rd_ev_valid      (rd_ev_valid),
     .rd_ev_flow       (rd_ev_flow),
     .crd_ev_valid     (crd_ev_valid),
@@ -424,8 +419,6 @@ bind cj_pob cj_pob_sva u_pob_sva (
     .crd_job_done     (crd_job_done),
     .crd_q_cnt        (u_crd.q_cnt),
     .crd_c4_v         (u_crd.c4_v),
-    .crd_ev_cnt       (u_crd.ev_cnt),
-    .crd_ev_push      (u_crd.ev_push),
     .crd_clr          (u_crd.c4_clr),
     .wr_cv_wr_req     (wr_cv_wr_req),
     .wr_cv_wr_gnt     (wr_cv_wr_gnt),

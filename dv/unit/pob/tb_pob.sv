@@ -756,7 +756,7 @@ module tb_pob;
     start(2000);
     while (reader_next < 2000 + 400) begin
       @(posedge clk);
-      if (dut.rd_hold && !dut.clr_busy) held++;
+      if ((dut.u_rd.rd_hold || dut.u_crd.crd_hold) && !dut.clr_busy) held++;
       if (ax_valid && ax_ready && reader_flow == nread - 1) begin
         due = reader_t0 + longint'(real'(reader_next - reader_e0) * tbf);
         lag = cycle - due;
