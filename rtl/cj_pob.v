@@ -656,6 +656,13 @@ module cj_pob #(
   localparam [5:0] LOST_LAST = LOST_FLOWS - 1;
   localparam [AMT_W-1:0] AMT_ONE = 1;
 
+  // A flow misses at most once per cycle and the sweep comes back to it
+  // within a thousand cycles, so 10 bits never fill. One event carries at
+  // most 255, and the sweep stays on the flow until the rest has gone.
+  localparam LOST_W = 10;
+  localparam [LOST_W-1:0] LOST_ONE = 1;
+  localparam [LOST_W-1:0] LOST_AMT_MAX = {{(LOST_W - AMT_W) {1'b0}}, {AMT_W{1'b1}}};
+
   // writer event queue
   reg [5:0] fev_flow[0:FEV_D-1];
   reg [3:0] fev_code[0:FEV_D-1];
@@ -666,11 +673,13 @@ module cj_pob #(
   wire fev_pop;
 
   // merged LOST counts
-  reg [AMT_W-1:0] lost_cnt[0:LOST_FLOWS-1];
+  reg [LOST_W-1:0] lost_cnt[0:LOST_FLOWS-1];
   wire [LOST_FLOWS-1:0] lost_full;
   reg [5:0] lost_ptr;
-  wire [AMT_W-1:0] lost_head = lost_cnt[lost_ptr];
-  wire lost_pend = lost_head != {AMT_W{1'b0}};
+  wire [LOST_W-1:0] lost_head = lost_cnt[lost_ptr];
+  wire lost_pend = lost_head != {LOST_W{1'b0}};
+  wire lost_big = lost_head > LOST_AMT_MAX;
+  wire [AMT_W-1:0] lost_give = lost_big ? {AMT_W{1'b1}} : lost_head[AMT_W-1:0];
   wire [5:0] crd_ev_gflow = {5'b10000, crd_ev_flow};
 
   // output register
@@ -709,22 +718,23 @@ module cj_pob #(
     end
   end
 
-  // A count taken by the sweep restarts from the event of the same cycle.
-  // A full count stays full, which the checker rules out.
+  // A count taken by the sweep keeps what the event could not carry and adds
+  // the miss of the same cycle. A full count stays full, which the checker
+  // rules out.
   genvar lf;
   generate
     for (lf = 0; lf < LOST_FLOWS; lf = lf + 1) begin : g_lost
       wire hit = (rd_ev_valid && rd_ev_flow == lf) || (crd_ev_valid && crd_ev_gflow == lf);
       wire taken = ev_take_lost && lost_ptr == lf;
-      wire [AMT_W-1:0] base = taken ? {AMT_W{1'b0}} : lost_cnt[lf];
+      wire [LOST_W-1:0] base = taken ? lost_cnt[lf] - {{(LOST_W - AMT_W) {1'b0}}, lost_give} : lost_cnt[lf];
 
       assign lost_full[lf] = &lost_cnt[lf];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          lost_cnt[lf] <= {AMT_W{1'b0}};
+          lost_cnt[lf] <= {LOST_W{1'b0}};
         end else if (hit && (taken || !lost_full[lf])) begin
-          lost_cnt[lf] <= base + AMT_ONE;
+          lost_cnt[lf] <= base + LOST_ONE;
         end else begin
           lost_cnt[lf] <= base;
         end
@@ -738,7 +748,7 @@ module cj_pob #(
       ev_valid     <= 1'b0;
       ev_lost_turn <= 1'b0;
     end else begin
-      if (!lost_pend || ev_take_lost) begin
+      if (!lost_pend || (ev_take_lost && !lost_big)) begin
         lost_ptr <= (lost_ptr == LOST_LAST) ? 6'd0 : lost_ptr + 6'd1;
       end
       if (ev_take_lost) begin
@@ -758,7 +768,7 @@ module cj_pob #(
     if (ev_take_lost) begin
       ev_flow   <= lost_ptr;
       ev_code   <= CJ_FEV_LOST;
-      ev_amount <= lost_head;
+      ev_amount <= lost_give;
     end else if (ev_take_wr) begin
       ev_flow   <= fev_flow[fev_rp];
       ev_code   <= fev_code[fev_rp];

@@ -150,6 +150,7 @@ module tb_pob;
   bit enabled[NFLOW];
   int nflows;  // traffic flows 0 .. nflows-1
   int nread;  // flows the reader asks for at every position
+  int nrepeat = 0;  // further requests of flow 0 at every position
   int win = 200;
   int nbf = 8;
   int delay = 180;  // reader lag behind the source in basic frames
@@ -365,7 +366,7 @@ module tb_pob;
       req_flow_q.push_back(ax_flow);
       req_pos_q.push_back(ax_pos);
       reads_open++;
-      if (reader_flow == nread - 1) begin
+      if (reader_flow == nread + nrepeat - 1) begin
         reader_flow <= 0;
         reader_next <= reader_next + 1;
       end else begin
@@ -377,7 +378,7 @@ module tb_pob;
   always_comb begin
     ax_valid = reader_on && !reader_pause && rst_n &&
                real'(cycle - reader_t0) >= real'(reader_next - reader_e0) * tbf;
-    ax_flow = 5'(reader_flow);
+    ax_flow = 5'((reader_flow < nread) ? reader_flow : 0);
     ax_pos = 28'(pos_mod(reader_next));
   end
 
@@ -779,6 +780,51 @@ module tb_pob;
     repeat (2000) @(posedge clk);
   endtask
 
+  // WORST CASE OF THE LOST COUNTS
+  // Every flow misses at every position, and flow 0 is asked again at the
+  // same position until its basic frame is nearly over, so it misses almost
+  // every cycle. Late packets keep the writer queue full, so each handover of
+  // a count waits for a writer event, and the counter unit takes one event in
+  // fev_every cycles. Each miss must still arrive at the counter unit.
+  task automatic run_lost_worst();
+    int lost_max = 0;
+    int late_sent = 0;
+    longint next_late;
+
+    nflows = 0;
+    nread = NFLOW;
+    nrepeat = 40;
+    for (int c = 0; c < NFLOW; c++) begin
+      nc[c] = 16;
+      enabled[c] = 1'b1;
+    end
+    tbf = 80.0;
+    configure();
+    start(2000);
+    next_late = cycle + 100;
+    while (reader_next < 2000 + 200) begin
+      @(posedge clk);
+      if (cycle >= next_late) begin
+        send(late_sent % 2, 12, 0, 0, cycle);
+        late_sent++;
+        next_late = cycle + 3;
+      end
+      for (int c = 0; c < 34; c++) begin
+        if (int'(dut.lost_cnt[c]) > lost_max) lost_max = int'(dut.lost_cnt[c]);
+      end
+    end
+    $display("lost_worst: %0d late packets, largest LOST count waiting %0d, counter unit every %0d cycles",
+             late_sent, lost_max, fev_every);
+    if (lost_max <= 255) begin
+      $display("ERROR stimulus: no LOST count passed 255, so the case is not reached");
+      errors++;
+    end
+    reader_pause = 1'b1;
+    while (reads_open > 0) @(posedge clk);
+    wait_idle();
+    repeat (4000) @(posedge clk);
+  endtask
+
   // MAIN
   initial begin
     string mode;
@@ -799,6 +845,7 @@ module tb_pob;
     else if (mode == "slots") run_slots();
     else if (mode == "reset") run_reset();
     else if (mode == "events") run_events();
+    else if (mode == "lost_worst") run_lost_worst();
     else run_mix();
     reader_pause = 1'b1;
     repeat (20) @(posedge clk);
