@@ -595,8 +595,8 @@ finding 49 is still listed as a known issue.
 Found in the RTL
 ----------------
 
-Row 60 was found by reading the RTL against the playout chapter, which did
-not mention the limit.
+Rows 60 and 61 were found by reading the RTL against the playout chapter,
+which did not mention the limits.
 
 .. list-table::
    :header-rows: 1
@@ -621,3 +621,15 @@ not mention the limit.
        path. The playout chapter gives the bound.
      - ``unit_pob_events``, ``a_readers_not_held_by_events`` and
        ``a_lost_count_room`` in ``cj_pob_sva``, ``unit_reg_fcnt_rr``
+   * - 61
+     - A merged LOST count of 8 bits that reached 255 held, and further
+       misses of its flow were dropped uncounted. Only an assertion on a
+       bound of about five pending stood in the way, and that bound did not
+       hold for a flow asked in almost every cycle while the sweep waited on
+       the other flows. In ``unit_pob_lost_worst`` the count of flow 0
+       reached the limit and ``a_lost_count_room`` failed.
+     - medium
+     - The counts are 10 bits, sized from the worst-case round of the
+       sweep, an event carries at most 255 and the sweep stays on a flow
+       until its count is empty. The playout chapter gives the bound.
+     - ``unit_pob_lost_worst``, ``a_lost_count_room`` in ``cj_pob_sva``

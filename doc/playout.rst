@@ -426,22 +426,41 @@ Flow events
        (AxC) or hyperframe (VSD, Ctrl_AxC)
 
 The readers are never held by the event path. Each of the 34 flows (32 AxC,
-VSD and Ctrl_AxC) has its own 8-bit count of LOST events not yet handed to
+VSD and Ctrl_AxC) has its own 10-bit count of LOST events not yet handed to
 the counter unit, and a miss only adds one to it. A sweep visits the flows
 in turn and hands a nonzero count over as one event that carries the count
-(``pob_fev_amount``). The writer's events still queue one by one, and the
-writer waits when its queue of 8 is full. When both wait, a count and a
-queued event take turns.
+(``pob_fev_amount``), or 255 of it when it is larger. The sweep stays on a
+flow until its count is empty, so a count above 255 leaves in several
+events in a row. The writer's events still queue one by one, and the writer
+waits when its queue of 8 is full. When both wait, a count and a queued
+event take turns.
 
-We size the count from the worst case. The counter unit serves its nine
-sources in turn, so this buffer gets an event through at least every 9
-cycles, plus one cycle for each counter read in between. A count is handed
-over after at most 34 counts and 34 writer events, about 680 cycles or five
-basic frames. A flow has at most one LOST per basic frame, so its count
-stays near five and cannot reach 255 unless a basic frame is shorter than
-three cycles. The checker asserts that no miss finds its count full
+We size the count from the worst case, with these bounds:
+
+- each reader reports at most one miss per cycle, so a flow misses at most
+  once per cycle and the buffer at most twice;
+- the counter unit serves its nine sources in turn, one per cycle, and an
+  APB counter read takes the slot at most once in 8 cycles (the access
+  engine needs that long per read), so this buffer gets an event through at
+  least once in 11 cycles;
+- a count waits for at most one writer event, so a handover takes at most
+  22 cycles, and an empty flow is passed in one cycle.
+
+In a round of W cycles the sweep makes at most 34 + 2W/255 handovers, so
+W ≤ 34 + 22 (34 + 2W/255), which gives W ≤ 945. A count therefore stays at
+946 or below and never reaches the 1023 a 10-bit count holds, and every
+LOST is counted. A miss reaches the counter RAM at most about 1,000 cycles
+after it occurs, and a flow's LOST counter can rise by up to 255 at a time.
+The checker asserts that no miss finds its count full
 (``a_lost_count_room``) and that the readers are held only while the
 validity RAMs are swept (``a_readers_not_held_by_events``).
+
+``unit_pob_lost_worst`` (``make test``) drives flow 0 with a request in
+almost every cycle and every other AxC flow once per basic frame of 80
+cycles, all missing, keeps the writer queue full with late packets, and
+lets the counter unit take one event in 11 cycles. In that run the largest
+count waiting was 324, and every one of the 14,400 misses was counted. The
+bench does not drive the control reader or counter reads.
 
 Protocol models
 ---------------

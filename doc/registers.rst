@@ -893,8 +893,8 @@ event is taken per cycle in round-robin order and counted in a RAM by a
 read-modify-write pipeline that forwards results between back-to-back events
 on the same counter. A read of a per-flow counter takes the place of one
 event in that pipeline. A playout buffer merges its LOST events per flow, so
-LOST can rise by more than one at a time and reaches the RAM up to about
-680 cycles after the miss (playout chapter, flow events).
+LOST can rise by up to 255 at a time and reaches the RAM up to about
+1,000 cycles after the miss (playout chapter, flow events).
 
 A counter read and an increment in the same cycle: the read returns the value
 before that increment, and the increment is counted for the next read. No

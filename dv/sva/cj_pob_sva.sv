@@ -106,7 +106,11 @@ module cj_pob_sva (
     input logic [ 3:0] wr_avw_free,
     input logic [14:0] rd_vwr_addr,
     input logic [14:0] rd_vrd_addr,
-    input logic [14:0] wr_vrd_addr
+    input logic [14:0] wr_vrd_addr,
+    // merged LOST counts
+    input logic        ev_take_lost,
+    input logic        lost_big,
+    input logic [ 5:0] lost_ptr
 );
 
   localparam logic [3:0] WR_S_VRD = 4'd6;  // state encoding of cj_pob_wr
@@ -324,6 +328,17 @@ module cj_pob_sva (
   a_cr_miss_zero :
   assert property (@(posedge clk) disable iff (!rst_n) pob_cr_valid && !pob_cr_hit |-> pob_cr_data == 64'd0);
 
+  // LOST COUNT SWEEP
+  // A count above 255 leaves in full events and the sweep waits for the rest.
+  a_lost_big_full_amount :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_take_lost && lost_big |=> pob_fev_amount == 8'd255);
+
+  a_lost_big_sweep_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_take_lost && lost_big |=> $stable(lost_ptr));
+
+  a_lost_ptr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_ptr < 6'd34);
+
 endmodule
 
 bind cj_pob cj_pob_sva u_pob_sva (
@@ -429,5 +444,8 @@ bind cj_pob cj_pob_sva u_pob_sva (
     .wr_avw_free      (wr_avw_free),
     .rd_vwr_addr      (rd_vwr_addr),
     .rd_vrd_addr      (rd_vrd_addr),
-    .wr_vrd_addr      (wr_vrd_addr)
+    .wr_vrd_addr      (wr_vrd_addr),
+    .ev_take_lost     (ev_take_lost),
+    .lost_big         (lost_big),
+    .lost_ptr         (lost_ptr)
 );
