@@ -21,7 +21,7 @@ FORMAL_JOBS ?= 2
 # Coverage runs these tests; empty means all of dv/tests.txt
 COVERAGE_TESTS ?=
 
-.PHONY: all lint lint-verilator lint-slang elab test test-long coverage mutants model formal synth timing pnr clean
+.PHONY: all lint lint-verilator lint-slang elab ram-macros test test-long coverage mutants model formal synth timing pnr clean
 
 all: lint elab test
 
@@ -36,6 +36,10 @@ lint-slang:
 elab:
 	mkdir -p $(BUILD)
 	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
+
+ram-macros:
+	mkdir -p $(BUILD)
+	yosys -q -l $(BUILD)/ram_sp_macros.log -s syn/ram_sp_macros.ys
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --timeout 2400

@@ -43,6 +43,16 @@ selects the one-port fakeram (``fakeram7_2048x39`` for 2048 words or more,
 ``fakeram_256x64`` otherwise) and drives each macro with the write address
 when writing and the read address otherwise.
 
+``make ram-macros`` elaborates ``cj_ram_sp`` with ``CJ_SYNTH_MACROS`` at the
+two sizes the design uses and fails unless the TX buffer shape (4096 x 128)
+takes 8 ``fakeram7_2048x39`` and a playout ring bank (4096 x 64) takes 4,
+with no other macro. These are the counts of the table below. The one-port
+wrapper's own tiling before it moved into ``cj_ram_tile`` (commit
+``c01ccaf``) gave the same macros at those two sizes and at 512 x 128 and
+256 x 64, which take 4 and 1 ``fakeram_256x64``. The new tiling keeps one
+more flop, the lane select of the read mux, which has a constant input and
+no lanes to choose.
+
 A one-write one-read array maps only to a one-read one-write register file
 (fakeregfile), never to a pair of one-port macros, because a write-priority
 rule between two macros would change what a colliding read returns. Every

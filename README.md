@@ -50,6 +50,7 @@ what it needs, runs that command and then `make formal` and `make mutants`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the whole top level, warnings are errors |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
+| `make ram-macros` | Yosys elaborates the one-port RAM wrapper with macros at the sizes the design uses and checks the macro counts (outside CI) |
 | `make test` | builds and runs the benches of `dv/benches.txt` with the tests of `dv/tests.txt` |
 | `make test-long` | runs the longer seeds and the payload sweep of `dv/tests_long.txt` on the same benches |
 | `make mutants` | applies each row of the mutant table to a copy of the RTL and runs the test named in the row |
