@@ -446,10 +446,12 @@ We size the count from the worst case, with these bounds:
 - a count waits for at most one writer event, so a handover takes at most
   22 cycles, and an empty flow is passed in one cycle.
 
-In a round of W cycles the sweep makes at most 34 + 2W/255 handovers, so
-W ≤ 34 + 22 (34 + 2W/255), which gives W ≤ 945. A count therefore stays at
-946 or below and never reaches the 1023 a 10-bit count holds, and every
-LOST is counted. A miss reaches the counter RAM at most about 1,000 cycles
+In a round of W cycles the sweep makes at most 34 + 2W/255 handovers, and
+up to three events (the output register and the counter unit's two-entry
+queue) can already wait ahead of the first. So
+W ≤ 34 + 3 x 11 + 22 (34 + 2W/255), which gives W ≤ 985. A count therefore
+stays at 986 or below and never reaches the 1023 a 10-bit count holds, and
+every LOST is counted. A miss reaches the counter RAM at most about 1,000 cycles
 after it occurs, and a flow's LOST counter can rise by up to 255 at a time.
 The checker asserts that no miss finds its count full
 (``a_lost_count_room``) and that the readers are held only while the
