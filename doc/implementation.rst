@@ -54,10 +54,11 @@ more flop, the lane select of the read mux, which has a constant input and
 no lanes to choose.
 
 The two benches that instantiate ``cj_ram_sp`` (``tb_pkt`` and ``tb_pob``)
-can also run on the macro tiling. Built with
-``CJ_VERILATOR_FLAGS="-DCJ_SYNTH_MACROS rtl/cj_ram_tile.v syn/models/*.v"``,
-every RAM wrapper in them takes its macros, and ``unit_pkt`` and the eight
-``unit_pob`` tests of ``dv/tests.txt`` pass that way.
+can also run on the macro tiling. With ``CJ_VERILATOR_FLAGS`` set to
+``-DCJ_SYNTH_MACROS``, ``rtl/cj_ram_tile.v`` and the four files of
+``syn/models/`` (named one by one, because the runner does not expand
+wildcards), every RAM wrapper in them takes its macros, and ``unit_pkt`` and
+the eight ``unit_pob`` tests of ``dv/tests.txt`` pass that way.
 
 A one-write one-read array maps only to a one-read one-write register file
 (fakeregfile), never to a pair of one-port macros, because a write-priority
