@@ -489,7 +489,7 @@ module cj_pob_crd (
   end
 
   assign crd_ev_valid = ev_valid_q;
-  assign crd_ev_flow  = ev_flow_q;
+  assign crd_ev_flow = ev_flow_q;
 
   // PUBLISHED WINDOW
   assign crd_fc = {fc_q[1], fc_q[0]};

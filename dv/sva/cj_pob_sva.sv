@@ -334,7 +334,9 @@ module cj_pob_sva (
   assert property (@(posedge clk) disable iff (!rst_n) ev_take_lost && lost_big |=> pob_fev_amount == 8'd255);
 
   a_lost_big_sweep_stays :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_take_lost && lost_big |=> $stable(lost_ptr));
+  assert property (@(posedge clk) disable iff (!rst_n) ev_take_lost && lost_big |=> $stable(
+      lost_ptr
+  ));
 
   a_lost_ptr_range :
   assert property (@(posedge clk) disable iff (!rst_n) lost_ptr < 6'd34);
