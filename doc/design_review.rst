@@ -625,7 +625,7 @@ which did not mention the limits.
      - A merged LOST count of 8 bits that reached 255 held, and further
        misses of its flow were dropped uncounted. Only an assertion on a
        bound of about five pending stood in the way, and that bound did not
-       hold for a flow asked in almost every cycle while the sweep waited on
+       hold for a flow asked many times per basic frame while the sweep waited on
        the other flows. In ``unit_pob_lost_worst`` the count of flow 0
        reached the limit and ``a_lost_count_room`` failed.
      - medium

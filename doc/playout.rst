@@ -457,9 +457,8 @@ The checker asserts that no miss finds its count full
 (``a_lost_count_room``) and that the readers are held only while the
 validity RAMs are swept (``a_readers_not_held_by_events``).
 
-``unit_pob_lost_worst`` (``make test``) drives flow 0 with a request in
-almost every cycle and every other AxC flow once per basic frame of 80
-cycles, all missing, keeps the writer queue full with late packets, and
+``unit_pob_lost_worst`` (``make test``) asks for flow 0 41 times and for
+every other AxC flow once in each basic frame of 80 cycles, all missing, keeps the writer queue full with late packets, and
 lets the counter unit take one event in 11 cycles. In that run the largest
 count waiting was 324, and every one of the 14,400 misses was counted. The
 bench does not drive the control reader or counter reads.

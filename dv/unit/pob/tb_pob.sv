@@ -781,11 +781,11 @@ module tb_pob;
   endtask
 
   // WORST CASE OF THE LOST COUNTS
-  // Every flow misses at every position, and flow 0 is asked again at the
-  // same position until its basic frame is nearly over, so it misses almost
-  // every cycle. Late packets keep the writer queue full, so each handover of
-  // a count waits for a writer event, and the counter unit takes one event in
-  // fev_every cycles. Each miss must still arrive at the counter unit.
+  // Every flow misses at every position, and flow 0 is asked 40 more times
+  // at each position, so it misses in about half the cycles while the sweep
+  // waits on the other 31 flows. Late packets keep the writer queue full, so
+  // each handover of a count waits for a writer event, and the counter unit
+  // takes one event in fev_every cycles. Each miss must still reach it.
   task automatic run_lost_worst();
     int lost_max = 0;
     int late_sent = 0;

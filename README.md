@@ -99,7 +99,7 @@ Measured results, and every test that fails is named in
 | Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
 | Flow counter event intake: every source served in turn when it is the only one with events, merged playout counts added whole | `unit_reg_fcnt_rr` |
 | Playout reader with every request of 32 flows lost while the counter unit takes one event in 9 cycles | `unit_pob_events` |
-| Merged LOST counts at their worst case: one flow missing almost every cycle, the writer queue full of late packets, the counter unit taking one event in 11 cycles, every miss counted | `unit_pob_lost_worst` |
+| Merged LOST counts at their worst case: one flow missing 41 times per basic frame of 80 cycles, the writer queue full of late packets, the counter unit taking one event in 11 cycles, every miss counted | `unit_pob_lost_worst` |
 | Slow C&M reassembly at the third-frame limit of the window with P_cm 1400 | `dr27_third_frame` |
 | Egress stopped and restarted by commits with Ctrl_AxC segments dropped across the restart, no stale control slot played | `egress_restart` |
 | Link and port counters: byte counters past the 32-bit wrap, and the LINK_ERR, PORT_ERR and FAILOVER summaries, raised by error events and not by frame, byte, TX_HELD or CMT_REFUSED counts | `unit_reg_cnt_wrap` |
