@@ -741,6 +741,53 @@ wrap. Nothing else clears them.
    * - FLOW_CNT flow ``f`` code ``c``
      - per-flow events of flow ``f`` with counter code ``c``
 
+The per-flow counter codes are as follows. Every code counts T=0 and T=1
+packets alike, except the two of sequence accounting, which a T=1 flow never
+raises. A received packet counts only at the link and flow the parser gives
+it, after the header, RXMAP and length checks have passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Code
+     - Name
+     - Counts
+   * - 0
+     - TX_PKTS
+     - RoE packets of the flow sent by the packetizer
+   * - 1
+     - TX_DROP
+     - packets of the flow dropped for lack of a TX buffer page (interface
+       chapter, buffer limits and drops)
+   * - 2
+     - RX_PKTS
+     - received RoE packets of the flow, T=0 and T=1
+   * - 3
+     - SEQ_GAP
+     - T=0 packets whose sequence number is more than one ahead of the
+       highest so far
+   * - 4
+     - OOO
+     - T=0 packets whose sequence number is not ahead of the highest so far
+   * - 5
+     - DUP
+     - playout writes whose first slot is already valid for its lap
+   * - 6
+     - LATE
+     - packets behind the playout window
+   * - 7
+     - EARLY
+     - packets beyond the playout window, of a disabled container, or before
+       the window opens
+   * - 8
+     - LOST
+     - positions (AxC) or hyperframes (VSD, Ctrl_AxC) played without data
+   * - 9
+     - ALIGN
+     - received packets whose ``S`` bit or timestamp disagrees with their
+       position
+
 The link counters are numbered as follows. The rules that raise them are in
 the interface chapter.
 
