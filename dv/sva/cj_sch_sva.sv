@@ -262,8 +262,61 @@ module cj_sch_queue_sva (
     input logic        rq_ready,
     input logic        bk_refill_q,
     input logic        bk_charge_q,
-    input logic        clearing
+    input logic        clearing,
+    input logic        do_rq,
+    input logic [ 5:0] rq_flow,
+    input logic [ 7:0] rq_page,
+    input logic [10:0] rq_len,
+    input logic        rq_fcs,
+    input logic [ 5:0] in_flow,
+    input logic [ 7:0] in_page,
+    input logic [10:0] in_len,
+    input logic        in_fcs,
+    input logic [ 7:0] dq_page,
+    input logic [10:0] dq_len,
+    input logic        dq_fcs
 );
+
+  localparam int FLOWS = 36;
+  localparam int DEPTH = 256;  // a flow never holds more descriptors than the link has pages
+
+  // MODEL OF THE FLOW QUEUES
+  // Each flow is a ring of {page, length, FCS flag} with its front at model_head. A requeue
+  // goes in ahead of the front, an enqueue behind the back, as the unit is specified.
+  logic [19:0] model_desc [FLOWS][DEPTH];
+  logic [ 7:0] model_head [FLOWS];
+  logic [ 8:0] model_count[FLOWS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int f = 0; f < FLOWS; f++) begin
+        model_head[f]  <= '0;
+        model_count[f] <= '0;
+      end
+    end else begin
+      if (do_rq && rq_flow < 6'(FLOWS)) begin
+        model_desc[rq_flow][8'(model_head[rq_flow] - 8'd1)] <= {rq_page, rq_len, rq_fcs};
+        model_head[rq_flow] <= model_head[rq_flow] - 8'd1;
+        model_count[rq_flow] <= model_count[rq_flow] + 9'd1;
+      end else if (do_dq && dq_flow < 6'(FLOWS)) begin
+        model_head[dq_flow] <= model_head[dq_flow] + 8'd1;
+        model_count[dq_flow] <= model_count[dq_flow] - 9'd1;
+      end else if (do_enq && in_flow < 6'(FLOWS)) begin
+        model_desc[in_flow][8'(model_head[in_flow] + model_count[in_flow][7:0])] <=
+            {in_page, in_len, in_fcs};
+        model_count[in_flow] <= model_count[in_flow] + 9'd1;
+      end
+    end
+  end
+
+  logic [19:0] model_front;
+  logic [35:0] model_nonempty;
+
+  always_comb begin
+    model_front = model_desc[dq_flow < 6'(FLOWS) ? dq_flow : 6'd0]
+        [model_head[dq_flow < 6'(FLOWS) ? dq_flow : 6'd0]];
+    for (int f = 0; f < FLOWS; f++) model_nonempty[f] = model_count[f] != 9'd0;
+  end
 
   a_dequeue_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) dq_valid |-> dq_ready);
@@ -280,6 +333,16 @@ module cj_sch_queue_sva (
   assert property (@(posedge clk) disable iff (!rst_n) desc_valid && desc_ready |=> in_valid);
   a_requeue_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) rq_valid && rq_ready |-> !do_dq && !do_enq);
+
+  // ORDER AND NO LOSS
+  // A dequeue takes the front of the model, so descriptors leave in FIFO order with their own
+  // length and FCS flag and a requeued one leaves first. A descriptor in the input register
+  // is not yet queued.
+  a_dequeue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    do_dq |-> model_count[dq_flow] != 9'd0 && {dq_page, dq_len, dq_fcs} == model_front);
+  a_queue_no_loss :
+  assert property (@(posedge clk) disable iff (!rst_n) valid == model_nonempty);
 
 endmodule
 
@@ -415,7 +478,19 @@ bind cj_sch_queue cj_sch_queue_sva u_cj_sch_queue_sva (
     .rq_ready    (rq_ready),
     .bk_refill_q (bk_refill_q),
     .bk_charge_q (bk_charge_q),
-    .clearing    (clearing)
+    .clearing    (clearing),
+    .do_rq       (do_rq),
+    .rq_flow     (rq_flow),
+    .rq_page     (rq_page),
+    .rq_len      (rq_len),
+    .rq_fcs      (rq_fcs),
+    .in_flow     (in_flow),
+    .in_page     (in_page),
+    .in_len      (in_len),
+    .in_fcs      (in_fcs),
+    .dq_page     (dq_page),
+    .dq_len      (dq_len),
+    .dq_fcs      (dq_fcs)
 );
 
 bind cj_sch_guard cj_sch_guard_sva u_cj_sch_guard_sva (
