@@ -108,7 +108,20 @@ module cj_pob_sva (
     input logic [ 3:0] wr_avw_free,
     input logic [14:0] rd_vwr_addr,
     input logic [14:0] rd_vrd_addr,
-    input logic [14:0] wr_vrd_addr
+    input logic [14:0] wr_vrd_addr,
+    // window rules
+    input logic        cw_snap,
+    input logic [27:0] wr_pos,
+    input logic        cl_take,
+    input logic [ 9:0] cl_slot0,
+    input logic [ 1:0] cl_lap0,
+    input logic [ 8:0] cl_vcount,
+    input logic [ 2:0] wr_vwr_data,
+    input logic [51:0] wr_avw_addr,
+    input logic [27:0] ra0_pos,
+    input logic [ 4:0] ra2_flow,
+    input logic [ 9:0] ra2_slot,
+    input logic        ra3_hit
 );
 
   localparam logic [3:0] WR_S_VRD = 4'd6;  // state encoding of cj_pob_wr
@@ -300,6 +313,110 @@ module cj_pob_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     !(rd_vrd_en && wr_vrd_req && !wr_vrd_ctl && wr_vrd_gnt && rd_vrd_addr[1:0] == wr_vrd_addr[1:0]));
 
+  // SLOT SHADOW
+  // Every AxC validity entry keeps the position its last set was made for and whether it has
+  // been played since. The position of a packet follows it from the decision to the close.
+  localparam logic [27:0] POS_MOD = 28'd157286400;
+
+  logic [27:0] snap_f;
+  logic [27:0] st_pos;
+  logic [27:0] st_f;
+  logic [27:0] cl_pos;
+  logic [27:0] cl_f;
+
+  always_ff @(posedge clk) begin
+    if (cw_snap) snap_f <= rd_f;
+    if (pk_take) begin
+      st_pos <= wr_pos;
+      st_f   <= snap_f;
+    end
+    if (cl_take) begin
+      cl_pos <= st_pos;
+      cl_f   <= st_f;
+    end
+  end
+
+  function automatic logic [27:0] pos_add(logic [27:0] pos, logic [27:0] step);
+    logic [28:0] sum;
+    sum = {1'b0, pos} + {1'b0, step};
+    return sum >= {1'b0, POS_MOD} ? 28'(sum - {1'b0, POS_MOD}) : sum[27:0];
+  endfunction
+
+  logic        set_on [4];
+  logic [14:0] set_addr[4];
+  logic [ 9:0] set_k [4];
+  logic [27:0] set_pos [4];
+  logic [27:0] set_ahead[4];
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      set_on[b]    = wr_avw_req[b] && wr_avw_free[b];
+      set_addr[b]  = {wr_avw_addr[13*b+:13], 2'(b)};
+      set_k[b]     = wr_vwr_data[1:0] == cl_lap0 ? set_addr[b][9:0] - cl_slot0 :
+          set_addr[b][9:0] + cfg_d[9:0] - cl_slot0;
+      set_pos[b]   = pos_add(cl_pos, {18'd0, set_k[b]});
+      set_ahead[b] = pos_add(set_pos[b], POS_MOD - cl_f);
+    end
+  end
+
+  logic [27:0] slot_pos   [32768];
+  logic [32767:0] slot_played;
+  logic        rd_copy_played;
+  logic [27:0] rd_copy_pos;
+  logic [14:0] ra3_addr;
+  logic        ra3_played;
+  logic [27:0] ra3_slot_pos;
+  logic [27:0] ra1_pos;
+  logic [27:0] ra2_pos;
+  logic [27:0] ra3_pos;
+
+  // A play is a job pushed with its hit bit. A set in the same cycle is newer than the play.
+  wire rd_hit = ra3_v && ra3_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_played <= '0;
+      for (int e = 0; e < 32768; e++) slot_pos[e] <= 28'hFFFFFFF;
+    end else begin
+      if (rd_hit) slot_played[ra3_addr] <= 1'b1;
+      for (int b = 0; b < 4; b++) begin
+        if (set_on[b]) begin
+          slot_pos[set_addr[b]]    <= set_pos[b];
+          slot_played[set_addr[b]] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_vrd_en) begin
+      rd_copy_played <= slot_played[rd_vrd_addr];
+      rd_copy_pos    <= slot_pos[rd_vrd_addr];
+    end
+    if (ra0_fire) ra1_pos <= ra0_pos;
+    ra2_pos      <= ra1_pos;
+    ra3_pos      <= ra2_pos;
+    ra3_addr     <= {ra2_flow, ra2_slot};
+    ra3_played   <= rd_copy_played;
+    ra3_slot_pos <= rd_copy_pos;
+  end
+
+  // A slot is set only for a position of the packet inside the window of its snapshot.
+  generate
+    for (genvar b = 0; b < 4; b++) begin : g_set
+      a_set_window :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        set_on[b] |-> set_ahead[b] != 28'd0 && {17'd0, set_ahead[b]} < {28'd0, cfg_d} &&
+          {1'b0, set_k[b]} < {1'b0, cl_vcount});
+    end
+  endgenerate
+
+  // A set is played at most once, and a hit plays the data written for the position asked.
+  a_play_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_hit |-> !ra3_played);
+  a_play_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_hit |-> ra3_slot_pos == ra3_pos);
+
   // ANSWERS
   // Every accepted AxC request is answered once, in order, and no answer comes without one.
   int ax_open;
@@ -436,5 +553,17 @@ bind cj_pob cj_pob_sva u_pob_sva (
     .wr_avw_free      (wr_avw_free),
     .rd_vwr_addr      (rd_vwr_addr),
     .rd_vrd_addr      (rd_vrd_addr),
-    .wr_vrd_addr      (wr_vrd_addr)
+    .wr_vrd_addr      (wr_vrd_addr),
+    .cw_snap          (cw_snap),
+    .wr_pos           (u_wr.wr_pos),
+    .cl_take          (u_wr.u_run.cl_take),
+    .cl_slot0         (u_wr.cl_slot0),
+    .cl_lap0          (u_wr.cl_lap0),
+    .cl_vcount        (u_wr.cl_vcount),
+    .wr_vwr_data      (wr_vwr_data),
+    .wr_avw_addr      (wr_avw_addr),
+    .ra0_pos          (u_rd.ra0_pos),
+    .ra2_flow         (u_rd.ra2_flow),
+    .ra2_slot         (u_rd.ra2_slot),
+    .ra3_hit          (u_rd.ra3_hit)
 );
