@@ -323,16 +323,20 @@ module cj_pob_sva (
   logic [27:0] st_f;
   logic [27:0] cl_pos;
   logic [27:0] cl_f;
+  logic [ 8:0] st_nbf;
+  logic [ 8:0] cl_nbf;
 
   always_ff @(posedge clk) begin
     if (cw_snap) snap_f <= rd_f;
     if (pk_take) begin
       st_pos <= wr_pos;
       st_f   <= snap_f;
+      st_nbf <= wr_nbf;
     end
     if (cl_take) begin
       cl_pos <= st_pos;
       cl_f   <= st_f;
+      cl_nbf <= st_nbf;
     end
   end
 
@@ -360,7 +364,7 @@ module cj_pob_sva (
   end
 
   logic [27:0] slot_pos   [32768];
-  logic [32767:0] slot_played;
+  logic        slot_played[32768];
   logic        rd_copy_played;
   logic [27:0] rd_copy_pos;
   logic [14:0] ra3_addr;
@@ -375,8 +379,10 @@ module cj_pob_sva (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_played <= '0;
-      for (int e = 0; e < 32768; e++) slot_pos[e] <= 28'hFFFFFFF;
+      for (int e = 0; e < 32768; e++) begin
+        slot_pos[e]    <= 28'hFFFFFFF;
+        slot_played[e] <= 1'b0;
+      end
     end else begin
       if (rd_hit) slot_played[ra3_addr] <= 1'b1;
       for (int b = 0; b < 4; b++) begin
@@ -407,7 +413,7 @@ module cj_pob_sva (
       a_set_window :
       assert property (@(posedge clk) disable iff (!rst_n)
         set_on[b] |-> set_ahead[b] != 28'd0 && {17'd0, set_ahead[b]} < {28'd0, cfg_d} &&
-          {1'b0, set_k[b]} < {1'b0, cl_vcount});
+          set_k[b] < {1'b0, cl_nbf} && {1'b0, set_k[b]} < {1'b0, cl_vcount});
     end
   endgenerate
 
