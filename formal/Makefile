@@ -7,13 +7,16 @@ SBY     ?= sby
 JOBS    ?= 2
 
 # Proof name, then its .sby file and task
-sby_prs_rxq        := prs_rxq/prs_rxq.sby
-sby_sch_queue      := sch_queue/sch_queue.sby
-sby_pkt_page_count := pkt_page/pkt_page.sby count
-sby_pkt_page_own   := pkt_page/pkt_page.sby own
-sby_pkt_page_walk  := pkt_page/pkt_page.sby walk
+sby_prs_rxq         := prs_rxq/prs_rxq.sby
+sby_sch_queue       := sch_queue/sch_queue.sby
+sby_pkt_page_count  := pkt_page/pkt_page.sby count
+sby_pkt_page_own    := pkt_page/pkt_page.sby own
+sby_pkt_page_walk   := pkt_page/pkt_page.sby walk
+sby_pob_window_set  := pob_window/pob_window.sby set
+sby_pob_window_once := pob_window/pob_window.sby once
 
-PROOFS  := prs_rxq sch_queue pkt_page_count pkt_page_own pkt_page_walk
+PROOFS  := prs_rxq sch_queue pkt_page_count pkt_page_own pkt_page_walk pob_window_set \
+           pob_window_once
 RESULTS := $(addprefix $(RUN)/,$(addsuffix .result,$(PROOFS)))
 
 .PHONY: formal clean
