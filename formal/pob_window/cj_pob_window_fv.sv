@@ -6,37 +6,37 @@ module cj_pob_window_fv #(
     parameter int D_MAX = 4,
     parameter int NC    = 16  // slot width in bits
 ) (
-    input logic         clk,
+    input logic        clk,
     // staging buffers
-    input logic         stg_valid,
-    input logic [  5:0] stg_flow,
-    input logic [ 27:0] stg_pos,
-    input logic [ 63:0] stg_rdata,
+    input logic        stg_valid,
+    input logic [ 5:0] stg_flow,
+    input logic [27:0] stg_pos,
+    input logic [63:0] stg_rdata,
     // scatter requests and builder origin
-    input logic         axs_rd_valid,
-    input logic [  4:0] axs_rd_flow,
-    input logic [ 27:0] axs_rd_pos,
-    input logic         axs_rd_bank,
-    input logic         bld_org_valid,
-    input logic [ 27:0] bld_org_pos,
+    input logic        axs_rd_valid,
+    input logic [ 4:0] axs_rd_flow,
+    input logic [27:0] axs_rd_pos,
+    input logic        axs_rd_bank,
+    input logic        bld_org_valid,
+    input logic [27:0] bld_org_pos,
     // read engine
-    input logic         rd_job_pop,
-    input logic         rd_job_done,
+    input logic        rd_job_pop,
+    input logic        rd_job_done,
     // ring banks and event queue
-    input logic [  1:0] wr_bank_gnt,
-    input logic [ 63:0] ram_rdata0,
-    input logic [ 63:0] ram_rdata1,
-    input logic         wr_ev_ready,
+    input logic [ 1:0] wr_bank_gnt,
+    input logic [63:0] ram_rdata0,
+    input logic [63:0] ram_rdata1,
+    input logic        wr_ev_ready,
     // validity read data of entries other than the tracked one
-    input logic [  2:0] rd_other_data,
-    input logic [  2:0] wr_other_data,
+    input logic [ 2:0] rd_other_data,
+    input logic [ 2:0] wr_other_data,
     // constants of the run, taken in the reset cycle
-    input logic [  4:0] pick_flow,
-    input logic [  9:0] pick_slot,
-    input logic [ 10:0] pick_d,
-    input logic [  8:0] pick_nbf,
-    input logic         pick_en,
-    input logic [ 19:0] pick_hf
+    input logic [ 4:0] pick_flow,
+    input logic [ 9:0] pick_slot,
+    input logic [10:0] pick_d,
+    input logic [ 8:0] pick_nbf,
+    input logic        pick_en,
+    input logic [19:0] pick_hf
 );
 
   `include "cj_defs.vh"
@@ -229,25 +229,25 @@ module cj_pob_window_fv #(
     end
   endgenerate
 
-  wire        inv_track = rd_vwr_en && rd_vwr_addr == track_addr;
-  wire [ 1:0] track_bank = track_slot[1:0];
+  wire inv_track = rd_vwr_en && rd_vwr_addr == track_addr;
+  wire [1:0] track_bank = track_slot[1:0];
   wire        set_track = wr_avw_req[track_bank] && wr_avw_free[track_bank] &&
                           wr_avw_addr[13*track_bank+:13] == {track_flow, track_slot[9:2]};
-  wire        rd_read_track = rd_vrd_en && rd_vrd_addr == track_addr;
-  wire        wr_read_track = wr_vrd_req && wr_vrd_gnt && wr_vrd_addr == track_addr;
+  wire rd_read_track = rd_vrd_en && rd_vrd_addr == track_addr;
+  wire wr_read_track = wr_vrd_req && wr_vrd_gnt && wr_vrd_addr == track_addr;
 
   // TRACKED ENTRY AND ITS SHADOW
-  logic        entry_valid;
-  logic [ 1:0] entry_lap;
+  logic entry_valid;
+  logic [1:0] entry_lap;
   logic [27:0] entry_pos;  // position the set was made for
-  logic        entry_played;  // hit since the set
+  logic entry_played;  // hit since the set
 
-  logic        rd_copy_track;
-  logic [ 2:0] rd_copy;
+  logic rd_copy_track;
+  logic [2:0] rd_copy;
   logic [27:0] rd_copy_pos;
-  logic        rd_copy_played;
-  logic        wr_copy_track;
-  logic [ 2:0] wr_copy;
+  logic rd_copy_played;
+  logic wr_copy_track;
+  logic [2:0] wr_copy;
 
   assign ax_vrd_data = rd_copy_track ? rd_copy : rd_other_data;
   assign wr_vrd_data = wr_copy_track ? wr_copy : wr_other_data;
@@ -258,7 +258,7 @@ module cj_pob_window_fv #(
   logic [27:0] ra3_copy_pos;
   logic        ra3_copy_played;
 
-  wire rd_hit_track = u_rd.ra3_v && u_rd.ra3_hit && ra3_track;
+  wire         rd_hit_track = u_rd.ra3_v && u_rd.ra3_hit && ra3_track;
 
   // PACKET POSITIONS THROUGH THE WRITER
   logic [27:0] snap_f;
@@ -414,15 +414,16 @@ module cj_pob_window_fv #(
   // PROPERTIES
   // Each task of the script checks one of them, or all three when none is named
 `ifndef POB_ONE
-`define POB_SET
-`define POB_ONCE
-`define POB_FRESH
+  `define POB_SET
+  `define POB_ONCE
+  `define POB_FRESH
 `endif
   always @(posedge clk) begin
     if (rst_n) begin
 `ifdef POB_SET
       // a slot is set only for a position inside the window of the packet's snapshot
-      a_set_window : assert (!set_track || (set_ahead != 28'd0 && {17'd0, set_ahead} < {28'd0, cfg_d} &&
+      a_set_window :
+      assert (!set_track || (set_ahead != 28'd0 && {17'd0, set_ahead} < {28'd0, cfg_d} &&
                                             set_k < {1'b0, cl_nbf} && {1'b0, set_k} < {1'b0, u_wr.cl_vcount}));
 `endif
 `ifdef POB_ONCE
