@@ -2,12 +2,12 @@ Formal proofs
 =============
 
 ``make formal`` runs SymbiYosys on small wrappers under ``formal/``. Each
-wrapper instantiates one unit unchanged at a reduced size, drives its inputs
-freely under ``assume`` rules that stand for the neighbouring units, keeps a
-shadow model of what the unit holds and checks it with immediate
-assertions. At most two proofs run at once (``JOBS``, default 2), each under
-the time limit in its ``.sby`` file, and the target fails when any proof
-fails, errors or runs out of time. Run directories go to ``build/formal``.
+wrapper instantiates one unit (or two) unchanged at a reduced size, drives
+its inputs freely under ``assume`` rules that stand for the neighbouring
+units, keeps a shadow model of what the unit holds and checks it with
+immediate assertions. At most two proofs run at once (``JOBS``, default
+2), each under the time limit in its ``.sby`` file, and the target fails
+when any proof fails, errors or runs out of time. Run directories go to ``build/formal``.
 
 The units take their sizes as parameters with the full size as default, so
 the wrappers only pass smaller values. Tracked items (one page, two
@@ -36,7 +36,7 @@ Proofs
      - unbounded (k = 4)
      - 240 s
      - pass
-     - 32 s
+     - 71 s
    * - ``pkt_page_own``
      - ``cj_pkt_page``
      - 16 pages, 3 flows
@@ -44,7 +44,7 @@ Proofs
      - unbounded (k = 2)
      - 240 s
      - pass
-     - 19 s
+     - 42 s
    * - ``pkt_page_walk``
      - ``cj_pkt_page``
      - 16 pages, 3 flows
@@ -52,7 +52,7 @@ Proofs
      - unbounded (k = 4)
      - 240 s
      - pass
-     - 12 s
+     - 32 s
    * - ``prs_rxq``
      - ``cj_prs_rxq``
      - 16 words, 2 descriptors
@@ -60,7 +60,7 @@ Proofs
      - 32 cycles
      - 900 s
      - pass
-     - 449 s
+     - 559 s
    * - ``sch_queue``
      - ``cj_sch_queue``
      - 6 flows, 16 pages
@@ -68,12 +68,30 @@ Proofs
      - 20 cycles
      - 600 s
      - pass
-     - 309 s
+     - 425 s
+   * - ``pob_window_set``
+     - ``cj_pob_wr``
+     - 2 flows, D 3 or 4
+     - abc bmc3
+     - 26 cycles
+     - 900 s
+     - pass
+     - 244 s
+   * - ``pob_window_once``
+     - ``cj_pob_wr``, ``cj_pob_rd``
+     - 2 flows, D 3 or 4
+     - abc pdr
+     - unbounded
+     - 900 s
+     - pass
+     - 381 s
 
-The figures are those of one ``make formal`` on commit ``cc306c7`` with two
-proofs at once, while other jobs kept the load average near 20 on the 8
-cores. The whole target took 449 s, set by ``prs_rxq``. It has not been
-timed on a quiet machine.
+The figures are those of one ``make formal FORMAL_JOBS=5`` on commit
+``1580ada``, while other jobs kept the load average between 25 and 28 on
+the 8 cores. The whole target took 559 s, set by ``prs_rxq``. It has not
+been timed on a quiet machine. A separate run of ``pob_window_once`` at a
+load near 20 closed in 107 s. After the wrapper was reformatted (``e3b3665``,
+whitespace only) both playout tasks passed again, in 217 s and 213 s.
 
 Properties
 ----------
@@ -171,12 +189,31 @@ checker of its unit, except where the table says otherwise.
      - descriptors of a flow leave in FIFO order, a requeued descriptor
        leaves first, a dequeued descriptor was queued in that flow with its
        length and FCS flag, a flow with queued descriptors is never empty
-     - none yet
+     - ``a_dequeue_order``, ``a_queue_no_loss`` (``cj_sch_queue_sva``)
+   * - ``pob_window_set``
+     - ``a_set_window``
+     - a slot is set valid only for a position of its packet that lay
+       strictly after ``f`` and before ``f + D`` at the packet's snapshot
+     - ``a_set_window`` (``cj_pob_sva``)
+   * - ``pob_window_once``
+     - ``a_play_once``
+     - a set is played (a job pushed with its hit bit) at most once
+     - ``a_play_once``
+   * - ``fresh`` task, not closed
+     - ``a_play_fresh``
+     - a play finds a valid entry that was set for exactly the position
+       requested, never one left from an earlier lap or position
+     - ``a_play_fresh``
 
 The receive FIFO twin keeps a scoreboard of every frame, because the
 simulation carries real data. The formal wrapper tracks one frame instead.
 The twins of ``cj_pkt_page`` check every page each cycle, where the proof
 tracks one.
+
+The scheduler queue twins keep a model queue of every flow and compare
+each dequeue with its front, where the proof tracks two pages of one flow.
+The playout twins keep the position of the last set of every AxC validity
+entry, where the proof keeps one entry.
 
 Environment rules
 -----------------
@@ -212,6 +249,114 @@ The ``assume`` rules stand for the neighbouring units.
   ``dq_ready`` is high, and requeues only the last dequeued descriptor.
   Token buckets are tied off. The bucket clear after reset takes the first
   7 cycles, so the bound leaves 13 cycles of queue traffic.
+- The playout window proof runs ``cj_pob_wr`` (with its stream and close
+  stages) and ``cj_pob_rd`` without the rest of ``cj_pob``. The wrapper
+  carries the port rules of the validity banks as ``cj_pob`` has them (the
+  reader reads and invalidates first, the writer reads and sets on the
+  other banks) and stores only the tracked entry, so every other entry
+  reads as a free value. Staging data, ring words, bank grants (never
+  without a request), the event queue and the read engine's pops and done
+  pulses are free. At most two staging buffers are out at once.
+- The close stage's readiness (every word up to a slot's last bit written)
+  is cut to a free input, so a slot can be set in any cycle of its run.
+  The properties do not depend on when a set happens, only on which slot,
+  lap and position it names.
+- Only AxC flows 0 and 1 are used, the window D is 3 or 4 slots, N_bf is 1
+  to D - 2, N_c is 16 and ring bases are 0. There is no commit in
+  progress. The origin pulse comes once, and after it the scatter asks
+  only for ``f`` or ``f + 1``. The sweep of the validity RAMs is taken as
+  done, so every entry starts invalid.
+- In ``pob_window_set`` the reader's published ``f``, slot, lap and run
+  flag are cut to free values (slot below D), so the writer is judged
+  against any snapshot the reader could hand it.
+- A packet finishes within two reader laps of its snapshot. This is the
+  writer's rule from the playout chapter (2D basic frames), and without it
+  a late set could alias the 2-bit lap four laps on.
+
+Scheduler queue twins
+---------------------
+
+The checker bound to ``cj_sch_queue`` keeps, for each of the 36 flows of a
+link, a model ring of {page, length, FCS flag} that follows the unit's own
+enqueue, requeue and dequeue strobes. A requeue goes in ahead of the
+front and an enqueue behind the back. ``a_dequeue_order`` checks that every
+dequeue takes the model's front with its length and flag, which covers the
+FIFO order, the requeue at the head and the data of ``a_first_data``.
+``a_queue_no_loss`` checks that a flow's ``nonempty`` flag equals the model
+holding a descriptor, so no descriptor is lost and no flow shows one it
+does not hold. The descriptor in the input register is not yet queued in
+either. Both are bound in ``tb_top`` on every link and have not yet run in
+a ``tb_top`` test.
+
+Playout window
+--------------
+
+The wrapper tracks one AxC validity entry (a flow and a slot, both picked
+freely in the reset cycle) and keeps beside it the position its last set
+was made for. Each packet carries its position, its basic frame count and
+the reader's ``f`` at its snapshot from the decision through the stream
+stage to the close stage, so a set of slot ``s`` on lap ``l`` stands for
+position ``p + k``, with ``k = s - s0`` on the packet's first lap and
+``s + D - s0`` on the next. The reader carries the requested position
+through its stages, and a play is a job pushed with its hit bit.
+
+- ``a_set_window`` checks that a set stands for a position strictly after
+  the snapshot's ``f`` and before ``f + D``, inside the packet's own basic
+  frames and valid count.
+- ``a_play_once`` checks that a play finds an entry not played since its
+  set.
+- ``a_play_fresh`` checks that a play finds a valid entry set for exactly
+  the requested position.
+
+Each property is its own task of ``pob_window.sby``, because abc pdr
+closes one output much faster than three at once. The results differ:
+
+- ``a_play_once`` is proved unbounded by abc pdr (``pob_window_once``).
+- ``a_play_fresh`` did not close. The ``fresh`` task ran out of its 900 s
+  under abc pdr, and so did a copy that kept every position below 32. It
+  is not in ``make formal``, and only its twin checks it.
+- ``a_set_window`` did not close under abc pdr in 900 s either, with the
+  full reader or with the reader's published position cut to free values
+  (the ``set`` task keeps the cut). ``make formal`` runs it as a bounded
+  check with abc bmc3 at 26 cycles. In a trial run bmc3 reached 26 cycles
+  in about two minutes and spent over three more on the 27th.
+
+The bound of ``pob_window_set`` does not cover a lap. The ``reach`` task
+(not in ``make formal``, expected to fail) finds the first set of the
+tracked entry at cycle 24, because the origin, the writer's decision, the
+stream set-up and the close take that long. A play comes at least three
+cycles after the set it reads, so no play falls inside 26 cycles. The
+bounded task therefore checks the sets of the first packet that reaches
+the tracked entry and nothing later. A lap of the reduced window would
+take about 20 more cycles, because each new position waits until the reads
+of the previous one are issued.
+
+We planted faults in a copy of the RTL (not committed) to see both sides
+catch them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Proof
+     - Twin in ``tb_pob``
+   * - window test lets ``p - f + N_bf`` reach ``D + 1`` (``cj_pob_wr``)
+     - ``pob_window_set`` fails at cycle 23
+     - ``a_window`` fires first in ``unit_pob`` and stops the run
+   * - second run of a packet keeps the first run's lap (``cj_pob_wr_run``)
+     - not found within 26 cycles, the second run of a packet starts later
+     - ``a_set_window`` fires in ``unit_pob_slots``, the other three tests pass
+   * - first slot one past its position (``cj_pob_wr``)
+     - not run against ``fresh``, and a 26-cycle bmc3 run of all three
+       properties does not find it because no play is inside the bound
+     - ``a_play_fresh`` fires in all four tests, after the bench's own data errors
+   * - reader never invalidates (``cj_pob_rd``)
+     - abc pdr on ``once`` undecided after 900 s, at frame 8, where a
+       second play of one set needs about 29 cycles
+     - not caught, all four tests pass
+   * - hit test ignores the lap (``cj_pob_rd``)
+     - not run
+     - not caught, all four tests pass
 
 Limits
 ------
@@ -228,5 +373,15 @@ Limits
   getting credit.
 - The walk proof bounds the wait of a release request in grants, not in
   cycles, because a walk lasts as long as its chain.
-- The playout window rules of ``cj_pob_wr`` and ``cj_pob_rd`` have no proof
-  yet and are checked in simulation only.
+- The playout window proof leaves out window restarts (a request that is
+  neither ``f`` nor ``f + 1``, or a second origin), commits with the
+  old-bank cut, the control flows, the LOST counts and the data path. A
+  restart moves the lap on by two, so two restarts before the reader
+  passes a slot bring back its old lap, which is the known aliasing of the
+  2-bit tag. The window rule after a restart is checked in simulation
+  only.
+- Neither the twins nor the unit testbench's own checks caught the two
+  planted faults that need a repeated request or an entry left unread for
+  a lap (a lost invalidate, a hit test without the lap), so
+  ``unit_pob``, ``unit_pob_rate256``, ``unit_pob_slots`` and
+  ``unit_pob_reset`` do not reach those cases.
