@@ -5,7 +5,7 @@ module cj_hdlc_egr #(
     /* verilator lint_off UNUSEDPARAM */
     parameter LINK    = 0,
     /* verilator lint_on UNUSEDPARAM */
-    parameter RING_AW = 12,  // reassembly ring of 4 KB
+    parameter RING_AW = 14,  // reassembly ring of 16 KB
     parameter SEG_AW  = 5    // window of 32 sequence numbers
 ) (
     input  wire          clk,
@@ -51,8 +51,9 @@ module cj_hdlc_egr #(
   localparam [1:0] IN_CALC = 2'd1;
   localparam [1:0] IN_STREAM = 2'd2;
   localparam [1:0] IN_PREP = 2'd3;
-  localparam DQ_AW = 2;
+  localparam DQ_AW = 5;  // 32 frames queued for the line
   localparam DQ_W = BYTE_AW + USED_W + 3 + USED_W;
+  localparam PR_W = USED_W + 5;  // window start, 32 places of P_cm and one more
 
   // CONFIGURATION
   wire ho_msb = bld_bank ? reg_lcfg_b1[CJ_LC_CM_MSB_FIRST] : reg_lcfg_b0[CJ_LC_CM_MSB_FIRST];
@@ -75,6 +76,7 @@ module cj_hdlc_egr #(
   reg [1:0] in_state;
   reg rs_sync;  // rs_f0 is a valid head or reference
   reg rs_hunt;  // no window, waiting for a first segment
+  reg rs_tail;  // the frame last counted may still send segments
   reg [30:0] rs_f0;
   reg [SEGS-1:0] rs_map;
   reg [SEGS-1:0] rs_fmap;
@@ -251,16 +253,18 @@ module cj_hdlc_egr #(
   // Place and room, one cycle after the sequence difference
   wire [USED_W-1:0] rs_free = RING_BYTES - rs_used;
   wire [SEG_AW-1:0] pr_idx = sg_d[SEG_AW-1:0];
-  wire [16:0] pr_idx_off = {{(17 - SEG_AW) {1'b0}}, pr_idx} * {6'd0, pcm_q};
-  wire [17:0] pr_need = {5'd0, rs_base} + {1'b0, pr_idx_off} + {7'd0, pcm_q};
+  wire [PR_W-1:0] pr_idx_off = {{(PR_W - SEG_AW) {1'b0}}, pr_idx} * {{(PR_W - 11) {1'b0}}, pcm_q};
+  wire [PR_W-1:0] pr_base = {{(PR_W - USED_W) {1'b0}}, rs_base};
+  wire [PR_W-1:0] pr_pcm = {{(PR_W - 11) {1'b0}}, pcm_q};
+  wire [PR_W-1:0] pr_free = {{(PR_W - USED_W) {1'b0}}, rs_free};
   reg pr_room;
   reg pr_room0;
   reg [WOFF_W-1:0] pr_woff;
 
   always @(posedge clk) begin
-    pr_room  <= (pr_need <= {5'd0, rs_free});
-    pr_room0 <= ({2'd0, rs_base} + {4'd0, pcm_q} <= {2'd0, rs_free});
-    pr_woff  <= {1'b0, rs_base} + {1'b0, pr_idx_off[USED_W-1:0]};
+    pr_room  <= (pr_base + pr_idx_off + pr_pcm <= pr_free);
+    pr_room0 <= (pr_base + pr_pcm <= pr_free);
+    pr_woff  <= pr_base[WOFF_W-1:0] + pr_idx_off[WOFF_W-1:0];
   end
 
   // Judgement on the first word
@@ -279,9 +283,20 @@ module cj_hdlc_egr #(
   wire cl_repeat = (rs_sync && cl_behind) || (!cl_open && cl_win && rs_map[cl_idx]);
   wire cl_new_head = cl_open && !cl_repeat && sg_fseg && pr_room0;
   wire cl_place_ok = !cl_open && !cl_repeat && cl_fits;
-  wire cl_wait = !cl_open && !cl_repeat && !cl_fits;
+  wire cl_late = !cl_open && !cl_repeat && !cl_fits;
+
+  // A segment never waits for the line side. When the head is a good complete
+  // frame and the descriptor queue is full, the forced move could only come
+  // after the line starts its next frame, so the segment is lost instead and
+  // its frame is counted when it is dropped at the head.
+  wire cl_lose = cl_late && dc_complete && dc_good && dq_full;
+  wire cl_wait = cl_late && !cl_lose;
   wire cl_acc = cl_new_head || cl_place_ok;
-  wire cl_discard = !cl_acc && !cl_repeat && !cl_wait;
+  wire cl_discard = !cl_acc && !cl_repeat && !cl_late;
+
+  // Segments without F after a drop or a counted discard, up to the first one
+  // with E, belong to the frame already counted
+  wire cl_follow = rs_tail && !sg_fseg;
 
   // Per-word bound against P_cm
   wire [3:0] in_count = (prs_cm_count > 4'd8) ? 4'd8 : prs_cm_count;
@@ -300,6 +315,7 @@ module cj_hdlc_egr #(
       in_state <= IN_IDLE;
       rs_sync  <= 1'b0;
       rs_hunt  <= 1'b1;
+      rs_tail  <= 1'b0;
       rs_f0    <= 31'd0;
       rs_map   <= {SEGS{1'b0}};
       rs_fmap  <= {SEGS{1'b0}};
@@ -329,6 +345,7 @@ module cj_hdlc_egr #(
         rs_emap  <= mv_empty ? {SEGS{1'b0}} : (rs_emap >> mv_shift);
         rs_base  <= rs_base_next;
         rs_hunt  <= mv_empty;
+        rs_tail  <= mv_empty;
         if (rs_keep) begin
           rs_fb <= rs_fb + rs_adv[BYTE_AW-1:0];
         end
@@ -349,7 +366,7 @@ module cj_hdlc_egr #(
           sg_woff  <= cl_open ? {1'b0, rs_base} : pr_woff;
           sg_bytes <= 11'd0;
           ev_q[2]  <= cl_repeat;
-          ev_q[1]  <= cl_discard;
+          ev_q[1]  <= cl_discard && !cl_follow;
           if (cl_new_head) begin
             rs_sync <= 1'b1;
             rs_hunt <= 1'b0;
@@ -357,6 +374,9 @@ module cj_hdlc_egr #(
           end
           if (cl_discard && rs_sync) begin
             rs_hunt <= 1'b1;
+          end
+          if (cl_discard) begin
+            rs_tail <= !sg_end;
           end
         end
         IN_STREAM: begin
@@ -372,7 +392,6 @@ module cj_hdlc_egr #(
               rs_fmap[sg_idx] <= sg_fseg;
               rs_emap[sg_idx] <= sg_end;
             end
-            ev_q[1] <= sg_acc && !in_seg_ok;
           end
         end
         default: begin

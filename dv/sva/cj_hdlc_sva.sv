@@ -90,9 +90,10 @@ module cj_hdlc_tx_sva (
     input logic        prs_cm_last,
     input logic [30:0] prs_cm_seq,
     input logic [ 1:0] in_state,
-    input logic [12:0] rs_used,
-    input logic [ 2:0] dq_cnt,
+    input logic [14:0] rs_used,
+    input logic [ 5:0] dq_cnt,
     input logic        dq_push,
+    input logic        dq_pop,
     input logic [31:0] rs_map,
     input logic [31:0] rs_fmap,
     input logic [31:0] rs_emap,
@@ -100,8 +101,8 @@ module cj_hdlc_tx_sva (
     input logic        rs_move,
     input logic        hf_complete,
     input logic        in_wr,
-    input logic [14:0] in_end_woff,
-    input logic [12:0] rs_free,
+    input logic [15:0] in_end_woff,
+    input logic [14:0] rs_free,
     input logic [ 5:0] lq_cnt,
     input logic [ 1:0] bq_cnt,
     input logic [ 1:0] g_phase,
@@ -124,6 +125,19 @@ module cj_hdlc_tx_sva (
       {prs_cm_data, prs_cm_count, prs_cm_first, prs_cm_last, prs_cm_seq}
   ));
 
+  // A waiting segment is judged again after each head move, and the window
+  // holds 32 numbers, so the wait ends after at most 32 moves
+  localparam int IN_WAIT_MAX = 256;
+  int in_wait;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_wait <= 0;
+    else if (prs_cm_valid && !hdo_cm_ready) in_wait <= in_wait + 1;
+    else in_wait <= 0;
+  end
+
+  a_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) in_wait <= IN_WAIT_MAX);
+
   // A segment is streamed only after its first word was judged
   a_stream_order :
   assert property (@(posedge clk) disable iff (!rst_n) in_state == 2'd1 |=> in_state == 2'd2
@@ -131,13 +145,16 @@ module cj_hdlc_tx_sva (
 
   // BUFFERS
   a_ring :
-  assert property (@(posedge clk) disable iff (!rst_n) rs_used <= 13'd4096);
+  assert property (@(posedge clk) disable iff (!rst_n) rs_used <= 15'd16384);
 
   a_desc_range :
-  assert property (@(posedge clk) disable iff (!rst_n) dq_cnt <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) dq_cnt <= 6'd32);
 
   a_desc_push :
-  assert property (@(posedge clk) disable iff (!rst_n) dq_push |-> dq_cnt < 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) dq_push |-> dq_cnt < 6'd32);
+
+  a_desc_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_pop |-> dq_cnt != 6'd0);
 
   // REASSEMBLY
   // Only a run from a first segment to its end goes to the line
@@ -212,6 +229,7 @@ bind cj_hdlc_egr cj_hdlc_tx_sva u_hdlc_tx_sva (
     .rs_used     (rs_used),
     .dq_cnt      (dq_cnt),
     .dq_push     (dq_push),
+    .dq_pop      (dq_pop),
     .rs_map      (rs_map),
     .rs_fmap     (rs_fmap),
     .rs_emap     (rs_emap),

@@ -507,7 +507,27 @@ module tb_hdlc;
     end
   end
 
-  always @(negedge clk) bld_cm_take = ($urandom_range(1, take_gap) == 1);
+  bit line_stop = 1'b0;
+  always @(negedge clk) bld_cm_take = !line_stop && ($urandom_range(1, take_gap) == 1);
+
+  // INPUT STALL MONITOR
+  // A segment must be taken within IN_WAIT_MAX cycles whatever the line does
+  localparam int IN_WAIT_MAX = 256;
+  int in_wait = 0;
+  int in_wait_max = 0;
+  always @(posedge clk) begin
+    if (rst_n && prs_cm_valid && !hdo_cm_ready) begin
+      in_wait++;
+      if (in_wait == IN_WAIT_MAX + 1) begin
+        $display("ERROR input held for more than %0d cycles at sequence %0d, time %0t", IN_WAIT_MAX,
+                 prs_cm_seq, $time);
+        errors++;
+      end
+    end else begin
+      in_wait = 0;
+    end
+    if (in_wait > in_wait_max) in_wait_max = in_wait;
+  end
 
   task automatic make_segs(input bit body[$], ref tx_seg_t segs[$]);
     byte unsigned bytes[$];
@@ -531,6 +551,11 @@ module tb_hdlc;
   endtask
 
   task automatic send_seg(input tx_seg_t sg);
+    send_seg_now(sg);
+    repeat ($urandom_range(0, 30)) @(negedge clk);
+  endtask
+
+  task automatic send_seg_now(input tx_seg_t sg);
     int nw = (sg.data.size() + 7) / 8;
     for (int w = 0; w < nw; w++) begin
       logic [63:0] d = '0;
@@ -552,7 +577,6 @@ module tb_hdlc;
       do @(negedge clk); while (!hdo_cm_ready_q);
     end
     prs_cm_valid = 1'b0;
-    repeat ($urandom_range(0, 30)) @(negedge clk);
   endtask
 
   // Ready sampled at the clock edge the word was taken on
@@ -606,6 +630,38 @@ module tb_hdlc;
     tx_expect.push_back(body_first);
     tx_expect.push_back(body_second);
     foreach (order[i]) send_seg(segs[order[i]]);
+  endtask
+
+  // Frames whose segments arrive at a steady body rate, some of them late.
+  // Segment i is due when the bytes before it have arrived at bytes_per_kcycle,
+  // plus late_cycles for the listed segments, and segments go in due order.
+  task automatic paced_send(input int sizes[$], input int bytes_per_kcycle, input int late[$],
+                            input int late_cycles);
+    tx_seg_t segs[$];
+    longint due[$];
+    longint start = longint'($time / 2);
+    longint bytes = 0;
+    foreach (sizes[i]) begin
+      bit body[$];
+      tx_seg_t fs[$];
+      rand_body(body, 8 * sizes[i]);
+      make_segs(body, fs);
+      tx_expect.push_back(body);
+      foreach (fs[k]) begin
+        bytes += fs[k].data.size();
+        segs.push_back(fs[k]);
+        due.push_back(start + bytes * 1000 / bytes_per_kcycle);
+      end
+    end
+    foreach (late[i]) due[late[i]] += late_cycles;
+    while (segs.size() > 0) begin
+      int pick = 0;
+      foreach (due[i]) if (due[i] < due[pick]) pick = i;
+      while (longint'($time / 2) < due[pick]) @(negedge clk);
+      send_seg_now(segs[pick]);
+      segs.delete(pick);
+      due.delete(pick);
+    end
   endtask
 
   // Several frames as one pool of segments, sent in a chosen order
@@ -810,21 +866,29 @@ module tb_hdlc;
     tx_wait_idle(4000);
 
     // Late frame overtaken while the line holds most of the ring
-    // Two long frames leave room for four places of 256 bytes, so the first
-    // segment of the frame after the late one finds no place in an empty
-    // window. The late frame is dropped and counted, and its segments come
-    // in as repeats.
+    // Ten long frames on a slow line leave room for five places of 256 bytes,
+    // so the first segment of the frame after the late one finds no place in
+    // an empty window. The empty window is dropped and counted, that segment
+    // becomes the head, and the late segments come in as repeats.
     set_cfg(1'b0, 256, 2000);
+    take_gap = 200;
     pool_clear();
-    pool_add(8 * 1500);
-    pool_add(8 * 1500);
+    for (int i = 0; i < 10; i++) pool_add(8 * 1500);
     pool_add(8 * 1100);
     pool_add(8 * 100);
-    pool_expect('{0, 1, 3});
+    pool_expect('{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 11});
     tx_ev_exp[1]++;
     tx_ev_exp[2] += 5;
-    pool_send('{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 17, 12, 13, 14, 15, 16});
-    tx_wait_idle(40000);
+    begin
+      int order[$];
+      for (int i = 0; i < 60; i++) order.push_back(i);
+      order.push_back(65);
+      for (int i = 60; i < 65; i++) order.push_back(i);
+      pool_send(order);
+    end
+    take_gap = 5;
+    tx_wait_idle(80000);
+    take_gap = 6;
     set_cfg(1'b0, 64, 2000);
 
     // Far-end restart far below the head, then within the repeat range
@@ -842,9 +906,11 @@ module tb_hdlc;
     tx_wait_idle(4000);
 
     // Frames of exactly 32 and 33 segments
+    // The 33rd segment forces the drop of the other 32 and then follows the
+    // dropped run, so the frame counts once
     tx_frame(8 * 32 * 64, 0, 0);
     tx_wait_idle(30000);
-    tx_ev_exp[1] += 2;
+    tx_ev_exp[1] += 1;
     tx_frame(8 * 33 * 64, 0, 1);
     tx_frame(8 * 40, 0, 0);
     tx_wait_idle(30000);
@@ -857,7 +923,8 @@ module tb_hdlc;
     pool_send('{0});
     tx_wait_idle(200);
     pulse_reset();
-    tx_ev_exp[1] += 2;
+    // The two tail segments are one run, counted once
+    tx_ev_exp[1] += 1;
     pool_send('{1, 2, 3});
     tx_wait_idle(4000);
 
@@ -874,6 +941,71 @@ module tb_hdlc;
     end
     tx_frame(8 * 300, 0, 0);
     tx_wait_idle(30000);
+
+    // Line stopped with 32 frames queued and a complete frame at the head
+    // A segment 32 numbers ahead is lost at once instead of holding the input
+    // until the line starts its next frame. The frames before it are sent,
+    // and its own frame is dropped and counted once when the head reaches it.
+    set_cfg(1'b0, 64, 2000);
+    line_stop = 1'b1;
+    begin
+      int sent = 0;
+      int lost_seq;
+      int resume;
+      while (!dut_egr.dq_full && sent < 40) begin
+        tx_frame(64, 0, 0);
+        sent++;
+      end
+      tx_frame(64, 0, 0);
+      tx_wait_idle(20);
+      $display("line stopped after %0d frames", sent + 1);
+      in_wait_max = 0;
+      resume = tx_seq;
+      lost_seq = tx_seq + 31;
+      tx_seq = lost_seq;
+      fork
+        begin
+          tx_wait_idle(5000);
+          line_stop = 1'b0;
+        end
+      join_none
+      tx_frame(64, 0, 1);
+      $display("segment %0d ahead of a full line queue taken after %0d cycles", lost_seq - resume + 1,
+               in_wait_max);
+      wait (!line_stop);
+      take_gap = 5;
+      tx_wait_idle(3000);
+      tx_seq = resume;
+      for (int i = 0; i < 31; i++) tx_frame(64, 0, 0);
+      tx_seq = lost_seq + 1;
+      tx_ev_exp[1]++;
+      tx_frame(64, 0, 0);
+      tx_wait_idle(int'(reg_reorder_wait) + 4000);
+      take_gap = 6;
+    end
+
+    // Forty microseconds of delay near the line's own limit
+    // The line makes two bits a cycle, so the builder takes one byte in five
+    // cycles here and the segments come at 0.17 bytes a cycle. One segment
+    // is 23000 cycles late under a reorder time of 24000, the frames behind
+    // it take 8 KB of places, and none is lost.
+    set_cfg(1'b0, 1024, 2000);
+    take_gap = 5;
+    reg_reorder_wait = 24'd24000;
+    begin
+      int sizes[$];
+      repeat (12) sizes.push_back(2000);
+      paced_send(sizes, 170, '{3}, 23000);
+    end
+    tx_wait_idle(40000);
+
+    // The scm_fast frames at its rate of about 0.1 bytes a cycle
+    set_cfg(1'b0, 256, 2000);
+    take_gap = 10;
+    paced_send('{64, 1500, 200, 999, 65, 1200, 128, 1499, 777, 64}, 90, '{2}, 23000);
+    tx_wait_idle(80000);
+    take_gap = 6;
+    reg_reorder_wait = 24'd3000;
     tx_ev_exp[0] = tx_frames_ok;
     if (tx_expect.size() != 0) begin
       $display("ERROR %0d transmitted frames missing", tx_expect.size());
