@@ -414,7 +414,9 @@ number not yet sent on or dropped. A segment is judged by its distance
   (below): the segment is stored at place ``d``.
 - Any other segment while the window holds one: the segment waits at the
   input while the frame at the head is sent if it is complete and dropped if
-  it is not, and is then judged again.
+  it is not, and is then judged again. If the frame at the head is complete
+  and cannot be sent because the line queue is full (below), the segment is
+  lost instead.
 - ``d`` from 1 to 31 while the window holds nothing, place ``d`` outside the
   free ring space: the segment waits at the input in the same way. The empty
   window is dropped, which counts the frame in front of the segment, because
@@ -423,13 +425,15 @@ number not yet sent on or dropped. A segment is judged by its distance
   first segment from then on, and this segment is the first one judged that
   way.
 
-A segment longer than ``P_cm``, or shorter without ``E``, is discarded and
-counted as HDO_REASM. The frame at the head is sent to the framer when the
-head holds a segment with ``F``, every number up to the lowest held ``E`` has
-arrived and no segment after the first has ``F``. The head then moves past
-that ``E``, so frames go out in sequence order. A complete frame whose last
-segment has ``abort`` set, or whose body is empty, is dropped and counted
-instead, and the head moves past its ``E`` in the same way.
+A segment longer than ``P_cm``, or shorter without ``E``, is not stored. Its
+number stays empty, as if the segment had been lost on the way, and its frame
+is dropped and counted at the head by the rules below. The frame at the head
+is sent to the framer when the head holds a segment with ``F``, every number
+up to the lowest held ``E`` has arrived and no segment after the first has
+``F``. The head then moves past that ``E``, so frames go out in sequence
+order. A complete frame whose last segment has ``abort`` set, or whose body
+is empty, is dropped and counted instead, and the head moves past its ``E``
+in the same way.
 
 The frame at the head is dropped:
 
@@ -454,23 +458,43 @@ whenever the head moves, so the next frame gets its own reorder time.
 
 While reassembly waits for a first segment, which it also does after a core
 reset, a segment with ``F`` becomes the head at place 0 if that place lies
-within the free ring space. Any other segment is discarded and counted as
-HDO_REASM. The repeat rule above still applies, except after a core reset,
-when there is no head to compare against. A segment that arrives far ahead of
-an empty window, for instance after the far end lost or shed a run of
-packets, therefore starts a new window at once.
+within the free ring space. Any other segment is discarded. The repeat rule
+above still applies, except after a core reset, when there is no head to
+compare against. A segment that arrives far ahead of an empty window, for
+instance after the far end lost or shed a run of packets, therefore starts a
+new window at once.
+
+HDO_REASM counts lost frames, once each:
+
+- one for every drop of the frame at the head, including a complete frame
+  dropped for ``abort`` or an empty body;
+- one for every segment discarded while reassembly waits for a first
+  segment, except a segment without ``F`` that arrives after a drop that
+  emptied the window, or after a counted discard, while no segment with
+  ``E`` has been discarded since. Such a segment belongs to the frame already
+  counted.
+
+Nothing else counts as HDO_REASM. A frame whose segments arrive in order
+therefore counts once however many of them are discarded, and a segment
+that is not stored or is lost for a full line queue is counted only through
+the drop of its frame. Reassembly cannot count a frame none of whose
+segments it saw, so a gap in the sequence numbers that the next segment
+jumps over (32 or more numbers ahead of an empty window) is not counted.
 
 A far end that restarts its sequence numbers within 1024 below the head loses
 up to 1024 segments, counted as HDO_DUP, before its numbers pass the head
 again. We accept this because a late repeat of a frame already sent must
 never be sent twice.
 
-The reassembly ring holds 4096 bytes. Frames handed to the line side keep
+Reassembly ring
+^^^^^^^^^^^^^^^
+
+The reassembly ring holds 16384 bytes. Frames handed to the line side keep
 their bytes, together with the window space in front of each, until they are
 sent, and L is that total. The window start is W bytes past the end of the
 last frame handed over, and place ``n`` covers ``W + n*P_cm`` to
 ``W + (n+1)*P_cm``. A place lies within the free ring space when
-``W + (n+1)*P_cm <= 4096 - L``. Whenever the head moves by ``m`` numbers and
+``W + (n+1)*P_cm <= 16384 - L``. Whenever the head moves by ``m`` numbers and
 segments stay held, the window start advances by ``m*P_cm``, so held
 segments keep their addresses. When nothing stays held, W returns to zero.
 
@@ -480,46 +504,54 @@ that a frame can be taken while the one before it is still being sent.
 Because ``P_cm`` is at least 64, this also keeps every frame within the 32
 numbers of the window.
 
-We hold every frame that lies within the 32 numbers and the ring space,
-rather than two, because above 1.6 Mb/s two short frames (one flag, one body
-byte and the FCS, 32 bits each) pass the line in 40 us. A segment of a third
-frame can then arrive while the frame at the head waits for a reordered
-segment. The window has ``floor((4096 - L)/P_cm)`` places, so short frames
-under reordering are held only up to that count. This is a known limit: with
-nothing on the line side it bites for ``P_cm`` above 1365, and with a
-2048-byte frame waiting for the line for ``P_cm`` above 682, where a segment
-of a third frame still drops the frame in progress at once.
+The ring is sized for the highest slow C&M rate a map can give with 40 us of
+delay variation and a frame in assembly. A link takes at most one beat of 8
+bytes per cycle and one byte in 16 of the basic-frame stream belongs to a
+control word, so no map gives more than 0.5 bytes per cycle, at either end.
+The line side sends at the link's own HDLC rate and cannot catch up after a
+late frame, so a frame delayed by t keeps the frames behind it waiting for
+the line for about t. In 40 us (23000 cycles) 0.5 bytes per cycle bring
+11500 bytes, and the frame in assembly takes up to 2048 bytes of places, so
+L and the window together need at most 13548 bytes. Every map that the commit
+accepts therefore fits the ring, and no commit rule on the rate is needed.
 
-The line side sends at the link's own HDLC rate, so it cannot catch up
-after a frame arrives late. If a frame is delayed by t, the frames after it
-wait for the line for about t, and at HDLC rate R they keep about ``R*t``
-bytes in L from then on. We ran the map of 252 control words of 4 bytes at
-a basic-frame period of 40 cycles with up to 23000 cycles of delay
-variation and ``P_cm`` = 256. L reached 2699 bytes (three frames waiting for
-the line), the window had 5 places, and a segment at place 6 waited. The
-frame at the head was then dropped by the rules above. Because the window
-held neither an E nor a later F, the drop also discarded the held segments
-of the next frame, and their late segments counted as HDO_DUP. This is a
-known limit. That map runs the HDLC line near 450 Mb/s. At 7.68 Mb/s the
-same 40 us of delay adds under 40 bytes to L. The scm_fast test runs this
-map and expects one drop counted per lost frame. In one run on a branch, with
-the MAC model at the line rate, one drop (HDO_REASM 1) lost one of the ten
-frames (777 bytes, four segments), and its four late segments counted as
-HDO_DUP. In the last full ``make test`` five of the ten frames were lost
-with HDO_REASM 6, because a waiting segment that is not a first segment
-costs the dropped empty window and then its own discard, and the test is a
-listed known issue.
+The line side makes two line bits per cycle, 0.25 bytes per cycle with flags
+and stuffing. That is above the 0.134 bytes per cycle of a map of 256
+control words of 20 bytes at the 149.74-cycle basic frame of 3.84 MHz, but
+below what a map can give with shorter basic frames. A map above 0.25 bytes
+per cycle underruns the line and is not refused at commit.
 
-The line side queues at most four complete frames behind the one it is
-sending, and a fifth complete frame waits at the head of the window. A
-segment that must wait at the input behind it (outside the 32 numbers or the
-ring space) waits until the line starts its next frame. That takes up to the
-line time of the frame being sent, about 5 us for a short frame at 7.68 Mb/s
-and far longer for a long frame at a low rate. While the segment waits, the
-parser of the port that received it is held, so frames of every link on that
-port queue in the receive buffer and are dropped once it is full. This is a
-known limit. It needs short frames bunched by reordering, because the line
-side must fall five frames behind.
+Two limits remain, and both come from the places rather than the ring size:
+
+- The window has 32 numbers. Segments that arrive while a late one is
+  missing must lie within 31 numbers of the head, so the segments sent in
+  40 us must number 31 or fewer (at 0.5 bytes per cycle, ``P_cm`` of 371 or
+  more, and at 0.1 bytes per cycle, 75 or more). A segment beyond that waits
+  and forces the drop of the frame at the head.
+- Short frames take a whole place each. The window has
+  ``floor((16384 - L)/P_cm)`` places, so frames held behind a late one are
+  held only up to that count. With nothing on the line side this is 10
+  places at ``P_cm`` 1500, and with a 2048-byte frame waiting for the line 9.
+  Above 1.6 Mb/s two short frames (one flag, one body byte and the FCS, 32
+  bits each) pass the line in 40 us, so at high rates a run of short frames
+  behind a late segment can still drop the frame in progress.
+
+Line queue and parser
+^^^^^^^^^^^^^^^^^^^^^
+
+The line side queues up to 32 complete frames that it has not started to
+send. Reassembly never waits for it. A segment that would wait at the input
+while the frame at the head is complete and those 32 frames are queued is
+discarded as if it had been lost on the way. Nothing is counted for it at that
+moment, its number stays empty, and its frame is dropped and counted at the
+head by the rules above. The frames already complete are sent.
+
+The first word of every segment is taken within 256 cycles of being
+presented, whatever the line side does. The wait covers the judgement and
+the head moves of a waiting segment, at most one per frame held in the
+window. One link's slow C&M line therefore never holds the parser of a port
+for longer than that. At 25 Gb/s a port delivers about 1400 bytes in 256
+cycles, which the 4 KB receive buffer holds beside a frame of 1530 bytes.
 
 Fast C&M flow
 ~~~~~~~~~~~~~

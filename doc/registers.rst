@@ -817,9 +817,10 @@ the interface chapter.
      - slow C&M frames sent to the framer
    * - 18
      - HDO_REASM
-     - frames dropped by reassembly, and segments discarded because they
-       break the length rule, find no ring space in an empty window or arrive
-       while reassembly waits for a first segment
+     - slow C&M frames lost by reassembly, once each: every drop of the
+       frame at the head, and every segment discarded while reassembly waits
+       for a first segment unless it continues a frame already counted
+       (interface chapter, slow C&M flow)
    * - 19
      - HDO_DUP
      - repeated slow C&M segments and late ones of frames already sent or
@@ -882,7 +883,8 @@ checks are:
   chapter, or a pad field larger than the frame holds.
 
 Slow C&M segments of a wrong length are not bad headers. They reach
-reassembly and count as HDO_REASM.
+reassembly, which does not store them, and their frame counts as HDO_REASM
+when it is dropped at the head.
 
 Link and port events can all occur in every cycle and are counted in
 registers. Per-flow events come from nine sources (the packetizers and
