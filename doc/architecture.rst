@@ -232,7 +232,9 @@ port's line rate for one link.
 
 Parser to HDLC transmit (``prs_cm_*``). The payload of one slow C&M packet
 with its sequence number, F (``prs_cm_fseg``), E, abort and last_bits on
-every word.
+every word. The HDLC transmit side takes the first word within 256 cycles
+and the rest at one word per cycle, whatever its line does, so the parser
+output never waits for a slow HDLC line.
 
 Parser to fast C&M egress (``prs_fc_*``). One fast C&M frame with its FCS.
 

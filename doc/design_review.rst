@@ -224,7 +224,7 @@ written while its review was under way and was changed afterwards.
        in 40 us, so this happens inside the specified reordering.
      - medium
      - The window holds every frame within its 32 numbers and the ring
-       space. The number of places, ``floor((4096 - L)/P_cm)``, stays a
+       space. The number of places, ``floor((16384 - L)/P_cm)``, stays a
        stated limit (see 27).
      - ``unit_hdlc`` third-frame case
 
@@ -269,11 +269,14 @@ written while its review was under way and was changed afterwards.
        2000-byte frame waiting for the line at ``P_cm`` = 1024 leaves two
        places, and a third short frame dropped the frame in progress.
      - medium
-     - Not fixed. Places of ``P_cm`` bytes keep addresses independent of
-       incomplete frames, and space per segment length needs a chunk list
-       and a new line-side reader. The limit ``floor((4096 - L)/P_cm)`` is
-       stated with the values of ``P_cm`` where it bites.
-     - ``dr27_third_frame``
+     - The ring now holds 16384 bytes, so the window has
+       ``floor((16384 - L)/P_cm)`` places, 10 at ``P_cm`` 1500 with nothing
+       on the line side and 9 with a 2048-byte frame waiting for the line.
+       A third frame no longer drops the frame in progress at any accepted
+       ``P_cm``. Places of ``P_cm`` bytes still keep addresses independent
+       of incomplete frames, so a run of more short frames than places
+       behind a late segment still does, and that limit is stated.
+     - ``dr27_third_frame``, ``unit_hdlc``
 
    * - 28
      - SCM_SEGS at ``32*P_cm`` refused less than the ring needs.

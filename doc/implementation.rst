@@ -101,10 +101,10 @@ address is read and written in the same cycle, as the behavioural model does.
      - ``fakeregfile_128x64``, 2 words a row
      - 2
    * - ``cj_hdlc_egr`` ring banks (``cj_ram_dpm``)
-     - 256 x 64, byte enables
+     - 1024 x 64, byte enables
      - 8
      - ``fakeregfile_128x64``, byte enables through the bit mask
-     - 2
+     - 8
    * - ``cj_fcm_egr``, ``cj_hdlc_rx_seg`` RAMs
      - 256 x 64
      - 8
@@ -142,7 +142,7 @@ of input lands at any byte address, so it spans two neighbouring words, one
 in each bank, and both parts are written in the same cycle through the byte
 enables. This keeps one input word per cycle without a read-modify-write.
 
-In all, the table adds up to 64 ``fakeram7_2048x39``, 202
+In all, the table adds up to 64 ``fakeram7_2048x39``, 250
 ``fakeregfile_128x64`` and 16 ``fakeregfile_64x64``. The remaining arrays
 (page lists, container tables and small queues) stay in flops.
 
@@ -197,7 +197,7 @@ to ``cj_reg``, and ``cj_link`` passes ``CJ_BLD_SLOT_W`` to ``cj_bld``.
      - receive FIFO and its frame descriptors
    * - ``cj_hdlc_egr``
      - ``RING_AW``, ``SEG_AW``
-     - 12, 5
+     - 14, 5
      - slow C&M reassembly ring and sequence window
    * - ``cj_sch_queue``
      - ``FLOWS``
@@ -493,7 +493,9 @@ Synthesized alone from the same config and SDC, ``cj_hdlc_egr`` now takes
 13,559 cells and 2,871 um2 (four ``fakeregfile_128x64``), and its worst setup
 slack at the slow corner after synthesis is +65.0 ps with no failing
 endpoint. Layout of the unit has not been run. The cj_link figures above
-predate the change. The per-module
+predate the change. These figures are for the 4 KB ring and a line queue of
+four frames. The 16 KB ring (16 ``fakeregfile_128x64``) and the 32-frame
+line queue in flops have not been synthesized. The per-module
 figures are in ``build/syn/<unit>/unit_area.rpt``.
 
 Most of the negative slack before buffering comes from nets with no buffer

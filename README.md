@@ -92,7 +92,7 @@ Measured results, and every test that fails is named in
 | Pipelined playout writer at line rate with the reader running, back-to-back duplicates, reset in mid-packet | `unit_pob`, `unit_pob_rate64`, `unit_pob_rate256`, `unit_pob_rate1500`, `unit_pob_slots`, `unit_pob_reset` |
 | Port gap check of the guard band against its own model | `unit_sch_gap` |
 | Gather bit-exact at T=160/B=64 with 32 containers of 75 bits and N_bf=27, T=128/B=16, method 1 and 3 stuffing | `unit_axg` |
-| HDLC receive and transmit against a bit-serial model; slow C&M reassembly of whole runs from the first segment, reset in mid-frame, a third frame overtaking the first, idle jumps and restarts of the sequence number | `unit_hdlc` |
+| HDLC receive and transmit against a bit-serial model; slow C&M reassembly of whole runs from the first segment, reset in mid-frame, a third frame overtaking the first, idle jumps and restarts of the sequence number, a stopped line with 32 frames queued and the input never held, one segment 23000 cycles late at 0.17 and 0.09 bytes per cycle | `unit_hdlc` |
 | Receive buffer drop rules (FCS, `tuser`, `tkeep` faults, runts, oversize), each followed by a good frame | `unit_rxq` |
 | Parser payload length check against ceil(N_bf x N_c / 8) on every link, bank and container, one check per cycle | `unit_prs_len` |
 | Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
@@ -297,7 +297,6 @@ table write cases, 12 of 21 lines), `cj_pob_crd` (36), `cj_pob_wr` (19),
 | MAC model rate | the MAC model paces both directions at 25 Gb/s with 20 bytes of preamble and gap per frame; `regs_rx_overflow` alone runs it at the beat rate (36.8 Gb/s). `load_burst` still adds its own receive pacing behind the 40 us hold, which gives the same rate |
 | random configurations | every draw of `load_rand_s*` passes the commit rules as the model computes them; `load_rand_s1`, `load_rand_s2` and `load_rand_s3` pass with the paced MAC model, and the seeds of `make test-long` have not been run |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
-| parser held by slow C&M | a slow C&M segment that arrives while reassembly waits for its output line to start the next frame holds the port's parser output queue, so AxC and other frames of every link on that port wait in the receive buffer and are dropped when it fills; the wait lasts up to one frame time on the HDLC line (calculated, not simulated; interface chapter, slow C&M flow) |
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry passes, so the draw is not reproduced |
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero |
 | design review rows without a test | findings 48, 49 and 57 of `doc/design_review.rst` have no covering test yet, and the drain of a shed link in finding 56 is not tested; findings 36 and 44 are software rules and are not tested, and finding 2 has no test beyond the playout limit |
@@ -306,7 +305,8 @@ table write cases, 12 of 21 lines), `cj_pob_crd` (36), `cj_pob_wr` (19),
 | timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic), and the parser's new length check has not been synthesized; `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
-| slow C&M reassembly | the window has `floor((4096 - L)/P_cm)` places, so at large `P_cm` a third short frame under reordering still drops the frame in progress (design review finding 27) |
+| slow C&M reassembly | the window has 32 numbers and `floor((16384 - L)/P_cm)` places, so more than 31 segments in 40 us, or a run of short frames at large `P_cm` behind a late segment, still drops the frame in progress (interface chapter, reassembly ring; design review finding 27) |
+| slow C&M line rate | the transmit line makes two line bits per cycle (0.25 bytes per cycle), while a map at B = 64 with basic frames of 16·T/B cycles can give 0.5; a map above 0.25 underruns the line and is not refused at commit (interface chapter, reassembly ring) |
 | slow C&M first-segment bit | a far end that does not set the first-segment bit of the extended header gets no slow C&M frame through |
 | late commit | the LABEL check does not look at the playout window, so a commit accepted after packets of h arrived drops those of a changed container length as RX_BAD_HDR, and software must commit more than `ceil(D/256) + 1` hyperframes before h (design review finding 49) |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
