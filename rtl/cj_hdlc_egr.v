@@ -370,6 +370,7 @@ module cj_hdlc_egr #(
           if (cl_new_head) begin
             rs_sync <= 1'b1;
             rs_hunt <= 1'b0;
+            rs_tail <= 1'b0;
             rs_f0   <= sg_seq;
           end
           if (cl_discard && rs_sync) begin
