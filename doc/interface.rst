@@ -469,10 +469,9 @@ HDO_REASM counts lost frames, once each:
 - one for every drop of the frame at the head, including a complete frame
   dropped for ``abort`` or an empty body;
 - one for every segment discarded while reassembly waits for a first
-  segment, except a segment without ``F`` that arrives after a drop that
-  emptied the window, or after a counted discard, while no segment with
-  ``E`` has been discarded since. Such a segment belongs to the frame already
-  counted.
+  segment, unless the segment has no ``F`` and follows a drop that emptied
+  the window, or a discarded segment without ``E``, with only repeats in
+  between. Such a segment belongs to a frame already counted.
 
 Nothing else counts as HDO_REASM. A frame whose segments arrive in order
 therefore counts once however many of them are discarded, and a segment
