@@ -511,8 +511,9 @@ The line side sends at the link's own HDLC rate and cannot catch up after a
 late frame, so a frame delayed by t keeps the frames behind it waiting for
 the line for about t. In 40 us (23000 cycles) 0.5 bytes per cycle bring
 11500 bytes, and the frame in assembly takes up to 2048 bytes of places, so
-L and the window together need at most 13548 bytes. Every map that the commit
-accepts therefore fits the ring, and no commit rule on the rate is needed.
+L and the window together hold at most 13548 bytes of frames, and no commit
+rule on the rate is needed. Each frame in the window also leaves the unused
+end of its last place, which is the second limit below.
 
 The line side makes two line bits per cycle, 0.25 bytes per cycle with flags
 and stuffing. That is above the 0.134 bytes per cycle of a map of 256
