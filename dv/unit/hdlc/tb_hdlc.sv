@@ -515,6 +515,7 @@ module tb_hdlc;
   localparam int IN_WAIT_MAX = 256;
   int in_wait = 0;
   int in_wait_max = 0;
+  int in_wait_all = 0;
   always @(posedge clk) begin
     if (rst_n && prs_cm_valid && !hdo_cm_ready) begin
       in_wait++;
@@ -527,6 +528,7 @@ module tb_hdlc;
       in_wait = 0;
     end
     if (in_wait > in_wait_max) in_wait_max = in_wait;
+    if (in_wait > in_wait_all) in_wait_all = in_wait;
   end
 
   task automatic make_segs(input bit body[$], ref tx_seg_t segs[$]);
@@ -1020,6 +1022,7 @@ module tb_hdlc;
     end
     $display("transmit frames %0d, events sent %0d reassembly %0d duplicate %0d", tx_frames_ok,
              tx_ev_seen[0], tx_ev_seen[1], tx_ev_seen[2]);
+    $display("longest input wait %0d cycles", in_wait_all);
     if (exp_segs.size() != 0 || got_segs.size() != 0) begin
       $display("ERROR %0d segments missing, %0d extra", exp_segs.size(), got_segs.size());
       foreach (got_segs[i])
