@@ -214,7 +214,8 @@ written while its review was under way and was changed afterwards.
      - The first segment of a frame carries F (extended header bit 16).
        Reassembly sends only runs from F to E and, after a reset and after a
        drop that empties its window, discards segments until one with F
-       arrives. Discards count as HDO_REASM.
+       arrives. Discards count as HDO_REASM, once for
+       each frame they belong to.
      - ``unit_hdlc`` reset in mid-frame and the 501, 502 case,
        ``reset_core``, ``scm_reset_tail``
 

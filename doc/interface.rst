@@ -399,7 +399,7 @@ At the far end a frame is a run of consecutive sequence numbers from a
 segment with ``F`` to the next segment with ``E``. ``F`` is specific to this
 block, so the far end must be a block of this kind or set ``F`` the same
 way. A peer that leaves bit 16 at zero gets no slow C&M frame through, and
-every segment it sends counts as HDO_REASM.
+each of its frames counts once as HDO_REASM.
 
 Reassembly keeps a window of 32 numbers that starts at the head, the lowest
 number not yet sent on or dropped. A segment is judged by its distance
@@ -416,7 +416,7 @@ number not yet sent on or dropped. A segment is judged by its distance
   input while the frame at the head is sent if it is complete and dropped if
   it is not, and is then judged again. If the frame at the head is complete
   and cannot be sent because the line queue is full (below), the segment is
-  lost instead.
+  discarded instead.
 - ``d`` from 1 to 31 while the window holds nothing, place ``d`` outside the
   free ring space: the segment waits at the input in the same way. The empty
   window is dropped, which counts the frame in front of the segment, because
