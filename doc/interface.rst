@@ -464,7 +464,7 @@ compare against. A segment that arrives far ahead of an empty window, for
 instance after the far end lost or shed a run of packets, therefore starts a
 new window at once.
 
-HDO_REASM counts lost frames, once each:
+HDO_REASM counts the events that lose a frame:
 
 - one for every drop of the frame at the head, including a complete frame
   dropped for ``abort`` or an empty body;
@@ -474,7 +474,10 @@ HDO_REASM counts lost frames, once each:
   between. Such a segment belongs to a frame already counted.
 
 Nothing else counts as HDO_REASM. A frame whose segments arrive in order
-therefore counts once however many of them are discarded, and a segment
+therefore counts once however many of them are discarded. A frame can count
+twice when some of its segments are discarded while reassembly waits for a
+first segment and a later head then reaches its number, for instance when
+they overtake the first frame after a core reset. A segment
 that is not stored or is lost for a full line queue is counted only through
 the drop of its frame. Reassembly cannot count a frame none of whose
 segments it saw, so a gap in the sequence numbers that the next segment

@@ -817,10 +817,10 @@ the interface chapter.
      - slow C&M frames sent to the framer
    * - 18
      - HDO_REASM
-     - slow C&M frames lost by reassembly, once each: every drop of the
-       frame at the head, and every segment discarded while reassembly waits
-       for a first segment unless it continues a frame already counted
-       (interface chapter, slow C&M flow)
+     - slow C&M frames lost by reassembly: every drop of the frame at the
+       head, and every segment discarded while reassembly waits for a first
+       segment unless it continues a frame already counted (interface
+       chapter, slow C&M flow)
    * - 19
      - HDO_DUP
      - repeated slow C&M segments and late ones of frames already sent or

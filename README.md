@@ -148,6 +148,14 @@ lost frames to receive buffer overflow at the beat rate, passes. Of
 with the paced model, on an earlier tree with GUARD 200, and both miss the
 latency target.
 
+After the slow C&M reassembly change (16 KB ring, 32-frame line queue, no
+wait on the line side) only `unit_hdlc`, `unit_rxq`, `unit_prs_len` and the
+slow C&M top-level tests were rerun. `scm_split3`, `scm_split3_dup`,
+`scm_split3_loss`, `scm_split3_reorder`, `scm_seg32`, `scm_seg33` and
+`scm_reset_tail` pass. `scm_fast` now loses one of its ten frames with
+HDO_REASM 2, and `dr27_third_frame` fails because it expects the outcome of
+the former 4 KB ring (both in `dv/known_issues.txt`).
+
 | Target | Figure | Configuration | Test and make target |
 |---|---|---|---|
 | Throughput | no drop and no underrun on any link over four hyperframes, 9.10 to 9.33 Gb/s of AxC payload per link | N_bf 28 (263-byte payloads), slow C&M as the only control flow, 40 us of delay variation | `load_jitter`, `make test` |
