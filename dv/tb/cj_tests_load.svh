@@ -507,6 +507,45 @@
     expect_flow_counter(l, f, FEV_OOO, exp_ooo[l][f], "OOO");
   endtask
 
+  // Every per-flow counter of a link, sent and received, against the model.
+  // Flows that are off, slow C&M and fast C&M expect zero where no event of
+  // theirs is defined, and codes 10 to 15 carry no event.
+  bit ld_all_flow_counters;
+
+  task automatic check_load_flow_all(int l);
+    string names[16] = '{"TX_PKTS", "TX_DROP", "RX_PKTS", "SEQ_GAP", "OOO", "DUP", "LATE", "EARLY", "LOST", "ALIGN",
+                         "code 10", "code 11", "code 12", "code 13", "code 14", "code 15"};
+    int differ = 0;
+    for (int f = 0; f < 36; f++) begin
+      int expected[16];
+      bit [31:0] value;
+      foreach (expected[c]) expected[c] = 0;
+      expected[FEV_TX_PKTS] = (f == 35) ? fcm_tx_idx[l] : mdl_pkts[l][f];
+      expected[FEV_TX_DROP] = (f == 35) ? fcm_tx_skipped[l] : int'(mdl_seq_skipped[l][f]);
+      expected[FEV_RX_PKTS] = rx_all_pkts[l][f];
+      expected[FEV_SEQ_GAP] = exp_gap[l][f];
+      expected[FEV_OOO] = exp_ooo[l][f];
+      if (cfg[l].flow_en[f] && f < 34) begin
+        expected[FEV_DUP] = ld_dup_count[l][f];
+        expected[FEV_LOST] = ((f < 32) ? cfg[l].axc_phase[f] : cfg[l].lag) + ld_lost_units[l][f];
+      end
+      for (int c = 0; c < 16; c++) begin
+        flow_counter(l, f, c, value);
+        if (value != expected[c]) begin
+          differ++;
+          fail($sformatf("link %0d flow %0d %s counter %0d, expected %0d", l, f, names[c], value, expected[c]));
+        end
+      end
+
+      // The receive monitor counts the same arrivals as the model
+      if (rx_all_pkts[l][f] != ld_rx_pkts[l][f]) begin
+        fail($sformatf("link %0d flow %0d: model %0d arrivals, receive monitor %0d", l, f, rx_all_pkts[l][f],
+                       ld_rx_pkts[l][f]));
+      end
+    end
+    $display("link %0d: %0d per-flow counters compared, %0d differ", l, 36 * 16, differ);
+  endtask
+
   task automatic check_load_link(int l, int min_compared, int fcm_frames);
     int zero[14] = '{LEV_TRK_RESYNC, 1, 2, LEV_HDI_CRC, 5, 6, LEV_FCI_ERROR, LEV_FCI_POLICE, LEV_PKT_NOPAGE, 11,
                      LEV_PKT_SHED, LEV_FCO_CRC, LEV_FCO_POLICE, 16};
@@ -514,13 +553,16 @@
     check_link(l, min_compared);
     $display("link %0d: egress delay %0d cycles against %0d programmed, variation %0d cycles", l, delay_min[l],
              cfg[l].delay, delay_max[l] - delay_min[l]);
-    for (int f = 0; f < 32; f++) begin
-      if (cfg[l].flow_en[f]) check_load_flow(l, f, cfg[l].axc_phase[f] + ld_lost_units[l][f], ld_dup_count[l][f]);
+    if (ld_all_flow_counters) check_load_flow_all(l);
+    else begin
+      for (int f = 0; f < 32; f++) begin
+        if (cfg[l].flow_en[f]) check_load_flow(l, f, cfg[l].axc_phase[f] + ld_lost_units[l][f], ld_dup_count[l][f]);
+      end
+      for (int f = 32; f < 34; f++) begin
+        if (cfg[l].flow_en[f]) check_load_flow(l, f, cfg[l].lag + ld_lost_units[l][f], ld_dup_count[l][f]);
+      end
+      if (cfg[l].flow_en[34]) check_load_flow(l, 34, -1, -1);
     end
-    for (int f = 32; f < 34; f++) begin
-      if (cfg[l].flow_en[f]) check_load_flow(l, f, cfg[l].lag + ld_lost_units[l][f], ld_dup_count[l][f]);
-    end
-    if (cfg[l].flow_en[34]) check_load_flow(l, 34, -1, -1);
     foreach (zero[i]) expect_link_counter(l, zero[i], 0, $sformatf("event %0d", zero[i]));
     if (!cfg[l].flow_en[34]) scm_sent[l].delete();
     expect_link_counter(l, LEV_HDI_FRAMES, scm_sent[l].size(), "HDI_FRAMES");
@@ -863,6 +905,7 @@
     ld_cross = variant == "cross";
     ld_impair = jitter;
     ld_figures = 1;
+    ld_all_flow_counters = 1;
 
     // GUARD is 200 less the longest wait of an AxC packet behind the others
     // that fall due with it on its port

@@ -905,6 +905,405 @@
     test_regs_bld_underrun(DR58_PAUSE);
   endtask
 
+  // SLOW C&M LINE BEHIND A FAST FAR END UNDER FULL LOAD
+  // Link 0 carries slow C&M in one control word per hyperframe (X 1, 2.4
+  // Mb/s), and its own framer sends none. A burst of one-segment frames is
+  // injected on port 0 as from a far end with a faster line, while all four
+  // links run the full load. P_cm 448 leaves nine places in the window, so
+  // the burst outruns the line side and the window.
+  localparam int SH_FRAMES = 20;
+  localparam int SH_PCM = 448;
+  localparam int SH_FIRST_SEQ = 5000;
+  localparam int SH_DRAIN_HF = 6;
+
+  function automatic void rv_craft_scm(int l, longint seq, byte unsigned body[$], int nbits, output byte unsigned d[$]);
+    int pad = (25 + body.size() < 60) ? 60 - 25 - body.size() : 0;
+    d.delete();
+    push_mac(d, cfg[l].lmac);
+    push_mac(d, cfg[l].lmac);
+    d.push_back(8'(cfg[l].etype >> 8));
+    d.push_back(8'(cfg[l].etype));
+    d.push_back(8'h00);
+    d.push_back({2'b01, 6'(cfg[l].flow_id[34])});   // E set
+    d.push_back({1'b0, 7'(seq >> 24)});
+    d.push_back(8'(seq >> 16));
+    d.push_back(8'(seq >> 8));
+    d.push_back(8'(seq));
+    d.push_back(8'h00);
+    d.push_back(8'h01);                              // F set
+    d.push_back({1'b0, 3'(nbits % 8), 4'h0});        // valid bits of the last byte
+    d.push_back(8'(pad));
+    d.push_back(8'h10);
+    foreach (body[i]) d.push_back(body[i]);
+    for (int i = 0; i < pad; i++) d.push_back(8'h00);
+  endfunction
+
+  task automatic test_scm_hold_load();
+    int matched;
+    bit [31:0] value;
+    setup_full("");
+    if (errors > 0) return;
+    for (int x = 0; x < 256; x++) if (cfg[0].map_cls[x] == CLS_SCM && x != 1) cfg[0].map_cls[x] = CLS_NONE;
+    cfg[0].pcm = SH_PCM;
+    cfg[0].scm_max = 4 * SH_PCM;
+
+    // Latency is measured by load_full, here only drops and counters count
+    ld_lat_on = 0;
+    for (int l = 0; l < ld_links; l++) print_link(l);
+    $display("link 0: %0d slow C&M bytes per hyperframe", cfg[0].class_bytes(CLS_SCM));
+    ld_jitter_roe_only = 1;
+    global_setup();
+    if (ld_first_refusal() >= 0) begin
+      fail($sformatf("the model refuses link %0d", ld_first_refusal()));
+      return;
+    end
+    for (int l = 0; l < ld_links; l++) configure_link(l, ld_bfn[l], ld_hfn[l]);
+    for (int l = 0; l < ld_links; l++) start_framer(l, ld_bfn[l], ld_hfn[l]);
+    run_hyperframes(0, 1);
+    for (int l = 0; l < ld_links; l++) begin
+      scm_enable[l] = l > 0;
+      for (int i = 0; i < ld_fcm_frames[l]; i++) fcm_send(l, 48'h02_BB_00_00_00_01, cfg[l].fsa, $urandom_range(60, ld_fcm_max));
+    end
+    run_hyperframes(0, 1);
+
+    // Burst from the far end of link 0
+    for (int i = 0; i < SH_FRAMES; i++) begin
+      byte unsigned body[$];
+      byte unsigned d[$];
+      int nbits = $urandom_range(9, 16);
+      for (int k = 0; k < (nbits + 7) / 8; k++) body.push_back(8'($urandom));
+      if (nbits % 8 != 0) body[body.size()-1] &= 8'(8'hFF << (8 - nbits % 8));
+      scm_sent[0].push_back(body);
+      scm_sent_bits[0].push_back(nbits);
+      rv_craft_scm(0, SH_FIRST_SEQ + i, body, nbits, d);
+      rx_inject(0, d, RX_GOOD, longint'(cycle) + 20 + i);
+    end
+    run_hyperframes(0, SH_DRAIN_HF);
+    for (int l = 0; l < ld_links; l++) scm_enable[l] = 0;
+    run_hyperframes(0, 1);
+    freeze_far_end();
+
+    for (int l = 1; l < ld_links; l++) check_load_link(l, ld_min_compared, ld_fcm_frames[l]);
+
+    // Link 0: every frame of the burst at the far line bit-exact, or counted
+    matched = check_scm(0);
+    check_link(0, ld_min_compared);
+    check_load_flow_all(0);
+    link_counter(0, LEV_HDO_REASM, value);
+    $display("link 0: %0d of %0d injected frames at the far framer, HDO_REASM %0d", matched, SH_FRAMES, value);
+    if (value != SH_FRAMES - matched) fail($sformatf("link 0: %0d frames not delivered, HDO_REASM %0d", SH_FRAMES - matched,
+                                                     value));
+    expect_link_counter(0, LEV_HDO_FRAMES, matched, "HDO_FRAMES");
+    expect_link_counter(0, LEV_HDO_DUP, 0, "HDO_DUP");
+    expect_link_counter(0, LEV_HDI_FRAMES, 0, "HDI_FRAMES");
+    expect_link_counter(0, LEV_FCI_FRAMES, ld_fcm_frames[0], "FCI_FRAMES");
+    expect_link_counter(0, LEV_FCO_FRAMES, ld_fcm_frames[0], "FCO_FRAMES");
+    for (int i = 0; i < 17; i++) begin
+      if (i inside {LEV_HDI_FRAMES, LEV_FCI_FRAMES, LEV_FCO_FRAMES}) continue;
+      expect_link_counter(0, i, 0, $sformatf("event %0d", i));
+    end
+    if (fco_frames[0] != ld_fcm_frames[0]) fail($sformatf("link 0: %0d fast C&M frames of %0d reached the far framer",
+                                                          fco_frames[0], ld_fcm_frames[0]));
+    check_load_ports();
+    expect_egress_running(4'hF);
+  endtask
+
+  // MAXIMUM WAIT FROM THE INGRESS BANK
+  // Link 1 sends only fast C&M and has moved onto port 0, where 1200-byte
+  // frames are always held by the close estimate of link 0. A commit of link
+  // 1 lowers its fast C&M maximum wait, and the playout delay keeps the commit
+  // busy for 700 basic frames after the ingress passes h.
+  localparam int DR48_NEW_WAIT = 4000;
+  localparam int DR48_DELAY_BF = 700;
+
+  task automatic rv_held_fcm(int l, string name, output longint took);
+    longint from = longint'(cycle);
+    int seen = fcm_tx_idx[l];
+    fcm_send(l, 48'h02_BB_00_00_00_01, cfg[l].fsa, HELD_FRAME_BYTES);
+    while (fcm_tx_idx[l] == seen && longint'(cycle) - from < 2 * MDL_CTRL_WAIT) @(posedge clk);
+    took = (fcm_tx_idx[l] == seen) ? -1 : longint'(cycle) - from;
+    $display("%s: %0d-byte frame on the wire %0d cycles after the hand-over", name, HELD_FRAME_BYTES, took);
+  endtask
+
+  task automatic test_dr48_wait_bank();
+    link_cfg next;
+    bit [31:0] value;
+    int h;
+    longint took[3];
+    bit busy;
+    bf_period_milli = 40000;
+    mdl_guard = MDL_PIPE_DEPTH;
+    fast_link(0);
+    cfg[0].nbf = 4;
+    cfg[1].default_map();
+    cfg[1].port_pri = 1;
+    cfg[1].port_bak = 0;
+    cfg[1].win = DR48_DELAY_BF + 100;
+    cfg[1].delay = delay_cycles(DR48_DELAY_BF);
+    cfg[1].flow_en[35] = 1;
+    cfg[1].flow_id[35] = 35;
+    global_setup();
+    for (int l = 0; l < 2; l++) configure_link(l, 0, 0);
+    for (int l = 0; l < 2; l++) start_framer(l, 0, 0);
+    run_hyperframes(0, 1);
+    eth_link_up[1] <= 1'b0;
+    mdl_port_down[1] = 1;
+    repeat (200) @(posedge clk);
+    $display("port time %0.1f cycles less slack %0.1f against an AxC period of %0.1f cycles",
+             gap_port_time(HELD_FRAME_BYTES + 4, 0), gap_slack(), cfg[0].nbf * gap_bf_cycles());
+    rv_held_fcm(1, "old bank", took[0]);
+
+    // Same bank with the shorter wait
+    next = new cfg[1];
+    program_link(1, next);
+    wr(lbase(1) + L_FLOW + 32 * 35 + 12, DR48_NEW_WAIT);
+    rd(lbase(1) + L_ING_HF, value);
+    h = (value[19:0] + 2) % HF_MOD;
+    wr(lbase(1) + L_COMMIT, 32'h8000_0000 | ((h % 150) << 16) | (h / 150));
+    read_status(1, value);
+    if (value[2] || !value[0]) fail($sformatf("commit not accepted, STATUS 0x%03x", value));
+    while ((fr_pos[1] / 256) % HF_MOD != h) @(posedge clk);
+    repeat (300) @(posedge clk);
+    rv_held_fcm(1, "between h and the flip", took[1]);
+    read_status(1, value);
+    busy = value[0];
+    if (!busy) fail("the commit completed before the frame left, so it was not judged between h and the flip");
+    wait_commit_done(1, 3000);
+    rv_held_fcm(1, "after the flip", took[2]);
+    run_hyperframes(0, 1);
+    freeze_far_end();
+
+    if (took[0] < MDL_CTRL_WAIT) fail($sformatf("old bank: frame left after %0d cycles, before the wait of %0d", took[0],
+                                                MDL_CTRL_WAIT));
+    for (int i = 1; i < 3; i++) begin
+      if (took[i] < DR48_NEW_WAIT || took[i] > (DR48_NEW_WAIT + MDL_CTRL_WAIT) / 2) begin
+        fail($sformatf("frame %0d left after %0d cycles, the new wait is %0d and the old one %0d", i, took[i], DR48_NEW_WAIT,
+                       MDL_CTRL_WAIT));
+      end
+    end
+    check_link(0, 256);
+    check_flow_counters(0, 0, 0);
+    check_link(1, 256);
+    if (mdl_held_unknown[0] != 0) fail($sformatf("port 0: the model cannot tell %0d holds", mdl_held_unknown[0]));
+    expect_port_counter(0, PEV_TX_HELD, mdl_tx_held[0], "TX_HELD");
+    expect_link_counter(1, LEV_FCI_FRAMES, 3, "FCI_FRAMES");
+    expect_link_counter(1, LCNT_CMT_REFUSED, 0, "CMT_REFUSED");
+  endtask
+
+  // COMMIT AFTER PACKETS OF h HAVE ARRIVED
+  // The software rule is broken: h is one hyperframe ahead with a window of
+  // 1024 basic frames, and a far end that has already switched sends its
+  // first packets of h with the new container length before COMMIT is
+  // written. The same packets from the loop-back are lost on the network.
+  localparam int DR49_WINDOW = 1024;
+  localparam int DR49_EARLY = 4;
+
+  task automatic test_dr49_late_commit();
+    link_cfg next;
+    link_cfg active;
+    bit [31:0] value;
+    bit [31:0] egress;
+    int h;
+    longint seq_h;
+    bf_period_milli = 40000;
+    fast_link(0);
+    cfg[0].win = DR49_WINDOW;
+    mark_gone_on_drop = 1;
+    global_setup();
+    start_link(0, 0, 0);
+    run_hyperframes(0, 1);
+
+    next = new cfg[0];
+    next.axc_nc[0] = 24;
+    next.alloc_rings();
+    next.ring_base[0] += rings_end(cfg[0]);
+    program_link(0, next);
+
+    // Early in a hyperframe, so that h stays ahead of ING_HF until COMMIT
+    while (fr_pos[0] % 256 != 16) @(posedge clk);
+    rd(lbase(0) + L_ING_HF, value);
+    rd(lbase(0) + L_EGR_HF, egress);
+    h = (value[19:0] + 1) % HF_MOD;
+    seq_h = (longint'(h) * 256 - grid_origin[0]) / cfg[0].nbf;
+    $display("link 0: h %0d, ING_HF %0d, EGR_HF %0d, software rule needs EGR_HF more than %0d hyperframes before h", h,
+             value[19:0], egress[19:0], (DR49_WINDOW + 255) / 256 + 1);
+
+    // Early packets of h in the new length
+    active = cfg[0];
+    cfg[0] = next;
+    for (int k = 0; k < DR49_EARLY; k++) begin
+      byte unsigned d[$];
+      craft_axc(0, 0, seq_h + k, h % 150, k * next.nbf, k == 0, d);
+      rx_inject(0, d, RX_GOOD, longint'(cycle) + 20 + k);
+      rules.push_back('{1, int'(seq_h + k), IMP_DROP, 0});
+    end
+    cfg[0] = active;
+    repeat (1000) @(posedge clk);
+    expect_port_counter(0, PEV_RX_BAD_HDR, DR49_EARLY, "RX_BAD_HDR before the commit");
+
+    cfg_new[0] = next;
+    grid_origin_new[0] = longint'(h) * 256;
+    cfg_switch_hf[0] = h;
+    wr(lbase(0) + L_COMMIT, 32'h8000_0000 | ((h % 150) << 16) | (h / 150));
+    read_status(0, value);
+    if (value[2] || !value[0]) fail($sformatf("commit not accepted, STATUS 0x%03x", value));
+    wait_commit_done(0, 3000);
+    run_hyperframes(0, 3);
+    freeze_far_end();
+
+    // Their positions play as zeros and count as lost
+    check_link(0, 1024);
+    expect_port_counter(0, PEV_RX_BAD_HDR, DR49_EARLY, "RX_BAD_HDR");
+    expect_flow_counter(0, 0, FEV_LOST, DR49_EARLY * next.nbf, "LOST");
+    expect_flow_counter(0, 0, FEV_LATE, 0, "LATE");
+    expect_flow_counter(0, 0, FEV_EARLY, 0, "EARLY");
+    expect_flow_counter(0, 0, FEV_DUP, 0, "DUP");
+    expect_flow_counter(0, 0, FEV_ALIGN, 0, "ALIGN");
+    expect_flow_counter(0, 0, FEV_SEQ_GAP, exp_gap[0][0], "SEQ_GAP");
+    expect_flow_counter(0, 0, FEV_OOO, exp_ooo[0][0], "OOO");
+    expect_flow_counter(0, 0, FEV_RX_PKTS, rx_all_pkts[0][0], "RX_PKTS");
+    expect_flow_counter(0, 0, FEV_TX_PKTS, mdl_pkts[0][0], "TX_PKTS");
+    expect_link_counter(0, LCNT_CMT_REFUSED, 0, "CMT_REFUSED");
+  endtask
+
+  // DRAIN OF A SHED LINK
+  // Link 0 has fifteen one-page flows on port 0 and is shed when port 0
+  // fails. tready is held low until the pool is used up, and port 0 fails
+  // with the pool empty and frames queued. Link 1 runs on port 1.
+  localparam int DR56_SHED_EXTRA = 3;   // packet periods with the pool used up before the failure
+
+  task automatic test_dr56_shed_drain();
+    longint closed;
+    longint on_wire = 0;
+    bit [31:0] early_drops;
+    bit [31:0] settled;
+    bit [31:0] nopage;
+    bit [31:0] shed;
+    bit [31:0] cap;
+    bit [31:0] value;
+    bf_period_milli = 40000;
+    cfg[0].default_map();
+    cfg[0].nbf = 16;
+    cfg[0].delay = delay_cycles(32);
+    for (int c = 0; c < DR56_CONTAINERS; c++) axc_flow(0, c, 32, 32 * c, 0, 0, c + 1);
+    eg_skip[0] = 1;
+    allow_seq_gaps = 1;
+    fast_link(1);
+    cfg[1].port_pri = 1;
+    cfg[1].port_bak = 0;
+    global_setup();
+    wr(R_PORT_STALL, 32'd0);
+    wr(R_SHED, 32'h1);
+    for (int l = 0; l < 2; l++) configure_link(l, 0, 0);
+    for (int l = 0; l < 2; l++) start_framer(l, 0, 0);
+    run_hyperframes(0, 1);
+
+    // Pool used up with tready low
+    wait_mid_packet(0);
+    ready_pct[0] = 0;
+    begin
+      longint first = live_frames(0) / cfg[0].nbf + 1;
+      while (live_frames(0) / cfg[0].nbf < first + TX_PAGES / DR56_CONTAINERS + DR56_SHED_EXTRA) @(posedge clk);
+    end
+    wait_mid_packet(0);
+    link_counter(0, LEV_PKT_NOPAGE, early_drops);
+
+    // Port 0 fails with the frames queued, and the drain returns the pages
+    eth_link_up[0] <= 1'b0;
+    eg_run[0] = 0;
+    repeat (20) @(posedge clk);
+    ready_pct[0] = 100;
+    run_hyperframes(0, 1);
+    link_counter(0, LEV_PKT_NOPAGE, settled);
+    run_hyperframes(0, 1);
+    freeze_far_end();
+
+    closed = live_frames(0) / cfg[0].nbf;
+    for (int c = 0; c < DR56_CONTAINERS; c++) on_wire += mdl_pkts[0][c];
+    link_counter(0, LEV_PKT_NOPAGE, nopage);
+    link_counter(0, LEV_PKT_SHED, shed);
+    link_counter(0, LEV_PKT_CAP, cap);
+    $display("link 0: %0d packets closed per flow, %0d on the wire, %0d aborted, PKT_NOPAGE %0d before the failure and %0d after, PKT_SHED %0d",
+             closed, on_wire, tx_aborts[0], early_drops, nopage, shed);
+    if (early_drops == 0) fail("the pool was not used up before the failure");
+    if (nopage != settled) fail($sformatf("PKT_NOPAGE rose from %0d to %0d after the drain", settled, nopage));
+    if (shed == 0) fail("no packet counted PKT_SHED");
+    if (cap != 0) fail($sformatf("PKT_CAP %0d", cap));
+    if (closed * DR56_CONTAINERS != on_wire + tx_aborts[0] + nopage + shed) begin
+      fail($sformatf("%0d packets closed, %0d sent, %0d aborted and %0d dropped", closed * DR56_CONTAINERS, on_wire,
+                     tx_aborts[0], nopage + shed));
+    end
+    check_link(1, 256);
+    check_flow_counters(1, 0, 0);
+    expect_link_counter(1, LEV_PKT_SHED, 0, "PKT_SHED");
+    expect_link_counter(1, LEV_PKT_NOPAGE, 0, "PKT_NOPAGE");
+    expect_port_counter(0, PEV_FAILOVER, 1, "FAILOVER");
+    expect_port_counter(0, PEV_TX_ABORT, tx_aborts[0], "TX_ABORT");
+    expect_port_counter(0, PEV_TX_FRAMES, tx_frames[0], "TX_FRAMES");
+    rd(R_PORT_STATUS, value);
+    if (value[1:0] != 2'b01 || value[5] != 1'b1) fail($sformatf("PORT_STATUS 0x%02x", value));
+  endtask
+
+  // HELD FRAME WITH ONE CONDITION FAILING
+  // Every AxC packet of link 0 needs two pages against a cap of one and is
+  // dropped at the packetizer, so no AxC descriptor is ever queued while the
+  // gather still publishes its closes. A 1200-byte frame of link 1 after the
+  // failover is then held only because a close is always due within C - S,
+  // and is counted when its maximum wait forces it out. 64-byte frames find a
+  // gap and are not counted.
+  localparam int DR57_LONG = 4;
+
+  task automatic test_dr57_one_condition();
+    bit [47:0] da = 48'h02_BB_00_00_00_01;
+    longint closed;
+    bf_period_milli = 40000;
+    mdl_guard = MDL_PIPE_DEPTH;
+    cfg[0].default_map();
+    cfg[0].nbf = 4;
+    cfg[0].delay = delay_cycles(32);
+    axc_flow(0, 0, 480, 0, 0, 0, 1);
+    cfg[0].page_cap[0] = 1;
+    eg_skip[0] = 1;
+    cfg[1].default_map();
+    cfg[1].egr_en = 0;
+    cfg[1].port_pri = 1;
+    cfg[1].port_bak = 0;
+    cfg[1].flow_en[35] = 1;
+    cfg[1].flow_id[35] = 35;
+    global_setup();
+    for (int l = 0; l < 2; l++) configure_link(l, 0, 0);
+    for (int l = 0; l < 2; l++) start_framer(l, 0, 0);
+    eg_run[1] = 0;
+    run_hyperframes(0, 1);
+    eth_link_up[1] <= 1'b0;
+    mdl_port_down[1] = 1;
+    repeat (200) @(posedge clk);
+    $display("packet payload %0d bytes, port time %0.1f cycles less slack %0.1f against an AxC period of %0.1f cycles",
+             cfg[0].nbf * cfg[0].axc_nc[0] / 8, gap_port_time(HELD_FRAME_BYTES + 4, 0), gap_slack(),
+             cfg[0].nbf * gap_bf_cycles());
+
+    for (int i = 0; i < DR57_LONG; i++) begin
+      fcm_send(1, da, cfg[1].fsa, HELD_FRAME_BYTES);
+      fcm_send(1, da, cfg[1].fsa, SHORT_FRAME_BYTES);
+      wait_fcm_wire(1, 2 * i + 2, 2 * MDL_CTRL_WAIT, "port 0");
+    end
+    run_hyperframes(0, 1);
+    freeze_far_end();
+
+    closed = live_frames(0) / cfg[0].nbf;
+    if (mdl_pkts[0][0] != 0) fail($sformatf("%0d AxC packets on the wire", mdl_pkts[0][0]));
+    expect_link_counter(0, LEV_PKT_CAP, closed, "PKT_CAP");
+    expect_link_counter(0, LEV_BLD_UNDERRUN, 0, "BLD_UNDERRUN");
+    $display("port 0: model expects TX_HELD %0d for %0d long frames, %0d frames it cannot place", mdl_tx_held[0], DR57_LONG,
+             mdl_held_unknown[0]);
+    if (mdl_held_unknown[0] != 0) fail($sformatf("port 0: the model cannot tell %0d holds", mdl_held_unknown[0]));
+    if (mdl_tx_held[0] != DR57_LONG) fail($sformatf("the model counts %0d holds, not one per long frame", mdl_tx_held[0]));
+    expect_port_counter(0, PEV_TX_HELD, mdl_tx_held[0], "TX_HELD");
+    expect_port_counter(0, PEV_TX_FRAMES, tx_frames[0], "TX_FRAMES");
+    expect_port_counter(1, PEV_TX_HELD, 0, "TX_HELD");
+    expect_link_counter(1, LEV_FCI_FRAMES, 2 * DR57_LONG, "FCI_FRAMES");
+  endtask
+
   task automatic run_test_review(string name, output bit found);
     found = 1;
     case (name)
@@ -922,6 +1321,11 @@
       "dr56_page_return": test_dr56_page_return();
       "dr58_underrun_queued": test_dr58_underrun_queued();
       "dr59_bfn_flip_step": test_dr59_bfn_flip_step();
+      "scm_hold_load": test_scm_hold_load();
+      "dr48_wait_bank": test_dr48_wait_bank();
+      "dr49_late_commit": test_dr49_late_commit();
+      "dr56_shed_drain": test_dr56_shed_drain();
+      "dr57_one_condition": test_dr57_one_condition();
       default: found = 0;
     endcase
   endtask
