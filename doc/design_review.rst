@@ -477,7 +477,8 @@ written while its review was under way and was changed afterwards.
      - low
      - The guard takes the maximum wait from the ingress bank, which changes
        at h, and the interface chapter says so.
-     - None
+     - ``dr48_wait_bank`` (a 1200-byte fast C&M frame held between h and
+       the bank flip leaves after the lowered wait of the new bank)
 
 Review of the changed specification
 -----------------------------------
@@ -507,7 +508,8 @@ finding 49 is still listed as a known issue.
        Software writes COMMIT while EGR_HF is more than ``ceil(D/256) + 1``
        hyperframes before h, and the interface chapter gives the outcome
        when it does not. Listed as a known issue.
-     - None yet
+     - ``dr49_late_commit`` (the rule broken with four packets of h in the
+       new length arriving before COMMIT)
    * - 50
      - Two links with one local MAC and RoE EtherType and the flow_ids split
        between them counted every frame of the second link as a bad header
@@ -568,14 +570,16 @@ finding 49 is still listed as a known issue.
        packet of a shed link still takes pages and counts PKT_SHED at its
        close unless a page request failed first, because that is what the
        packetizer does.
-     - ``dr56_page_return``; the drain of a shed link is not tested
+     - ``dr56_page_return``, ``dr56_shed_drain`` (a link shed with the pool
+       empty and frames queued)
    * - 57
      - TX_HELD counted a frame taken while "both rules would hold it",
        which left a frame with only one condition failing open.
      - low
      - The text says at least one of the two conditions fails, which is
        what the guard counts.
-     - None yet
+     - ``dr57_one_condition`` (frames held only by the close estimate, with
+       no AxC descriptor ever queued)
    * - 58
      - One section decided an underrun when the beat was taken and another
        when it was queued.

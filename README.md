@@ -72,6 +72,10 @@ Measured results, and every test that fails is named in
 | Slow C&M frame ending off a byte boundary over three packets, with a repeated, lost or reordered middle segment; frames of exactly 32 and 33 segments | `scm_split3`, `scm_split3_dup`, `scm_split3_loss`, `scm_split3_reorder`, `scm_seg32`, `scm_seg33` |
 | Fast C&M round trip with CRC-32 appended, checked and stripped, and policing both ways | `fcm_roundtrip`, `fcm_police` |
 | Fast C&M ingress policer: a frame longer than the burst dropped whole without taking tokens, and a burst lowered by a commit while frames flow | `dr46_fcm_over_burst`, `dr47_policer_burst_change` |
+| Guard band: a held frame's maximum wait taken from the ingress bank between h and the bank flip, and TX_HELD for frames held by the close estimate alone with no AxC descriptor queued | `dr48_wait_bank`, `dr57_one_condition` |
+| A commit accepted after packets of h arrived in the new container length, against the software rule | `dr49_late_commit` |
+| Drain of a link shed with the TX buffer pool empty and frames queued | `dr56_shed_drain` |
+| A burst of short slow C&M frames from the far end into one control word per hyperframe while four links run the full load | `scm_hold_load` |
 | Fast C&M egress policer: a frame judged in the cycle a lowered burst takes effect | `unit_fcm_egr_burst` |
 | Port gap check at the GUARD boundary with padded packets and a 1529-byte frame, VSD packets of V bytes under a larger map | `dr41_port_time`, `dr43_vsd_surplus` |
 | VSD and Ctrl_AxC round trip with the hyperframe lag, and over 1500 bytes per hyperframe | `vsd_ctrl`, `vsd_big` |
@@ -300,7 +304,7 @@ table write cases, 12 of 21 lines), `cj_pob_crd` (36), `cj_pob_wr` (19),
 | parser held by slow C&M | a slow C&M segment that arrives while reassembly waits for its output line to start the next frame holds the port's parser output queue, so AxC and other frames of every link on that port wait in the receive buffer and are dropped when it fills; the wait lasts up to one frame time on the HDLC line (calculated, not simulated; interface chapter, slow C&M flow) |
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry passes, so the draw is not reproduced |
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero |
-| design review rows without a test | findings 48, 49 and 57 of `doc/design_review.rst` have no covering test yet, and the drain of a shed link in finding 56 is not tested; findings 36 and 44 are software rules and are not tested, and finding 2 has no test beyond the playout limit |
+| design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit; findings 48, 49, 57 and the drain of a shed link in finding 56 have tests since the last full run (`dr48_wait_bank`, `dr49_late_commit`, `dr57_one_condition`, `dr56_shed_drain`) |
 | coverage target | `make coverage` has data from the 17 unit-bench tests only (see Coverage), where the playout buffer is below 90% (89.2% lines, 83.3% branches); the coverage build of `tb_top` did not finish in the time available, so the tracker, demultiplexer, fast C&M bridge, builder, scatter, most of the scheduler, parser and register unit and `cj_link` have no figure and none of the test plan's cover points has a count; coverage is not in CI |
 | `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and the receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles. The scheduler queue's order and no-loss properties have no concurrent twin yet, and the playout window has no proof. The last run passed in 449 s on a loaded machine, two proofs at a time. CI runs `make formal` (`doc/formal.rst`). |
 | timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic), and the parser's new length check has not been synthesized; `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
