@@ -301,7 +301,7 @@ table write cases, 12 of 21 lines), `cj_pob_crd` (36), `cj_pob_wr` (19),
 | MAC model rate | the MAC model paces both directions at 25 Gb/s with 20 bytes of preamble and gap per frame; `regs_rx_overflow` alone runs it at the beat rate (36.8 Gb/s). `load_burst` still adds its own receive pacing behind the 40 us hold, which gives the same rate |
 | random configurations | every draw of `load_rand_s*` passes the commit rules as the model computes them; `load_rand_s1`, `load_rand_s2` and `load_rand_s3` pass with the paced MAC model, and the seeds of `make test-long` have not been run |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
-| parser held by slow C&M | a slow C&M segment that arrives while reassembly waits for its output line to start the next frame holds the port's parser output queue, so AxC and other frames of every link on that port wait in the receive buffer and are dropped when it fills; the wait lasts up to one frame time on the HDLC line (calculated, not simulated; interface chapter, slow C&M flow) |
+| parser held by slow C&M | a slow C&M segment that arrives while reassembly waits for its output line to start the next frame holds the port's parser output queue, so AxC and other frames of every link on that port wait in the receive buffer and are dropped when it fills; the wait lasts up to one frame time on the HDLC line (interface chapter, slow C&M flow); in `scm_hold_load` a burst of 20 short frames into one control word per hyperframe under full load made port 0 drop 1286 frames as RX_OVERFLOW |
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry passes, so the draw is not reproduced |
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero |
 | design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit; findings 48, 49, 57 and the drain of a shed link in finding 56 have tests since the last full run (`dr48_wait_bank`, `dr49_late_commit`, `dr57_one_condition`, `dr56_shed_drain`) |
