@@ -1216,10 +1216,20 @@
     run_hyperframes(0, 1);
     link_counter(0, LEV_PKT_NOPAGE, settled);
     run_hyperframes(0, 1);
+
+    // Stopped in mid-packet, so that no container of the next packet has closed
+    wait_mid_packet(0);
     freeze_far_end();
 
     closed = live_frames(0) / cfg[0].nbf;
-    for (int c = 0; c < DR56_CONTAINERS; c++) on_wire += mdl_pkts[0][c];
+    for (int c = 0; c < DR56_CONTAINERS; c++) begin
+      bit [31:0] sent;
+      bit [31:0] dropped;
+      flow_counter(0, c, FEV_TX_PKTS, sent);
+      flow_counter(0, c, FEV_TX_DROP, dropped);
+      if (sent != 0 || dropped != closed) $display("link 0 flow %0d: TX_PKTS %0d, TX_DROP %0d", c, sent, dropped);
+      on_wire += mdl_pkts[0][c];
+    end
     link_counter(0, LEV_PKT_NOPAGE, nopage);
     link_counter(0, LEV_PKT_SHED, shed);
     link_counter(0, LEV_PKT_CAP, cap);
