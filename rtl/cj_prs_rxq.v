@@ -112,21 +112,36 @@ module cj_prs_rxq #(
     end
   end
 
+  // The CRC is linear in its state and its data, so the data part of a beat
+  // is taken from the input bus into a flop and only the state part is left
+  // in front of crc_q. Both parts in one cycle missed timing at 575 MHz.
+  wire [31:0] in_crc_data;
+  reg  [31:0] in_crc_data_s1;
+
+  cj_crc32_d64 u_crc_data (
+      .crc_in (32'd0),
+      .data   (rx_tdata),
+      .count  (in_count),
+      .crc_out(in_crc_data)
+  );
+
   always @(posedge clk) begin
     if (in_take) begin
-      in_data_s1 <= rx_tdata;
+      in_data_s1     <= rx_tdata;
+      in_crc_data_s1 <= in_crc_data;
     end
   end
 
   // CRC
-  wire [31:0] crc_next;
+  wire [31:0] crc_state;
+  wire [31:0] crc_next = crc_state ^ in_crc_data_s1;
   reg  [31:0] crc_q;
 
-  cj_crc32_d64 u_crc (
+  cj_crc32_d64 u_crc_state (
       .crc_in (in_sof_s1 ? CRC_INIT : crc_q),
-      .data   (in_data_s1),
+      .data   (64'd0),
       .count  (in_count_s1),
-      .crc_out(crc_next)
+      .crc_out(crc_state)
   );
 
   // WRITE STAGE
