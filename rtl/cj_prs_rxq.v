@@ -44,6 +44,93 @@ module cj_prs_rxq #(
   localparam [11:0] MIN_FRAME = CJ_MIN_FRAME + CJ_FCS_BYTES;
   localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam [31:0] CRC_RESIDUE = 32'hDEBB_20E3;
+  localparam [31:0] CRC_POLY = 32'hEDB8_8320;
+
+  // CRC MATRICES
+  function [31:0] crc_shift;
+    input [31:0] crc;
+    input integer bits;
+    integer bit_idx;
+    begin
+      crc_shift = crc;
+      for (bit_idx = 0; bit_idx < bits; bit_idx = bit_idx + 1) begin
+        crc_shift = crc_shift[0] ? ((crc_shift >> 1) ^ CRC_POLY) : (crc_shift >> 1);
+      end
+    end
+  endfunction
+
+  // Row i holds the register bits that feed bit i after eight zero bytes
+  function [32*32-1:0] crc_state_rows;
+    input integer unused;
+    integer row;
+    integer col;
+    reg [31:0] column;
+    begin
+      crc_state_rows = {32 * 32{1'b0}};
+      for (col = 0; col < 32; col = col + 1) begin
+        column = crc_shift(32'd1 << col, 64);
+        for (row = 0; row < 32; row = row + 1) begin
+          crc_state_rows[32*row+col] = column[row];
+        end
+      end
+    end
+  endfunction
+
+  // Row i holds the data bits that feed bit i, from a zero register
+  function [32*64-1:0] crc_data_rows;
+    input integer unused;
+    integer row;
+    integer col;
+    reg [31:0] column;
+    begin
+      crc_data_rows = {32 * 64{1'b0}};
+      for (col = 0; col < 64; col = col + 1) begin
+        column = crc_shift(32'd1 << (col % 8), 64 - 8 * (col / 8));
+        for (row = 0; row < 32; row = row + 1) begin
+          crc_data_rows[64*row+col] = column[row];
+        end
+      end
+    end
+  endfunction
+
+  // Residue after 8 - k zero bytes, for a last beat of k bytes
+  function [9*32-1:0] crc_residues;
+    input integer unused;
+    integer bytes;
+    begin
+      crc_residues = {9 * 32{1'b0}};
+      for (bytes = 1; bytes <= 8; bytes = bytes + 1) begin
+        crc_residues[32*bytes+:32] = crc_shift(CRC_RESIDUE, 8 * (8 - bytes));
+      end
+    end
+  endfunction
+
+  localparam [32*32-1:0] CRC_STATE_ROWS = crc_state_rows(0);
+  localparam [32*64-1:0] CRC_DATA_ROWS = crc_data_rows(0);
+  localparam [9*32-1:0] CRC_RES = crc_residues(0);
+  localparam [31:0] CRC_INIT_STEP = crc_shift(CRC_INIT, 64);
+
+  function [31:0] crc_step;
+    input [31:0] crc;
+    integer row;
+    begin
+      crc_step = 32'd0;
+      for (row = 0; row < 32; row = row + 1) begin
+        crc_step[row] = ^(crc & CRC_STATE_ROWS[32*row+:32]);
+      end
+    end
+  endfunction
+
+  function [31:0] crc_load;
+    input [63:0] data;
+    integer row;
+    begin
+      crc_load = 32'd0;
+      for (row = 0; row < 32; row = row + 1) begin
+        crc_load[row] = ^(data & CRC_DATA_ROWS[64*row+:64]);
+      end
+    end
+  endfunction
 
   // READY
   reg rxq_ready_q;
@@ -112,37 +199,30 @@ module cj_prs_rxq #(
     end
   end
 
-  // The CRC is linear in its state and its data, so the data part of a beat
-  // is taken from the input bus into a flop and only the state part is left
-  // in front of crc_q. Both parts in one cycle missed timing at 575 MHz.
-  wire [31:0] in_crc_data;
-  reg  [31:0] in_crc_data_s1;
-
-  cj_crc32_d64 u_crc_data (
-      .crc_in (32'd0),
-      .data   (rx_tdata),
-      .count  (in_count),
-      .crc_out(in_crc_data)
-  );
-
   always @(posedge clk) begin
     if (in_take) begin
-      in_data_s1     <= rx_tdata;
-      in_crc_data_s1 <= in_crc_data;
+      in_data_s1 <= rx_tdata;
     end
   end
 
   // CRC
-  wire [31:0] crc_state;
-  wire [31:0] crc_next = crc_state ^ in_crc_data_s1;
+  // Every beat is taken as eight bytes, the lanes above the count as zeros.
+  // Zeros after the last byte multiply the register by a fixed matrix, so the
+  // frame is good when the register equals the residue times the matrix of
+  // the missing lanes (CRC_RES). The update is then two XOR trees of constant
+  // rows with no byte-count select, because the byte-serial form through
+  // cj_crc32_d64 missed 575 MHz.
   reg  [31:0] crc_q;
+  reg  [63:0] crc_data;
+  wire [31:0] crc_state = in_sof_s1 ? CRC_INIT_STEP : crc_step(crc_q);
+  wire [31:0] crc_next = crc_state ^ crc_load(crc_data);
 
-  cj_crc32_d64 u_crc_state (
-      .crc_in (in_sof_s1 ? CRC_INIT : crc_q),
-      .data   (64'd0),
-      .count  (in_count_s1),
-      .crc_out(crc_state)
-  );
+  integer crc_lane;
+  always @(*) begin
+    for (crc_lane = 0; crc_lane < 8; crc_lane = crc_lane + 1) begin
+      crc_data[8*crc_lane+:8] = (crc_lane < in_count_s1) ? in_data_s1[8*crc_lane+:8] : 8'd0;
+    end
+  end
 
   // WRITE STAGE
   reg             wr_valid_s2;
@@ -151,6 +231,7 @@ module cj_prs_rxq #(
   reg             wr_last_s2;
   reg             wr_err_s2;
   reg             wr_sof_s2;
+  reg [     31:0] wr_res_s2;  // register value of a good frame
   reg [PTR_W-1:0] wr_cur;  // next word to write
   reg [PTR_W-1:0] wr_ptr;  // end of the last committed frame
   reg [     11:0] wr_len;  // bytes of the open frame before this beat
@@ -166,6 +247,7 @@ module cj_prs_rxq #(
       wr_last_s2  <= 1'b0;
       wr_err_s2   <= 1'b0;
       wr_sof_s2   <= 1'b0;
+      wr_res_s2   <= CRC_RESIDUE;
     end else begin
       wr_valid_s2 <= in_valid_s1;
       if (in_valid_s1) begin
@@ -174,6 +256,7 @@ module cj_prs_rxq #(
         wr_last_s2  <= in_last_s1;
         wr_err_s2   <= in_err_s1;
         wr_sof_s2   <= in_sof_s1;
+        wr_res_s2   <= CRC_RES[32*in_count_s1+:32];
       end
     end
   end
@@ -196,7 +279,7 @@ module cj_prs_rxq #(
   // Commit decision at tlast
   reg              desc_full;
   wire             wr_end = wr_valid_s2 && wr_last_s2;
-  wire             wr_crc_ok = (crc_q == CRC_RESIDUE);
+  wire             wr_crc_ok = (crc_q == wr_res_s2);
   wire             wr_good = wr_end && !wr_ovf_any && !wr_err_any && wr_crc_ok && !desc_full;
   wire             wr_bad = wr_end && !wr_good;
 
