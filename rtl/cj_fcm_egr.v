@@ -36,11 +36,14 @@ module cj_fcm_egr #(
   localparam AW = 8;  // 2 KB of 64-bit words
   localparam [AW:0] WORDS = 9'd256;
   localparam [10:0] MIN_BYTES = 11'd5;  // at least one byte besides the FCS
-  localparam [31:0] CRC_RESIDUE = 32'hDEBB20E3;
   localparam DQ_AW = 2;
   localparam DQ_W = AW + 11;
   localparam WQ_AW = 2;
   localparam WQ_W = 64 + 11;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cj_crc32_rows.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // POLICER CONFIGURATION
   wire [15:0] fe_rate = bld_bank ? reg_lcfg_b1[CJ_LC_FPE_RATE_LSB+:16] : reg_lcfg_b0[CJ_LC_FPE_RATE_LSB+:16];
@@ -196,29 +199,34 @@ module cj_fcm_egr #(
   end
 
   // FCS CHECK ON THE READ WORDS
+  // The last word is taken with its lanes above the count as zeros and checked
+  // against the residue carried through those lanes, so the check behind the
+  // RAM output has no byte-count select. The byte-serial CRC there missed
+  // 575 MHz.
   reg  [31:0] ck_crc;
   reg         ck_done;
   reg         ck_ok;
-  wire [31:0] ck_crc_next;
+  reg  [63:0] ck_data;
+  wire [31:0] ck_crc_next = crc_step(ck_crc) ^ crc_load(ck_data);
 
-  cj_crc32_d64 u_crc (
-      .crc_in (ck_crc),
-      .data   (rd_data),
-      .count  (rd_count_s1),
-      .crc_out(ck_crc_next)
-  );
+  integer ck_lane;
+  always @(*) begin
+    for (ck_lane = 0; ck_lane < 8; ck_lane = ck_lane + 1) begin
+      ck_data[8*ck_lane+:8] = (ck_lane < rd_count_s1) ? rd_data[8*ck_lane+:8] : 8'd0;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ck_crc  <= 32'hFFFF_FFFF;
+      ck_crc  <= CRC32_INIT;
       ck_done <= 1'b0;
       ck_ok   <= 1'b0;
     end else begin
       if (rd_v_s1) begin
-        ck_crc <= rd_last_s1 ? 32'hFFFF_FFFF : ck_crc_next;
+        ck_crc <= rd_last_s1 ? CRC32_INIT : ck_crc_next;
         if (rd_last_s1) begin
           ck_done <= 1'b1;
-          ck_ok   <= (ck_crc_next == CRC_RESIDUE);
+          ck_ok   <= (ck_crc_next == CRC32_RES[32*rd_count_s1+:32]);
         end
       end
       if (wk_frame_done) begin

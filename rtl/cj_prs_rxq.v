@@ -42,95 +42,8 @@ module cj_prs_rxq #(
   // A full control packet (25 + 1500 bytes) and its FCS must pass, so the limit is above 1522.
   localparam [11:0] LEN_LIMIT = CJ_MAX_FRAME + CJ_FCS_BYTES;
   localparam [11:0] MIN_FRAME = CJ_MIN_FRAME + CJ_FCS_BYTES;
-  localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
-  localparam [31:0] CRC_RESIDUE = 32'hDEBB_20E3;
-  localparam [31:0] CRC_POLY = 32'hEDB8_8320;
 
-  // CRC MATRICES
-  function [31:0] crc_shift;
-    input [31:0] crc;
-    input integer bits;
-    integer bit_idx;
-    begin
-      crc_shift = crc;
-      for (bit_idx = 0; bit_idx < bits; bit_idx = bit_idx + 1) begin
-        crc_shift = crc_shift[0] ? ((crc_shift >> 1) ^ CRC_POLY) : (crc_shift >> 1);
-      end
-    end
-  endfunction
-
-  // Row i holds the register bits that feed bit i after eight zero bytes
-  function [32*32-1:0] crc_state_rows;
-    input integer unused;
-    integer row;
-    integer col;
-    reg [31:0] column;
-    begin
-      crc_state_rows = {32 * 32{1'b0}};
-      for (col = 0; col < 32; col = col + 1) begin
-        column = crc_shift(32'd1 << col, 64);
-        for (row = 0; row < 32; row = row + 1) begin
-          crc_state_rows[32*row+col] = column[row];
-        end
-      end
-    end
-  endfunction
-
-  // Row i holds the data bits that feed bit i, from a zero register
-  function [32*64-1:0] crc_data_rows;
-    input integer unused;
-    integer row;
-    integer col;
-    reg [31:0] column;
-    begin
-      crc_data_rows = {32 * 64{1'b0}};
-      for (col = 0; col < 64; col = col + 1) begin
-        column = crc_shift(32'd1 << (col % 8), 64 - 8 * (col / 8));
-        for (row = 0; row < 32; row = row + 1) begin
-          crc_data_rows[64*row+col] = column[row];
-        end
-      end
-    end
-  endfunction
-
-  // Residue after 8 - k zero bytes, for a last beat of k bytes
-  function [9*32-1:0] crc_residues;
-    input integer unused;
-    integer bytes;
-    begin
-      crc_residues = {9 * 32{1'b0}};
-      for (bytes = 1; bytes <= 8; bytes = bytes + 1) begin
-        crc_residues[32*bytes+:32] = crc_shift(CRC_RESIDUE, 8 * (8 - bytes));
-      end
-    end
-  endfunction
-
-  localparam [32*32-1:0] CRC_STATE_ROWS = crc_state_rows(0);
-  localparam [32*64-1:0] CRC_DATA_ROWS = crc_data_rows(0);
-  localparam [9*32-1:0] CRC_RES = crc_residues(0);
-  localparam [31:0] CRC_INIT_STEP = crc_shift(CRC_INIT, 64);
-
-  function [31:0] crc_step;
-    input [31:0] crc;
-    integer row;
-    begin
-      crc_step = 32'd0;
-      for (row = 0; row < 32; row = row + 1) begin
-        crc_step[row] = ^(crc & CRC_STATE_ROWS[32*row+:32]);
-      end
-    end
-  endfunction
-
-  function [31:0] crc_load;
-    input [63:0] data;
-    integer row;
-    begin
-      crc_load = 32'd0;
-      for (row = 0; row < 32; row = row + 1) begin
-        crc_load[row] = ^(data & CRC_DATA_ROWS[64*row+:64]);
-      end
-    end
-  endfunction
+  `include "cj_crc32_rows.vh"
 
   // READY
   reg rxq_ready_q;
@@ -209,12 +122,12 @@ module cj_prs_rxq #(
   // Every beat is taken as eight bytes, the lanes above the count as zeros.
   // Zeros after the last byte multiply the register by a fixed matrix, so the
   // frame is good when the register equals the residue times the matrix of
-  // the missing lanes (CRC_RES). The update is then two XOR trees of constant
+  // the missing lanes (CRC32_RES). The update is then two XOR trees of constant
   // rows with no byte-count select, because the byte-serial form through
   // cj_crc32_d64 missed 575 MHz.
   reg  [31:0] crc_q;
   reg  [63:0] crc_data;
-  wire [31:0] crc_state = in_sof_s1 ? CRC_INIT_STEP : crc_step(crc_q);
+  wire [31:0] crc_state = in_sof_s1 ? CRC32_INIT_STEP : crc_step(crc_q);
   wire [31:0] crc_next = crc_state ^ crc_load(crc_data);
 
   integer crc_lane;
@@ -241,13 +154,13 @@ module cj_prs_rxq #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crc_q       <= CRC_INIT;
+      crc_q       <= CRC32_INIT;
       wr_valid_s2 <= 1'b0;
       wr_count_s2 <= 4'd0;
       wr_last_s2  <= 1'b0;
       wr_err_s2   <= 1'b0;
       wr_sof_s2   <= 1'b0;
-      wr_res_s2   <= CRC_RESIDUE;
+      wr_res_s2   <= CRC32_RESIDUE;
     end else begin
       wr_valid_s2 <= in_valid_s1;
       if (in_valid_s1) begin
@@ -256,7 +169,7 @@ module cj_prs_rxq #(
         wr_last_s2  <= in_last_s1;
         wr_err_s2   <= in_err_s1;
         wr_sof_s2   <= in_sof_s1;
-        wr_res_s2   <= CRC_RES[32*in_count_s1+:32];
+        wr_res_s2   <= CRC32_RES[32*in_count_s1+:32];
       end
     end
   end

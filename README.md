@@ -33,7 +33,7 @@ programmed delay out of a 64 KB playout buffer per link.
 | `rtl/` | Verilog-2005 RTL, one module per file, file list `cj_roe_top.f` |
 | `rtl/include/` | `cj_defs.vh` constants, `cj_regmap.vh` register map |
 | `dv/tb/` | top-level testbench, reference model and tests |
-| `dv/unit/` | unit benches of the gather, HDLC engine, packetizer, receive buffer, playout buffer, port gap check, APB bridge and link and port counters |
+| `dv/unit/` | unit benches of the gather, HDLC engine, packetizer, receive buffer, CRC rows, playout buffer, port gap check, APB bridge and link and port counters |
 | `dv/sva/` | bound assertion checkers, one per unit |
 | `dv/scripts/` | pcap check with a scapy RoE layer |
 | `dv/mutants/` | mutant table and its scripts |
@@ -95,6 +95,7 @@ Measured results, and every test that fails is named in
 | HDLC receive and transmit against a bit-serial model; slow C&M reassembly of whole runs from the first segment, reset in mid-frame, a third frame overtaking the first, idle jumps and restarts of the sequence number | `unit_hdlc` |
 | Receive buffer drop rules (FCS, `tuser`, `tkeep` faults, runts, oversize), each followed by a good frame | `unit_rxq` |
 | Parser payload length check against ceil(N_bf x N_c / 8) on every link, bank and container, one check per cycle | `unit_prs_len` |
+| CRC-32 of eight-byte words by constant XOR rows against the byte-serial `cj_crc32_d64`, and good and corrupted frames judged by the residue of their last-word byte count | `unit_crc32_rows` |
 | Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
 | Flow counter event intake: every source served in turn when it is the only one with events, merged playout counts added whole | `unit_reg_fcnt_rr` |
 | Playout reader with every request of 32 flows lost while the counter unit takes one event in 9 cycles | `unit_pob_events` |
