@@ -43,9 +43,35 @@ module cj_fcm_ing #(
   localparam DQ_W = AW + 8 + 4;
   localparam OQ_W = 64 + 4 + 1;
 
+  // INPUT REGISTERS
+  // The framer bytes are registered because the CRC and byte logic behind
+  // the port budget missed 575 MHz. The tracker bank is delayed with them, so
+  // a frame is still policed on the bank of the cycle after its last byte.
+  reg       in_valid;
+  reg [7:0] in_data;
+  reg       in_last;
+  reg       in_error;
+  reg       in_bank;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+      in_data  <= 8'd0;
+      in_last  <= 1'b0;
+      in_error <= 1'b0;
+      in_bank  <= 1'b0;
+    end else begin
+      in_valid <= fci_valid;
+      in_data  <= fci_data;
+      in_last  <= fci_last;
+      in_error <= fci_error;
+      in_bank  <= trk_bank;
+    end
+  end
+
   // POLICER CONFIGURATION
-  wire [15:0] fi_rate = trk_bank ? reg_lcfg_b1[CJ_LC_FPI_RATE_LSB+:16] : reg_lcfg_b0[CJ_LC_FPI_RATE_LSB+:16];
-  wire [15:0] fi_burst = trk_bank ? reg_lcfg_b1[CJ_LC_FPI_BURST_LSB+:16] : reg_lcfg_b0[CJ_LC_FPI_BURST_LSB+:16];
+  wire [15:0] fi_rate = in_bank ? reg_lcfg_b1[CJ_LC_FPI_RATE_LSB+:16] : reg_lcfg_b0[CJ_LC_FPI_RATE_LSB+:16];
+  wire [15:0] fi_burst = in_bank ? reg_lcfg_b1[CJ_LC_FPI_BURST_LSB+:16] : reg_lcfg_b0[CJ_LC_FPI_BURST_LSB+:16];
 
   // BYTE ASSEMBLY
   reg [63:0] fi_acc;
@@ -63,7 +89,7 @@ module cj_fcm_ing #(
   wire [31:0] fi_crc_byte;
   cj_crc32_d64 u_crc_byte (
       .crc_in (fi_crc),
-      .data   ({56'd0, fci_data}),
+      .data   ({56'd0, in_data}),
       .count  (4'd1),
       .crc_out(fi_crc_byte)
   );
@@ -71,14 +97,14 @@ module cj_fcm_ing #(
   reg [63:0] fi_acc_byte;
   always @(*) begin
     fi_acc_byte = fi_acc;
-    fi_acc_byte[8*fi_lane+:8] = fci_data;
+    fi_acc_byte[8*fi_lane+:8] = in_data;
   end
 
   wire [AW:0] fi_free = WORDS - fi_used;
-  wire        fi_word_done = fci_valid && (fi_lane == 3'd7);
+  wire        fi_word_done = in_valid && (fi_lane == 3'd7);
   wire        fi_room = ({2'd0, fi_widx} < fi_free);
   wire        fi_too_long = (fi_len >= MAX_BYTES);
-  wire        fi_word_ok = fi_word_done && !fi_err && !fci_error && !fi_too_long && fi_room;
+  wire        fi_word_ok = fi_word_done && !fi_err && !in_error && !fi_too_long && fi_room;
   wire        fi_pend_wr;
 
   always @(posedge clk or negedge rst_n) begin
@@ -90,8 +116,8 @@ module cj_fcm_ing #(
       fi_widx <= 8'd0;
       fi_pend <= 1'b0;
     end else begin
-      if (fci_valid) begin
-        if (fci_last) begin
+      if (in_valid) begin
+        if (in_last) begin
           fi_lane <= 3'd0;
           fi_len  <= 11'd0;
           fi_err  <= 1'b0;
@@ -100,14 +126,14 @@ module cj_fcm_ing #(
         end else begin
           fi_lane <= fi_lane + 3'd1;
           fi_len  <= (fi_len == LEN_SAT) ? LEN_SAT : fi_len + 11'd1;
-          fi_err  <= fi_err || fci_error || (fi_word_done && !fi_word_ok);
+          fi_err  <= fi_err || in_error || (fi_word_done && !fi_word_ok);
           fi_crc  <= fi_crc_byte;
           if (fi_word_done) begin
             fi_widx <= fi_widx + 8'd1;
           end
         end
       end
-      if (fi_word_ok && !fci_last) begin
+      if (fi_word_ok && !in_last) begin
         fi_pend <= 1'b1;
       end else if (fi_pend_wr) begin
         fi_pend <= 1'b0;
@@ -116,10 +142,10 @@ module cj_fcm_ing #(
   end
 
   always @(posedge clk) begin
-    if (fci_valid) begin
+    if (in_valid) begin
       fi_acc <= fi_acc_byte;
     end
-    if (fi_word_ok && !fci_last) begin
+    if (fi_word_ok && !in_last) begin
       fi_pend_data <= fi_acc_byte;
       fi_pend_addr <= fi_base + {1'b0, fi_widx};
     end
@@ -146,17 +172,17 @@ module cj_fcm_ing #(
     if (!rst_n) begin
       ho_valid <= 1'b0;
     end else begin
-      ho_valid <= fci_valid && fci_last;
+      ho_valid <= in_valid && in_last;
     end
   end
 
   // A last byte that fills a word leaves the whole word to the finisher
   always @(posedge clk) begin
-    if (fci_valid && fci_last) begin
+    if (in_valid && in_last) begin
       ho_acc  <= fi_acc_mask;
       ho_lane <= fi_lane + 3'd1;
       ho_len  <= fi_len + 11'd1;
-      ho_err  <= fi_err || fci_error || fi_too_long || (fi_word_done && !fi_room);
+      ho_err  <= fi_err || in_error || fi_too_long || (fi_word_done && !fi_room);
       ho_crc  <= fi_crc_byte;
       ho_widx <= fi_widx;
     end

@@ -125,7 +125,7 @@ bind cj_fcm_ing cj_fcm_sva u_fcm_sva (
     .fci_ev       (fci_ev),
     .ho_valid     (ho_valid),
     .fin_busy     (fin_busy),
-    .fi_word_new  (fi_word_ok && !fci_last),
+    .fi_word_new  (fi_word_ok && !in_last),
     .fi_pend      (fi_pend),
     .fi_used      (fi_used),
     .dq_cnt       (dq_cnt),
