@@ -55,10 +55,28 @@ module cj_axc_gather #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [         4:0] axg_cwb_b0 = axg_lcfg_b0[CJ_LC_CWB_LSB+:5];
   wire [         4:0] axg_cwb_b1 = axg_lcfg_b1[CJ_LC_CWB_LSB+:5];
-  wire [         8:0] axg_iqb_b0 = {axg_cwb_b0, 4'd0} - {4'd0, axg_cwb_b0};
-  wire [         8:0] axg_iqb_b1 = {axg_cwb_b1, 4'd0} - {4'd0, axg_cwb_b1};
-  wire [         7:0] axg_nbf_m1_b0 = axg_lcfg_b0[CJ_LC_NBF_M1_LSB+:8];
-  wire [         7:0] axg_nbf_m1_b1 = axg_lcfg_b1[CJ_LC_NBF_M1_LSB+:8];
+
+  // Both banks are copied into flops, because the IQ byte count reached the
+  // group queue in the same cycle as the port and missed 575 MHz. Each beat
+  // still selects its bank in its own cycle.
+  reg  [         8:0] axg_iqb_b0;
+  reg  [         8:0] axg_iqb_b1;
+  reg  [         7:0] axg_nbf_m1_b0;
+  reg  [         7:0] axg_nbf_m1_b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axg_iqb_b0    <= 9'd0;
+      axg_iqb_b1    <= 9'd0;
+      axg_nbf_m1_b0 <= 8'd0;
+      axg_nbf_m1_b1 <= 8'd0;
+    end else begin
+      axg_iqb_b0    <= {axg_cwb_b0, 4'd0} - {4'd0, axg_cwb_b0};
+      axg_iqb_b1    <= {axg_cwb_b1, 4'd0} - {4'd0, axg_cwb_b1};
+      axg_nbf_m1_b0 <= axg_lcfg_b0[CJ_LC_NBF_M1_LSB+:8];
+      axg_nbf_m1_b1 <= axg_lcfg_b1[CJ_LC_NBF_M1_LSB+:8];
+    end
+  end
 
   // TABLES
   wire                axg_mask_re;

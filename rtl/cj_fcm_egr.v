@@ -46,8 +46,30 @@ module cj_fcm_egr #(
   /* verilator lint_on UNUSEDPARAM */
 
   // POLICER CONFIGURATION
-  wire [15:0] fe_rate = bld_bank ? reg_lcfg_b1[CJ_LC_FPE_RATE_LSB+:16] : reg_lcfg_b0[CJ_LC_FPE_RATE_LSB+:16];
-  wire [15:0] fe_burst = bld_bank ? reg_lcfg_b1[CJ_LC_FPE_BURST_LSB+:16] : reg_lcfg_b0[CJ_LC_FPE_BURST_LSB+:16];
+  // Both banks are copied into flops, because the burst compare reached the
+  // FIFO pointers in the same cycle as the port and missed 575 MHz. The
+  // builder bank still selects the copy in its own cycle.
+  reg  [15:0] fe_rate_b0;
+  reg  [15:0] fe_rate_b1;
+  reg  [15:0] fe_burst_b0;
+  reg  [15:0] fe_burst_b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_rate_b0  <= 16'd0;
+      fe_rate_b1  <= 16'd0;
+      fe_burst_b0 <= 16'd0;
+      fe_burst_b1 <= 16'd0;
+    end else begin
+      fe_rate_b0  <= reg_lcfg_b0[CJ_LC_FPE_RATE_LSB+:16];
+      fe_rate_b1  <= reg_lcfg_b1[CJ_LC_FPE_RATE_LSB+:16];
+      fe_burst_b0 <= reg_lcfg_b0[CJ_LC_FPE_BURST_LSB+:16];
+      fe_burst_b1 <= reg_lcfg_b1[CJ_LC_FPE_BURST_LSB+:16];
+    end
+  end
+
+  wire [15:0] fe_rate = bld_bank ? fe_rate_b1 : fe_rate_b0;
+  wire [15:0] fe_burst = bld_bank ? fe_burst_b1 : fe_burst_b0;
 
   // INPUT AND WRITE
   reg fe_ready;

@@ -42,12 +42,33 @@ module cj_hdlc_ing #(
   localparam FIFO_DEPTH = 1 << FIFO_AW;
 
   // CONFIGURATION
-  wire                    hdi_msb_b0 = reg_lcfg_b0[CJ_LC_CM_MSB_FIRST];
-  wire                    hdi_msb_b1 = reg_lcfg_b1[CJ_LC_CM_MSB_FIRST];
-  wire [            10:0] hdi_pcm_b0 = reg_lcfg_b0[CJ_LC_PCM_LSB+:11];
-  wire [            10:0] hdi_pcm_b1 = reg_lcfg_b1[CJ_LC_PCM_LSB+:11];
-  wire [            15:0] hdi_max_b0 = reg_lcfg_b0[CJ_LC_SCM_MAX_LSB+:16];
-  wire [            15:0] hdi_max_b1 = reg_lcfg_b1[CJ_LC_SCM_MAX_LSB+:16];
+  // Both banks are copied into flops, because the fields reach the FIFO
+  // count through the deframer and missed 575 MHz behind the port budget. The
+  // bank of each byte still selects its copy in the same cycle.
+  reg                     hdi_msb_b0;
+  reg                     hdi_msb_b1;
+  reg  [            10:0] hdi_pcm_b0;
+  reg  [            10:0] hdi_pcm_b1;
+  reg  [            15:0] hdi_max_b0;
+  reg  [            15:0] hdi_max_b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdi_msb_b0 <= 1'b0;
+      hdi_msb_b1 <= 1'b0;
+      hdi_pcm_b0 <= 11'd0;
+      hdi_pcm_b1 <= 11'd0;
+      hdi_max_b0 <= 16'd0;
+      hdi_max_b1 <= 16'd0;
+    end else begin
+      hdi_msb_b0 <= reg_lcfg_b0[CJ_LC_CM_MSB_FIRST];
+      hdi_msb_b1 <= reg_lcfg_b1[CJ_LC_CM_MSB_FIRST];
+      hdi_pcm_b0 <= reg_lcfg_b0[CJ_LC_PCM_LSB+:11];
+      hdi_pcm_b1 <= reg_lcfg_b1[CJ_LC_PCM_LSB+:11];
+      hdi_max_b0 <= reg_lcfg_b0[CJ_LC_SCM_MAX_LSB+:16];
+      hdi_max_b1 <= reg_lcfg_b1[CJ_LC_SCM_MAX_LSB+:16];
+    end
+  end
 
   // BYTE FIFO
   reg  [FIFO_DEPTH*8-1:0] hdi_fifo_data;
