@@ -30,6 +30,7 @@ result_dir = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base
 .PHONY: synth pnr timing clean
 .PHONY: $(addprefix synth-,$(SYNTH_UNITS)) $(addprefix pnr-,$(PNR_UNITS))
 .PHONY: $(addprefix timing-,$(TIMING_UNITS))
+.PHONY: layout-summary $(addprefix layout-summary-,$(PNR_UNITS))
 
 # SYNTHESIS AND WC TIMING
 synth: $(addprefix synth-,$(SYNTH_UNITS))
@@ -87,6 +88,21 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	mkdir -p $(SYN_BUILD)/$*
 	$(call orfs,$*) finish
+
+# LAYOUT SUMMARY
+# Reads a finished layout in SYN_BUILD and writes the summary to
+# SUMMARY_DIR, so that a layout run elsewhere can be read without writing
+# into its results. The flow's run target still logs to the layout's logs.
+SUMMARY_DIR ?= $(SYN_BUILD)
+
+layout-summary: $(addprefix layout-summary-,$(PNR_UNITS))
+
+$(addprefix layout-summary-,$(PNR_UNITS)): layout-summary-%:
+	mkdir -p $(SUMMARY_DIR)
+	rm -f $(SUMMARY_DIR)/$*_layout_summary.rpt
+	CJ_SUMMARY=$(SUMMARY_DIR)/$*_layout_summary.rpt \
+	  $(call orfs,$*) run RUN_SCRIPT=$(CURDIR)/layout_summary.tcl RUN_LOG_NAME_STEM=layout_summary
+	cat $(SUMMARY_DIR)/$*_layout_summary.rpt
 
 clean:
 	rm -rf $(SYN_BUILD)

@@ -1,0 +1,117 @@
+# Reads the results of a finished layout of one unit and writes its summary.
+# Any missing file, metric or corner is an error, and then no summary is
+# written, so that make stops on it.
+
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set unit $::env(DESIGN_NAME)
+set results $::env(RESULTS_DIR)
+set reports $::env(REPORTS_DIR)
+set logs $::env(LOG_DIR)
+set summary_file $::env(CJ_SUMMARY)
+file delete -force $summary_file
+
+proc need_file {path} {
+  if {![file exists $path]} {
+    puts stderr "layout_summary: missing $path"
+    exit 1
+  }
+  return $path
+}
+
+# Metrics are flat JSON objects of the flow, read as text
+proc read_metric {json_path name} {
+  set handle [open [need_file $json_path] r]
+  set text [read $handle]
+  close $handle
+  if {![regexp "\"$name\"\\s*:\\s*(\[-+0-9.eE\]+)" $text -> value]} {
+    puts stderr "layout_summary: no $name in $json_path"
+    exit 1
+  }
+  return $value
+}
+
+proc need_section {report_path title} {
+  set handle [open [need_file $report_path] r]
+  set text [read $handle]
+  close $handle
+  if {[string first $title $text] < 0} {
+    puts stderr "layout_summary: no section '$title' in $report_path"
+    exit 1
+  }
+}
+
+# FLOW REPORTS
+set final_json $logs/6_report.json
+set route_json $logs/5_2_route.json
+need_section $reports/6_finish.rpt "finish report_tns"
+need_section $reports/6_finish.rpt "finish report_worst_slack"
+
+set cells [read_metric $final_json finish__design__instance__count]
+set area [read_metric $final_json finish__design__instance__area]
+set macro_count [read_metric $final_json finish__design__instance__count__macros]
+set flow_setup_ws [read_metric $final_json finish__timing__setup__ws]
+set flow_hold_ws [read_metric $final_json finish__timing__hold__ws]
+set nets [read_metric $route_json detailedroute__route__net]
+set drc [read_metric $route_json detailedroute__route__drc_errors]
+if {$drc > 0} {
+  need_file $reports/5_route_drc.rpt
+}
+
+# TIMING BY CORNER
+# The routed design is timed as the final report of the flow times it, with
+# propagated clocks and the extracted parasitics.
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+if {[env_var_exists_and_non_empty RCX_RULES]} {
+  read_spef [need_file $results/6_final.spef]
+} else {
+  estimate_parasitics -global_routing
+}
+
+set macro_masters [dict create]
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    dict incr macro_masters [$master getName]
+  }
+}
+set macro_list {}
+foreach master [lsort [dict keys $macro_masters]] {
+  lappend macro_list "[dict get $macro_masters $master] $master"
+}
+if {![llength $macro_list]} {
+  set macro_list none
+}
+
+set corner_lines {}
+foreach corner {WC BC} {
+  if {[lsearch -exact $::env(CORNERS) $corner] < 0} {
+    puts stderr "layout_summary: corner $corner is not in CORNERS ($::env(CORNERS))"
+    exit 1
+  }
+  foreach {check flag} {setup -max hold -min} {
+    set wns [worst_slack -corner $corner $flag]
+    set tns [total_negative_slack -corner $corner $flag]
+    if {![string is double -strict $wns] || ![string is double -strict $tns]} {
+      puts stderr "layout_summary: no $check slack at $corner"
+      exit 1
+    }
+    lappend corner_lines [format "%-5s %-26s %10.1f ps" $check "WNS $corner" $wns]
+    lappend corner_lines [format "%-5s %-26s %10.1f ps" $check "TNS $corner" $tns]
+  }
+}
+
+# SUMMARY
+set out [open $summary_file w]
+puts $out "unit                             $unit"
+puts $out "cells                            $cells"
+puts $out [format "area (um2)                       %.1f" $area]
+puts $out "macros                           $macro_count ([join $macro_list {, }])"
+foreach line $corner_lines {
+  puts $out $line
+}
+puts $out [format "flow worst setup, hold           %.1f ps, %.1f ps" $flow_setup_ws $flow_hold_ws]
+puts $out "routed nets                      $nets"
+puts $out "router DRC violations            $drc"
+close $out
