@@ -449,6 +449,14 @@ the flow counter RAM.
      - 12 ``fakeregfile_128x64``
      - -101
      - 72
+   * - ``cj_prs``
+     - ``bc8d84b``
+     - 1
+     - 94,985
+     - 16,820
+     - 12 ``fakeregfile_128x64``
+     - -139
+     - 72
    * - ``cj_reg``
      - ``ef353a6``, ``4fbfdc4``
      - 1
@@ -657,6 +665,14 @@ unit took between 5 and 15 minutes on a shared machine.
      - -293
      - -420,822
      - 8,832
+   * - ``cj_prs``
+     - ``bc8d84b``
+     - 104,564
+     - 17,977
+     - 12 ``fakeregfile_128x64``
+     - +361
+     - 0
+     - 0
 
 Buffering adds 10 to 15 % to the cells and 6 to 12 % to the area of each
 unit, and it removes every fanout path of these three units. The ``init_done`` path in ``cj_reg``
@@ -1086,11 +1102,175 @@ after it. The failing endpoints after buffering, from
 
 Registering ``fci_data`` and the configuration ports at the unit boundary,
 one more stage between the packetizer input and the page allocator, and a
-register after the fast C&M egress RAM would remove these groups. None of
-them has been made. This is the first figure of ``cj_link`` after
+register after the fast C&M egress RAM would remove these groups. The input
+registers and the configuration copies have since been made, and the egress
+check was reworked instead of registered (see `Receive CRC and link
+inputs`_). The packetizer stage and the next-close search have not been
+changed. This is the first figure of ``cj_link`` after
 buffering. Its earlier runs were a synthesis without buffering on
 ``ef353a6`` (-9,711 ps) and a synthesis stopped after 31 minutes on
 ``4fbfdc4``.
+
+Receive CRC and link inputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The receive buffer of each parser port missed by 85 ps on ``5379be4``, from
+``in_sof_s1`` into the CRC register through the byte-serial ``cj_crc32_d64``
+and its byte-count select. The CRC now takes every beat as eight bytes, with
+the lanes above the byte count set to zero. Zero bytes after the end of a
+frame multiply the register by a fixed matrix, so a frame is good when the
+register equals the CRC residue carried through its missing lanes. That value
+is picked by the byte count of the last beat one stage ahead. The update is
+one XOR tree of constant rows for the register and one for the data, and the
+rows come from the constant functions in ``rtl/include/cj_crc32_rows.vh``.
+Verdicts and latency are those of the old check. ``unit_crc32_rows`` compares
+the rows with ``cj_crc32_d64`` on 5,000 random words and byte counts, and
+judges 1,000 good and 1,000 corrupted frames of 5 to 124 bytes.
+
+A first version (``fc66dd7``) kept ``cj_crc32_d64`` with its data or its
+register input tied to zero. The hierarchical synthesis keeps every module
+whole, so constants at its ports do not reach its logic, and in the
+canonical netlist both copies had the size of the full module. That version
+was stopped during synthesis and never timed.
+
+We ran ``make -C syn timing-cj_prs`` with ``NUM_CORES=2`` on the RTL of
+``bc8d84b``, which has the rows inside ``cj_prs_rxq``. The later ``244ca54``
+only moves them into the include file. Synthesis took 9 minutes at 250 MB
+and the whole target 16.5 minutes. After buffering ``cj_prs`` meets timing
+with +361 ps, no failing endpoint and no slew, capacitance or fanout
+violation. The worst paths are two output paths of ``u_disp`` (``of_rd`` to
+``prs_cm_data`` and ``prs_pb_count``, 21 and 19 cells). In the
+``timing_wc.odb`` of that run, the CRC registers keep +963 ps (port 1) and
++972 ps (port 0), and the worst path of the length check ``cj_prs_len``
+(``u_nc`` read data to ``bits_s2``, 20 cells) keeps +662 ps. Before
+buffering the worst path is again the ``u_flow`` ``gflow_s2`` fanout
+(-139 ps, 72 endpoints).
+
+The netlist before buffering grew from 58,791 cells on ``5379be4`` to
+94,985. Each ``u_rxq`` now takes 14,297 cells and each ``u_cls``, which
+contains the length check, 22,231 (``unit_area.rpt``). The CRC rows are not
+the cause. Built alone (below), ``cj_prs_rxq`` has 14,347 cells before
+buffering on ``a4aaff2`` and 14,409 with the rows.
+
+``make -C syn timing-cj_link`` was not run again, because its synthesis alone
+took about two hours on ``ad8a755``. The link changes were instead timed one
+unit at a time, with ``make -C syn timing-<unit> TIMING_UNITS=<unit>
+SYNTH_UNITS=<unit>``, which builds the unit as its own top from the same
+``config.mk`` and SDC. Every port of the unit then carries the port budget,
+also a port that a flop drives inside ``cj_link`` (such as ``bld_bank`` of
+``cj_fcm_egr``), and no path across units is seen. The changes are:
+
+- ``cj_fcm_ing`` registers ``fci_valid``, ``fci_data``, ``fci_last`` and
+  ``fci_error``, and delays ``trk_bank`` with them, so a frame is policed on
+  the same bank as before. A fast C&M frame reaches the packetizer one cycle
+  later. The interface chapter gives no latency for this path and needs no
+  change.
+- ``cj_fcm_egr`` checks the FCS with the CRC rows as the receive buffer does,
+  so the path from the FIFO RAM output has no byte-count select. The verdict
+  comes in the same cycle as before.
+- ``cj_hdlc_ing``, ``cj_axc_gather`` and ``cj_fcm_egr`` copy the scalar
+  fields they use (bit order, segment size and frame limit, IQ bytes and
+  N_bf, policer rate and burst) of both banks into flops. The bank of the
+  data still picks the copy in its own cycle. Only a scalar write reaches
+  these units one cycle later, and writes go to the pending bank, which no
+  data uses until a commit completes.
+
+The rows before ran on a copy of the RTL of ``a4aaff2``, the rows after on
+``9d5cc16``, both with ``NUM_CORES=2``. Cells and area are after buffering.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit alone
+     - RTL
+     - Cells
+     - Area (um2)
+     - WC setup WNS (ps)
+     - TNS (ps)
+     - Failing endpoints
+   * - ``cj_fcm_egr``
+     - ``a4aaff2``
+     - 5,811
+     - 1,324
+     - -370
+     - -3,177
+     - 28
+   * - ``cj_fcm_egr``
+     - ``9d5cc16``
+     - 5,930
+     - 1,353
+     - +267
+     - 0
+     - 0
+   * - ``cj_fcm_ing``
+     - ``a4aaff2``
+     - 9,689
+     - 2,425
+     - +27
+     - 0
+     - 0
+   * - ``cj_fcm_ing``
+     - ``9d5cc16``
+     - 9,683
+     - 2,428
+     - +47
+     - 0
+     - 0
+   * - ``cj_hdlc_ing``
+     - ``a4aaff2``
+     - 9,631
+     - 1,813
+     - -336
+     - -1,820
+     - 11
+   * - ``cj_hdlc_ing``
+     - ``9d5cc16``
+     - 9,906
+     - 1,854
+     - +126
+     - 0
+     - 0
+   * - ``cj_prs_rxq``
+     - ``a4aaff2``
+     - 15,814
+     - 3,268
+     - -52
+     - -134
+     - 5
+   * - ``cj_prs_rxq``
+     - ``9d5cc16``
+     - 15,908
+     - 3,282
+     - +359
+     - 0
+     - 0
+
+Notes on the rows, from ``timing_summary.rpt`` and ``timing_failing.rpt``
+of each run:
+
+- ``cj_fcm_egr`` failed before from the FIFO RAM output into ``ck_ok``
+  through 40 cells. Its worst path after runs from port ``bld_bank``, which
+  a flop drives inside ``cj_link``, into ``pol_tokens``.
+- ``cj_fcm_ing`` met timing alone before the change too (+27 ps, port
+  ``trk_bank`` into ``pol_tokens``). The -293 ps path from ``fci_data`` in
+  ``cj_link`` does not appear in a run of the unit alone, so these rows
+  neither show that path nor confirm its fix. After the change the worst
+  path runs from port ``reg_lcfg_b1`` into ``pol_tokens``, and the pad CRC
+  of the finisher (``fin_crc``, 32 cells) keeps +84 ps.
+- ``cj_hdlc_ing`` failed before from port ``reg_lcfg_b1`` (the bit order)
+  into ``hdi_fifo_cnt`` through 38 cells. After the change the worst path
+  runs from ``u_seg`` ``sg_bytes`` into ``hdi_fifo_cnt`` through 39 cells.
+- ``cj_prs_rxq`` failed before on the CRC register, from ``in_sof_s1``
+  through 38 cells. After the change its worst path is the port path from
+  ``dsp_credit`` to ``rxq_frame_start``.
+
+Of the ``cj_link`` groups on ``ad8a755``, these are left and have not been
+changed: the packetizer group from ``u_pkt.u_in`` ``op_s1`` through the
+writer ``cj_pkt_wr`` into the page allocator (-156 ps, 6,336 endpoints), the
+next-close search in ``u_cut`` (-115 ps), the configuration paths into the
+builder (``u_bld`` ``u_tl``) and the ``reg_act_bank`` paths through the
+tracker. ``cj_link`` as a whole has not been
+timed with any of the changes above.
 
 Not run
 -------
@@ -1108,10 +1288,19 @@ Not run
   it is shared, and the unit figures remain the only ones.
 * ``repair_timing`` on ``cj_prs``, which has nothing to repair on ``4fbfdc4``, and on every
   failing endpoint of ``cj_sch``, which was stopped as described above.
-* ``make pnr``. Every unit is well over 40,000 cells (``cj_prs`` is the
-  smallest at 58,273), so a routed result will need smaller units or reduced
-  sizes. At the usual rate of about 30,000 cells an hour, a ``cj_link`` run
-  would take most of a day.
+* A finished ``make pnr``. Every unit is well over 40,000 cells, and
+  ``cj_link`` would take most of a day at the usual rate of about 30,000
+  cells an hour. A layout of ``cj_prs`` alone (``make -C syn pnr-cj_prs``,
+  RTL of ``a4aaff2``) stopped at I/O placement at ``CORE_UTILIZATION`` 40,
+  because its 9,863 pins need a die perimeter of 947 um and had 827 um
+  (PPL-0024). Run again at ``CORE_UTILIZATION`` 28, with 97,582 instances
+  after floorplan, it was in global placement when this was written.
+  ``make -C syn layout-summary-<unit>`` reads a finished layout and gives
+  cells, area, macros, setup and hold WNS and TNS at WC and BC, routed nets
+  and router DRC violations. It has only been tried on a copy of the
+  buffered ``cj_prs`` netlist, with hand-written metric files in place of
+  the flow reports, where it read the timing of both corners. It has not
+  read a routed design.
 * The BC corner and hold timing. Both corners are set up for the flow, but only
   the WC setup figures were read.
 * Simulation of the synthesized netlist. The macro models in ``syn/models/``
