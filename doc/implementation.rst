@@ -19,6 +19,8 @@ The block is built with the stock OpenROAD flow on ASAP7. One core clock
      - OpenSTA run on the synthesized netlist at the WC corner
    * - ``syn/timing_wc.tcl``
      - OpenROAD buffering pass and WC timing on the synthesized netlist
+   * - ``syn/layout_summary.tcl``
+     - summary of a finished layout, with WC and BC timing of the routed design
    * - ``syn/Makefile``
      - ``synth``, ``timing`` and ``pnr`` targets
    * - ``syn/models/``
@@ -279,6 +281,7 @@ Running
    make timing                       # every unit in TIMING_UNITS, after buffering
    make -C syn timing-cj_prs         # one unit
    make pnr                          # every unit in PNR_UNITS, to finish
+   make -C syn layout-summary-cj_prs # summary of a finished layout
 
 ``NUM_CORES`` defaults to 4. The flow's synthesis recipe runs twice under a
 parallel make, so the flow itself is always called with ``-j1``, while the
