@@ -1247,6 +1247,13 @@ The rows before ran on a copy of the RTL of ``a4aaff2``, the rows after on
      - +359
      - 0
      - 0
+   * - ``cj_axc_gather``
+     - ``9d5cc16``
+     - 127,917
+     - 17,434
+     - -167
+     - -1,419
+     - 11
 
 Notes on the rows, from ``timing_summary.rpt`` and ``timing_failing.rpt``
 of each run:
@@ -1266,6 +1273,11 @@ of each run:
 - ``cj_prs_rxq`` failed before on the CRC register, from ``in_sof_s1``
   through 38 cells. After the change its worst path is the port path from
   ``dsp_credit`` to ``rxq_frame_start``.
+- ``cj_axc_gather`` after the change fails only inside ``u_cut``, in the
+  next-close search that was not changed: ``axg_min4_s1`` into
+  ``axg_next_close`` (-167 ps, 8 endpoints, 43 cells) and ``axg_c_s2`` into
+  ``axg_keep_z`` (-106 ps, 3 endpoints, 42 cells). No failing path starts at
+  a port or ends in the group queue ``u_gq``.
 
 Of the ``cj_link`` groups on ``ad8a755``, these are left and have not been
 changed: the packetizer group from ``u_pkt.u_in`` ``op_s1`` through the
