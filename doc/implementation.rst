@@ -1178,6 +1178,14 @@ also a port that a flop drives inside ``cj_link`` (such as ``bld_bank`` of
   these units one cycle later, and writes go to the pending bank, which no
   data uses until a commit completes.
 
+On ``9d5cc16`` the unit benches ``unit_pkt``, ``unit_axg``, ``unit_hdlc``,
+``unit_fcm_egr_burst``, ``unit_rxq``, ``unit_prs_len`` and
+``unit_crc32_rows`` pass, ``make lint`` and ``make elab`` are clean, and of
+the top-level tests ``loopback``, ``loopback_ts``, ``hf_inside``,
+``reset_core``, ``vsd_ctrl``, ``wide``, ``scm_split3``, ``scm_seg33``,
+``fcm_roundtrip``, ``fcm_police``, ``dr46_fcm_over_burst`` and
+``dr47_policer_burst_change`` pass. The rest of ``make test`` was not run.
+
 The rows before ran on a copy of the RTL of ``a4aaff2``, the rows after on
 ``9d5cc16``, both with ``NUM_CORES=2``. Cells and area are after buffering.
 
