@@ -1256,6 +1256,13 @@ The rows before ran on a copy of the RTL of ``a4aaff2``, the rows after on
      - 0
      - 0
    * - ``cj_axc_gather``
+     - ``a4aaff2``
+     - 126,972
+     - 17,323
+     - -197
+     - -15,104
+     - 689
+   * - ``cj_axc_gather``
      - ``9d5cc16``
      - 127,917
      - 17,434
@@ -1281,11 +1288,15 @@ of each run:
 - ``cj_prs_rxq`` failed before on the CRC register, from ``in_sof_s1``
   through 38 cells. After the change its worst path is the port path from
   ``dsp_credit`` to ``rxq_frame_start``.
-- ``cj_axc_gather`` after the change fails only inside ``u_cut``, in the
-  next-close search that was not changed: ``axg_min4_s1`` into
+- ``cj_axc_gather`` fails only inside ``u_cut``, before and after, and
+  ``u_cut`` was not changed. Before, ``axg_c_s2`` into ``axg_keep_z`` and
+  the cut state (-197 ps, 680 endpoints, 49 cells) and ``axg_min4_s1`` into
+  ``axg_next_close`` (-190 ps, 9 endpoints). After, ``axg_min4_s1`` into
   ``axg_next_close`` (-167 ps, 8 endpoints, 43 cells) and ``axg_c_s2`` into
-  ``axg_keep_z`` (-106 ps, 3 endpoints, 42 cells). No failing path starts at
-  a port or ends in the group queue ``u_gq``.
+  ``axg_keep_z`` (-106 ps, 3 endpoints, 42 cells). The difference comes from
+  synthesis and buffering of an unchanged module. No failing path starts at
+  a port or ends in the group queue ``u_gq`` in either run, so the port path
+  into ``u_gq`` seen in ``cj_link`` is not reproduced alone either.
 
 Of the ``cj_link`` groups on ``ad8a755``, these are left and have not been
 changed: the packetizer group from ``u_pkt.u_in`` ``op_s1`` through the
