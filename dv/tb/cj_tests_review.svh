@@ -302,45 +302,52 @@
     if (fco_frames[0] != passed) fail($sformatf("%0d frames at the far framer, %0d admitted", fco_frames[0], passed));
   endtask
 
-  // SLOW C&M THIRD-FRAME LIMIT
-  // With P_cm 1400 the window has two places. The second of four short frames
-  // is delayed, so the fourth finds no place while the head waits for it.
+  // SLOW C&M PLACE LIMIT
+  // With P_cm 1500 and nothing on the line side the window has
+  // floor(16384/1500) = 10 places. The second frame is delayed, and the tenth
+  // short frame behind it finds no place while the head waits for it.
+  localparam int DR27_RING = 16384;
+  localparam int DR27_PCM = 1500;
+  localparam int DR27_PLACES = DR27_RING / DR27_PCM;
+  localparam int DR27_FRAMES = DR27_PLACES + 2;
+
   task automatic test_dr27_third_frame();
     int first_seq = 200;
     int matched;
     bf_period_milli = 40000;
     cfg[0].default_map();
     wide_scm_map(0);
-    cfg[0].pcm = 1400;
-    cfg[0].scm_max = 1400;
+    cfg[0].pcm = DR27_PCM;
+    cfg[0].scm_max = DR27_PCM;
     cfg[0].delay = delay_cycles(40);
     axc_flow(0, 0, 32, 0, 0, 0, 5);
     scm_flow(0, first_seq);
     scm_random[0] = 0;
     global_setup();
     start_link(0, 0, 0);
-    rules.push_back('{34, first_seq + 1, IMP_DELAY, 6000});
+    rules.push_back('{34, first_seq + 1, IMP_DELAY, 20000});
     run_hyperframes(0, 1);
 
-    // One frame to open the window, then three behind the delayed one
+    // One frame to open the window, then a place's worth behind the delayed one
     scm_enable[0] = 1;
     scm_send(0, 40 * 8);
     run_hyperframes(0, 1);
-    for (int i = 0; i < 3; i++) scm_send(0, 40 * 8);
-    run_hyperframes(0, 4);
+    for (int i = 1; i < DR27_FRAMES; i++) scm_send(0, 40 * 8);
+    run_hyperframes(0, 6);
     matched = check_scm(0);
     $display("link 0: %0d HDLC frames matched of %0d sent, window of %0d places", matched, scm_sent[0].size(),
-             4096 / cfg[0].pcm);
-    if (mdl_pkts[0][34] != 4) fail($sformatf("%0d slow C&M packets sent, expected 4", mdl_pkts[0][34]));
+             DR27_PLACES);
+    if (mdl_pkts[0][34] != DR27_FRAMES) fail($sformatf("%0d slow C&M packets sent, expected %0d", mdl_pkts[0][34],
+                                                       DR27_FRAMES));
     if (scm_got[0].exists(1)) fail("the delayed frame reached the far framer");
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < DR27_FRAMES; i++) begin
       if (i != 1 && !scm_got[0].exists(i)) fail($sformatf("frame %0d did not reach the far framer", i));
     end
     freeze_far_end();
     check_link(0, 256);
     check_flow_counters(0, 0, 0);
-    expect_link_counter(0, LEV_HDI_FRAMES, 4, "HDI_FRAMES");
-    expect_link_counter(0, LEV_HDO_FRAMES, 3, "HDO_FRAMES");
+    expect_link_counter(0, LEV_HDI_FRAMES, DR27_FRAMES, "HDI_FRAMES");
+    expect_link_counter(0, LEV_HDO_FRAMES, DR27_FRAMES - 1, "HDO_FRAMES");
     expect_link_counter(0, LEV_HDO_REASM, 1, "HDO_REASM");
     expect_link_counter(0, LEV_HDO_DUP, 1, "HDO_DUP");
   endtask
