@@ -319,6 +319,56 @@
     return total;
   endfunction
 
+  // Port of each link in the draw, -1 for the pairing of links 0 and 1 with
+  // links 2 and 3 on the other port
+  int ld_port_plan[4] = '{-1, -1, -1, -1};
+
+  function automatic int ld_links_on(int p);
+    int count = 0;
+    foreach (ld_port_plan[l]) count += (ld_port_plan[l] < 0) ? 0 : (ld_port_plan[l] == p);
+    return (ld_port_plan[0] < 0) ? 2 : imax(1, count);
+  endfunction
+
+  // Wire bytes per basic frame that one link may take: its share of a 25 Gb/s
+  // port, frames of at least 64 bytes plus 20 bytes of gap
+  function automatic real ld_wire_budget(int p);
+    return 5.43 * bf_period_milli / 1000 / ld_links_on(p) * 0.85;
+  endfunction
+
+  // Half the seeds let every link choose its port, so a port carries one to
+  // four links
+  function automatic void ld_draw_ports(bit free);
+    foreach (ld_port_plan[l]) ld_port_plan[l] = free ? $urandom_range(0, 1) : -1;
+  endfunction
+
+  // The eleven containers of the B 40, T 8 link that underran at the builder
+  bit ld_b40_draw;
+
+  function automatic void ld_b40_containers(int l);
+    link_cfg c = cfg[l];
+    for (int a = 0; a < 32; a++) begin
+      c.axc_en[a] = 0;
+      c.flow_en[a] = 0;
+      c.axc_nst[a] = 0;
+      c.axc_blk_log2[a] = 0;
+      c.axc_m3[a] = 0;
+    end
+    axc_flow(l, 0, 10, 0, 36, 0, 0);
+    axc_flow(l, 1, 36, 10, 36, 0, 0);
+    for (int a = 2; a < 11; a++) axc_flow(l, a, 8, 46 + 8 * (a - 2), 36, 0, 0);
+  endfunction
+
+  // Random distinct container slots
+  function automatic void ld_slots(ref int slots[32]);
+    foreach (slots[i]) slots[i] = i;
+    for (int i = 31; i > 0; i--) begin
+      int j = $urandom_range(0, i);
+      int t = slots[i];
+      slots[i] = slots[j];
+      slots[j] = t;
+    end
+  endfunction
+
   // Draws one link; returns the AxC bits per basic frame carried
   function automatic int rand_link(int l, int jitter);
     link_cfg c = cfg[l];
@@ -336,44 +386,72 @@
     int delay_bf;
     int spread;
     int base;
+    int slots[32];
+    bit fill;
     bit short_frames;
     c.beat_bytes = $urandom_range(1, 8);
     c.cwb = $urandom_range(1, imin(20, 149 * c.beat_bytes / 16));
+    if (ld_b40_draw && l == 0) begin
+      c.beat_bytes = 5;
+      c.cwb = 1;
+    end
     c.msb_first = $urandom_range(0, 1);
-    // Links 2 and 3 take the other port of links 0 and 1, so every port carries two
-    c.port_pri = (l < 2) ? $urandom_range(0, 1) : 1 - cfg[l-2].port_pri;
+    if (ld_port_plan[l] >= 0) c.port_pri = ld_port_plan[l];
+    else c.port_pri = (l < 2) ? $urandom_range(0, 1) : 1 - cfg[l-2].port_pri;
     c.port_bak = 1 - c.port_pri;
     short_frames = ld_short_port[c.port_pri];
 
-    // Containers packed from bit 0 with small gaps
-    area = c.iq_bits();
+    // Containers in random slots, packed from bit 0 with small gaps. A quarter
+    // of the draws share out the IQ area, up to the link's share of its port.
+    area = imin(c.iq_bits(), $rtoi(ld_wire_budget(c.port_pri) * 8 * 0.95));
     count = $urandom_range(1, imin(32, area / 8));
-    for (int a = 0; a < count; a++) begin
-      int room = area - used - 8 * (count - a - 1);
+    fill = $urandom_range(0, 3) == 0;
+    ld_slots(slots);
+    for (int k = 0; k < count; k++) begin
+      int a = slots[k];
+      int room = area - used - 8 * (count - k - 1);
+      int target = fill ? imax(8, imin(room, (area - used) / (count - k))) : room;
       int width;
       int samples;
+      int most;
       int nc;
       int gap;
-      width = $urandom_range(4, imin(24, room / 2));
-      samples = $urandom_range(1, imax(1, imin(3, room / (2 * width))));
+      width = $urandom_range(4, imin(24, target / 2));
+      most = ($urandom_range(0, 7) == 0) ? 16 : 3;
+      samples = fill ? imax(1, target / (2 * width)) : $urandom_range(1, imax(1, imin(most, target / (2 * width))));
       nc = 2 * width * samples;
-      gap = (room > nc && $urandom_range(0, 3) == 0) ? $urandom_range(0, imin(16, room - nc)) : 0;
-      axc_flow(l, a, nc, used + gap, 0, $urandom_range(0, 1), 0);
-      used += gap + nc;
-      max_nc = imax(max_nc, nc);
-      sum_nc += nc;
-      case ($urandom_range(0, 2))
+      gap = (!fill && room > nc && $urandom_range(0, 3) == 0) ? $urandom_range(0, imin(16, room - nc)) : 0;
+      case ($urandom_range(0, 3))
         1: begin
-          c.axc_blk_log2[a] = $urandom_range(0, 8);
+          c.axc_blk_log2[a] = ($urandom_range(0, 3) == 0) ? $urandom_range(9, 15) : $urandom_range(0, 8);
           c.axc_nst[a] = $urandom_range(1, imin(2 * width, (1 << c.axc_blk_log2[a]) * nc - 1));
         end
-        2: if (samples > 1) begin
+        // A container a fraction of a sample wider than its samples, with the
+        // remainder of each block as stuffing
+        2: if (room - gap > nc) begin
+          int block;
+          nc += $urandom_range(1, imin(2 * width - 1, room - gap - nc));
+          c.axc_blk_log2[a] = $urandom_range(0, 8);
+          block = 1 << c.axc_blk_log2[a];
+          c.axc_nst[a] = block * nc % (2 * width);
+        end
+        3: if (samples > 1) begin
           c.axc_m3[a] = 1;
           c.axc_m3_bits[a] = 2 * width;
           for (int w = 0; w < 8; w++) c.axc_mask[a][32*w+:32] = $urandom;
         end
         default: ;
       endcase
+      axc_flow(l, a, nc, used + gap, 0, $urandom_range(0, 1), 0);
+      used += gap + nc;
+      max_nc = imax(max_nc, nc);
+      sum_nc += nc;
+    end
+    if (ld_b40_draw && l == 0) begin
+      ld_b40_containers(l);
+      count = 11;
+      max_nc = 36;
+      sum_nc = 118;
     end
 
     // Subchannel map and control flows
@@ -390,6 +468,9 @@
     c.scm_max = $urandom_range(160, 2048 / c.pcm * c.pcm);
     c.flow_en[35] = !short_frames;
     c.flow_id[35] = 35;
+    // Half the links lower the policer burst, which shortens the longest fast
+    // C&M frame the port gap check charges
+    if (c.flow_en[35] && $urandom_range(0, 1)) c.fcm_burst = $urandom_range(64, 1518);
     lag = imax(c.khf[32], c.khf[33]) + 1;
     c.lag = lag;
 
@@ -404,8 +485,8 @@
     for (int j = 0; j < l; j++) begin
       if (cfg[j].port_pri == c.port_pri && $urandom_range(0, 1)) c.nbf = imin(cap, cfg[j].nbf);
     end
-    // Half a 25 Gb/s port per link: frames of at least 64 bytes plus 20 bytes of gap
-    while (c.nbf < cap && ld_wire_bytes(l) > 5.43 * bf_period_milli / 1000 / 2 * 0.85) c.nbf++;
+    while (c.nbf < cap && ld_wire_bytes(l) > ld_wire_budget(c.port_pri)) c.nbf++;
+    if (ld_b40_draw && l == 0) c.nbf = 50;
     transit = ld_transit_bf(jitter);
     forever begin
       ctrl_bytes = 0;
@@ -422,6 +503,11 @@
     c.win = $urandom_range(c.nbf + transit + 8, ring_max);
     delay_bf = $urandom_range(c.nbf + transit + 4, c.win - 3);
     c.delay = delay_cycles(delay_bf) + $urandom_range(0, bf_period_milli / 1000 - 1);
+    if (ld_b40_draw && l == 0) begin
+      if (ring_max < 252) return -1;
+      c.win = 252;
+      c.delay = 17939;
+    end
     // Phases within a random stretch of the period, from one phase for all to any phase
     case ($urandom_range(0, 2))
       0: spread = 0;
@@ -429,7 +515,8 @@
       default: spread = $urandom_range(0, c.nbf - 1);
     endcase
     base = $urandom_range(0, c.nbf - 1 - spread);
-    for (int a = 0; a < count; a++) c.axc_phase[a] = base + $urandom_range(0, spread);
+    for (int a = 0; a < 32; a++) if (c.axc_en[a]) c.axc_phase[a] = base + $urandom_range(0, spread);
+    if (ld_b40_draw && l == 0) for (int a = 0; a < 11; a++) c.axc_phase[a] = 36;
 
     // Distinct flow_ids on the wire
     begin
@@ -476,8 +563,8 @@
       if (c.flow_en[f]) $display("  flow %0d: V %0d K_hf %0d SEG %0d ring %0d T %0d", f, c.vbytes[f], c.khf[f],
                                  c.seg_bytes[f], c.ring_hf[f], c.flow_ts[f]);
     end
-    $display("  slow C&M %0d bytes per hyperframe, P_cm %0d, longest %0d, MSB first %0d, fast C&M %0d", c.class_bytes(CLS_SCM), c.pcm,
-             c.scm_max, c.msb_first, c.flow_en[35]);
+    $display("  slow C&M %0d bytes per hyperframe, P_cm %0d, longest %0d, MSB first %0d, fast C&M %0d with burst %0d",
+             c.class_bytes(CLS_SCM), c.pcm, c.scm_max, c.msb_first, c.flow_en[35], c.fcm_burst);
   endfunction
 
   // Directed slow C&M frames that fit the line in the given number of hyperframes
@@ -924,9 +1011,11 @@
     process::self().srandom(seed);
     $display("seed %0d", seed);
     foreach (ld_short_port[p]) ld_short_port[p] = $urandom_range(0, 3) == 0;
+    ld_draw_ports($urandom_range(0, 1));
     // Links are committed in order, so each draw must pass the check with the
     // links before it. A first link of a port can leave no room for a second,
-    // and then all four are drawn again.
+    // and then all four are drawn again, after five restarts with two links
+    // on each port.
     for (int l = 0; l < 4; l++) begin
       link_cfg others[$];
       for (int j = 0; j < l; j++) others.push_back(cfg[j]);
@@ -936,6 +1025,7 @@
           fail($sformatf("link %0d: no legal draw after 20 restarts", l));
           return;
         end
+        ld_draw_ports(restart < 5 && $urandom_range(0, 1));
         l = -1;
       end
     end
@@ -945,8 +1035,8 @@
       ld_hfn[l] = $urandom_range(0, 149);
       ld_fcm_frames[l] = cfg[l].flow_en[35] ? $urandom_range(1, 3) : 0;
     end
-    $display("%0d draws refused by the model and drawn again; short-frame ports %0d %0d", ld_draws_refused,
-             ld_short_port[0], ld_short_port[1]);
+    $display("%0d draws refused by the model and drawn again, %0d restarts; short-frame ports %0d %0d; links per port %0d %0d",
+             ld_draws_refused, restart, ld_short_port[0], ld_short_port[1], ld_links_on(0), ld_links_on(1));
     ld_links = 4;
     ld_min_compared = 256;
     ld_phase_hf = '{1, 2 + longest / (bf_period_milli * HF_BF / 1000), 1, 0};
@@ -1160,6 +1250,10 @@
       "segments": setup_segments();
       "cross_short": setup_cross();
       "b40": setup_b40();
+      "b40_draw": begin
+        ld_b40_draw = 1;
+        setup_rand();
+      end
       default: setup_full(kind);
     endcase
     if (errors > 0) return;
@@ -1186,9 +1280,10 @@
     ld_rate_from = longint'(cycle) + 4000;
     for (int l = 0; l < ld_links; l++) begin
       scm_enable[l] = cfg[l].flow_en[34];
-      if (kind == "rand") ld_queue_scm(l, 2);
+      if (kind == "rand" || kind == "b40_draw") ld_queue_scm(l, 2);
       for (int i = 0; i < ld_fcm_frames[l]; i++) begin
-        fcm_send(l, 48'h02_BB_00_00_00_01, cfg[l].fsa, (ld_fcm_bytes > 0) ? ld_fcm_bytes : $urandom_range(60, ld_fcm_max));
+        fcm_send(l, 48'h02_BB_00_00_00_01, cfg[l].fsa,
+                 (ld_fcm_bytes > 0) ? ld_fcm_bytes : $urandom_range(60, imin(ld_fcm_max, cfg[l].fcm_burst - 4)));
       end
     end
     if (ld_impair) begin
@@ -1233,6 +1328,7 @@
       "load_segments": load_test("segments");
       "load_cross": load_test("cross_short");
       "load_b40": load_test("b40");
+      "load_b40_draw": load_test("b40_draw");
       default: found = 0;
     endcase
   endtask
