@@ -1001,6 +1001,41 @@
     return -1;
   endfunction
 
+  // Longest queue an AxC packet can meet on port p: one period of AxC packets
+  // of every link on the port and the longest other frame, all due at once
+  function automatic real ld_port_wait(int p);
+    real rate = mdl_port_rate[p] / 256.0;
+    real total = 0;
+    real longest = 0;
+    for (int l = 0; l < 4; l++) begin
+      if (cfg[l].port_pri != p) continue;
+      for (int a = 0; a < 32; a++) begin
+        longint bits = longint'(cfg[l].nbf) * cfg[l].axc_nc[a];
+        if (cfg[l].axc_en[a]) total += real'((bits <= 280) ? 11 : (bits + 63) / 64 + 6) * rate;
+      end
+      if (gap_port_time(gap_frame_bytes(cfg[l]), p) > longest) longest = gap_port_time(gap_frame_bytes(cfg[l]), p);
+    end
+    return total + longest;
+  endfunction
+
+  // Raises the delay, and the window with it, of every link whose delay does
+  // not cover the port wait; returns 0 when the rings then no longer fit
+  function automatic bit ld_cover_waits();
+    for (int l = 0; l < 4; l++) begin
+      link_cfg c = cfg[l];
+      link_cfg others[$];
+      int need_bf = c.nbf + ld_transit_bf($rtoi($ceil(ld_port_wait(c.port_pri)))) + 4;
+      if (c.delay >= delay_cycles(need_bf)) continue;
+      if (need_bf + 3 > 1024) return 0;
+      c.delay = delay_cycles(need_bf) + $urandom_range(0, bf_period_milli / 1000 - 1);
+      c.win = imax(c.win, need_bf + 3);
+      c.alloc_rings();
+      for (int j = 0; j < l; j++) others.push_back(cfg[j]);
+      if (commit_reason(c, 0, 0, 0, 0, 0, 0, others) != 0) return 0;
+    end
+    return 1;
+  endfunction
+
   // Random configurations on all four links
   function automatic void setup_rand();
     int seed = 1;
@@ -1016,18 +1051,27 @@
     // links before it. A first link of a port can leave no room for a second,
     // and then all four are drawn again, after five restarts with two links
     // on each port.
-    for (int l = 0; l < 4; l++) begin
-      link_cfg others[$];
-      for (int j = 0; j < l; j++) others.push_back(cfg[j]);
-      if (!rand_link_legal(l, others)) begin
-        restart++;
-        if (restart == 20) begin
-          fail($sformatf("link %0d: no legal draw after 20 restarts", l));
-          return;
+    forever begin
+      for (int l = 0; l < 4; l++) begin
+        link_cfg others[$];
+        for (int j = 0; j < l; j++) others.push_back(cfg[j]);
+        if (!rand_link_legal(l, others)) begin
+          restart++;
+          if (restart == 20) begin
+            fail($sformatf("link %0d: no legal draw after 20 restarts", l));
+            return;
+          end
+          ld_draw_ports(restart < 5 && $urandom_range(0, 1));
+          l = -1;
         end
-        ld_draw_ports(restart < 5 && $urandom_range(0, 1));
-        l = -1;
       end
+      if (ld_cover_waits()) break;
+      restart++;
+      if (restart == 20) begin
+        fail("no draw whose delays cover the port waits after 20 restarts");
+        return;
+      end
+      ld_draw_ports(restart < 5 && $urandom_range(0, 1));
     end
     for (int l = 0; l < 4; l++) begin
       longest = imax(longest, cfg[l].delay);
