@@ -581,6 +581,8 @@
   endtask
 
   // CHECKS AFTER A LOAD RUN
+  bit     ld_check_underrun;
+  localparam int LD_POB_CLEAR = 40000;  // cycles after the reset, above the 32768 of the validity clear
   task automatic check_load_flow(int l, int f, int lost, int dup);
     int    codes[9] = '{FEV_TX_PKTS, FEV_TX_DROP, FEV_RX_PKTS, FEV_LATE, FEV_EARLY, FEV_DUP, FEV_ALIGN, FEV_LOST, FEV_SEQ_GAP};
     string names[9] = '{"TX_PKTS", "TX_DROP", "RX_PKTS", "LATE", "EARLY", "DUP", "ALIGN", "LOST", "SEQ_GAP"};
@@ -617,6 +619,16 @@
     expect_link_counter(l, LEV_FCI_FRAMES, fcm_frames, "FCI_FRAMES");
     expect_link_counter(l, LEV_FCO_FRAMES, fcm_frames, "FCO_FRAMES");
     expect_link_counter(l, 23, 0, "CMT_REFUSED");
+    // The framer pulls at the basic-frame rate, so the builder never underruns
+    // once the playout buffer has cleared after the reset
+    begin
+      bit [31:0] underruns;
+      link_counter(l, LEV_BLD_UNDERRUN, underruns);
+      $display("link %0d: BLD_UNDERRUN %0d, egress from cycle %0d", l, underruns, eg_start_cycle[l]);
+      if (ld_check_underrun && eg_start_cycle[l] > LD_POB_CLEAR && underruns != 0) begin
+        fail($sformatf("link %0d BLD_UNDERRUN counter %0d, expected 0", l, underruns));
+      end
+    end
     $display("link %0d: %0d of %0d HDLC frames at the far framer, %0d fast C&M frames", l, matched, scm_sent[l].size(),
              fco_frames[l]);
     if (matched != scm_sent[l].size()) fail($sformatf("link %0d: %0d HDLC frames of %0d reached the far framer", l,
@@ -1039,6 +1051,7 @@
   // Random configurations on all four links
   function automatic void setup_rand();
     int seed = 1;
+    ld_check_underrun = 1;
     int longest = 0;
     int restart = 0;
     void'($value$plusargs("SEED=%d", seed));
@@ -1143,6 +1156,7 @@
   // draw that underran at the builder. Slow C&M is off, because four bytes
   // per hyperframe do not finish a frame within the run.
   function automatic void setup_b40();
+    ld_check_underrun = 1;
     cfg[0].cwb = 1;
     cfg[0].beat_bytes = 5;
     cfg[0].default_map();
