@@ -1051,13 +1051,13 @@
   // Random configurations on all four links
   function automatic void setup_rand();
     int seed = 1;
-    ld_check_underrun = 1;
     int longest = 0;
     int restart = 0;
     void'($value$plusargs("SEED=%d", seed));
     // $urandom(seed) alone does not reseed the process in Verilator
     process::self().srandom(seed);
     $display("seed %0d", seed);
+    ld_check_underrun = 1;
     foreach (ld_short_port[p]) ld_short_port[p] = $urandom_range(0, 3) == 0;
     ld_draw_ports($urandom_range(0, 1));
     // Links are committed in order, so each draw must pass the check with the
