@@ -1052,6 +1052,7 @@
   function automatic void setup_rand();
     int seed = 1;
     int longest = 0;
+    int lag = 0;
     int restart = 0;
     void'($value$plusargs("SEED=%d", seed));
     // $urandom(seed) alone does not reseed the process in Verilator
@@ -1088,6 +1089,7 @@
     end
     for (int l = 0; l < 4; l++) begin
       longest = imax(longest, cfg[l].delay);
+      lag = imax(lag, cfg[l].lag);
       ld_bfn[l] = $urandom_range(0, 4095);
       ld_hfn[l] = $urandom_range(0, 149);
       ld_fcm_frames[l] = cfg[l].flow_en[35] ? $urandom_range(1, 3) : 0;
@@ -1096,7 +1098,9 @@
              ld_draws_refused, restart, ld_short_port[0], ld_short_port[1], ld_links_on(0), ld_links_on(1));
     ld_links = 4;
     ld_min_compared = 256;
-    ld_phase_hf = '{1, 2 + longest / (bf_period_milli * HF_BF / 1000), 1, 0};
+    // The egress plays at least L hyperframes after the delay, so that the
+    // first L, which have no control source, are all counted lost
+    ld_phase_hf = '{1, 2 + longest / (bf_period_milli * HF_BF / 1000), 1 + lag, 0};
   endfunction
 
   // One 10 Gb/s link per port; the network holds its packets for 40 us and
