@@ -722,13 +722,7 @@
       "tbl_readback": test_tbl_readback();
       "apb_b2b": test_apb_b2b();
       default: begin
-        bit found = 0;
-        run_test_load(name, found);
-        if (!found) run_test_fault(name, found);
-        if (!found) run_test_regs(name, found);
-        if (!found) run_test_review(name, found);
-        if (!found) run_test_restart(name, found);
-        if (!found) fail($sformatf("unknown test %s", name));
+        fail($sformatf("unknown test %s in the basic bench", name));
       end
     endcase
   endtask

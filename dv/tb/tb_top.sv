@@ -441,6 +441,43 @@ module tb_top;
   `include "cj_tests_mut.svh"
   `include "cj_tests.svh"
 
+  // TEST GROUP
+  // Every task call is inlined into the test sequence, so a bench that
+  // dispatched all groups would compile into one function too large to
+  // optimise. Each top-level bench is built with one group define and calls
+  // only that group's dispatcher, and the other groups' tests are dropped as
+  // dead code.
+  task automatic run_group(string name);
+    bit found = 1;
+`ifdef CJ_TB_GROUP_BASIC
+    run_test(name);
+`elsif CJ_TB_GROUP_LOAD
+    run_test_load(name, found);
+`elsif CJ_TB_GROUP_FAULT
+    run_test_fault(name, found);
+`elsif CJ_TB_GROUP_REGS
+    after_fault_dispatch();
+    run_test_regs(name, found);
+`elsif CJ_TB_GROUP_REVIEW
+    after_fault_dispatch();
+    run_test_review(name, found);
+`elsif CJ_TB_GROUP_RESTART
+    after_fault_dispatch();
+    run_test_restart(name, found);
+`else
+    fail("bench built without a CJ_TB_GROUP_ define");
+    found = 0;
+`endif
+    if (!found) fail($sformatf("unknown test %s in this bench", name));
+  endtask
+
+  // These groups were dispatched after the fault group, which waits for the
+  // flow counter sweep before looking at the name, so their tests start from
+  // the same cycle as they did in the single bench.
+  task automatic after_fault_dispatch();
+    wait_sweep(0);
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "loopback";
     void'($value$plusargs("ERROR_LIMIT=%d", error_print_limit));
@@ -450,7 +487,7 @@ module tb_top;
     reset_all();
     pcap_open(0);
     pcap_open(1);
-    run_test(test_name);
+    run_group(test_name);
     $fclose(pcap_fd[0]);
     $fclose(pcap_fd[1]);
     $display("model: %0d frames checked", mdl_frames);
