@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shlex
 import shutil
 import subprocess
@@ -33,20 +34,21 @@ def read_known(path):
     known = {}
     if os.path.exists(path):
         for entry in read_list(path):
-            known[entry[0]] = " ".join(entry[1:])
+            if not entry[0].startswith(SHORTFALL):
+                known[entry[0]] = " ".join(entry[1:])
     return known
 
 
 COVERAGE = ["--coverage-line", "--coverage-user"]
 
 
-def build(bench, build_dir, coverage=False):
+def build(bench, build_dir, coverage=False, jobs="2"):
     """Compile one testbench; bench is a line of dv/benches.txt."""
     name, top, *sources = bench
     out_dir = os.path.join(build_dir, name)
     os.makedirs(out_dir, exist_ok=True)
-    cmd = VERILATOR + (COVERAGE if coverage else []) + ["-j", os.environ.get("CJ_BUILD_JOBS", str(os.cpu_count() or 2)), "--Mdir", out_dir, "--top-module", top,
-                       "-o", name]
+    cmd = VERILATOR + (COVERAGE if coverage else []) + ["-j", jobs, "--Mdir", out_dir,
+                                                        "--top-module", top, "-o", name]
     # Sources are named relative to the root, so that the generated C++ of
     # two copies of the tree is the same text and the compiler cache hits
     for src in sources:
@@ -116,11 +118,34 @@ def run(test, build_dir, timeout, coverage=False):
                          and not any(l.strip() == "FAIL" for l in lines)) else "FAIL"
     if post and code != "timeout" and not post_check(post, log, timeout):
         verdict = "FAIL"
+    # Data of a run that crashed or timed out is not used
+    if coverage and (not isinstance(code, int) or code < 0) and os.path.exists(
+            coverage_file(build_dir, name)):
+        os.remove(coverage_file(build_dir, name))
     if coverage and not os.path.exists(coverage_file(build_dir, name)):
         with open(log, "a") as handle:
             handle.write("coverage data missing\n")
         verdict, code = "FAIL", "no coverage"
     return name, verdict, code, log, time.time() - start
+
+
+def write_verdicts(build_dir, verdicts):
+    """Add this run's verdicts to those of earlier runs into the same folder."""
+    path = os.path.join(build_dir, "coverage", "verdicts.txt")
+    merged = read_verdicts(build_dir) or {}
+    merged.update(verdicts)
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "w") as handle:
+        for name in sorted(merged):
+            handle.write(f"{name} {merged[name]}\n")
+
+
+def read_verdicts(build_dir):
+    path = os.path.join(build_dir, "coverage", "verdicts.txt")
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        return dict(line.split() for line in handle if line.strip())
 
 
 def coverage_file(build_dir, name):
@@ -155,39 +180,76 @@ def unit_of(path):
 
 
 def read_waivers(path):
-    """Waived lines per file; a line of the list is file:first[-last] or file:* and a reason."""
-    waived = {}
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.split("#", 1)[0].strip()
-            if not line:
-                continue
-            fields = line.split(None, 1)
-            if fields[0].startswith("cover:"):
-                continue
-            if len(fields) < 2 or ":" not in fields[0]:
-                raise SystemExit(f"{path}:{number}: expected file:line and a reason")
-            name, span = fields[0].rsplit(":", 1)
-            if span == "*":
-                waived.setdefault(name, set()).add("*")
-                continue
-            first, _, last = span.partition("-")
-            waived.setdefault(name, set()).update(range(int(first), int(last or first) + 1))
-    return waived
+    """Line exclusions per file and waived cover points, each with its reason.
 
-
-def read_cover_waivers(path):
-    """Cover points that the ports cannot reach; a line is cover:name and a reason."""
-    waived = set()
+    A line of the list is file:first[-last], file:* or cover:name, then the reason.
+    """
+    lines, points = {}, set()
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             fields = line.split("#", 1)[0].split(None, 1)
-            if not fields or not fields[0].startswith("cover:"):
+            if not fields:
                 continue
-            if len(fields) < 2:
-                raise SystemExit(f"{path}:{number}: expected cover:name and a reason")
-            waived.add(fields[0][len("cover:"):])
-    return waived
+            if len(fields) < 2 or ":" not in fields[0]:
+                raise SystemExit(f"{path}:{number}: expected file:line or cover:name and a reason")
+            name, span = fields[0].rsplit(":", 1)
+            if name == "cover":
+                points.add(span)
+            elif span == "*":
+                lines.setdefault(name, set()).add("*")
+            else:
+                first, _, last = span.partition("-")
+                if not first.isdigit() or not (last or first).isdigit():
+                    raise SystemExit(f"{path}:{number}: bad line span {span}")
+                lines.setdefault(name, set()).update(range(int(first), int(last or first) + 1))
+    return lines, points
+
+
+SHORTFALL = "coverage:"
+
+
+def read_shortfalls(path):
+    """Units allowed below target, from the coverage: entries of the known issues.
+
+    An entry is coverage:unit, the unit's lines and branches as measured
+    ("lines 89.2% branches 83.3%") and the reason. The unit passes while it
+    stays at or above both listed figures.
+    """
+    shortfalls = {}
+    if not os.path.exists(path):
+        return shortfalls
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line.startswith(SHORTFALL):
+                continue
+            fields = line.split()
+            match = re.match(r"lines (\d+(?:\.\d+)?)% branches (\d+(?:\.\d+)?)%,? (.+)",
+                             " ".join(fields[1:]))
+            if not match:
+                raise SystemExit(f"{path}:{number}: expected coverage:unit lines N% branches N%"
+                                 " and a reason")
+            shortfalls[fields[0][len(SHORTFALL):]] = (float(match.group(1)),
+                                                      float(match.group(2)), match.group(3))
+    return shortfalls
+
+
+def read_plan_points(path):
+    """Cover point names in the first column of the test plan's tables."""
+    names, row = set(), None
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("   * - "):
+                row = line
+            elif row is not None and line.startswith("       "):
+                row += line
+            else:
+                if row is not None:
+                    names.update(re.findall(r"``(c_[a-z0-9_]+)``", row))
+                row = None
+    if row is not None:
+        names.update(re.findall(r"``(c_[a-z0-9_]+)``", row))
+    return names
 
 
 def read_info(path):
@@ -264,7 +326,8 @@ def coverage_report(build_dir, tests, failing, waiver_path):
             print("coverage: " + " ".join(cmd[:3]) + " failed")
             return False
 
-    waived = read_waivers(waiver_path)
+    waived, cover_waived = read_waivers(waiver_path)
+    shortfalls = read_shortfalls(os.path.join(ROOT, "dv", "known_issues.txt"))
     files = read_info(info)
     for name in waived:
         if name not in files and "*" not in waived[name]:
@@ -313,8 +376,21 @@ def coverage_report(build_dir, tests, failing, waiver_path):
         missing = [os.path.basename(r[0]) for r in mine if r[3] is None]
         mine = [r for r in mine if r[3] is not None]
         lhit, ltotal, bhit, btotal = (sum(r[i] for r in mine) for i in range(2, 6))
-        ok = percent(lhit, ltotal) >= TARGET and percent(bhit, btotal) >= TARGET
+        lines_pct, branches_pct = percent(lhit, ltotal), percent(bhit, btotal)
+        ok = lines_pct >= TARGET and branches_pct >= TARGET
         result = "ok" if ok else f"below {TARGET:.0f}%"
+        # A listed shortfall passes while the unit holds its listed figures
+        if unit in shortfalls:
+            floor_lines, floor_branches, _ = shortfalls[unit]
+            if ok:
+                result = "ok, its coverage: entry in dv/known_issues.txt can go"
+            elif lines_pct >= floor_lines and branches_pct >= floor_branches:
+                ok = True
+                result = (f"below {TARGET:.0f}%, known issue at lines {floor_lines:.1f}%"
+                          f" branches {floor_branches:.1f}%")
+            else:
+                result = (f"below {TARGET:.0f}% and below its known issue figures"
+                          f" (lines {floor_lines:.1f}% branches {floor_branches:.1f}%)")
         if missing:
             ok = False
             result = "no data for " + " ".join(missing)
@@ -325,6 +401,11 @@ def coverage_report(build_dir, tests, failing, waiver_path):
         report.append(f"{unit:7} {lhit:5}/{ltotal:<5} {percent(lhit, ltotal):5.1f}%"
                       f" {bhit:5}/{btotal:<5} {percent(bhit, btotal):5.1f}%  " + result)
 
+    units = {u for u, _ in UNITS} | {"other"}
+    for unit in sorted(set(shortfalls) - units):
+        report.append(f"coverage: dv/known_issues.txt lists unit {unit}, which does not exist")
+        passed = False
+
     # Cover points; one never hit fails like a unit below target
     points = read_cover_points(merged)
     hits = {}
@@ -332,10 +413,12 @@ def coverage_report(build_dir, tests, failing, waiver_path):
         for point, count in read_cover_points(path).items():
             if count:
                 hits.setdefault(point, []).append(name)
-    cover_waived = read_cover_waivers(waiver_path)
     labels = {point.split()[-1] for point in points}
     for label in sorted(cover_waived - labels):
         report.append(f"coverage: waiver names cover point {label}, which has no data")
+        passed = False
+    for label in sorted(read_plan_points(os.path.join(ROOT, "doc", "testplan.rst")) - labels):
+        report.append(f"coverage: test plan cover point {label} has no data")
         passed = False
     report += ["", f"{'cover point':44} {'count':>10} {'tests':>5}  result"]
     if not points:
@@ -373,7 +456,10 @@ def main():
     parser.add_argument("--list", default=os.path.join("dv", "tests.txt"),
                         help="test list, relative to the project root")
     parser.add_argument("--coverage", action="store_true",
-                        help="build with line and user coverage and keep one data file per test")
+                        help="build with line and user coverage, keep one data file per test"
+                             " and report")
+    parser.add_argument("--coverage-data", action="store_true",
+                        help="as --coverage, but leave the report to a later --merge-only")
     parser.add_argument("--waivers", default=os.path.join("dv", "coverage_waivers.txt"),
                         help="coverage exclusions, relative to the project root")
     parser.add_argument("--merge-only", action="store_true",
@@ -381,6 +467,7 @@ def main():
     parser.add_argument("tests", nargs="*")
     opts = parser.parse_args()
     started = time.time()
+    instrument = opts.coverage or opts.coverage_data
 
     benches = read_list(os.path.join(ROOT, "dv", "benches.txt"))
     tests = read_list(os.path.join(ROOT, opts.list))
@@ -390,43 +477,71 @@ def main():
     if opts.merge_only:
         found = [t for t in tests if os.path.exists(coverage_file(opts.build, t[0]))]
         absent = [t[0] for t in tests if t not in found]
-        passed = coverage_report(opts.build, found, None, os.path.join(ROOT, opts.waivers))
+        verdicts = read_verdicts(opts.build)
+        failing = None if verdicts is None else [t[0] for t in found
+                                                 if verdicts.get(t[0]) != "PASS"]
+        passed = coverage_report(opts.build, found, failing, os.path.join(ROOT, opts.waivers))
         if absent:
             print(f"coverage: no data for {len(absent)} test(s): " + " ".join(absent))
         return 0 if passed and not absent else 1
+    names = {b[0] for b in benches}
+    unknown = {t[0]: t[1] for t in tests if t[1] not in names}
+    for test, bench in unknown.items():
+        print(f"ERROR: test {test} names bench {bench}, which dv/benches.txt does not define",
+              flush=True)
     needed = {t[1] for t in tests}
     benches = [b for b in benches if b[0] in needed]
 
     failed_builds = set()
     if opts.no_build:
         benches = []
-    with concurrent.futures.ThreadPoolExecutor(max(1, opts.jobs // 2)) as pool:
-        for name, code, log, secs in pool.map(lambda b: build(b, opts.build, opts.coverage),
-                                                  benches):
+    # Benches with the most test time build first, and each bench's tests
+    # start as soon as it is built, while the other benches still compile
+    weight = {}
+    for test in tests:
+        weight[test[1]] = weight.get(test[1], 0) + (4 if test[0].startswith("load_") else 1)
+    benches.sort(key=lambda b: -weight.get(b[0], 0))
+    builders = max(1, opts.jobs // 2)
+    build_jobs = os.environ.get("CJ_BUILD_JOBS", str(max(1, (os.cpu_count() or 2) // builders)))
+
+    passed = failed = expected = 0
+    crashed, counted_fails = [], []
+    verdicts = {}
+    jobs = [None] * len(tests)
+    run_pool = concurrent.futures.ThreadPoolExecutor(opts.jobs)
+
+    def start(bench):
+        # Long top-level tests first, so that short ones fill the tail
+        order = sorted((i for i, t in enumerate(tests) if t[1] == bench),
+                       key=lambda i: not tests[i][0].startswith("load_"))
+        for index in order:
+            jobs[index] = run_pool.submit(run, tests[index], opts.build, opts.timeout, instrument)
+
+    if opts.no_build:
+        for bench in sorted(needed):
+            if os.path.exists(os.path.join(opts.build, bench, bench)):
+                start(bench)
+    with concurrent.futures.ThreadPoolExecutor(builders) as pool:
+        pending = [pool.submit(build, b, opts.build, instrument, build_jobs) for b in benches]
+        for done in concurrent.futures.as_completed(pending):
+            name, code, log, secs = done.result()
             print(f"build {name}: {'ok' if code == 0 else 'FAILED'} ({secs:.0f} s)", flush=True)
             if code != 0:
                 failed_builds.add(name)
                 with open(log) as handle:
                     sys.stdout.write("".join(handle.readlines()[-30:]))
+            elif not opts.build_only:
+                start(name)
 
     if opts.build_only:
-        return 1 if failed_builds else 0
+        run_pool.shutdown()
+        return 1 if failed_builds or unknown else 0
 
-    passed = failed = expected = 0
-    crashed, counted_fails = [], []
-    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        # Long top-level tests start first so that short ones fill the tail
-        jobs = [None] * len(tests)
-        order = sorted(range(len(tests)), key=lambda i: (tests[i][1] != "tb_top",
-                                                         not tests[i][0].startswith("load_")))
-        for index in order:
-            test = tests[index]
-            if test[1] not in failed_builds and os.path.exists(
-                    os.path.join(opts.build, test[1], test[1])):
-                jobs[index] = pool.submit(run, test, opts.build, opts.timeout, opts.coverage)
+    with run_pool:
         for test, job in zip(tests, jobs):
             if job is None:
-                name, verdict, code, log, secs = test[0], "FAIL", "build", "-", 0.0
+                code = "unknown bench" if test[0] in unknown else "build"
+                name, verdict, log, secs = test[0], "FAIL", "-", 0.0
             else:
                 name, verdict, code, log, secs = job.result()
             note = ""
@@ -438,6 +553,7 @@ def main():
             else:
                 failed += 1
             print(f"{verdict} {name} ({secs:.0f} s, exit {code}){note}", flush=True)
+            verdicts[name] = verdict
             if not isinstance(code, int) or code < 0:
                 crashed.append(name)
             elif verdict == "FAIL":
@@ -447,6 +563,8 @@ def main():
                     tail = [l for l in handle.read().splitlines() if l.strip()][-15:]
                 print("    " + "\n    ".join(tail))
 
+    if instrument:
+        write_verdicts(opts.build, verdicts)
     if expected:
         print(f"known issues: {expected} listed test(s) failed as expected")
     print(f"tests: {passed} passed, {failed} failed")
