@@ -15,6 +15,9 @@ export CJ_CCACHE_DIR
 # Mutant rows of these tests run; empty means every row
 MUTANT_TESTS ?=
 
+# Mutant copies at once; empty means one less than the cores
+MUTANT_JOBS ?=
+
 # Proofs that run at once
 FORMAL_JOBS ?= 2
 
@@ -47,7 +50,7 @@ coverage:
 	$(PYTHON) dv/run_tests.py --coverage --build $(BUILD)/coverage --jobs $(JOBS) --timeout 5400 $(COVERAGE_TESTS)
 
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --tests "$(MUTANT_TESTS)"
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --tests "$(MUTANT_TESTS)" $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 model:
 	mkdir -p $(BUILD)/model

@@ -8,6 +8,7 @@ import shutil
 import subprocess
 import sys
 import threading
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -41,7 +42,27 @@ def locate(lines, number, old):
 BUILD_SLOTS = threading.Semaphore(3)
 
 
+def bench_of(test):
+    """The bench that runs a test, from the test lists."""
+    for name in ("tests.txt", "tests_long.txt"):
+        for row in read_rows(os.path.join(ROOT, "dv", name)):
+            fields = " ".join(row).split()
+            if len(fields) > 1 and fields[0] == test:
+                return fields[1]
+    return None
+
+
 def run_row(row, build):
+    """Verdict, bench, build seconds and run seconds of one row."""
+    start = time.time()
+    bench = bench_of(row[5])
+    if bench is None:
+        return "not run: its test is in no test list", "-", 0.0, 0.0
+    verdict, built = check_row(row, build)
+    return verdict, bench, built - start, time.time() - built
+
+
+def check_row(row, build):
     ident, path, number, _kind, _unit, test, old, new = row
     work = os.path.join(build, ident)
     shutil.rmtree(work, ignore_errors=True)
@@ -51,27 +72,28 @@ def run_row(row, build):
         lines = handle.read().split("\n")
     index = locate(lines, int(number), old)
     if index is None:
-        return "line gone"
+        return "line gone", time.time()
     lines[index] = lines[index].replace(old, new)
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
-    # Built like the test run, so the compiler cache holds the test sequence
-    # object, which is most of the build and the same in every copy
+    # Only the bench of the row's test is built, like the test run, so the
+    # compiler cache holds every object the mutant leaves unchanged
     env = dict(os.environ, CJ_BUILD_JOBS="2")
     runner = [sys.executable, os.path.join(work, "dv", "run_tests.py"), "--build", os.path.join(work, "build"),
               "--jobs", "1", "--timeout", "2400"]
     with BUILD_SLOTS:
         built = subprocess.run(runner + ["--build-only", test], cwd=work, capture_output=True, text=True, env=env)
+    finished = time.time()
     if built.returncode != 0:
         shutil.rmtree(work, ignore_errors=True)
-        return "does not build"
+        return "does not build", finished
     result = subprocess.run(runner + ["--no-build", test], cwd=work, capture_output=True, text=True, env=env)
     out = result.stdout.splitlines()
     shutil.rmtree(work, ignore_errors=True)
     # A wall-clock time-out is no kill; the testbench's cycle watchdog is one
     if any("exit timeout" in l for l in out):
-        return "survived (wall-clock time-out)"
-    return "killed" if result.returncode != 0 else "survived"
+        return "survived (wall-clock time-out)", finished
+    return ("killed" if result.returncode != 0 else "survived"), finished
 
 
 def main():
@@ -95,10 +117,14 @@ def main():
     killed = survived = skipped = 0
     for row in rows:
         ident, unit, test = row[0], row[4], row[5]
+        timing = ""
         if ident in waived:
             verdict = f"waived, not run: {waived[ident]}"
+        elif ident in verdicts:
+            verdict, bench, build_secs, run_secs = verdicts[ident]
+            timing = f" ({bench}, build {build_secs:.0f} s, run {run_secs:.0f} s)"
         else:
-            verdict = verdicts.get(ident, "not run: its test is not in this run")
+            verdict = "not run: its test is not in this run"
         if verdict == "killed":
             killed += 1
         elif verdict.startswith("survived") and ident in waived:
@@ -111,7 +137,7 @@ def main():
             survived += 1
         else:
             skipped += 1
-        print(f"{ident} {unit:5} {test:14} {verdict}")
+        print(f"{ident} {unit:5} {test:14} {verdict}{timing}")
 
     print(f"mutants: {killed} passed, {survived} failed, {skipped} skipped")
     cache = os.environ.get("CJ_CCACHE_DIR")
