@@ -52,17 +52,17 @@ def bench_of(test):
     return None
 
 
-def run_row(row, build):
+def run_row(row, build, coverage):
     """Verdict, bench, build seconds and run seconds of one row."""
     start = time.time()
     bench = bench_of(row[5])
     if bench is None:
         return "not run: its test is in no test list", "-", 0.0, 0.0
-    verdict, built = check_row(row, build)
+    verdict, built = check_row(row, build, coverage)
     return verdict, bench, built - start, time.time() - built
 
 
-def check_row(row, build):
+def check_row(row, build, coverage):
     ident, path, number, _kind, _unit, test, old, new = row
     work = os.path.join(build, ident)
     shutil.rmtree(work, ignore_errors=True)
@@ -80,7 +80,7 @@ def check_row(row, build):
     # compiler cache holds every object the mutant leaves unchanged
     env = dict(os.environ, CJ_BUILD_JOBS="2")
     runner = [sys.executable, os.path.join(work, "dv", "run_tests.py"), "--build", os.path.join(work, "build"),
-              "--jobs", "1", "--timeout", "2400"]
+              "--jobs", "1", "--timeout", "2400"] + (["--coverage-data"] if coverage else [])
     with BUILD_SLOTS:
         built = subprocess.run(runner + ["--build-only", test], cwd=work, capture_output=True, text=True, env=env)
     finished = time.time()
@@ -101,6 +101,8 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--tests", default="", help="comma list of tests whose mutants run")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
+    parser.add_argument("--coverage", action="store_true",
+                        help="build the copies with coverage, as make test builds its benches")
     parser.add_argument("ids", nargs="*")
     opts = parser.parse_args()
     enabled = set(opts.tests.split(",")) if opts.tests else None
@@ -112,7 +114,7 @@ def main():
     chosen = [row for row in rows if (enabled is None or row[5] in enabled) and row[0] not in waived]
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
         verdicts = dict(zip((row[0] for row in chosen),
-                            pool.map(lambda row: run_row(row, opts.build), chosen)))
+                            pool.map(lambda row: run_row(row, opts.build, opts.coverage), chosen)))
 
     killed = survived = skipped = 0
     for row in rows:
