@@ -44,19 +44,106 @@ programmed delay out of a 64 KB playout buffer per link.
 ## Use
 
 The test command is `make lint elab test`. CI runs `.ci/run`, which installs
-what it needs, runs that command and then `make formal` and `make mutants`.
+what it needs, runs `make lint elab test coverage`, then `make formal
+FORMAL_JOBS=5` and `make mutants`. Every stage stops CI with a failure when
+it fails.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the whole top level, warnings are errors |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | builds and runs the benches of `dv/benches.txt` with the tests of `dv/tests.txt` |
-| `make test-long` | runs the longer seeds and the payload sweep of `dv/tests_long.txt` on the same benches |
-| `make mutants` | applies each row of the mutant table to a copy of the RTL and runs the test named in the row |
-| `make coverage` | line, branch and user coverage of `rtl/` over the tests of `dv/tests.txt` (outside CI) |
+| `make test` | builds the benches of `dv/benches.txt` that the tests of `dv/tests.txt` name, with line and user coverage, and runs those tests with one coverage data file each |
+| `make coverage` | merges the data files of `make test` and checks the coverage target (see Coverage); it builds and runs nothing |
+| `make test-long` | runs the longer seeds and the payload sweep of `dv/tests_long.txt` on the same benches (outside CI) |
+| `make mutants` | applies each row of the mutant table to a copy of the RTL, builds the bench of the row's test and runs that test |
 | `make model` | Murphi models of the playout buffer (outside CI, needs the Debian package `rumur`) |
 | `make formal` | SymbiYosys proofs at reduced sizes, `FORMAL_JOBS` at a time (two unless given; CI runs five) |
 | `make synth`, `make timing`, `make pnr` | synthesis, WC timing after buffering, and layout on ASAP7 (outside CI) |
+
+The top-level testbench `dv/tb/tb_top.sv` is built once per test group, and
+each test names its bench in `dv/tests.txt` or `dv/tests_long.txt`:
+
+| Bench | Tests of |
+|---|---|
+| `tb_top_basic` | `cj_tests.svh` |
+| `tb_top_load` | `cj_tests_load.svh` |
+| `tb_top_fault` | `cj_tests_fault.svh` |
+| `tb_top_regs` | `cj_tests_regs.svh` |
+| `tb_top_review` | `cj_tests_review.svh` |
+| `tb_top_restart` | `cj_tests_restart.svh` and `cj_tests_mut.svh` |
+
+Verilator inlines every task call into the test sequence, so one bench of
+all tests compiled into a single function of 46 MB of C++. A group bench is
+built with its `CJ_TB_GROUP_` define, dispatches only that group's tests and
+keeps the module name `tb_top`, the BFMs, the model, the checkers and the
+watchdog. A new test is added to its group's dispatcher and names that
+group's bench. A test that names `tb_top` fails as an unknown bench, and a
+group bench fails a test name it does not know.
+
+The benches are built with the model at `-O1`, except the file that holds a
+group's test sequence, which is built at `-O0` because it is one large
+function. `CJ_VERILATOR_FLAGS="-CFLAGS -O0"` in the environment builds
+everything at `-O0`, which is quicker to build and slower to run.
+`dv/run_tests.py` builds half as many benches at once as `--jobs`, with
+`CJ_BUILD_JOBS` compiler jobs each (the cores shared out unless given), and
+starts the tests of each bench as soon as it is built.
+
+Benches are built through `ccache` when it is installed, with the cache in
+`BUILD/ccache` (`CJ_CCACHE_DIR`). Verilator is given the sources by paths
+relative to the project root, so a copy of the tree generates the same C++.
+The cache does not carry one group bench over to another, because every
+generated file includes the precompiled header with the testbench class,
+which differs between groups. It serves a mutant copy, which is built like
+`make test`, every file that the mutant leaves unchanged.
+
+### CI time
+
+CI should take about 30 minutes on an eight-core machine and must stay under
+120 minutes on a two-core one. It took 69 to 96 minutes on the eight-core
+machine while the top level was one bench, whose test sequence alone took 20
+to 25 minutes to compile on one core.
+
+The group benches below were built on the shared eight-core, 24 GB machine
+with `dv/run_tests.py --build-only` and `CJ_BUILD_JOBS=2`, two at a time,
+while other builds and tests kept the load average between 18 and 28. The
+wall times are stretched by that load. The CPU time is that of the whole
+build, Verilator and compiler.
+
+| Bench | Largest generated file | Build wall time | Build CPU time |
+|---|---|---|---|
+| `tb_top_basic` | `Vtb_top_tb_top__0.cpp`, 5.2 MB | 971 s | 634 s |
+| `tb_top_load` | `Vtb_top_tb_top__0.cpp`, 16.7 MB | 1,171 s | 561 s |
+| `tb_top_fault` | `Vtb_top_tb_top__0.cpp`, 8.8 MB | 1,163 s | 495 s |
+| `tb_top_regs` | `Vtb_top_tb_top__0.cpp`, 7.5 MB | 946 s | 491 s |
+| `tb_top_review` | `Vtb_top_tb_top__0.cpp`, 3.9 MB | 1,481 s | 556 s |
+| `tb_top_restart` | `Vtb_top_tb_top__4__Slow.cpp`, 3.0 MB | 990 s | 416 s |
+
+The test sequence of `tb_top_regs` compiled in about 7 minutes of that load,
+and the rest of every group build is the design and the bound checkers,
+which take about 400 s of CPU in each of the six benches because the cache
+cannot share them (see above). The six builds need about 52 minutes of CPU
+in all, so on two cores they alone take about half an hour.
+
+Whole runs of `make test` and `make coverage` have not been timed yet. One
+test of each group bench ran on the loaded machine:
+
+| Test | Bench | Wall time | CPU time | Result |
+|---|---|---|---|---|
+| `loopback` | `tb_top_basic` | 513 s | 75 s | passed |
+| `load_rand_s1` | `tb_top_load` | 565 s | 112 s | passed |
+| `cfg_change_axc` | `tb_top_fault` | 318 s | 59 s | passed |
+| `regs_apb` | `tb_top_regs` | 63 s | 15 s | passed |
+| `regs_commit_lag` | `tb_top_regs` | 302 s | 67 s | passed |
+| `dr27_third_frame` | `tb_top_review` | 225 s | 33 s | passed |
+| `egress_restart` | `tb_top_restart` | 597 s | 94 s | passed |
+| `mut_ctrl_wide` | `tb_top_restart` | 391 s | 59 s | passed, with the pcap check run by hand after the runner found no scapy |
+
+The CPU time is the one Verilator reports for the simulation. A test of the
+basic bench given to `tb_top_regs` (`+TEST=loopback`) failed with an unknown
+test, as it should.
+
+Outside CI are `make test-long`, `make model`, `make synth`, `make timing`
+and `make pnr`.
 
 ## Features
 
@@ -229,64 +316,50 @@ are listed in `doc/implementation.rst`.
 
 ## Coverage
 
-`make coverage` builds the benches into `BUILD/coverage` with Verilator line
-and user coverage, runs the tests of `dv/tests.txt` (or those named in
-`COVERAGE_TESTS`) with one data file per test, and merges the files with
-`verilator_coverage`. The summary in `BUILD/coverage/coverage/summary.txt`
-gives lines and branches per file and per unit of `rtl/`, then every cover
-point of the test plan (`doc/testplan.rst`) with its count and the number of
-tests that hit it. `cover_tests.txt` next to it names those tests.
+`make test` builds every bench with Verilator line and user coverage
+(`--coverage-line --coverage-user`), so one build serves both targets. Each
+test writes its own data file into `BUILD/coverage`, and the verdicts of the
+run go to `BUILD/coverage/verdicts.txt`. `make coverage` builds and runs
+nothing. It merges the data files of the tests of `dv/tests.txt` (or of
+those named in `COVERAGE_TESTS`) with `verilator_coverage` and checks the
+target. The summary in `BUILD/coverage/summary.txt` gives lines and branches
+per file and per unit of `rtl/`, then every cover point of the test plan
+(`doc/testplan.rst`) with its count and the number of tests that hit it.
+`cover_tests.txt` next to it names those tests. `dv/run_tests.py --coverage`
+still builds, runs and reports in one step, into a build folder of its own.
 
 The target is 90% of lines and branches in every unit after the exclusions
 of `dv/coverage_waivers.txt`, and a count above zero for every cover point
 that is not waived there. Each exclusion has its reason on its line. The
-target fails when a unit is below 90%, when a cover point is never hit, when
-an `rtl/` file has no data, or when a test times out, crashes or leaves no
-data file. A test that fails normally still counts and is named in the
-summary. `dv/run_tests.py --merge-only --build BUILD/coverage` merges the
-data files already present without running anything, and fails when a test
-of the list has no data file.
+target fails when:
+
+- a unit is below 90% and is not listed as a known shortfall,
+- a cover point is never hit, or a cover point named in the test plan has no data,
+- an `rtl/` file has no data,
+- a test of the list timed out, crashed or left no data file.
+
+A test that fails normally still counts and is named in the summary.
+
+A unit can be listed as a known shortfall in `dv/known_issues.txt` with a
+line of the form `coverage:pob lines 89.2% branches 83.3% reason`. The unit
+names are those of the summary (`trk`, `cwd`, `hdlc`, `fcm`, `axc`, `pkt`,
+`sch`, `prs`, `pob`, `bld`, `reg`, `top`, `shared`), and the figures are the
+last measured ones. A listed unit passes while it holds both figures and
+fails when it falls below either, and an unlisted unit below 90% fails. No
+unit is listed yet, because the whole suite has not yet run with coverage.
 
 Branches are the `if`, `else`, `case` and conditional-operator points that
 Verilator writes. Points of one kind on one line are merged, so the branch
 figures are per line and kind, not per instance.
 
-Coverage runs outside CI. CI already uses about 106 of its 120 minutes, and
-the coverage build of `tb_top` alone ran for more than 94 minutes on the
-loaded machine (below).
+The run-time cost of the instrumentation on the top-level tests has not been
+measured yet. An instrumented `tb_top_restart` was still compiling when these
+notes were written.
 
-We started the full run (`make coverage BUILD=... JOBS=2`) with
-`CJ_BUILD_JOBS=2` on the shared machine under a load average of about 20 on
-eight cores. We stopped the coverage build of `tb_top` unfinished after 94
-minutes. The C++ compile of `Vtb_top_tb_top__0.cpp` at `-O0` had taken
-about 60 minutes and up to 6 GB, and `Vtb_top_vm_classes_Slow_1.cpp` was
-still compiling after 63 minutes. No top-level test has coverage data yet,
-no cover point has a count, and the full run has no runtime to report.
-While `tb_top` compiled, we built the unit benches into the same folder
-with `dv/run_tests.py --coverage --build-only` and ran their tests with
-`--no-build`. They took 69 s to 857 s each to build under that load, and
-their 17 tests ran in 55 s at `--jobs 2`.
-
-The figures below come from those 17 unit-bench tests, all of which passed,
-on commit `76f9782` (the RTL is unchanged since `369cb0f`). The target is not
-met, because the units that only the top level reaches have no data and no
-cover point has been counted.
-
-| Unit | Lines | Branches | Result |
-|---|---|---|---|
-| HDLC engine | 699/699 (100.0%) | 297/311 (95.5%) | met |
-| AxC mapper (`cj_axg_*`) | 495/496 (99.8%) | 196/202 (97.0%) | no data for `cj_axc_scatter` |
-| RoE packetizer | 517/522 (99.0%) | 264/272 (97.1%) | met |
-| Egress scheduler (`cj_sch_gap`) | 310/337 (92.0%) | 131/138 (94.9%) | no data for the other six files |
-| Parser (`cj_prs_rxq`, `cj_prs_len`, `cj_prs_arb`, CRC-32) | 202/202 (100.0%) | 79/80 (98.8%) | no data for the other five files |
-| Playout buffer | 771/864 (89.2%) | 269/323 (83.3%) | below 90% |
-| Registers (APB, counters, synchronizers) | 158/163 (96.9%) | 64/67 (95.5%) | no data for `cj_reg`, `cj_reg_commit` |
-| Shared RAM wrappers, FIFO, table input | 43/45 (95.6%) | 41/44 (93.2%) | met |
-| Tracker, demultiplexer, fast C&M, builder, `cj_link` | no data | no data | not reached by a unit bench |
-
-In the playout buffer the missed lines are in `cj_pob_ctab` (the control
-table write cases, 12 of 21 lines), `cj_pob_crd` (36), `cj_pob_wr` (19),
-`cj_pob_cwin` (13) and a few elsewhere, none of which the unit bench reaches.
+The last figures are from the 17 unit-bench tests on commit `76f9782`, when
+the coverage build of the single top-level bench did not finish in 94
+minutes. All 17 passed. The units that only the top level reaches had no
+data and no cover point was counted, so the target was not met.
 
 ## Known issues
 
@@ -301,7 +374,7 @@ table write cases, 12 of 21 lines), `cj_pob_crd` (36), `cj_pob_wr` (19),
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry passes, so the draw is not reproduced |
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero |
 | design review rows without a test | findings 48, 49 and 57 of `doc/design_review.rst` have no covering test yet, and the drain of a shed link in finding 56 is not tested; findings 36 and 44 are software rules and are not tested, and finding 2 has no test beyond the playout limit |
-| coverage target | `make coverage` has data from the 17 unit-bench tests only (see Coverage), where the playout buffer is below 90% (89.2% lines, 83.3% branches); the coverage build of `tb_top` did not finish in the time available, so the tracker, demultiplexer, fast C&M bridge, builder, scatter, most of the scheduler, parser and register unit and `cj_link` have no figure and none of the test plan's cover points has a count; coverage is not in CI |
+| coverage target | coverage is in CI, and `make coverage` has not yet run over the whole suite, so no unit has a current figure and no known shortfall is listed; until a full run lists them, a unit below 90% fails CI, as the playout buffer did in the last unit-bench figures (89.2% lines, 83.3% branches on `76f9782`) |
 | `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and the receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles. The scheduler queue's order and no-loss properties have no concurrent twin yet, and the playout window has no proof. The last run passed in 449 s on a loaded machine, two proofs at a time. CI runs `make formal` (`doc/formal.rst`). |
 | timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic), and the parser's new length check has not been synthesized; `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
@@ -313,5 +386,5 @@ table write cases, 12 of 21 lines), `cj_pob_crd` (36), `cj_pob_wr` (19),
 | size parameters | the playout buffer, the receive FIFO, the HDLC engine and the scheduler queue have size parameters, and so do the gather and scatter (container count `AXC_N`) and the packetizer (page count `PAGES`), all at full size by default; the reduced sizes of the last three have only been elaborated (slang at 8 containers and 32 pages), never simulated; the builder (frame slots `SLOT_W`) and the register unit (links `LINKS`) have them too, and their reduced sizes have only been linted (`doc/implementation.rst`) |
 | port gap check placement | the check's run length ignores the 48-cycle close-to-port depth D and the point in the basic frame where a container closes, so with the register chapter's example placement in forward order the last AxC frames of one link ended about 6 cycles before the other link's first close, and VSD and Ctrl_AxC frames seemed to leave only at their maximum wait (inferred from frame spacing in `load_full`, not from TX_HELD); `load_full` places its containers in reverse order to avoid it |
 | close-to-port depth | with nothing ahead of it on the port an AxC packet's first beat came 49 to 51 cycles after its closing ingress beat in `load_full`, against the 48 cycles of the interface chapter; not analysed |
-| bench build time | the top-level test sequence compiles into one function of about 45 MB of C++, which takes 20 to 25 minutes at `-O0` on one core and is most of every `tb_top` build; the compiler cache serves it to mutant copies unless the mutant changes the model's member list |
+| bench build time | every group bench compiles the design and the checkers again (about 400 s of CPU each), because each generated file includes the precompiled header with the group's testbench class and the compiler cache cannot share them, so the six builds cost about 52 minutes of CPU (see CI time) |
 | surviving mutants | in the last full `make mutants` (the CI rehearsal on a clean clone, before the slow C&M reassembly fix and the cover points) 27 rows were killed; M24 survives and is shown equivalent by eqy at reduced size (`dv/mutants/survivors.tsv` gives the run), and M18 and M20 are waived with reasons in `dv/mutants/waived.tsv` |
