@@ -93,8 +93,10 @@ Benches are built through `ccache` when it is installed, with the cache in
 relative to the project root, so a copy of the tree generates the same C++.
 The cache does not carry one group bench over to another, because every
 generated file includes the precompiled header with the testbench class,
-which differs between groups. It serves a mutant copy, which is built like
-`make test`, every file that the mutant leaves unchanged.
+which differs between groups. A mutant copy is built like `make test`, and
+the cache serves it every compiled group of files (Verilator joins most
+generated files into as many groups as its build jobs) that the mutant leaves
+unchanged. For row M03 two generated files of `tb_top_restart` changed.
 
 ### CI time
 
