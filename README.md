@@ -80,9 +80,11 @@ watchdog. A new test is added to its group's dispatcher and names that
 group's bench. A test that names `tb_top` fails as an unknown bench, and a
 group bench fails a test name it does not know.
 
-The benches are built with the model at `-O1`, except the file that holds a
-group's test sequence, which is built at `-O0` because it is one large
-function. `CJ_VERILATOR_FLAGS="-CFLAGS -O0"` in the environment builds
+The benches are built with the model at `-O1`, except the file that holds
+the test sequence of `tb_top_load`, `tb_top_fault` or `tb_top_regs`, which is
+built at `-O0` because it is one large function. Verilator joins the smaller
+sequences of the other groups into a group of files, which is built at
+`-O1`. `CJ_VERILATOR_FLAGS="-CFLAGS -O0"` in the environment builds
 everything at `-O0`, which is quicker to build and slower to run.
 `dv/run_tests.py` builds half as many benches at once as `--jobs`, with
 `CJ_BUILD_JOBS` compiler jobs each (the cores shared out unless given), and
@@ -354,9 +356,18 @@ Branches are the `if`, `else`, `case` and conditional-operator points that
 Verilator writes. Points of one kind on one line are merged, so the branch
 figures are per line and kind, not per instance.
 
-The run-time cost of the instrumentation on the top-level tests has not been
-measured yet. An instrumented `tb_top_restart` was still compiling when these
-notes were written.
+The instrumentation makes the builds much dearer. On the loaded machine
+`tb_sch_gap` took 1,103 s and 381 s of CPU to build with coverage and 300 s
+and 138 s of CPU without (`dv/run_tests.py --coverage-data` against a plain
+build, the plain one through the shared compiler cache, which may have held
+some of its objects). Its test ran in 1 s either way, which is too short to
+show the run-time cost. The cost on the top-level tests has not been measured
+yet. An instrumented `tb_top_restart` was still compiling when these notes
+were written. If the top-level builds grow like this one, `make test` needs
+well over twice the CPU it did without coverage. Instrumenting only `rtl/`
+and the cover point checkers would make it smaller, and has not been tried.
+From that one test `cj_sch_gap.v` had 354 of 381 lines (92.9%) and 155 of
+163 branches (95.1%).
 
 The last figures are from the 17 unit-bench tests on commit `76f9782`, when
 the coverage build of the single top-level bench did not finish in 94
