@@ -357,8 +357,8 @@ Verilator writes. Points of one kind on one line are merged, so the branch
 figures are per line and kind, not per instance.
 
 The instrumentation makes the builds much dearer. On the loaded machine
-`tb_sch_gap` took 1,103 s and 381 s of CPU to build with coverage and 300 s
-and 138 s of CPU without (`dv/run_tests.py --coverage-data` against a plain
+`tb_sch_gap` took 1,103 s (381 s of CPU) to build with coverage and 300 s
+(138 s of CPU) without (`dv/run_tests.py --coverage-data` against a plain
 build, the plain one through the shared compiler cache, which may have held
 some of its objects). Its test ran in 1 s either way, which is too short to
 show the run-time cost. The cost on the top-level tests has not been measured
