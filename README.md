@@ -146,6 +146,24 @@ The CPU time is the one Verilator reports for the simulation. A test of the
 basic bench given to `tb_top_regs` (`+TEST=loopback`) failed with an unknown
 test, as it should.
 
+`make mutants` ran six rows end to end, one copy at a time
+(`MUTANT_JOBS=1`), on the same loaded machine. Every row was killed. The
+build time of a copy depends on how much of its bench the cache still holds.
+
+| Row | Test | Bench | Build | Run |
+|---|---|---|---|---|
+| M05 | `unit_pkt` | `tb_pkt` | 207 s | 4 s |
+| M09 | `unit_pkt` | `tb_pkt` | 162 s | 4 s |
+| M15 | `unit_reg_cnt_wrap` | `tb_reg_cnt` | 33 s | 28 s |
+| M03 | `egress_restart` | `tb_top_restart` | 968 s | 252 s |
+| M26 | `egress_restart` | `tb_top_restart` | 198 s | 132 s |
+| M22 | `regs_commit_lag` | `tb_top_regs` | 718 s | 227 s |
+
+The three unit rows took 440 s in all (`MUTANT_TESTS=unit_pkt,unit_reg_cnt_wrap`)
+and the three top-level rows 2,497 s (`MUTANT_TESTS=egress_restart,regs_commit_lag`).
+These copies were built without coverage, before `make mutants` passed
+`--coverage` to them.
+
 Outside CI are `make test-long`, `make model`, `make synth`, `make timing`
 and `make pnr`.
 
