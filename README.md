@@ -125,8 +125,10 @@ build, Verilator and compiler.
 The test sequence of `tb_top_regs` compiled in about 7 minutes of that load,
 and the rest of every group build is the design and the bound checkers,
 which take about 400 s of CPU in each of the six benches because the cache
-cannot share them (see above). The six builds need about 52 minutes of CPU
-in all, so on two cores they alone take about half an hour.
+cannot share them (see above). Without coverage the six builds need about
+52 minutes of CPU in all, so on two cores they alone take about half an hour.
+With coverage, as `make test` now builds them, they need more (see
+Coverage).
 
 Whole runs of `make test` and `make coverage` have not been timed yet. One
 test of each group bench ran on the loaded machine:
