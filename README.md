@@ -52,8 +52,8 @@ it fails.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the whole top level, warnings are errors |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | builds the benches of `dv/benches.txt` that the tests of `dv/tests.txt` name, with line and user coverage, and runs those tests with one coverage data file each |
-| `make coverage` | merges the data files of `make test` and checks the coverage target (see Coverage); it builds and runs nothing |
+| `make test` | builds the benches of `dv/benches.txt` that the tests of `dv/tests.txt` name and runs those tests |
+| `make coverage` | builds its own copy of those benches with line and user coverage, runs the tests and checks the coverage target (see Coverage) |
 | `make test-long` | runs the longer seeds and the payload sweep of `dv/tests_long.txt` on the same benches (outside CI) |
 | `make mutants` | applies each row of the mutant table to a copy of the RTL, builds the bench of the row's test and runs that test |
 | `make model` | Murphi models of the playout buffer (outside CI, needs the Debian package `rumur`) |
@@ -127,7 +127,7 @@ and the rest of every group build is the design and the bound checkers,
 which take about 400 s of CPU in each of the six benches because the cache
 cannot share them (see above). Without coverage the six builds need about
 52 minutes of CPU in all, so on two cores they alone take about half an hour.
-With coverage, as `make test` now builds them, they need more (see
+The coverage copy that `make coverage` builds needs several times more (see
 Coverage).
 
 Whole runs of `make test` and `make coverage` have not been timed yet. One
@@ -163,9 +163,6 @@ build time of a copy depends on how much of its bench the cache still holds.
 
 The three unit rows took 440 s in all (`MUTANT_TESTS=unit_pkt,unit_reg_cnt_wrap`)
 and the three top-level rows 2,497 s (`MUTANT_TESTS=egress_restart,regs_commit_lag`).
-These copies were built without coverage, before `make mutants` passed
-`--coverage` to them.
-
 Outside CI are `make test-long`, `make model`, `make synth`, `make timing`
 and `make pnr`.
 
@@ -340,17 +337,18 @@ are listed in `doc/implementation.rst`.
 
 ## Coverage
 
-`make test` builds every bench with Verilator line and user coverage
-(`--coverage-line --coverage-user`), so one build serves both targets. Each
-test writes its own data file into `BUILD/coverage`, and the verdicts of the
-run go to `BUILD/coverage/verdicts.txt`. `make coverage` builds and runs
-nothing. It merges the data files of the tests of `dv/tests.txt` (or of
-those named in `COVERAGE_TESTS`) with `verilator_coverage` and checks the
-target. The summary in `BUILD/coverage/summary.txt` gives lines and branches
+`make coverage` builds the benches into `BUILD/coverage` with Verilator line
+and user coverage (`--coverage-line --coverage-user`), runs the tests of
+`dv/tests.txt` (or those named in `COVERAGE_TESTS`) with one data file per
+test, merges the files with `verilator_coverage` and checks the target. It
+has a build of its own because an instrumented build costs several times a
+plain one (below), which `make test` would then pay too. `dv/run_tests.py
+--coverage-data` builds, runs and keeps the data files and verdicts without
+a report, and `--merge-only` reports on the data files already in a build
+folder. The summary in `BUILD/coverage/coverage/summary.txt` gives lines and branches
 per file and per unit of `rtl/`, then every cover point of the test plan
 (`doc/testplan.rst`) with its count and the number of tests that hit it.
-`cover_tests.txt` next to it names those tests. `dv/run_tests.py --coverage`
-still builds, runs and reports in one step, into a build folder of its own.
+`cover_tests.txt` next to it names those tests.
 
 The target is 90% of lines and branches in every unit after the exclusions
 of `dv/coverage_waivers.txt`, and a count above zero for every cover point
@@ -381,10 +379,11 @@ The instrumentation makes the builds much dearer. On the loaded machine
 (138 s of CPU) without (`dv/run_tests.py --coverage-data` against a plain
 build, the plain one through the shared compiler cache, which may have held
 some of its objects). Its test ran in 1 s either way, which is too short to
-show the run-time cost. The cost on the top-level tests has not been measured
-yet. An instrumented `tb_top_restart` was still compiling when these notes
-were written. If the top-level builds grow like this one, `make test` needs
-well over twice the CPU it did without coverage. Instrumenting only `rtl/`
+show the run-time cost. An instrumented `tb_top_restart`
+(`dv/run_tests.py --coverage-data --build-only`) was stopped unfinished after
+46 minutes, when one of its file groups had taken 17 minutes of CPU alone,
+against 990 s (416 s of CPU) for the whole plain build. The run-time cost on
+the top-level tests is therefore not measured. Instrumenting only `rtl/`
 and the cover point checkers would make it smaller, and has not been tried.
 From that one test `cj_sch_gap.v` had 354 of 381 lines (92.9%) and 155 of
 163 branches (95.1%).
@@ -407,7 +406,7 @@ data and no cover point was counted, so the target was not met.
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry passes, so the draw is not reproduced |
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero |
 | design review rows without a test | findings 48, 49 and 57 of `doc/design_review.rst` have no covering test yet, and the drain of a shed link in finding 56 is not tested; findings 36 and 44 are software rules and are not tested, and finding 2 has no test beyond the playout limit |
-| coverage target | coverage is in CI, and `make coverage` has not yet run over the whole suite, so no unit has a current figure and no known shortfall is listed; until a full run lists them, a unit below 90% fails CI, as the playout buffer did in the last unit-bench figures (89.2% lines, 83.3% branches on `76f9782`) |
+| coverage target | coverage is in CI, and `make coverage` has not yet run over the whole suite, so no unit has a current figure and no known shortfall is listed; until a full run lists them, a unit below 90% fails CI, as the playout buffer did in the last unit-bench figures (89.2% lines, 83.3% branches on `76f9782`); the instrumented group benches cost several times a plain build, and whether `make coverage` fits the CI budget has not been measured |
 | `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and the receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles. The scheduler queue's order and no-loss properties have no concurrent twin yet, and the playout window has no proof. The last run passed in 449 s on a loaded machine, two proofs at a time. CI runs `make formal` (`doc/formal.rst`). |
 | timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic), and the parser's new length check has not been synthesized; `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
