@@ -15,6 +15,9 @@ export CJ_CCACHE_DIR
 # Mutant rows of these tests run; empty means every row
 MUTANT_TESTS ?=
 
+# Mutant copies at once; empty means one less than the cores
+MUTANT_JOBS ?=
+
 # Proofs that run at once
 FORMAL_JOBS ?= 2
 
@@ -47,11 +50,13 @@ test:
 test-long:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --timeout 5400 --list dv/tests_long.txt
 
+# Coverage builds its own instrumented copy of the benches, which costs
+# several times a plain build, so make test stays uninstrumented
 coverage:
 	$(PYTHON) dv/run_tests.py --coverage --build $(BUILD)/coverage --jobs $(JOBS) --timeout 5400 $(COVERAGE_TESTS)
 
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --tests "$(MUTANT_TESTS)"
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --tests "$(MUTANT_TESTS)" $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 model:
 	mkdir -p $(BUILD)/model
