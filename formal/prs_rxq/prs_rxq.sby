@@ -7,7 +7,7 @@ depth 32
 smtbmc bitwuzla
 
 [script]
-read_slang -I include cj_prs_rxq.v cj_ram_dp.v cj_crc32_d64.v cj_prs_rxq_fv.sv --top cj_prs_rxq_fv
+read_slang -I include cj_prs_rxq.v cj_ram_dp.v cj_prs_rxq_fv.sv --top cj_prs_rxq_fv
 prep -top cj_prs_rxq_fv
 # Any frame may pass or fail the FCS check
 cutpoint cj_prs_rxq_fv/w:u_dut.wr_crc_ok
@@ -19,7 +19,7 @@ setundef -zero -init
 
 [files]
 include/cj_defs.vh ../rtl/include/cj_defs.vh
+include/cj_crc32_rows.vh ../rtl/include/cj_crc32_rows.vh
 ../rtl/cj_prs_rxq.v
 ../rtl/cj_ram_dp.v
-../rtl/cj_crc32_d64.v
 prs_rxq/cj_prs_rxq_fv.sv

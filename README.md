@@ -253,23 +253,18 @@ below were taken with the paced model. The worst latencies taken earlier
 with the model at the beat rate (36.8 Gb/s) were 145 to 181 cycles, except
 279 in `load_full_long`, so the misses below appear with the slower port.
 
-In the last full run of `make test`, from a clean clone of this tree's
-test content with the paced model, 110 of 114 tests passed and the other 4
-are the entries of `dv/known_issues.txt`: the latency misses below
-(`load_full`, `load_full_cross`, `load_full_long`) and `scm_fast`, which
-counts one slow C&M reassembly drop more than the frames it loses. `load_rand_s1`, which
-lost frames to receive buffer overflow at the beat rate, passes. Of
-`make test-long` only `load_full_nbf48` and `load_full_long_nbf32` were run
-with the paced model, on an earlier tree with GUARD 200, and both miss the
-latency target.
-
-After the slow C&M reassembly change (16 KB ring, 32-frame line queue, no
-wait on the line side) only `unit_hdlc`, `unit_rxq`, `unit_prs_len` and the
-slow C&M top-level tests were rerun. `scm_split3`, `scm_split3_dup`,
-`scm_split3_loss`, `scm_split3_reorder`, `scm_seg32`, `scm_seg33` and
-`scm_reset_tail` pass. `scm_fast` now loses one of its ten frames with
-HDO_REASM 2, and `dr27_third_frame` fails because it expects the outcome of
-the former 4 KB ring (both in `dv/known_issues.txt`).
+In the last full run of `make test`, in `.ci/run` on a clean clone of this
+tree's RTL and test content with an empty HOME on the eight-core machine,
+113 of 122 tests passed in 19 minutes, benches included. The other 9 are
+entries of `dv/known_issues.txt`: the latency misses below (`load_full`,
+`load_full_cross`, `load_full_long`), `scm_fast`, which loses one of its ten
+slow C&M frames with two HDO_REASM counts, the random draws `load_rand_s1`
+to `load_rand_s3` and `load_b40_draw`, which fail on the method 1 fault of
+the known-issues table, and `dr56_shed_drain`, which counts one frame of a
+shed link twice. Every per-flow counter of the full-load tests matches the
+model. Of `make test-long` only 24 of the 50 random seeds were run, and
+`load_full_nbf48` and `load_full_long_nbf32` were run with the paced model
+on an earlier tree with GUARD 200, where both miss the latency target.
 
 | Target | Figure | Configuration | Test and make target |
 |---|---|---|---|
@@ -416,14 +411,16 @@ data and no cover point was counted, so the target was not met.
 | failing tests | the tests of `dv/tests.txt` that fail are listed one by one in `dv/known_issues.txt` |
 | target measurements | with the MAC model at the 25 Gb/s line rate, throughput and playout delay are met at N_bf 28 and 48, and latency is missed in every load test that measures it, by up to 301 cycles against 200 (see Measured results) |
 | MAC model rate | the MAC model paces both directions at 25 Gb/s with 20 bytes of preamble and gap per frame; `regs_rx_overflow` alone runs it at the beat rate (36.8 Gb/s). `load_burst` still adds its own receive pacing behind the 40 us hold, which gives the same rate |
-| random configurations | every draw of `load_rand_s*` passes the commit rules as the model computes them; `load_rand_s1`, `load_rand_s2` and `load_rand_s3` pass with the paced MAC model, and the seeds of `make test-long` have not been run |
+| random configurations | the draw of `load_rand` spans every container slot, up to 16 samples per container, method 1 blocks up to 2^15 basic frames and one to four links per port, and every draw passes the commit rules as the model computes them; `load_rand_s1` to `load_rand_s3` fail on the method 1 fault below, and of the 50 seeds of `make test-long` 24 were run and all 24 failed (21 of them on that fault, 12 on a LOST count one below the control lag on links whose egress started late, which the test now lengthens its run for but was not run again, and 4 on a slow C&M frame missing at ingress that is not yet told apart between the design and the framer model); `load_rand` never fails a port |
+| method 1 blocks above 256 basic frames | a method 1 container whose block is 2^k basic frames with k of 9 to 15, which AXC word 2 and the interface chapter allow, has its last N_st bits zeroed at X 255 of every hyperframe, as if the block were 256 basic frames, so IQ is corrupted at those positions (`load_rand_s1` to `load_rand_s3`, `load_b40_draw`); neither a commit refusal of k above 8 nor block counting across hyperframes is in the RTL |
+| shed link drain | when a shed link's port fails with a frame held on its first beat, that frame is counted both as TX_ABORT and as PKT_SHED (811 counts for 810 packets in `dr56_shed_drain`), against one count per frame in the interface chapter |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
-| random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry passes, so the draw is not reproduced |
+| random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times and played IQ as zeros; `load_b40_draw` rebuilds that link with the rest of the load drawn as in `load_rand` and does not reproduce it (BLD_UNDERRUN 0, 646 egress basic frames compared without error on that link), and it fails on the method 1 fault of the other links |
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero |
 | design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit; findings 48, 49, 57 and the drain of a shed link in finding 56 have tests since the last full run (`dr48_wait_bank`, `dr49_late_commit`, `dr57_one_condition`, `dr56_shed_drain`) |
 | coverage target | `make coverage` has not run over the whole suite; its figures are from the 17 unit-bench tests only (see Coverage), where the playout buffer is below 90% (89.2% lines, 83.3% branches), and the tracker, demultiplexer, fast C&M bridge, builder, scatter, most of the scheduler, parser and register unit and `cj_link` have no figure and no cover point of the test plan has a count; an instrumented group bench of the top level did not finish building in 46 minutes on the shared machine, so coverage stays outside CI |
-| `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and so is the playout proof that a slot set is played at most once (2 flows, a window of 3 or 4 slots). The receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles, and the playout window check at 26 cycles, which only reaches the first set of the tracked slot and no play. The playout proof that a play is never stale did not close in 900 s and is not in the target, so only its twin in the playout checker checks it. The scheduler queue's order and no-loss twins are bound in `tb_top` but have not run there yet, because its build with them did not finish in the time available. The last run passed in 559 s on a loaded machine, five proofs at a time. CI runs `make formal` (`doc/formal.rst`). |
-| timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` meets timing after buffering on `bc8d84b` (+361 ps, no failing endpoint, with the length check); `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; the input registers, configuration copies and egress CRC check made since then have been timed only unit by unit, and the packetizer and next-close search groups are unchanged; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; no `make pnr` has finished |
+| `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and so is the playout proof that a slot set is played at most once (2 flows, a window of 3 or 4 slots). The receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles, and the playout window check at 26 cycles, which only reaches the first set of the tracked slot and no play. The playout proof that a play is never stale did not close in 900 s and is not in the target, so only its twin in the playout checker checks it. The scheduler queue's order and no-loss twins are bound in every top-level bench and held in every test of the last full `make test`. In the last `.ci/run` the receive FIFO proof did not elaborate, because its file list lacked the CRC row include that the receive buffer now uses; the list is fixed and that proof was run again alone (see CI time). CI runs `make formal` (`doc/formal.rst`). |
+| timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` meets timing after buffering on `bc8d84b` (+361 ps, no failing endpoint, with the length check); `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; the input registers, configuration copies and egress CRC check made since then have been timed only unit by unit, and the packetizer and next-close search groups are unchanged; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; no `make pnr` has finished: `cj_prs` at full size has 94,732 instances, above the 40,000 a layout is meant to take, and its layout stopped at pin placement at `CORE_UTILIZATION` 40 (PPL-0024, 9,863 pins for 8,556 places) and was stopped unfinished in placement after about 95 minutes at 28 |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | the window has 32 numbers and `floor((16384 - L)/P_cm)` places, so more than 31 segments in 40 us, or a run of short frames at large `P_cm` behind a late segment, still drops the frame in progress (interface chapter, reassembly ring; design review finding 27) |
