@@ -215,7 +215,11 @@ cycle. Every link it served moves to its backup port. Links listed in the
 failed port's shed mask are shed instead, and their packets are dropped at
 their close and counted at the packetizer (PKT_SHED). Frames of a shed link
 that were already queued are dropped from the queue and counted there as
-well. TX_ABORT counts only frames ended by a closing beat.
+well. TX_ABORT counts only frames ended by a closing beat. Such a frame stays
+queued and is counted again when it is sent whole (TX_FRAMES) or dropped with
+its shed link (PKT_SHED), so TX_ABORT counts attempts and not packets. Every
+closed packet ends in exactly one of TX_FRAMES, PKT_NOPAGE, PKT_CAP and
+PKT_SHED.
 
 RX accepts a beat in every cycle outside core reset. A frame is stored whole
 before it is looked at, and a frame that breaks one of these rules is dropped

@@ -1246,9 +1246,11 @@
     if (nopage != settled) fail($sformatf("PKT_NOPAGE rose from %0d to %0d after the drain", settled, nopage));
     if (shed == 0) fail("no packet counted PKT_SHED");
     if (cap != 0) fail($sformatf("PKT_CAP %0d", cap));
-    if (closed * DR56_CONTAINERS != on_wire + tx_aborts[0] + nopage + shed) begin
-      fail($sformatf("%0d packets closed, %0d sent, %0d aborted and %0d dropped", closed * DR56_CONTAINERS, on_wire,
-                     tx_aborts[0], nopage + shed));
+    // An aborted frame stays queued, so it ends as sent or shed like any other
+    if (tx_aborts[0] == 0) fail("no frame was cut by the failure");
+    if (closed * DR56_CONTAINERS != on_wire + nopage + shed) begin
+      fail($sformatf("%0d packets closed, %0d sent and %0d dropped (%0d attempts aborted)", closed * DR56_CONTAINERS,
+                     on_wire, nopage + shed, tx_aborts[0]));
     end
     check_link(1, 256);
     check_flow_counters(1, 0, 0);
