@@ -106,66 +106,47 @@ unchanged. For row M03 two generated files of `tb_top_restart` changed.
 CI should take about 30 minutes on an eight-core machine and must stay under
 120 minutes on a two-core one. It took 69 to 96 minutes on the eight-core
 machine while the top level was one bench, whose test sequence alone took 20
-to 25 minutes to compile on one core.
+to 25 minutes to compile on one core. With one bench per test group the
+largest generated file is 16.7 MB (`tb_top_load`) instead of 46 MB.
 
-The group benches below were built on the shared eight-core, 24 GB machine
-with `dv/run_tests.py --build-only` and `CJ_BUILD_JOBS=2`, two at a time,
-while other builds and tests kept the load average between 18 and 28. The
-wall times are stretched by that load. The CPU time is that of the whole
-build, Verilator and compiler.
+The figures below come from one `.ci/run` on a clean clone of this tree's RTL
+and tests, with an empty HOME, on the eight-core, 24 GB machine with nothing
+else running. Its formal stage stopped at a file-list error of the receive
+FIFO proof, so `make mutants` was then run by hand in the same clone, and the
+fixed proof alone in a checkout with the fix
+(`make -C formal formal PROOFS=prs_rxq`).
 
-| Bench | Largest generated file | Build wall time | Build CPU time |
-|---|---|---|---|
-| `tb_top_basic` | `Vtb_top_tb_top__0.cpp`, 5.2 MB | 971 s | 634 s |
-| `tb_top_load` | `Vtb_top_tb_top__0.cpp`, 16.7 MB | 1,171 s | 561 s |
-| `tb_top_fault` | `Vtb_top_tb_top__0.cpp`, 8.8 MB | 1,163 s | 495 s |
-| `tb_top_regs` | `Vtb_top_tb_top__0.cpp`, 7.5 MB | 946 s | 491 s |
-| `tb_top_review` | `Vtb_top_tb_top__0.cpp`, 3.9 MB | 1,481 s | 556 s |
-| `tb_top_restart` | `Vtb_top_tb_top__4__Slow.cpp`, 3.0 MB | 990 s | 416 s |
+| Stage | Wall time | Result |
+|---|---|---|
+| `make lint elab` | about 2 min | clean |
+| `make test` | 19 min | 113 passed, the 9 listed tests failed as listed |
+| `make formal FORMAL_JOBS=5` | under 1 min, and 64 s for the fixed proof | 6 of 7 passed, then `prs_rxq` passed alone |
+| `make mutants` | 26 min | 27 killed, M24 equivalent, M18 and M20 waived |
 
-The test sequence of `tb_top_regs` compiled in about 7 minutes of that load,
-and the rest of every group build is the design and the bound checkers,
-which take about 400 s of CPU in each of the six benches because the cache
-cannot share them (see above). Without coverage the six builds need about
-52 minutes of CPU in all, so on two cores they alone take about half an hour.
-The coverage copy that `make coverage` builds needs several times more (see
-Coverage).
+The group benches built in parallel with the unit benches and the first
+tests, from an empty compiler cache:
 
-Whole runs of `make test` and `make coverage` have not been timed yet. One
-test of each group bench ran on the loaded machine:
+| Bench | Largest generated file | Build time |
+|---|---|---|
+| `tb_top_basic` | `Vtb_top_tb_top__0.cpp`, 5.2 MB | 454 s |
+| `tb_top_load` | `Vtb_top_tb_top__0.cpp`, 16.7 MB | 573 s |
+| `tb_top_fault` | `Vtb_top_tb_top__0.cpp`, 8.8 MB | 300 s |
+| `tb_top_regs` | `Vtb_top_tb_top__0.cpp`, 7.5 MB | 557 s |
+| `tb_top_review` | `Vtb_top_tb_top__0.cpp`, 3.9 MB | 341 s |
+| `tb_top_restart` | `Vtb_top_tb_top__4__Slow.cpp`, 3.0 MB | 415 s |
 
-| Test | Bench | Wall time | CPU time | Result |
-|---|---|---|---|---|
-| `loopback` | `tb_top_basic` | 513 s | 75 s | passed |
-| `load_rand_s1` | `tb_top_load` | 565 s | 112 s | passed |
-| `cfg_change_axc` | `tb_top_fault` | 318 s | 59 s | passed |
-| `regs_apb` | `tb_top_regs` | 63 s | 15 s | passed |
-| `regs_commit_lag` | `tb_top_regs` | 302 s | 67 s | passed |
-| `dr27_third_frame` | `tb_top_review` | 225 s | 33 s | passed |
-| `egress_restart` | `tb_top_restart` | 597 s | 94 s | passed |
-| `mut_ctrl_wide` | `tb_top_restart` | 391 s | 59 s | passed, with the pcap check run by hand after the runner found no scapy |
+Every group bench compiles the design and the checkers again, about 400 s of
+CPU each, because each generated file includes the precompiled header with
+the group's testbench class and the compiler cache cannot share them across
+groups. On two cores the six builds alone take about half an hour, so CI
+there is expected near 100 minutes, which was not measured.
 
-The CPU time is the one Verilator reports for the simulation. A test of the
-basic bench given to `tb_top_regs` (`+TEST=loopback`) failed with an unknown
-test, as it should.
+A mutant copy builds only the bench of its row's test, and the cache serves
+it the files the mutant leaves unchanged. In the run above the copies took
+122 s to 588 s to build and 0 s to 215 s to run, seven at a time.
 
-`make mutants` ran six rows end to end, one copy at a time
-(`MUTANT_JOBS=1`), on the same loaded machine. Every row was killed. The
-build time of a copy depends on how much of its bench the cache still holds.
-
-| Row | Test | Bench | Build | Run |
-|---|---|---|---|---|
-| M05 | `unit_pkt` | `tb_pkt` | 207 s | 4 s |
-| M09 | `unit_pkt` | `tb_pkt` | 162 s | 4 s |
-| M15 | `unit_reg_cnt_wrap` | `tb_reg_cnt` | 33 s | 28 s |
-| M03 | `egress_restart` | `tb_top_restart` | 968 s | 252 s |
-| M26 | `egress_restart` | `tb_top_restart` | 198 s | 132 s |
-| M22 | `regs_commit_lag` | `tb_top_regs` | 718 s | 227 s |
-
-The three unit rows took 440 s in all (`MUTANT_TESTS=unit_pkt,unit_reg_cnt_wrap`)
-and the three top-level rows 2,497 s (`MUTANT_TESTS=egress_restart,regs_commit_lag`).
-Outside CI are `make test-long`, `make model`, `make synth`, `make timing`
-and `make pnr`.
+Outside CI are `make test-long`, `make coverage`, `make model`, `make synth`,
+`make timing` and `make pnr`.
 
 ## Features
 
@@ -434,4 +415,4 @@ data and no cover point was counted, so the target was not met.
 | port gap check placement | the check's run length ignores the 48-cycle close-to-port depth D and the point in the basic frame where a container closes, so with the register chapter's example placement in forward order the last AxC frames of one link ended about 6 cycles before the other link's first close, and VSD and Ctrl_AxC frames seemed to leave only at their maximum wait (inferred from frame spacing in `load_full`, not from TX_HELD); `load_full` places its containers in reverse order to avoid it |
 | close-to-port depth | with nothing ahead of it on the port an AxC packet's first beat came 49 to 51 cycles after its closing ingress beat in `load_full`, against the 48 cycles of the interface chapter; not analysed |
 | bench build time | every group bench compiles the design and the checkers again (about 400 s of CPU each), because each generated file includes the precompiled header with the group's testbench class and the compiler cache cannot share them, so the six builds cost about 52 minutes of CPU (see CI time) |
-| surviving mutants | in the last full `make mutants` (the CI rehearsal on a clean clone, before the slow C&M reassembly fix and the cover points) 27 rows were killed; M24 survives and is shown equivalent by eqy at reduced size (`dv/mutants/survivors.tsv` gives the run), and M18 and M20 are waived with reasons in `dv/mutants/waived.tsv` |
+| surviving mutants | in the last full `make mutants` (see CI time) 27 rows were killed; M24 survives and is shown equivalent by eqy at reduced size (`dv/mutants/survivors.tsv` gives the run), and M18 and M20 are waived with reasons in `dv/mutants/waived.tsv` |
