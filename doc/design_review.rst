@@ -641,3 +641,99 @@ which did not mention the limits.
        sweep, an event carries at most 255 and the sweep stays on a flow
        until its count is empty. The playout chapter gives the bound.
      - ``unit_pob_lost_worst``, ``a_lost_count_room`` in ``cj_pob_sva``
+
+Slow C&M reassembly change
+--------------------------
+
+The slow C&M receive path was changed so that a waiting segment no longer
+holds the port's parser: the reassembly ring grew to 16 KB, the line side
+queues 32 complete frames, and a segment that would wait while the head is
+complete and the queue is full is discarded. One reviewer read the
+requirements and the changed chapters after the change had been built and
+reported rows 62 to 68. None is fixed in the RTL yet. Each is listed in the
+README's known issues, and the tests named here are the ones that reach the
+area today, not tests of the fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 62
+     - P_cm 64, one-segment frames sent in order while the egress timeline
+       has not started. Frames 0 to 31 fill the line queue, 32 to 63 fill
+       the window, and every later segment is discarded without a count.
+       When the line starts, the head drains to 64 and the next segment
+       opens a new wait for a first segment, so thousands of frames are
+       lost with HDO_REASM, HDO_DUP and SEQ_GAP at zero. With the line
+       running, two discarded one-segment frames followed by a stored one
+       give one count for two lost frames.
+     - high
+     - Not fixed. Count at the discard itself with the run rule of the
+       wait for a first segment, and keep the highest discarded number so
+       that a later drop of the head over it does not count again. State
+       that segments of a link whose egress timeline has not started are
+       discarded and counted.
+     - not tested; ``unit_hdlc`` covers the discard with the line running
+   * - 63
+     - HDO_REASM is not one count per lost frame. After a core reset 500 F,
+       501 and 502 E arriving as 501, 500, 502 count twice. A window of 20 F
+       and 21 whose 22 E and 23 F are lost counts once for 20 to 22, and
+       24 and 25 of the next frame are then discarded without a count.
+     - medium
+     - Not fixed. Exempt a segment without F only when its number follows
+       the last dropped or discarded number, and never count a drop over a
+       number already counted.
+     - ``scm_fast`` shows a double count (listed)
+   * - 64
+     - The first word of a segment is taken within 256 cycles, but that
+       bound is per segment. One link's segments from both ports, or four
+       links' segments each forcing 16 drops at P_cm 64, hold a port's
+       parser for 512 to 1,024 cycles, which brings up to 5,560 bytes into
+       its 4 KB receive buffer, and frames of every link on the port are
+       dropped as RX_OVERFLOW.
+     - medium
+     - Not fixed. Bound the hold per port, for example by moving the head
+       in the background at a fixed rate and discarding and counting a
+       segment that needs more, or size the receive buffer for the
+       worst hold.
+     - ``scm_hold_load`` covers one link's burst under full load
+   * - 65
+     - A segment judged with a complete head and a full queue while the line
+       side frees a queue entry in the same window of up to 256 cycles can
+       be discarded or kept, and the interface chapter does not say which.
+     - medium
+     - Not fixed. Add the case to the requests-that-meet table with the
+       cycle in which the queue state is sampled.
+     - not tested
+   * - 66
+     - Clearing and setting CTRL[1] with 32 frames queued and a frame half
+       sent on the line has no stated outcome for the rest of that frame,
+       the queued frames and the window, and the receive-side reset of row
+       22 is not defined in the interface chapter.
+     - medium
+     - Not fixed. On egress disable, empty the window, ring and queue,
+       count the queued frames, and wait for a first segment.
+     - ``egress_restart`` restarts egress with slow C&M idle only
+   * - 67
+     - A map above the 0.25 bytes per cycle of the transmit line is
+       accepted, and at 0.5 bytes per cycle the ring fills in about
+       65,536 cycles without any delay variation, after which frames are
+       discarded continuously. The ring sizing counts frame bytes, while
+       the line side holds whole places.
+     - medium
+     - Not fixed. Refuse at commit a slow C&M map above the line limit and
+       restate the ring sizing in places at that rate.
+     - not tested
+   * - 68
+     - A frame whose last segment was discarded for a full queue makes the
+       head wait the whole reorder time for it, which keeps the line queue
+       full and makes the next discard likely.
+     - low
+     - Not fixed. Drop the head at once when it reaches a number at or
+       below the highest discarded one.
+     - not tested

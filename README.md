@@ -408,6 +408,7 @@ data and no cover point was counted, so the target was not met.
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | the window has 32 numbers and `floor((16384 - L)/P_cm)` places, so more than 31 segments in 40 us, or a run of short frames at large `P_cm` behind a late segment, still drops the frame in progress (interface chapter, reassembly ring; design review finding 27) |
 | slow C&M line rate | the transmit line makes two line bits per cycle (0.25 bytes per cycle), while a map at B = 64 with basic frames of 16·T/B cycles can give 0.5; a map above 0.25 underruns the line and is not refused at commit (interface chapter, reassembly ring) |
+| slow C&M discards | rows 62 to 68 of `doc/design_review.rst`, none fixed: a segment discarded for a full line queue is not counted, so with the egress timeline stopped frames can be lost with no counter moving (high); HDO_REASM can count a lost frame twice or not at all; the 256-cycle input bound is per segment, so holds from several segments can still overflow a port's receive buffer; the outcome of a queue entry freed during a judgement and of an egress restart with frames queued is not stated |
 | slow C&M first-segment bit | a far end that does not set the first-segment bit of the extended header gets no slow C&M frame through |
 | late commit | the LABEL check does not look at the playout window, so a commit accepted after packets of h arrived drops those of a changed container length as RX_BAD_HDR, and software must commit more than `ceil(D/256) + 1` hyperframes before h (design review finding 49) |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
