@@ -109,18 +109,17 @@ machine while the top level was one bench, whose test sequence alone took 20
 to 25 minutes to compile on one core. With one bench per test group the
 largest generated file is 16.7 MB (`tb_top_load`) instead of 46 MB.
 
-The figures below come from one `.ci/run` on a clean clone of this tree's RTL
-and tests, with an empty HOME, on the eight-core, 24 GB machine with nothing
-else running. Its formal stage stopped at a file-list error of the receive
-FIFO proof, so `make mutants` was then run by hand in the same clone, and the
-fixed proof alone in a checkout with the fix
-(`make -C formal formal PROOFS=prs_rxq`).
+The figures below come from `.ci/run` on a clean clone of this tree's RTL
+and tests (commit `638a310`; the commits after it change only the README
+and the design review), with an empty HOME, on the eight-core, 24 GB machine with nothing else running. The
+mutant figures come from an earlier run on the same RTL, whose formal stage
+had stopped at a file-list error of the receive FIFO proof that is now fixed.
 
 | Stage | Wall time | Result |
 |---|---|---|
-| `make lint elab` | about 2 min | clean |
-| `make test` | 19 min | 113 passed, the 9 listed tests failed as listed |
-| `make formal FORMAL_JOBS=5` | under 1 min, and 64 s for the fixed proof | 6 of 7 passed, then `prs_rxq` passed alone |
+| installs, `make lint elab` | about 1 min | clean |
+| `make test` | 19 min | 114 passed, the 8 listed tests failed as listed |
+| `make formal FORMAL_JOBS=5` | 40 s | 7 of 7 proofs passed |
 | `make mutants` | 26 min | 27 killed, M24 equivalent, M18 and M20 waived |
 
 The group benches built in parallel with the unit benches and the first
@@ -236,17 +235,13 @@ with the model at the beat rate (36.8 Gb/s) were 145 to 181 cycles, except
 
 In the last full run of `make test`, in `.ci/run` on a clean clone of this
 tree's RTL and test content with an empty HOME on the eight-core machine,
-113 of 122 tests passed in 19 minutes, benches included. The other 9 are
+114 of 122 tests passed in 19 minutes, benches included. The other 8 are
 entries of `dv/known_issues.txt`: the latency misses below (`load_full`,
 `load_full_cross`, `load_full_long`), `scm_fast`, which loses one of its ten
-slow C&M frames with two HDO_REASM counts, the random draws `load_rand_s1`
-to `load_rand_s3` and `load_b40_draw`, which fail on the method 1 fault of
-the known-issues table, and `dr56_shed_drain`, whose check counted a frame
-cut by the failure and then shed as two packets. The interface chapter now
-states that TX_ABORT counts attempts and that such a frame ends as PKT_SHED,
-and with the test following it `dr56_shed_drain` passed when run again alone
-(with `scm_hold_load`). Every per-flow counter of the full-load tests matches the
-model. Of `make test-long` only 24 of the 50 random seeds were run, and
+slow C&M frames with two HDO_REASM counts, and the random draws
+`load_rand_s1` to `load_rand_s3` and `load_b40_draw`, which fail on the
+method 1 fault of the known-issues table. Every per-flow counter of the
+full-load tests matches the model. Of `make test-long` only 24 of the 50 random seeds were run, and
 `load_full_nbf48` and `load_full_long_nbf32` were run with the paced model
 on an earlier tree with GUARD 200, where both miss the latency target.
 
