@@ -228,15 +228,7 @@ module cj_fcm_egr #(
   reg  [31:0] ck_crc;
   reg         ck_done;
   reg         ck_ok;
-  reg  [63:0] ck_data;
-  wire [31:0] ck_crc_next = crc_step(ck_crc) ^ crc_load(ck_data);
-
-  integer ck_lane;
-  always @(*) begin
-    for (ck_lane = 0; ck_lane < 8; ck_lane = ck_lane + 1) begin
-      ck_data[8*ck_lane+:8] = (ck_lane < rd_count_s1) ? rd_data[8*ck_lane+:8] : 8'd0;
-    end
-  end
+  wire [31:0] ck_crc_next = crc_step(ck_crc) ^ crc_load(crc_lanes(rd_data, rd_count_s1));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -126,16 +126,8 @@ module cj_prs_rxq #(
   // rows with no byte-count select, because the byte-serial form through
   // cj_crc32_d64 missed 575 MHz.
   reg  [31:0] crc_q;
-  reg  [63:0] crc_data;
   wire [31:0] crc_state = in_sof_s1 ? CRC32_INIT_STEP : crc_step(crc_q);
-  wire [31:0] crc_next = crc_state ^ crc_load(crc_data);
-
-  integer crc_lane;
-  always @(*) begin
-    for (crc_lane = 0; crc_lane < 8; crc_lane = crc_lane + 1) begin
-      crc_data[8*crc_lane+:8] = (crc_lane < in_count_s1) ? in_data_s1[8*crc_lane+:8] : 8'd0;
-    end
-  end
+  wire [31:0] crc_next = crc_state ^ crc_load(crc_lanes(in_data_s1, in_count_s1));
 
   // WRITE STAGE
   reg             wr_valid_s2;

@@ -88,3 +88,16 @@ function [31:0] crc_load;
     end
   end
 endfunction
+
+// Lanes at or above the byte count read as zero
+function [63:0] crc_lanes;
+  input [63:0] data;
+  input [3:0] count;
+  integer lane;
+  begin
+    crc_lanes = 64'd0;
+    for (lane = 0; lane < 8; lane = lane + 1) begin
+      crc_lanes[8*lane+:8] = (lane < count) ? data[8*lane+:8] : 8'd0;
+    end
+  end
+endfunction
