@@ -49,10 +49,10 @@ module cj_fcm_egr #(
   // Both banks are copied into flops, because the burst compare reached the
   // FIFO pointers in the same cycle as the port and missed 575 MHz. The
   // builder bank still selects the copy in its own cycle.
-  reg  [15:0] fe_rate_b0;
-  reg  [15:0] fe_rate_b1;
-  reg  [15:0] fe_burst_b0;
-  reg  [15:0] fe_burst_b1;
+  reg [15:0] fe_rate_b0;
+  reg [15:0] fe_rate_b1;
+  reg [15:0] fe_burst_b0;
+  reg [15:0] fe_burst_b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,7 +173,7 @@ module cj_fcm_egr #(
   reg         rd_last_s1;
   reg  [10:0] rd_len_s1;
   reg  [ 3:0] rd_count_s1;
-  reg  [ 2:0] wq_cnt;
+  wire [ 2:0] wq_cnt;
   wire        rd_last = (rd_idx + 8'd1 == dq_words);
   wire        dq_pop = rd_issue && rd_last;
   wire        wk_frame_done;
@@ -250,40 +250,35 @@ module cj_fcm_egr #(
   end
 
   // WORD QUEUE
-  reg  [ WQ_W-1:0] wq_mem                    [0:(1<<WQ_AW)-1];
-  reg  [WQ_AW-1:0] wq_wptr;
-  reg  [WQ_AW-1:0] wq_rptr;
-  wire [ WQ_W-1:0] wq_head = wq_mem[wq_rptr];
-  wire             wq_pop;
+  wire [WQ_W-1:0] wq_head;
+  wire            wq_empty;
+  wire            wq_pop;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wq_wptr <= {WQ_AW{1'b0}};
-      wq_rptr <= {WQ_AW{1'b0}};
-      wq_cnt  <= 3'd0;
-    end else begin
-      if (rd_v_s1) begin
-        wq_wptr <= wq_wptr + 1'b1;
-      end
-      if (wq_pop) begin
-        wq_rptr <= wq_rptr + 1'b1;
-      end
-      wq_cnt <= wq_cnt + {2'd0, rd_v_s1} - {2'd0, wq_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rd_v_s1) begin
-      wq_mem[wq_wptr] <= {rd_len_s1, rd_data};
-    end
-  end
+  cj_fifo #(
+      .DW(WQ_W),
+      .AW(WQ_AW)
+  ) u_wq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clr  (1'b0),
+      .push (rd_v_s1),
+      .din  ({rd_len_s1, rd_data}),
+      .pop  (wq_pop),
+      .dout (wq_head),
+      .empty(wq_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The reader issues only with room for the word in flight
+      .full (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .count(wq_cnt)
+  );
 
   // BYTE WALKER
   // Bytes of the FCS are walked without output. The last data byte waits for
   // the FCS verdict, because it carries the error flag.
   reg  [10:0] wk_pos;
   wire [10:0] wk_len = wq_head[74:64];
-  wire        wk_have = (wq_cnt != 3'd0);
+  wire        wk_have = !wq_empty;
   wire [10:0] wk_data_len = wk_len - CJ_FCS_BYTES[10:0];
   wire        wk_is_data = (wk_pos < wk_data_len);
   wire        wk_is_last = (wk_pos + 11'd1 == wk_data_len);

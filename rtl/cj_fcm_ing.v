@@ -352,7 +352,7 @@ module cj_fcm_ing #(
   // READER
   reg        rd_v_s1;
   reg  [4:0] rd_tag_s1;
-  reg  [2:0] oq_cnt;
+  wire [2:0] oq_cnt;
   assign rd_issue = (dq_cnt != {(DQ_AW + 1) {1'b0}}) && ({1'b0, oq_cnt} + {3'd0, rd_v_s1} < 4'd4);
   assign rd_addr  = dq_base + {1'b0, rd_idx};
 
@@ -390,35 +390,30 @@ module cj_fcm_ing #(
   end
 
   // OUTPUT QUEUE
-  reg  [OQ_W-1:0] oq_mem                                 [0:3];
-  reg  [     1:0] oq_wptr;
-  reg  [     1:0] oq_rptr;
-  wire [OQ_W-1:0] oq_head = oq_mem[oq_rptr];
+  wire [OQ_W-1:0] oq_head;
+  wire            oq_empty;
   wire            oq_pop = fci_pk_valid && pkt_fci_ready;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      oq_wptr <= 2'd0;
-      oq_rptr <= 2'd0;
-      oq_cnt  <= 3'd0;
-    end else begin
-      if (rd_v_s1) begin
-        oq_wptr <= oq_wptr + 2'd1;
-      end
-      if (oq_pop) begin
-        oq_rptr <= oq_rptr + 2'd1;
-      end
-      oq_cnt <= oq_cnt + {2'd0, rd_v_s1} - {2'd0, oq_pop};
-    end
-  end
+  cj_fifo #(
+      .DW(OQ_W),
+      .AW(2)
+  ) u_oq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clr  (1'b0),
+      .push (rd_v_s1),
+      .din  ({rd_tag_s1, rd_data}),
+      .pop  (oq_pop),
+      .dout (oq_head),
+      .empty(oq_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The reader issues only with room for the word in flight
+      .full (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .count(oq_cnt)
+  );
 
-  always @(posedge clk) begin
-    if (rd_v_s1) begin
-      oq_mem[oq_wptr] <= {rd_tag_s1, rd_data};
-    end
-  end
-
-  assign fci_pk_valid = (oq_cnt != 3'd0);
+  assign fci_pk_valid = !oq_empty;
   assign fci_pk_data  = oq_head[63:0];
   assign fci_pk_count = oq_head[67:64];
   assign fci_pk_last  = oq_head[68];

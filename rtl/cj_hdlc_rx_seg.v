@@ -35,7 +35,8 @@ module cj_hdlc_rx_seg #(
   localparam DQ_AW = 3;
   localparam DQ_DEPTH = 1 << DQ_AW;
   localparam DQ_W = AW + 19;
-  localparam OQ_DEPTH = 4;
+  localparam OQ_AW = 2;
+  localparam OQ_DEPTH = 1 << OQ_AW;
   localparam OQ_W = 76;
 
   // SEGMENT STATE
@@ -118,7 +119,7 @@ module cj_hdlc_rx_seg #(
   reg [AW-1:0] rd_idx;
   reg rd_v_s1;
   reg [11:0] rd_tag_s1;
-  reg [2:0] oq_cnt;
+  wire [2:0] oq_cnt;
   wire oq_pop;
   wire [DQ_W-1:0] dq_head = dq_mem[dq_rptr];
   wire [AW-1:0] dq_start = dq_head[DQ_W-1-:AW];
@@ -249,35 +250,30 @@ module cj_hdlc_rx_seg #(
   end
 
   // OUTPUT QUEUE
-  reg  [OQ_W-1:0] oq_mem                    [0:OQ_DEPTH-1];
-  reg  [     1:0] oq_wptr;
-  reg  [     1:0] oq_rptr;
-  wire [OQ_W-1:0] oq_head = oq_mem[oq_rptr];
+  wire [OQ_W-1:0] oq_head;
+  wire            oq_empty;
   assign oq_pop = hdi_valid && pkt_hdi_ready;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      oq_wptr <= 2'd0;
-      oq_rptr <= 2'd0;
-      oq_cnt  <= 3'd0;
-    end else begin
-      if (rd_v_s1) begin
-        oq_wptr <= oq_wptr + 2'd1;
-      end
-      if (oq_pop) begin
-        oq_rptr <= oq_rptr + 2'd1;
-      end
-      oq_cnt <= oq_cnt + {2'd0, rd_v_s1} - {2'd0, oq_pop};
-    end
-  end
+  cj_fifo #(
+      .DW(OQ_W),
+      .AW(OQ_AW)
+  ) u_oq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .clr  (1'b0),
+      .push (rd_v_s1),
+      .din  ({rd_tag_s1, rd_data}),
+      .pop  (oq_pop),
+      .dout (oq_head),
+      .empty(oq_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The reader issues only with room for the word in flight
+      .full (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .count(oq_cnt)
+  );
 
-  always @(posedge clk) begin
-    if (rd_v_s1) begin
-      oq_mem[oq_wptr] <= {rd_tag_s1, rd_data};
-    end
-  end
-
-  assign hdi_valid     = (oq_cnt != 3'd0);
+  assign hdi_valid     = !oq_empty;
   assign hdi_data      = oq_head[63:0];
   assign hdi_fseg      = oq_head[64];
   assign hdi_bank      = oq_head[65];

@@ -17,7 +17,8 @@ module cj_fcm_sva (
     input logic [ 9:0] fi_used,
     input logic [ 2:0] dq_cnt,
     input logic        fin_commit,
-    input logic [ 2:0] oq_cnt
+    input logic [ 2:0] oq_cnt,
+    input logic        oq_push
 );
 
   // OUTPUT HANDSHAKE
@@ -52,7 +53,7 @@ module cj_fcm_sva (
   assert property (@(posedge clk) disable iff (!rst_n) fin_commit |-> dq_cnt < 3'd4);
 
   a_out_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) oq_cnt <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) !(oq_push && oq_cnt == 3'd4));
 
 endmodule
 
@@ -73,6 +74,7 @@ module cj_fcm_egr_sva (
     input logic [ 2:0] dq_cnt,
     input logic        fe_admit,
     input logic [ 2:0] wq_cnt,
+    input logic        wq_push,
     input logic        rd_hold,
     input logic        dq_pop
 );
@@ -105,7 +107,7 @@ module cj_fcm_egr_sva (
   assert property (@(posedge clk) disable iff (!rst_n) fe_admit |-> dq_cnt < 3'd4);
 
   a_word_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) wq_cnt <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) !(wq_push && wq_cnt == 3'd4));
 
   // One frame at a time between the word reader and the byte walker
   a_reader_hold :
@@ -130,7 +132,8 @@ bind cj_fcm_ing cj_fcm_sva u_fcm_sva (
     .fi_used      (fi_used),
     .dq_cnt       (dq_cnt),
     .fin_commit   (fin_commit),
-    .oq_cnt       (oq_cnt)
+    .oq_cnt       (oq_cnt),
+    .oq_push      (rd_v_s1)
 );
 
 bind cj_fcm_egr cj_fcm_egr_sva u_fcm_egr_sva (
@@ -150,6 +153,7 @@ bind cj_fcm_egr cj_fcm_egr_sva u_fcm_egr_sva (
     .dq_cnt      (dq_cnt),
     .fe_admit    (fe_admit),
     .wq_cnt      (wq_cnt),
+    .wq_push     (rd_v_s1),
     .rd_hold     (rd_hold),
     .dq_pop      (dq_pop)
 );

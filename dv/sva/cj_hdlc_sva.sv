@@ -21,6 +21,7 @@ module cj_hdlc_sva (
     input logic [ 8:0] sg_used,
     input logic [ 3:0] dq_cnt,
     input logic [ 2:0] oq_cnt,
+    input logic        oq_push,
     input logic        tok_valid,
     input logic        tok_ready,
     input logic        tok_end,
@@ -75,7 +76,7 @@ module cj_hdlc_sva (
   assert property (@(posedge clk) disable iff (!rst_n) dq_cnt <= 4'd8);
 
   a_out_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) oq_cnt <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) !(oq_push && oq_cnt == 3'd4));
 
 endmodule
 
@@ -209,6 +210,7 @@ bind cj_hdlc_ing cj_hdlc_sva u_hdlc_sva (
     .sg_used      (u_seg.sg_used),
     .dq_cnt       (u_seg.dq_cnt),
     .oq_cnt       (u_seg.oq_cnt),
+    .oq_push      (u_seg.rd_v_s1),
     .tok_valid    (hdi_tok_valid),
     .tok_ready    (hdi_tok_ready),
     .tok_end      (hdi_tok_end),
