@@ -1419,6 +1419,35 @@
     expect_egress_running(running);
   endtask
 
+  // METHOD 1 BLOCKS OVER SEVERAL HYPERFRAMES
+  // Blocks of 2^9 to 2^15 basic frames on one link, with N_st inside one
+  // basic frame and over several. The run passes nine block ends at k 9 and
+  // one at k 12, and no hyperframe end that is not a block end may be stuffed.
+  task automatic test_load_m1_blocks();
+    int nc[8] = '{15, 16, 24, 12, 20, 8, 30, 16};
+    int klog2[8] = '{9, 9, 12, 12, 15, 15, 9, 8};
+    int nst[8] = '{7, 40, 13, 100, 5, 31, 30, 3};
+    int phase[8] = '{0, 5, 0, 3, 0, 0, 1, 0};
+    int first = 0;
+    bf_period_milli = 40000;
+    cfg[0].cwb = 2;
+    cfg[0].beat_bytes = 4;
+    cfg[0].default_map();
+    cfg[0].delay = delay_cycles(32);
+    for (int c = 0; c < 8; c++) begin
+      axc_flow(0, c, nc[c], first, phase[c], c % 2, c + 1);
+      cfg[0].axc_blk_log2[c] = klog2[c];
+      cfg[0].axc_nst[c] = nst[c];
+      first += nc[c];
+    end
+    global_setup();
+    start_link(0, 0, 0);
+    run_hyperframes(0, 20);
+    freeze_far_end();
+    check_link(0, 16 * 256);
+    for (int c = 0; c < 8; c++) check_flow_counters(0, c, phase[c]);
+  endtask
+
   task automatic run_test_load(string name, output bit found);
     found = 1;
     case (name)
@@ -1434,6 +1463,7 @@
       "load_cross": load_test("cross_short");
       "load_b40": load_test("b40");
       "load_b40_draw": load_test("b40_draw");
+      "load_m1_blocks": test_load_m1_blocks();
       default: found = 0;
     endcase
   endtask
