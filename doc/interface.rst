@@ -355,6 +355,18 @@ Stuffing bits are sent as zero and played back as received:
 - Method 3: a 256-bit mask per container marks the basic frames whose
   container ends with one stuffing sample of the programmed width.
 
+Method 1 blocks are not shifted by the container's phase. A block of more
+than 256 basic frames (``k`` of 9 to 15) spans ``2^(k-8)`` hyperframes, and
+blocks follow one another from the origin across hyperframe and BFN
+boundaries. We do not start the count again at each hyperframe, because the
+far end takes the container as one block of ``2^k`` basic frames and would
+read stuffing in place of samples.
+
+After a resynchronization the block count starts again at the hyperframe
+where the tracker takes data again. The gather counts blocks over the basic
+frames it takes, not from their position, and the far end sees the loss as
+a sequence gap in any case.
+
 VSD and Ctrl_AxC flows
 ~~~~~~~~~~~~~~~~~~~~~~
 
