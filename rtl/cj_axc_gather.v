@@ -89,8 +89,8 @@ module cj_axc_gather #(
   wire [24*AXC_N-1:0] axg_cfg_nc;
   wire [26*AXC_N-1:0] axg_cfg_end;
   wire [16*AXC_N-1:0] axg_cfg_phase;
-  wire [16*AXC_N-1:0] axg_cfg_kmask;
-  wire [42*AXC_N-1:0] axg_cfg_dinit;
+  wire [30*AXC_N-1:0] axg_cfg_kmask;
+  wire [58*AXC_N-1:0] axg_cfg_dinit;
   wire [12*AXC_N-1:0] axg_cfg_sample;
 
   cj_axg_cfg #(

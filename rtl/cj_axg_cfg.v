@@ -23,8 +23,8 @@ module cj_axg_cfg #(
     output wire [24*AXC_N-1:0] axg_cfg_nc,
     output wire [26*AXC_N-1:0] axg_cfg_end,
     output wire [16*AXC_N-1:0] axg_cfg_phase,
-    output wire [16*AXC_N-1:0] axg_cfg_kmask,
-    output wire [42*AXC_N-1:0] axg_cfg_dinit,
+    output wire [30*AXC_N-1:0] axg_cfg_kmask,
+    output wire [58*AXC_N-1:0] axg_cfg_dinit,
     output wire [12*AXC_N-1:0] axg_cfg_sample
 );
 
@@ -38,7 +38,8 @@ module cj_axg_cfg #(
   localparam AXC_W = $clog2(AXC_N);
   localparam [11:0] AXC_WBASE = {CJ_L_AXC[13:2]};
   localparam [11:0] MASK_WBASE = {CJ_L_MASK[13:2]};
-  localparam DINIT_W = 21;
+  localparam DINIT_W = CJ_M1_DIST_W;
+  localparam BLK_W = CJ_M1_BLK_W;
 
   // TABLE BUS INPUT STAGE
   wire        tbl_we_q;
@@ -133,7 +134,7 @@ module cj_axg_cfg #(
   // write, so they lag the table by one cycle. Lookups use the active bank
   // only and writes go to the pending one, so no lookup sees the lag.
   wire [AXC_W:0] axg_re_entry = axg_recalc_e_s1;
-  wire [3:0] axg_re_k = (axg_klog2[axg_re_entry] > 4'd8) ? 4'd8 : axg_klog2[axg_re_entry];
+  wire [3:0] axg_re_k = axg_klog2[axg_re_entry];
   wire [DINIT_W-1:0] axg_re_ncw = {{(DINIT_W - 12) {1'b0}}, axg_nc[axg_re_entry]};
   wire [DINIT_W-1:0] axg_re_nstw = {{(DINIT_W - 12) {1'b0}}, axg_nst[axg_re_entry]};
 
@@ -163,12 +164,11 @@ module cj_axg_cfg #(
   genvar g;
   generate
     for (g = 0; g < ENTRIES; g = g + 1) begin : g_flat
-      wire [3:0] kc = (axg_klog2[g] > 4'd8) ? 4'd8 : axg_klog2[g];
       assign axg_cfg_first[12*g+:12]           = axg_first[g];
       assign axg_cfg_nc[12*g+:12]              = axg_nc[g];
       assign axg_cfg_end[13*g+:13]             = axg_end[g];
       assign axg_cfg_phase[8*g+:8]             = axg_phase[g];
-      assign axg_cfg_kmask[8*g+:8]             = ~(8'hFF << kc);
+      assign axg_cfg_kmask[BLK_W*g+:BLK_W]     = ~({BLK_W{1'b1}} << axg_klog2[g]);
       assign axg_cfg_dinit[DINIT_W*g+:DINIT_W] = axg_dinit[g];
       assign axg_cfg_sample[6*g+:6]            = axg_sample[g];
     end

@@ -13,8 +13,8 @@ module cj_axg_cut #(
     input  wire [24*AXC_N-1:0] axg_cfg_nc,
     input  wire [26*AXC_N-1:0] axg_cfg_end,
     input  wire [16*AXC_N-1:0] axg_cfg_phase,
-    input  wire [16*AXC_N-1:0] axg_cfg_kmask,
-    input  wire [42*AXC_N-1:0] axg_cfg_dinit,
+    input  wire [30*AXC_N-1:0] axg_cfg_kmask,
+    input  wire [58*AXC_N-1:0] axg_cfg_dinit,
     input  wire [12*AXC_N-1:0] axg_cfg_sample,
     input  wire                axg_q_nonempty,
     input  wire [       105:0] axg_q_head,
@@ -44,7 +44,8 @@ module cj_axg_cut #(
 
   localparam N = AXC_N;
   localparam AXC_W = $clog2(AXC_N);
-  localparam DW = 21;  // method 1 stuffing distance, signed
+  localparam DW = CJ_M1_DIST_W;  // method 1 stuffing distance, signed
+  localparam BW = CJ_M1_BLK_W;
 
   // GROUP ENTRY
   localparam G_DATA_LSB = 0;
@@ -238,7 +239,7 @@ module cj_axg_cut #(
   reg            axg_pfirst_s2;
   reg            axg_plast_s2;
   reg  [    7:0] axg_phase_s2;
-  reg  [    7:0] axg_kmask_s2;
+  reg  [ BW-1:0] axg_kmask_s2;
   reg  [ DW-1:0] axg_dinit_s2;
   reg  [    5:0] axg_sample_s2;
   reg            axg_m3_s2;
@@ -276,7 +277,7 @@ module cj_axg_cut #(
     axg_a_s2      <= axg_a_s1;
     axg_nc_s2     <= axg_nc_s1;
     axg_phase_s2  <= axg_cfg_phase[8*axg_e_s1+:8];
-    axg_kmask_s2  <= axg_cfg_kmask[8*axg_e_s1+:8];
+    axg_kmask_s2  <= axg_cfg_kmask[BW*axg_e_s1+:BW];
     axg_dinit_s2  <= axg_cfg_dinit[DW*axg_e_s1+:DW];
     axg_sample_s2 <= axg_cfg_sample[6*axg_e_s1+:6];
     axg_m3_s2     <= axg_cfg_m3[axg_e_s1];
@@ -286,7 +287,7 @@ module cj_axg_cut #(
 
   // STAGE S2: PACKET GRID AND STUFFING
   reg [7:0] axg_cnt[0:N-1];  // basic frames to the next boundary
-  reg [7:0] axg_blk[0:N-1];  // basic frame index in the method 1 block
+  reg [BW-1:0] axg_blk[0:N-1];  // basic frame index in the method 1 block
   reg [DW-1:0] axg_dist[0:N-1];  // stuffing bits reaching into the next frame
   reg [11:0] axg_stuff[0:N-1];  // stuffing bits of the current frame
   reg [N-1:0] axg_carry;
@@ -294,11 +295,12 @@ module cj_axg_cut #(
 
   wire axg_fr_s2 = axg_fresh[axg_c_s2];
   wire [7:0] axg_cnt0 = axg_fr_s2 ? axg_phase_s2 : axg_cnt[axg_c_s2];
-  wire [7:0] axg_blk0 = axg_fr_s2 ? 8'd0 : axg_blk[axg_c_s2];
+  wire [BW-1:0] axg_blk0 = axg_fr_s2 ? {BW{1'b0}} : axg_blk[axg_c_s2];
+  wire axg_blk_end = axg_blk0 == axg_kmask_s2;
   wire axg_bnd = axg_cnt0 == 8'd0;
   wire axg_carry_new = axg_open[axg_c_s2] || axg_bnd;
   wire axg_close_new = axg_carry_new && ((axg_nbf_m1_s2 == 8'd0) || (axg_cnt0 == 8'd1));
-  wire [DW-1:0] axg_d0 = (axg_blk0 == 8'd0) ? axg_dinit_s2 : axg_dist[axg_c_s2];
+  wire [DW-1:0] axg_d0 = axg_fr_s2 ? axg_dinit_s2 : axg_dist[axg_c_s2];
   wire [DW-1:0] axg_ncw = {{(DW - 12) {1'b0}}, axg_nc_s2};
   wire axg_d_pos = !axg_d0[DW-1] && (axg_d0 != {DW{1'b0}});
   wire axg_d_ge = axg_d_pos && (axg_d0 >= axg_ncw);
@@ -318,7 +320,7 @@ module cj_axg_cut #(
     if (!rst_n) begin
       for (ir = 0; ir < N; ir = ir + 1) begin
         axg_cnt[ir]   <= 8'd0;
-        axg_blk[ir]   <= 8'd0;
+        axg_blk[ir]   <= {BW{1'b0}};
         axg_dist[ir]  <= {DW{1'b0}};
         axg_stuff[ir] <= 12'd0;
       end
@@ -326,8 +328,8 @@ module cj_axg_cut #(
       axg_close <= {N{1'b0}};
     end else if (axg_upd) begin
       axg_cnt[axg_c_s2]   <= axg_bnd ? axg_nbf_m1_s2 : axg_cnt0 - 8'd1;
-      axg_blk[axg_c_s2]   <= (axg_blk0 == axg_kmask_s2) ? 8'd0 : axg_blk0 + 8'd1;
-      axg_dist[axg_c_s2]  <= axg_d0 + axg_ncw;
+      axg_blk[axg_c_s2]   <= axg_blk_end ? {BW{1'b0}} : axg_blk0 + 1'b1;
+      axg_dist[axg_c_s2]  <= axg_blk_end ? axg_dinit_s2 : axg_d0 + axg_ncw;
       axg_stuff[axg_c_s2] <= axg_s_new;
       axg_carry[axg_c_s2] <= axg_carry_new;
       axg_close[axg_c_s2] <= axg_close_new;

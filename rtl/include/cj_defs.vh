@@ -10,6 +10,8 @@ localparam CJ_GFLOWS         = 144;           // flows of the block
 localparam CJ_GFLOW_W        = 8;             // global flow index, link*36 + flow
 localparam CJ_AXC_N          = 32;            // containers per link
 localparam CJ_AXC_W          = 5;
+localparam CJ_M1_BLK_W       = 15;            // method 1 basic frame index in a block of up to 2^15
+localparam CJ_M1_DIST_W      = 29;            // method 1 stuffing distance, signed, down to -(4095 << 15)
 
 // LOCAL FLOW INDICES
 localparam CJ_FLOW_VSD       = 6'd32;

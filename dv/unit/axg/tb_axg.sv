@@ -542,6 +542,29 @@ module tb_axg;
     drive(6, 64);
     finish_test("T=64 B=48 resync");
 
+    // T=16, B=64, method 1 blocks of 2^9 to 2^15 basic frames over 4200 frames
+    clear_model();
+    do_reset();
+    full_area(0, 2, 8, 8, 0);
+    for (int c = 0; c < NC; c++) cfg[0].c[c].en = 0;
+    begin
+      int nc[7] = '{15, 16, 12, 24, 1, 20, 3};
+      int klog2[7] = '{9, 9, 10, 12, 12, 15, 15};
+      int nst[7] = '{7, 40, 100, 13, 4095, 5, 4000};
+      int phase[7] = '{0, 5, 0, 3, 0, 1, 0};
+      int first = 0;
+      for (int c = 0; c < 7; c++) begin
+        cfg[0].c[2*c] = plain(first, nc[c], phase[c]);
+        cfg[0].c[2*c].klog2 = klog2[c];
+        cfg[0].c[2*c].nst = nst[c];
+        first += nc[c];
+      end
+    end
+    program_bank(0);
+    gen_bfs(0, 4200, 0, 1 << 30);
+    drive(8, 16);
+    finish_test("T=16 B=64 method 1 blocks above 256");
+
     // T=160, B=64 again, with each frame's beats back to back
     clear_model();
     do_reset();
