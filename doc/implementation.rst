@@ -175,7 +175,7 @@ one cycle:
 - the scalar banks in ``cj_reg`` (4,096 bits each), read whole by every link;
 - the flow field copies in ``cj_pkt_ftab`` (sequence starts 2,232 bits), all
   loaded into the writer on a bank change;
-- the container table in ``cj_axg_cfg`` (5,760 bits with its derived
+- the container table in ``cj_axg_cfg`` (6,272 bits with its derived
   fields), because the fields of every container feed the gather at once;
 - the builder copy of the subchannel map (``cj_bld_pf``, two 3,584-bit
   arrays), because both banks are read in one cycle during a commit.

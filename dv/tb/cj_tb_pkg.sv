@@ -203,7 +203,7 @@ package cj_tb_pkg;
       end
     endfunction
 
-    // Container bit i at X = x is stuffing; method 1 blocks of up to 256 basic frames start at X = 0
+    // IQ area bits of a basic frame
     function int iq_bits();
       return 15 * cwb * 8;
     endfunction
