@@ -173,6 +173,7 @@ Measured results, and every test that fails is named in
 | Port failure by `link_up`, by a `tready` stall and on a held last beat, a failure inside a fast C&M frame on one link and under load | `port_fail_link`, `port_fail_stall`, `port_fail_last`, `port_fail_load_fcm`, `port_fail_fcm` |
 | Port failure under load on four links at the first beat, mid-frame, on a held last beat, with backpressure on the backup port and with a shed link | `port_fail_load_first`, `port_fail_load_mid`, `port_fail_load_last`, `port_fail_load_bp`, `port_fail_load_shed` |
 | Container table, control map and method 1 and 3 stuffing changed by a commit while the other links run | `cfg_change_axc`, `cfg_change_map`, `cfg_change_stuff` |
+| Method 1 blocks of 2^9, 2^12 and 2^15 basic frames with N_st inside one basic frame and over several, with and without a phase, over 20 hyperframes (nine block ends at k 9, one at k 12), payload and egress bit-exact | `load_m1_blocks` |
 | Ethernet errors at the parsers (FCS, `tuser`, unknown EtherType, DA, flow_id, version, pkt_type), each dropped and counted with the next frame unharmed | `eth_err` |
 | Malformed frames at the parsers (runt, `tkeep` faults, an AxC payload 8 bytes short with a good FCS), each dropped and counted with the next frame unharmed | `eth_err_malformed` |
 | Each reset alone under traffic on four links | `reset_core`, `reset_apb`, `reset_core_load`, `reset_apb_load` |
@@ -184,7 +185,7 @@ Measured results, and every test that fails is named in
 | APB bridge at three clock ratios with back-to-back transfers, wait states and resets of either domain in mid-transfer | `unit_apb`, `unit_apb_slow_core`, `unit_apb_fast_pclk` |
 | Pipelined playout writer at line rate with the reader running, back-to-back duplicates, reset in mid-packet | `unit_pob`, `unit_pob_rate64`, `unit_pob_rate256`, `unit_pob_rate1500`, `unit_pob_slots`, `unit_pob_reset` |
 | Port gap check of the guard band against its own model | `unit_sch_gap` |
-| Gather bit-exact at T=160/B=64 with 32 containers of 75 bits and N_bf=27, T=128/B=16, method 1 and 3 stuffing | `unit_axg` |
+| Gather bit-exact at T=160/B=64 with 32 containers of 75 bits and N_bf=27, T=128/B=16, method 1 and 3 stuffing, method 1 blocks of 2^9 to 2^15 basic frames over 4,200 basic frames (block ends at k 9, 10 and 12, N_st up to 4,095) | `unit_axg` |
 | HDLC receive and transmit against a bit-serial model; slow C&M reassembly of whole runs from the first segment, reset in mid-frame, a third frame overtaking the first, idle jumps and restarts of the sequence number, a stopped line with 32 frames queued and the input never held, one segment 23000 cycles late at 0.17 and 0.09 bytes per cycle | `unit_hdlc` |
 | Receive buffer drop rules (FCS, `tuser`, `tkeep` faults, runts, oversize), each followed by a good frame | `unit_rxq` |
 | Parser payload length check against ceil(N_bf x N_c / 8) on every link, bank and container, one check per cycle | `unit_prs_len` |
@@ -240,8 +241,11 @@ entries of `dv/known_issues.txt`: the latency misses below (`load_full`,
 `load_full_cross`, `load_full_long`), `scm_fast`, which loses one of its ten
 slow C&M frames with two HDO_REASM counts, and the random draws
 `load_rand_s1` to `load_rand_s3` and `load_b40_draw`, which fail on the
-method 1 fault of the known-issues table. Every per-flow counter of the
-full-load tests matches the model. Of `make test-long` only 24 of the 50 random seeds were run, and
+method 1 fault of the known-issues table. That fault has since been fixed
+in the gather. In a run of `tb_top_load` alone after the fix, `load_rand_s1`,
+`load_rand_s2`, `load_b40_draw` and the new `load_m1_blocks` passed, and
+`load_rand_s3` failed only on its slow C&M frame. Every per-flow counter of
+the full-load tests matches the model. Of `make test-long` only 24 of the 50 random seeds were run, and
 `load_full_nbf48` and `load_full_long_nbf32` were run with the paced model
 on an earlier tree with GUARD 200, where both miss the latency target.
 
@@ -390,10 +394,10 @@ data and no cover point was counted, so the target was not met.
 | failing tests | the tests of `dv/tests.txt` that fail are listed one by one in `dv/known_issues.txt` |
 | target measurements | with the MAC model at the 25 Gb/s line rate, throughput and playout delay are met at N_bf 28 and 48, and latency is missed in every load test that measures it, by up to 301 cycles against 200 (see Measured results) |
 | MAC model rate | the MAC model paces both directions at 25 Gb/s with 20 bytes of preamble and gap per frame; `regs_rx_overflow` alone runs it at the beat rate (36.8 Gb/s). `load_burst` still adds its own receive pacing behind the 40 us hold, which gives the same rate |
-| random configurations | the draw of `load_rand` spans every container slot, up to 16 samples per container, method 1 blocks up to 2^15 basic frames and one to four links per port, and every draw passes the commit rules as the model computes them; `load_rand_s1` to `load_rand_s3` fail on the method 1 fault below, and of the 50 seeds of `make test-long` 24 were run and all 24 failed (21 of them on that fault, 12 on a LOST count one below the control lag on links whose egress started late, which the test now lengthens its run for but was not run again, and 4 on a slow C&M frame missing at ingress that is not yet told apart between the design and the framer model); `load_rand` never fails a port |
-| method 1 blocks above 256 basic frames | a method 1 container whose block is 2^k basic frames with k of 9 to 15, which AXC word 2 and the interface chapter allow, has its last N_st bits zeroed at X 255 of every hyperframe, as if the block were 256 basic frames, so IQ is corrupted at those positions (`load_rand_s1` to `load_rand_s3`, `load_b40_draw`); neither a commit refusal of k above 8 nor block counting across hyperframes is in the RTL |
+| random configurations | the draw of `load_rand` spans every container slot, up to 16 samples per container, method 1 blocks up to 2^15 basic frames and one to four links per port, and every draw passes the commit rules as the model computes them; `load_rand_s3` fails on a slow C&M frame (`dv/known_issues.txt`); of the 50 seeds of `make test-long` 24 were run before the method 1 fix and all 24 failed (21 of them on that fault, 12 on a LOST count one below the control lag on links whose egress started late, which the test now lengthens its run for, and 4 on a slow C&M frame missing at ingress that is not yet told apart between the design and the framer model); after the fix `load_rand_s4` and `load_rand_s5` were run again and passed; `load_rand` never fails a port |
+| method 1 blocks above 256 basic frames | blocks of 2^9 to 2^15 basic frames run across hyperframes from the origin (interface chapter), and the gather was fixed to count them so, where it had stuffed the end of every hyperframe; `load_m1_blocks` passes nine block ends at k 9 and one at k 12, and `unit_axg` block ends at k 9, 10 and 12, but no test reaches a block end at k 13 to 15 (up to 128 hyperframes); after a resynchronization the block count starts again at the hyperframe where the tracker resumes; the wider stuffing distance (29 bits) in the gather's grid stage has not been through synthesis or timing |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
-| random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times and played IQ as zeros; `load_b40_draw` rebuilds that link with the rest of the load drawn as in `load_rand` and does not reproduce it (BLD_UNDERRUN 0, 646 egress basic frames compared without error on that link), and it fails on the method 1 fault of the other links |
+| random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times and played IQ as zeros; `load_b40_draw` rebuilds that link with the rest of the load drawn as in `load_rand` and does not reproduce it (BLD_UNDERRUN 0, 646 egress basic frames compared without error on that link), and since the method 1 fix it passes |
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero |
 | design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit; findings 48, 49, 57 and the drain of a shed link in finding 56 have tests since the last full run (`dr48_wait_bank`, `dr49_late_commit`, `dr57_one_condition`, `dr56_shed_drain`) |
 | coverage target | `make coverage` has not run over the whole suite; its figures are from the 17 unit-bench tests only (see Coverage), where the playout buffer is below 90% (89.2% lines, 83.3% branches), and the tracker, demultiplexer, fast C&M bridge, builder, scatter, most of the scheduler, parser and register unit and `cj_link` have no figure and no cover point of the test plan has a count; an instrumented group bench of the top level did not finish building in 46 minutes on the shared machine, so coverage stays outside CI |
