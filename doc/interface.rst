@@ -420,7 +420,7 @@ number not yet sent on or dropped. A segment is judged by its distance
   input while the frame at the head is sent if it is complete and dropped if
   it is not, and is then judged again. If the frame at the head is complete
   and cannot be sent because the line queue is full (below), the segment is
-  discarded instead.
+  discarded and counted instead.
 - ``d`` from 1 to 31 while the window holds nothing, place ``d`` outside the
   free ring space: the segment waits at the input in the same way. The empty
   window is dropped, which counts the frame in front of the segment, because
@@ -445,11 +445,15 @@ The frame at the head is dropped:
   from the head up to a later segment with ``F`` has arrived without an
   ``E``;
 - at once, when a segment waits at the input as above;
+- at once, when the frame at the head is not complete and the head is at or
+  below the highest number discarded so far, because a discarded segment
+  never completes its frame;
 - when the window has held a segment above a missing number for the
   programmed reorder time without moving.
 
 A drop moves the head to the first of these that applies, and counts once as
-HDO_REASM whatever it discards:
+HDO_REASM whatever it discards, unless the frame it drops was already counted
+at a discard (below):
 
 - one past the lowest held ``E``, when no number after the head, up to and
   including that ``E``, holds a segment with ``F``;
@@ -468,24 +472,36 @@ compare against. A segment that arrives far ahead of an empty window, for
 instance after the far end lost or shed a run of packets, therefore starts a
 new window at once.
 
-HDO_REASM counts the events that lose a frame:
+Numbers below the first head taken after a core reset or an egress stop were
+never judged. Until the head is 1024 or more past that first head, a segment
+below it is therefore not a repeat. It belongs to a frame overtaken by a
+later one, and is discarded and counted like a segment discarded while
+reassembly waits for a first segment.
 
-- one for every drop of the frame at the head, including a complete frame
-  dropped for ``abort`` or an empty body;
-- one for every segment discarded while reassembly waits for a first
-  segment, unless the segment has no ``F`` and follows a drop that emptied
-  the window, or a discarded segment without ``E``, with only repeats in
-  between. Such a segment belongs to a frame already counted.
+HDO_REASM counts every lost frame once, at the first event that loses it:
 
-Nothing else counts as HDO_REASM. A frame whose segments arrive in order
-therefore counts once however many of them are discarded. A frame can count
-twice when some of its segments are discarded while reassembly waits for a
-first segment and a later head then reaches its number, for instance when
-they overtake the first frame after a core reset. A segment
-that is not stored or is lost for a full line queue is counted only through
-the drop of its frame. Reassembly cannot count a frame none of whose
+- every segment discarded, while reassembly waits for a first segment, for
+  a full line queue or below the first head, unless it has no ``F`` and its number is the one
+  after the last number dropped or discarded, with only repeats in between.
+  Such a segment continues a frame already counted;
+- every drop of the frame at the head, including a complete frame dropped
+  for ``abort`` or an empty body, unless the drop moves the head past the
+  highest discarded number, or empties the window with that number less
+  than 32 above the head. That frame was counted at its discard;
+- every frame held when the egress timeline stops (below).
+
+Reassembly keeps the highest discarded number for the second rule until the
+head passes it. Nothing else counts as HDO_REASM. A frame whose segments
+arrive in order therefore counts once however many of them are discarded,
+and so does a frame whose segments overtake one another, for instance 500
+``F``, 501 and 502 ``E`` arriving as 501, 500, 502 after a core reset. A
+segment that is not stored is counted only through the drop of its frame.
+
+Two cases still miscount. Reassembly cannot count a frame none of whose
 segments it saw, so a gap in the sequence numbers that the next segment
 jumps over (32 or more numbers ahead of an empty window) is not counted.
+When the ``E`` of one frame and the ``F`` of the next are both lost, the
+segments held on either side form one run, and the two frames count once.
 
 A far end that restarts its sequence numbers within 1024 below the head loses
 up to 1024 segments, counted as HDO_DUP, before its numbers pass the head
@@ -510,30 +526,33 @@ that a frame can be taken while the one before it is still being sent.
 Because ``P_cm`` is at least 64, this also keeps every frame within the 32
 numbers of the window.
 
-The ring is sized for the highest slow C&M rate a map can give with 40 us of
-delay variation and a frame in assembly. A link takes at most one beat of 8
-bytes per cycle and one byte in 16 of the basic-frame stream belongs to a
-control word, so no map gives more than 0.5 bytes per cycle, at either end.
-The line side sends at the link's own HDLC rate and cannot catch up after a
-late frame, so a frame delayed by t keeps the frames behind it waiting for
-the line for about t. In 40 us (23000 cycles) 0.5 bytes per cycle bring
-11500 bytes, and the frame in assembly takes up to 2048 bytes of places, so
-L and the window together hold at most 13548 bytes of frames, and no commit
-rule on the rate is needed. Each frame in the window also leaves the unused
-end of its last place, which is the second limit below.
-
 The line side makes two line bits per cycle, 0.25 bytes per cycle with flags
-and stuffing. That is above the 0.134 bytes per cycle of a map of 256
-control words of 20 bytes at the 149.74-cycle basic frame of 3.84 MHz, but
-below what a map can give with shorter basic frames. A map above 0.25 bytes
-per cycle underruns the line and is not refused at commit.
+and stuffing. A map at B = 64 with basic frames of ``16*T/B`` cycles could
+give 0.5, so a commit with egress enabled is refused (SCM_RATE) when its map
+carries more than ``BF_CYCLES/4`` slow C&M bytes per hyperframe, which is
+0.25 bytes per cycle at the programmed basic-frame period. Bytes Y at or
+above T/8 are not counted, because they do not exist. The 0.134 bytes per
+cycle of a map of 256 control words of 20 bytes at the 149.74-cycle basic
+frame of 3.84 MHz is accepted.
+
+The ring is sized in places for that rate with 40 us of delay variation and
+a frame in assembly. The line side sends at the link's own HDLC rate and
+cannot catch up after a late frame, so a frame delayed by t keeps the frames
+behind it waiting for the line for about t. Both sides hold whole places: a
+frame handed to the line keeps the unused end of its last place as the
+window start of the next one, and frees it with that frame. In 40 us (23000
+cycles) 0.25 bytes per cycle bring at most 5750 bytes of frames. A frame of
+at least ``P_cm`` bytes takes less than twice its bytes in places, so L and
+the window hold at most 11500 bytes of places for them, and with the 2048
+bytes of the frame in assembly 13548, within the 16384 of the ring. Shorter
+frames take a whole place each, which is the second limit below.
 
 Two limits remain, and both come from the places rather than the ring size:
 
 - The window has 32 numbers. Segments that arrive while a late one is
   missing must lie within 31 numbers of the head, so the segments sent in
-  40 us must number 31 or fewer (at 0.5 bytes per cycle, ``P_cm`` of 371 or
-  more, and at 0.1 bytes per cycle, 75 or more). A segment beyond that waits
+  40 us must number 31 or fewer (at 0.25 bytes per cycle, ``P_cm`` of 186
+  or more, and at 0.1 bytes per cycle, 75 or more). A segment beyond that waits
   and forces the drop of the frame at the head.
 - Short frames take a whole place each. The window has
   ``floor((16384 - L)/P_cm)`` places, so frames held behind a late one are
@@ -549,9 +568,30 @@ Line queue and parser
 The line side queues up to 32 complete frames that it has not started to
 send. Reassembly never waits for it. A segment that would wait at the input
 while the frame at the head is complete and those 32 frames are queued is
-discarded as if it had been lost on the way. Nothing is counted for it at that
-moment, its number stays empty, and its frame is dropped and counted at the
-head by the rules above. The frames already complete are sent.
+discarded and counted at once by the rules above, and its number stays
+empty. The frames already complete are sent, and the frame of the discarded
+segment is dropped without a second count as soon as it reaches the head.
+
+The queue is sampled in the cycle in which the segment is judged, two cycles
+after reassembly starts on its first word. If the line has started a frame
+before that cycle, the segment waits for the head as above. If it starts one
+in that cycle or later, the segment is still discarded.
+
+Before the egress timeline starts nothing leaves the line side, so once 32
+frames are queued and the window is full, every further segment of the link
+is discarded and counted.
+
+When a running egress timeline stops, because egress is disabled, the line
+side and reassembly are emptied as soon as no segment is being taken: the
+frame on the line is cut, and the line queue, the window and the ring are
+cleared. The frame on the line, every queued frame and every frame held in
+the window (each held segment with ``F``, and a run at the head without
+``F``) count once each as HDO_REASM, one per cycle, while the input waits.
+Line bytes of earlier frames that the builder had not yet taken are lost as
+well, and those frames stay counted as HDO_FRAMES. Reassembly then waits for
+a first segment as after a core reset, and the line starts again with
+flags. No segment reaches a link whose egress is disabled, and a timeline
+disabled before it starts clears nothing.
 
 The first word of every segment is taken within 256 cycles of being
 presented, whatever the line side does. The wait covers the judgement and

@@ -30,6 +30,7 @@ module cj_hdlc_egr #(
     input  wire [   2:0] prs_cm_last_bits,
     output wire [   7:0] hdo_byte,
     input  wire          bld_cm_take,
+    input  wire          bld_run,
     output wire [   2:0] hdo_ev
 );
 
@@ -44,6 +45,7 @@ module cj_hdlc_egr #(
   localparam USED_W = BYTE_AW + 1;
   localparam SEGS = 1 << SEG_AW;
   localparam IDX_W = SEG_AW + 1;  // index or count 0..SEGS
+  localparam [IDX_W-1:0] IDX_SEGS = SEGS;
   localparam WOFF_W = USED_W + 1;  // window offset, one bit of headroom
   localparam [USED_W-1:0] RING_BYTES = {1'b1, {BYTE_AW{1'b0}}};
   localparam [30:0] BEHIND = 31'd1024;  // repeats recognised this far behind the head
@@ -77,6 +79,11 @@ module cj_hdlc_egr #(
   reg rs_sync;  // rs_f0 is a valid head or reference
   reg rs_hunt;  // no window, waiting for a first segment
   reg rs_tail;  // the frame last counted may still send segments
+  reg [30:0] rs_next;  // number that continues that frame
+  reg rs_dval;  // rs_dmax is valid
+  reg [30:0] rs_dmax;  // highest number discarded
+  reg rs_lowv;  // rs_low is valid
+  reg [30:0] rs_low;  // first head after a reset or an egress stop
   reg [30:0] rs_f0;
   reg [SEGS-1:0] rs_map;
   reg [SEGS-1:0] rs_fmap;
@@ -94,6 +101,9 @@ module cj_hdlc_egr #(
   reg [30:0] sg_seq;
   reg [30:0] sg_d;
   reg sg_fseg;
+  reg sg_follow;  // number is rs_next
+  reg sg_above;  // number is above rs_dmax
+  reg sg_below;  // number is below rs_low
   reg sg_end;
   reg sg_abort;
   reg [2:0] sg_lbits;
@@ -113,6 +123,19 @@ module cj_hdlc_egr #(
   wire tx_free_valid;
   wire [USED_W-1:0] tx_free_len;
   wire tx_sent;
+
+  // EGRESS STOP
+  // When a running timeline stops, the window, the ring, the descriptor queue
+  // and the line are emptied once the input is between segments. The queued
+  // frames, a frame cut on the line and the frames held in the window count
+  // one each, a cycle at a time, while the input waits.
+  reg fl_run_q;
+  reg fl_req;
+  reg [DQ_AW+1:0] fl_left;
+  reg [IDX_W-1:0] fl_held;  // frames in the window, taken in idle cycles
+  integer fl_bit;
+  wire tx_busy;
+  wire fl_busy = fl_req || (fl_left != {(DQ_AW + 2) {1'b0}});
 
   // LOWEST END AND NEXT FIRST SEGMENT
   reg [SEG_AW-1:0] hf_e_idx;
@@ -189,20 +212,45 @@ module cj_hdlc_egr #(
   reg [USED_W-1:0] dc_base_drop;
   reg [10:0] dc_slack;
   reg [2:0] dc_lbits;
+  reg dc_at_disc;  // head at or below the highest discarded number
+  reg dc_over_end;  // a commit moves the head past it
+  reg dc_over_drop;  // a drop discards the frame that holds it
+  reg dc_low_far;  // the repeat range no longer reaches below rs_low
   wire rs_idle = (in_state == IN_IDLE);
   wire rs_move;
 
+  // DISCARDED NUMBER AGAINST THE HEAD
+  // A frame spans at most 32 numbers, so a drop that empties the window
+  // holds the discarded number only when it lies within 32 of the head.
+  wire [30:0] dm_d = rs_dmax - rs_f0;
+  // Only the sign and the high bits are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [30:0] lw_d = rs_f0 - rs_low;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire dm_ahead = rs_dval && !dm_d[30];
+  wire dm_near = (dm_d[30:IDX_W] == {(31 - IDX_W) {1'b0}});
+  wire [IDX_W-1:0] dm_idx = dm_d[IDX_W-1:0];
+  wire [IDX_W-1:0] dm_span = hf_empty_drop ? IDX_SEGS : hf_shift_drop;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dc_dirty    <= 1'b1;
-      dc_complete <= 1'b0;
-      dc_broken   <= 1'b0;
-      rs_expired  <= 1'b0;
+      dc_dirty     <= 1'b1;
+      dc_complete  <= 1'b0;
+      dc_broken    <= 1'b0;
+      dc_at_disc   <= 1'b0;
+      dc_over_end  <= 1'b0;
+      dc_over_drop <= 1'b0;
+      dc_low_far   <= 1'b0;
+      rs_expired   <= 1'b0;
     end else begin
-      dc_dirty    <= rs_move || !rs_idle;
-      dc_complete <= hf_complete;
-      dc_broken   <= hf_broken;
-      rs_expired  <= rs_hole && (rs_timer >= reg_reorder_wait);
+      dc_dirty     <= rs_move || !rs_idle;
+      dc_complete  <= hf_complete;
+      dc_broken    <= hf_broken;
+      dc_at_disc   <= dm_ahead && (rs_map != {SEGS{1'b0}});
+      dc_over_end  <= dm_ahead && dm_near && (dm_idx < hf_shift_end);
+      dc_over_drop <= dm_ahead && dm_near && (dm_idx < dm_span);
+      dc_low_far   <= (lw_d[30:10] != 21'd0);
+      rs_expired   <= rs_hole && (rs_timer >= reg_reorder_wait);
     end
   end
 
@@ -221,12 +269,31 @@ module cj_hdlc_egr #(
     dc_lbits      <= el_lbits[hf_e_abs];
   end
 
+  // A run held at the head without F is one frame as well
+  reg [IDX_W-1:0] fl_count;
+  always @(*) begin
+    fl_count = {{(IDX_W - 1) {1'b0}}, rs_map[0] && !rs_fmap[0]};
+    for (fl_bit = 0; fl_bit < SEGS; fl_bit = fl_bit + 1) begin
+      fl_count = fl_count + {{(IDX_W - 1) {1'b0}}, rs_fmap[fl_bit]};
+    end
+  end
+
+  always @(posedge clk) begin
+    fl_held <= fl_count;
+  end
+
   // HEAD MOVE
-  wire rs_ready = rs_idle && !dc_dirty;
+  wire rs_ready = rs_idle && !dc_dirty && !fl_busy;
+  wire fl_go = fl_req && rs_idle && !dc_dirty;
   wire rs_commit = rs_ready && dc_complete && (!dc_good || !dq_full);
   wire rs_keep = rs_commit && dc_good;
-  wire rs_drop = rs_ready && !dc_complete && (dc_broken || rs_expired || rs_force);
+  // A frame with a discarded segment cannot complete, so it is dropped as
+  // soon as it reaches the head instead of holding the line queue for the
+  // reorder time. Its loss was counted at the discard.
+  wire rs_drop = rs_ready && !dc_complete && (dc_broken || rs_expired || rs_force || dc_at_disc);
   assign rs_move = rs_commit || rs_drop;
+  wire mv_over = rs_commit ? dc_over_end : dc_over_drop;
+  wire mv_count = rs_drop ? !dc_over_drop : !dc_good;
   wire [IDX_W-1:0] mv_shift = rs_commit ? dc_shift_end : dc_shift_drop;
   wire mv_empty = rs_drop && dc_empty_drop;
   wire mv_later = rs_commit ? dc_later_end : dc_later_drop;
@@ -248,6 +315,26 @@ module cj_hdlc_egr #(
   // INPUT
   wire in_take = prs_cm_valid && ((in_state == IN_STREAM) || (rs_idle && !prs_cm_first));
   wire in_start = prs_cm_valid && prs_cm_first && rs_ready && !rs_move && !rs_force && !dc_broken;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fl_run_q <= 1'b0;
+      fl_req   <= 1'b0;
+      fl_left  <= {(DQ_AW + 2) {1'b0}};
+    end else begin
+      fl_run_q <= bld_run;
+      if (fl_run_q && !bld_run) begin
+        fl_req <= 1'b1;
+      end else if (fl_go) begin
+        fl_req <= 1'b0;
+      end
+      if (fl_go) begin
+        fl_left <= {1'b0, dq_cnt} + {{(DQ_AW + 1) {1'b0}}, tx_busy} + {1'b0, fl_held};
+      end else if (fl_left != {(DQ_AW + 2) {1'b0}}) begin
+        fl_left <= fl_left - 1'b1;
+      end
+    end
+  end
   assign hdo_cm_ready = in_take;
 
   // Place and room, one cycle after the sequence difference
@@ -280,23 +367,27 @@ module cj_hdlc_egr #(
   wire cl_skip = cl_win && (cl_idx != {SEG_AW{1'b0}});
   wire cl_open = !rs_sync || rs_hunt || (cl_empty && !cl_behind && !cl_fits && !cl_skip);
   wire [SEG_AW-1:0] cl_place = cl_open ? {SEG_AW{1'b0}} : cl_idx;
-  wire cl_repeat = (rs_sync && cl_behind) || (!cl_open && cl_win && rs_map[cl_idx]);
-  wire cl_new_head = cl_open && !cl_repeat && sg_fseg && pr_room0;
+  // Numbers below the first head after a reset were never judged, so a
+  // segment there belongs to a frame not yet counted and is discarded as one
+  wire cl_old = rs_sync && cl_behind && sg_below;
+  wire cl_repeat = (rs_sync && cl_behind && !sg_below) || (!cl_open && cl_win && rs_map[cl_idx]);
+  wire cl_new_head = cl_open && !cl_repeat && !cl_old && sg_fseg && pr_room0;
   wire cl_place_ok = !cl_open && !cl_repeat && cl_fits;
-  wire cl_late = !cl_open && !cl_repeat && !cl_fits;
+  wire cl_late = !cl_open && !cl_repeat && !cl_old && !cl_fits;
 
   // A segment never waits for the line side. When the head is a good complete
   // frame and the descriptor queue is full, the forced move could only come
-  // after the line starts its next frame, so the segment is lost instead and
-  // its frame is counted when it is dropped at the head.
+  // after the line starts its next frame, so the segment is discarded and
+  // counted instead. The queue state is the one of this judgement cycle.
   wire cl_lose = cl_late && dc_complete && dc_good && dq_full;
   wire cl_wait = cl_late && !cl_lose;
   wire cl_acc = cl_new_head || cl_place_ok;
   wire cl_discard = !cl_acc && !cl_repeat && !cl_late;
+  wire cl_gone = cl_discard || cl_lose;
 
-  // Segments without F after a drop or a counted discard, up to the first one
-  // with E, belong to the frame already counted
-  wire cl_follow = rs_tail && !sg_fseg;
+  // A segment without F that continues the frame last dropped or discarded
+  // belongs to a frame already counted
+  wire cl_follow = rs_tail && !sg_fseg && sg_follow;
 
   // Per-word bound against P_cm
   wire [3:0] in_count = (prs_cm_count > 4'd8) ? 4'd8 : prs_cm_count;
@@ -308,6 +399,12 @@ module cj_hdlc_egr #(
   wire in_seg_end = in_word && prs_cm_last;
   wire in_seg_ok = !sg_ovf && in_fits && (sg_end || (in_bytes == {1'b0, pcm_q}));
 
+  wire [30:0] in_dmax_d = prs_cm_seq - rs_dmax;
+  // Only the sign and the high bits are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [30:0] in_low_d = prs_cm_seq - rs_low;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   reg [2:0] ev_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -316,6 +413,11 @@ module cj_hdlc_egr #(
       rs_sync  <= 1'b0;
       rs_hunt  <= 1'b1;
       rs_tail  <= 1'b0;
+      rs_next  <= 31'd0;
+      rs_dval  <= 1'b0;
+      rs_dmax  <= 31'd0;
+      rs_lowv  <= 1'b0;
+      rs_low   <= 31'd0;
       rs_f0    <= 31'd0;
       rs_map   <= {SEGS{1'b0}};
       rs_fmap  <= {SEGS{1'b0}};
@@ -336,7 +438,7 @@ module cj_hdlc_egr #(
 
       // HEAD MOVES
       if (rs_move) begin
-        ev_q[1]  <= rs_drop || !dc_good;
+        ev_q[1]  <= mv_count;
         rs_force <= 1'b0;
         rs_timer <= 24'd0;
         rs_f0    <= rs_f0 + {{(31 - IDX_W) {1'b0}}, mv_shift};
@@ -345,7 +447,16 @@ module cj_hdlc_egr #(
         rs_emap  <= mv_empty ? {SEGS{1'b0}} : (rs_emap >> mv_shift);
         rs_base  <= rs_base_next;
         rs_hunt  <= mv_empty;
-        rs_tail  <= mv_empty;
+        if (mv_over) begin
+          rs_dval <= 1'b0;
+        end
+        if (dc_low_far) begin
+          rs_lowv <= 1'b0;
+        end
+        if (mv_empty && mv_count) begin
+          rs_tail <= 1'b1;
+          rs_next <= rs_f0 + {{(31 - IDX_W) {1'b0}}, mv_shift};
+        end
         if (rs_keep) begin
           rs_fb <= rs_fb + rs_adv[BYTE_AW-1:0];
         end
@@ -366,18 +477,29 @@ module cj_hdlc_egr #(
           sg_woff  <= cl_open ? {1'b0, rs_base} : pr_woff;
           sg_bytes <= 11'd0;
           ev_q[2]  <= cl_repeat;
-          ev_q[1]  <= cl_discard && !cl_follow;
+          ev_q[1]  <= cl_gone && !cl_follow;
+          if (cl_new_head) begin
+            rs_lowv <= !rs_sync;
+            rs_low  <= sg_seq;
+          end
           if (cl_new_head) begin
             rs_sync <= 1'b1;
             rs_hunt <= 1'b0;
-            rs_tail <= 1'b0;
             rs_f0   <= sg_seq;
+            if (sg_above) begin
+              rs_dval <= 1'b0;
+            end
           end
-          if (cl_discard && rs_sync) begin
+          if (cl_discard && rs_sync && !cl_old) begin
             rs_hunt <= 1'b1;
           end
-          if (cl_discard) begin
+          if (cl_gone) begin
             rs_tail <= !sg_end;
+            rs_next <= sg_seq + 31'd1;
+          end
+          if (cl_gone && sg_above) begin
+            rs_dval <= 1'b1;
+            rs_dmax <= sg_seq;
           end
         end
         IN_STREAM: begin
@@ -401,6 +523,25 @@ module cj_hdlc_egr #(
           end
         end
       endcase
+
+      // EGRESS STOP
+      if (fl_go) begin
+        rs_lowv  <= 1'b0;
+        rs_sync  <= 1'b0;
+        rs_hunt  <= 1'b1;
+        rs_tail  <= 1'b0;
+        rs_dval  <= 1'b0;
+        rs_map   <= {SEGS{1'b0}};
+        rs_fmap  <= {SEGS{1'b0}};
+        rs_emap  <= {SEGS{1'b0}};
+        rs_base  <= {USED_W{1'b0}};
+        rs_force <= 1'b0;
+        rs_timer <= 24'd0;
+        rs_fb    <= {BYTE_AW{1'b0}};
+      end
+      if (fl_left != {(DQ_AW + 2) {1'b0}}) begin
+        ev_q[1] <= 1'b1;
+      end
       ev_q[0] <= tx_sent;
     end
   end
@@ -410,6 +551,9 @@ module cj_hdlc_egr #(
       sg_seq   <= prs_cm_seq;
       sg_d     <= prs_cm_seq - rs_f0;
       sg_fseg  <= prs_cm_fseg;
+      sg_follow <= (prs_cm_seq == rs_next);
+      sg_above <= !rs_dval || ((in_dmax_d != 31'd0) && !in_dmax_d[30]);
+      sg_below <= rs_lowv && in_low_d[30];
       sg_end   <= prs_cm_end;
       sg_abort <= prs_cm_abort;
       sg_lbits <= prs_cm_last_bits;
@@ -428,6 +572,8 @@ module cj_hdlc_egr #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rs_used <= {USED_W{1'b0}};
+    end else if (fl_go) begin
+      rs_used <= {USED_W{1'b0}};
     end else begin
       rs_used <= rs_used + (rs_keep ? rs_adv : {USED_W{1'b0}})
           - (tx_free_valid ? tx_free_len : {USED_W{1'b0}});
@@ -440,6 +586,10 @@ module cj_hdlc_egr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      dq_wptr <= {DQ_AW{1'b0}};
+      dq_rptr <= {DQ_AW{1'b0}};
+      dq_cnt  <= {(DQ_AW + 1) {1'b0}};
+    end else if (fl_go) begin
       dq_wptr <= {DQ_AW{1'b0}};
       dq_rptr <= {DQ_AW{1'b0}};
       dq_cnt  <= {(DQ_AW + 1) {1'b0}};
@@ -559,6 +709,8 @@ module cj_hdlc_egr #(
       .free_len    (tx_free_len),
       .hdo_byte    (hdo_byte),
       .bld_cm_take (bld_cm_take),
+      .flush       (fl_go),
+      .busy        (tx_busy),
       .sent        (tx_sent)
   );
 

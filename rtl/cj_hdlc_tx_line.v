@@ -19,6 +19,8 @@ module cj_hdlc_tx_line #(
     output wire [  RING_AW:0] free_len,
     output wire [        7:0] hdo_byte,
     input  wire               bld_cm_take,
+    input  wire               flush,
+    output wire               busy,
     output wire               sent
 );
 
@@ -67,6 +69,10 @@ module cj_hdlc_tx_line #(
       rd_v_s1     <= 1'b0;
       rd_last_s1  <= 1'b0;
       rd_first_s1 <= 1'b0;
+    end else if (flush) begin
+      ft_active <= 1'b0;
+      ft_first  <= 1'b0;
+      rd_v_s1   <= 1'b0;
     end else begin
       rd_v_s1 <= ft_issue;
       if (ft_issue) begin
@@ -139,6 +145,10 @@ module cj_hdlc_tx_line #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bq_wptr <= 1'b0;
+      bq_rptr <= 1'b0;
+      bq_cnt  <= 2'd0;
+    end else if (flush) begin
       bq_wptr <= 1'b0;
       bq_rptr <= 1'b0;
       bq_cnt  <= 2'd0;
@@ -266,6 +276,12 @@ module cj_hdlc_tx_line #(
       g_ones  <= 3'd0;
       lb_acc  <= 9'd0;
       lb_fill <= 4'd0;
+    end else if (flush) begin
+      g_phase <= PH_FLAG;
+      g_idx   <= 5'd0;
+      g_ones  <= 3'd0;
+      lb_acc  <= 9'd0;
+      lb_fill <= 4'd0;
     end else if (g_run) begin
       g_phase <= st_phase;
       g_idx   <= st_idx;
@@ -283,6 +299,10 @@ module cj_hdlc_tx_line #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      lq_wptr <= {LQ_AW{1'b0}};
+      lq_rptr <= {LQ_AW{1'b0}};
+      lq_cnt  <= {(LQ_AW + 1) {1'b0}};
+    end else if (flush) begin
       lq_wptr <= {LQ_AW{1'b0}};
       lq_rptr <= {LQ_AW{1'b0}};
       lq_cnt  <= {(LQ_AW + 1) {1'b0}};
@@ -321,9 +341,10 @@ module cj_hdlc_tx_line #(
     if (!rst_n) begin
       sent_q <= 1'b0;
     end else begin
-      sent_q <= g_run && st_sent;
+      sent_q <= g_run && st_sent && !flush;
     end
   end
   assign sent = sent_q;
+  assign busy = ft_active || rd_v_s1 || (bq_cnt != 2'd0) || (g_phase != PH_FLAG);
 
 endmodule

@@ -632,6 +632,7 @@ module cj_link #(
       .prs_cm_last_bits(prs_cm_last_bits),
       .hdo_byte        (hdo_byte),
       .bld_cm_take     (bld_cm_take),
+      .bld_run         (bld_run),
       .hdo_ev          (hdo_ev)
   );
 

@@ -391,6 +391,7 @@ module tb_hdlc;
   logic [ 2:0] prs_cm_last_bits = '0;
   logic [ 7:0] hdo_byte;
   logic        bld_cm_take = 1'b0;
+  logic        egr_run = 1'b1;
   logic [ 2:0] hdo_ev;
   logic [23:0] reg_reorder_wait = 24'd3000;
 
@@ -414,6 +415,7 @@ module tb_hdlc;
       .prs_cm_last_bits(prs_cm_last_bits),
       .hdo_byte        (hdo_byte),
       .bld_cm_take     (bld_cm_take),
+      .bld_run         (egr_run),
       .hdo_ev          (hdo_ev)
   );
 
@@ -433,6 +435,9 @@ module tb_hdlc;
   int    tx_frames_ok = 0;
   int    tx_seq = 1000;
   int    take_gap = 6;
+  // Frames may be lost: a decoded frame skips the expected ones before it
+  bit    tx_lossy = 1'b0;
+  int    tx_lost = 0;
 
   // Line decoder of the builder side, bit serial
   int    dec_ones = 0;
@@ -455,6 +460,20 @@ module tb_hdlc;
       $display("ERROR unexpected transmitted frame of %0d bits", body.size());
       errors++;
       return;
+    end
+    if (tx_lossy) begin
+      int at = -1;
+      foreach (tx_expect[i]) if (tx_expect[i] == body) begin
+        at = i;
+        break;
+      end
+      if (at < 0) begin
+        $display("ERROR transmitted frame of %0d bits is none of those sent", body.size());
+        errors++;
+        return;
+      end
+      tx_lost += at;
+      repeat (at) void'(tx_expect.pop_front());
     end
     exp = tx_expect.pop_front();
     if (exp != body) begin
@@ -729,13 +748,199 @@ module tb_hdlc;
     end
   endtask
 
+  // SINGLE CASES
+  // Frames sent with the line stopped until the queue is full
+  task automatic fill_queue();
+    int sent = 0;
+    while (!dut_egr.dq_full && sent < 40) begin
+      tx_frame(64, 0, 0);
+      tx_wait_idle(20);
+      sent++;
+    end
+  endtask
+
+  // Line stopped from the start, as before the egress timeline starts. The
+  // queue and the window take 64 one-segment frames, and every later one is
+  // discarded and counted at once. Two discards ahead of a stored frame
+  // count twice, and the stored frame is sent.
+  task automatic case_discard_stopped();
+    set_cfg(1'b0, 64, 2000);
+    line_stop = 1'b1;
+    fill_queue();
+    for (int i = 0; i < 32; i++) tx_frame(64, 0, 0);
+    for (int i = 0; i < 36; i++) begin
+      tx_frame(64, 0, 1);
+      tx_ev_exp[1]++;
+    end
+    tx_wait_idle(200);
+    if (tx_ev_seen[1] != 36) begin
+      $display("ERROR %0d of 36 discarded frames counted while the line was stopped", tx_ev_seen[1]);
+      errors++;
+    end
+    line_stop = 1'b0;
+    tx_wait_idle(12000);
+    for (int i = 0; i < 4; i++) tx_frame(64, 0, 0);
+    tx_wait_idle(2000);
+
+    line_stop = 1'b1;
+    fill_queue();
+    for (int i = 0; i < 32; i++) tx_frame(64, 0, 0);
+    for (int i = 0; i < 2; i++) begin
+      tx_frame(64, 0, 1);
+      tx_ev_exp[1]++;
+    end
+    tx_wait_idle(200);
+    line_stop = 1'b0;
+    tx_wait_idle(12000);
+    tx_frame(64, 0, 0);
+    tx_wait_idle(int'(reg_reorder_wait) + 4000);
+  endtask
+
+  // One count per lost frame. After a reset 500 F, 501 and 502 E arrive as
+  // 501, 500, 502. Then 20 F and 21 are held, 22 E and 23 F are lost, and
+  // 24 and 25 E of the next frame come after the drop.
+  task automatic case_reasm_once();
+    set_cfg(1'b0, 64, 2000);
+    pulse_reset();
+    pool_clear();
+    pool_add(8 * 150);
+    pool_add(8 * 40);
+    pool_expect('{1});
+    tx_ev_exp[1]++;
+    pool_send('{1, 0, 2, 3});
+    tx_wait_idle(int'(reg_reorder_wait) + 2000);
+
+    pool_clear();
+    pool_add(8 * 150);
+    pool_add(8 * 150);
+    pool_add(8 * 40);
+    pool_expect('{2});
+    tx_ev_exp[1] += 2;
+    pool_send('{0, 1});
+    tx_wait_idle(int'(reg_reorder_wait) + 500);
+    pool_send('{4, 5, 6});
+    tx_wait_idle(int'(reg_reorder_wait) + 2000);
+  endtask
+
+  // The last segment of a three-segment frame is discarded for a full queue.
+  // Once the line runs, that frame is dropped as soon as it is the head, so
+  // the frame behind it goes out well inside the reorder time.
+  task automatic case_discard_head();
+    int start;
+    set_cfg(1'b0, 64, 2000);
+    reg_reorder_wait = 24'd40000;
+    line_stop = 1'b1;
+    fill_queue();
+    for (int i = 0; i < 30; i++) tx_frame(64, 0, 0);
+    pool_clear();
+    pool_add(8 * 150);
+    pool_add(8 * 40);
+    pool_send('{0, 1, 2});
+    tx_ev_exp[1]++;
+    tx_wait_idle(200);
+    take_gap = 5;
+    line_stop = 1'b0;
+    start = $time / 2;
+    tx_wait_idle(2000);
+    pool_send('{3});
+    pool_expect('{1});
+    tx_wait_idle(15000);
+    if (tx_expect.size() != 0) begin
+      $display("ERROR %0d frames not sent %0d cycles after the line started under a reorder time of %0d",
+               tx_expect.size(), $time / 2 - start, reg_reorder_wait);
+      errors++;
+    end
+    tx_wait_idle(int'(reg_reorder_wait) + 4000);
+    reg_reorder_wait = 24'd3000;
+    take_gap = 6;
+  endtask
+
+  // Egress stops with frames queued, one on the line, three complete ones in
+  // the window and a partial one. Each counts once, and after the restart
+  // reassembly waits for a first segment.
+  task automatic case_egress_stop();
+    int sent = 0;
+    set_cfg(1'b0, 64, 2000);
+    line_stop = 1'b1;
+    while (!dut_egr.dq_full && sent < 40) begin
+      tx_frame(64, 0, 1);
+      tx_wait_idle(20);
+      sent++;
+    end
+    repeat (3) tx_frame(64, 0, 1);
+    sent += 3;
+    pool_clear();
+    pool_add(8 * 150);
+    pool_send('{0, 1});
+    sent++;
+    tx_wait_idle(200);
+    tx_ev_exp[1] += sent;
+    $display("egress stopped with %0d frames held", sent);
+    egr_run = 1'b0;
+    tx_wait_idle(500);
+    if (tx_ev_seen[1] != sent) begin
+      $display("ERROR %0d of %0d held frames counted at the egress stop", tx_ev_seen[1], sent);
+      errors++;
+    end
+    egr_run = 1'b1;
+    line_stop = 1'b0;
+    tx_wait_idle(2000);
+    tx_seq += 20;
+    tx_frame(8 * 100, 0, 0);
+    tx_frame(8 * 30 + 3, 1, 0);
+    tx_wait_idle(6000);
+  endtask
+
+  // Frames come in order faster than the line sends them, so segments meet
+  // a full queue while the line frees entries at random cycles. Every frame
+  // is sent whole or counted once.
+  task automatic case_queue_race();
+    set_cfg(1'b0, 64, 2000);
+    tx_lossy = 1'b1;
+    take_gap = 9;
+    for (int i = 0; i < 300; i++) begin
+      tx_frame(8 * $urandom_range(1, 20), 0, 0);
+      if ($urandom_range(0, 9) == 0) tx_frame(8 * $urandom_range(65, 150), 0, 0);
+    end
+    take_gap = 5;
+    tx_wait_idle(int'(reg_reorder_wait) + 30000);
+    tx_lost += tx_expect.size();
+    tx_expect = {};
+    tx_ev_exp[1] = tx_lost;
+    $display("%0d frames sent whole, %0d lost", tx_frames_ok, tx_lost);
+    if (tx_lost == 0) begin
+      $display("ERROR no frame met a full queue");
+      errors++;
+    end
+  endtask
+
+  task automatic run_case(input string name);
+    case (name)
+      "egress_stop": case_egress_stop();
+      "queue_race": case_queue_race();
+      "discard_stopped": case_discard_stopped();
+      "reasm_once": case_reasm_once();
+      "discard_head": case_discard_head();
+      default: begin
+        $display("ERROR unknown case %s", name);
+        errors++;
+      end
+    endcase
+  endtask
+
   initial begin
     int seed = 7;
+    string case_name = "";
     void'($urandom(seed));
+    void'($value$plusargs("CASE=%s", case_name));
     set_cfg(1'b0, 64, 2000);
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
+
+    if (case_name != "") begin
+      run_case(case_name);
+    end else begin
 
     // Idle flags, then the three-packet frame ending off a byte boundary
     repeat (4) put_flag();
@@ -1008,6 +1213,7 @@ module tb_hdlc;
     tx_wait_idle(80000);
     take_gap = 6;
     reg_reorder_wait = 24'd3000;
+    end
     tx_ev_exp[0] = tx_frames_ok;
     if (tx_expect.size() != 0) begin
       $display("ERROR %0d transmitted frames missing", tx_expect.size());
