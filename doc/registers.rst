@@ -535,6 +535,12 @@ gives the reason.
      - SCM_TS
      - ingress or egress enabled
      - T set on the slow C&M flow
+   * - 13
+     - SCM_RATE
+     - egress enabled
+     - the MAP entries of slow C&M carry more than BF_CYCLES/4 bytes per
+       hyperframe, counting bytes Y from first Y to last Y below T/8, which
+       is above the 0.25 bytes per cycle of the transmit line
    * - 4
      - AXC
      - ingress or egress enabled
@@ -864,10 +870,9 @@ the interface chapter.
      - slow C&M frames sent to the framer
    * - 18
      - HDO_REASM
-     - slow C&M frames lost by reassembly: every drop of the frame at the
-       head, and every segment discarded while reassembly waits for a first
-       segment unless it continues a frame already counted (interface
-       chapter, slow C&M flow)
+     - slow C&M frames lost by reassembly, once per frame at the first
+       discard or drop that loses it, and the frames held when the egress
+       timeline stops (interface chapter, slow C&M flow)
    * - 19
      - HDO_DUP
      - repeated slow C&M segments and late ones of frames already sent or

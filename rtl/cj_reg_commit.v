@@ -6,7 +6,7 @@ module cj_reg_commit #(
     input  wire          clk,
     input  wire          rst_n,
     input  wire          cm_init,
-    input  wire [   6:0] cm_init_addr,
+    input  wire [   8:0] cm_init_addr,
     input  wire          tbl_we,
     input  wire [   1:0] tbl_link,
     input  wire [  11:0] tbl_addr,
@@ -21,6 +21,7 @@ module cj_reg_commit #(
     input  wire [  19:0] egr_hf,
     input  wire          egr_run,
     input  wire          sch_gap_bad,
+    input  wire [  15:0] bf_cycles,
     output wire          cm_act_bank,
     output wire          cm_busy,
     output wire [  19:0] cm_hf,
@@ -40,6 +41,7 @@ module cj_reg_commit #(
   // TABLE WORDS SNOOPED, word index = byte offset / 4
   localparam [13:0] AXC_WORD = CJ_L_AXC >> 2;
   localparam [13:0] FLOW_WORD = CJ_L_FLOW >> 2;
+  localparam [13:0] MAP_WORD = CJ_L_MAP >> 2;
   localparam [2:0] FW_CTRL = 3'd0;
   localparam [2:0] FW_RING = 3'd4;
   localparam [2:0] FW_VBYTES = 3'd6;
@@ -183,7 +185,7 @@ module cj_reg_commit #(
   ) u_snoop (
       .clk  (clk),
       .wen  (cm_init || rmw_valid_s1),
-      .waddr(cm_init ? cm_init_addr : rmw_entry_s1),
+      .waddr(cm_init ? cm_init_addr[6:0] : rmw_entry_s1),
       .wdata(cm_init ? {ST_W{1'b0}} : st_merged),
       .ren  (sc_issue || sn_rmw),
       .raddr(sn_rmw ? sn_entry : {cm_pbank, sc_j}),
@@ -232,11 +234,84 @@ module cj_reg_commit #(
   wire [10:0] pc_nb149 = {pc_nb, 7'd0} + {3'd0, pc_nb, 4'd0} + {5'd0, pc_nb, 2'd0} + {7'd0, pc_nb};
   wire [11:0] pc_iq_bits = {pc_cwb, 7'd0} - {4'd0, pc_cwb, 3'd0};
 
+  // SLOW C&M MAP
+  // The slow C&M entries of both banks are kept as {slow C&M, first Y, last
+  // Y}. A commit sweeps the pending bank's 256 entries during the scan and
+  // sums the bytes each carries, which the line rate check compares with
+  // BF_CYCLES.
+  localparam MP_W = 11;
+
+  wire sn_map = sn_hit && (tbl_addr[11:8] == MAP_WORD[11:8]);
+  wire [MP_W-1:0] sn_map_entry = {
+    tbl_wdata[CJ_MAP_CLASS_LSB+:4] == CJ_CLS_SCM,
+    tbl_wdata[CJ_MAP_YFIRST_LSB+:5],
+    tbl_wdata[CJ_MAP_YLAST_LSB+:5]
+  };
+
+  reg mp_on;
+  reg [7:0] mp_x;
+  reg mp_v1;
+  reg mp_v2;
+  reg [4:0] mp_bytes_s2;
+  reg [12:0] mp_sum;
+  reg [14:0] mp_rate;  // four times the bytes per hyperframe
+  wire [MP_W-1:0] mp_rdata;
+
+  cj_ram_dp #(
+      .DW(MP_W),
+      .AW(9)
+  ) u_map (
+      .clk  (clk),
+      .wen  (cm_init || sn_map),
+      .waddr(cm_init ? cm_init_addr : {tbl_bank, tbl_addr[7:0]}),
+      .wdata(cm_init ? {MP_W{1'b0}} : sn_map_entry),
+      .ren  (mp_on),
+      .raddr({cm_pbank, mp_x}),
+      .rdata(mp_rdata)
+  );
+
+  // Bytes Y of T/8 and above do not exist
+  wire mp_scm = mp_rdata[10];
+  wire [4:0] mp_yfirst = mp_rdata[9:5];
+  wire [4:0] mp_ylast = mp_rdata[4:0];
+  wire [4:0] mp_ytop = (mp_ylast < pc_cwb) ? mp_ylast : (pc_cwb - 5'd1);
+  wire mp_any = mp_scm && (mp_yfirst < pc_cwb) && (mp_yfirst <= mp_ytop);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mp_on  <= 1'b0;
+      mp_x   <= 8'd0;
+      mp_v1  <= 1'b0;
+      mp_v2  <= 1'b0;
+      mp_sum <= 13'd0;
+    end else begin
+      mp_v1 <= mp_on;
+      mp_v2 <= mp_v1;
+      if (cm_state == V_SCALAR) begin
+        mp_on  <= 1'b1;
+        mp_x   <= 8'd0;
+        mp_sum <= 13'd0;
+      end else if (mp_on) begin
+        mp_x <= mp_x + 8'd1;
+        mp_on <= (mp_x != 8'd255);
+      end
+      if (mp_v2) begin
+        mp_sum <= mp_sum + {8'd0, mp_bytes_s2};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    mp_bytes_s2 <= mp_any ? (mp_ytop - mp_yfirst + 5'd1) : 5'd0;
+    mp_rate     <= {mp_sum, 2'd0};
+  end
+
   reg ck_format;
   reg ck_beats;
   reg ck_window;
   reg ck_payload;
   reg ck_scm_ts;
+  reg ck_scm_rate;
   reg ck_segs;
   reg seg_en;
   reg seg_done;
@@ -368,6 +443,11 @@ module cj_reg_commit #(
 
   // SCHEDULER GAP FLAG
   reg gap_bad_q;
+  reg [15:0] bf_cycles_q;
+
+  always @(posedge clk) begin
+    bf_cycles_q <= bf_cycles;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -428,8 +508,9 @@ module cj_reg_commit #(
 
   // SEQUENCE
   wire seg_fail = seg_en && ({4'd0, seg_longest} > {8'd0, seg_acc});
+  wire rate_fail = ck_egr && ({1'b0, mp_rate} > bf_cycles_q);
   wire ck_early_fail = ck_format || ck_beats || ck_window || ck_payload || ck_segs ||
-      ck_scm_ts || ck_axc || ck_ring;
+      ck_scm_ts || ck_scm_rate || ck_axc || ck_ring;
   reg [3:0] ck_reason;
 
   always @(*) begin
@@ -445,6 +526,8 @@ module cj_reg_commit #(
       ck_reason = CJ_REF_SCM_SEGS;
     end else if (ck_scm_ts) begin
       ck_reason = CJ_REF_SCM_TS;
+    end else if (ck_scm_rate) begin
+      ck_reason = CJ_REF_SCM_RATE;
     end else if (ck_axc) begin
       ck_reason = CJ_REF_AXC;
     end else if (ck_ring) begin
@@ -465,6 +548,7 @@ module cj_reg_commit #(
       ck_window       <= 1'b0;
       ck_payload      <= 1'b0;
       ck_scm_ts       <= 1'b0;
+      ck_scm_rate     <= 1'b0;
       ck_segs     <= 1'b0;
       seg_en      <= 1'b0;
       seg_done    <= 1'b0;
@@ -510,6 +594,7 @@ module cj_reg_commit #(
           ck_window  <= pc_egr && ({2'd0, pc_nbf} + 11'd2 > pc_win);
           ck_payload <= pc_any && sn_scm_en[cm_pbank] && (pc_pcm < PCM_MIN || pc_pcm > PCM_MAX);
           ck_scm_ts  <= pc_any && sn_scm_ts[cm_pbank];
+          ck_scm_rate <= 1'b0;
           ck_segs    <= 1'b0;
           seg_en     <= pc_any && sn_scm_en[cm_pbank] && (pc_pcm >= PCM_MIN);
           seg_done   <= 1'b0;
@@ -550,8 +635,9 @@ module cj_reg_commit #(
         // sampled here.
         V_DRAIN: begin
           if (!p1_valid && !p2_valid && !p3_valid && !p4_valid) begin
-            ck_segs  <= seg_fail;
-            cm_state <= (ck_early_fail || seg_fail || gap_bad_q) ? V_RESULT : V_SAMPLE;
+            ck_segs     <= seg_fail;
+            ck_scm_rate <= rate_fail;
+            cm_state    <= (ck_early_fail || seg_fail || rate_fail || gap_bad_q) ? V_RESULT : V_SAMPLE;
           end
         end
 

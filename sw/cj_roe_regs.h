@@ -220,6 +220,7 @@
 #define CJ_REF_FORMAT          9u
 #define CJ_REF_SCM_SEGS        10u
 #define CJ_REF_PORT_GAP        11u
+#define CJ_REF_SCM_RATE        13u
 
 /* Linear hyperframe label BFN * 150 + HFN */
 #define CJ_HF_MOD              614400u

@@ -633,6 +633,16 @@
   endfunction
 
   // Reason code of a commit, the first failing rule in the order of the commit table
+  // Slow C&M bytes of one hyperframe, bytes Y of T/8 and above left out
+  function automatic longint scm_map_bytes(link_cfg c);
+    longint bytes = 0;
+    for (int x = 0; x < 256; x++) begin
+      if (c.map_cls[x] != CLS_SCM) continue;
+      for (int y = c.map_y0[x]; y <= c.map_y1[x] && y < c.cwb; y++) bytes++;
+    end
+    return bytes;
+  endfunction
+
   function automatic int commit_reason(link_cfg c, int h_hfn, int h, bit ingress_active, int ing_hf, bit egress_running,
                                        int egr_hf, link_cfg others[$]);
     bit on = c.ing_en || c.egr_en;
@@ -646,6 +656,7 @@
       for (int a = 0; a < 32; a++) if (c.axc_en[a] && c.nbf * c.axc_nc[a] > 12000) return 6;
       if (c.flow_en[34] && (c.scm_max + c.pcm - 1) / c.pcm * c.pcm > 2048) return 10;
       if (c.flow_ts[34]) return 7;
+      if (c.egr_en && 4 * scm_map_bytes(c) > longint'(bf_period_milli) * 256 / 1000) return 13;
       for (int a = 0; a < 32; a++) begin
         if (!c.axc_en[a]) continue;
         if (c.axc_nc[a] == 0 || c.axc_first[a] + c.axc_nc[a] > 120 * c.cwb) return 4;

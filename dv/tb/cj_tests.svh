@@ -578,6 +578,7 @@
   localparam int R_IRQ_STATUS_ADDR = 'h010;
   localparam int LEV_CMT_REFUSED_IDX = 23;
   localparam int REF_SCM_SEGS = 10;
+  localparam int REF_SCM_RATE = 13;
 
   // Write COMMIT with GO and check the outcome in STATUS, IRQ_STATUS and the counter
   task automatic expect_commit(int l, int reason, int refusals);
@@ -615,7 +616,28 @@
 
     cfg[0].scm_max = 32 * 64;
     wr(lbase(0) + 16, 32'(cfg[0].pcm | (cfg[0].scm_max << 16)));
-    expect_commit(0, 0, 1);
+
+    // Slow C&M map one byte per hyperframe above the line limit of a quarter
+    // byte per cycle, then at the limit. Half the entries name bytes past T/8,
+    // which do not count. Ingress is disabled, so the short basic frame does
+    // not meet the port gap check.
+    begin
+      int bytes = 0;
+      cfg[0].ing_en = 0;
+      for (int x = 1; x < 256; x++) begin
+        if (x % 64 == 0) continue;
+        cfg[0].map_cls[x] = CLS_SCM;
+        cfg[0].map_y0[x] = 0;
+        cfg[0].map_y1[x] = (x % 2) ? 31 : cfg[0].cwb - 1;
+        bytes += cfg[0].cwb;
+      end
+      program_link(0);
+      $display("slow C&M map of %0d bytes per hyperframe", bytes);
+      wr(R_BF_CYCLES, 32'(4 * bytes - 4));
+      expect_commit(0, REF_SCM_RATE, 2);
+      wr(R_BF_CYCLES, 32'(4 * bytes));
+      expect_commit(0, 0, 2);
+    end
   endtask
 
   // Write all ones and a pattern to configuration and table words of link 1, read back

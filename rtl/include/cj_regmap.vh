@@ -150,6 +150,7 @@ localparam [3:0] CJ_REF_WINDOW     = 4'd8;        // N_bf does not fit the windo
 localparam [3:0] CJ_REF_FORMAT     = 4'd9;        // word width or T out of range
 localparam [3:0] CJ_REF_SCM_SEGS   = 4'd10;       // longest slow C&M body does not fit the reassembly places
 localparam [3:0] CJ_REF_PORT_GAP   = 4'd11;       // scheduler flags the pending bank (sch_gap_bad)
+localparam [3:0] CJ_REF_SCM_RATE   = 4'd13;       // slow C&M map above the 0.25 bytes per cycle of the line
 
 // SUBCHANNEL MAP word (entry X at CJ_L_MAP + 4X) follows CJ_MAP_* of cj_defs.vh
 
