@@ -650,9 +650,9 @@ holds the port's parser: the reassembly ring grew to 16 KB, the line side
 queues 32 complete frames, and a segment that would wait while the head is
 complete and the queue is full is discarded. One reviewer read the
 requirements and the changed chapters after the change had been built and
-reported rows 62 to 68. None is fixed in the RTL yet. Each is listed in the
-README's known issues, and the tests named here are the ones that reach the
-area today, not tests of the fault.
+reported rows 62 to 68. Rows 62, 63, 65, 66, 67 and 68 are fixed, and each
+has a test that fails on the RTL before the fix. Row 64 is not fixed and is
+listed in the README's known limits.
 
 .. list-table::
    :header-rows: 1
@@ -673,22 +673,26 @@ area today, not tests of the fault.
        running, two discarded one-segment frames followed by a stored one
        give one count for two lost frames.
      - high
-     - Not fixed. Count at the discard itself with the run rule of the
-       wait for a first segment, and keep the highest discarded number so
-       that a later drop of the head over it does not count again. State
-       that segments of a link whose egress timeline has not started are
-       discarded and counted.
-     - not tested; ``unit_hdlc`` covers the discard with the line running
+     - A segment discarded for a full queue counts at once, by the same
+       run rule as a discard while waiting for a first segment. The
+       highest discarded number is kept, and a drop of the frame that holds
+       it does not count again. The interface chapter states that segments
+       of a link whose egress timeline has not started are discarded and
+       counted.
+     - ``hdlc_discard_stopped`` (both cases), ``hdlc_queue_race``,
+       ``unit_hdlc``
    * - 63
      - HDO_REASM is not one count per lost frame. After a core reset 500 F,
        501 and 502 E arriving as 501, 500, 502 count twice. A window of 20 F
        and 21 whose 22 E and 23 F are lost counts once for 20 to 22, and
        24 and 25 of the next frame are then discarded without a count.
      - medium
-     - Not fixed. Exempt a segment without F only when its number follows
-       the last dropped or discarded number, and never count a drop over a
-       number already counted.
-     - ``scm_fast`` shows a double count (listed)
+     - A segment without F is exempt only when its number is the one after
+       the last dropped or discarded number, and a drop over the highest
+       discarded number does not count. The interface chapter gives the
+       rule and the two cases that still miscount (a gap never seen, and a
+       lost E next to a lost F).
+     - ``hdlc_reasm_once`` (both cases), ``scm_fast``
    * - 64
      - The first word of a segment is taken within 256 cycles, but that
        bound is per segment. One link's segments from both ports, or four
@@ -707,18 +711,24 @@ area today, not tests of the fault.
        side frees a queue entry in the same window of up to 256 cycles can
        be discarded or kept, and the interface chapter does not say which.
      - medium
-     - Not fixed. Add the case to the requests-that-meet table with the
-       cycle in which the queue state is sampled.
-     - not tested
+     - The queue state is the one of the judgement cycle, two cycles after
+       reassembly starts on the first word, as the interface chapter
+       states under line queue and parser. A frame the line starts in that
+       cycle or later does not save the segment.
+     - ``hdlc_queue_race`` checks that every frame is sent whole or
+       counted once while the line frees entries at random cycles
    * - 66
      - Clearing and setting CTRL[1] with 32 frames queued and a frame half
        sent on the line has no stated outcome for the rest of that frame,
        the queued frames and the window, and the receive-side reset of row
        22 is not defined in the interface chapter.
      - medium
-     - Not fixed. On egress disable, empty the window, ring and queue,
-       count the queued frames, and wait for a first segment.
-     - ``egress_restart`` restarts egress with slow C&M idle only
+     - When a running timeline stops, the line, queue, window and ring are
+       emptied, the frame on the line, the queued frames and the frames
+       held in the window count once each, and reassembly waits for a first
+       segment as after a core reset.
+     - ``hdlc_egress_stop``; ``egress_restart`` restarts egress with slow
+       C&M idle only
    * - 67
      - A map above the 0.25 bytes per cycle of the transmit line is
        accepted, and at 0.5 bytes per cycle the ring fills in about
@@ -726,14 +736,15 @@ area today, not tests of the fault.
        discarded continuously. The ring sizing counts frame bytes, while
        the line side holds whole places.
      - medium
-     - Not fixed. Refuse at commit a slow C&M map above the line limit and
-       restate the ring sizing in places at that rate.
-     - not tested
+     - A commit with egress enabled is refused with SCM_RATE (13) when the
+       map carries more than BF_CYCLES/4 slow C&M bytes per hyperframe. The
+       ring sizing is restated in places at 0.25 bytes per cycle.
+     - ``cmt_refuse``, and the commit-rule model of the load tests
    * - 68
      - A frame whose last segment was discarded for a full queue makes the
        head wait the whole reorder time for it, which keeps the line queue
        full and makes the next discard likely.
      - low
-     - Not fixed. Drop the head at once when it reaches a number at or
-       below the highest discarded one.
-     - not tested
+     - An incomplete frame at the head is dropped at once while the head
+       is at or below the highest discarded number.
+     - ``hdlc_discard_head``

@@ -487,7 +487,9 @@ HDO_REASM counts every lost frame once, at the first event that loses it:
 - every drop of the frame at the head, including a complete frame dropped
   for ``abort`` or an empty body, unless the drop moves the head past the
   highest discarded number, or empties the window with that number less
-  than 32 above the head. That frame was counted at its discard;
+  than 32 above the head, or the head holds a segment without ``F`` whose
+  number is the one after the last number dropped or discarded. That frame
+  was counted before;
 - every frame held when the egress timeline stops (below).
 
 Reassembly keeps the highest discarded number for the second rule until the

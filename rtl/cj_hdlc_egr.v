@@ -80,6 +80,7 @@ module cj_hdlc_egr #(
   reg rs_hunt;  // no window, waiting for a first segment
   reg rs_tail;  // the frame last counted may still send segments
   reg [30:0] rs_next;  // number that continues that frame
+  reg [2*SEGS-1:0] rs_dmap;  // numbers discarded while the window was open
   reg rs_dval;  // rs_dmax is valid
   reg [30:0] rs_dmax;  // highest number discarded
   reg rs_lowv;  // rs_low is valid
@@ -216,6 +217,7 @@ module cj_hdlc_egr #(
   reg dc_over_end;  // a commit moves the head past it
   reg dc_over_drop;  // a drop discards the frame that holds it
   reg dc_low_far;  // the repeat range no longer reaches below rs_low
+  reg dc_follow;  // the head continues the frame last dropped or discarded
   wire rs_idle = (in_state == IN_IDLE);
   wire rs_move;
 
@@ -231,6 +233,10 @@ module cj_hdlc_egr #(
   wire dm_near = (dm_d[30:IDX_W] == {(31 - IDX_W) {1'b0}});
   wire [IDX_W-1:0] dm_idx = dm_d[IDX_W-1:0];
   wire [IDX_W-1:0] dm_span = hf_empty_drop ? IDX_SEGS : hf_shift_drop;
+  // A frame whose first segment is held ends within 32 numbers of it, so a
+  // discard that can belong to it lies within 64 of the head
+  wire dm_in_run = (rs_dmap[SEGS-1:0] & (hf_empty_drop ? {SEGS{1'b1}} : ~hf_keep_drop)) != {SEGS{1'b0}};
+  wire dm_any = (rs_dmap[SEGS-1:0] != {SEGS{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,15 +247,17 @@ module cj_hdlc_egr #(
       dc_over_end  <= 1'b0;
       dc_over_drop <= 1'b0;
       dc_low_far   <= 1'b0;
+      dc_follow    <= 1'b0;
       rs_expired   <= 1'b0;
     end else begin
       dc_dirty     <= rs_move || !rs_idle;
       dc_complete  <= hf_complete;
       dc_broken    <= hf_broken;
-      dc_at_disc   <= dm_ahead && (rs_map != {SEGS{1'b0}});
+      dc_at_disc   <= (dm_ahead || dm_any) && (rs_map != {SEGS{1'b0}});
       dc_over_end  <= dm_ahead && dm_near && (dm_idx < hf_shift_end);
-      dc_over_drop <= dm_ahead && dm_near && (dm_idx < dm_span);
+      dc_over_drop <= (dm_ahead && dm_near && (dm_idx < dm_span)) || dm_in_run;
       dc_low_far   <= (lw_d[30:10] != 21'd0);
+      dc_follow    <= rs_tail && (rs_next == rs_f0) && rs_map[0] && !rs_fmap[0];
       rs_expired   <= rs_hole && (rs_timer >= reg_reorder_wait);
     end
   end
@@ -293,7 +301,7 @@ module cj_hdlc_egr #(
   wire rs_drop = rs_ready && !dc_complete && (dc_broken || rs_expired || rs_force || dc_at_disc);
   assign rs_move = rs_commit || rs_drop;
   wire mv_over = rs_commit ? dc_over_end : dc_over_drop;
-  wire mv_count = rs_drop ? !dc_over_drop : !dc_good;
+  wire mv_count = rs_drop ? !(dc_over_drop || dc_follow) : !dc_good;
   wire [IDX_W-1:0] mv_shift = rs_commit ? dc_shift_end : dc_shift_drop;
   wire mv_empty = rs_drop && dc_empty_drop;
   wire mv_later = rs_commit ? dc_later_end : dc_later_drop;
@@ -414,6 +422,7 @@ module cj_hdlc_egr #(
       rs_hunt  <= 1'b1;
       rs_tail  <= 1'b0;
       rs_next  <= 31'd0;
+      rs_dmap  <= {(2 * SEGS) {1'b0}};
       rs_dval  <= 1'b0;
       rs_dmax  <= 31'd0;
       rs_lowv  <= 1'b0;
@@ -447,14 +456,15 @@ module cj_hdlc_egr #(
         rs_emap  <= mv_empty ? {SEGS{1'b0}} : (rs_emap >> mv_shift);
         rs_base  <= rs_base_next;
         rs_hunt  <= mv_empty;
+        rs_dmap  <= rs_dmap >> mv_shift;
         if (mv_over) begin
           rs_dval <= 1'b0;
         end
         if (dc_low_far) begin
           rs_lowv <= 1'b0;
         end
-        if (mv_empty && mv_count) begin
-          rs_tail <= 1'b1;
+        if ((mv_empty && mv_count) || (rs_drop && dc_follow)) begin
+          rs_tail <= mv_empty;
           rs_next <= rs_f0 + {{(31 - IDX_W) {1'b0}}, mv_shift};
         end
         if (rs_keep) begin
@@ -478,11 +488,13 @@ module cj_hdlc_egr #(
           sg_bytes <= 11'd0;
           ev_q[2]  <= cl_repeat;
           ev_q[1]  <= cl_gone && !cl_follow;
-          if (cl_new_head) begin
-            rs_lowv <= !rs_sync;
-            rs_low  <= sg_seq;
+          if (cl_gone && !rs_hunt && (sg_d[30:SEG_AW+1] == {(30 - SEG_AW) {1'b0}})) begin
+            rs_dmap[sg_d[SEG_AW:0]] <= 1'b1;
           end
           if (cl_new_head) begin
+            rs_dmap <= {(2 * SEGS) {1'b0}};
+            rs_lowv <= !rs_sync;
+            rs_low  <= sg_seq;
             rs_sync <= 1'b1;
             rs_hunt <= 1'b0;
             rs_f0   <= sg_seq;
@@ -526,6 +538,7 @@ module cj_hdlc_egr #(
 
       // EGRESS STOP
       if (fl_go) begin
+        rs_dmap  <= {(2 * SEGS) {1'b0}};
         rs_lowv  <= 1'b0;
         rs_sync  <= 1'b0;
         rs_hunt  <= 1'b1;
@@ -548,15 +561,15 @@ module cj_hdlc_egr #(
 
   always @(posedge clk) begin
     if (in_start) begin
-      sg_seq   <= prs_cm_seq;
-      sg_d     <= prs_cm_seq - rs_f0;
-      sg_fseg  <= prs_cm_fseg;
+      sg_seq    <= prs_cm_seq;
+      sg_d      <= prs_cm_seq - rs_f0;
+      sg_fseg   <= prs_cm_fseg;
       sg_follow <= (prs_cm_seq == rs_next);
-      sg_above <= !rs_dval || ((in_dmax_d != 31'd0) && !in_dmax_d[30]);
-      sg_below <= rs_lowv && in_low_d[30];
-      sg_end   <= prs_cm_end;
-      sg_abort <= prs_cm_abort;
-      sg_lbits <= prs_cm_last_bits;
+      sg_above  <= !rs_dval || ((in_dmax_d != 31'd0) && !in_dmax_d[30]);
+      sg_below  <= rs_lowv && in_low_d[30];
+      sg_end    <= prs_cm_end;
+      sg_abort  <= prs_cm_abort;
+      sg_lbits  <= prs_cm_last_bits;
     end
     if (in_seg_end && sg_acc && in_seg_ok && sg_end) begin
       el_bytes[sg_seq[SEG_AW-1:0]] <= in_bytes[10:0];

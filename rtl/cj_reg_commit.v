@@ -292,7 +292,7 @@ module cj_reg_commit #(
         mp_x   <= 8'd0;
         mp_sum <= 13'd0;
       end else if (mp_on) begin
-        mp_x <= mp_x + 8'd1;
+        mp_x  <= mp_x + 8'd1;
         mp_on <= (mp_x != 8'd255);
       end
       if (mp_v2) begin
@@ -584,27 +584,27 @@ module cj_reg_commit #(
         end
 
         V_SCALAR: begin
-          ck_any     <= pc_any;
-          ck_egr     <= pc_egr;
-          ck_iq_bits <= pc_iq_bits;
-          ck_nbf     <= pc_nbf;
-          ck_win     <= pc_win;
-          ck_format  <= pc_any && (pc_cwb == 5'd0 || pc_cwb > CWB_MAX);
-          ck_beats   <= pc_any && ({2'd0, pc_cwb16} > pc_nb149);
-          ck_window  <= pc_egr && ({2'd0, pc_nbf} + 11'd2 > pc_win);
-          ck_payload <= pc_any && sn_scm_en[cm_pbank] && (pc_pcm < PCM_MIN || pc_pcm > PCM_MAX);
-          ck_scm_ts  <= pc_any && sn_scm_ts[cm_pbank];
+          ck_any      <= pc_any;
+          ck_egr      <= pc_egr;
+          ck_iq_bits  <= pc_iq_bits;
+          ck_nbf      <= pc_nbf;
+          ck_win      <= pc_win;
+          ck_format   <= pc_any && (pc_cwb == 5'd0 || pc_cwb > CWB_MAX);
+          ck_beats    <= pc_any && ({2'd0, pc_cwb16} > pc_nb149);
+          ck_window   <= pc_egr && ({2'd0, pc_nbf} + 11'd2 > pc_win);
+          ck_payload  <= pc_any && sn_scm_en[cm_pbank] && (pc_pcm < PCM_MIN || pc_pcm > PCM_MAX);
+          ck_scm_ts   <= pc_any && sn_scm_ts[cm_pbank];
           ck_scm_rate <= 1'b0;
-          ck_segs    <= 1'b0;
-          seg_en     <= pc_any && sn_scm_en[cm_pbank] && (pc_pcm >= PCM_MIN);
-          seg_done   <= 1'b0;
-          seg_acc    <= {1'b0, pc_pcm};
+          ck_segs     <= 1'b0;
+          seg_en      <= pc_any && sn_scm_en[cm_pbank] && (pc_pcm >= PCM_MIN);
+          seg_done    <= 1'b0;
+          seg_acc     <= {1'b0, pc_pcm};
           seg_longest <= pc_scm_max;
-          ck_axc     <= 1'b0;
-          ck_ring    <= 1'b0;
-          sc_i       <= 6'd0;
-          sc_j       <= 6'd0;
-          cm_state   <= V_SCAN;
+          ck_axc      <= 1'b0;
+          ck_ring     <= 1'b0;
+          sc_i        <= 6'd0;
+          sc_j        <= 6'd0;
+          cm_state    <= V_SCAN;
         end
 
         // The largest multiple of P_cm within the reassembly places is found

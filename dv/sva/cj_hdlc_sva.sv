@@ -107,16 +107,27 @@ module cj_hdlc_tx_sva (
     input logic [ 1:0] bq_cnt,
     input logic [ 1:0] g_phase,
     input logic [ 4:0] g_idx,
-    input logic        bld_cm_take
+    input logic        bld_cm_take,
+    input logic        fl_go
 );
 
   // Before the first frame an empty line queue reads as idle flags, which is
-  // harmless. From the first frame on, a take must find a line byte.
+  // harmless. From the first frame on, a take must find a line byte. An
+  // egress stop empties the queue again.
   logic lq_started;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) lq_started <= 1'b0;
+    else if (fl_go) lq_started <= 1'b0;
     else if (g_phase != 2'd0) lq_started <= 1'b1;
   end
+
+  // EGRESS STOP
+  a_stop_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_go |=> dq_cnt == 6'd0 && rs_used == 15'd0
+      && rs_map == 32'd0 && rs_hunt && lq_cnt == 6'd0);
+
+  a_stop_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) fl_go |-> in_state == 2'd0 && !rs_move);
 
   // INPUT HANDSHAKE
   a_in_hold :
@@ -243,5 +254,6 @@ bind cj_hdlc_egr cj_hdlc_tx_sva u_hdlc_tx_sva (
     .bq_cnt      (u_line.bq_cnt),
     .g_phase     (u_line.g_phase),
     .g_idx       (u_line.g_idx),
-    .bld_cm_take (bld_cm_take)
+    .bld_cm_take (bld_cm_take),
+    .fl_go       (fl_go)
 );

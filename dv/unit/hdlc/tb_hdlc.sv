@@ -438,6 +438,7 @@ module tb_hdlc;
   // Frames may be lost: a decoded frame skips the expected ones before it
   bit    tx_lossy = 1'b0;
   int    tx_lost = 0;
+  int    tx_sent_unseen = 0;  // frames the line made but the builder never took
 
   // Line decoder of the builder side, bit serial
   int    dec_ones = 0;
@@ -759,8 +760,8 @@ module tb_hdlc;
     end
   endtask
 
-  // Line stopped from the start, as before the egress timeline starts. The
-  // queue and the window take 64 one-segment frames, and every later one is
+  // Line stopped from the start, as before the egress timeline starts. Once
+  // the queue and the window are full, every later one-segment frame is
   // discarded and counted at once. Two discards ahead of a stored frame
   // count twice, and the stored frame is sent.
   task automatic case_discard_stopped();
@@ -797,8 +798,9 @@ module tb_hdlc;
   endtask
 
   // One count per lost frame. After a reset 500 F, 501 and 502 E arrive as
-  // 501, 500, 502. Then 20 F and 21 are held, 22 E and 23 F are lost, and
-  // 24 and 25 E of the next frame come after the drop.
+  // 501, 500, 502. Then a frame of six segments holds only its first and
+  // third when the reorder time ends, and of the next frame only the last
+  // segment arrives, after the drop.
   task automatic case_reasm_once();
     set_cfg(1'b0, 64, 2000);
     pulse_reset();
@@ -811,15 +813,15 @@ module tb_hdlc;
     tx_wait_idle(int'(reg_reorder_wait) + 2000);
 
     pool_clear();
-    pool_add(8 * 150);
-    pool_add(8 * 150);
+    pool_add(8 * 330);
+    pool_add(8 * 100);
     pool_add(8 * 40);
     pool_expect('{2});
     tx_ev_exp[1] += 2;
-    pool_send('{0, 1});
+    pool_send('{0, 2});
     tx_wait_idle(int'(reg_reorder_wait) + 500);
-    pool_send('{4, 5, 6});
-    tx_wait_idle(int'(reg_reorder_wait) + 2000);
+    pool_send('{7, 8});
+    tx_wait_idle(4000);
   endtask
 
   // The last segment of a three-segment frame is discarded for a full queue.
@@ -874,12 +876,16 @@ module tb_hdlc;
     pool_send('{0, 1});
     sent++;
     tx_wait_idle(200);
-    tx_ev_exp[1] += sent;
-    $display("egress stopped with %0d frames held", sent);
+    // Frames already made into line bytes count as sent and are lost unseen
+    tx_sent_unseen = tx_ev_seen[0];
+    tx_ev_exp[1] += sent - tx_sent_unseen;
+    $display("egress stopped with %0d frames held, %0d of them in line bytes", sent,
+             tx_sent_unseen);
     egr_run = 1'b0;
     tx_wait_idle(500);
-    if (tx_ev_seen[1] != sent) begin
-      $display("ERROR %0d of %0d held frames counted at the egress stop", tx_ev_seen[1], sent);
+    if (tx_ev_seen[1] != sent - tx_sent_unseen) begin
+      $display("ERROR %0d of %0d held frames counted at the egress stop", tx_ev_seen[1],
+               sent - tx_sent_unseen);
       errors++;
     end
     egr_run = 1'b1;
@@ -1214,7 +1220,7 @@ module tb_hdlc;
     take_gap = 6;
     reg_reorder_wait = 24'd3000;
     end
-    tx_ev_exp[0] = tx_frames_ok;
+    tx_ev_exp[0] = tx_frames_ok + tx_sent_unseen;
     if (tx_expect.size() != 0) begin
       $display("ERROR %0d transmitted frames missing", tx_expect.size());
       errors++;
