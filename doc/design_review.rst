@@ -675,10 +675,11 @@ listed in the README's known limits.
      - high
      - A segment discarded for a full queue counts at once, by the same
        run rule as a discard while waiting for a first segment. The
-       highest discarded number is kept, and a drop of the frame that holds
-       it does not count again. The interface chapter states that segments
-       of a link whose egress timeline has not started are discarded and
-       counted.
+       highest discarded number is kept, and every number discarded up to
+       64 ahead of the head while the window holds segments, so a drop of
+       a frame with a discarded segment does not count again. The
+       interface chapter states that segments of a link whose egress
+       timeline has not started are discarded and counted.
      - ``hdlc_discard_stopped`` (both cases), ``hdlc_queue_race``,
        ``unit_hdlc``
    * - 63
@@ -688,11 +689,15 @@ listed in the README's known limits.
        24 and 25 of the next frame are then discarded without a count.
      - medium
      - A segment without F is exempt only when its number is the one after
-       the last dropped or discarded number, and a drop over the highest
-       discarded number does not count. The interface chapter gives the
-       rule and the two cases that still miscount (a gap never seen, and a
-       lost E next to a lost F).
-     - ``hdlc_reasm_once`` (both cases), ``scm_fast``
+       the last dropped or discarded number, a drop of a frame with a
+       discarded segment does not count, and a segment below the first
+       head after a reset counts as a lost frame rather than a repeat. The
+       interface chapter gives the rule and the two cases that still
+       miscount: a gap never seen, and a lost E next to a lost F with
+       segments held on both sides, which is the 20 to 25 case when 24 and
+       25 arrive before the drop.
+     - ``hdlc_reasm_once`` (501, 500, 502 after a reset, and a segment
+       without F after a drop that it does not follow), ``scm_fast``
    * - 64
      - The first word of a segment is taken within 256 cycles, but that
        bound is per segment. One link's segments from both ports, or four
@@ -739,12 +744,14 @@ listed in the README's known limits.
      - A commit with egress enabled is refused with SCM_RATE (13) when the
        map carries more than BF_CYCLES/4 slow C&M bytes per hyperframe. The
        ring sizing is restated in places at 0.25 bytes per cycle.
-     - ``cmt_refuse``, and the commit-rule model of the load tests
+     - ``cmt_refuse``. The commit-rule model of the load tests has the
+       rule, and the load tests were not run after it
    * - 68
      - A frame whose last segment was discarded for a full queue makes the
        head wait the whole reorder time for it, which keeps the line queue
        full and makes the next discard likely.
      - low
      - An incomplete frame at the head is dropped at once while the head
-       is at or below the highest discarded number.
+       is at or below the highest discarded number, or a number within 32
+       of the head was discarded.
      - ``hdlc_discard_head``

@@ -523,7 +523,9 @@ slack at the slow corner after synthesis is +65.0 ps with no failing
 endpoint. Layout of the unit has not been run. The cj_link figures above
 predate the change. These figures are for the 4 KB ring and a line queue of
 four frames. The 16 KB ring (16 ``fakeregfile_128x64``) and the 32-frame
-line queue in flops have not been synthesized. The per-module
+line queue in flops have not been synthesized, and neither have the
+discard map and egress stop of ``cj_hdlc_egr`` or the slow C&M map sweep of
+``cj_reg_commit`` (a 512 x 11 ``cj_ram_dp``) added after them. The per-module
 figures are in ``build/syn/<unit>/unit_area.rpt``.
 
 Most of the negative slack before buffering comes from nets with no buffer

@@ -446,8 +446,9 @@ The frame at the head is dropped:
   ``E``;
 - at once, when a segment waits at the input as above;
 - at once, when the frame at the head is not complete and the head is at or
-  below the highest number discarded so far, because a discarded segment
-  never completes its frame;
+  below the highest number discarded so far, or a number within 32 of the
+  head was discarded, because a discarded segment never completes its
+  frame;
 - when the window has held a segment above a missing number for the
   programmed reorder time without moving.
 
@@ -485,15 +486,18 @@ HDO_REASM counts every lost frame once, at the first event that loses it:
   after the last number dropped or discarded, with only repeats in between.
   Such a segment continues a frame already counted;
 - every drop of the frame at the head, including a complete frame dropped
-  for ``abort`` or an empty body, unless the drop moves the head past the
-  highest discarded number, or empties the window with that number less
-  than 32 above the head, or the head holds a segment without ``F`` whose
-  number is the one after the last number dropped or discarded. That frame
-  was counted before;
+  for ``abort`` or an empty body, unless a segment of that frame was
+  discarded before, or the head holds a segment without ``F`` whose number
+  is the one after the last number dropped or discarded. That frame was
+  counted before;
 - every frame held when the egress timeline stops (below).
 
-Reassembly keeps the highest discarded number for the second rule until the
-head passes it. Nothing else counts as HDO_REASM. A frame whose segments
+For the second rule, a segment of the dropped frame was discarded when a
+discarded number lies among those the drop moves the head past, or, for a
+drop that empties the window, within 32 numbers of the head. Reassembly
+keeps every number discarded while the window holds segments, up to 64
+ahead of the head, and the highest discarded number until the head passes
+it. Nothing else counts as HDO_REASM. A frame whose segments
 arrive in order therefore counts once however many of them are discarded,
 and so does a frame whose segments overtake one another, for instance 500
 ``F``, 501 and 502 ``E`` arriving as 501, 500, 502 after a core reset. A

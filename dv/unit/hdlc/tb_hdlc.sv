@@ -811,6 +811,10 @@ module tb_hdlc;
     tx_ev_exp[1]++;
     pool_send('{1, 0, 2, 3});
     tx_wait_idle(int'(reg_reorder_wait) + 2000);
+    if (tx_ev_seen[1] != tx_ev_exp[1]) begin
+      $display("ERROR frame overtaken after a reset counted %0d times", tx_ev_seen[1]);
+      errors++;
+    end
 
     pool_clear();
     pool_add(8 * 330);
@@ -822,6 +826,11 @@ module tb_hdlc;
     tx_wait_idle(int'(reg_reorder_wait) + 500);
     pool_send('{7, 8});
     tx_wait_idle(4000);
+    if (tx_ev_seen[1] != tx_ev_exp[1]) begin
+      $display("ERROR %0d counts for two frames lost across a drop",
+               tx_ev_seen[1] - tx_ev_exp[1] + 2);
+      errors++;
+    end
   endtask
 
   // The last segment of a three-segment frame is discarded for a full queue.

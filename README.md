@@ -186,6 +186,7 @@ Measured results, and every test that fails is named in
 | Port gap check of the guard band against its own model | `unit_sch_gap` |
 | Gather bit-exact at T=160/B=64 with 32 containers of 75 bits and N_bf=27, T=128/B=16, method 1 and 3 stuffing | `unit_axg` |
 | HDLC receive and transmit against a bit-serial model; slow C&M reassembly of whole runs from the first segment, reset in mid-frame, a third frame overtaking the first, idle jumps and restarts of the sequence number, a stopped line with 32 frames queued and the input never held, one segment 23000 cycles late at 0.17 and 0.09 bytes per cycle | `unit_hdlc` |
+| Slow C&M discards counted once per lost frame: a stopped line with every later frame discarded, segments overtaking after a reset, a lost E next to a lost F, a frame with a discarded last segment dropped at once, frames racing a full line queue, and an egress stop with frames queued, on the line and in the window | `hdlc_discard_stopped`, `hdlc_reasm_once`, `hdlc_discard_head`, `hdlc_queue_race`, `hdlc_egress_stop` |
 | Receive buffer drop rules (FCS, `tuser`, `tkeep` faults, runts, oversize), each followed by a good frame | `unit_rxq` |
 | Parser payload length check against ceil(N_bf x N_c / 8) on every link, bank and container, one check per cycle | `unit_prs_len` |
 | CRC-32 of eight-byte words by constant XOR rows against the byte-serial `cj_crc32_d64`, and good and corrupted frames judged by the residue of their last-word byte count | `unit_crc32_rows` |
@@ -402,8 +403,8 @@ data and no cover point was counted, so the target was not met.
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | the window has 32 numbers and `floor((16384 - L)/P_cm)` places, so more than 31 segments in 40 us, or a run of short frames at large `P_cm` behind a late segment, still drops the frame in progress (interface chapter, reassembly ring; design review finding 27) |
-| slow C&M line rate | the transmit line makes two line bits per cycle (0.25 bytes per cycle), while a map at B = 64 with basic frames of 16·T/B cycles can give 0.5; a map above 0.25 underruns the line and is not refused at commit (interface chapter, reassembly ring) |
-| slow C&M discards | rows 62 to 68 of `doc/design_review.rst`, none fixed: a segment discarded for a full line queue is not counted, so with the egress timeline stopped frames can be lost with no counter moving (high); HDO_REASM can count a lost frame twice or not at all; the 256-cycle input bound is per segment, so holds from several segments can still overflow a port's receive buffer; the outcome of a queue entry freed during a judgement and of an egress restart with frames queued is not stated |
+| slow C&M line rate | a commit is refused with SCM_RATE when the map carries more than BF_CYCLES/4 slow C&M bytes per hyperframe (0.25 bytes per cycle, the transmit line's rate), so the check is only as good as the programmed BF_CYCLES |
+| slow C&M discards | row 64 of `doc/design_review.rst` is not fixed: the 256-cycle input bound is per segment, so holds from several segments (one link's segments from both ports, or four links at P_cm 64) can still overflow a port's 4 KB receive buffer. HDO_REASM still misses a frame none of whose segments reassembly saw, and counts once for two frames when the E of one and the F of the next are both lost (interface chapter, slow C&M flow) |
 | slow C&M first-segment bit | a far end that does not set the first-segment bit of the extended header gets no slow C&M frame through |
 | late commit | the LABEL check does not look at the playout window, so a commit accepted after packets of h arrived drops those of a changed container length as RX_BAD_HDR, and software must commit more than `ceil(D/256) + 1` hyperframes before h (design review finding 49) |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
