@@ -706,10 +706,10 @@ listed in the README's known limits.
        its 4 KB receive buffer, and frames of every link on the port are
        dropped as RX_OVERFLOW.
      - medium
-     - Not fixed. Bound the hold per port, for example by moving the head
-       in the background at a fixed rate and discarding and counting a
-       segment that needs more, or size the receive buffer for the
-       worst hold.
+     - Not fixed, and not attempted with the other rows. Bound the hold
+       per port, for example by moving the head in the background at a
+       fixed rate and discarding and counting a segment that needs more,
+       or size the receive buffer for the worst hold.
      - ``scm_hold_load`` covers one link's burst under full load
    * - 65
      - A segment judged with a complete head and a full queue while the line
