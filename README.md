@@ -242,7 +242,11 @@ entries of `dv/known_issues.txt`: the latency misses below (`load_full`,
 slow C&M frames with two HDO_REASM counts, and the random draws
 `load_rand_s1` to `load_rand_s3` and `load_b40_draw`, which fail on the
 method 1 fault of the known-issues table. Every per-flow counter of the
-full-load tests matches the model. Of `make test-long` only 24 of the 50 random seeds were run, and
+full-load tests matches the model. The slow C&M changes of design review
+rows 62 to 68 came after that run, and only the slow C&M tests were run on
+them (see the design review): `scm_fast` then passed alone, losing frame 0
+of ten with HDO_REASM 1, and the load tests, whose commit-rule model gained
+the SCM_RATE refusal, were not run. Of `make test-long` only 24 of the 50 random seeds were run, and
 `load_full_nbf48` and `load_full_long_nbf32` were run with the paced model
 on an earlier tree with GUARD 200, where both miss the latency target.
 
