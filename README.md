@@ -246,7 +246,10 @@ method 1 fault of the known-issues table. That fault has since been fixed
 in the gather. In a run of `tb_top_load` alone after the fix, `load_rand_s1`,
 `load_rand_s2`, `load_b40_draw` and the new `load_m1_blocks` passed, and
 `load_rand_s3` failed only on its slow C&M frame. Every per-flow counter of
-the full-load tests matches the model. Of `make test-long` only 24 of the 50 random seeds were run, and
+the full-load tests matches the model. The slow C&M changes of design review
+rows 62 to 68 came after that run, and only the slow C&M tests were run on
+them (see the design review): `scm_fast` then passed alone, losing frame 0
+of ten with HDO_REASM 1. Of `make test-long` only 24 of the 50 random seeds were run, and
 `load_full_nbf48` and `load_full_long_nbf32` were run with the paced model
 on an earlier tree with GUARD 200, where both miss the latency target.
 
