@@ -645,7 +645,8 @@ PORT_RATE divided by 256. A non-AxC frame (flows 32 to 35) with port time C
 is taken only when both of these hold for its port:
 
 - no AxC descriptor of a link carried by the port is queued, and
-- no AxC close of a link carried by the port is due within ``C - S`` cycles.
+- no AxC packet of a link carried by the port falls due within ``C - S``
+  cycles.
 
 The links carried by a port are those that PORT_STATUS shows on it, except
 shed links. A frame that has been held for its flow's maximum wait is taken
@@ -667,46 +668,70 @@ that is then taken because both conditions hold does not count. With a
 maximum wait of zero, every non-AxC frame that the port takes while at least
 one condition fails counts.
 
-The guard slack is ``S = max(0, A - D)``. A is the allowed AxC wait, set in
-GUARD. D is the close-to-port pipeline depth, 48 cycles: an AxC packet shows
-its first beat at ``tx_tvalid`` at most 48 cycles after the ingress beat that
-completes its last basic frame is taken, when it waits for nothing in the
-scheduler. A packet that becomes due while a non-AxC frame started under this
-rule is on the wire waits at most S cycles for it, so its first beat leaves
-within ``A`` cycles of that ingress beat. AxC packets that fall due together
-also wait for each other, within a link and between links. Software sets A
-to 200 less the longest such wait on the port, which keeps the ingress-to-wire
-target of 200 cycles beyond the packet fill time. MAC backpressure is not
-part of the budget.
+An AxC packet falls due at the port D cycles after its close. The close is
+the ingress beat that carries the last bit of the packet's container in its
+last basic frame, and D is the close-to-port depth, 51 cycles: the packet
+shows its first beat at ``tx_tvalid`` at most 51 cycles after that beat is
+taken, when the port is free and nothing waits ahead of it in the scheduler.
+The ingress-to-wire latency of an AxC packet is counted from the same beat to
+its first beat on the port, and the target is 200 cycles.
 
-Close estimate. The scheduler knows when a link's next AxC packet closes only
-through the count ``k`` of basic frames until that close, which the gather
-publishes (256 when no AxC packet is open). It counts the cycles ``t`` since
-``k`` last changed and takes the close as due in ``max(0, k*BF - t)`` cycles,
-BF being BF_CYCLES divided by 256. The close is taken as due at once in two
-more cases:
+The guard slack is ``S = max(0, A - D)``, A being the allowed AxC wait set in
+GUARD. A non-AxC frame taken under the rule above ends on the wire at most S
+cycles after the due time of any AxC packet of the port. The port engine
+shows the first beat of a queued frame in the cycle after the last beat of
+the frame before it is taken, so the packet leaves within ``D + S = A``
+cycles of its close. AxC packets that fall due together also wait for each
+other, within a link and between links, and the estimate below can be late by
+up to one beat interval. Software therefore sets A to 200 less the longest
+wait of an AxC packet behind other AxC packets of the port and less the
+largest beat interval of the port's links, rounded down. MAC backpressure is
+not part of the budget.
 
-- for 64 cycles after ``k`` leaves the value 1, because a packet has just
-  closed and its descriptor reaches the queue about 20 cycles later;
-- while ``k`` is 1 and ``t`` is at least BF, which happens when another
-  packet of the link is one basic frame from its close at the same boundary.
+Close estimate. The gather of each link publishes the number ``k`` of
+ingress beats still to come up to and including the beat that closes the
+link's next AxC packet (all ones when no AxC packet is open), and updates it
+at every beat. The scheduler counts the cycles ``t`` since the last beat of
+the link and takes the next close as due in ``max(0, k*I - t)`` cycles, I
+being the link's beat interval from BEAT (register chapter) in its ingress
+bank. With beats at an even rate the estimate is exact to the cycle, because
+it starts again at every beat. A framer that moves a beat by up to one beat
+interval moves the close by as much, and the rule for A above allows for
+it. When B does not divide 16T the beats of a basic frame do not start at
+its first byte, and the close falls within one beat interval of the value
+that the port gap check computes.
 
-The estimate follows the beat rhythm of the framer. A framer that delivers a
-link's beats unevenly moves its closes by up to one beat interval against the
-estimate, and A must leave room for that.
+A close stays counted for D cycles after it, until its packet falls due.
+Its descriptor reaches the queue about 20 cycles after the close, so from
+then on the first condition holds the frame as well.
 
 Placement and the port gap
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A long non-AxC frame can only leave in a stretch of the port without AxC
-closes. Software places each link's containers so that their packets fall
-due back to back in a run, which leaves the rest of the packet period free.
+A long non-AxC frame can only leave in a stretch of the port in which no AxC
+packet falls due. Software places the containers of the links on a port by
+these rules:
+
+- successive AxC closes on the port lie at least one AxC port time apart,
+  or as near to that as the beat grid allows, so that a packet hardly waits
+  for the one before it;
+- each link's closes form one run in its packet period, and the runs of the
+  links on a port are placed apart, so that the port keeps one gap after
+  each run;
+- GUARD is set from the longest wait that the placement leaves, as the
+  guard band section above states.
+
+The close time of a container is its phase times BF plus the time of its
+closing beat inside the basic frame (see the port gap check in the register
+chapter). Containers that end early in a basic frame close early, so two
+containers on neighbouring phases can close almost a whole basic frame
+apart, or a few beats apart.
+
 A commit is refused with reason PORT_GAP when the port could be left without
-a gap of ``C_max - S`` (see the port gap check in the register chapter).
-Every enabled non-AxC flow needs a maximum wait of at least one packet
-period, and of m periods when m flows on the port have frames longer than
-S, so that a held frame reaches a gap before it is forced out. The check
-refuses a shorter one.
+a gap of ``C_max - S``. Every enabled non-AxC flow needs a maximum wait of at
+least one packet period, and of m periods when m flows on the port have
+frames longer than S, so that a held frame reaches a gap before it is forced
+out. The check refuses a shorter one.
 
 The check does not know how the packet grids of different links lie against
 each other. Each link counts its grid from its own activation hyperframe, and
@@ -717,17 +742,23 @@ same reason the latency budget holds between links only when their framers
 are aligned and software has placed their runs apart, or when A allows for a
 packet waiting behind the run of another link.
 
-As an example, take two 1200-bit containers on each of two links on a 25 Gb/s
-port (PORT_RATE 377, R = 1.473), N_bf = 10 and BF = 149.74 cycles. Each
-packet carries 1500 bytes and takes 285.7 cycles on the port, and the period
-is 1497.4 cycles. With phases 0 and 2 on each link, each run is charged
-585.2 cycles and the free time is 327.0 cycles. The longest non-AxC frame
-(here a 1529-byte VSD segment, 285.7 cycles) with A = 200 and S = 152 needs
-gaps of 133.7 cycles, and two of them fit, so the commit is accepted. If the framers are
-aligned and the second link uses phases 4 and 6, no AxC packet waits for
-another and A = 200 meets the target. If they are not aligned, a packet can
-wait up to one run (585.2 cycles) behind the other link, and the target
-cannot be met with packets this long.
+As an example, take two 1200-bit containers at first bits 0 and 1200 on
+each of two links with T = 160 and B = 64, on a 25 Gb/s port (PORT_RATE
+377, R = 1.473), N_bf = 10 and BF = 149.74 cycles (a beat interval of 3.743
+cycles). Each packet carries 1500 bytes and takes 285.7 cycles on the port,
+and the period is 1497.4 cycles. The first container closes in beat 21 of
+its basic frame and the second in beat 39. With phases 0 and 2 the closes
+fall 366.9 cycles apart, no packet waits for another, and GUARD is 196 (S =
+145). Each run is 652.6 cycles and the free time is 192.3 cycles. The
+longest non-AxC frame (here a 1529-byte VSD segment, 285.7 cycles) needs two
+gaps of 140.7 cycles, so the commit is refused. With phases 0 and 1 the runs
+shrink to 571.4 cycles, but the second packet waits 68.6 cycles for the
+first, GUARD falls to 127 and the gaps needed grow to 2 x 209.7 cycles
+against 354.6 free, which is refused as well. Packets this long leave room
+for frames of 1529 bytes only with one such link on the port. The check
+used before these rules charged every container from the start of its basic
+frame and accepted the first placement, while its real run was 67.4 cycles
+longer.
 
 A non-AxC frame that does not fit into any gap is forced out by its maximum
 wait, and AxC packets behind it can then miss the latency target. This

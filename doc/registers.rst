@@ -319,7 +319,7 @@ STATUS fields:
 Scalar words
 ~~~~~~~~~~~~
 
-Word ``i`` of the pending bank is at offset ``4i``. Words 26 to 31 are
+Word ``i`` of the pending bank is at offset ``4i``. Words 27 to 31 are
 reserved and hold what is written to them.
 
 .. list-table::
@@ -382,6 +382,17 @@ reserved and hold what is written to them.
    * - 25
      - BFN_INIT
      - [11:0] egress BFN in local mode before the first lock
+   * - 26
+     - BEAT
+     - [23:0] ingress beat interval I, core cycles per beat, 8.16 fixed
+       point
+
+BEAT is used by the guard and the port gap check of the scheduler. Software
+writes ``round(BF_CYCLES * 16 * B / T)``, the basic-frame time
+divided by the ``16*T/B`` beats of a basic frame and scaled by 65536. At
+BF_CYCLES 38333, T = 160 and B = 64 this is 245331 (3.7435 cycles). The
+rounding error stays below 0.3 cycles over the longest packet of 256 basic
+frames.
 
 Tables
 ~~~~~~
@@ -472,8 +483,9 @@ Commit
 ------
 
 A write to COMMIT with GO set starts the validation of the pending bank of
-that link. The write completes once validation is done, about 620 core cycles
-later, and STATUS then shows the outcome. A write without GO does nothing.
+that link. The write completes once validation is done, and STATUS then
+shows the outcome. Validation takes about 620 core cycles, and up to 1,300
+when ingress is enabled, because the port gap check must report done first. A write without GO does nothing.
 
 An accepted commit sets ``STATUS.BUSY`` and locks the pending bank. Writes to
 its scalar words and tables complete with ``PSLVERR`` until the commit
@@ -581,22 +593,29 @@ the result and shows it to the commit logic, which refuses the commit with
 PORT_GAP when it is set.
 
 For a counted link with an enabled container, with packet length N (its
-N_bf), BF = BF_CYCLES/256 and R = PORT_RATE of P divided by 256:
+N_bf), BF = BF_CYCLES/256, I = BEAT/65536 and R = PORT_RATE of P divided by
+256, each enabled container i with phase ``phase_i``, first bit ``f_i`` and
+``N_c,i`` bits has, with T and B of the link in the same bank:
 
-- its period is ``N * BF``;
-- its run starts at ``a``, the lowest phase among its enabled containers;
-- its run length is the largest, over its enabled containers i, of
-  ``(phase_i - a) * BF + (floor(N * M_i / 64) + 7 * n_i + 4 * s_i) * R``,
-  where ``n_i`` is the number of its enabled containers with a phase of at
-  least ``phase_i``, ``M_i`` the sum of their N_c and ``s_i`` the number of
-  them with ``N * N_c`` of 280 bits or less.
+- its close time ``t_i = phase_i * BF + j_i * I``, where
+  ``j_i = floor((T + f_i + N_c,i - 1) / B)`` is the beat of the basic frame
+  that carries its last bit, counting the beat that starts the basic frame
+  as beat 0;
+- its port time ``p_i = (floor(N * N_c,i / 64) + 7) * R`` when
+  ``N * N_c,i`` is above 280 bits, and ``11 * R`` otherwise.
+
+The link's period is ``N * BF``, and its run starts at ``t_a``, the earliest
+close among its enabled containers. The run length is the largest, over its
+enabled containers i, of ``t_i - t_a + W_i``, where ``W_i`` is the sum of
+``p_j`` over the enabled containers j with ``t_j`` at or after ``t_i``.
+Every packet falls due D cycles after its close, so the run occupies the
+port from ``t_a + D`` to ``t_a + D`` plus its length when the port is free
+at its start, and D drops out of the length.
 
 A packet of ``q = N * N_c`` bits above 280 bits (36 payload bytes or more)
 takes ``ceil(q/64) + 6`` beats with header, FCS, preamble and gap, which is
 at most ``floor(q/64) + 7``. A packet of 280 bits or less is padded to a
-64-byte frame and takes 11 beats. The run length is therefore at least the
-time at which the link's last packet of the period leaves when the port is
-free at the start of the run.
+64-byte frame and takes 11 beats.
 
 The check passes when no counted link has an enabled container. Otherwise
 it passes when all of these hold:
@@ -649,13 +668,21 @@ When several of them fall due together, the last one reaches a gap only m
 periods later.
 
 Example. Two links on port 0 with PORT_RATE 377 (R = 1.473), BF_CYCLES 38333
-(BF = 149.74 cycles) and aligned framers. Each link has N_bf 28 and 32
-containers of 75 bits (263-byte payloads, 57.4 cycles each) on 13
-consecutive phases, three on each even phase and two on each odd one and on
-the last. Link 0 uses phases 0 to 12 and link 1 phases 14 to 26, so an AxC
-packet waits at most for two others of its own group (114.9 cycles). GUARD
-is therefore 85 and S is 37. Each run is charged 1913.20 cycles (its last
-group) against a period of 4192.67 cycles, so F is 366.27 cycles and k is 2.
+(BF = 149.74 cycles), BEAT 245331 (I = 3.7435 cycles, 40 beats per basic
+frame) and aligned framers. Each link has T = 160, B = 64, N_bf 28 and 32
+containers of 75 bits at first bits ``75c`` (263-byte payloads, 57.43 cycles
+each), so container c closes in beat ``floor((234 + 75c) / 64)``. Link 0
+gives container ``13i mod 32`` the phase ``floor(13i / 32)`` for i = 0 to 31,
+which spreads the closes over phases 0 to 12 in steps of 13/32 of a basic
+frame. Link 1 uses the same placement from phase 14.
+
+- Successive closes of a link fall 56.15 to 67.38 cycles apart, and the
+  last close of one link lies 217.12 cycles before the first of the other.
+- With the port free at the start of a run, the longest wait of an AxC
+  packet behind another is 2.56 cycles.
+- Each run is 1937.93 cycles against a period of 4192.67 cycles, so each
+  gap is 158.41 cycles, F is 316.81 cycles and k is 2.
+- GUARD is ``floor(200 - 2.56 - 3.74) = 193``, and S is 142.
 
 .. list-table::
    :header-rows: 1
@@ -670,50 +697,67 @@ group) against a period of 4192.67 cycles, so F is 366.27 cycles and k is 2.
    * - P_cm 64, VSD and Ctrl_AxC with V 640 and K_hf 1, fast C&M burst 512
      - 669
      - 128.12
-     - 91.12
-     - 182.24
+     - -13.88
+     - 0
      - accepted
    * - the same with the VSD payload at 1143 bytes (V 1143)
      - 1172
      - 219.43
-     - 182.43
-     - 364.85
+     - 77.43
+     - 154.85
      - accepted
-   * - the same with the VSD payload at 1144 bytes (V 1144)
-     - 1173
-     - 220.90
-     - 183.90
-     - 367.80
-     - PORT_GAP
-   * - the first row with VSD at V 2400, K_hf 1 and SEG 1500
+   * - the first row with VSD at V 2400, K_hf 1 and SEG 1500, fast C&M burst
+       1518
      - 1529
      - 285.70
-     - 248.70
-     - 497.39
+     - 143.70
+     - 287.39
+     - accepted
+   * - the row above at GUARD 178 (S = 127)
+     - 1529
+     - 285.70
+     - 158.70
+     - 317.39
      - PORT_GAP
 
-In the first row six flows exceed S (VSD, Ctrl_AxC and fast C&M of both
-links), so every enabled non-AxC flow needs a maximum wait of at least
-25,156.03 cycles. With 1518-byte fast C&M frames (a burst of 1518 or more)
-this load is refused at any GUARD the latency target allows.
+In the first row no flow exceeds S, so every enabled non-AxC flow needs a
+maximum wait of at least 4192.67 cycles. In the third row the VSD and fast
+C&M flows of both links exceed S (m = 4), so the wait must be at least
+16,770.69 cycles. GUARD 179 is the lowest value at which the third row
+is accepted.
 
 GUARD, PORT_RATE and BF_CYCLES are read by the check but are not checked
 when they are written. Software changes them only while every link with the
 port as its primary port has ingress disabled, and commits those links
 again afterwards.
 
-The result follows a table write or a bank flip within 64 core cycles, and a
-change of scalar words or global configuration within 128. The commit logic
-reads it 128 or more core cycles after it takes the COMMIT write, so a table
-write just before COMMIT is always seen.
+Evaluation. The check runs once for each COMMIT with GO, on the link's
+pending bank and the ingress banks of the other links, and reports its
+result with a done flag. The commit logic starts it when it takes the COMMIT
+write and waits for done before it decides PORT_GAP. The counted links are
+evaluated one after another in link order:
+
+- a derive pass reads the link's 32 container copies, one per cycle, and
+  computes ``t_i`` and ``p_i`` of each enabled container into a 32-entry
+  table;
+- a run pass takes each enabled container i in turn and adds the ``p_j``
+  with ``t_j`` at or after ``t_i``, four containers j per cycle, keeping the
+  earliest close and the largest ``t_i + W_i``;
+- after the last counted link the port verdict is formed from the run
+  lengths, periods, longest frames and maximum waits as above.
+
+A link takes at most 304 cycles (32 for the derive pass, 256 for the run
+pass and 16 of pipeline), and the verdict 8 more, so done follows the start
+within 1,280 core cycles. The check reads the tables and scalar words as they
+are when it starts. No APB write reaches the pending bank meanwhile, because
+the COMMIT write holds the bus until validation is done. The LABEL check
+follows the check, so ``h`` must still be ahead 1,300 cycles after the write.
 
 The check cannot see a commit of another link that is still in progress. It
 counts such a link with its ingress bank until the ingress reaches the
 activation label. Software therefore commits links that share a port one at
 a time, starting a commit only when every earlier commit of a link on the
 same port has completed.
-
-Validation samples the result once its container scan has drained.
 
 Validation does not compare the pending rings with those of the active bank
 that are still draining, and does not check V against the subchannel map.
