@@ -346,9 +346,10 @@ What the scheduler keeps for this:
      - port gap check
 
 The guard estimates each link's next close as ``k*I - t``, k being
-``axg_close_beats`` less the fixed delay of the count, I the beat interval of
-BEAT in the link's ingress bank and t the cycles since the count last
-changed. It needs one multiplier per link and no divide. A close stays due
+``axg_close_beats``, I the beat interval of BEAT in the link's ingress bank
+and t the cycles since the link's last beat. The count changes at every beat,
+so t is the cycles since it last changed plus its fixed delay behind the
+beat. The estimate needs one multiplier per link and no divide. A close stays due
 for D cycles after the estimate reaches zero, until its packet falls due at
 the port, and by then its descriptor is queued.
 
@@ -400,11 +401,13 @@ cells with the parallel check that compares one container against all
 others). A commit waits for a hyperframe boundary, thousands of cycles away,
 so the check is now sequential with a done flag.
 
-The first AxC beat was seen 49 to 51 cycles after the closing ingress beat,
-against the 48 stated before. The gather cuts a group of IQ bits into one
-piece per container, one piece per cycle, and the closing piece of a
-container can come second or third: the last beat of a basic frame at T =
-160 and B = 64 completes two groups with three pieces, the last of them
-closing container 31. The accumulator can also end a packet with two words,
-which the word queue hands on one per cycle. We keep that pipeline and
-state D as 51 cycles.
+The close-to-port depth D was stated as 48 cycles, but the first AxC beat
+can come later, and part of the spread is in the gather. It cuts
+the IQ bits of a beat into one piece per container and handles one piece per
+cycle, so a closing piece that comes second or third in its beat leaves one
+or two cycles later. At T = 160 and B = 64 the last beat of a basic frame
+completes two groups with three pieces, and the last of them closes
+container 31. The accumulator can also end a packet with two words, which
+the word queue hands on one per cycle. We keep this pipeline and state D as
+51 cycles for a closing beat of at most three pieces, with one cycle more for
+each further piece.

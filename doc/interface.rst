@@ -673,15 +673,19 @@ the ingress beat that carries the last bit of the packet's container in its
 last basic frame, and D is the close-to-port depth, 51 cycles: the packet
 shows its first beat at ``tx_tvalid`` at most 51 cycles after that beat is
 taken, when the port is free and nothing waits ahead of it in the scheduler.
+The gather cuts the IQ bits of a beat into one piece per container and
+handles one piece per cycle, and D holds when the closing beat brings at
+most three pieces. Every further piece of that beat ahead of the closing
+one adds a cycle, and software then lowers A by as much.
 The ingress-to-wire latency of an AxC packet is counted from the same beat to
 its first beat on the port, and the target is 200 cycles.
 
 The guard slack is ``S = max(0, A - D)``, A being the allowed AxC wait set in
 GUARD. A non-AxC frame taken under the rule above ends on the wire at most S
 cycles after the due time of any AxC packet of the port. The port engine
-shows the first beat of a queued frame in the cycle after the last beat of
-the frame before it is taken, so the packet leaves within ``D + S = A``
-cycles of its close. AxC packets that fall due together also wait for each
+fetches a queued frame while the frame before it is on the bus and sends it
+right behind, so the packet leaves within ``D + S = A`` cycles of its
+close. AxC packets that fall due together also wait for each
 other, within a link and between links, and the estimate below can be late by
 up to one beat interval. Software therefore sets A to 200 less the longest
 wait of an AxC packet behind other AxC packets of the port and less the
