@@ -373,9 +373,9 @@ in three ways:
 
 - The register example put two or three containers on each phase, so they
   closed within about 9 cycles of each other and the third packet waited
-  about 115 cycles for the other two. GUARD was then 85 and S 37, and every
-  control frame above about 200 bytes needed a gap that the load could not
-  give.
+  about 115 cycles for the other two. GUARD was then 85 and S 37, so every
+  control frame above 180 bytes had to wait for one of the two gaps of a
+  period, and frames above 1172 bytes were refused.
 - The check charged each container from the start of its basic frame and
   left out D. A container that ends late in its basic frame closes up to
   about 146 cycles later than that, so runs were charged short (67 cycles
@@ -396,9 +396,10 @@ longest AxC wait falls to 2.6 cycles. GUARD becomes 193, S 142, and each
 port keeps two gaps of 158.4 cycles, enough for 1529-byte frames.
 
 A check with these close times over all pairs of containers, in parallel,
-would have grown ``cj_sch`` further (it went from about 223,000 to 354,000
-cells with the parallel check that compares one container against all
-others). A commit waits for a hyperframe boundary, thousands of cycles away,
+would have grown ``cj_sch`` further. Its synthesis by ``make -C syn
+timing-cj_sch`` grew from 222,878 cells before the port gap check to 354,096
+with the check that compares one container against all others in each
+cycle (implementation chapter). A commit waits for a hyperframe boundary, thousands of cycles away,
 so the check is now sequential with a done flag.
 
 The close-to-port depth D was stated as 48 cycles, but the first AxC beat
