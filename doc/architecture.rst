@@ -397,9 +397,9 @@ port keeps two gaps of 158.4 cycles, enough for 1529-byte frames.
 
 A check with these close times over all pairs of containers, in parallel,
 would have grown ``cj_sch`` further. Its synthesis by ``make -C syn
-timing-cj_sch`` grew from 222,878 cells before the port gap check to 354,096
-with the check that compares one container against all others in each
-cycle (implementation chapter). A commit waits for a hyperframe boundary, thousands of cycles away,
+timing-cj_sch`` grew from 222,878 cells to 354,096 (implementation chapter)
+as the check that compares one container against all others in each cycle
+was built up. A commit waits for a hyperframe boundary, thousands of cycles away,
 so the check is now sequential with a done flag.
 
 The close-to-port depth D was stated as 48 cycles, but the first AxC beat
