@@ -199,8 +199,11 @@ and ``axg_bank`` its bank, both valid on every word. ``axg_drop`` on the
 last word discards a packet that a resynchronization cut short.
 ``axg_close_beats`` is
 the number of ingress beats still to come up to and including the beat that
-closes the link's next AxC packet, all ones when no AxC packet is open. It
-follows every beat a fixed number of cycles after the tracker takes it.
+closes the link's next AxC packet, all ones when no AxC packet is open or
+the tracker is out of sync. The tracker strobes the gather for every beat
+it takes, also for a beat without IQ bytes, and the count follows every
+strobe a fixed number of cycles later. ``axg_beat`` passes that strobe on
+to the scheduler at the same delay.
 
 Packetizer to scheduler (``pkt_desc_*``). A descriptor names the flow, the
 first page and the frame length in bytes. ``pkt_desc_fcs`` asks the port
@@ -255,13 +258,14 @@ HDLC transmit to builder. ``hdo_byte`` is always the next slow C&M byte for
 the line, with the bit order applied; ``bld_cm_take`` consumes it.
 
 Register unit and scheduler, port gap check (``reg_gap_*``, ``sch_gap_*``).
-The commit logic pulses ``reg_gap_start`` with ``reg_gap_link`` when it takes
-a COMMIT write with GO. The scheduler evaluates the link's pending bank
-against the ingress banks of the other links on its primary port and raises
-``sch_gap_done`` for one cycle, with ``sch_gap_bad`` high when the commit
-would leave the port a gap shorter than the guard band needs. The commit
-logic waits for done, and refuses the commit with PORT_GAP when bad is
-high.
+The commit logic pulses ``reg_gap_start`` with ``reg_gap_link`` when a
+commit reaches its PORT_GAP check. The scheduler evaluates the link's
+pending bank against the ingress banks of the other links on its primary
+port and raises ``sch_gap_done`` for one cycle with ``sch_gap_done_link``,
+and with ``sch_gap_bad`` high when the commit would leave the port a gap
+shorter than the guard band needs. A new start restarts the evaluation. The
+commit logic waits for done of its own link after every start, and refuses
+the commit with PORT_GAP when bad is high.
 
 Events. ``*_ev`` outputs are one-cycle pulses, each counted once by
 ``cj_reg``. Flow events (``*_fev_*``) carry a flow and a counter code with
@@ -347,11 +351,15 @@ What the scheduler keeps for this:
 
 The guard estimates each link's next close as ``k*I - t``, k being
 ``axg_close_beats``, I the beat interval of BEAT in the link's ingress bank
-and t the cycles since the link's last beat. The count changes at every beat,
-so t is the cycles since it last changed plus its fixed delay behind the
-beat. The estimate needs one multiplier per link and no divide. A close stays due
-for D cycles after the estimate reaches zero, until its packet falls due at
-the port, and by then its descriptor is queued.
+and t the cycles since the link's last beat strobe. t restarts at every
+strobe, also when k stays the same, because two consecutive beats can both
+close a packet. The estimate needs one multiplier per link and no divide,
+and it is formed ahead by the depth of the guard's own pipeline. A close
+whose estimate has reached zero stays due until its closing beat arrives,
+and its packet then falls due D cycles after that beat, by which time its
+descriptor is queued. Non-AxC frames are taken only into an empty port
+engine, so the guard decides at the take for a frame that starts within W
+cycles of it.
 
 The port gap check runs on request, once per commit. The container copies
 sit in a RAM behind the ``cj_ram_dp`` wrapper, one word per container and
@@ -393,7 +401,11 @@ The guard holds a frame only against packets that fall due within its
 reach, so D drops out of the run lengths and enters through S alone.
 Software spreads the closes about one port time apart, and at full load the
 longest AxC wait falls to 2.6 cycles. GUARD becomes 193, S 142, and each
-port keeps two gaps of 158.4 cycles, enough for 1529-byte frames.
+port keeps two gaps of 158.4 cycles. With the margins for beat timing and
+the take-to-wire time added later (``J`` and ``W`` in the interface
+chapter) this placement gives GUARD 188 and no longer carries 1529-byte
+frames, and the register chapter gives a placement over 12 basic frames at
+GUARD 138 that does.
 
 A check with these close times over all pairs of containers, in parallel,
 would have grown ``cj_sch`` further. Its synthesis by ``make -C syn

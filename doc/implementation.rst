@@ -987,10 +987,9 @@ further:
   bit product and the run end) and two more port stages (the members are
   registered, then the sums, minima and maxima are taken in pairs).
 
-None of these changes touches the take or the path of an AxC packet, so the
-close-to-port depth D stays at 48 cycles. In ``unit_sch_gap`` the gap result
-settles at most 48 cycles after a table write, within the 64 cycles of the
-register chapter.
+None of these changes touches the take or the path of an AxC packet. In
+``unit_sch_gap`` the result of that gap check settled at most 48 cycles after
+a table write, within the 64 cycles that the register chapter then allowed.
 
 We ran ``make -C syn timing-cj_sch`` with ``NUM_CORES=2`` on the RTL of
 ``0e2e362``, which has these changes but not the later guard hold of a new
