@@ -651,7 +651,7 @@ cover the row, and none of them has been run against it yet.
      - high
      - A non-AxC frame is taken only into an empty port engine, and the
        guard decides in the take cycle. Its first beat follows within W =
-       16 cycles, which S now leaves out (``S = A - D - W``). AxC packets
+       16 cycles, and S is reduced by W (``S = A - D - W``). AxC packets
        keep their back-to-back fetch.
      - ``load_full_long``, and an assertion on the take of a non-AxC frame
        in ``cj_sch_sva`` that is still to be written

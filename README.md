@@ -315,6 +315,6 @@ table write cases, 12 of 21 lines), `cj_pob_crd` (36), `cj_pob_wr` (19),
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
 | size parameters | the playout buffer, the receive FIFO, the HDLC engine and the scheduler queue have size parameters, and so do the gather and scatter (container count `AXC_N`) and the packetizer (page count `PAGES`), all at full size by default; the reduced sizes of the last three have only been elaborated (slang at 8 containers and 32 pages), never simulated; the builder (frame slots `SLOT_W`) and the register unit (links `LINKS`) have them too, and their reduced sizes have only been linted (`doc/implementation.rst`) |
 | port gap check placement | the check's run length ignores the 48-cycle close-to-port depth D and the point in the basic frame where a container closes, so with the register chapter's example placement in forward order the last AxC frames of one link ended about 6 cycles before the other link's first close, and VSD and Ctrl_AxC frames seemed to leave only at their maximum wait (inferred from frame spacing in `load_full`, not from TX_HELD); `load_full` places its containers in reverse order to avoid it |
-| close-to-port depth | with nothing ahead of it on the port an AxC packet's first beat came 49 to 51 cycles after its closing ingress beat in `load_full`, against the 48 cycles of the interface chapter; not analysed |
+| close-to-port depth | with nothing ahead of it on the port an AxC packet's first beat came 49 to 51 cycles after its closing ingress beat in `load_full`; the interface chapter now states D as 51 cycles, but the guard in the RTL still subtracts 48 |
 | bench build time | the top-level test sequence compiles into one function of about 45 MB of C++, which takes 20 to 25 minutes at `-O0` on one core and is most of every `tb_top` build; the compiler cache serves it to mutant copies unless the mutant changes the model's member list |
 | surviving mutants | in the last full `make mutants` (the CI rehearsal on a clean clone, before the slow C&M reassembly fix and the cover points) 27 rows were killed; M24 survives and is shown equivalent by eqy at reduced size (`dv/mutants/survivors.tsv` gives the run), and M18 and M20 are waived with reasons in `dv/mutants/waived.tsv` |
