@@ -660,14 +660,14 @@ is taken only when all of these hold for its port:
   cycles.
 
 A frame is taken in the cycle in which the port engine accepts it from the
-pick, and the conditions are those of that cycle. "Within" is strict: a
-packet that falls due exactly ``C - S`` cycles after the take does not hold
-the frame, and the guard compares in units of 1/256 cycle. Its first beat shows at
-``tx_tvalid`` at most ``W = 16`` cycles after the take: 10 cycles to fetch
-and format its first word on a free TX buffer, and the rest for the buffer
-read of the other port and for the buffer's write queue. AxC packets are
-also taken while a frame is on the bus. The engine then fetches the packet
-behind that frame and sends it right after it.
+pick, and the conditions are those of that cycle. The frame's first beat
+shows at ``tx_tvalid`` at most ``W = 16`` cycles after the take: 10 cycles
+to fetch and format its first word on a free TX buffer, and the rest for the
+buffer read of the other port and for the buffer's write queue. "Within" is
+strict: a packet that falls due exactly ``C - S`` cycles after the take does
+not hold the frame, and the guard compares in units of 1/256 cycle. AxC
+packets are also taken while a frame is on the bus. The engine then fetches
+the packet behind that frame and sends it right after it.
 
 The links carried by a port are those that PORT_STATUS shows on it, except
 shed links. A frame that has been held for its flow's maximum wait is taken
