@@ -671,6 +671,7 @@ module cj_reg #(
           .ing_hf(trk_ing_hf[20*l+:20]),
           .egr_hf(bld_egr_hf[20*l+:20]),
           .egr_run(bld_run[l]),
+          .bf_cycles(g_cfg[CJ_G_BF_CYCLES_LSB+:16]),
           .sch_gap_bad(sch_gap_bad[l]),
           .cm_act_bank(cm_act_bank[l]),
           .cm_busy(cm_busy[l]),

@@ -578,6 +578,7 @@
   localparam int R_IRQ_STATUS_ADDR = 'h010;
   localparam int LEV_CMT_REFUSED_IDX = 23;
   localparam int REF_SCM_SEGS = 10;
+  localparam int REF_BEAT = 12;
 
   // Write COMMIT with GO and check the outcome in STATUS, IRQ_STATUS and the counter
   task automatic expect_commit(int l, int reason, int refusals);
@@ -613,9 +614,13 @@
     program_link(0);
     expect_commit(0, REF_SCM_SEGS, 1);
 
+    // BEAT two units off the rounded beat interval, then exact
     cfg[0].scm_max = 32 * 64;
     wr(lbase(0) + 16, 32'(cfg[0].pcm | (cfg[0].scm_max << 16)));
-    expect_commit(0, 0, 1);
+    wr(lbase(0) + 4 * 26, 32'(beat_word(cfg[0]) + 2));
+    expect_commit(0, REF_BEAT, 2);
+    wr(lbase(0) + 4 * 26, 32'(beat_word(cfg[0])));
+    expect_commit(0, 0, 2);
   endtask
 
   // Write all ones and a pattern to configuration and table words of link 1, read back

@@ -622,7 +622,8 @@
     v[144+:16] = 16'(c.scm_max);
     v[160+:16] = 16'(c.etype);
     v[176+:6] = 6'(c.axc_pt);
-    for (int w = 0; w < 26; w++) queue_write(addr, data, lbase(l) + 4 * w, v[32*w+:32]);
+    v[832+:24] = 24'(beat_word(c));
+    for (int w = 0; w < 27; w++) queue_write(addr, data, lbase(l) + 4 * w, v[32*w+:32]);
     for (int a = 0; a < 32; a++) begin
       queue_write(addr, data, lbase(l) + L_AXC + 16 * a, 32'(c.axc_en[a] | (c.axc_m3[a] << 1) | (c.axc_first[a] << 16)));
       queue_write(addr, data, lbase(l) + L_AXC + 16 * a + 4, 32'(c.axc_nc[a] | (c.axc_phase[a] << 16)));
