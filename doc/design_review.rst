@@ -629,9 +629,10 @@ Rows 61 to 73 came from one reviewer who read the requirements and the
 specification of the change to close times (beat interval register,
 sequential port gap check, placement rule and D of 51 cycles), without the
 RTL. We checked the cases against the RTL where the fix depends on what the
-block does. Each fix below is written into the specification. The RTL of
-the change is not finished, so a test named here is the one that is to
-cover the row, and none of them has been run against it yet.
+block does. Each fix below is written into the specification. Of the RTL
+of the change only the BEAT refusal (row 71) is written, and ``cmt_refuse``
+covers it. The other tests named here are the ones that are to cover their
+rows once the guard and the port gap check follow the specification.
 
 .. list-table::
    :header-rows: 1

@@ -297,6 +297,7 @@ table write cases, 12 of 21 lines), `cj_pob_crd` (36), `cj_pob_wr` (19),
 | MAC model rate | the MAC model paces both directions at 25 Gb/s with 20 bytes of preamble and gap per frame; `regs_rx_overflow` alone runs it at the beat rate (36.8 Gb/s). `load_burst` still adds its own receive pacing behind the 40 us hold, which gives the same rate |
 | random configurations | every draw of `load_rand_s*` passes the commit rules as the model computes them; `load_rand_s1`, `load_rand_s2` and `load_rand_s3` pass with the paced MAC model, and the seeds of `make test-long` have not been run |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
+| close-time specification | the interface and register chapters specify the guard and the port gap check on close times (non-AxC take into an empty engine, estimate from BEAT, sequential check with a done flag, 17-cycle gaps); of this the RTL has only the BEAT register and its refusal, and the guard and the check still work on basic frames as before |
 | packet grids of links on one port | the latency budget between links holds only for locked framers whose basic frames lie within 4 cycles of each other and for activation hyperframes a multiple of `N_bf / gcd(N_bf, 256)` apart (7 at N_bf 28); unlocked framers drift out of this and their runs then overlap (interface chapter, placement and the port gap) |
 | commit at full load | every commit restarts the link's packet grid at h and closes its open AxC packets there at once, so AxC packets of the port can wait up to 31 AxC port times around h; the port gap check does not count the transition |
 | framer beat timing | the guard and the port gap check are budgeted for ingress beats within 4 cycles of their ideal times; a framer that bursts or pauses beyond that is not supported, and no test drives one |
