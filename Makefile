@@ -15,13 +15,16 @@ export CJ_CCACHE_DIR
 # Mutant rows of these tests run; empty means every row
 MUTANT_TESTS ?=
 
+# Mutant copies at once; empty means one less than the cores
+MUTANT_JOBS ?=
+
 # Proofs that run at once
 FORMAL_JOBS ?= 2
 
 # Coverage runs these tests; empty means all of dv/tests.txt
 COVERAGE_TESTS ?=
 
-.PHONY: all lint lint-verilator lint-slang elab test test-long coverage mutants model formal synth timing pnr clean
+.PHONY: all lint lint-verilator lint-slang elab ram-macros test test-long coverage mutants model formal synth timing pnr clean
 
 all: lint elab test
 
@@ -37,17 +40,23 @@ elab:
 	mkdir -p $(BUILD)
 	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
 
+ram-macros:
+	mkdir -p $(BUILD)
+	yosys -q -l $(BUILD)/ram_sp_macros.log -s syn/ram_sp_macros.ys
+
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --timeout 2400
 
 test-long:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --timeout 5400 --list dv/tests_long.txt
 
+# Coverage builds its own instrumented copy of the benches, which costs
+# several times a plain build, so make test stays uninstrumented
 coverage:
 	$(PYTHON) dv/run_tests.py --coverage --build $(BUILD)/coverage --jobs $(JOBS) --timeout 5400 $(COVERAGE_TESTS)
 
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --tests "$(MUTANT_TESTS)"
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --tests "$(MUTANT_TESTS)" $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 model:
 	mkdir -p $(BUILD)/model

@@ -214,7 +214,8 @@ written while its review was under way and was changed afterwards.
      - The first segment of a frame carries F (extended header bit 16).
        Reassembly sends only runs from F to E and, after a reset and after a
        drop that empties its window, discards segments until one with F
-       arrives. Discards count as HDO_REASM.
+       arrives. Discards count as HDO_REASM, once for
+       each frame they belong to.
      - ``unit_hdlc`` reset in mid-frame and the 501, 502 case,
        ``reset_core``, ``scm_reset_tail``
 
@@ -224,7 +225,7 @@ written while its review was under way and was changed afterwards.
        in 40 us, so this happens inside the specified reordering.
      - medium
      - The window holds every frame within its 32 numbers and the ring
-       space. The number of places, ``floor((4096 - L)/P_cm)``, stays a
+       space. The number of places, ``floor((16384 - L)/P_cm)``, stays a
        stated limit (see 27).
      - ``unit_hdlc`` third-frame case
 
@@ -269,11 +270,14 @@ written while its review was under way and was changed afterwards.
        2000-byte frame waiting for the line at ``P_cm`` = 1024 leaves two
        places, and a third short frame dropped the frame in progress.
      - medium
-     - Not fixed. Places of ``P_cm`` bytes keep addresses independent of
-       incomplete frames, and space per segment length needs a chunk list
-       and a new line-side reader. The limit ``floor((4096 - L)/P_cm)`` is
-       stated with the values of ``P_cm`` where it bites.
-     - ``dr27_third_frame``
+     - The ring now holds 16384 bytes, so the window has
+       ``floor((16384 - L)/P_cm)`` places, 10 at ``P_cm`` 1500 with nothing
+       on the line side and 9 with a 2048-byte frame waiting for the line.
+       A third frame no longer drops the frame in progress at any accepted
+       ``P_cm``. Places of ``P_cm`` bytes still keep addresses independent
+       of incomplete frames, so a run of more short frames than places
+       behind a late segment still does, and that limit is stated.
+     - ``dr27_third_frame``, ``unit_hdlc``
 
    * - 28
      - SCM_SEGS at ``32*P_cm`` refused less than the ring needs.
@@ -477,7 +481,8 @@ written while its review was under way and was changed afterwards.
      - low
      - The guard takes the maximum wait from the ingress bank, which changes
        at h, and the interface chapter says so.
-     - None
+     - ``dr48_wait_bank`` (a 1200-byte fast C&M frame held between h and
+       the bank flip leaves after the lowered wait of the new bank)
 
 Review of the changed specification
 -----------------------------------
@@ -507,7 +512,8 @@ finding 49 is still listed as a known issue.
        Software writes COMMIT while EGR_HF is more than ``ceil(D/256) + 1``
        hyperframes before h, and the interface chapter gives the outcome
        when it does not. Listed as a known issue.
-     - None yet
+     - ``dr49_late_commit`` (the rule broken with four packets of h in the
+       new length arriving before COMMIT)
    * - 50
      - Two links with one local MAC and RoE EtherType and the flow_ids split
        between them counted every frame of the second link as a bad header
@@ -568,14 +574,16 @@ finding 49 is still listed as a known issue.
        packet of a shed link still takes pages and counts PKT_SHED at its
        close unless a page request failed first, because that is what the
        packetizer does.
-     - ``dr56_page_return``; the drain of a shed link is not tested
+     - ``dr56_page_return``, ``dr56_shed_drain`` (a link shed with the pool
+       empty and frames queued)
    * - 57
      - TX_HELD counted a frame taken while "both rules would hold it",
        which left a frame with only one condition failing open.
      - low
      - The text says at least one of the two conditions fails, which is
        what the guard counts.
-     - None yet
+     - ``dr57_one_condition`` (frames held only by the close estimate, with
+       no AxC descriptor ever queued)
    * - 58
      - One section decided an underrun when the beat was taken and another
        when it was queued.
@@ -595,8 +603,8 @@ finding 49 is still listed as a known issue.
 Found in the RTL
 ----------------
 
-Row 60 was found by reading the RTL against the playout chapter, which did
-not mention the limit.
+Rows 60 and 61 were found by reading the RTL against the playout chapter,
+which did not mention the limits.
 
 .. list-table::
    :header-rows: 1
@@ -621,16 +629,124 @@ not mention the limit.
        path. The playout chapter gives the bound.
      - ``unit_pob_events``, ``a_readers_not_held_by_events`` and
        ``a_lost_count_room`` in ``cj_pob_sva``, ``unit_reg_fcnt_rr``
+   * - 61
+     - A merged LOST count of 8 bits that reached 255 held, and further
+       misses of its flow were dropped uncounted. Only an assertion on a
+       bound of about five pending stood in the way, and that bound did not
+       hold for a flow asked many times per basic frame while the sweep waited on
+       the other flows. In ``unit_pob_lost_worst`` the count of flow 0
+       reached the limit and ``a_lost_count_room`` failed.
+     - medium
+     - The counts are 10 bits, sized from the worst-case round of the
+       sweep, an event carries at most 255 and the sweep stays on a flow
+       until its count is empty. The playout chapter gives the bound.
+     - ``unit_pob_lost_worst``, ``a_lost_count_room`` in ``cj_pob_sva``
+
+Slow C&M reassembly change
+--------------------------
+
+The slow C&M receive path was changed so that a waiting segment no longer
+holds the port's parser: the reassembly ring grew to 16 KB, the line side
+queues 32 complete frames, and a segment that would wait while the head is
+complete and the queue is full is discarded. One reviewer read the
+requirements and the changed chapters after the change had been built and
+reported rows 62 to 68. None is fixed in the RTL yet. Each is listed in the
+README's known issues, and the tests named here are the ones that reach the
+area today, not tests of the fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 62
+     - P_cm 64, one-segment frames sent in order while the egress timeline
+       has not started. Frames 0 to 31 fill the line queue, 32 to 63 fill
+       the window, and every later segment is discarded without a count.
+       When the line starts, the head drains to 64 and the next segment
+       opens a new wait for a first segment, so thousands of frames are
+       lost with HDO_REASM, HDO_DUP and SEQ_GAP at zero. With the line
+       running, two discarded one-segment frames followed by a stored one
+       give one count for two lost frames.
+     - high
+     - Not fixed. Count at the discard itself with the run rule of the
+       wait for a first segment, and keep the highest discarded number so
+       that a later drop of the head over it does not count again. State
+       that segments of a link whose egress timeline has not started are
+       discarded and counted.
+     - not tested; ``unit_hdlc`` covers the discard with the line running
+   * - 63
+     - HDO_REASM is not one count per lost frame. After a core reset 500 F,
+       501 and 502 E arriving as 501, 500, 502 count twice. A window of 20 F
+       and 21 whose 22 E and 23 F are lost counts once for 20 to 22, and
+       24 and 25 of the next frame are then discarded without a count.
+     - medium
+     - Not fixed. Exempt a segment without F only when its number follows
+       the last dropped or discarded number, and never count a drop over a
+       number already counted.
+     - ``scm_fast`` shows a double count (listed)
+   * - 64
+     - The first word of a segment is taken within 256 cycles, but that
+       bound is per segment. One link's segments from both ports, or four
+       links' segments each forcing 16 drops at P_cm 64, hold a port's
+       parser for 512 to 1,024 cycles, which brings up to 5,560 bytes into
+       its 4 KB receive buffer, and frames of every link on the port are
+       dropped as RX_OVERFLOW.
+     - medium
+     - Not fixed. Bound the hold per port, for example by moving the head
+       in the background at a fixed rate and discarding and counting a
+       segment that needs more, or size the receive buffer for the
+       worst hold.
+     - ``scm_hold_load`` covers one link's burst under full load
+   * - 65
+     - A segment judged with a complete head and a full queue while the line
+       side frees a queue entry in the same window of up to 256 cycles can
+       be discarded or kept, and the interface chapter does not say which.
+     - medium
+     - Not fixed. Add the case to the requests-that-meet table with the
+       cycle in which the queue state is sampled.
+     - not tested
+   * - 66
+     - Clearing and setting CTRL[1] with 32 frames queued and a frame half
+       sent on the line has no stated outcome for the rest of that frame,
+       the queued frames and the window, and the receive-side reset of row
+       22 is not defined in the interface chapter.
+     - medium
+     - Not fixed. On egress disable, empty the window, ring and queue,
+       count the queued frames, and wait for a first segment.
+     - ``egress_restart`` restarts egress with slow C&M idle only
+   * - 67
+     - A map above the 0.25 bytes per cycle of the transmit line is
+       accepted, and at 0.5 bytes per cycle the ring fills in about
+       65,536 cycles without any delay variation, after which frames are
+       discarded continuously. The ring sizing counts frame bytes, while
+       the line side holds whole places.
+     - medium
+     - Not fixed. Refuse at commit a slow C&M map above the line limit and
+       restate the ring sizing in places at that rate.
+     - not tested
+   * - 68
+     - A frame whose last segment was discarded for a full queue makes the
+       head wait the whole reorder time for it, which keeps the line queue
+       full and makes the next discard likely.
+     - low
+     - Not fixed. Drop the head at once when it reaches a number at or
+       below the highest discarded one.
+     - not tested
 
 Review of the close-time change
 -------------------------------
 
-Rows 61 to 73 came from one reviewer who read the requirements and the
+Rows 69 to 81 came from one reviewer who read the requirements and the
 specification of the change to close times (beat interval register,
 sequential port gap check, placement rule and D of 51 cycles), without the
 RTL. We checked the cases against the RTL where the fix depends on what the
 block does. Each fix below is written into the specification. Of the RTL
-of the change only the BEAT refusal (row 71) is written, and ``cmt_refuse``
+of the change only the BEAT refusal (row 79) is written, and ``cmt_refuse``
 covers it. The other tests named here are the ones that are to cover their
 rows once the guard and the port gap check follow the specification.
 
@@ -643,7 +759,7 @@ rows once the guard and the port gap check follow the specification.
      - Severity
      - Fix
      - Test or run
-   * - 61
+   * - 69
      - A non-AxC frame was checked at its take, but the port engine takes a
        frame into its back slot as soon as the frame on the bus is fetched.
        In the full-load example a 1518-byte fast C&M frame of link 1 went
@@ -656,7 +772,7 @@ rows once the guard and the port gap check follow the specification.
        keep their back-to-back fetch.
      - ``load_full_long``, and an assertion on the take of a non-AxC frame
        in ``cj_sch_sva`` that is still to be written
-   * - 62
+   * - 70
      - Nothing bounded the framer's beat timing. A framer that sent 40
        beats back to back and then paused had a 1529-byte frame taken 39
        cycles before a close that the estimate put 146 cycles away, a
@@ -668,7 +784,7 @@ rows once the guard and the port gap check follow the specification.
        ideal time (``cj_framer_bfm.svh``, read, not measured).
      - not tested, because no framer model moves beats by up to J and a
        framer outside the rule is not supported
-   * - 63
+   * - 71
      - Each link counts its packet grid from its own activation
        hyperframe, and 256 mod 28 is 4. With link 1 committed one
        hyperframe after link 0 the runs overlapped and an AxC packet waited
@@ -678,7 +794,7 @@ rows once the guard and the port gap check follow the specification.
        multiple of ``N / gcd(N, 256)`` hyperframes apart (7 at N_bf 28).
        Unlocked framers and larger offsets are a known limit in the README.
      - not tested, a software rule
-   * - 64
+   * - 72
      - The check accepted ports whose gaps were all 2.52 cycles long.
        Every non-AxC frame is held while an AxC descriptor is queued, so
        none could be taken before its maximum wait, and two forced out
@@ -689,7 +805,7 @@ rows once the guard and the port gap check follow the specification.
        (3 to the take and 10 from the take to the first beat, traced in
        ``cj_sch``), so the bound is 17 cycles per gap.
      - ``unit_sch_gap``, a case with eight containers 18.72 cycles apart
-   * - 65
+   * - 73
      - One check engine served every commit and done did not name the
        commit it answered, so a commit with ingress disabled could leave an
        evaluation running into the next commit.
@@ -699,7 +815,7 @@ rows once the guard and the port gap check follow the specification.
        the check and done carries the link number. Two rows are added to
        the requests-that-meet table.
      - ``unit_sch_gap`` (restart and link number), ``regs_commit``
-   * - 66
+   * - 74
      - After an APB reset the text did not say whether the core takes a
        new access while a commit started before the reset still validates.
      - medium
@@ -711,7 +827,7 @@ rows once the guard and the port gap check follow the specification.
        say so.
      - ``reset_apb_load`` for the commit going on and the first access
        completing; no test checks that this access waits for the validation
-   * - 67
+   * - 75
      - A close whose estimate had reached zero but whose beat had not come
        was released D cycles later, so a framer pause before a closing beat
        gave a latency of 236.7.
@@ -721,7 +837,7 @@ rows once the guard and the port gap check follow the specification.
        A framer that stops with a packet open holds the long frames of its
        port to their maximum wait, which is stated.
      - not tested, because no test pauses the framer before a closing beat
-   * - 68
+   * - 76
      - AxC packets of the old bank still open at h had no stated outcome.
      - medium
      - The gather restarts the grid at every bank change: it closes the
@@ -730,7 +846,7 @@ rows once the guard and the port gap check follow the specification.
        up to 31 AxC port times, which misses the target around h. This is
        stated as it is and listed as a known limit.
      - not tested, a stated limit
-   * - 69
+   * - 77
      - The check left no margin for estimate error, whole-cycle timing or
        the beat offset when B does not divide 16T, so GUARD 179 to 185 were
        accepted in the full-load example with real gaps shorter than G.
@@ -740,7 +856,7 @@ rows once the guard and the port gap check follow the specification.
        products.
      - ``unit_sch_gap``, the full-load cases at the accepted and refused
        GUARD
-   * - 70
+   * - 78
      - The tracker only hands the gather beats with IQ bytes, and t
        restarted only when the count changed, so two consecutive closing
        beats made the estimate early by up to 2I.
@@ -749,19 +865,19 @@ rows once the guard and the port gap check follow the specification.
        restarts t at every beat.
      - ``load_full`` (closes in consecutive beats), to be checked against
        the estimate in ``cj_sch_sva``
-   * - 71
+   * - 79
      - BEAT was never checked and resets to 0, which makes every estimate
        0.
      - low
      - A commit with ingress enabled is refused with reason BEAT (code 12,
        checked before PORT_GAP) when ``2*|BEAT*T - 16*B*BF_CYCLES| > T``.
      - ``cmt_refuse``
-   * - 72
+   * - 80
      - GUARD is global while A was given per port.
      - low
      - A is taken from the port for which the rule gives the lower value.
      - not tested, a software rule
-   * - 73
+   * - 81
      - The rule of committing links on one port one at a time did not say
        which links are on the port when a link moves between ports.
      - low

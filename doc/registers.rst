@@ -847,6 +847,53 @@ wrap. Nothing else clears them.
    * - FLOW_CNT flow ``f`` code ``c``
      - per-flow events of flow ``f`` with counter code ``c``
 
+The per-flow counter codes are as follows. Every code counts T=0 and T=1
+packets alike, except the two of sequence accounting, which a T=1 flow never
+raises. A received packet counts only at the link and flow the parser gives
+it, after the header, RXMAP and length checks have passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Code
+     - Name
+     - Counts
+   * - 0
+     - TX_PKTS
+     - RoE packets of the flow sent by the packetizer
+   * - 1
+     - TX_DROP
+     - packets of the flow dropped for lack of a TX buffer page (interface
+       chapter, buffer limits and drops)
+   * - 2
+     - RX_PKTS
+     - received RoE packets of the flow, T=0 and T=1
+   * - 3
+     - SEQ_GAP
+     - T=0 packets whose sequence number is more than one ahead of the
+       highest so far
+   * - 4
+     - OOO
+     - T=0 packets whose sequence number is not ahead of the highest so far
+   * - 5
+     - DUP
+     - playout writes whose first slot is already valid for its lap
+   * - 6
+     - LATE
+     - packets behind the playout window
+   * - 7
+     - EARLY
+     - packets beyond the playout window, of a disabled container, or before
+       the window opens
+   * - 8
+     - LOST
+     - positions (AxC) or hyperframes (VSD, Ctrl_AxC) played without data
+   * - 9
+     - ALIGN
+     - received packets whose ``S`` bit or timestamp disagrees with their
+       position
+
 The link counters are numbered as follows. The rules that raise them are in
 the interface chapter.
 
@@ -923,9 +970,10 @@ the interface chapter.
      - slow C&M frames sent to the framer
    * - 18
      - HDO_REASM
-     - frames dropped by reassembly, and segments discarded because they
-       break the length rule, find no ring space in an empty window or arrive
-       while reassembly waits for a first segment
+     - slow C&M frames lost by reassembly: every drop of the frame at the
+       head, and every segment discarded while reassembly waits for a first
+       segment unless it continues a frame already counted (interface
+       chapter, slow C&M flow)
    * - 19
      - HDO_DUP
      - repeated slow C&M segments and late ones of frames already sent or
@@ -989,7 +1037,8 @@ checks are:
   chapter, or a pad field larger than the frame holds.
 
 Slow C&M segments of a wrong length are not bad headers. They reach
-reassembly and count as HDO_REASM.
+reassembly, which does not store them, and their frame counts as HDO_REASM
+when it is dropped at the head.
 
 Link and port events can all occur in every cycle and are counted in
 registers. Per-flow events come from nine sources (the packetizers and
@@ -1000,8 +1049,8 @@ event is taken per cycle in round-robin order and counted in a RAM by a
 read-modify-write pipeline that forwards results between back-to-back events
 on the same counter. A read of a per-flow counter takes the place of one
 event in that pipeline. A playout buffer merges its LOST events per flow, so
-LOST can rise by more than one at a time and reaches the RAM up to about
-680 cycles after the miss (playout chapter, flow events).
+LOST can rise by up to 255 at a time and reaches the RAM up to about
+1,000 cycles after the miss (playout chapter, flow events).
 
 A counter read and an increment in the same cycle: the read returns the value
 before that increment, and the increment is counted for the next read. No

@@ -213,7 +213,6 @@ module cj_pob #(
   );
 
   // AXC READER
-  wire              rd_hold;
   wire              rd_vrd_en;
   wire [VAL_AW-1:0] rd_vrd_addr;
   wire              rd_vwr_en;
@@ -236,7 +235,7 @@ module cj_pob #(
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg_d        (cfg_d),
-      .rd_hold      (rd_hold),
+      .rd_hold      (clr_busy),
       .bld_org_valid(bld_org_valid),
       .bld_org_pos  (bld_org_pos),
       .axs_rd_valid (axs_rd_valid),
@@ -295,7 +294,6 @@ module cj_pob #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [       7:0] cr_pos_x = bld_cr_pos[7:0];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire              crd_hold;
   wire [      39:0] crd_fc;
   wire [      15:0] crd_sf;
   wire [       3:0] crd_lf;
@@ -313,7 +311,6 @@ module cj_pob #(
   wire              wr_cv_wr_gnt;
   wire              crd_ev_valid;
   wire              crd_ev_flow;
-  wire              crd_ev_ready;
   wire              wr_vrd_ctl;
   wire              wr_vwr_ctl;
   wire [VAL_AW-1:0] wr_vrd_addr;
@@ -327,7 +324,7 @@ module cj_pob #(
   cj_pob_crd u_crd (
       .clk          (clk),
       .rst_n        (rst_n),
-      .crd_hold     (crd_hold),
+      .crd_hold     (clr_busy),
       .cfg_lag      (lcfg_act[CJ_LC_LAG_LSB+:8]),
       .bld_org_valid(bld_org_valid),
       .bld_org_hf   (bld_org_pos[27:8]),
@@ -365,8 +362,7 @@ module cj_pob #(
       .wr_cv_wr_data(wr_vwr_data),
       .wr_cv_wr_gnt (wr_cv_wr_gnt),
       .crd_ev_valid (crd_ev_valid),
-      .crd_ev_flow  (crd_ev_flow),
-      .crd_ev_ready (crd_ev_ready)
+      .crd_ev_flow  (crd_ev_flow)
   );
 
   // CONTROL WINDOW
@@ -660,6 +656,13 @@ module cj_pob #(
   localparam [5:0] LOST_LAST = LOST_FLOWS - 1;
   localparam [AMT_W-1:0] AMT_ONE = 1;
 
+  // A flow misses at most once per cycle and the sweep comes back to it
+  // within a thousand cycles, so 10 bits never fill. One event carries at
+  // most 255, and the sweep stays on the flow until the rest has gone.
+  localparam LOST_W = 10;
+  localparam [LOST_W-1:0] LOST_ONE = 1;
+  localparam [LOST_W-1:0] LOST_AMT_MAX = {{(LOST_W - AMT_W) {1'b0}}, {AMT_W{1'b1}}};
+
   // writer event queue
   reg [5:0] fev_flow[0:FEV_D-1];
   reg [3:0] fev_code[0:FEV_D-1];
@@ -670,11 +673,13 @@ module cj_pob #(
   wire fev_pop;
 
   // merged LOST counts
-  reg [AMT_W-1:0] lost_cnt[0:LOST_FLOWS-1];
+  reg [LOST_W-1:0] lost_cnt[0:LOST_FLOWS-1];
   wire [LOST_FLOWS-1:0] lost_full;
   reg [5:0] lost_ptr;
-  wire [AMT_W-1:0] lost_head = lost_cnt[lost_ptr];
-  wire lost_pend = lost_head != {AMT_W{1'b0}};
+  wire [LOST_W-1:0] lost_head = lost_cnt[lost_ptr];
+  wire lost_pend = lost_head != {LOST_W{1'b0}};
+  wire lost_big = lost_head > LOST_AMT_MAX;
+  wire [AMT_W-1:0] lost_give = lost_big ? {AMT_W{1'b1}} : lost_head[AMT_W-1:0];
   wire [5:0] crd_ev_gflow = {5'b10000, crd_ev_flow};
 
   // output register
@@ -687,11 +692,8 @@ module cj_pob #(
   wire ev_take_lost = ev_free && lost_pend && (ev_lost_turn || fev_cnt == 4'd0);
   wire ev_take_wr = ev_free && fev_cnt != 4'd0 && !ev_take_lost;
 
-  assign rd_hold      = clr_busy;
-  assign crd_hold     = clr_busy;
-  assign crd_ev_ready = 1'b1;
-  assign wr_ev_ready  = fev_cnt != FEV_D[3:0];
-  assign fev_pop      = ev_take_wr;
+  assign wr_ev_ready = fev_cnt != FEV_D[3:0];
+  assign fev_pop     = ev_take_wr;
 
   always @(posedge clk) begin
     if (fev_push) begin
@@ -716,22 +718,23 @@ module cj_pob #(
     end
   end
 
-  // A count taken by the sweep restarts from the event of the same cycle.
-  // A full count stays full, which the checker rules out.
+  // A count taken by the sweep keeps what the event could not carry and adds
+  // the miss of the same cycle. A full count stays full, which the checker
+  // rules out.
   genvar lf;
   generate
     for (lf = 0; lf < LOST_FLOWS; lf = lf + 1) begin : g_lost
       wire hit = (rd_ev_valid && rd_ev_flow == lf) || (crd_ev_valid && crd_ev_gflow == lf);
       wire taken = ev_take_lost && lost_ptr == lf;
-      wire [AMT_W-1:0] base = taken ? {AMT_W{1'b0}} : lost_cnt[lf];
+      wire [LOST_W-1:0] base = taken ? lost_cnt[lf] - {{(LOST_W - AMT_W) {1'b0}}, lost_give} : lost_cnt[lf];
 
       assign lost_full[lf] = &lost_cnt[lf];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          lost_cnt[lf] <= {AMT_W{1'b0}};
+          lost_cnt[lf] <= {LOST_W{1'b0}};
         end else if (hit && (taken || !lost_full[lf])) begin
-          lost_cnt[lf] <= base + AMT_ONE;
+          lost_cnt[lf] <= base + LOST_ONE;
         end else begin
           lost_cnt[lf] <= base;
         end
@@ -745,7 +748,7 @@ module cj_pob #(
       ev_valid     <= 1'b0;
       ev_lost_turn <= 1'b0;
     end else begin
-      if (!lost_pend || ev_take_lost) begin
+      if (!lost_pend || (ev_take_lost && !lost_big)) begin
         lost_ptr <= (lost_ptr == LOST_LAST) ? 6'd0 : lost_ptr + 6'd1;
       end
       if (ev_take_lost) begin
@@ -765,7 +768,7 @@ module cj_pob #(
     if (ev_take_lost) begin
       ev_flow   <= lost_ptr;
       ev_code   <= CJ_FEV_LOST;
-      ev_amount <= lost_head;
+      ev_amount <= lost_give;
     end else if (ev_take_wr) begin
       ev_flow   <= fev_flow[fev_rp];
       ev_code   <= fev_code[fev_rp];

@@ -42,8 +42,8 @@ module cj_prs_rxq #(
   // A full control packet (25 + 1500 bytes) and its FCS must pass, so the limit is above 1522.
   localparam [11:0] LEN_LIMIT = CJ_MAX_FRAME + CJ_FCS_BYTES;
   localparam [11:0] MIN_FRAME = CJ_MIN_FRAME + CJ_FCS_BYTES;
-  localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
-  localparam [31:0] CRC_RESIDUE = 32'hDEBB_20E3;
+
+  `include "cj_crc32_rows.vh"
 
   // READY
   reg rxq_ready_q;
@@ -119,15 +119,23 @@ module cj_prs_rxq #(
   end
 
   // CRC
-  wire [31:0] crc_next;
+  // Every beat is taken as eight bytes, the lanes above the count as zeros.
+  // Zeros after the last byte multiply the register by a fixed matrix, so the
+  // frame is good when the register equals the residue times the matrix of
+  // the missing lanes (CRC32_RES). The update is then two XOR trees of constant
+  // rows with no byte-count select, because the byte-serial form through
+  // cj_crc32_d64 missed 575 MHz.
   reg  [31:0] crc_q;
+  reg  [63:0] crc_data;
+  wire [31:0] crc_state = in_sof_s1 ? CRC32_INIT_STEP : crc_step(crc_q);
+  wire [31:0] crc_next = crc_state ^ crc_load(crc_data);
 
-  cj_crc32_d64 u_crc (
-      .crc_in (in_sof_s1 ? CRC_INIT : crc_q),
-      .data   (in_data_s1),
-      .count  (in_count_s1),
-      .crc_out(crc_next)
-  );
+  integer crc_lane;
+  always @(*) begin
+    for (crc_lane = 0; crc_lane < 8; crc_lane = crc_lane + 1) begin
+      crc_data[8*crc_lane+:8] = (crc_lane < in_count_s1) ? in_data_s1[8*crc_lane+:8] : 8'd0;
+    end
+  end
 
   // WRITE STAGE
   reg             wr_valid_s2;
@@ -136,6 +144,7 @@ module cj_prs_rxq #(
   reg             wr_last_s2;
   reg             wr_err_s2;
   reg             wr_sof_s2;
+  reg [     31:0] wr_res_s2;  // register value of a good frame
   reg [PTR_W-1:0] wr_cur;  // next word to write
   reg [PTR_W-1:0] wr_ptr;  // end of the last committed frame
   reg [     11:0] wr_len;  // bytes of the open frame before this beat
@@ -145,12 +154,13 @@ module cj_prs_rxq #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crc_q       <= CRC_INIT;
+      crc_q       <= CRC32_INIT;
       wr_valid_s2 <= 1'b0;
       wr_count_s2 <= 4'd0;
       wr_last_s2  <= 1'b0;
       wr_err_s2   <= 1'b0;
       wr_sof_s2   <= 1'b0;
+      wr_res_s2   <= CRC32_RESIDUE;
     end else begin
       wr_valid_s2 <= in_valid_s1;
       if (in_valid_s1) begin
@@ -159,6 +169,7 @@ module cj_prs_rxq #(
         wr_last_s2  <= in_last_s1;
         wr_err_s2   <= in_err_s1;
         wr_sof_s2   <= in_sof_s1;
+        wr_res_s2   <= CRC32_RES[32*in_count_s1+:32];
       end
     end
   end
@@ -181,7 +192,7 @@ module cj_prs_rxq #(
   // Commit decision at tlast
   reg              desc_full;
   wire             wr_end = wr_valid_s2 && wr_last_s2;
-  wire             wr_crc_ok = (crc_q == CRC_RESIDUE);
+  wire             wr_crc_ok = (crc_q == wr_res_s2);
   wire             wr_good = wr_end && !wr_ovf_any && !wr_err_any && wr_crc_ok && !desc_full;
   wire             wr_bad = wr_end && !wr_good;
 

@@ -96,8 +96,6 @@ module cj_pob_sva (
     input logic        crd_job_done,
     input logic [ 2:0] crd_q_cnt,
     input logic        crd_c4_v,
-    input logic [ 2:0] crd_ev_cnt,
-    input logic        crd_ev_push,
     input logic [ 1:0] crd_clr,
     input logic        wr_cv_wr_req,
     input logic        wr_cv_wr_gnt,
@@ -108,7 +106,24 @@ module cj_pob_sva (
     input logic [ 3:0] wr_avw_free,
     input logic [14:0] rd_vwr_addr,
     input logic [14:0] rd_vrd_addr,
-    input logic [14:0] wr_vrd_addr
+    input logic [14:0] wr_vrd_addr,
+    // merged LOST counts
+    input logic        ev_take_lost,
+    input logic        lost_big,
+    input logic [ 5:0] lost_ptr,
+    // window rules
+    input logic        cw_snap,
+    input logic [27:0] wr_pos,
+    input logic        cl_take,
+    input logic [ 9:0] cl_slot0,
+    input logic [ 1:0] cl_lap0,
+    input logic [ 8:0] cl_vcount,
+    input logic [ 2:0] wr_vwr_data,
+    input logic [51:0] wr_avw_addr,
+    input logic [27:0] ra0_pos,
+    input logic [ 4:0] ra2_flow,
+    input logic [ 9:0] ra2_slot,
+    input logic        ra3_hit
 );
 
   localparam logic [3:0] WR_S_VRD = 4'd6;  // state encoding of cj_pob_wr
@@ -259,9 +274,6 @@ module cj_pob_sva (
   a_ctl_job_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) crd_q_cnt <= QD && !(crd_c4_v && crd_q_cnt == QD));
 
-  a_ctl_ev_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) crd_ev_cnt <= 4 && !(crd_ev_push && crd_ev_cnt == 4));
-
   // The writer never sets a control slot in the cycle the reader clears one in the same RAM.
   a_ctl_val_write_single :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -300,6 +312,116 @@ module cj_pob_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     !(rd_vrd_en && wr_vrd_req && !wr_vrd_ctl && wr_vrd_gnt && rd_vrd_addr[1:0] == wr_vrd_addr[1:0]));
 
+  // SLOT SHADOW
+  // Every AxC validity entry keeps the position its last set was made for and whether it has
+  // been played since. The position of a packet follows it from the decision to the close.
+  localparam logic [27:0] POS_MOD = 28'd157286400;
+
+  logic [27:0] snap_f;
+  logic [27:0] st_pos;
+  logic [27:0] st_f;
+  logic [27:0] cl_pos;
+  logic [27:0] cl_f;
+  logic [ 8:0] st_nbf;
+  logic [ 8:0] cl_nbf;
+
+  always_ff @(posedge clk) begin
+    if (cw_snap) snap_f <= rd_f;
+    if (pk_take) begin
+      st_pos <= wr_pos;
+      st_f   <= snap_f;
+      st_nbf <= wr_nbf;
+    end
+    if (cl_take) begin
+      cl_pos <= st_pos;
+      cl_f   <= st_f;
+      cl_nbf <= st_nbf;
+    end
+  end
+
+  function automatic logic [27:0] pos_add(logic [27:0] pos, logic [27:0] step);
+    logic [28:0] sum;
+    sum = {1'b0, pos} + {1'b0, step};
+    return sum >= {1'b0, POS_MOD} ? 28'(sum - {1'b0, POS_MOD}) : sum[27:0];
+  endfunction
+
+  logic        set_on [4];
+  logic [14:0] set_addr[4];
+  logic [ 9:0] set_k [4];
+  logic [27:0] set_pos [4];
+  logic [27:0] set_ahead[4];
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      set_on[b]    = wr_avw_req[b] && wr_avw_free[b];
+      set_addr[b]  = {wr_avw_addr[13*b+:13], 2'(b)};
+      set_k[b]     = wr_vwr_data[1:0] == cl_lap0 ? set_addr[b][9:0] - cl_slot0 :
+          set_addr[b][9:0] + cfg_d[9:0] - cl_slot0;
+      set_pos[b]   = pos_add(cl_pos, {18'd0, set_k[b]});
+      set_ahead[b] = pos_add(set_pos[b], POS_MOD - cl_f);
+    end
+  end
+
+  logic [27:0] slot_pos   [32768];
+  logic        slot_played[32768];
+  logic        rd_copy_played;
+  logic [27:0] rd_copy_pos;
+  logic [14:0] ra3_addr;
+  logic        ra3_played;
+  logic [27:0] ra3_slot_pos;
+  logic [27:0] ra1_pos;
+  logic [27:0] ra2_pos;
+  logic [27:0] ra3_pos;
+
+  // A play is a job pushed with its hit bit. A set in the same cycle is newer than the play.
+  wire rd_hit = ra3_v && ra3_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < 32768; e++) begin
+        slot_pos[e]    <= 28'hFFFFFFF;
+        slot_played[e] <= 1'b0;
+      end
+    end else begin
+      if (rd_hit) slot_played[ra3_addr] <= 1'b1;
+      for (int b = 0; b < 4; b++) begin
+        if (set_on[b]) begin
+          slot_pos[set_addr[b]]    <= set_pos[b];
+          slot_played[set_addr[b]] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_vrd_en) begin
+      rd_copy_played <= slot_played[rd_vrd_addr];
+      rd_copy_pos    <= slot_pos[rd_vrd_addr];
+    end
+    if (ra0_fire) ra1_pos <= ra0_pos;
+    ra2_pos      <= ra1_pos;
+    ra3_pos      <= ra2_pos;
+    ra3_addr     <= {ra2_flow, ra2_slot};
+    ra3_played   <= rd_copy_played;
+    ra3_slot_pos <= rd_copy_pos;
+  end
+
+  // A slot is set only for a position of the packet inside the window of its snapshot.
+  generate
+    for (genvar b = 0; b < 4; b++) begin : g_set
+      a_set_window :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        set_on[b] |-> set_ahead[b] != 28'd0 && {17'd0, set_ahead[b]} < {28'd0, cfg_d} &&
+          set_k[b] < {1'b0, cl_nbf} && {1'b0, set_k[b]} < {1'b0, cl_vcount});
+    end
+  endgenerate
+
+  // A set is played at most once, and a hit plays the data written for the position asked.
+  a_play_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_hit |-> !ra3_played);
+  a_play_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_hit |-> ra3_slot_pos == ra3_pos);
+
   // ANSWERS
   // Every accepted AxC request is answered once, in order, and no answer comes without one.
   int ax_open;
@@ -328,6 +450,19 @@ module cj_pob_sva (
 
   a_cr_miss_zero :
   assert property (@(posedge clk) disable iff (!rst_n) pob_cr_valid && !pob_cr_hit |-> pob_cr_data == 64'd0);
+
+  // LOST COUNT SWEEP
+  // A count above 255 leaves in full events and the sweep waits for the rest.
+  a_lost_big_full_amount :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_take_lost && lost_big |=> pob_fev_amount == 8'd255);
+
+  a_lost_big_sweep_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_take_lost && lost_big |=> $stable(
+      lost_ptr
+  ));
+
+  a_lost_ptr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) lost_ptr < 6'd34);
 
 endmodule
 
@@ -366,8 +501,8 @@ bind cj_pob cj_pob_sva u_pob_sva (
     .fev_cnt          (fev_cnt),
     .fev_push         (fev_push),
     .fev_pop          (fev_pop),
-    .rd_hold          (rd_hold),
-    .crd_hold         (crd_hold),
+    .rd_hold          (u_rd.rd_hold),
+    .crd_hold         (u_crd.crd_hold),
     .rd_ev_valid      (rd_ev_valid),
     .rd_ev_flow       (rd_ev_flow),
     .crd_ev_valid     (crd_ev_valid),
@@ -424,8 +559,6 @@ bind cj_pob cj_pob_sva u_pob_sva (
     .crd_job_done     (crd_job_done),
     .crd_q_cnt        (u_crd.q_cnt),
     .crd_c4_v         (u_crd.c4_v),
-    .crd_ev_cnt       (u_crd.ev_cnt),
-    .crd_ev_push      (u_crd.ev_push),
     .crd_clr          (u_crd.c4_clr),
     .wr_cv_wr_req     (wr_cv_wr_req),
     .wr_cv_wr_gnt     (wr_cv_wr_gnt),
@@ -436,5 +569,20 @@ bind cj_pob cj_pob_sva u_pob_sva (
     .wr_avw_free      (wr_avw_free),
     .rd_vwr_addr      (rd_vwr_addr),
     .rd_vrd_addr      (rd_vrd_addr),
-    .wr_vrd_addr      (wr_vrd_addr)
+    .wr_vrd_addr      (wr_vrd_addr),
+    .ev_take_lost     (ev_take_lost),
+    .lost_big         (lost_big),
+    .lost_ptr         (lost_ptr),
+    .cw_snap          (cw_snap),
+    .wr_pos           (u_wr.wr_pos),
+    .cl_take          (u_wr.u_run.cl_take),
+    .cl_slot0         (u_wr.cl_slot0),
+    .cl_lap0          (u_wr.cl_lap0),
+    .cl_vcount        (u_wr.cl_vcount),
+    .wr_vwr_data      (wr_vwr_data),
+    .wr_avw_addr      (wr_avw_addr),
+    .ra0_pos          (u_rd.ra0_pos),
+    .ra2_flow         (u_rd.ra2_flow),
+    .ra2_slot         (u_rd.ra2_slot),
+    .ra3_hit          (u_rd.ra3_hit)
 );

@@ -33,7 +33,7 @@ programmed delay out of a 64 KB playout buffer per link.
 | `rtl/` | Verilog-2005 RTL, one module per file, file list `cj_roe_top.f` |
 | `rtl/include/` | `cj_defs.vh` constants, `cj_regmap.vh` register map |
 | `dv/tb/` | top-level testbench, reference model and tests |
-| `dv/unit/` | unit benches of the gather, HDLC engine, packetizer, receive buffer, playout buffer, port gap check, APB bridge and link and port counters |
+| `dv/unit/` | unit benches of the gather, HDLC engine, packetizer, receive buffer, CRC rows, playout buffer, port gap check, APB bridge and link and port counters |
 | `dv/sva/` | bound assertion checkers, one per unit |
 | `dv/scripts/` | pcap check with a scapy RoE layer |
 | `dv/mutants/` | mutant table and its scripts |
@@ -44,19 +44,108 @@ programmed delay out of a 64 KB playout buffer per link.
 ## Use
 
 The test command is `make lint elab test`. CI runs `.ci/run`, which installs
-what it needs, runs that command and then `make formal` and `make mutants`.
+what it needs, runs that command, then `make formal FORMAL_JOBS=5` and
+`make mutants`. Every stage stops CI with a failure when it fails. Coverage
+is not in CI yet (see Coverage).
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the whole top level, warnings are errors |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | builds and runs the benches of `dv/benches.txt` with the tests of `dv/tests.txt` |
-| `make test-long` | runs the longer seeds and the payload sweep of `dv/tests_long.txt` on the same benches |
-| `make mutants` | applies each row of the mutant table to a copy of the RTL and runs the test named in the row |
-| `make coverage` | line, branch and user coverage of `rtl/` over the tests of `dv/tests.txt` (outside CI) |
+| `make ram-macros` | Yosys elaborates the one-port RAM wrapper with macros at the sizes the design uses and checks the macro counts (outside CI) |
+| `make test` | builds the benches of `dv/benches.txt` that the tests of `dv/tests.txt` name and runs those tests |
+| `make test-long` | runs the longer seeds and the payload sweep of `dv/tests_long.txt` on the same benches (outside CI) |
+| `make mutants` | applies each row of the mutant table to a copy of the RTL, builds the bench of the row's test and runs that test |
+| `make coverage` | builds its own copy of the benches with line and user coverage, runs the tests and checks the coverage target (see Coverage; outside CI) |
 | `make model` | Murphi models of the playout buffer (outside CI, needs the Debian package `rumur`) |
 | `make formal` | SymbiYosys proofs at reduced sizes, `FORMAL_JOBS` at a time (two unless given; CI runs five) |
 | `make synth`, `make timing`, `make pnr` | synthesis, WC timing after buffering, and layout on ASAP7 (outside CI) |
+
+The top-level testbench `dv/tb/tb_top.sv` is built once per test group, and
+each test names its bench in `dv/tests.txt` or `dv/tests_long.txt`:
+
+| Bench | Tests of |
+|---|---|
+| `tb_top_basic` | `cj_tests.svh` |
+| `tb_top_load` | `cj_tests_load.svh` |
+| `tb_top_fault` | `cj_tests_fault.svh` |
+| `tb_top_regs` | `cj_tests_regs.svh` |
+| `tb_top_review` | `cj_tests_review.svh` |
+| `tb_top_restart` | `cj_tests_restart.svh` and `cj_tests_mut.svh` |
+
+Verilator inlines every task call into the test sequence, so one bench of
+all tests compiled into a single function of 46 MB of C++. A group bench is
+built with its `CJ_TB_GROUP_` define, dispatches only that group's tests and
+keeps the module name `tb_top`, the BFMs, the model, the checkers and the
+watchdog. A new test is added to its group's dispatcher and names that
+group's bench. A test that names `tb_top` fails as an unknown bench, and a
+group bench fails a test name it does not know.
+
+The benches are built with the model at `-O1`, except the file that holds
+the test sequence of `tb_top_load`, `tb_top_fault` or `tb_top_regs`, which is
+built at `-O0` because it is one large function. Verilator joins the smaller
+sequences of the other groups into a group of files, which is built at
+`-O1`. `CJ_VERILATOR_FLAGS="-CFLAGS -O0"` in the environment builds
+everything at `-O0`, which is quicker to build and slower to run.
+`dv/run_tests.py` builds half as many benches at once as `--jobs`, with
+`CJ_BUILD_JOBS` compiler jobs each (the cores shared out unless given), and
+starts the tests of each bench as soon as it is built.
+
+Benches are built through `ccache` when it is installed, with the cache in
+`BUILD/ccache` (`CJ_CCACHE_DIR`). Verilator is given the sources by paths
+relative to the project root, so a copy of the tree generates the same C++.
+The cache does not carry one group bench over to another, because every
+generated file includes the precompiled header with the testbench class,
+which differs between groups. A mutant copy is built like `make test`, and
+the cache serves it every compiled group of files (Verilator joins most
+generated files into as many groups as its build jobs) that the mutant leaves
+unchanged. For row M03 two generated files of `tb_top_restart` changed.
+
+### CI time
+
+CI should take about 30 minutes on an eight-core machine and must stay under
+120 minutes on a two-core one. It took 69 to 96 minutes on the eight-core
+machine while the top level was one bench, whose test sequence alone took 20
+to 25 minutes to compile on one core. With one bench per test group the
+largest generated file is 16.7 MB (`tb_top_load`) instead of 46 MB.
+
+The figures below come from `.ci/run` on a clean clone of this tree's RTL
+and tests (commit `638a310`; the commits after it change only the README
+and the design review), with an empty HOME, on the eight-core, 24 GB machine with nothing else running. The
+mutant figures come from an earlier run on the same RTL, whose formal stage
+had stopped at a file-list error of the receive FIFO proof that is now fixed.
+
+| Stage | Wall time | Result |
+|---|---|---|
+| installs, `make lint elab` | about 1 min | clean |
+| `make test` | 19 min | 114 passed, the 8 listed tests failed as listed |
+| `make formal FORMAL_JOBS=5` | 40 s | 7 of 7 proofs passed |
+| `make mutants` | 26 min | 27 killed, M24 equivalent, M18 and M20 waived |
+
+The group benches built in parallel with the unit benches and the first
+tests, from an empty compiler cache:
+
+| Bench | Largest generated file | Build time |
+|---|---|---|
+| `tb_top_basic` | `Vtb_top_tb_top__0.cpp`, 5.2 MB | 454 s |
+| `tb_top_load` | `Vtb_top_tb_top__0.cpp`, 16.7 MB | 573 s |
+| `tb_top_fault` | `Vtb_top_tb_top__0.cpp`, 8.8 MB | 300 s |
+| `tb_top_regs` | `Vtb_top_tb_top__0.cpp`, 7.5 MB | 557 s |
+| `tb_top_review` | `Vtb_top_tb_top__0.cpp`, 3.9 MB | 341 s |
+| `tb_top_restart` | `Vtb_top_tb_top__4__Slow.cpp`, 3.0 MB | 415 s |
+
+Every group bench compiles the design and the checkers again, about 400 s of
+CPU each, because each generated file includes the precompiled header with
+the group's testbench class and the compiler cache cannot share them across
+groups. On two cores the six builds alone take about half an hour, so CI
+there is expected near 100 minutes, which was not measured.
+
+A mutant copy builds only the bench of its row's test, and the cache serves
+it the files the mutant leaves unchanged. In the run above the copies took
+122 s to 588 s to build and 0 s to 215 s to run, seven at a time.
+
+Outside CI are `make test-long`, `make coverage`, `make model`, `make synth`,
+`make timing` and `make pnr`.
 
 ## Features
 
@@ -72,6 +161,10 @@ Measured results, and every test that fails is named in
 | Slow C&M frame ending off a byte boundary over three packets, with a repeated, lost or reordered middle segment; frames of exactly 32 and 33 segments | `scm_split3`, `scm_split3_dup`, `scm_split3_loss`, `scm_split3_reorder`, `scm_seg32`, `scm_seg33` |
 | Fast C&M round trip with CRC-32 appended, checked and stripped, and policing both ways | `fcm_roundtrip`, `fcm_police` |
 | Fast C&M ingress policer: a frame longer than the burst dropped whole without taking tokens, and a burst lowered by a commit while frames flow | `dr46_fcm_over_burst`, `dr47_policer_burst_change` |
+| Guard band: a held frame's maximum wait taken from the ingress bank between h and the bank flip, and TX_HELD for frames held by the close estimate alone with no AxC descriptor queued | `dr48_wait_bank`, `dr57_one_condition` |
+| A commit accepted after packets of h arrived in the new container length, against the software rule | `dr49_late_commit` |
+| Drain of a link shed with the TX buffer pool empty and frames queued | `dr56_shed_drain` |
+| A burst of short slow C&M frames from the far end into one control word per hyperframe while four links run the full load | `scm_hold_load` |
 | Fast C&M egress policer: a frame judged in the cycle a lowered burst takes effect | `unit_fcm_egr_burst` |
 | Port gap check at the GUARD boundary with padded packets and a 1529-byte frame, VSD packets of V bytes under a larger map | `dr41_port_time`, `dr43_vsd_surplus` |
 | VSD and Ctrl_AxC round trip with the hyperframe lag, and over 1500 bytes per hyperframe | `vsd_ctrl`, `vsd_big` |
@@ -86,18 +179,20 @@ Measured results, and every test that fails is named in
 | Statistics and interrupts through APB: flow, link and port counters driven by their events, commit at the activation label with its refusal reasons and with a control lag across the BFN wrap, table readback, TX shedding, guard band holds after a failover (TX_HELD), TX buffer drops by page cap and by an exhausted pool, fast C&M FIFO overflow toward the framer, builder underrun while the playout buffer clears. FCO_CRC has no test because the ports cannot produce it | `regs_cnt_flow`, `regs_cnt_link`, `regs_shed`, `regs_tx_held`, `regs_pkt_cap`, `regs_pkt_nopage`, `regs_fco_overflow`, `regs_bld_underrun`, `regs_commit`, `regs_commit_wrap`, `regs_commit_lag`, `regs_tables`, `cmt_refuse`, `tbl_readback`, `apb_b2b` |
 | Receive buffer overflow with both ports sending one link's packets back to back, counted within the model's bounds | `regs_rx_overflow` |
 | Interrupts: each cause raised, masked and cleared, `irq` within the bounds of the register chapter, an event in the cycle of its W1C clear kept, counter reads meeting increments | `regs_irq`, `regs_commit_wrap` |
-| Random per-link configurations on four links and both ports (word width, rate, 1 to 32 containers, method 1 and 3, N_bf, phases, T=0 and T=1, control map, delay, ports), commit refusals predicted by the model in the documented order, port gap refusals and the lowest accepted GUARD, both ports delivering one link's packets, a link of five-byte beats at T=8, VSD and Ctrl_AxC in segments | `load_rand_s1`, `load_rand_s2`, `load_rand_s3`, `load_refuse_s1`, `load_gap`, `load_gap_nbf23`, `load_cross`, `load_b40`, `load_segments` |
+| Random per-link configurations on four links and both ports (word width, rate up to the whole IQ area, 1 to 32 containers in any slot with up to 16 samples, method 1 blocks up to 2^15 and fractional containers, method 3, N_bf, phases, T=0 and T=1, control map, delay, one to four links per port, fast C&M policer burst), no builder underrun, commit refusals predicted by the model in the documented order, port gap refusals and the lowest accepted GUARD, both ports delivering one link's packets, a link of five-byte beats at T=8 alone and among random links, VSD and Ctrl_AxC in segments. Seeds 4 to 53 of `load_rand` are in `make test-long` | `load_rand_s1`, `load_rand_s2`, `load_rand_s3`, `load_refuse_s1`, `load_gap`, `load_gap_nbf23`, `load_cross`, `load_b40`, `load_b40_draw`, `load_segments` |
 | Counters of tracker byte errors and of each kind of bad RoE header | `regs_cnt_events` |
 | APB bridge at three clock ratios with back-to-back transfers, wait states and resets of either domain in mid-transfer | `unit_apb`, `unit_apb_slow_core`, `unit_apb_fast_pclk` |
 | Pipelined playout writer at line rate with the reader running, back-to-back duplicates, reset in mid-packet | `unit_pob`, `unit_pob_rate64`, `unit_pob_rate256`, `unit_pob_rate1500`, `unit_pob_slots`, `unit_pob_reset` |
 | Port gap check of the guard band against its own model | `unit_sch_gap` |
 | Gather bit-exact at T=160/B=64 with 32 containers of 75 bits and N_bf=27, T=128/B=16, method 1 and 3 stuffing | `unit_axg` |
-| HDLC receive and transmit against a bit-serial model; slow C&M reassembly of whole runs from the first segment, reset in mid-frame, a third frame overtaking the first, idle jumps and restarts of the sequence number | `unit_hdlc` |
+| HDLC receive and transmit against a bit-serial model; slow C&M reassembly of whole runs from the first segment, reset in mid-frame, a third frame overtaking the first, idle jumps and restarts of the sequence number, a stopped line with 32 frames queued and the input never held, one segment 23000 cycles late at 0.17 and 0.09 bytes per cycle | `unit_hdlc` |
 | Receive buffer drop rules (FCS, `tuser`, `tkeep` faults, runts, oversize), each followed by a good frame | `unit_rxq` |
 | Parser payload length check against ceil(N_bf x N_c / 8) on every link, bank and container, one check per cycle | `unit_prs_len` |
+| CRC-32 of eight-byte words by constant XOR rows against the byte-serial `cj_crc32_d64`, and good and corrupted frames judged by the residue of their last-word byte count | `unit_crc32_rows` |
 | Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
 | Flow counter event intake: every source served in turn when it is the only one with events, merged playout counts added whole | `unit_reg_fcnt_rr` |
 | Playout reader with every request of 32 flows lost while the counter unit takes one event in 9 cycles | `unit_pob_events` |
+| Merged LOST counts at their worst case: one flow missing 41 times per basic frame of 80 cycles, the writer queue full of late packets, the counter unit taking one event in 11 cycles, every miss counted | `unit_pob_lost_worst` |
 | Slow C&M reassembly at the third-frame limit of the window with P_cm 1400 | `dr27_third_frame` |
 | Egress stopped and restarted by commits with Ctrl_AxC segments dropped across the restart, no stale control slot played | `egress_restart` |
 | Link and port counters: byte counters past the 32-bit wrap, and the LINK_ERR, PORT_ERR and FAILOVER summaries, raised by error events and not by frame, byte, TX_HELD or CMT_REFUSED counts | `unit_reg_cnt_wrap` |
@@ -138,15 +233,17 @@ below were taken with the paced model. The worst latencies taken earlier
 with the model at the beat rate (36.8 Gb/s) were 145 to 181 cycles, except
 279 in `load_full_long`, so the misses below appear with the slower port.
 
-In the last full run of `make test`, from a clean clone of this tree's
-test content with the paced model, 110 of 114 tests passed and the other 4
-are the entries of `dv/known_issues.txt`: the latency misses below
-(`load_full`, `load_full_cross`, `load_full_long`) and `scm_fast`, which
-counts one slow C&M reassembly drop more than the frames it loses. `load_rand_s1`, which
-lost frames to receive buffer overflow at the beat rate, passes. Of
-`make test-long` only `load_full_nbf48` and `load_full_long_nbf32` were run
-with the paced model, on an earlier tree with GUARD 200, and both miss the
-latency target.
+In the last full run of `make test`, in `.ci/run` on a clean clone of this
+tree's RTL and test content with an empty HOME on the eight-core machine,
+114 of 122 tests passed in 19 minutes, benches included. The other 8 are
+entries of `dv/known_issues.txt`: the latency misses below (`load_full`,
+`load_full_cross`, `load_full_long`), `scm_fast`, which loses one of its ten
+slow C&M frames with two HDO_REASM counts, and the random draws
+`load_rand_s1` to `load_rand_s3` and `load_b40_draw`, which fail on the
+method 1 fault of the known-issues table. Every per-flow counter of the
+full-load tests matches the model. Of `make test-long` only 24 of the 50 random seeds were run, and
+`load_full_nbf48` and `load_full_long_nbf32` were run with the paced model
+on an earlier tree with GUARD 200, where both miss the latency target.
 
 | Target | Figure | Configuration | Test and make target |
 |---|---|---|---|
@@ -205,7 +302,7 @@ netlist after OpenROAD's `repair_design` with a fanout limit of 16 and no
 wires (`make -C syn timing-<unit>`). Both ran on the RTL of commit `4fbfdc4`,
 except `cj_link`, whose first synthesis ran on the RTL of `ef353a6` and whose figures after buffering come from `ad8a755`.
 Of the units, `cj_prs` has been measured again on the merged RTL of
-`d67a9c7` and after the table-bus change on `5379be4`, `cj_reg` on the RTL of
+`d67a9c7`, after the table-bus change on `5379be4` and with the receive CRC as constant XOR rows on `bc8d84b`, `cj_reg` on the RTL of
 `30e6f44`, before its commit units took their scalar fields from flops, and
 `cj_sch` on the RTL of `30e6f44`, before the configured-size port gap check.
 Area includes the macros. With `repair_timing` added (`TIMING_REPAIR=1`),
@@ -224,69 +321,67 @@ are listed in `doc/implementation.rst`.
 | `cj_prs` | 58,273 / 64,230 | 11,628 / 12,328 | 12 `fakeregfile_128x64` | +99 / +2 ps | 0 / 0 |
 | `cj_prs` on `d67a9c7` | 59,001 / 65,018 | 11,715 / 12,422 | 12 `fakeregfile_128x64` | +63 / -64 ps | 0 / 22 |
 | `cj_prs` on `5379be4` | 58,791 / 64,911 | 11,691 / 12,400 | 12 `fakeregfile_128x64` | -101 / -85 ps | 72 / 34 |
+| `cj_prs` on `bc8d84b` | 94,985 / 104,564 | 16,820 / 17,977 | 12 `fakeregfile_128x64` | -139 / +361 ps | 72 / 0 |
 | `cj_reg` | 212,583 / 244,028 | 32,395 / 36,173 | 16 `fakeregfile_128x64` | -85,275 / -168 ps | 1,031 / 48 |
 | `cj_reg` on `30e6f44` | 130,534 / 153,858 | 22,619 / 25,319 | 20 `fakeregfile_128x64` | -85,285 / -98 ps | 1,024 / 37 |
 
 ## Coverage
 
 `make coverage` builds the benches into `BUILD/coverage` with Verilator line
-and user coverage, runs the tests of `dv/tests.txt` (or those named in
-`COVERAGE_TESTS`) with one data file per test, and merges the files with
-`verilator_coverage`. The summary in `BUILD/coverage/coverage/summary.txt`
-gives lines and branches per file and per unit of `rtl/`, then every cover
-point of the test plan (`doc/testplan.rst`) with its count and the number of
-tests that hit it. `cover_tests.txt` next to it names those tests.
+and user coverage (`--coverage-line --coverage-user`), runs the tests of
+`dv/tests.txt` (or those named in `COVERAGE_TESTS`) with one data file per
+test, merges the files with `verilator_coverage` and checks the target. It
+has a build of its own because an instrumented build costs several times a
+plain one (below), which `make test` would then pay too. `dv/run_tests.py
+--coverage-data` builds, runs and keeps the data files and verdicts without
+a report, and `--merge-only` reports on the data files already in a build
+folder. The summary in `BUILD/coverage/coverage/summary.txt` gives lines and branches
+per file and per unit of `rtl/`, then every cover point of the test plan
+(`doc/testplan.rst`) with its count and the number of tests that hit it.
+`cover_tests.txt` next to it names those tests.
 
 The target is 90% of lines and branches in every unit after the exclusions
 of `dv/coverage_waivers.txt`, and a count above zero for every cover point
 that is not waived there. Each exclusion has its reason on its line. The
-target fails when a unit is below 90%, when a cover point is never hit, when
-an `rtl/` file has no data, or when a test times out, crashes or leaves no
-data file. A test that fails normally still counts and is named in the
-summary. `dv/run_tests.py --merge-only --build BUILD/coverage` merges the
-data files already present without running anything, and fails when a test
-of the list has no data file.
+target fails when:
+
+- a unit is below 90% and is not listed as a known shortfall,
+- a cover point is never hit, or a cover point named in the test plan has no data,
+- an `rtl/` file has no data,
+- a test of the list timed out, crashed or left no data file.
+
+A test that fails normally still counts and is named in the summary.
+
+A unit can be listed as a known shortfall in `dv/known_issues.txt` with a
+line of the form `coverage:pob lines 89.2% branches 83.3% reason`. The unit
+names are those of the summary (`trk`, `cwd`, `hdlc`, `fcm`, `axc`, `pkt`,
+`sch`, `prs`, `pob`, `bld`, `reg`, `top`, `shared`), and the figures are the
+last measured ones. A listed unit passes while it holds both figures and
+fails when it falls below either, and an unlisted unit below 90% fails. No
+unit is listed yet, because the whole suite has not yet run with coverage.
 
 Branches are the `if`, `else`, `case` and conditional-operator points that
 Verilator writes. Points of one kind on one line are merged, so the branch
 figures are per line and kind, not per instance.
 
-Coverage runs outside CI. CI already uses about 106 of its 120 minutes, and
-the coverage build of `tb_top` alone ran for more than 94 minutes on the
-loaded machine (below).
+The instrumentation makes the builds much dearer. On the loaded machine
+`tb_sch_gap` took 1,103 s (381 s of CPU) to build with coverage and 300 s
+(138 s of CPU) without (`dv/run_tests.py --coverage-data` against a plain
+build, the plain one through the shared compiler cache, which may have held
+some of its objects). Its test ran in 1 s either way, which is too short to
+show the run-time cost. An instrumented `tb_top_restart`
+(`dv/run_tests.py --coverage-data --build-only`) was stopped unfinished after
+46 minutes, when one of its file groups had taken 17 minutes of CPU alone,
+against 990 s (416 s of CPU) for the whole plain build. The run-time cost on
+the top-level tests is therefore not measured. Instrumenting only `rtl/`
+and the cover point checkers would make it smaller, and has not been tried.
+From that one test `cj_sch_gap.v` had 354 of 381 lines (92.9%) and 155 of
+163 branches (95.1%).
 
-We started the full run (`make coverage BUILD=... JOBS=2`) with
-`CJ_BUILD_JOBS=2` on the shared machine under a load average of about 20 on
-eight cores. We stopped the coverage build of `tb_top` unfinished after 94
-minutes. The C++ compile of `Vtb_top_tb_top__0.cpp` at `-O0` had taken
-about 60 minutes and up to 6 GB, and `Vtb_top_vm_classes_Slow_1.cpp` was
-still compiling after 63 minutes. No top-level test has coverage data yet,
-no cover point has a count, and the full run has no runtime to report.
-While `tb_top` compiled, we built the unit benches into the same folder
-with `dv/run_tests.py --coverage --build-only` and ran their tests with
-`--no-build`. They took 69 s to 857 s each to build under that load, and
-their 17 tests ran in 55 s at `--jobs 2`.
-
-The figures below come from those 17 unit-bench tests, all of which passed,
-on commit `76f9782` (the RTL is unchanged since `369cb0f`). The target is not
-met, because the units that only the top level reaches have no data and no
-cover point has been counted.
-
-| Unit | Lines | Branches | Result |
-|---|---|---|---|
-| HDLC engine | 699/699 (100.0%) | 297/311 (95.5%) | met |
-| AxC mapper (`cj_axg_*`) | 495/496 (99.8%) | 196/202 (97.0%) | no data for `cj_axc_scatter` |
-| RoE packetizer | 517/522 (99.0%) | 264/272 (97.1%) | met |
-| Egress scheduler (`cj_sch_gap`) | 310/337 (92.0%) | 131/138 (94.9%) | no data for the other six files |
-| Parser (`cj_prs_rxq`, `cj_prs_len`, `cj_prs_arb`, CRC-32) | 202/202 (100.0%) | 79/80 (98.8%) | no data for the other five files |
-| Playout buffer | 771/864 (89.2%) | 269/323 (83.3%) | below 90% |
-| Registers (APB, counters, synchronizers) | 158/163 (96.9%) | 64/67 (95.5%) | no data for `cj_reg`, `cj_reg_commit` |
-| Shared RAM wrappers, FIFO, table input | 43/45 (95.6%) | 41/44 (93.2%) | met |
-| Tracker, demultiplexer, fast C&M, builder, `cj_link` | no data | no data | not reached by a unit bench |
-
-In the playout buffer the missed lines are in `cj_pob_ctab` (the control
-table write cases, 12 of 21 lines), `cj_pob_crd` (36), `cj_pob_wr` (19),
-`cj_pob_cwin` (13) and a few elsewhere, none of which the unit bench reaches.
+The last figures are from the 17 unit-bench tests on commit `76f9782`, when
+the coverage build of the single top-level bench did not finish in 94
+minutes. All 17 passed. The units that only the top level reaches had no
+data and no cover point was counted, so the target was not met.
 
 ## Known issues
 
@@ -295,27 +390,29 @@ table write cases, 12 of 21 lines), `cj_pob_crd` (36), `cj_pob_wr` (19),
 | failing tests | the tests of `dv/tests.txt` that fail are listed one by one in `dv/known_issues.txt` |
 | target measurements | with the MAC model at the 25 Gb/s line rate, throughput and playout delay are met at N_bf 28 and 48, and latency is missed in every load test that measures it, by up to 301 cycles against 200 (see Measured results) |
 | MAC model rate | the MAC model paces both directions at 25 Gb/s with 20 bytes of preamble and gap per frame; `regs_rx_overflow` alone runs it at the beat rate (36.8 Gb/s). `load_burst` still adds its own receive pacing behind the 40 us hold, which gives the same rate |
-| random configurations | every draw of `load_rand_s*` passes the commit rules as the model computes them; `load_rand_s1`, `load_rand_s2` and `load_rand_s3` pass with the paced MAC model, and the seeds of `make test-long` have not been run |
+| random configurations | the draw of `load_rand` spans every container slot, up to 16 samples per container, method 1 blocks up to 2^15 basic frames and one to four links per port, and every draw passes the commit rules as the model computes them; `load_rand_s1` to `load_rand_s3` fail on the method 1 fault below, and of the 50 seeds of `make test-long` 24 were run and all 24 failed (21 of them on that fault, 12 on a LOST count one below the control lag on links whose egress started late, which the test now lengthens its run for but was not run again, and 4 on a slow C&M frame missing at ingress that is not yet told apart between the design and the framer model); `load_rand` never fails a port |
+| method 1 blocks above 256 basic frames | a method 1 container whose block is 2^k basic frames with k of 9 to 15, which AXC word 2 and the interface chapter allow, has its last N_st bits zeroed at X 255 of every hyperframe, as if the block were 256 basic frames, so IQ is corrupted at those positions (`load_rand_s1` to `load_rand_s3`, `load_b40_draw`); neither a commit refusal of k above 8 nor block counting across hyperframes is in the RTL |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | close-time specification | the interface and register chapters specify the guard and the port gap check on close times (non-AxC take into an empty engine, estimate from BEAT, sequential check with a done flag, 17-cycle gaps); of this the RTL has only the BEAT register and its refusal, and the guard and the check still work on basic frames as before |
 | packet grids of links on one port | the latency budget between links holds only for locked framers whose basic frames lie within 4 cycles of each other and for activation hyperframes a multiple of `N_bf / gcd(N_bf, 256)` apart (7 at N_bf 28); unlocked framers drift out of this and their runs then overlap (interface chapter, placement and the port gap) |
 | commit at full load | every commit restarts the link's packet grid at h and closes its open AxC packets there at once, so AxC packets of the port can wait up to 31 AxC port times around h; the port gap check does not count the transition |
 | framer beat timing | the guard and the port gap check are budgeted for ingress beats within 4 cycles of their ideal times; a framer that bursts or pauses beyond that is not supported, and no test drives one |
-| parser held by slow C&M | a slow C&M segment that arrives while reassembly waits for its output line to start the next frame holds the port's parser output queue, so AxC and other frames of every link on that port wait in the receive buffer and are dropped when it fills; the wait lasts up to one frame time on the HDLC line (calculated, not simulated; interface chapter, slow C&M flow) |
-| random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times, lost and duplicated playout frames and played IQ as zeros; the cause is not found, and the directed test `load_b40` with that geometry passes, so the draw is not reproduced |
+| random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times and played IQ as zeros; `load_b40_draw` rebuilds that link with the rest of the load drawn as in `load_rand` and does not reproduce it (BLD_UNDERRUN 0, 646 egress basic frames compared without error on that link), and it fails on the method 1 fault of the other links |
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero |
-| design review rows without a test | findings 48, 49 and 57 of `doc/design_review.rst` have no covering test yet, and the drain of a shed link in finding 56 is not tested; findings 36 and 44 are software rules and are not tested, and finding 2 has no test beyond the playout limit |
-| coverage target | `make coverage` has data from the 17 unit-bench tests only (see Coverage), where the playout buffer is below 90% (89.2% lines, 83.3% branches); the coverage build of `tb_top` did not finish in the time available, so the tracker, demultiplexer, fast C&M bridge, builder, scatter, most of the scheduler, parser and register unit and `cj_link` have no figure and none of the test plan's cover points has a count; coverage is not in CI |
-| `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and the receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles. The scheduler queue's order and no-loss properties have no concurrent twin yet, and the playout window has no proof. The last run passed in 449 s on a loaded machine, two proofs at a time. CI runs `make formal` (`doc/formal.rst`). |
-| timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` misses by 85 ps on `5379be4` on 34 endpoints, all from `in_sof_s1` to the CRC register of a receive buffer (38 cells of logic), and the parser's new length check has not been synthesized; `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; `make pnr` has not been run |
+| design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit; findings 48, 49, 57 and the drain of a shed link in finding 56 have tests since the last full run (`dr48_wait_bank`, `dr49_late_commit`, `dr57_one_condition`, `dr56_shed_drain`) |
+| coverage target | `make coverage` has not run over the whole suite; its figures are from the 17 unit-bench tests only (see Coverage), where the playout buffer is below 90% (89.2% lines, 83.3% branches), and the tracker, demultiplexer, fast C&M bridge, builder, scatter, most of the scheduler, parser and register unit and `cj_link` have no figure and no cover point of the test plan has a count; an instrumented group bench of the top level did not finish building in 46 minutes on the shared machine, so coverage stays outside CI |
+| `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and so is the playout proof that a slot set is played at most once (2 flows, a window of 3 or 4 slots). The receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles, and the playout window check at 26 cycles, which only reaches the first set of the tracked slot and no play. The playout proof that a play is never stale did not close in 900 s and is not in the target, so only its twin in the playout checker checks it. The scheduler queue's order and no-loss twins are bound in every top-level bench and held in every test of the last full `make test`. In the last `.ci/run` the receive FIFO proof did not elaborate, because its file list lacked the CRC row include that the receive buffer now uses; the list is fixed and that proof was run again alone (see CI time). CI runs `make formal` (`doc/formal.rst`). |
+| timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` meets timing after buffering on `bc8d84b` (+361 ps, no failing endpoint, with the length check); `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; the input registers, configuration copies and egress CRC check made since then have been timed only unit by unit, and the packetizer and next-close search groups are unchanged; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; no `make pnr` has finished: `cj_prs` at full size has 94,732 instances, above the 40,000 a layout is meant to take, and its layout stopped at pin placement at `CORE_UTILIZATION` 40 (PPL-0024, 9,863 pins for 8,556 places) and was stopped unfinished in placement after about 95 minutes at 28 |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
-| slow C&M reassembly | the window has `floor((4096 - L)/P_cm)` places, so at large `P_cm` a third short frame under reordering still drops the frame in progress (design review finding 27) |
+| slow C&M reassembly | the window has 32 numbers and `floor((16384 - L)/P_cm)` places, so more than 31 segments in 40 us, or a run of short frames at large `P_cm` behind a late segment, still drops the frame in progress (interface chapter, reassembly ring; design review finding 27) |
+| slow C&M line rate | the transmit line makes two line bits per cycle (0.25 bytes per cycle), while a map at B = 64 with basic frames of 16·T/B cycles can give 0.5; a map above 0.25 underruns the line and is not refused at commit (interface chapter, reassembly ring) |
+| slow C&M discards | rows 62 to 68 of `doc/design_review.rst`, none fixed: a segment discarded for a full line queue is not counted, so with the egress timeline stopped frames can be lost with no counter moving (high); HDO_REASM can count a lost frame twice or not at all; the 256-cycle input bound is per segment, so holds from several segments can still overflow a port's receive buffer; the outcome of a queue entry freed during a judgement and of an egress restart with frames queued is not stated |
 | slow C&M first-segment bit | a far end that does not set the first-segment bit of the extended header gets no slow C&M frame through |
 | late commit | the LABEL check does not look at the playout window, so a commit accepted after packets of h arrived drops those of a changed container length as RX_BAD_HDR, and software must commit more than `ceil(D/256) + 1` hyperframes before h (design review finding 49) |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
 | size parameters | the playout buffer, the receive FIFO, the HDLC engine and the scheduler queue have size parameters, and so do the gather and scatter (container count `AXC_N`) and the packetizer (page count `PAGES`), all at full size by default; the reduced sizes of the last three have only been elaborated (slang at 8 containers and 32 pages), never simulated; the builder (frame slots `SLOT_W`) and the register unit (links `LINKS`) have them too, and their reduced sizes have only been linted (`doc/implementation.rst`) |
 | port gap check placement | the check's run length ignores the 48-cycle close-to-port depth D and the point in the basic frame where a container closes, so with the register chapter's example placement in forward order the last AxC frames of one link ended about 6 cycles before the other link's first close, and VSD and Ctrl_AxC frames seemed to leave only at their maximum wait (inferred from frame spacing in `load_full`, not from TX_HELD); `load_full` places its containers in reverse order to avoid it |
 | close-to-port depth | with nothing ahead of it on the port an AxC packet's first beat came 49 to 51 cycles after its closing ingress beat in `load_full`; the interface chapter now states D as 51 cycles, but the guard in the RTL still subtracts 48 |
-| bench build time | the top-level test sequence compiles into one function of about 45 MB of C++, which takes 20 to 25 minutes at `-O0` on one core and is most of every `tb_top` build; the compiler cache serves it to mutant copies unless the mutant changes the model's member list |
-| surviving mutants | in the last full `make mutants` (the CI rehearsal on a clean clone, before the slow C&M reassembly fix and the cover points) 27 rows were killed; M24 survives and is shown equivalent by eqy at reduced size (`dv/mutants/survivors.tsv` gives the run), and M18 and M20 are waived with reasons in `dv/mutants/waived.tsv` |
+| bench build time | every group bench compiles the design and the checkers again (about 400 s of CPU each), because each generated file includes the precompiled header with the group's testbench class and the compiler cache cannot share them, so the six builds cost about 52 minutes of CPU (see CI time) |
+| surviving mutants | in the last full `make mutants` (see CI time) 27 rows were killed; M24 survives and is shown equivalent by eqy at reduced size (`dv/mutants/survivors.tsv` gives the run), and M18 and M20 are waived with reasons in `dv/mutants/waived.tsv` |
