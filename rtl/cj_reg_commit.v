@@ -21,6 +21,9 @@ module cj_reg_commit #(
     input  wire [  19:0] egr_hf,
     input  wire          egr_run,
     input  wire [  15:0] bf_cycles,
+    output wire          cm_gap_start,
+    input  wire          sch_gap_done,
+    input  wire [   1:0] sch_gap_link,
     input  wire          sch_gap_bad,
     output wire          cm_act_bank,
     output wire          cm_busy,
@@ -64,6 +67,7 @@ module cj_reg_commit #(
   localparam [3:0] V_WRAP = 4'd6;
   localparam [3:0] V_DECIDE = 4'd7;
   localparam [3:0] V_RESULT = 4'd8;
+  localparam [3:0] V_GAP = 4'd9;
 
   reg  [ 3:0] cm_state;
   reg         cm_bank_q;
@@ -386,16 +390,11 @@ module cj_reg_commit #(
     be_off  <= ({be_diff, 1'b0} > {25'd0, pc_cwb});
   end
 
-  // SCHEDULER GAP FLAG
-  reg gap_bad_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gap_bad_q <= 1'b0;
-    end else begin
-      gap_bad_q <= sch_gap_bad;
-    end
-  end
+  // SCHEDULER GAP CHECK
+  // The result is taken only with done of this link; a done of another link
+  // answers a start that a later one has overridden.
+  reg gap_start_q;
+  wire gap_answer = sch_gap_done && (sch_gap_link == LINK[1:0]);
 
   // LABEL ARITHMETIC
   // hf = BFN * 150 + HFN as shifts and adds, over two cycles.
@@ -504,9 +503,11 @@ module cj_reg_commit #(
       cm_answer_q     <= 1'b0;
       cm_st_refused_q <= 1'b0;
       cm_st_reason_q  <= 4'd0;
+      gap_start_q     <= 1'b0;
     end else begin
       cm_refused_q <= 1'b0;
       cm_answer_q  <= 1'b0;
+      gap_start_q  <= 1'b0;
 
       case (cm_state)
         V_IDLE: begin
@@ -569,15 +570,24 @@ module cj_reg_commit #(
           end
         end
 
-        // The scan lasts far longer than the 64 cycles the scheduler needs
-        // to settle its gap flag after the last table write, so the flag is
-        // sampled here.
         V_DRAIN: begin
           if (!p1_valid && !p2_valid && !p3_valid && !p4_valid) begin
-            ck_segs <= seg_fail;
+            ck_segs      <= seg_fail;
             ck_beat_rate <= pc_ing && be_off;
-            cm_state     <= (ck_early_fail || seg_fail || (pc_ing && be_off) || gap_bad_q) ? V_RESULT :
-                V_SAMPLE;
+            if (ck_early_fail || seg_fail || (pc_ing && be_off)) begin
+              cm_state <= V_RESULT;
+            end else if (pc_ing) begin
+              gap_start_q <= 1'b1;
+              cm_state    <= V_GAP;
+            end else begin
+              cm_state <= V_SAMPLE;
+            end
+          end
+        end
+
+        V_GAP: begin
+          if (gap_answer) begin
+            cm_state <= sch_gap_bad ? V_RESULT : V_SAMPLE;
           end
         end
 
@@ -689,6 +699,7 @@ module cj_reg_commit #(
     end
   end
 
+  assign cm_gap_start  = gap_start_q;
   assign cm_act_bank   = cm_bank_q;
   assign cm_busy       = cm_busy_q;
   assign cm_hf         = cm_hf_q;

@@ -118,10 +118,11 @@ module cj_roe_top (
   wire [  21:0] prs_pev_len;
   wire [  23:0] sch_pev;
   wire [  21:0] sch_pev_len;
-  // The commit logic does not take the port gap level yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [   3:0] sch_gap_bad;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire          reg_gap_start;
+  wire [   1:0] reg_gap_link;
+  wire          sch_gap_done;
+  wire [   1:0] sch_gap_link;
+  wire          sch_gap_bad;
   wire [   1:0] sch_port_failed;
   wire [   3:0] sch_link_port;
 
@@ -391,6 +392,10 @@ module cj_roe_top (
       .sch_link_port  (sch_link_port),
       .sch_pev        (sch_pev),
       .sch_pev_len    (sch_pev_len),
+      .reg_gap_start  (reg_gap_start),
+      .reg_gap_link   (reg_gap_link),
+      .sch_gap_done   (sch_gap_done),
+      .sch_gap_link   (sch_gap_link),
       .sch_gap_bad    (sch_gap_bad)
   );
 
@@ -436,6 +441,10 @@ module cj_roe_top (
       .bld_run          (bld_run),
       .sch_port_failed  (sch_port_failed),
       .sch_link_port    (sch_link_port),
+      .reg_gap_start    (reg_gap_start),
+      .reg_gap_link     (reg_gap_link),
+      .sch_gap_done     (sch_gap_done),
+      .sch_gap_link     (sch_gap_link),
       .sch_gap_bad      (sch_gap_bad),
       .lnk_ev           (lnk_ev),
       .pkt_fev_valid    (pkt_fev_valid),

@@ -44,7 +44,11 @@ module cj_sch (
     output wire [   3:0] sch_link_port,
     output wire [  23:0] sch_pev,
     output wire [  21:0] sch_pev_len,
-    output wire [   3:0] sch_gap_bad
+    input  wire          reg_gap_start,
+    input  wire [   1:0] reg_gap_link,
+    output wire          sch_gap_done,
+    output wire [   1:0] sch_gap_link,
+    output wire          sch_gap_bad
 );
 
   // The shared constant files define more names than this module uses.
@@ -456,8 +460,12 @@ module cj_sch (
       .port_rate0 (port_rate0_q),
       .port_rate1 (port_rate1_q),
       .bf_cycles  (bf_cycles_q),
-      .guard_slack(guard_slack),
+      .guard_allow(guard_allow),
       .wait_table (wait_table),
+      .gap_start  (reg_gap_start),
+      .gap_link   (reg_gap_link),
+      .gap_done   (sch_gap_done),
+      .done_link  (sch_gap_link),
       .gap_bad    (sch_gap_bad)
   );
 

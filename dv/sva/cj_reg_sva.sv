@@ -302,3 +302,43 @@ bind cj_reg_apb cj_reg_apb_sva u_cj_reg_apb_sva (
     .apb_addr_q      (apb_addr_q),
     .apb_wdata_q     (apb_wdata_q)
 );
+
+// Checker of the commit's wait for the port gap check, bound into cj_reg_commit.
+
+module cj_reg_commit_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [3:0] cm_state,
+    input logic       cm_gap_start,
+    input logic       gap_answer,
+    input logic       sch_gap_done
+);
+
+  localparam logic [3:0] V_GAP = 4'd9;
+
+  // The commit leaves its wait only in the cycle of its own done, which is
+  // the only cycle in which it reads the result.
+  a_gap_wait_until_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cm_state == V_GAP && !gap_answer |=> cm_state == V_GAP);
+
+  a_gap_wait_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) cm_gap_start |-> cm_state == V_GAP);
+
+  a_gap_start_enters_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cm_state == V_GAP && $past(cm_state) != V_GAP |-> cm_gap_start);
+
+  a_gap_answer_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_answer |-> sch_gap_done);
+
+endmodule
+
+bind cj_reg_commit cj_reg_commit_sva u_cj_reg_commit_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cm_state    (cm_state),
+    .cm_gap_start(cm_gap_start),
+    .gap_answer  (gap_answer),
+    .sch_gap_done(sch_gap_done)
+);
