@@ -41,7 +41,7 @@ module cj_sch_gap (
 
   localparam CONT_W = 5;
   localparam GEOM_AW = 8;  // {link, bank, container}
-  localparam GEOM_W = 32;  // {first bit, N_c, phase}
+  localparam GEOM_W = 32;  // {first bit, phase, N_c}
   localparam NC_W = 12;
   localparam CLOSE_W = 25;  // close time, 1/256 cycle
   localparam PORT_W = 24;  // port time of one packet, 1/256 cycle
@@ -323,8 +323,8 @@ module cj_sch_gap (
   reg  [       23:0] d4_offset;
 
   wire [       11:0] rd_first = geom_rdata[31:20];
-  wire [   NC_W-1:0] rd_nc = geom_rdata[19:8];
-  wire [        7:0] rd_phase = geom_rdata[7:0];
+  wire [   NC_W-1:0] rd_nc = geom_rdata[11:0];
+  wire [        7:0] rd_phase = geom_rdata[19:12];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [       13:0] last_bit = {6'd0, lk_tbits_m1} + {2'd0, rd_first} + {2'd0, rd_nc};
   wire [       25:0] beat_full = {15'd0, d2_bytes} * {11'd0, lk_recip};
