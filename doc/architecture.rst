@@ -263,7 +263,7 @@ Register unit and scheduler, port gap check (``reg_gap_*``, ``sch_gap_*``).
 The commit logic pulses ``reg_gap_start`` with ``reg_gap_link`` when a
 commit reaches its PORT_GAP check. The scheduler evaluates the link's
 pending bank against the ingress banks of the other links on its primary
-port and raises ``sch_gap_done`` for one cycle with ``sch_gap_done_link``,
+port and raises ``sch_gap_done`` for one cycle with ``sch_gap_link``,
 and with ``sch_gap_bad`` high when the commit would leave the port a gap
 shorter than the guard band needs. A new start restarts the evaluation. The
 commit logic waits for done of its own link after every start, and refuses
@@ -365,11 +365,12 @@ cycles of it.
 
 The port gap check runs on request, once per commit. The container copies
 sit in a RAM behind the ``cj_ram_dp`` wrapper, one word per container and
-bank, written from the table bus. The check walks the counted links one
-after another. A derive pass reads one container per cycle and writes its
-close time and port time into a 32-entry table, and a run pass adds, for
-each container, the port times of the containers that close at or after it,
-four per cycle. The port verdict then uses the same sums, minima and maxima
+bank, written from the table bus. Their enables stay in flops, because they
+must read as zero after a reset and the RAM is not cleared. The check walks
+the counted links one after another. A derive pass reads one container per
+cycle and writes its close time and port time into a 32-entry table, and a
+run pass adds, for each container, the port times of the containers that
+close at or after it, four per cycle. The port verdict then uses the same sums, minima and maxima
 as before. Done follows the start within 1,280 cycles, which the commit can
 afford because it waits for a hyperframe boundary anyway.
 

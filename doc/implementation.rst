@@ -1132,6 +1132,54 @@ buffering. Its earlier runs were a synthesis without buffering on
 ``ef353a6`` (-9,711 ps) and a synthesis stopped after 31 minutes on
 ``4fbfdc4``.
 
+Sequential port gap check
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The port gap check on close times replaces the parallel check that the
+synthesis above measured. That check kept the container fields of both banks
+of every link in flops (5,376 bits) and, for each of the four links in every
+cycle, compared one container against all 32 others of its bank and summed
+their sizes, so that its results were always settled. The sequential check
+works only on request and holds much less.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Storage
+   * - first bit, phase and N_c of every container, bank and link
+     - ``u_geom``, 256 words of 32 bits behind ``cj_ram_dp``
+   * - container enables, both banks of every link
+     - 256 flops
+   * - enables of flows 32 to 35, K_hf, SEG and V of flows 32 and 33, both banks
+     - 544 flops
+   * - scalars, maximum waits and period of the link under evaluation
+     - 241 flops
+   * - close time, port time and enable of each container of that link
+     - 32 entries of 25, 24 and 1 bits, 1,600 flops
+   * - derive, run and control flow pipelines, port totals and verdict
+     - the rest of the flops
+
+In each cycle the derive pass reads one container word and forms its close
+time and port time (multipliers of 9 by 12, 8 by 16, 11 by 15, 8 by 24 and 8
+by 16 bits), and the first four cycles of a link also take one control flow
+each through the longest-frame logic (8 by 13 and 9 by 16 bits). In the run
+pass each cycle compares one close time with four others and adds four port
+times into the container's sum. A generic ``yosys synth`` of ``cj_sch_gap``
+alone, with the RAM as flops, gives 46,564 cells, of which 12,057 are flops,
+8,192 of them the RAM array and 3,865 the rest. In the ASAP7 flow the RAM is
+a macro.
+
+The beat of the closing bit is ``floor(floor((T + f + N_c - 1) / 8) / nb)``
+with nb = B/8, and the division by nb is a multiply by ``ceil(2^14 / nb)``
+and a shift by 14, exact for every nb of 1 to 8 below 2,048. Beat numbers
+and packet beats are held in 8 bits, which every configuration that passes
+the BEATS and PAYLOAD rows (at most 149 beats per basic frame and 194 beats
+per packet) fits, and larger values saturate at 255.
+
+In ``unit_sch_gap`` done followed the start 310 cycles after it with one
+counted link, 610 to 612 with two and 1,210 with four.
+
 Receive CRC and link inputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

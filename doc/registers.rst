@@ -648,7 +648,9 @@ different N a window of ``P_0`` cycles holds at most two pieces of each run.
 
 The gap needed by the longest frame is ``G = C_max - S + 2J + 2``, S being
 the guard slack and J the beat tolerance of the interface chapter, plus I
-when B does not divide 16T for a counted link. The 2J cycles allow for the
+when B does not divide 16T for a counted link. With several such links the
+largest of their I is added, because a gap can lie next to the run of any
+of them. The 2J cycles allow for the
 closes on each side of a gap moving by J, the 2 cycles for whole-cycle
 timing of the take, and I for the beat offset inside a basic frame when B
 does not divide 16T. The second bound of F keeps room for short frames,

@@ -183,7 +183,7 @@ Measured results, and every test that fails is named in
 | Counters of tracker byte errors and of each kind of bad RoE header | `regs_cnt_events` |
 | APB bridge at three clock ratios with back-to-back transfers, wait states and resets of either domain in mid-transfer | `unit_apb`, `unit_apb_slow_core`, `unit_apb_fast_pclk` |
 | Pipelined playout writer at line rate with the reader running, back-to-back duplicates, reset in mid-packet | `unit_pob`, `unit_pob_rate64`, `unit_pob_rate256`, `unit_pob_rate1500`, `unit_pob_slots`, `unit_pob_reset` |
-| Port gap check of the guard band against its own model | `unit_sch_gap` |
+| Port gap check on close times against a model written from the register chapter: the examples of the register and interface chapters at their accepted and refused GUARD, the 17-cycle gaps, the beat interval in G when B does not divide 16T, padded packets, maximum waits, a start during an evaluation and the link number of done | `unit_sch_gap` |
 | Gather bit-exact at T=160/B=64 with 32 containers of 75 bits and N_bf=27, T=128/B=16, method 1 and 3 stuffing | `unit_axg` |
 | HDLC receive and transmit against a bit-serial model; slow C&M reassembly of whole runs from the first segment, reset in mid-frame, a third frame overtaking the first, idle jumps and restarts of the sequence number, a stopped line with 32 frames queued and the input never held, one segment 23000 cycles late at 0.17 and 0.09 bytes per cycle | `unit_hdlc` |
 | Receive buffer drop rules (FCS, `tuser`, `tkeep` faults, runts, oversize), each followed by a good frame | `unit_rxq` |
@@ -393,7 +393,7 @@ data and no cover point was counted, so the target was not met.
 | random configurations | the draw of `load_rand` spans every container slot, up to 16 samples per container, method 1 blocks up to 2^15 basic frames and one to four links per port, and every draw passes the commit rules as the model computes them; `load_rand_s1` to `load_rand_s3` fail on the method 1 fault below, and of the 50 seeds of `make test-long` 24 were run and all 24 failed (21 of them on that fault, 12 on a LOST count one below the control lag on links whose egress started late, which the test now lengthens its run for but was not run again, and 4 on a slow C&M frame missing at ingress that is not yet told apart between the design and the framer model); `load_rand` never fails a port |
 | method 1 blocks above 256 basic frames | a method 1 container whose block is 2^k basic frames with k of 9 to 15, which AXC word 2 and the interface chapter allow, has its last N_st bits zeroed at X 255 of every hyperframe, as if the block were 256 basic frames, so IQ is corrupted at those positions (`load_rand_s1` to `load_rand_s3`, `load_b40_draw`); neither a commit refusal of k above 8 nor block counting across hyperframes is in the RTL |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
-| close-time specification | the interface and register chapters specify the guard and the port gap check on close times (non-AxC take into an empty engine, estimate from BEAT, sequential check with a done flag, 17-cycle gaps); of this the RTL has only the BEAT register and its refusal, and the guard and the check still work on basic frames as before |
+| close-time specification | the interface and register chapters specify the guard and the port gap check on close times (non-AxC take into an empty engine, estimate from BEAT, sequential check with a done flag, 17-cycle gaps); of this the RTL has the BEAT register and its refusal and the sequential port gap check, and the guard still works on basic frames with a D of 48 |
 | packet grids of links on one port | the latency budget between links holds only for locked framers whose basic frames lie within 4 cycles of each other and for activation hyperframes a multiple of `N_bf / gcd(N_bf, 256)` apart (7 at N_bf 28); unlocked framers drift out of this and their runs then overlap (interface chapter, placement and the port gap) |
 | commit at full load | every commit restarts the link's packet grid at h and closes its open AxC packets there at once, so AxC packets of the port can wait up to 31 AxC port times around h; the port gap check does not count the transition |
 | framer beat timing | the guard and the port gap check are budgeted for ingress beats within 4 cycles of their ideal times; a framer that bursts or pauses beyond that is not supported, and no test drives one |
