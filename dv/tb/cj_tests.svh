@@ -614,13 +614,25 @@
     program_link(0);
     expect_commit(0, REF_SCM_SEGS, 1);
 
-    // BEAT two units off the rounded beat interval, then exact
+    // BEAT off the rounded beat interval by two units, one unit each way, then exact
     cfg[0].scm_max = 32 * 64;
     wr(lbase(0) + 16, 32'(cfg[0].pcm | (cfg[0].scm_max << 16)));
-    wr(lbase(0) + 4 * 26, 32'(beat_word(cfg[0]) + 2));
-    expect_commit(0, REF_BEAT, 2);
-    wr(lbase(0) + 4 * 26, 32'(beat_word(cfg[0])));
-    expect_commit(0, 0, 2);
+    begin
+      link_cfg none[$];
+      int offsets[4] = '{2, 1, -1, 0};
+      int refusals = 1;
+      int rounded = beat_word(cfg[0]);
+      foreach (offsets[i]) begin
+        int reason;
+        cfg[0].beat = rounded + offsets[i];
+        reason = commit_reason(cfg[0], 0, 0, 0, 0, 0, 0, none);
+        if (offsets[i] != 0 && reason != REF_BEAT) fail($sformatf("BEAT %0d: the model gives reason %0d", cfg[0].beat, reason));
+        if (reason != 0) refusals++;
+        wr(lbase(0) + 4 * 26, 32'(cfg[0].beat));
+        expect_commit(0, reason, refusals);
+      end
+      cfg[0].beat = -1;
+    end
   endtask
 
   // Write all ones and a pattern to configuration and table words of link 1, read back

@@ -4,6 +4,7 @@
 
 module tb_top;
   import cj_tb_pkg::*;
+  import cj_gap_pkg::*;
 
   // CLOCKS AND RESETS
   localparam int CLK_PS = 1740;
@@ -252,9 +253,8 @@ module tb_top;
   // A configuration passed in goes to the pending bank and leaves the model's own maps alone
   // BEAT, BF_CYCLES * 16 * B / T rounded, with BF_CYCLES as global_setup writes it
   function automatic int beat_word(link_cfg c);
-    longint bf_cycles = longint'(bf_period_milli) * 256 / 1000;
-    if (c.cwb == 0) return 0;
-    return int'((bf_cycles * 32 * c.beat_bytes + c.cwb) / (2 * c.cwb));
+    if (c.beat >= 0) return c.beat;
+    return int'(beat_interval(longint'(bf_period_milli) * 256 / 1000, c.cwb, c.beat_bytes));
   endfunction
 
   task automatic program_link(int l, link_cfg next = null);
