@@ -916,13 +916,11 @@
         c.map_y1[x] = c.cwb - 1;
       end
     end
-    // With a step, the placement rule of the register chapter: container
-    // step * i mod 32 takes phase spread * i / 32, and the second link of a
-    // port starts at half the period.
-    // Otherwise the packets of a link close over spread basic frames. With
-    // spread 0 they close over the whole basic frames of the run they take
-    // when they all close together, and with spread -1 over the run rounded
-    // up. The second link of a port starts half a period later.
+    // With a step, the placement rule of the register chapter gives container
+    // step * i mod 32 the phase spread * i / 32. Without one the packets of a
+    // link close over spread basic frames, or with spread 0 over the whole
+    // basic frames of their run. The second link of a port starts half a
+    // period later.
     for (int a = 0; a < 32; a++) axc_flow(l, a, 75, 75 * a, 0, a % 2, a);
     if (step > 0) begin
       for (int i = 0; i < 32; i++) c.axc_phase[(step*i)%32] = l % 2 * (nbf / 2) + spread * i / 32;
