@@ -132,7 +132,8 @@ module cj_roe_top (
   wire [  31:0] pkt_desc_page;
   wire [  43:0] pkt_desc_len;
   wire [   3:0] pkt_desc_fcs;
-  wire [  35:0] axg_next_close;
+  wire [   3:0] axg_beat;
+  wire [  63:0] axg_close_beats;
   wire [   3:0] sch_shed;
   wire [   3:0] sch_shed_drop;
   wire [   7:0] sch_rd_req;
@@ -251,7 +252,8 @@ module cj_roe_top (
           .pkt_desc_page    (pkt_desc_page[8*l+:8]),
           .pkt_desc_len     (pkt_desc_len[11*l+:11]),
           .pkt_desc_fcs     (pkt_desc_fcs[l]),
-          .axg_next_close   (axg_next_close[9*l+:9]),
+          .axg_beat         (axg_beat[l]),
+          .axg_close_beats  (axg_close_beats[16*l+:16]),
           .sch_shed         (sch_shed[l]),
           .sch_shed_drop    (sch_shed_drop[l]),
           .sch_rd_req       (sch_rd_req[2*l+:2]),
@@ -368,7 +370,8 @@ module cj_roe_top (
       .pkt_desc_page  (pkt_desc_page),
       .pkt_desc_len   (pkt_desc_len),
       .pkt_desc_fcs   (pkt_desc_fcs),
-      .axg_next_close (axg_next_close),
+      .axg_beat       (axg_beat),
+      .axg_close_beats(axg_close_beats),
       .sch_shed       (sch_shed),
       .sch_shed_drop  (sch_shed_drop),
       .sch_rd_req     (sch_rd_req),

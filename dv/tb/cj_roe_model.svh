@@ -425,7 +425,7 @@
   // COMMIT VALIDATION
   localparam int MDL_AXC_WAIT  = 4000;    // FLOW word 3 as the testbench programs it
   localparam int MDL_CTRL_WAIT = 40000;
-  localparam int MDL_PIPE_DEPTH = 48;     // close-to-port depth D of the guard band
+  localparam int MDL_PIPE_DEPTH = 51 + 16;  // D + W of the guard band, S = GUARD - D - W
   int mdl_guard = 200;
   int mdl_port_rate[2] = '{377, 377};
 
