@@ -179,7 +179,7 @@ Measured results, and every test that fails is named in
 | Statistics and interrupts through APB: flow, link and port counters driven by their events, commit at the activation label with its refusal reasons and with a control lag across the BFN wrap, table readback, TX shedding, guard band holds after a failover (TX_HELD), TX buffer drops by page cap and by an exhausted pool, fast C&M FIFO overflow toward the framer, builder underrun while the playout buffer clears. FCO_CRC has no test because the ports cannot produce it | `regs_cnt_flow`, `regs_cnt_link`, `regs_shed`, `regs_tx_held`, `regs_pkt_cap`, `regs_pkt_nopage`, `regs_fco_overflow`, `regs_bld_underrun`, `regs_commit`, `regs_commit_wrap`, `regs_commit_lag`, `regs_tables`, `cmt_refuse`, `tbl_readback`, `apb_b2b` |
 | Receive buffer overflow with both ports sending one link's packets back to back, counted within the model's bounds | `regs_rx_overflow` |
 | Interrupts: each cause raised, masked and cleared, `irq` within the bounds of the register chapter, an event in the cycle of its W1C clear kept, counter reads meeting increments | `regs_irq`, `regs_commit_wrap` |
-| Random per-link configurations on four links and both ports (word width, rate up to the whole IQ area, 1 to 32 containers in any slot with up to 16 samples, method 1 blocks up to 2^15 and fractional containers, method 3, N_bf, phases, T=0 and T=1, control map, delay, one to four links per port, fast C&M policer burst), no builder underrun, commit refusals predicted by the model in the documented order, port gap refusals and the lowest accepted GUARD, both ports delivering one link's packets, a link of five-byte beats at T=8 alone and among random links, VSD and Ctrl_AxC in segments. Seeds 4 to 53 of `load_rand` are in `make test-long` | `load_rand_s1`, `load_rand_s2`, `load_rand_s3`, `load_refuse_s1`, `load_gap`, `load_gap_nbf23`, `load_cross`, `load_b40`, `load_b40_draw`, `load_segments` |
+| Random per-link configurations on four links and both ports (word width, rate up to the whole IQ area, 1 to 32 containers in any slot with up to 16 samples, method 1 blocks up to 2^15 and fractional containers, method 3, N_bf, phases, T=0 and T=1, control map, delay, one to four links per port, fast C&M policer burst), no builder underrun, commit refusals predicted by the model in the documented order, port gap refusals and the lowest accepted GUARD, both ports delivering one link's packets, a link of five-byte beats at T=8 alone and among random links, VSD and Ctrl_AxC in segments. Seeds 4 to 53 of `load_rand` are in `make test-long` | `load_rand_s1`, `load_rand_s2`, `load_rand_s3`, `load_refuse_s1`, `load_gap`, `load_gap_nbf23`, `load_gap_lowest`, `load_cross`, `load_b40`, `load_b40_draw`, `load_segments` |
 | Counters of tracker byte errors and of each kind of bad RoE header | `regs_cnt_events` |
 | APB bridge at three clock ratios with back-to-back transfers, wait states and resets of either domain in mid-transfer | `unit_apb`, `unit_apb_slow_core`, `unit_apb_fast_pclk` |
 | Pipelined playout writer at line rate with the reader running, back-to-back duplicates, reset in mid-packet | `unit_pob`, `unit_pob_rate64`, `unit_pob_rate256`, `unit_pob_rate1500`, `unit_pob_slots`, `unit_pob_reset` |
