@@ -1381,10 +1381,11 @@
             fail($sformatf("GUARD %0d link %0d: the model gives reason %0d against its lowest GUARD %0d", mdl_guard, l,
                            expect_code, lowest));
           end
+          // A link the design accepted is not committed again, also when the model refuses it
+          if (!status[2]) accepted.push_back(cfg[l]);
           if (expect_code == 0) begin
             if (status[2]) fail($sformatf("GUARD %0d link %0d: refused with reason %0d, the model accepts", mdl_guard, l,
                                           status[7:4]));
-            else accepted.push_back(cfg[l]);
           end else begin
             refused[l]++;
             if (!status[2] || status[7:4] != expect_code) begin
