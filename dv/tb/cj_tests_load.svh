@@ -740,6 +740,7 @@
         else for (int i = 0; i < 32; i++) c.axc_phase[i] = $urandom_range(0, c.nbf - 1);
       end
       13: for (int i = 0; i < 32; i++) c.axc_phase[i] = $urandom_range(0, c.nbf - 1);
+      14: c.beat = beat_word(c) + ($urandom_range(0, 1) ? 1 : -1) * $urandom_range(1, 4000);
       default: ;
     endcase
   endfunction
@@ -830,7 +831,7 @@
       // the end. Before that ingress stays on only where the commit is refused.
       if (trial < trials) begin
         // The first broken rule steps through the list, so a short run reaches every reason
-        for (int r = 0; r < rules; r++) break_rule(l, (r == 0) ? trial % 14 : $urandom_range(0, 13));
+        for (int r = 0; r < rules; r++) break_rule(l, (r == 0) ? trial % 15 : $urandom_range(0, 14));
         if ($urandom_range(0, 7) == 0) cfg[l].egr_en = 0;
         if ($urandom_range(0, 7) == 0) hfn = $urandom_range(150, 255);
         if (ingress_active[l] || commit_reason(cfg[l], hfn, bfn * 150 + hfn, ingress_active[l], ing_hf[19:0], 0,
