@@ -24,7 +24,6 @@ module cj_axg_close #(
 );
 
   localparam N = AXC_N;
-  localparam AXC_W = $clog2(AXC_N);
   localparam KEY_W = 18;  // {basic frames to the close, close byte}
   localparam BYTES_W = 17;
   localparam RECIP_W = 21;
@@ -105,8 +104,8 @@ module cj_axg_close #(
 
   generate
     for (gi = 0; gi < N; gi = gi + 1) begin : g_close_point
-      localparam [AXC_W:0] E0 = gi;
-      localparam [AXC_W:0] E1 = N + gi;
+      localparam integer E0 = gi;
+      localparam integer E1 = N + gi;
       wire [ 7:0] phase = trk_beat_bank ? axg_cfg_phase[8*E1+:8] : axg_cfg_phase[8*E0+:8];
       wire [12:0] end_bit = trk_beat_bank ? axg_cfg_end[13*E1+:13] : axg_cfg_end[13*E0+:13];
       wire [11:0] bits = trk_beat_bank ? axg_cfg_nc[12*E1+:12] : axg_cfg_nc[12*E0+:12];
@@ -184,20 +183,32 @@ module cj_axg_close #(
   reg [      4:0] cwb_c4;
   reg [      3:0] bpb_c4;
 
-  reg [KEY_W-1:0] min4    [0:N/4-1];
-  reg [KEY_W-1:0] min_all;
+  // Both minima are trees of pairs, two compare levels in C3 and three in
+  // C4 at 32 containers.
+  function automatic [KEY_W-1:0] key_min;
+    input [KEY_W-1:0] key_a;
+    input [KEY_W-1:0] key_b;
+    begin
+      key_min = (key_b < key_a) ? key_b : key_a;
+    end
+  endfunction
+
+  reg     [KEY_W-1:0] min4    [0:N/4-1];
+  reg     [KEY_W-1:0] min_tree[0:N/4-1];
+  reg     [KEY_W-1:0] min_all;
+  integer             width;
 
   always @(*) begin
     for (i = 0; i < N / 4; i = i + 1) begin
-      min4[i] = key_c2[4*i];
-      if (key_c2[4*i+1] < min4[i]) min4[i] = key_c2[4*i+1];
-      if (key_c2[4*i+2] < min4[i]) min4[i] = key_c2[4*i+2];
-      if (key_c2[4*i+3] < min4[i]) min4[i] = key_c2[4*i+3];
+      min4[i] = key_min(key_min(key_c2[4*i], key_c2[4*i+1]), key_min(key_c2[4*i+2], key_c2[4*i+3]));
+      min_tree[i] = min4_c3[i];
     end
-    min_all = min4_c3[0];
-    for (i = 1; i < N / 4; i = i + 1) begin
-      if (min4_c3[i] < min_all) min_all = min4_c3[i];
+    for (width = N / 8; width >= 1; width = width / 2) begin
+      for (i = 0; i < width; i = i + 1) begin
+        min_tree[i] = key_min(min_tree[2*i], min_tree[2*i+1]);
+      end
     end
+    min_all = min_tree[0];
   end
 
   always @(posedge clk or negedge rst_n) begin
