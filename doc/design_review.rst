@@ -770,8 +770,8 @@ rows once the guard and the port gap check follow the specification.
        guard decides in the take cycle. Its first beat follows within W =
        16 cycles, and S is reduced by W (``S = A - D - W``). AxC packets
        keep their back-to-back fetch.
-     - ``load_full_long``, and an assertion on the take of a non-AxC frame
-       in ``cj_sch_sva`` that is still to be written
+     - ``load_full_long``, and ``a_take_ctl_empty`` and ``a_take_ctl_axc``
+       in ``cj_sch_sva`` on every take of a non-AxC frame
    * - 70
      - Nothing bounded the framer's beat timing. A framer that sent 40
        beats back to back and then paused had a 1529-byte frame taken 39
@@ -863,8 +863,9 @@ rows once the guard and the port gap check follow the specification.
      - low
      - The tracker strobes the gather for every beat and the scheduler
        restarts t at every beat.
-     - ``load_full`` (closes in consecutive beats), to be checked against
-       the estimate in ``cj_sch_sva``
+     - ``unit_axg`` compares the count after every beat with the closing
+       beats of its container model, closes in consecutive beats included;
+       the guard estimate itself is not compared with real closes
    * - 79
      - BEAT was never checked and resets to 0, which makes every estimate
        0.
