@@ -11,7 +11,7 @@ package cj_gap_pkg;
   localparam int GAP_UNIT = 256;  // model times are in 1/256 cycle
 
   // One link as the check counts it, with the bank it is counted with
-  class gap_link;
+  class gap_cfg;
     int     link;
     int     nbf = 1;
     int     cwb = 20;  // T/8
@@ -78,7 +78,7 @@ package cj_gap_pkg;
   endfunction
 
   // Longest frame of flow 32 + f in bytes with the FCS, zero when it sends none
-  function automatic longint flow_bytes(gap_link c, int f);
+  function automatic longint flow_bytes(gap_cfg c, int f);
     longint payload;
     if (!c.flow_en[f]) return 0;
     case (f)
@@ -119,23 +119,23 @@ package cj_gap_pkg;
       return (bytes + 27) / 8 * port_rate;
     endfunction
 
-    function longint close_time(gap_link c, int i);
+    function longint close_time(gap_cfg c, int i);
       return longint'(c.axc_phase[i]) * bf_cycles + longint'(c.close_beat(i)) * c.beat / 256;
     endfunction
 
     // Port time the check charges to the packet of container i
-    function longint packet_time(gap_link c, int i);
+    function longint packet_time(gap_cfg c, int i);
       longint q = longint'(c.nbf) * c.axc_nc[i];
       return ((q > 280) ? q / 64 + 7 : 11) * port_rate;
     endfunction
 
     // Port time of the packet on the wire
-    function longint wire_time(gap_link c, int i);
+    function longint wire_time(gap_cfg c, int i);
       longint q = longint'(c.nbf) * c.axc_nc[i];
       return ((q > 280) ? (q + 63) / 64 + 6 : 11) * port_rate;
     endfunction
 
-    function longint run_length(gap_link c);
+    function longint run_length(gap_cfg c);
       longint first = -1;
       longint length = 0;
       for (int i = 0; i < 32; i++) begin
@@ -157,7 +157,7 @@ package cj_gap_pkg;
     endfunction
 
     // Verdict for the links counted on one port; 1 refuses with PORT_GAP
-    function bit bad(gap_link counted[$]);
+    function bit bad(gap_cfg counted[$]);
       longint run_sum = 0;
       longint wait_need;
       longint beat_extra = 0;
@@ -177,7 +177,7 @@ package cj_gap_pkg;
 
       // RUNS
       foreach (counted[n]) begin
-        gap_link c = counted[n];
+        gap_cfg c = counted[n];
         longint period = longint'(c.nbf) * bf_cycles;
         if (!c.has_axc()) continue;
         for (int i = 0; i < 32; i++) begin
@@ -237,7 +237,7 @@ package cj_gap_pkg;
     endfunction
 
     // Lowest GUARD the check accepts, -1 when none does
-    function int lowest_guard(gap_link counted[$]);
+    function int lowest_guard(gap_cfg counted[$]);
       int keep = guard;
       int low = -1;
       for (int a = 0; a < 256 && low < 0; a++) begin
@@ -251,7 +251,7 @@ package cj_gap_pkg;
     // Longest wait of an AxC packet behind other AxC packets of the port, over
     // two periods of the longest N, with aligned framers and grids and the
     // port free before the first close
-    function longint axc_wait(gap_link counted[$]);
+    function longint axc_wait(gap_cfg counted[$]);
       longint due[$];
       longint length[$];
       int order[$];
@@ -260,7 +260,7 @@ package cj_gap_pkg;
       int nbf = 1;
       foreach (counted[n]) if (counted[n].nbf > nbf) nbf = counted[n].nbf;
       foreach (counted[n]) begin
-        gap_link c = counted[n];
+        gap_cfg c = counted[n];
         for (int start = 0; start < 2 * nbf; start += c.nbf) begin
           for (int i = 0; i < 32; i++) begin
             if (!c.axc_en[i]) continue;
@@ -281,7 +281,7 @@ package cj_gap_pkg;
 
     // GUARD by the software rule: 200 less the longest AxC wait and 2J + 1,
     // rounded down
-    function int rule_guard(gap_link counted[$]);
+    function int rule_guard(gap_cfg counted[$]);
       longint a = (GAP_TARGET - 2 * GAP_J - 1) * GAP_UNIT - axc_wait(counted);
       if (a < 0) return 0;
       return int'(a / GAP_UNIT);

@@ -440,8 +440,8 @@
   endfunction
 
   // The link as the port gap check sees it
-  function automatic gap_link gap_view(link_cfg c);
-    gap_link g = new(c.link);
+  function automatic gap_cfg gap_view(link_cfg c);
+    gap_cfg g = new(c.link);
     g.nbf = c.nbf;
     g.cwb = c.cwb;
     g.beat_bytes = c.beat_bytes;
@@ -510,7 +510,7 @@
 
   // Links the check counts for a commit of pending, with others the ingress
   // banks of the other links
-  function automatic void gap_counted(link_cfg pending, link_cfg others[$], ref gap_link counted[$]);
+  function automatic void gap_counted(link_cfg pending, link_cfg others[$], ref gap_cfg counted[$]);
     counted = {};
     if (pending.ing_en) counted.push_back(gap_view(pending));
     foreach (others[i]) begin
@@ -532,7 +532,7 @@
 
   function automatic real port_gap_margin(link_cfg pending, link_cfg others[$]);
     gap_check g = gap_port(pending.port_pri);
-    gap_link counted[$];
+    gap_cfg counted[$];
     bit bad;
     real margin = 1.0e9;
     gap_counted(pending, others, counted);
@@ -563,14 +563,14 @@
 
   // Lowest GUARD at which the check accepts the commit, -1 when none does
   function automatic int port_gap_lowest_guard(link_cfg pending, link_cfg others[$]);
-    gap_link counted[$];
+    gap_cfg counted[$];
     gap_counted(pending, others, counted);
     return gap_port(pending.port_pri).lowest_guard(counted);
   endfunction
 
   // GUARD by the software rule for the links on port p
   function automatic int port_rule_guard(link_cfg links[$], int p);
-    gap_link counted[$];
+    gap_cfg counted[$];
     foreach (links[i]) if (links[i] != null && links[i].ing_en && links[i].port_pri == p) counted.push_back(gap_view(links[i]));
     return gap_port(p).rule_guard(counted);
   endfunction

@@ -7,8 +7,7 @@ module tb_sch_gap;
   localparam int A_FLOW = 'h1000 / 4;
   localparam int RATE_25G = 377;  // 1.4727 cycles per 8 bytes
   localparam int BF_CYCLES = 38333;  // 149.74 cycles per basic frame
-  localparam int SETTLE_TABLE = 64;
-  localparam int SETTLE_SCALAR = 128;
+  localparam int DONE_MAX = 1280;  // done after a start, register chapter
 
   // REGISTER MAP OFFSETS, from cj_regmap.vh
   localparam int LC_ING_EN = 0;
@@ -33,13 +32,17 @@ module tb_sch_gap;
   logic [  15:0] port_rate0 = 16'(RATE_25G);
   logic [  15:0] port_rate1 = 16'(RATE_25G);
   logic [  15:0] bf_cycles = 16'(BF_CYCLES);
-  logic [   7:0] guard_slack = 8'd133;
+  logic [   7:0] guard_allow = 8'd200;
   logic [ 511:0] wait_table = '0;
-  wire  [   3:0] gap_bad;
+  logic          gap_start = 0;
+  logic [   1:0] gap_link = 0;
+  wire           gap_done;
+  wire  [   1:0] done_link;
+  wire           gap_bad;
 
   int            errors = 0;
   int            checked = 0;
-  int            settle = 0;
+  int            done_worst = 0;
 
   // CONFIGURATION MIRROR, {link, bank}
   bit            m_ing     [4][2];
@@ -77,12 +80,17 @@ module tb_sch_gap;
       .port_rate0 (port_rate0),
       .port_rate1 (port_rate1),
       .bf_cycles  (bf_cycles),
-      .guard_slack(guard_slack),
+      .guard_allow(guard_allow),
       .wait_table (wait_table),
+      .gap_start  (gap_start),
+      .gap_link   (gap_link),
+      .gap_done   (gap_done),
+      .done_link  (done_link),
       .gap_bad    (gap_bad)
   );
 
   // CONFIGURATION HELPERS
+  // Table strobes are four cycles apart, as the register unit sends them
   task automatic table_write(int link, int bank, int addr, logic [31:0] data);
     @(negedge clk);
     tbl_we    = 1;
@@ -92,6 +100,7 @@ module tb_sch_gap;
     tbl_wdata = data;
     @(negedge clk);
     tbl_we = 0;
+    repeat (2) @(negedge clk);
   endtask
 
   task automatic container(int link, int bank, int c, bit en, int nc, int phase, int first = 0);
@@ -101,7 +110,6 @@ module tb_sch_gap;
     m_first[link][bank][c] = first;
     m_nc[link][bank][c] = nc;
     m_phase[link][bank][c] = phase;
-    if (settle < SETTLE_TABLE) settle = SETTLE_TABLE;
   endtask
 
   task automatic control_flow(int link, int bank, int flow, bit en, int max_wait);
@@ -109,7 +117,6 @@ module tb_sch_gap;
     wait_table[16*(16*bank+4*link+flow-32)+:16] = 16'(max_wait);
     m_flow_en[link][bank][flow-32] = en;
     m_wait[link][bank][flow-32] = max_wait;
-    if (settle < SETTLE_TABLE) settle = SETTLE_TABLE;
   endtask
 
   // FLOW words 5 and 6 of VSD (32) or Ctrl_AxC (33)
@@ -119,7 +126,6 @@ module tb_sch_gap;
     m_khf[link][bank][flow-32] = khf;
     m_seg[link][bank][flow-32] = seg;
     m_vbytes[link][bank][flow-32] = vbytes;
-    if (settle < SETTLE_TABLE) settle = SETTLE_TABLE;
   endtask
 
   task automatic scalars(int link, int bank, bit ing, bit port, int nbf, int pcm, int burst = 0, int beat_bytes = 8,
@@ -145,27 +151,24 @@ module tb_sch_gap;
     m_nbf[link][bank] = nbf;
     m_pcm[link][bank] = pcm;
     m_burst[link][bank] = burst;
-    settle = SETTLE_SCALAR;
   endtask
 
-  // GUARD, shown to the check as its slack S = A - D - W
   task automatic set_guard(int guard);
     m_guard = guard;
-    guard_slack = 8'((guard > GAP_D + GAP_W) ? guard - GAP_D - GAP_W : 0);
-    settle = SETTLE_SCALAR;
+    guard_allow = 8'(guard);
   endtask
 
   // RULE MODEL
   gap_check model = new;
 
   // Links the check counts for a commit of link, with the mirror
-  function automatic void counted_links(int link, ref gap_link counted[$]);
+  function automatic void counted_links(int link, ref gap_cfg counted[$]);
     int pending = !trk_bank[link];
     bit port = m_port[link][pending];
     counted = {};
     for (int l = 0; l < 4; l++) begin
       int b = (l == link) ? pending : trk_bank[l];
-      gap_link g;
+      gap_cfg g;
       if (!m_ing[l][b] || m_port[l][b] != port) continue;
       g = new(l);
       g.nbf = m_nbf[l][b];
@@ -194,7 +197,7 @@ module tb_sch_gap;
   endfunction
 
   function automatic bit model_bad(int link);
-    gap_link counted[$];
+    gap_cfg counted[$];
     counted_links(link, counted);
     model.bf_cycles = longint'(bf_cycles);
     model.port_rate = m_port[link][!trk_bank[link]] ? longint'(port_rate1) : longint'(port_rate0);
@@ -203,17 +206,11 @@ module tb_sch_gap;
   endfunction
 
   function automatic int model_lowest_guard(int link);
-    gap_link counted[$];
+    gap_cfg counted[$];
     void'(model_bad(link));
     counted_links(link, counted);
     return model.lowest_guard(counted);
   endfunction
-
-  // The rule model is evaluated here only, so that it is compiled once
-  // rather than at every check.
-  bit model_now;
-
-  always @(posedge clk) model_now <= model_bad(0);
 
   task automatic clear_all();
     for (int l = 0; l < 4; l++) begin
@@ -227,20 +224,12 @@ module tb_sch_gap;
     set_guard(200);
   endtask
 
-  // Waits out the settling time of the last change and compares link 0's
-  // level with the rule model. The intended result of each case is checked
-  // against the model as well, so a model slip shows up as an error.
+  // Starts the check for link 0 and compares its answer with the rule model.
+  // The intended result of each case is checked against the model as well,
+  // so a model slip shows up as an error.
   task automatic expect_bad(string name, bit intended);
-    int settled = -1;
-    bit want;
-    @(posedge clk);
-    @(negedge clk);
-    want = model_now;
-    for (int i = 1; i <= settle; i++) begin
-      @(negedge clk);
-      if (gap_bad[0] === want && settled < 0) settled = i;
-      if (gap_bad[0] !== want) settled = -1;
-    end
+    bit want = model_bad(0);
+    int cycles = 1;
     checked++;
     if (want !== intended) begin
       errors++;
@@ -250,14 +239,34 @@ module tb_sch_gap;
     else if (model.run.size() > 0)
       $display("%s: GUARD %0d, free %0.2f cycles, %0d gaps need %0.2f, m %0d", name, m_guard,
                model.free_time / 256.0, model.k, model.need / 256.0, model.m);
-    if (gap_bad[0] !== want) begin
-      errors++;
-      $display("%s: sch_gap_bad[0] is %b, expected %b", name, gap_bad[0], want);
-    end else begin
-      $display("%s: sch_gap_bad[0] is %b as expected, settled after %0d cycles", name,
-               gap_bad[0], settled);
+
+    // HANDSHAKE
+    @(negedge clk);
+    gap_start = 1;
+    gap_link  = 2'd0;
+    @(negedge clk);
+    gap_start = 0;
+    while (!gap_done && cycles <= 2 * DONE_MAX) begin
+      @(negedge clk);
+      cycles++;
     end
-    settle = 0;
+    if (cycles > done_worst) done_worst = cycles;
+    if (!gap_done) begin
+      errors++;
+      $display("%s: no done %0d cycles after the start", name, cycles);
+    end else if (done_link !== 2'd0) begin
+      errors++;
+      $display("%s: done for link %0d after a start for link 0", name, done_link);
+    end else if (cycles > DONE_MAX) begin
+      errors++;
+      $display("%s: done %0d cycles after the start, above %0d", name, cycles, DONE_MAX);
+    end
+    if (gap_bad !== want) begin
+      errors++;
+      $display("%s: gap_bad is %b, expected %b", name, gap_bad, want);
+    end else begin
+      $display("%s: gap_bad is %b as expected, done after %0d cycles", name, gap_bad, cycles);
+    end
   endtask
 
   // CASES
@@ -472,7 +481,7 @@ module tb_sch_gap;
     case_full_load_long();
     case_short_gaps();
     case_no_frame();
-    $display("%0d checks, %0d errors", checked, errors);
+    $display("%0d checks, %0d errors, done at most %0d cycles after the start", checked, errors, done_worst);
     if (errors == 0 && checked > 0) $display("PASS");
     else $display("FAIL");
     $finish;
