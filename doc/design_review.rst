@@ -804,7 +804,7 @@ rows once the guard and the port gap check follow the specification.
        is enabled. d_q is 38 cycles, 13 cycles before the packet falls due
        (3 to the take and 10 from the take to the first beat, traced in
        ``cj_sch``), so the bound is 17 cycles per gap.
-     - ``unit_sch_gap``, a case with eight containers 18.72 cycles apart
+     - ``unit_sch_gap_doc``, a case with eight containers 18.72 cycles apart
    * - 73
      - One check engine served every commit and done did not name the
        commit it answered, so a commit with ingress disabled could leave an
@@ -814,7 +814,7 @@ rows once the guard and the port gap check follow the specification.
        commit logic waits for done after every start, a new start restarts
        the check and done carries the link number. Two rows are added to
        the requests-that-meet table.
-     - ``unit_sch_gap`` (restart and link number), ``regs_commit``
+     - ``unit_sch_gap_doc`` (restart and link number), ``regs_commit``
    * - 74
      - After an APB reset the text did not say whether the core takes a
        new access while a commit started before the reset still validates.
@@ -854,7 +854,7 @@ rows once the guard and the port gap check follow the specification.
      - G is ``C_max - S + 2J + 2``, plus I when B does not divide 16T. The
        comparisons are "at least" on values in 1/256 cycle with truncated
        products.
-     - ``unit_sch_gap``, the full-load cases at the accepted and refused
+     - ``unit_sch_gap_doc``, the full-load cases at the accepted and refused
        GUARD
    * - 78
      - The tracker only hands the gather beats with IQ bytes, and t

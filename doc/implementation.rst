@@ -1178,7 +1178,7 @@ and packet beats are held in 8 bits, which every configuration that passes
 the BEATS and PAYLOAD rows (at most 149 beats per basic frame and 194 beats
 per packet) fits, and larger values saturate at 255.
 
-In ``unit_sch_gap`` done followed the start 310 cycles after it with one
+In ``unit_sch_gap_doc`` done followed the start 310 cycles after it with one
 counted link, 610 to 612 with two and 1,210 with four.
 
 Receive CRC and link inputs
