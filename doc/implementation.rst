@@ -1166,10 +1166,14 @@ time and port time (multipliers of 9 by 12, 8 by 16, 11 by 15, 8 by 24 and 8
 by 16 bits), and the first four cycles of a link also take one control flow
 each through the longest-frame logic (8 by 13 and 9 by 16 bits). In the run
 pass each cycle compares one close time with four others and adds four port
-times into the container's sum. A generic ``yosys synth`` of ``cj_sch_gap``
-alone, with the RAM as flops, gives 46,564 cells, of which 12,057 are flops,
-8,192 of them the RAM array and 3,865 the rest. In the ASAP7 flow the RAM is
-a macro.
+times into the container's sum.
+
+We compared the two checks with a generic ``synth -flatten`` of
+``cj_sch_gap`` alone in yosys, run by hand because no make target covers a
+single unit file. The sequential check gives 46,564 cells, of which 12,057
+are flops, 8,192 of them the RAM array (flops there, a macro in the ASAP7
+flow) and 3,865 the rest. The parallel check of ``5c66068`` gives 102,898
+cells, of which 13,804 are flops.
 
 The beat of the closing bit is ``floor(floor((T + f + N_c - 1) / 8) / nb)``
 with nb = B/8, and the division by nb is a multiply by ``ceil(2^14 / nb)``
