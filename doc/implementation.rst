@@ -1185,6 +1185,37 @@ per packet) fits, and larger values saturate at 255.
 In ``unit_sch_gap_doc`` done followed the start 310 cycles after it with one
 counted link, 610 to 612 with two and 1,210 with four.
 
+We ran ``make -C syn timing-cj_sch`` with ``NUM_CORES=2`` on the RTL of
+``f9f13e5``, which has the sequential check but still the guard of the
+basic-frame estimate. Synthesis took about 54 minutes on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Area (um2)
+     - Worst setup slack at 1739 ps
+     - Failing endpoints
+   * - yosys, before buffering
+     - 266,641
+     - 36,646
+     - -5,616 ps
+     - 1,493
+   * - after ``repair_design``
+     - 294,423
+     - 40,207
+     - -129 ps (TNS -4,019 ps)
+     - 49
+
+Against the run on ``0e2e362`` above (354,096 cells before buffering and
+-114 ps after it) the scheduler is 87,455 cells smaller. Every failing
+endpoint after buffering is in ``u_guard``, from ``sch_shed`` to
+``slack_g3`` (45 levels), the port slack minimum that already failed there.
+The worst path of the gap check runs from the ``u_geom`` macro read to
+``d2_offset`` and keeps +71.5 ps, and the geometry RAM is one of the three
+``fakeregfile_128x64`` macros of ``cj_sch``.
+
 Receive CRC and link inputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
