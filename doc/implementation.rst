@@ -1187,7 +1187,7 @@ counted link, 610 to 612 with two and 1,210 with four.
 
 We ran ``make -C syn timing-cj_sch`` with ``NUM_CORES=2`` on the RTL of
 ``f9f13e5``, which has the sequential check but still the guard of the
-basic-frame estimate. Synthesis took about 54 minutes on the shared machine.
+basic-frame estimate. The whole target took 59 minutes on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -1209,9 +1209,10 @@ basic-frame estimate. Synthesis took about 54 minutes on the shared machine.
      - 49
 
 Against the run on ``0e2e362`` above (354,096 cells before buffering and
--114 ps after it) the scheduler is 87,455 cells smaller. Every failing
-endpoint after buffering is in ``u_guard``, from ``sch_shed`` to
-``slack_g3`` (45 levels), the port slack minimum that already failed there.
+-114 ps after it) the scheduler is 87,455 cells smaller before buffering
+and 95,589 after it. Every failing endpoint after buffering is in
+``u_guard``, from ``sch_shed`` to ``slack_g3`` (45 levels), the port slack
+minimum that already failed there.
 The worst path of the gap check runs from the ``u_geom`` macro read to
 ``d2_offset`` and keeps +71.5 ps, and the geometry RAM is one of the three
 ``fakeregfile_128x64`` macros of ``cj_sch``.
