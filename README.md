@@ -245,36 +245,36 @@ full-load tests matches the model. Of `make test-long` only 24 of the 50 random 
 `load_full_nbf48` and `load_full_long_nbf32` were run with the paced model
 on an earlier tree with GUARD 200, where both miss the latency target.
 
+The three N_bf 28 rows that name `dv/run_tests.py` were measured on the
+close-time RTL of the scheduler and the gather, with those tests run alone
+through `dv/run_tests.py` (as `make test` runs them), not in a full run.
+
 | Target | Figure | Configuration | Test and make target |
 |---|---|---|---|
 | Throughput | no drop and no underrun on any link over four hyperframes, 9.10 to 9.33 Gb/s of AxC payload per link | N_bf 28 (263-byte payloads), slow C&M as the only control flow, 40 us of delay variation | `load_jitter`, `make test` |
 | Throughput with every control flow | no drop and no underrun, 8.87 to 9.21 Gb/s of AxC payload per link, flow counters as the model expects | N_bf 48 (450-byte payloads), slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes | `load_full_nbf48`, `make test-long` |
-| Throughput with every control flow at N_bf 28 | 9.09 to 9.33 Gb/s of AxC payload per link over 149,334 cycles, flow counters as the model expects | N_bf 28, slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes with a policer burst of 512, GUARD 85 | `load_full`, `load_full_cross`, `make test` |
+| Throughput with every control flow at N_bf 28 | 9.10 to 9.33 Gb/s of AxC payload per link over 149,334 cycles, flow counters as the model expects | N_bf 28, slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes with a policer burst of 512, placement rule of the register chapter, GUARD 188 | `load_full`, `load_full_cross`, `dv/run_tests.py` |
 | Playout delay | every egress sample at its label, delay 29,058 cycles against 29,049 programmed on every link, variation 1 cycle | N_bf 28, 40 us of variation with 0.8 % loss and 0.8 % duplication | `load_jitter`, `make test` |
 | Playout after a 40 us hold | 572 egress basic frames compared per link, delay 29,058 cycles against 29,049 programmed, variation 1 cycle, RX_OVERFLOW 0 and flow counters as the model expects | one 10 Gb/s link per port at N_bf 28, every RoE frame held for 40 us and then released, as are all later frames, at the line rate | `load_burst`, `make test` |
 | Playout delay with every control flow at N_bf 28 | 978 egress basic frames compared per link, delay 6,597 cycles against 6,588 programmed, variation 1 cycle | N_bf 28 with every control flow as above | `load_full`, `load_full_cross`, `make test` |
 | Latency | missed, worst 285 cycles, 36 of 1,307 packets per port above 200 | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48`, `make test-long` |
-| Latency at N_bf 28 | missed, worst 219 cycles, 15 and 16 of 2,277 packets above 200 on ports 0 and 1 | N_bf 28 with every control flow as above, containers over 13 basic frames in reverse order, GUARD 85 | `load_full`, `load_full_cross`, `make test` |
+| Latency at N_bf 28 | missed, worst 286 cycles, 8 and 6 of 2,277 packets above 200 on ports 0 and 1 | N_bf 28 with every control flow as above, closes over 13 basic frames by the placement rule, GUARD 188 | `load_full`, `load_full_cross`, `dv/run_tests.py` |
 | Latency with long control frames | missed, worst 297 cycles, 123 of 1,984 packets per port above 200, 9.16 Gb/s of AxC payload per link | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, GUARD 200 | `load_full_long_nbf32`, `make test-long` |
-| Latency with long control frames at N_bf 28 | not measured, link 1 refused with PORT_GAP (free 366.3 cycles, gaps need 497.4) | N_bf 28, frames as in the row above, containers over 13 basic frames, GUARD 85 | `load_full_long`, `make test` |
+| Latency with long control frames at N_bf 28 | missed, worst 228 cycles, 19 and 21 of 2,278 packets above 200 on ports 0 and 1 | N_bf 28, frames as in the row above, closes over 12 basic frames by the placement rule, GUARD 138 | `load_full_long`, `dv/run_tests.py` |
 
 These cases are not met:
 
-- The latency target is missed in every load test that measures it. The
-  packets above 200 cycles are the second and third of those that close in
-  one basic frame, which queue behind each other at the port. At N_bf 28 a
-  packet takes about 57 cycles of port time. `load_full` now places 32
-  containers over 13 basic frames, in reverse so that containers 0 and 1
-  close last, and sets GUARD 85 (200 less the 114.9-cycle wait of the third
-  packet of a group), as the register chapter example does. The worst
-  latency fell from 278 to 219 cycles.
+- The latency target is missed in every load test that measures it. With
+  the placement rule of the register chapter and GUARD 188, `load_full`
+  misses it once a hyperframe at the first two packets of the second run of
+  each port (flows 0 and 13 of link 1 or 3, 228 and 286 cycles), although
+  A = 188 bounds the wait behind a non-AxC frame.
 - In `load_full_cross` no link arrives on both ports at once with the
   placement of `load_full`.
-- `load_full_long` sets GUARD by the same rule as `load_full`, and its
-  commits are refused, as the register chapter says for 1518-byte fast C&M
-  frames. Over 16 basic frames the two runs of a port no longer fit in the
-  period. With `+GUARD=151`, the lowest value the check accepts, the worst
-  latency was 449 cycles with the containers placed in forward order.
+- `load_full_long` places its closes over 12 basic frames and sets GUARD
+  138, both by the register chapter, and its commits are accepted. The
+  worst latency is 228 cycles, mostly at the packets that wait behind
+  another AxC packet of their run.
 - With the same frames at N_bf 23 the free time is 245.4 cycles against two
   gaps of 133.7 cycles, so the second link of each port is refused with
   PORT_GAP at GUARD 200. The lowest accepted GUARD is 212
