@@ -512,7 +512,7 @@
   // banks of the other links
   function automatic void gap_counted(link_cfg pending, link_cfg others[$], ref gap_cfg counted[$]);
     counted = {};
-    if (pending.ing_en) counted.push_back(gap_view(pending));
+    counted.push_back(gap_view(pending));
     foreach (others[i]) begin
       if (others[i] != null && others[i].ing_en && others[i].port_pri == pending.port_pri) counted.push_back(gap_view(others[i]));
     end

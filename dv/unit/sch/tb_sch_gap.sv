@@ -169,7 +169,7 @@ module tb_sch_gap;
     for (int l = 0; l < 4; l++) begin
       int b = (l == link) ? pending : trk_bank[l];
       gap_cfg g;
-      if (!m_ing[l][b] || m_port[l][b] != port) continue;
+      if (l != link && (!m_ing[l][b] || m_port[l][b] != port)) continue;
       g = new(l);
       g.nbf = m_nbf[l][b];
       g.cwb = m_cwb[l][b];
