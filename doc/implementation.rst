@@ -1078,7 +1078,8 @@ failing endpoints, from ``timing_failing.rpt``:
      - logic depth, 42 cells, the same minimum
 
 Registering the dues of each port, masked by port and shed state, before
-the minimum would take this group apart. It has not been made.
+the minimum would take this group apart. The close estimate below does
+this, and it has not been synthesized.
 
 ``make -C syn timing-cj_link`` ran on the RTL of ``ad8a755`` with
 ``NUM_CORES=2`` on the shared machine, and its synthesis alone took about
@@ -1323,6 +1324,80 @@ next-close search in ``u_cut`` (-115 ps), the configuration paths into the
 builder (``u_bld`` ``u_tl``) and the ``reg_act_bank`` paths through the
 tracker. ``cj_link`` as a whole has not been
 timed with any of the changes above.
+
+Close estimate
+~~~~~~~~~~~~~~
+
+The close estimate of the interface chapter is built in two places. The
+gather part ``cj_axg_close`` takes the tracker's strobe for every ingress
+beat with the offset of the beat's first byte, and the guard scales the
+count it publishes.
+
+``cj_axg_close`` keeps its own basic-frame grid per link, restarted like the
+cut stage's after a resynchronization or a bank change. For the beat after
+the strobed one it forms, per container, a key of the basic frames to the
+container's closing basic frame and its closing byte, takes the minimum over
+the open containers, converts the key into bytes and the bytes into beats
+with a reciprocal of the beat bytes (``ceil(2^20/b)``, exact for the byte
+counts of a packet period). It has seven stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - C1
+     - grid index of the next beat, bank select of each container's phase,
+       closing basic frame and closing byte
+   * - C2
+     - per container key, open containers only
+   * - C3, C4
+     - four-way, then eight-way minimum
+   * - C5
+     - bytes to the close, one 9 x 5 bit multiply
+   * - C6, C7
+     - bytes times the reciprocal in two partial products, then their sum
+       and the count
+
+The count and its strobe leave C7 ten cycles after the ingress beat reaches
+the link's framer port. The next-close search of ``u_cut``, which counted
+basic frames from the cut stage state and had failing paths of its own
+(above), is removed.
+
+The guard registers the count, the strobe and BEAT of the ingress bank, and
+needs six more cycles to the take:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - e0
+     - count, cycles since the strobe, the last 36 closing strobes
+   * - e1
+     - count times BEAT as two 8 x 24 bit products, oldest closing strobe
+   * - e2
+     - sum of the products, time term, due of the oldest closing strobe
+   * - e3
+     - estimate less the time term, floored at D + S
+   * - e4
+     - nearer of the estimate and the closing strobe, masked by port and
+       shed state
+   * - ``slack_g3``
+     - minimum of the four links of each port, two levels
+   * - ``hold_g3``
+     - port time of the held frame against the port minimum
+
+The slack S and D are folded into the constant of the subtraction in e3, so
+the port minimum has no adder behind it, and the port and shed selects
+moved in front of a register. The guard forms its estimate for the take
+cycle by counting 16 cycles from the ingress beat (``BEAT_LAG`` 10 and six
+stages). A queued AxC descriptor holds a non-AxC frame in the take cycle
+itself, through ``axc_now``, besides ``axc_port_g3``.
+
+Neither ``cj_axg_close`` nor the new guard has been through ``make -C syn
+timing-cj_link`` or ``make -C syn timing-cj_sch``, so their timing at
+575 MHz is not known.
 
 Not run
 -------
