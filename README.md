@@ -254,7 +254,7 @@ on an earlier tree with GUARD 200, where both miss the latency target.
 | Playout after a 40 us hold | 572 egress basic frames compared per link, delay 29,058 cycles against 29,049 programmed, variation 1 cycle, RX_OVERFLOW 0 and flow counters as the model expects | one 10 Gb/s link per port at N_bf 28, every RoE frame held for 40 us and then released, as are all later frames, at the line rate | `load_burst`, `make test` |
 | Playout delay with every control flow at N_bf 28 | 978 egress basic frames compared per link, delay 6,597 cycles against 6,588 programmed, variation 1 cycle | N_bf 28 with every control flow as above | `load_full`, `load_full_cross`, `make test` |
 | Latency | missed, worst 285 cycles, 36 of 1,307 packets per port above 200 | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48`, `make test-long` |
-| Latency at N_bf 28 | missed, worst 219 cycles, 15 and 16 of 2,277 packets above 200 on ports 0 and 1 | N_bf 28 with every control flow as above, containers over 13 basic frames in reverse order, GUARD 85 | `load_full`, `load_full_cross`, `make test` |
+| Latency at N_bf 28 | missed, worst 213 cycles, 10 of 2,277 packets above 200 on each port (`load_full` on `4e3fc80`, the close estimate with S = A - D - W); 219 cycles and 15 and 16 packets before it, which is the last figure of `load_full_cross` | N_bf 28 with every control flow as above, containers over 13 basic frames in reverse order, GUARD 85 | `load_full`, `load_full_cross`, `make test` |
 | Latency with long control frames | missed, worst 297 cycles, 123 of 1,984 packets per port above 200, 9.16 Gb/s of AxC payload per link | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, GUARD 200 | `load_full_long_nbf32`, `make test-long` |
 | Latency with long control frames at N_bf 28 | not measured, link 1 refused with PORT_GAP (free 366.3 cycles, gaps need 497.4) | N_bf 28, frames as in the row above, containers over 13 basic frames, GUARD 85 | `load_full_long`, `make test` |
 
@@ -266,8 +266,9 @@ These cases are not met:
   packet takes about 57 cycles of port time. `load_full` now places 32
   containers over 13 basic frames, in reverse so that containers 0 and 1
   close last, and sets GUARD 85 (200 less the 114.9-cycle wait of the third
-  packet of a group), as the register chapter example does. The worst
-  latency fell from 278 to 219 cycles.
+  packet of a group), as the register chapter example did. The worst
+  latency fell from 278 to 219 cycles, and to 213 with the close estimate
+  in the guard.
 - In `load_full_cross` no link arrives on both ports at once with the
   placement of `load_full`.
 - `load_full_long` sets GUARD by the same rule as `load_full`, and its
@@ -393,7 +394,7 @@ data and no cover point was counted, so the target was not met.
 | random configurations | the draw of `load_rand` spans every container slot, up to 16 samples per container, method 1 blocks up to 2^15 basic frames and one to four links per port, and every draw passes the commit rules as the model computes them; `load_rand_s1` to `load_rand_s3` fail on the method 1 fault below, and of the 50 seeds of `make test-long` 24 were run and all 24 failed (21 of them on that fault, 12 on a LOST count one below the control lag on links whose egress started late, which the test now lengthens its run for but was not run again, and 4 on a slow C&M frame missing at ingress that is not yet told apart between the design and the framer model); `load_rand` never fails a port |
 | method 1 blocks above 256 basic frames | a method 1 container whose block is 2^k basic frames with k of 9 to 15, which AXC word 2 and the interface chapter allow, has its last N_st bits zeroed at X 255 of every hyperframe, as if the block were 256 basic frames, so IQ is corrupted at those positions (`load_rand_s1` to `load_rand_s3`, `load_b40_draw`); neither a commit refusal of k above 8 nor block counting across hyperframes is in the RTL |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
-| close-time specification | the interface and register chapters specify the guard and the port gap check on close times (non-AxC take into an empty engine, estimate from BEAT, sequential check with a done flag, 17-cycle gaps); of this the RTL has only the BEAT register and its refusal, and the guard and the check still work on basic frames as before |
+| close-time specification | the interface and register chapters specify the guard and the port gap check on close times (non-AxC take into an empty engine, estimate from BEAT, sequential check with a done flag, 17-cycle gaps); the RTL has the BEAT register and its refusal, the close count of the gather (`cj_axg_close`), the guard estimate with D 51 and S = A - D - W, and the non-AxC take into an empty engine; the port gap check still works on basic frames, with the new S, and `load_full` still uses the earlier placement and GUARD rule |
 | packet grids of links on one port | the latency budget between links holds only for locked framers whose basic frames lie within 4 cycles of each other and for activation hyperframes a multiple of `N_bf / gcd(N_bf, 256)` apart (7 at N_bf 28); unlocked framers drift out of this and their runs then overlap (interface chapter, placement and the port gap) |
 | commit at full load | every commit restarts the link's packet grid at h and closes its open AxC packets there at once, so AxC packets of the port can wait up to 31 AxC port times around h; the port gap check does not count the transition |
 | framer beat timing | the guard and the port gap check are budgeted for ingress beats within 4 cycles of their ideal times; a framer that bursts or pauses beyond that is not supported, and no test drives one |
@@ -402,7 +403,7 @@ data and no cover point was counted, so the target was not met.
 | design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit; findings 48, 49, 57 and the drain of a shed link in finding 56 have tests since the last full run (`dr48_wait_bank`, `dr49_late_commit`, `dr57_one_condition`, `dr56_shed_drain`) |
 | coverage target | `make coverage` has not run over the whole suite; its figures are from the 17 unit-bench tests only (see Coverage), where the playout buffer is below 90% (89.2% lines, 83.3% branches), and the tracker, demultiplexer, fast C&M bridge, builder, scatter, most of the scheduler, parser and register unit and `cj_link` have no figure and no cover point of the test plan has a count; an instrumented group bench of the top level did not finish building in 46 minutes on the shared machine, so coverage stays outside CI |
 | `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and so is the playout proof that a slot set is played at most once (2 flows, a window of 3 or 4 slots). The receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles, and the playout window check at 26 cycles, which only reaches the first set of the tracked slot and no play. The playout proof that a play is never stale did not close in 900 s and is not in the target, so only its twin in the playout checker checks it. The scheduler queue's order and no-loss twins are bound in every top-level bench and held in every test of the last full `make test`. In the last `.ci/run` the receive FIFO proof did not elaborate, because its file list lacked the CRC row include that the receive buffer now uses; the list is fixed and that proof was run again alone (see CI time). CI runs `make formal` (`doc/formal.rst`). |
-| timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` meets timing after buffering on `bc8d84b` (+361 ps, no failing endpoint, with the length check); `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; the input registers, configuration copies and egress CRC check made since then have been timed only unit by unit, and the packetizer and next-close search groups are unchanged; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; no `make pnr` has finished: `cj_prs` at full size has 94,732 instances, above the 40,000 a layout is meant to take, and its layout stopped at pin placement at `CORE_UTILIZATION` 40 (PPL-0024, 9,863 pins for 8,556 places) and was stopped unfinished in placement after about 95 minutes at 28 |
+| timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; the guard estimate has since been rebuilt with the port minimum starting from registered, port-masked limits, and the close count of the gather replaces the next-close search of `u_cut`, neither synthesized yet (implementation chapter, close estimate); `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` meets timing after buffering on `bc8d84b` (+361 ps, no failing endpoint, with the length check); `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; the input registers, configuration copies and egress CRC check made since then have been timed only unit by unit, and the packetizer and next-close search groups are unchanged; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; no `make pnr` has finished: `cj_prs` at full size has 94,732 instances, above the 40,000 a layout is meant to take, and its layout stopped at pin placement at `CORE_UTILIZATION` 40 (PPL-0024, 9,863 pins for 8,556 places) and was stopped unfinished in placement after about 95 minutes at 28 |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | the window has 32 numbers and `floor((16384 - L)/P_cm)` places, so more than 31 segments in 40 us, or a run of short frames at large `P_cm` behind a late segment, still drops the frame in progress (interface chapter, reassembly ring; design review finding 27) |
@@ -413,6 +414,6 @@ data and no cover point was counted, so the target was not met.
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
 | size parameters | the playout buffer, the receive FIFO, the HDLC engine and the scheduler queue have size parameters, and so do the gather and scatter (container count `AXC_N`) and the packetizer (page count `PAGES`), all at full size by default; the reduced sizes of the last three have only been elaborated (slang at 8 containers and 32 pages), never simulated; the builder (frame slots `SLOT_W`) and the register unit (links `LINKS`) have them too, and their reduced sizes have only been linted (`doc/implementation.rst`) |
 | port gap check placement | the check's run length ignores the 48-cycle close-to-port depth D and the point in the basic frame where a container closes, so with the register chapter's example placement in forward order the last AxC frames of one link ended about 6 cycles before the other link's first close, and VSD and Ctrl_AxC frames seemed to leave only at their maximum wait (inferred from frame spacing in `load_full`, not from TX_HELD); `load_full` places its containers in reverse order to avoid it |
-| close-to-port depth | with nothing ahead of it on the port an AxC packet's first beat came 49 to 51 cycles after its closing ingress beat in `load_full`; the interface chapter now states D as 51 cycles, but the guard in the RTL still subtracts 48 |
+| close-to-port depth | with nothing ahead of it on the port an AxC packet's first beat came 49 to 51 cycles after its closing ingress beat in `load_full` before the close estimate, and 49 or 50 cycles for the 124 such packets of `load_full` with `+TX_TRACE` on `4e3fc80`; the interface chapter and the guard (`CLOSE_TO_PORT` in `cj_sch.v`) use D = 51; the spread was read in the RTL (one piece per cycle in the cut stage, two-word packet ends in the accumulator), not traced stage by stage, and the path was not shortened |
 | bench build time | every group bench compiles the design and the checkers again (about 400 s of CPU each), because each generated file includes the precompiled header with the group's testbench class and the compiler cache cannot share them, so the six builds cost about 52 minutes of CPU (see CI time) |
 | surviving mutants | in the last full `make mutants` (see CI time) 27 rows were killed; M24 survives and is shown equivalent by eqy at reduced size (`dv/mutants/survivors.tsv` gives the run), and M18 and M20 are waived with reasons in `dv/mutants/waived.tsv` |
