@@ -170,8 +170,11 @@ is in the beat, ``trk_iq_sof`` is set and ``trk_iq_sof_lane`` is its lane;
 lower marked lanes end the previous basic frame. ``trk_iq_pos`` is the
 position of the basic frame that owns the highest marked lane.
 ``trk_resync`` tells every user to drop partial state; the next output
-starts at a basic frame. ``trk_hf_start`` pulses with ``trk_hf_label`` when
-a hyperframe starts at the framer.
+starts at a basic frame. ``trk_beat`` pulses for every beat the tracker
+takes once the BFN is known, also for a beat without IQ bytes, with
+``trk_beat_off``, the offset of the beat's first byte in its basic frame,
+for the close count. ``trk_hf_start`` pulses with ``trk_hf_label`` when a
+hyperframe starts at the framer.
 
 Demultiplexer to HDLC receive (``cwd_cm_*``). The slow C&M bytes of one
 control word, packed from lane 0 in Y order, with their count and bank. No
