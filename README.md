@@ -256,7 +256,7 @@ on an earlier tree with GUARD 200, where both miss the latency target.
 | Latency | missed, worst 285 cycles, 36 of 1,307 packets per port above 200 | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48`, `make test-long` |
 | Latency at N_bf 28 | missed, worst 213 cycles, 10 of 2,277 packets above 200 on each port (`load_full` on `4e3fc80`, the close estimate with S = A - D - W); 219 cycles and 15 and 16 packets before it; `load_full_cross` gives the same figures | N_bf 28 with every control flow as above, containers over 13 basic frames in reverse order, GUARD 85 | `load_full`, `load_full_cross`, `make test` |
 | Latency with long control frames | missed, worst 297 cycles, 123 of 1,984 packets per port above 200, 9.16 Gb/s of AxC payload per link | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, GUARD 200 | `load_full_long_nbf32`, `make test-long` |
-| Latency with long control frames at N_bf 28 | not measured, link 1 refused with PORT_GAP (free 366.3 cycles, gaps need 497.4) | N_bf 28, frames as in the row above, containers over 13 basic frames, GUARD 85 | `load_full_long`, `make test` |
+| Latency with long control frames at N_bf 28 | not measured, link 1 refused with PORT_GAP (free 366.3 cycles, gaps need 535.4 on `4e3fc80` with S = A - D - W, 497.4 before) | N_bf 28, frames as in the row above, containers over 13 basic frames, GUARD 85 | `load_full_long`, `make test` |
 
 These cases are not met:
 
