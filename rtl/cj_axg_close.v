@@ -1,4 +1,4 @@
-// Gather side of the close estimate: ingress beats to the link's next AxC close, after every beat.
+// Gather part of the close estimate, which counts the ingress beats to the link's next AxC close after every beat.
 
 module cj_axg_close #(
     parameter AXC_N = 32  // containers per link, a power of two
