@@ -885,3 +885,17 @@ rows once the guard and the port gap check follow the specification.
      - The rule names every link whose active or pending bank has the port
        as its primary port.
      - not tested, a software rule
+   * - 82
+     - Within a group the flows of a link take turns at the port, while the
+       guard bound and the GUARD rule count each AxC packet's wait behind
+       the packets that closed before it. In ``load_full`` (placement rule,
+       GUARD 188) link 1 flows 0, 13 and 26 closed at cycles 185018, 185074
+       and 185134 behind two 669-byte control frames that held the port to
+       185184. Flow 26 went first, then flow 0 at 185246 (228 cycles) and
+       flow 13 at 185360 (286 cycles), where close order gives about 171.
+     - high
+     - Not fixed. Serve the AxC packets of a link in close order (a per-link
+       order queue of closed AxC packets ahead of the flow turn), or give
+       a GUARD rule that allows for the turn. The first keeps the bound of
+       the guard as written.
+     - ``load_full``, ``load_full_long`` (listed)
