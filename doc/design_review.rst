@@ -745,10 +745,10 @@ Rows 69 to 81 came from one reviewer who read the requirements and the
 specification of the change to close times (beat interval register,
 sequential port gap check, placement rule and D of 51 cycles), without the
 RTL. We checked the cases against the RTL where the fix depends on what the
-block does. Each fix below is written into the specification. Of the RTL
-of the change only the BEAT refusal (row 79) is written, and ``cmt_refuse``
-covers it. The other tests named here are the ones that are to cover their
-rows once the guard and the port gap check follow the specification.
+block does. Each fix below is written into the specification, and the RTL
+of the change (BEAT refusal, close count of the gather, guard estimate,
+non-AxC take into an empty engine, sequential port gap check) follows it.
+Row 82 was found afterwards, when the load tests ran on that RTL.
 
 .. list-table::
    :header-rows: 1
