@@ -5,8 +5,15 @@ SYN_BUILD ?= $(CJ_ROOT)/build/syn
 # The whole top level needs more than 20 GB in yosys, so synthesis is run
 # unit by unit by default. SYNTH_UNITS=cj_roe_top runs it whole.
 SYNTH_UNITS ?= cj_link cj_sch cj_prs cj_reg
-PNR_UNITS ?= cj_link cj_sch cj_prs cj_reg
 TIMING_UNITS ?= cj_prs cj_sch cj_reg cj_link
+
+# LAYOUTS
+# A layout is meant to stay under about 40,000 cells, so the whole units are
+# laid out piece by piece. A layout at reduced size has its own name, with
+# the unit in <name>_TOP and its parameter overrides in <name>_PARAMS (name
+# and value pairs, passed to yosys). A reduced size counts only after the
+# unit's own tests have passed at that size.
+PNR_UNITS ?= cj_hdlc_egr
 
 # Buffered timing settings. repair_timing is off by default because it had
 # not finished its first pass on cj_sch after ten minutes.
@@ -23,7 +30,8 @@ endif
 # runs its yosys recipe twice under a parallel make, so it gets -j1.
 orfs = env TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(SYN_BUILD)/$(1) \
-	CJ_ROOT=$(CJ_ROOT) CJ_TOP=$(1) NUM_CORES=$(NUM_CORES)
+	CJ_ROOT=$(CJ_ROOT) CJ_TOP=$(or $($(1)_TOP),$(1)) CJ_NICKNAME=$(1) \
+	CJ_PARAMS="$($(1)_PARAMS)" NUM_CORES=$(NUM_CORES)
 
 result_dir = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base
 
@@ -92,17 +100,22 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 # LAYOUT SUMMARY
 # Reads a finished layout in SYN_BUILD and writes the summary to
 # SUMMARY_DIR, so that a layout run elsewhere can be read without writing
-# into its results. The flow's run target still logs to the layout's logs.
+# into its results.
 SUMMARY_DIR ?= $(SYN_BUILD)
 
 layout-summary: $(addprefix layout-summary-,$(PNR_UNITS))
 
+# The summary's own log goes to SUMMARY_DIR, not to the layout's logs. A
+# layout that misses a requirement still prints its summary and then fails.
 $(addprefix layout-summary-,$(PNR_UNITS)): layout-summary-%:
-	mkdir -p $(SUMMARY_DIR)
+	mkdir -p $(SUMMARY_DIR)/$*_summary_logs
 	rm -f $(SUMMARY_DIR)/$*_layout_summary.rpt
+	status=0; \
 	CJ_SUMMARY=$(SUMMARY_DIR)/$*_layout_summary.rpt \
-	  $(call orfs,$*) run RUN_SCRIPT=$(CURDIR)/layout_summary.tcl RUN_LOG_NAME_STEM=layout_summary
-	cat $(SUMMARY_DIR)/$*_layout_summary.rpt
+	CJ_FLOW_LOGS=$(SYN_BUILD)/$*/logs/asap7/$*/base \
+	  $(call orfs,$*) run RUN_SCRIPT=$(CURDIR)/layout_summary.tcl \
+	  LOG_DIR=$(SUMMARY_DIR)/$*_summary_logs RUN_LOG_NAME_STEM=layout_summary || status=$$?; \
+	cat $(SUMMARY_DIR)/$*_layout_summary.rpt && exit $$status
 
 clean:
 	rm -rf $(SYN_BUILD)

@@ -1,10 +1,13 @@
 # DESIGN
 CJ_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 CJ_TOP ?= cj_roe_top
+CJ_NICKNAME ?= $(CJ_TOP)
+CJ_PARAMS ?=
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(CJ_TOP)
-export DESIGN_NICKNAME = $(CJ_TOP)
+export DESIGN_NICKNAME = $(CJ_NICKNAME)
+export VERILOG_TOP_PARAMS = $(CJ_PARAMS)
 
 export VERILOG_FILES = $(subst $${CJ_ROOT},$(CJ_ROOT),$(filter-out +incdir%,$(shell cat $(CJ_ROOT)/rtl/cj_roe_top.f)))
 export VERILOG_INCLUDE_DIRS = $(CJ_ROOT)/rtl/include

@@ -1,15 +1,17 @@
 # Reads the results of a finished layout of one unit and writes its summary.
 # Any missing file, metric or corner is an error, and then no summary is
-# written, so that make stops on it.
+# written, so that make stops on it. A layout that misses a requirement gets
+# its summary and a nonzero exit.
 
 source $::env(SCRIPTS_DIR)/load.tcl
 
 set unit $::env(DESIGN_NAME)
 set results $::env(RESULTS_DIR)
 set reports $::env(REPORTS_DIR)
-set logs $::env(LOG_DIR)
+set logs $::env(CJ_FLOW_LOGS)
 set summary_file $::env(CJ_SUMMARY)
-file delete -force $summary_file
+set constraints_file [file rootname $summary_file]_constraints.sdc
+file delete -force $summary_file $constraints_file
 
 proc need_file {path} {
   if {![file exists $path]} {
@@ -69,6 +71,64 @@ if {[env_var_exists_and_non_empty RCX_RULES]} {
   estimate_parasitics -global_routing
 }
 
+# ROUTING
+# A net with two or more pins and no wire in the final database is unrouted.
+set block [ord::get_db_block]
+set signal_nets 0
+set unrouted {}
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    lappend unrouted [$net getName]
+  }
+}
+if {$signal_nets == 0} {
+  puts stderr "layout_summary: no signal net in 6_final.odb"
+  exit 1
+}
+
+# PORT DELAYS
+# Every port other than a clock source must carry a minimum and a maximum
+# delay, read back from the constraints as OpenSTA holds them.
+write_sdc -no_timestamp $constraints_file
+set delays [dict create]
+set sdc_handle [open $constraints_file r]
+while {[gets $sdc_handle line] >= 0} {
+  if {[regexp {^set_(input|output)_delay .* -(min|max) .*\[get_ports \{(.*)\}\]$} $line -> kind bound port]} {
+    dict set delays $port $bound 1
+  }
+}
+close $sdc_handle
+set clock_sources {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_sources [get_full_name $source]
+  }
+}
+set port_count 0
+set ports_missing {}
+foreach port [get_ports *] {
+  set name [get_full_name $port]
+  if {$name in $clock_sources} {
+    continue
+  }
+  incr port_count
+  if {![dict exists $delays $name min] || ![dict exists $delays $name max]} {
+    lappend ports_missing $name
+  }
+}
+if {$port_count == 0} {
+  puts stderr "layout_summary: no port delay read from $constraints_file"
+  exit 1
+}
+
 set macro_masters [dict create]
 foreach inst [[ord::get_db_block] getInsts] {
   set master [$inst getMaster]
@@ -85,6 +145,7 @@ if {![llength $macro_list]} {
 }
 
 set corner_lines {}
+set negative_slack {}
 foreach corner {WC BC} {
   if {[lsearch -exact $::env(CORNERS) $corner] < 0} {
     puts stderr "layout_summary: corner $corner is not in CORNERS ($::env(CORNERS))"
@@ -97,9 +158,27 @@ foreach corner {WC BC} {
       puts stderr "layout_summary: no $check slack at $corner"
       exit 1
     }
+    if {$wns < 0} {
+      lappend negative_slack "$check $corner"
+    }
     lappend corner_lines [format "%-5s %-26s %10.1f ps" $check "WNS $corner" $wns]
     lappend corner_lines [format "%-5s %-26s %10.1f ps" $check "TNS $corner" $tns]
   }
+}
+
+# REQUIREMENTS
+set failed {}
+if {[llength $unrouted]} {
+  lappend failed "[llength $unrouted] unrouted nets"
+}
+if {$drc > 0} {
+  lappend failed "$drc router DRC violations"
+}
+foreach item $negative_slack {
+  lappend failed "negative $item slack"
+}
+if {[llength $ports_missing]} {
+  lappend failed "[llength $ports_missing] ports without both port delays"
 }
 
 # SUMMARY
@@ -112,6 +191,18 @@ foreach line $corner_lines {
   puts $out $line
 }
 puts $out [format "flow worst setup, hold           %.1f ps, %.1f ps" $flow_setup_ws $flow_hold_ws]
-puts $out "routed nets                      $nets"
+puts $out "routed nets (router)             $nets"
+puts $out "signal nets, unrouted            $signal_nets, [llength $unrouted] [lrange $unrouted 0 9]"
 puts $out "router DRC violations            $drc"
+puts $out "ports with min and max delay     [expr {$port_count - [llength $ports_missing]}] of $port_count [lrange $ports_missing 0 9]"
+if {[llength $failed]} {
+  puts $out "result                           FAIL ([join $failed {, }])"
+} else {
+  puts $out "result                           PASS"
+}
 close $out
+
+if {[llength $failed]} {
+  puts stderr "layout_summary: [join $failed {, }]"
+  exit 2
+}
