@@ -491,11 +491,16 @@ module cj_hdlc_egr #(
   reg  [ 63:0] wr_rot;
   reg  [  7:0] wr_low;  // lanes of the first word
   reg  [  7:0] wr_high;  // lanes that wrap into the next word
+  reg  [  2:0] wr_from;  // input lane of each ring lane
   integer      lane;
 
+  // The input lane is kept in a 3-bit variable so that it wraps modulo 8.
+  // Inside the part-select the difference would be 32 bits wide, and a
+  // wrapping lane would index past the word, which synthesis leaves undefined.
   always @(*) begin
     for (lane = 0; lane < 8; lane = lane + 1) begin
-      wr_rot[8*lane+:8] = wr_data[8*(lane[2:0]-wr_lane)+:8];
+      wr_from = lane[2:0] - wr_lane;
+      wr_rot[8*lane+:8] = wr_data[8*wr_from+:8];
       wr_low[lane] = wr_v && (lane[2:0] >= wr_lane) && ({1'b0, lane[2:0] - wr_lane} < wr_count);
       wr_high[lane] = wr_v && (lane[2:0] < wr_lane) && ({1'b0, lane[2:0] - wr_lane} < wr_count);
     end
