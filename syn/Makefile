@@ -39,6 +39,7 @@ result_dir = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base
 .PHONY: $(addprefix synth-,$(SYNTH_UNITS)) $(addprefix pnr-,$(PNR_UNITS))
 .PHONY: $(addprefix timing-,$(TIMING_UNITS))
 .PHONY: layout-summary $(addprefix layout-summary-,$(PNR_UNITS))
+.PHONY: netlist-sim
 
 # SYNTHESIS AND WC TIMING
 synth: $(addprefix synth-,$(SYNTH_UNITS))
@@ -116,6 +117,37 @@ $(addprefix layout-summary-,$(PNR_UNITS)): layout-summary-%:
 	  $(call orfs,$*) run RUN_SCRIPT=$(CURDIR)/layout_summary.tcl \
 	  LOG_DIR=$(SUMMARY_DIR)/$*_summary_logs RUN_LOG_NAME_STEM=layout_summary || status=$$?; \
 	cat $(SUMMARY_DIR)/$*_layout_summary.rpt && exit $$status
+
+# NETLIST SIMULATION
+# The slow C&M transmitter bench runs in Icarus twice: on the RTL with the
+# macro models, and on a synthesized netlist of cj_hdlc_egr with the ASAP7
+# cell models. Every flop starts unknown, and the macros start with random
+# words (+cj_ram_random) as a RAM does at power-up. Each run must print PASS.
+NETLIST_SIM_NETLIST ?= $(call result_dir,cj_hdlc_egr)/1_2_yosys.v
+NETLIST_SIM_DIR ?= $(SYN_BUILD)/netlist_sim
+cell_models = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+macro_models = $(sort $(wildcard $(CURDIR)/models/*.v))
+hdlc_egr_rtl = $(addprefix $(CJ_ROOT)/rtl/,cj_hdlc_egr.v cj_hdlc_tx_line.v cj_ram_dp.v \
+	cj_ram_dpm.v cj_ram_tile.v cj_crc16_d8.v)
+netlist_bench = $(CJ_ROOT)/dv/unit/hdlc/tb_hdlc_egr_gl.sv
+
+netlist-sim:
+	test $(words $(cell_models)) -eq 5 && test $(words $(macro_models)) -eq 4
+	test -f $(NETLIST_SIM_NETLIST)
+	mkdir -p $(NETLIST_SIM_DIR)
+	rm -f $(NETLIST_SIM_DIR)/*.vvp $(NETLIST_SIM_DIR)/*.log
+	iverilog -g2012 -DCJ_SYNTH_MACROS -I $(CJ_ROOT)/rtl/include -o $(NETLIST_SIM_DIR)/rtl.vvp \
+	  $(macro_models) $(hdlc_egr_rtl) $(netlist_bench)
+	vvp -n $(NETLIST_SIM_DIR)/rtl.vvp +cj_ram_random > $(NETLIST_SIM_DIR)/rtl.log
+	tail -n 3 $(NETLIST_SIM_DIR)/rtl.log
+	grep -qx PASS $(NETLIST_SIM_DIR)/rtl.log
+	iverilog -g2012 -I $(CJ_ROOT)/rtl/include -o $(NETLIST_SIM_DIR)/netlist.vvp \
+	  $(cell_models) $(macro_models) $(NETLIST_SIM_NETLIST) $(netlist_bench) \
+	  > $(NETLIST_SIM_DIR)/netlist_build.log 2>&1
+	vvp -n $(NETLIST_SIM_DIR)/netlist.vvp +cj_ram_random > $(NETLIST_SIM_DIR)/netlist.log
+	echo "netlist $(NETLIST_SIM_NETLIST)"
+	tail -n 3 $(NETLIST_SIM_DIR)/netlist.log
+	grep -qx PASS $(NETLIST_SIM_DIR)/netlist.log
 
 clean:
 	rm -rf $(SYN_BUILD)

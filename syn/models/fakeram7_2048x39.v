@@ -11,6 +11,15 @@ module fakeram7_2048x39 (
 
   reg [38:0] mem[0:2047];
 
+  // Power-up contents are arbitrary. Netlist simulation fills them with
+  // random words (+cj_ram_random) so that unwritten words read as values.
+  integer word;
+  initial begin
+    if ($test$plusargs("cj_ram_random")) begin
+      for (word = 0; word < 2048; word = word + 1) mem[word] = {$random, $random};
+    end
+  end
+
   // Read data is undefined on write and idle cycles
   always @(posedge clk) begin
     if (ce_in && we_in) begin

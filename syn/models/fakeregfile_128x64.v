@@ -14,6 +14,15 @@ module fakeregfile_128x64 (
 
   reg [63:0] mem[0:127];
 
+  // Power-up contents are arbitrary. Netlist simulation fills them with
+  // random words (+cj_ram_random) so that unwritten words read as values.
+  integer word;
+  initial begin
+    if ($test$plusargs("cj_ram_random")) begin
+      for (word = 0; word < 128; word = word + 1) mem[word] = {$random, $random};
+    end
+  end
+
   // Same-address read and write in one cycle returns the old word
   always @(posedge wclk) begin
     if (wen_in) begin
