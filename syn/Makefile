@@ -31,7 +31,7 @@ endif
 orfs = env TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(SYN_BUILD)/$(1) \
 	CJ_ROOT=$(CJ_ROOT) CJ_TOP=$(or $($(1)_TOP),$(1)) CJ_NICKNAME=$(1) \
-	CJ_PARAMS="$($(1)_PARAMS)" NUM_CORES=$(NUM_CORES)
+	CJ_PARAMS="$($(1)_PARAMS)" CJ_BLACKBOXES="$($(1)_BLACKBOXES)" NUM_CORES=$(NUM_CORES)
 
 result_dir = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base
 
@@ -39,7 +39,7 @@ result_dir = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base
 .PHONY: $(addprefix synth-,$(SYNTH_UNITS)) $(addprefix pnr-,$(PNR_UNITS))
 .PHONY: $(addprefix timing-,$(TIMING_UNITS))
 .PHONY: layout-summary $(addprefix layout-summary-,$(PNR_UNITS))
-.PHONY: netlist-sim
+.PHONY: netlist-sim synth-top-hier
 
 # SYNTHESIS AND WC TIMING
 synth: $(addprefix synth-,$(SYNTH_UNITS))
@@ -59,6 +59,36 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	CJ_REPORT_DIR=$(SYN_BUILD)/$* \
 	DESIGN_NAME=$* \
 	sta -no_splash -exit sta_wc.tcl > $(SYN_BUILD)/$*/sta_wc.log 2>&1
+
+# HIERARCHICAL BLOCK NETLIST
+# The top level is synthesized with the units as black boxes, only up to
+# the yosys netlist, because the flow's database cannot hold a black box.
+# The last netlist of each unit in HIER_UNITS is put under it. cj_link is built once,
+# with LINK 0, and stands for all four links. The four differ only in the
+# link number that their table inputs compare, so the assembled netlist is
+# right for area and timing but not for simulation. A unit without a
+# netlist stays a black box, and then the target prints the summary and fails.
+HIER_UNITS ?= cj_link cj_sch cj_prs cj_reg
+HIER_DIR = $(SYN_BUILD)/top_hier
+cj_roe_top_shell_TOP = cj_roe_top
+cj_roe_top_shell_BLACKBOXES = $(HIER_UNITS)
+
+synth-top-hier:
+	mkdir -p $(HIER_DIR) $(SYN_BUILD)/cj_roe_top_shell
+	rm -f $(HIER_DIR)/*.rpt $(HIER_DIR)/*.v
+	$(call orfs,cj_roe_top_shell) $(call result_dir,cj_roe_top_shell)/1_2_yosys.v
+	$(call orfs,cj_roe_top_shell) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' > $(HIER_DIR)/wc_libs.txt
+	python3 assemble_hier.py --shell $(call result_dir,cj_roe_top_shell)/1_2_yosys.v \
+	  $(foreach unit,$(HIER_UNITS),--unit $(unit)=$(call result_dir,$(unit))/1_2_yosys.v) \
+	  --out $(HIER_DIR)/cj_roe_top_hier.v --status $(HIER_DIR)/units.txt
+	CJ_WC_LIBS="$$(cat $(HIER_DIR)/wc_libs.txt)" \
+	CJ_NETLIST=$(HIER_DIR)/cj_roe_top_hier.v \
+	CJ_SDC=$(CURDIR)/constraint.sdc \
+	CJ_REPORT_DIR=$(HIER_DIR) \
+	DESIGN_NAME=cj_roe_top \
+	sta -no_splash -exit sta_hier.tcl > $(HIER_DIR)/sta_hier.log 2>&1
+	cat $(HIER_DIR)/units.txt $(HIER_DIR)/hier_summary.rpt
+	! grep -q ' missing ' $(HIER_DIR)/units.txt
 
 # WC TIMING AFTER BUFFERING
 # The netlist from the last synth-<unit> is used as it stands. The last

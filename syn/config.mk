@@ -3,11 +3,13 @@ CJ_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 CJ_TOP ?= cj_roe_top
 CJ_NICKNAME ?= $(CJ_TOP)
 CJ_PARAMS ?=
+CJ_BLACKBOXES ?=
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(CJ_TOP)
 export DESIGN_NICKNAME = $(CJ_NICKNAME)
 export VERILOG_TOP_PARAMS = $(CJ_PARAMS)
+export SYNTH_BLACKBOXES = $(CJ_BLACKBOXES)
 
 export VERILOG_FILES = $(subst $${CJ_ROOT},$(CJ_ROOT),$(filter-out +incdir%,$(shell cat $(CJ_ROOT)/rtl/cj_roe_top.f)))
 export VERILOG_INCLUDE_DIRS = $(CJ_ROOT)/rtl/include
@@ -17,7 +19,9 @@ export SDC_FILE = $(CJ_ROOT)/syn/constraint.sdc
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 1
+# The flow's hierarchy cost pass stops on a black box, so the top-level
+# shell of the hierarchical build, with the units as black boxes, is flat.
+export SYNTH_HIERARCHICAL = $(if $(CJ_BLACKBOXES),0,1)
 
 # The platform adder map gives ripple chains at this clock, so it is left
 # empty and yosys keeps its own carry-lookahead adders.
