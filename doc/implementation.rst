@@ -20,7 +20,11 @@ The block is built with the stock OpenROAD flow on ASAP7. One core clock
    * - ``syn/timing_wc.tcl``
      - OpenROAD buffering pass and WC timing on the synthesized netlist
    * - ``syn/layout_summary.tcl``
-     - summary of a finished layout, with WC and BC timing of the routed design
+     - summary and checks of a finished layout, with WC and BC timing of the
+       routed design
+   * - ``syn/assemble_hier.py``, ``syn/sta_hier.tcl``
+     - block netlist from the top-level shell and the unit netlists, and its
+       WC timing
    * - ``syn/Makefile``
      - ``synth``, ``timing`` and ``pnr`` targets
    * - ``syn/models/``
@@ -297,8 +301,10 @@ Running
    make -C syn synth SYNTH_UNITS=cj_roe_top
    make timing                       # every unit in TIMING_UNITS, after buffering
    make -C syn timing-cj_prs         # one unit
-   make pnr                          # every unit in PNR_UNITS, to finish
-   make -C syn layout-summary-cj_prs # summary of a finished layout
+   make pnr                          # every layout in PNR_UNITS, to finish
+   make -C syn layout-summary-cj_hdlc_egr  # summary of a finished layout
+   make -C syn synth-top-hier        # block netlist from the unit netlists
+   make -C syn netlist-sim           # cj_hdlc_egr netlist in Icarus
 
 ``NUM_CORES`` defaults to 4. The flow's synthesis recipe runs twice under a
 parallel make, so the flow itself is always called with ``-j1``, while the
@@ -308,8 +314,20 @@ The whole top level does not fit in synthesis on a 24 GB machine (yosys
 passed 20 GB in its technology mapping and was stopped), so ``make synth``
 builds the four large units one by one: ``cj_link`` (once, for one of the four
 links), ``cj_sch``, ``cj_prs`` and ``cj_reg``. The top level adds only the two
-reset synchronizers to four links and the three shared units. ``make pnr``
-uses the same units, from the same ``config.mk`` and ``constraint.sdc``.
+reset synchronizers to four links and the three shared units.
+
+A layout is meant to stay under about 40,000 cells, and every one of the four
+units is far above that, so ``make pnr`` lays out the pieces in
+``PNR_UNITS`` instead, from the same ``config.mk`` and ``constraint.sdc``.
+These are the units under that size at full size: ``cj_hdlc_egr`` (22,753
+cells after synthesis), ``cj_prs_rxq``, ``cj_hdlc_ing``, ``cj_fcm_ing`` and
+``cj_fcm_egr`` (about 16,000, 10,000, 10,000 and 6,000 cells after
+buffering, see `Receive CRC and link inputs`_). A larger unit can be laid out
+at reduced size under its own name, with ``<name>_TOP`` naming the unit and
+``<name>_PARAMS`` its parameter overrides, which the flow hands to yosys as
+``VERILOG_TOP_PARAMS``. A reduced size counts only once the unit's own tests
+pass at that size. No unit bench takes a size parameter yet, so no reduced
+size is in the list.
 
 Timing after buffering
 ----------------------
@@ -517,14 +535,18 @@ the four ``cj_sch_queue`` instances take 45,000 cells each, and in ``cj_reg``
 the four ``cj_reg_commit`` instances take 25,500 cells each.
 
 The slow C&M transmit ring has since moved into two ``cj_ram_dpm`` banks.
-Synthesized alone from the same config and SDC, ``cj_hdlc_egr`` now takes
-13,559 cells and 2,871 um2 (four ``fakeregfile_128x64``), and its worst setup
-slack at the slow corner after synthesis is +65.0 ps with no failing
-endpoint. Layout of the unit has not been run. The cj_link figures above
-predate the change. These figures are for the 4 KB ring and a line queue of
-four frames. The 16 KB ring (16 ``fakeregfile_128x64``) and the 32-frame
-line queue in flops have not been synthesized. The per-module
-figures are in ``build/syn/<unit>/unit_area.rpt``.
+Synthesized alone from the same config and SDC, ``cj_hdlc_egr`` took 13,559
+cells and 2,871 um2 (four ``fakeregfile_128x64``) with the 4 KB ring and a
+line queue of four frames, and its worst setup slack at the slow corner after
+synthesis was +65.0 ps with no failing endpoint. The cj_link figures above
+predate the change. With the 16 KB ring and the 32-frame line queue,
+``make -C syn synth-cj_hdlc_egr SYNTH_UNITS=cj_hdlc_egr`` on the RTL of
+``cdb70ec`` gives 22,753 cells and 7,374.7 um2 with 16
+``fakeregfile_128x64``. Before buffering it misses by 1,388.7 ps on 272
+endpoints, all from the write address register ``wr_addr`` into ring macro
+pins (the worst is ``wr_addr[2]`` to a write enable), and every other path
+keeps at least +124 ps (``wc_worst_paths.rpt``). The
+per-module figures are in ``build/syn/<unit>/unit_area.rpt``.
 
 Most of the negative slack before buffering comes from nets with no buffer
 tree. A table write address or data bit from a port or a single flop reaches

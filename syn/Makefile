@@ -8,12 +8,15 @@ SYNTH_UNITS ?= cj_link cj_sch cj_prs cj_reg
 TIMING_UNITS ?= cj_prs cj_sch cj_reg cj_link
 
 # LAYOUTS
-# A layout is meant to stay under about 40,000 cells, so the whole units are
-# laid out piece by piece. A layout at reduced size has its own name, with
-# the unit in <name>_TOP and its parameter overrides in <name>_PARAMS (name
-# and value pairs, passed to yosys). A reduced size counts only after the
-# unit's own tests have passed at that size.
-PNR_UNITS ?= cj_hdlc_egr
+# A layout is meant to stay under about 40,000 cells, so the block is laid
+# out in pieces that fit at full size. A layout at reduced size gets its own
+# name, with the unit in <name>_TOP and its parameter overrides in
+# <name>_PARAMS (name and value pairs, passed to yosys), for example
+#   PNR_UNITS += cj_axc_gather_8
+#   cj_axc_gather_8_TOP = cj_axc_gather
+#   cj_axc_gather_8_PARAMS = AXC_N 8
+# A reduced size counts only after the unit's own tests pass at that size.
+PNR_UNITS ?= cj_hdlc_egr cj_prs_rxq cj_hdlc_ing cj_fcm_ing cj_fcm_egr
 
 # Buffered timing settings. repair_timing is off by default because it had
 # not finished its first pass on cj_sch after ten minutes.
@@ -81,6 +84,7 @@ synth-top-hier:
 	python3 assemble_hier.py --shell $(call result_dir,cj_roe_top_shell)/1_2_yosys.v \
 	  $(foreach unit,$(HIER_UNITS),--unit $(unit)=$(call result_dir,$(unit))/1_2_yosys.v) \
 	  --out $(HIER_DIR)/cj_roe_top_hier.v --status $(HIER_DIR)/units.txt
+	$(foreach unit,$(HIER_UNITS),echo "$(unit) rtl $$(cat $(SYN_BUILD)/$(unit)/rtl_rev.txt 2>/dev/null || echo none)" >> $(HIER_DIR)/units.txt;)
 	CJ_WC_LIBS="$$(cat $(HIER_DIR)/wc_libs.txt)" \
 	CJ_NETLIST=$(HIER_DIR)/cj_roe_top_hier.v \
 	CJ_SDC=$(CURDIR)/constraint.sdc \
