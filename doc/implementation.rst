@@ -1347,6 +1347,146 @@ builder (``u_bld`` ``u_tl``) and the ``reg_act_bank`` paths through the
 tracker. ``cj_link`` as a whole has not been
 timed with any of the changes above.
 
+Hierarchical block netlist
+--------------------------
+
+``make -C syn synth-top-hier`` builds the block from unit netlists instead of
+one synthesis of the top level:
+
+* The top level is synthesized with ``cj_link``, ``cj_sch``, ``cj_prs`` and
+  ``cj_reg`` as black boxes, flat and only up to the yosys netlist, because
+  the flow's hierarchy cost pass and its database both stop on a black box.
+  What is left is the two reset synchronizers (9 cells, 1.9 um2).
+* ``assemble_hier.py`` puts the last netlist of every unit in ``HIER_UNITS``
+  under that shell. Every module of a unit netlist other than the unit
+  itself gets the unit name as a prefix, because units synthesized apart can
+  hold different modules of one name. The parameters on the unit instances
+  are dropped.
+* ``sta_hier.tcl`` times the result in OpenSTA at WC with
+  ``constraint.sdc`` for ``cj_roe_top`` and writes ``hier_summary.rpt`` and
+  ``hier_paths.rpt`` to ``build/syn/top_hier/``. The summary gives cells,
+  area, macros and the worst setup slack of the endpoints in each unit
+  instance, and the same for the block.
+
+``cj_link`` is synthesized once with ``LINK`` 0 and stands for all four
+links. The links differ only in the link number that ``cj_tbl_in`` and its
+users compare against a table write, so the assembled netlist serves area and
+timing, not simulation. A unit without a netlist stays a black box, whose pins
+neither start nor end a timed path, and the target then prints its summary
+and fails.
+
+The one run so far (RTL ``cdb70ec``) had only the ``cj_prs`` netlist:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Netlist
+     - Cells
+     - Area (um2)
+     - Macros
+     - WC setup WNS (ps)
+   * - ``g_link[0..3].u_link``
+     - missing (black box)
+     -
+     -
+     -
+     -
+   * - ``u_sch``
+     - missing (black box)
+     -
+     -
+     -
+     -
+   * - ``u_prs``
+     - ``make -C syn synth-cj_prs``
+     - 94,985
+     - 16,819.9
+     - 12 ``fakeregfile_128x64``
+     - -139.4
+   * - ``u_reg``
+     - missing (black box)
+     -
+     -
+     -
+     -
+   * - top level
+     - shell
+     - 9
+     - 1.9
+     - none
+     - +943.1
+   * - block
+     -
+     - 94,994
+     - 16,821.7
+     - 12 ``fakeregfile_128x64``
+     - -139.4 (72 of 17,786 timed endpoints fail)
+
+In the block ``cj_prs`` fails on the same 72 endpoints as alone (the
+``u_flow`` ``gflow_s2`` fanout, before buffering), because its inputs from
+the missing units are not timed and its ports toward the block pins carry
+the same budget. The synthesis of ``cj_link`` for this run
+(``NUM_CORES=1``) was killed by the kernel's out-of-memory killer after 19
+minutes, at 4.3 GB, while the other builds on the machine held the rest of
+its 24 GB. It was not started again, because it had needed 6.2 GB and about
+two hours before. ``cj_sch`` was not synthesized on this RTL.
+
+Netlist simulation
+------------------
+
+``make -C syn netlist-sim`` runs ``dv/unit/hdlc/tb_hdlc_egr_gl.sv`` in
+Icarus Verilog twice, first on the RTL of ``cj_hdlc_egr`` with
+``CJ_SYNTH_MACROS`` and the macro models of ``syn/models/``, then on the
+synthesized netlist (``NETLIST_SIM_NETLIST``, by default the yosys netlist in
+``build/syn/cj_hdlc_egr``) with the platform's ASAP7 cell models (the TT
+Verilog files, which describe the same functions as every corner). The
+simulation is functional, without delays or timing checks. Every flop starts
+unknown, every input is unknown for the first four cycles of reset, and the
+macros start with random words (``+cj_ram_random``), as a RAM does at
+power-up. The bench sends twelve frames of one to five segments of 64 bytes,
+some ending off a byte boundary, with the second and third segments of one
+frame swapped. The builder takes one byte in six cycles on average. An
+independent bit-serial decoder in the bench checks every frame on the line
+against its body and its FCS, the sent, reassembly and duplicate events are
+counted, and ``hdo_cm_ready``, ``hdo_ev`` and every taken ``hdo_byte`` must be
+known in every cycle after reset.
+
+No top-level netlist exists (see above), so no top-level test ran on a
+netlist. The unit's own bench ``tb_hdlc.sv`` uses unpacked structures of
+queues, which Icarus 13 does not compile, so it was not run on the netlist
+either. The top-level testbench was not tried in Icarus. The new
+bench covers reassembly in order and with one swap, not loss, duplicates,
+aborts or a reset inside a frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Result
+   * - RTL of ``cdb70ec`` with macro models
+     - pass, 12 of 12 frames, outputs known from the end of reset
+   * - ``cj_hdlc_egr`` yosys netlist of ``cdb70ec``, 22,753 cells
+     - pass, 12 of 12 frames, outputs known from the end of reset
+   * - ``cj_hdlc_egr`` yosys netlist of ``5d4cafa`` (the layout run below)
+     - fail, 10 of 12 frames reach the line with a good FCS over wrong bytes
+   * - RTL of ``5d4cafa``
+     - fail, unknown bytes on the line from the second frame on
+
+The whole target took 4 minutes 22 seconds at a peak of 259 MB on the shared
+machine.
+
+The failures on ``5d4cafa`` came from the rotated ring write of
+``cj_hdlc_egr``. It took the input lane of each ring lane as
+``wr_data[8*(lane[2:0]-wr_lane)+:8]``, where the difference is 32 bits wide,
+so a lane that wraps into the next ring word indexed past the word. That is
+undefined by the language rules. Icarus returned unknown bytes, and the
+yosys netlist put wrong bytes on the line. Verilator kept only the low
+bits of the index, which gives the intended lane, so ``unit_hdlc`` and the
+top-level tests passed. The difference is now held in a 3-bit variable.
+``make lint`` and ``unit_hdlc`` pass on ``cdb70ec``. The rest of ``make test``
+was not run on it.
+
 Not run
 -------
 
