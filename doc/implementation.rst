@@ -1440,7 +1440,7 @@ Icarus Verilog twice, first on the RTL of ``cj_hdlc_egr`` with
 ``CJ_SYNTH_MACROS`` and the macro models of ``syn/models/``, then on the
 synthesized netlist (``NETLIST_SIM_NETLIST``, by default the yosys netlist in
 ``build/syn/cj_hdlc_egr``) with the platform's ASAP7 cell models (the TT
-Verilog files, which describe the same functions as every corner). The
+Verilog files, which hold the cell functions of every corner). The
 simulation is functional, without delays or timing checks. Every flop starts
 unknown, every input is unknown for the first four cycles of reset, and the
 macros start with random words (``+cj_ram_random``), as a RAM does at

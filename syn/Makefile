@@ -84,7 +84,8 @@ synth-top-hier:
 	python3 assemble_hier.py --shell $(call result_dir,cj_roe_top_shell)/1_2_yosys.v \
 	  $(foreach unit,$(HIER_UNITS),--unit $(unit)=$(call result_dir,$(unit))/1_2_yosys.v) \
 	  --out $(HIER_DIR)/cj_roe_top_hier.v --status $(HIER_DIR)/units.txt
-	$(foreach unit,$(HIER_UNITS),echo "$(unit) rtl $$(cat $(SYN_BUILD)/$(unit)/rtl_rev.txt 2>/dev/null || echo none)" >> $(HIER_DIR)/units.txt;)
+	$(foreach unit,$(HIER_UNITS),test ! -f $(call result_dir,$(unit))/1_2_yosys.v || \
+	  echo "$(unit) rtl $$(cat $(SYN_BUILD)/$(unit)/rtl_rev.txt 2>/dev/null || echo unknown)" >> $(HIER_DIR)/units.txt;)
 	CJ_WC_LIBS="$$(cat $(HIER_DIR)/wc_libs.txt)" \
 	CJ_NETLIST=$(HIER_DIR)/cj_roe_top_hier.v \
 	CJ_SDC=$(CURDIR)/constraint.sdc \

@@ -60,6 +60,9 @@ is not in CI yet (see Coverage).
 | `make model` | Murphi models of the playout buffer (outside CI, needs the Debian package `rumur`) |
 | `make formal` | SymbiYosys proofs at reduced sizes, `FORMAL_JOBS` at a time (two unless given; CI runs five) |
 | `make synth`, `make timing`, `make pnr` | synthesis, WC timing after buffering, and layout on ASAP7 (outside CI) |
+| `make -C syn layout-summary-<unit>` | reads a finished layout and fails on a missing report or figure, an unrouted net, a router DRC violation, negative setup or hold slack at WC or BC, or a port without both port delays (outside CI) |
+| `make -C syn synth-top-hier` | block netlist from the unit netlists under a synthesized top-level shell, timed at WC (outside CI) |
+| `make -C syn netlist-sim` | Icarus run of the slow C&M transmitter bench on the RTL and on the synthesized `cj_hdlc_egr` netlist (outside CI) |
 
 The top-level testbench `dv/tb/tb_top.sv` is built once per test group, and
 each test names its bench in `dv/tests.txt` or `dv/tests_long.txt`:
