@@ -66,11 +66,12 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 # HIERARCHICAL BLOCK NETLIST
 # The top level is synthesized with the units as black boxes, only up to
 # the yosys netlist, because the flow's database cannot hold a black box.
-# The last netlist of each unit in HIER_UNITS is put under it. cj_link is built once,
-# with LINK 0, and stands for all four links. The four differ only in the
-# link number that their table inputs compare, so the assembled netlist is
-# right for area and timing but not for simulation. A unit without a
-# netlist stays a black box, and then the target prints the summary and fails.
+# The last netlist of each unit in HIER_UNITS is put under it. cj_link is
+# built once, with LINK 0, and stands for all four links. The four differ
+# only in the link number that their table inputs compare, so the assembled
+# netlist is right for area and timing but not for simulation. A unit
+# without a netlist stays a black box, and then the target prints the
+# summary and fails.
 HIER_UNITS ?= cj_link cj_sch cj_prs cj_reg
 HIER_DIR = $(SYN_BUILD)/top_hier
 cj_roe_top_shell_TOP = cj_roe_top
