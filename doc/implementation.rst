@@ -1347,6 +1347,29 @@ builder (``u_bld`` ``u_tl``) and the ``reg_act_bank`` paths through the
 tracker. ``cj_link`` as a whole has not been
 timed with any of the changes above.
 
+Layout
+------
+
+``make -C syn pnr-<name>`` runs the flow to the end for one entry of
+``PNR_UNITS``, and ``make -C syn layout-summary-<name>`` then reads the
+finished layout (``SYN_BUILD`` may point at a layout built elsewhere, and
+``SUMMARY_DIR`` takes the summary and its log). The summary gives cells,
+area, macros, setup and hold WNS and TNS at WC and BC of the routed design
+with the extracted parasitics, the flow's own worst slacks, routed nets and
+router DRC violations. A layout passes when every signal net with two or
+more pins has wires in ``6_final.odb``, the router reports no DRC
+violation, no corner has negative setup or hold slack, and every port other
+than a clock has both a minimum and a maximum delay in the constraints as
+OpenSTA holds them. A missing report, report section or metric writes no
+summary and fails. A layout that misses a requirement gets its summary with
+the reasons on its last line, and the target fails.
+
+We checked the failures on hand-written flow reports, one input missing at
+a time: the ``finish report_worst_slack`` section of ``6_finish.rpt``, the
+``finish__timing__hold__ws`` metric of ``6_report.json``, the file
+``5_2_route.json``, and ``6_final.odb``. Each run failed with no summary,
+naming what was missing.
+
 Hierarchical block netlist
 --------------------------
 
@@ -1499,26 +1522,19 @@ Not run
   add up to about 2.6 million cells (four ``cj_link``, ``cj_sch``,
   ``cj_prs`` and ``cj_reg``), the machine had 1 to 8 GB free while the
   other engineers built and simulated, and the last attempt passed 20 GB,
-  so we did not start it. Whole-block synthesis does not fit this machine as
-  it is shared, and the unit figures remain the only ones.
+  so we did not start it. The hierarchical build above replaces it, but it
+  has not yet had a ``cj_link`` netlist.
 * ``repair_timing`` on ``cj_prs``, which has nothing to repair on ``4fbfdc4``, and on every
   failing endpoint of ``cj_sch``, which was stopped as described above.
-* A finished ``make pnr``. Every unit is well over 40,000 cells, and
-  ``cj_link`` would take most of a day at the usual rate of about 30,000
-  cells an hour. A layout of ``cj_prs`` alone (``make -C syn pnr-cj_prs``,
-  RTL of ``a4aaff2``) stopped at I/O placement at ``CORE_UTILIZATION`` 40,
-  because its 9,863 pins need a die perimeter of 947 um and had 827 um
-  (PPL-0024). Run again at ``CORE_UTILIZATION`` 28, with 97,582 instances
-  after floorplan, it was in global placement when this was written.
-  ``make -C syn layout-summary-<unit>`` reads a finished layout and gives
-  cells, area, macros, setup and hold WNS and TNS at WC and BC, routed nets
-  and router DRC violations. It has only been tried on a copy of the
-  buffered ``cj_prs`` netlist, with hand-written metric files in place of
-  the flow reports, where it read the timing of both corners. It has not
-  read a routed design.
-* The BC corner and hold timing. Both corners are set up for the flow, but only
-  the WC setup figures were read.
-* Simulation of the synthesized netlist. The macro models in ``syn/models/``
-  were checked only against the wrapper behavioural models, with random
-  reads and writes (including same-address collisions) on every array shape
-  in the table above, in Icarus.
+* A layout of any of the four units whole. Every one is well over 40,000
+  cells, and ``cj_link`` would take most of a day at the usual rate of about
+  30,000 cells an hour. A layout of ``cj_prs`` alone (RTL of ``a4aaff2``)
+  stopped at I/O placement at ``CORE_UTILIZATION`` 40, because its 9,863
+  pins need a die perimeter of 947 um and had 827 um (PPL-0024), and was
+  stopped in placement after about 95 minutes at 28. Only ``cj_hdlc_egr``
+  of ``PNR_UNITS`` has been laid out (see Layout), and no layout at reduced
+  size has been run.
+* BC and hold timing before layout. The layout summary reads both corners
+  of a routed design, and the synthesis figures are WC setup only.
+* Netlist simulation of any unit but ``cj_hdlc_egr``, and of any top-level
+  test (see Netlist simulation).
