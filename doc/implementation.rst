@@ -1398,7 +1398,12 @@ timing, not simulation. A unit without a netlist stays a black box, whose pins
 neither start nor end a timed path, and the target then prints its summary
 and fails.
 
-The one run so far (RTL ``cdb70ec``) had only the ``cj_prs`` netlist:
+We ran ``make -C syn synth-cj_prs``, ``synth-cj_reg`` and ``synth-cj_sch``
+one after another with ``NUM_CORES=1`` on the RTL of ``cdb70ec``, on the
+shared machine, and then ``make -C syn synth-top-hier``. Synthesis took 7,
+12 and 33 minutes at peaks of 0.54, 0.72 and 1.4 GB, and the assembly and
+timing of the block 2 minutes 48 seconds. The timing is before buffering, as
+in the unit table above.
 
 .. list-table::
    :header-rows: 1
@@ -1416,11 +1421,11 @@ The one run so far (RTL ``cdb70ec``) had only the ``cj_prs`` netlist:
      -
      -
    * - ``u_sch``
-     - missing (black box)
-     -
-     -
-     -
-     -
+     - ``make -C syn synth-cj_sch``
+     - 353,823
+     - 48,337.4
+     - 2 ``fakeregfile_128x64``
+     - -5,553.3
    * - ``u_prs``
      - ``make -C syn synth-cj_prs``
      - 94,985
@@ -1428,32 +1433,35 @@ The one run so far (RTL ``cdb70ec``) had only the ``cj_prs`` netlist:
      - 12 ``fakeregfile_128x64``
      - -139.4
    * - ``u_reg``
-     - missing (black box)
-     -
-     -
-     -
-     -
+     - ``make -C syn synth-cj_reg``
+     - 130,922
+     - 22,733.1
+     - 20 ``fakeregfile_128x64``
+     - -83,738.7
    * - top level
      - shell
      - 9
      - 1.9
      - none
-     - +943.1
-   * - block
+     - +943.1 (output ports)
+   * - block without the links
      -
-     - 94,994
-     - 16,821.7
-     - 12 ``fakeregfile_128x64``
-     - -139.4 (72 of 17,786 timed endpoints fail)
+     - 579,739
+     - 87,892.2
+     - 34 ``fakeregfile_128x64``
+     - -83,738.7 (7,701 of 89,718 timed endpoints fail)
 
-In the block ``cj_prs`` fails on the same 72 endpoints as alone (the
-``u_flow`` ``gflow_s2`` fanout, before buffering), because its inputs from
-the missing units are not timed and its ports toward the block pins carry
-the same budget. The synthesis of ``cj_link`` for this run
+Each unit fails on the paths it fails alone: the ``init_done`` fanout into
+the flow counter RAM in ``cj_reg``, the registered table address
+``tbl_addr_q`` into the guard and gap tables in ``cj_sch``, and the
+``u_flow`` ``gflow_s2`` fanout in ``cj_prs``. Alone the three fail on 7,712
+endpoints. In the block 11 fewer fail. We take these to be endpoints reached
+only from unit inputs that the missing links drive, which are not timed, but
+did not check them path by path. The synthesis of ``cj_link`` for this run
 (``NUM_CORES=1``) was killed by the kernel's out-of-memory killer after 19
 minutes, at 4.3 GB, while the other builds on the machine held the rest of
 its 24 GB. It was not started again, because it had needed 6.2 GB and about
-two hours before. ``cj_sch`` was not synthesized on this RTL.
+two hours before.
 
 Netlist simulation
 ------------------

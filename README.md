@@ -327,6 +327,17 @@ are listed in `doc/implementation.rst`.
 | `cj_prs` on `bc8d84b` | 94,985 / 104,564 | 16,820 / 17,977 | 12 `fakeregfile_128x64` | -139 / +361 ps | 72 / 0 |
 | `cj_reg` | 212,583 / 244,028 | 32,395 / 36,173 | 16 `fakeregfile_128x64` | -85,275 / -168 ps | 1,031 / 48 |
 | `cj_reg` on `30e6f44` | 130,534 / 153,858 | 22,619 / 25,319 | 20 `fakeregfile_128x64` | -85,285 / -98 ps | 1,024 / 37 |
+| `cj_sch` on `cdb70ec` | 353,823 / not run | 48,337 / not run | 2 `fakeregfile_128x64` | -5,553 ps / not run | 6,616 / not run |
+| `cj_prs` on `cdb70ec` | 94,985 / not run | 16,820 / not run | 12 `fakeregfile_128x64` | -139 ps / not run | 72 / not run |
+| `cj_reg` on `cdb70ec` | 130,922 / not run | 22,733 / not run | 20 `fakeregfile_128x64` | -83,739 ps / not run | 1,024 / not run |
+| `cj_hdlc_egr` alone on `cdb70ec` | 22,753 / not run | 7,375 / not run | 16 `fakeregfile_128x64` | -1,389 ps / not run | 272 / not run |
+
+The rows on `cdb70ec` come from `make -C syn synth-<unit>` with
+`NUM_CORES=1` on the shared machine, and `make -C syn synth-top-hier`
+assembled the first three under the top level (see `doc/implementation.rst`,
+Hierarchical block netlist). The `cj_link` synthesis of that run was killed
+by the out-of-memory killer after 19 minutes at 4.3 GB, so the block has no
+`cj_link` netlist yet.
 
 ## Coverage
 
