@@ -1370,6 +1370,53 @@ a time: the ``finish report_worst_slack`` section of ``6_finish.rpt``, the
 ``5_2_route.json``, and ``6_final.odb``. Each run failed with no summary,
 naming what was missing.
 
+The first layout of ``cj_hdlc_egr`` at full size (``make -C syn
+pnr-cj_hdlc_egr PNR_UNITS=cj_hdlc_egr NUM_CORES=2``) ran on a copy of the
+tree at ``5d4cafa``, whose RTL still has the ring write fault described
+under Netlist simulation. The fault changes a few lanes of one byte rotation,
+so we expect the same size and timing after the fix, but this has not been
+measured. The layout was started at 18:30 UTC and was still in detailed
+routing (pin access) at 20:07, so it has no summary yet. The figures so far,
+from the flow's stage metrics:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Instances
+     - Setup WNS at WC (ps)
+     - Hold WNS (ps)
+     - Wall time
+   * - floorplan, macros, taps and power grid (die 19,049.8 um2,
+       utilization 40 %)
+     - 22,545
+     -
+     -
+     - 5 min
+   * - placement, to detailed placement
+     - 23,687
+     - -24.9
+     - +10.2
+     - 33 min
+   * - clock tree
+     - 25,969
+     - +5.5
+     - +0.05
+     - 6 min
+   * - global routing, after repair
+     - 25,986
+     - -0.6 (TNS -1.1)
+     - +20.4
+     - 30 min
+
+Pin placement fitted at ``CORE_UTILIZATION`` 40. The repair after global
+routing took the estimated setup slack from -108.2 ps on 632 endpoints
+(the worst at ``wr_data`` and ``sg_d`` of the input stage) to +0.1 ps with a setup
+margin of zero, and the incremental global route after it left -0.6 ps.
+If the routed design keeps a negative slack, the next step is a setup margin
+for the flow's repair (``SETUP_SLACK_MARGIN``), not a slower clock. That
+has not been tried.
+
 Hierarchical block netlist
 --------------------------
 
