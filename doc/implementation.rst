@@ -325,9 +325,12 @@ cells after synthesis), ``cj_prs_rxq``, ``cj_hdlc_ing``, ``cj_fcm_ing`` and
 buffering, see `Receive CRC and link inputs`_). A larger unit can be laid out
 at reduced size under its own name, with ``<name>_TOP`` naming the unit and
 ``<name>_PARAMS`` its parameter overrides, which the flow hands to yosys as
-``VERILOG_TOP_PARAMS``. A reduced size counts only once the unit's own tests
-pass at that size. No unit bench takes a size parameter yet, so no reduced
-size is in the list.
+``VERILOG_TOP_PARAMS``. The flow's slang elaboration of ``cj_axc_gather``
+with ``AXC_N`` 8 under the name ``cj_axc_gather_8`` gave eight container
+accumulators, so the override reaches the unit. That size was not
+synthesized. A reduced size counts only once the unit's own tests pass at
+that size. No unit bench takes a size parameter yet, so no reduced size is in
+the list.
 
 Timing after buffering
 ----------------------
