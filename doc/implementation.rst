@@ -1378,9 +1378,9 @@ pnr-cj_hdlc_egr PNR_UNITS=cj_hdlc_egr NUM_CORES=2``) ran on a copy of the
 tree at ``5d4cafa``, whose RTL still has the ring write fault described
 under Netlist simulation. The fault changes a few lanes of one byte rotation,
 so we expect the same size and timing after the fix, but this has not been
-measured. The layout was started at 18:30 UTC and was still in detailed
-routing (pin access) at 20:07, so it has no summary yet. The figures so far,
-from the flow's stage metrics:
+measured. After 97 minutes the layout was still in detailed routing (pin
+access) when this was written, so it has no summary yet. The figures so far
+come from the flow's stage metrics:
 
 .. list-table::
    :header-rows: 1
@@ -1493,7 +1493,7 @@ in the unit table above.
      - 9
      - 1.9
      - none
-     - +943.1 (output ports)
+     - +943.1 (top-level ports and synchronizers)
    * - block without the links
      -
      - 579,739
