@@ -1554,8 +1554,10 @@ aborts or a reset inside a frame.
    * - RTL of ``5d4cafa``
      - fail, unknown bytes on the line from the second frame on
 
-The whole target took 4 minutes 22 seconds at a peak of 259 MB on the shared
-machine.
+The two ``cdb70ec`` rows are one run of the target, which took 4 minutes 22
+seconds at a peak of 259 MB on the shared machine. The two ``5d4cafa`` rows
+ran the same bench and models with the same Icarus commands by hand, before
+the target existed.
 
 The failures on ``5d4cafa`` came from the rotated ring write of
 ``cj_hdlc_egr``. It took the input lane of each ring lane as
