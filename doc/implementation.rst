@@ -1551,13 +1551,14 @@ aborts or a reset inside a frame.
      - pass, 12 of 12 frames, outputs known from the end of reset
    * - ``cj_hdlc_egr`` yosys netlist of ``5d4cafa`` (the layout run below)
      - fail, 10 of 12 frames reach the line with a good FCS over wrong bytes
-   * - RTL of ``5d4cafa``
+   * - RTL of ``5d4cafa`` with behavioural RAMs
      - fail, unknown bytes on the line from the second frame on
 
 The two ``cdb70ec`` rows are one run of the target, which took 4 minutes 22
 seconds at a peak of 259 MB on the shared machine. The two ``5d4cafa`` rows
-ran the same bench and models with the same Icarus commands by hand, before
-the target existed.
+ran the same bench by hand before the target existed, the netlist with the
+same models and the RTL with the behavioural RAM models instead of the macro
+models.
 
 The failures on ``5d4cafa`` came from the rotated ring write of
 ``cj_hdlc_egr``. It took the input lane of each ring lane as
