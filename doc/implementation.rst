@@ -1568,8 +1568,9 @@ undefined by the language rules. Icarus returned unknown bytes, and the
 yosys netlist put wrong bytes on the line. Verilator kept only the low
 bits of the index, which gives the intended lane, so ``unit_hdlc`` and the
 top-level tests passed. The difference is now held in a 3-bit variable.
-``make lint`` and ``unit_hdlc`` pass on ``cdb70ec``. The rest of ``make test``
-was not run on it.
+``make lint``, ``unit_hdlc`` and the top-level tests ``scm_split3``,
+``scm_split3_dup``, ``scm_split3_loss`` and ``scm_split3_reorder`` pass on
+``cdb70ec``. The rest of ``make test`` was not run on it.
 
 Not run
 -------
