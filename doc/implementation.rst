@@ -1378,9 +1378,10 @@ pnr-cj_hdlc_egr PNR_UNITS=cj_hdlc_egr NUM_CORES=2``) ran on a copy of the
 tree at ``5d4cafa``, whose RTL still has the ring write fault described
 under Netlist simulation. The fault changes a few lanes of one byte rotation,
 so we expect the same size and timing after the fix, but this has not been
-measured. After 97 minutes the layout was still in detailed routing (pin
-access) when this was written, so it has no summary yet. The figures so far
-come from the flow's stage metrics:
+measured. After 110 minutes the layout was in the first iteration of
+detailed routing, 20 % through it after 11 minutes at 5.9 GB, when this was
+written, so it has no summary yet. The figures so far come from the flow's
+stage metrics:
 
 .. list-table::
    :header-rows: 1
