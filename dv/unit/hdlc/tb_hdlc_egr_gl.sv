@@ -13,26 +13,26 @@ module tb_hdlc_egr_gl;
   localparam SEQ_BASE = 1000;
   localparam DONE_CYCLES = 200000;
 
-  reg                 clk = 1'b0;
-  reg                 rst_n = 1'b0;
-  reg  [1023:0]       reg_lcfg_b0;
-  reg  [1023:0]       reg_lcfg_b1;
-  reg  [  23:0]       reg_reorder_wait;
-  reg                 bld_bank;
-  reg                 prs_cm_valid;
-  reg  [  63:0]       prs_cm_data;
-  reg  [   3:0]       prs_cm_count;
-  reg                 prs_cm_first;
-  reg                 prs_cm_last;
-  reg  [  30:0]       prs_cm_seq;
-  reg                 prs_cm_fseg;
-  reg                 prs_cm_end;
-  reg                 prs_cm_abort;
-  reg  [   2:0]       prs_cm_last_bits;
-  reg                 bld_cm_take;
-  wire                hdo_cm_ready;
-  wire [   7:0]       hdo_byte;
-  wire [   2:0]       hdo_ev;
+  reg           clk = 1'b0;
+  reg           rst_n = 1'b0;
+  reg  [1023:0] reg_lcfg_b0;
+  reg  [1023:0] reg_lcfg_b1;
+  reg  [  23:0] reg_reorder_wait;
+  reg           bld_bank;
+  reg           prs_cm_valid;
+  reg  [  63:0] prs_cm_data;
+  reg  [   3:0] prs_cm_count;
+  reg           prs_cm_first;
+  reg           prs_cm_last;
+  reg  [  30:0] prs_cm_seq;
+  reg           prs_cm_fseg;
+  reg           prs_cm_end;
+  reg           prs_cm_abort;
+  reg  [   2:0] prs_cm_last_bits;
+  reg           bld_cm_take;
+  wire          hdo_cm_ready;
+  wire [   7:0] hdo_byte;
+  wire [   2:0] hdo_ev;
 
   always #1 clk = ~clk;
 
@@ -59,13 +59,13 @@ module tb_hdlc_egr_gl;
       .hdo_ev          (hdo_ev)
   );
 
-  integer seed = 20261221;
-  integer errors = 0;
-  integer x_cycles = 0;
+  integer                seed = 20261221;
+  integer                errors = 0;
+  integer                x_cycles = 0;
 
   // FRAMES AND THEIR SEGMENTS
-  reg     [MAX_BITS-1:0] body        [0:FRAMES-1];
-  integer                body_bits   [0:FRAMES-1];
+  reg     [MAX_BITS-1:0] body            [0:FRAMES-1];
+  integer                body_bits       [0:FRAMES-1];
 
   function [15:0] fcs_step(input [15:0] crc, input b);
     fcs_step = (crc[0] ^ b) ? ((crc >> 1) ^ 16'h8408) : (crc >> 1);
@@ -158,16 +158,16 @@ module tb_hdlc_egr_gl;
   reg                     dec_hunt = 1'b1;
   integer                 frames_ok = 0;
   integer                 frames_seen = 0;
-  integer                 ev_seen     [0:2];
+  integer                 ev_seen         [0:2];
 
   // The closing flag leaves its first seven bits after the FCS
   task dec_frame;
-    integer      n;
-    integer      i;
-    reg   [15:0] crc;
-    reg          bad;
+    integer        n;
+    integer        i;
+    reg     [15:0] crc;
+    reg            bad;
     begin
-      n = dec_count - 22;
+      n   = dec_count - 22;
       crc = 16'hFFFF;
       for (i = 0; i < n; i = i + 1) crc = fcs_step(crc, dec_data[i]);
       crc = ~crc;
@@ -214,7 +214,7 @@ module tb_hdlc_egr_gl;
       end else begin
         if (dec_ones == 6) begin
           if (!dec_hunt && dec_count > 6) dec_frame;
-          dec_hunt = 1'b0;
+          dec_hunt  = 1'b0;
           dec_count = 0;
         end else if (dec_ones != 5 && !dec_hunt) begin
           dec_data[dec_count] = 1'b0;
@@ -231,8 +231,14 @@ module tb_hdlc_egr_gl;
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
       if ((^{hdo_cm_ready, hdo_ev}) === 1'bx || (bld_cm_take && (^hdo_byte) === 1'bx)) begin
-        if (x_cycles < 5) $display("ERROR unknown output at %0t: ready %b ev %b byte %b", $time,
-                                   hdo_cm_ready, hdo_ev, hdo_byte);
+        if (x_cycles < 5)
+          $display(
+              "ERROR unknown output at %0t: ready %b ev %b byte %b",
+              $time,
+              hdo_cm_ready,
+              hdo_ev,
+              hdo_byte
+          );
         x_cycles = x_cycles + 1;
       end
       for (i_bit = 0; i_bit < 3; i_bit = i_bit + 1)
