@@ -1375,7 +1375,7 @@ naming what was missing.
 
 The first layout of ``cj_hdlc_egr`` at full size (``make -C syn
 pnr-cj_hdlc_egr PNR_UNITS=cj_hdlc_egr NUM_CORES=2``) ran on a copy of the
-tree at ``5d4cafa``, whose RTL still has the ring write fault described
+tree at ``5d4cafa`` (RTL of ``b738eac``), which still has the ring write fault described
 under Netlist simulation. The fault changes a few lanes of one byte rotation,
 so we expect the same size and timing after the fix, but this has not been
 measured. After 110 minutes the layout was in the first iteration of
@@ -1550,18 +1550,18 @@ aborts or a reset inside a frame.
      - pass, 12 of 12 frames, outputs known from the end of reset
    * - ``cj_hdlc_egr`` yosys netlist of ``cdb70ec``, 22,753 cells
      - pass, 12 of 12 frames, outputs known from the end of reset
-   * - ``cj_hdlc_egr`` yosys netlist of ``5d4cafa`` (the layout run below)
+   * - ``cj_hdlc_egr`` yosys netlist of ``b738eac`` (the layout above)
      - fail, 10 of 12 frames reach the line with a good FCS over wrong bytes
-   * - RTL of ``5d4cafa`` with behavioural RAMs
+   * - RTL of ``b738eac`` with behavioural RAMs
      - fail, unknown bytes on the line from the second frame on
 
 The two ``cdb70ec`` rows are one run of the target, which took 4 minutes 22
-seconds at a peak of 259 MB on the shared machine. The two ``5d4cafa`` rows
+seconds at a peak of 259 MB on the shared machine. The two ``b738eac`` rows
 ran the same bench by hand before the target existed, the netlist with the
 same models and the RTL with the behavioural RAM models instead of the macro
 models.
 
-The failures on ``5d4cafa`` came from the rotated ring write of
+The failures on ``b738eac`` came from the rotated ring write of
 ``cj_hdlc_egr``. It took the input lane of each ring lane as
 ``wr_data[8*(lane[2:0]-wr_lane)+:8]``, where the difference is 32 bits wide,
 so a lane that wraps into the next ring word indexed past the word. That is
