@@ -1371,7 +1371,13 @@ We checked the failures on hand-written flow reports, one input missing at
 a time: the ``finish report_worst_slack`` section of ``6_finish.rpt``, the
 ``finish__timing__hold__ws`` metric of ``6_report.json``, the file
 ``5_2_route.json``, and ``6_final.odb``. Each run failed with no summary,
-naming what was missing.
+naming what was missing. We also ran the routing and port checks of the
+script alone on the globally routed database of the ``cj_hdlc_egr`` layout
+below (``5_1_grt.odb``). All 25,286 signal nets counted as unrouted, as they
+should before detailed routing, and all 2,195 ports other than ``clk`` had
+both delays once the supply ports ``VDD`` and ``VSS`` of the power grid were
+left out of the check. The timing part and a passing summary have not yet
+run on a routed design.
 
 The first layout of ``cj_hdlc_egr`` at full size (``make -C syn
 pnr-cj_hdlc_egr PNR_UNITS=cj_hdlc_egr NUM_CORES=2``) ran on a copy of the

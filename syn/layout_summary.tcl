@@ -112,11 +112,19 @@ foreach clock [all_clocks] {
     lappend clock_sources [get_full_name $source]
   }
 }
+
+# The power grid adds the supply ports, which carry no delays
+set supply_ports {}
+foreach bterm [$block getBTerms] {
+  if {[$bterm getSigType] in {POWER GROUND}} {
+    lappend supply_ports [$bterm getName]
+  }
+}
 set port_count 0
 set ports_missing {}
 foreach port [get_ports *] {
   set name [get_full_name $port]
-  if {$name in $clock_sources} {
+  if {$name in $clock_sources || $name in $supply_ports} {
     continue
   }
   incr port_count
