@@ -1376,8 +1376,11 @@ script alone on the globally routed database of the ``cj_hdlc_egr`` layout
 below (``5_1_grt.odb``). All 25,286 signal nets counted as unrouted, as they
 should before detailed routing, and all 2,195 ports other than ``clk`` had
 both delays once the supply ports ``VDD`` and ``VSS`` of the power grid were
-left out of the check. The timing part and a passing summary have not yet
-run on a routed design.
+left out of the check. The corner loop of the script on the same database,
+with global-route parasitics in place of the extracted ones, gave a setup
+WNS of -0.6 ps at WC and +341.7 ps at BC and a hold WNS of +58.8 ps at WC and
++20.4 ps at BC, which agrees with the flow's figure for that stage. No
+summary of a routed design has been written yet.
 
 The first layout of ``cj_hdlc_egr`` at full size (``make -C syn
 pnr-cj_hdlc_egr PNR_UNITS=cj_hdlc_egr NUM_CORES=2``) ran on a copy of the
