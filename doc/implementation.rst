@@ -517,16 +517,20 @@ the four ``cj_sch_queue`` instances take 45,000 cells each, and in ``cj_reg``
 the four ``cj_reg_commit`` instances take 25,500 cells each.
 
 The slow C&M transmit ring has since moved into two ``cj_ram_dpm`` banks.
-Synthesized alone from the same config and SDC, ``cj_hdlc_egr`` now takes
-13,559 cells and 2,871 um2 (four ``fakeregfile_128x64``), and its worst setup
-slack at the slow corner after synthesis is +65.0 ps with no failing
-endpoint. Layout of the unit has not been run. The cj_link figures above
-predate the change. These figures are for the 4 KB ring and a line queue of
-four frames. The 16 KB ring (16 ``fakeregfile_128x64``) and the 32-frame
-line queue in flops have not been synthesized, and neither have the
-discard map and egress stop of ``cj_hdlc_egr`` or the slow C&M map sweep of
-``cj_reg_commit`` (a 512 x 11 ``cj_ram_dp``) added after them. The per-module
-figures are in ``build/syn/<unit>/unit_area.rpt``.
+Synthesized alone from the same config and SDC, ``cj_hdlc_egr`` took 13,559
+cells and 2,871 um2 (four ``fakeregfile_128x64``) with the 4 KB ring and a
+line queue of four frames, and its worst setup slack at the slow corner after
+synthesis was +65.0 ps with no failing endpoint. The cj_link figures above
+predate the change. With the 16 KB ring and the 32-frame line queue,
+``make -C syn synth-cj_hdlc_egr SYNTH_UNITS=cj_hdlc_egr`` on the RTL of
+``cdb70ec`` gives 22,753 cells and 7,374.7 um2 with 16
+``fakeregfile_128x64``. Before buffering it misses by 1,388.7 ps on 272
+endpoints, all from the write address register ``wr_addr`` into ring macro
+pins (the worst is ``wr_addr[2]`` to a write enable), and every other path
+keeps at least +124 ps (``wc_worst_paths.rpt``). The discard map and egress stop of ``cj_hdlc_egr``
+and the slow C&M map sweep of ``cj_reg_commit`` (a 512 x 11 ``cj_ram_dp``)
+came after that run and have not been synthesized. The
+per-module figures are in ``build/syn/<unit>/unit_area.rpt``.
 
 Most of the negative slack before buffering comes from nets with no buffer
 tree. A table write address or data bit from a port or a single flop reaches
@@ -1484,6 +1488,238 @@ itself, through ``axc_now``, besides ``axc_port_g3``.
 Neither ``cj_axg_close`` nor the new guard has been through ``make -C syn
 timing-cj_link`` or ``make -C syn timing-cj_sch``, so their timing at
 575 MHz is not known.
+
+Layout
+------
+
+``make -C syn pnr-<name>`` runs the flow to the end for one entry of
+``PNR_UNITS``, and ``make -C syn layout-summary-<name>`` then reads the
+finished layout (``SYN_BUILD`` may point at a layout built elsewhere, and
+``SUMMARY_DIR`` takes the summary and its log). The summary gives cells,
+area, macros, setup and hold WNS and TNS at WC and BC of the routed design
+with the extracted parasitics, the flow's own worst slacks, routed nets and
+router DRC violations. A layout passes when every signal net with two or
+more pins has wires in ``6_final.odb``, the router reports no DRC
+violation, no corner has negative setup or hold slack, and every port other
+than a clock has both a minimum and a maximum delay in the constraints as
+OpenSTA holds them. A missing report, report section or metric writes no
+summary and fails. A layout that misses a requirement gets its summary with
+the reasons on its last line, and the target fails.
+
+We checked the failures on hand-written flow reports, one input missing at
+a time: the ``finish report_worst_slack`` section of ``6_finish.rpt``, the
+``finish__timing__hold__ws`` metric of ``6_report.json``, the file
+``5_2_route.json``, and ``6_final.odb``. Each run failed with no summary,
+naming what was missing. We also ran the routing and port checks of the
+script alone on the globally routed database of the ``cj_hdlc_egr`` layout
+below (``5_1_grt.odb``). All 25,286 signal nets counted as unrouted, as they
+should before detailed routing, and all 2,195 ports other than ``clk`` had
+both delays once the supply ports ``VDD`` and ``VSS`` of the power grid were
+left out of the check. The corner loop of the script on the same database,
+with global-route parasitics in place of the extracted ones, gave a setup
+WNS of -0.6 ps at WC and +341.7 ps at BC and a hold WNS of +58.8 ps at WC and
++20.4 ps at BC, which agrees with the flow's figure for that stage. No
+summary of a routed design has been written yet.
+
+The first layout of ``cj_hdlc_egr`` at full size (``make -C syn
+pnr-cj_hdlc_egr PNR_UNITS=cj_hdlc_egr NUM_CORES=2``) ran on a copy of the
+tree at ``5d4cafa`` (RTL of ``b738eac``), which still has the ring write fault described
+under Netlist simulation. The fault changes a few lanes of one byte rotation,
+so we expect the same size and timing after the fix, but this has not been
+measured. After 110 minutes the layout was in the first iteration of
+detailed routing, 20 % through it after 11 minutes at 5.9 GB, when this was
+written, so it has no summary yet. The figures so far come from the flow's
+stage metrics:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Instances
+     - Setup WNS at WC (ps)
+     - Hold WNS (ps)
+     - Wall time
+   * - floorplan, macros, taps and power grid (die 19,049.8 um2,
+       utilization 40 %)
+     - 22,545
+     -
+     -
+     - 5 min
+   * - placement, to detailed placement
+     - 23,687
+     - -24.9
+     - +10.2
+     - 33 min
+   * - clock tree
+     - 25,969
+     - +5.5
+     - +0.05
+     - 6 min
+   * - global routing, after repair
+     - 25,986
+     - -0.6 (TNS -1.1)
+     - +20.4
+     - 30 min
+
+Pin placement fitted at ``CORE_UTILIZATION`` 40. The repair after global
+routing took the estimated setup slack from -108.2 ps on 632 endpoints
+(the worst at ``wr_data`` and ``sg_d`` of the input stage) to +0.1 ps with a setup
+margin of zero, and the incremental global route after it left -0.6 ps.
+If the routed design keeps a negative slack, the next step is a setup margin
+for the flow's repair (``SETUP_SLACK_MARGIN``), not a slower clock. That
+has not been tried.
+
+Hierarchical block netlist
+--------------------------
+
+``make -C syn synth-top-hier`` builds the block from unit netlists instead of
+one synthesis of the top level:
+
+* The top level is synthesized with ``cj_link``, ``cj_sch``, ``cj_prs`` and
+  ``cj_reg`` as black boxes, flat and only up to the yosys netlist, because
+  the flow's hierarchy cost pass and its database both stop on a black box.
+  What is left is the two reset synchronizers (9 cells, 1.9 um2).
+* ``assemble_hier.py`` puts the last netlist of every unit in ``HIER_UNITS``
+  under that shell. Every module of a unit netlist other than the unit
+  itself gets the unit name as a prefix, because units synthesized apart can
+  hold different modules of one name. The parameters on the unit instances
+  are dropped.
+* ``sta_hier.tcl`` times the result in OpenSTA at WC with
+  ``constraint.sdc`` for ``cj_roe_top`` and writes ``hier_summary.rpt`` and
+  ``hier_paths.rpt`` to ``build/syn/top_hier/``. The summary gives cells,
+  area, macros and the worst setup slack of the endpoints in each unit
+  instance, and the same for the block.
+
+``cj_link`` is synthesized once with ``LINK`` 0 and stands for all four
+links. The links differ only in the link number that ``cj_tbl_in`` and its
+users compare against a table write, so the assembled netlist serves area and
+timing, not simulation. A unit without a netlist stays a black box, whose pins
+neither start nor end a timed path, and the target then prints its summary
+and fails.
+
+We ran ``make -C syn synth-cj_prs``, ``synth-cj_reg`` and ``synth-cj_sch``
+one after another with ``NUM_CORES=1`` on the RTL of ``cdb70ec``, on the
+shared machine, and then ``make -C syn synth-top-hier``. Synthesis took 7,
+12 and 33 minutes at peaks of 0.54, 0.72 and 1.4 GB, and the assembly and
+timing of the block 2 minutes 48 seconds. The timing is before buffering, as
+in the unit table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Netlist
+     - Cells
+     - Area (um2)
+     - Macros
+     - WC setup WNS (ps)
+   * - ``g_link[0..3].u_link``
+     - missing (black box)
+     -
+     -
+     -
+     -
+   * - ``u_sch``
+     - ``make -C syn synth-cj_sch``
+     - 353,823
+     - 48,337.4
+     - 2 ``fakeregfile_128x64``
+     - -5,553.3
+   * - ``u_prs``
+     - ``make -C syn synth-cj_prs``
+     - 94,985
+     - 16,819.9
+     - 12 ``fakeregfile_128x64``
+     - -139.4
+   * - ``u_reg``
+     - ``make -C syn synth-cj_reg``
+     - 130,922
+     - 22,733.1
+     - 20 ``fakeregfile_128x64``
+     - -83,738.7
+   * - top level
+     - shell
+     - 9
+     - 1.9
+     - none
+     - +943.1 (top-level ports and synchronizers)
+   * - block without the links
+     -
+     - 579,739
+     - 87,892.2
+     - 34 ``fakeregfile_128x64``
+     - -83,738.7 (7,701 of 89,718 timed endpoints fail)
+
+Each unit fails on the paths it fails alone: the ``init_done`` fanout into
+the flow counter RAM in ``cj_reg``, the registered table address
+``tbl_addr_q`` into the guard and gap tables in ``cj_sch``, and the
+``u_flow`` ``gflow_s2`` fanout in ``cj_prs``. Alone the three fail on 7,712
+endpoints. In the block 11 fewer fail. We take these to be endpoints reached
+only from unit inputs that the missing links drive, which are not timed, but
+did not check them path by path. The synthesis of ``cj_link`` for this run
+(``NUM_CORES=1``) was killed by the kernel's out-of-memory killer after 19
+minutes, at 4.3 GB, while the other builds on the machine held the rest of
+its 24 GB. It was not started again, because it had needed 6.2 GB and about
+two hours before.
+
+Netlist simulation
+------------------
+
+``make -C syn netlist-sim`` runs ``dv/unit/hdlc/tb_hdlc_egr_gl.sv`` in
+Icarus Verilog twice, first on the RTL of ``cj_hdlc_egr`` with
+``CJ_SYNTH_MACROS`` and the macro models of ``syn/models/``, then on the
+synthesized netlist (``NETLIST_SIM_NETLIST``, by default the yosys netlist in
+``build/syn/cj_hdlc_egr``) with the platform's ASAP7 cell models (the TT
+Verilog files, which hold the cell functions of every corner). The
+simulation is functional, without delays or timing checks. Every flop starts
+unknown, every input is unknown for the first four cycles of reset, and the
+macros start with random words (``+cj_ram_random``), as a RAM does at
+power-up. The bench sends twelve frames of one to five segments of 64 bytes,
+some ending off a byte boundary, with the second and third segments of one
+frame swapped. The builder takes one byte in six cycles on average. An
+independent bit-serial decoder in the bench checks every frame on the line
+against its body and its FCS, the sent, reassembly and duplicate events are
+counted, and ``hdo_cm_ready``, ``hdo_ev`` and every taken ``hdo_byte`` must be
+known in every cycle after reset.
+
+No top-level netlist exists (see above), so no top-level test ran on a
+netlist. The unit's own bench ``tb_hdlc.sv`` uses unpacked structures of
+queues, which Icarus 13 does not compile, so it was not run on the netlist
+either. The top-level testbench was not tried in Icarus. The new
+bench covers reassembly in order and with one swap, not loss, duplicates,
+aborts or a reset inside a frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Result
+   * - RTL of ``cdb70ec`` with macro models
+     - pass, 12 of 12 frames, outputs known from the end of reset
+   * - ``cj_hdlc_egr`` yosys netlist of ``cdb70ec``, 22,753 cells
+     - pass, 12 of 12 frames, outputs known from the end of reset
+   * - ``cj_hdlc_egr`` yosys netlist of ``b738eac`` (the layout above)
+     - fail, 10 of 12 frames reach the line with a good FCS over wrong bytes
+   * - RTL of ``b738eac`` with behavioural RAMs
+     - fail, unknown bytes on the line from the second frame on
+
+The two ``cdb70ec`` rows are one run of the target, which took 4 minutes 22
+seconds at a peak of 259 MB on the shared machine. The two ``b738eac`` rows
+ran the same bench by hand before the target existed, the netlist with the
+same models and the RTL with the behavioural RAM models instead of the macro
+models.
+
+The failures on ``b738eac`` came from the rotated ring write of
+``cj_hdlc_egr``. It took the input lane of each ring lane as
+``wr_data[8*(lane[2:0]-wr_lane)+:8]``, where the difference is 32 bits wide,
+so a lane that wraps into the next ring word indexed past the word. That is
+undefined by the language rules. Icarus returned unknown bytes, and the
+yosys netlist put wrong bytes on the line. Verilator kept only the low
+bits of the index, which gives the intended lane, so ``unit_hdlc`` and the
+top-level tests passed. The difference is now held in a 3-bit variable.
+``make lint``, ``unit_hdlc`` and the top-level tests ``scm_split3``,
+``scm_split3_dup``, ``scm_split3_loss`` and ``scm_split3_reorder`` pass on
+``cdb70ec``. The rest of ``make test`` was not run on it.
 
 Not run
 -------

@@ -5,8 +5,18 @@ SYN_BUILD ?= $(CJ_ROOT)/build/syn
 # The whole top level needs more than 20 GB in yosys, so synthesis is run
 # unit by unit by default. SYNTH_UNITS=cj_roe_top runs it whole.
 SYNTH_UNITS ?= cj_link cj_sch cj_prs cj_reg
-PNR_UNITS ?= cj_link cj_sch cj_prs cj_reg
 TIMING_UNITS ?= cj_prs cj_sch cj_reg cj_link
+
+# LAYOUTS
+# A layout is meant to stay under about 40,000 cells, so the block is laid
+# out in pieces that fit at full size. A layout at reduced size gets its own
+# name, with the unit in <name>_TOP and its parameter overrides in
+# <name>_PARAMS (name and value pairs, passed to yosys), for example
+#   PNR_UNITS += cj_axc_gather_8
+#   cj_axc_gather_8_TOP = cj_axc_gather
+#   cj_axc_gather_8_PARAMS = AXC_N 8
+# A reduced size counts only after the unit's own tests pass at that size.
+PNR_UNITS ?= cj_hdlc_egr cj_prs_rxq cj_hdlc_ing cj_fcm_ing cj_fcm_egr
 
 # Buffered timing settings. repair_timing is off by default because it had
 # not finished its first pass on cj_sch after ten minutes.
@@ -23,7 +33,8 @@ endif
 # runs its yosys recipe twice under a parallel make, so it gets -j1.
 orfs = env TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(SYN_BUILD)/$(1) \
-	CJ_ROOT=$(CJ_ROOT) CJ_TOP=$(1) NUM_CORES=$(NUM_CORES)
+	CJ_ROOT=$(CJ_ROOT) CJ_TOP=$(or $($(1)_TOP),$(1)) CJ_NICKNAME=$(1) \
+	CJ_PARAMS="$($(1)_PARAMS)" CJ_BLACKBOXES="$($(1)_BLACKBOXES)" NUM_CORES=$(NUM_CORES)
 
 result_dir = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base
 
@@ -31,6 +42,7 @@ result_dir = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base
 .PHONY: $(addprefix synth-,$(SYNTH_UNITS)) $(addprefix pnr-,$(PNR_UNITS))
 .PHONY: $(addprefix timing-,$(TIMING_UNITS))
 .PHONY: layout-summary $(addprefix layout-summary-,$(PNR_UNITS))
+.PHONY: netlist-sim synth-top-hier
 
 # SYNTHESIS AND WC TIMING
 synth: $(addprefix synth-,$(SYNTH_UNITS))
@@ -50,6 +62,39 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	CJ_REPORT_DIR=$(SYN_BUILD)/$* \
 	DESIGN_NAME=$* \
 	sta -no_splash -exit sta_wc.tcl > $(SYN_BUILD)/$*/sta_wc.log 2>&1
+
+# HIERARCHICAL BLOCK NETLIST
+# The top level is synthesized with the units as black boxes, only up to
+# the yosys netlist, because the flow's database cannot hold a black box.
+# The last netlist of each unit in HIER_UNITS is put under it. cj_link is
+# built once, with LINK 0, and stands for all four links. The four differ
+# only in the link number that their table inputs compare, so the assembled
+# netlist is right for area and timing but not for simulation. A unit
+# without a netlist stays a black box, and then the target prints the
+# summary and fails.
+HIER_UNITS ?= cj_link cj_sch cj_prs cj_reg
+HIER_DIR = $(SYN_BUILD)/top_hier
+cj_roe_top_shell_TOP = cj_roe_top
+cj_roe_top_shell_BLACKBOXES = $(HIER_UNITS)
+
+synth-top-hier:
+	mkdir -p $(HIER_DIR) $(SYN_BUILD)/cj_roe_top_shell
+	rm -f $(HIER_DIR)/*.rpt $(HIER_DIR)/*.v
+	$(call orfs,cj_roe_top_shell) $(call result_dir,cj_roe_top_shell)/1_2_yosys.v
+	$(call orfs,cj_roe_top_shell) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p' > $(HIER_DIR)/wc_libs.txt
+	python3 assemble_hier.py --shell $(call result_dir,cj_roe_top_shell)/1_2_yosys.v \
+	  $(foreach unit,$(HIER_UNITS),--unit $(unit)=$(call result_dir,$(unit))/1_2_yosys.v) \
+	  --out $(HIER_DIR)/cj_roe_top_hier.v --status $(HIER_DIR)/units.txt
+	$(foreach unit,$(HIER_UNITS),test ! -f $(call result_dir,$(unit))/1_2_yosys.v || \
+	  echo "$(unit) rtl $$(cat $(SYN_BUILD)/$(unit)/rtl_rev.txt 2>/dev/null || echo unknown)" >> $(HIER_DIR)/units.txt;)
+	CJ_WC_LIBS="$$(cat $(HIER_DIR)/wc_libs.txt)" \
+	CJ_NETLIST=$(HIER_DIR)/cj_roe_top_hier.v \
+	CJ_SDC=$(CURDIR)/constraint.sdc \
+	CJ_REPORT_DIR=$(HIER_DIR) \
+	DESIGN_NAME=cj_roe_top \
+	sta -no_splash -exit sta_hier.tcl > $(HIER_DIR)/sta_hier.log 2>&1
+	cat $(HIER_DIR)/units.txt $(HIER_DIR)/hier_summary.rpt
+	! grep -q ' missing ' $(HIER_DIR)/units.txt
 
 # WC TIMING AFTER BUFFERING
 # The netlist from the last synth-<unit> is used as it stands. The last
@@ -92,17 +137,53 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 # LAYOUT SUMMARY
 # Reads a finished layout in SYN_BUILD and writes the summary to
 # SUMMARY_DIR, so that a layout run elsewhere can be read without writing
-# into its results. The flow's run target still logs to the layout's logs.
+# into its results.
 SUMMARY_DIR ?= $(SYN_BUILD)
 
 layout-summary: $(addprefix layout-summary-,$(PNR_UNITS))
 
+# The summary's own log goes to SUMMARY_DIR, not to the layout's logs. A
+# layout that misses a requirement still prints its summary and then fails.
 $(addprefix layout-summary-,$(PNR_UNITS)): layout-summary-%:
-	mkdir -p $(SUMMARY_DIR)
+	mkdir -p $(SUMMARY_DIR)/$*_summary_logs
 	rm -f $(SUMMARY_DIR)/$*_layout_summary.rpt
+	status=0; \
 	CJ_SUMMARY=$(SUMMARY_DIR)/$*_layout_summary.rpt \
-	  $(call orfs,$*) run RUN_SCRIPT=$(CURDIR)/layout_summary.tcl RUN_LOG_NAME_STEM=layout_summary
-	cat $(SUMMARY_DIR)/$*_layout_summary.rpt
+	CJ_FLOW_LOGS=$(SYN_BUILD)/$*/logs/asap7/$*/base \
+	  $(call orfs,$*) run RUN_SCRIPT=$(CURDIR)/layout_summary.tcl \
+	  LOG_DIR=$(SUMMARY_DIR)/$*_summary_logs RUN_LOG_NAME_STEM=layout_summary || status=$$?; \
+	cat $(SUMMARY_DIR)/$*_layout_summary.rpt && exit $$status
+
+# NETLIST SIMULATION
+# The slow C&M transmitter bench runs in Icarus twice: on the RTL with the
+# macro models, and on a synthesized netlist of cj_hdlc_egr with the ASAP7
+# cell models. Every flop starts unknown, and the macros start with random
+# words (+cj_ram_random) as a RAM does at power-up. Each run must print PASS.
+NETLIST_SIM_NETLIST ?= $(call result_dir,cj_hdlc_egr)/1_2_yosys.v
+NETLIST_SIM_DIR ?= $(SYN_BUILD)/netlist_sim
+cell_models = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+macro_models = $(sort $(wildcard $(CURDIR)/models/*.v))
+hdlc_egr_rtl = $(addprefix $(CJ_ROOT)/rtl/,cj_hdlc_egr.v cj_hdlc_tx_line.v cj_ram_dp.v \
+	cj_ram_dpm.v cj_ram_tile.v cj_crc16_d8.v)
+netlist_bench = $(CJ_ROOT)/dv/unit/hdlc/tb_hdlc_egr_gl.sv
+
+netlist-sim:
+	test $(words $(cell_models)) -eq 5 && test $(words $(macro_models)) -eq 4
+	test -f $(NETLIST_SIM_NETLIST)
+	mkdir -p $(NETLIST_SIM_DIR)
+	rm -f $(NETLIST_SIM_DIR)/*.vvp $(NETLIST_SIM_DIR)/*.log
+	iverilog -g2012 -DCJ_SYNTH_MACROS -I $(CJ_ROOT)/rtl/include -o $(NETLIST_SIM_DIR)/rtl.vvp \
+	  $(macro_models) $(hdlc_egr_rtl) $(netlist_bench)
+	vvp -n $(NETLIST_SIM_DIR)/rtl.vvp +cj_ram_random > $(NETLIST_SIM_DIR)/rtl.log
+	tail -n 3 $(NETLIST_SIM_DIR)/rtl.log
+	grep -qx PASS $(NETLIST_SIM_DIR)/rtl.log
+	iverilog -g2012 -I $(CJ_ROOT)/rtl/include -o $(NETLIST_SIM_DIR)/netlist.vvp \
+	  $(cell_models) $(macro_models) $(NETLIST_SIM_NETLIST) $(netlist_bench) \
+	  > $(NETLIST_SIM_DIR)/netlist_build.log 2>&1
+	vvp -n $(NETLIST_SIM_DIR)/netlist.vvp +cj_ram_random > $(NETLIST_SIM_DIR)/netlist.log
+	echo "netlist $(NETLIST_SIM_NETLIST)"
+	tail -n 3 $(NETLIST_SIM_DIR)/netlist.log
+	grep -qx PASS $(NETLIST_SIM_DIR)/netlist.log
 
 clean:
 	rm -rf $(SYN_BUILD)

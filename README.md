@@ -60,6 +60,9 @@ is not in CI yet (see Coverage).
 | `make model` | Murphi models of the playout buffer (outside CI, needs the Debian package `rumur`) |
 | `make formal` | SymbiYosys proofs at reduced sizes, `FORMAL_JOBS` at a time (two unless given; CI runs five) |
 | `make synth`, `make timing`, `make pnr` | synthesis, WC timing after buffering, and layout on ASAP7 (outside CI) |
+| `make -C syn layout-summary-<unit>` | reads a finished layout and fails on a missing report or figure, an unrouted net, a router DRC violation, negative setup or hold slack at WC or BC, or a port without both port delays (outside CI) |
+| `make -C syn synth-top-hier` | block netlist from the unit netlists under a synthesized top-level shell, timed at WC (outside CI) |
+| `make -C syn netlist-sim` | Icarus run of the slow C&M transmitter bench on the RTL and on the synthesized `cj_hdlc_egr` netlist (outside CI) |
 
 The top-level testbench `dv/tb/tb_top.sv` is built once per test group, and
 each test names its bench in `dv/tests.txt` or `dv/tests_long.txt`:
@@ -332,6 +335,26 @@ are listed in `doc/implementation.rst`.
 | `cj_prs` on `bc8d84b` | 94,985 / 104,564 | 16,820 / 17,977 | 12 `fakeregfile_128x64` | -139 / +361 ps | 72 / 0 |
 | `cj_reg` | 212,583 / 244,028 | 32,395 / 36,173 | 16 `fakeregfile_128x64` | -85,275 / -168 ps | 1,031 / 48 |
 | `cj_reg` on `30e6f44` | 130,534 / 153,858 | 22,619 / 25,319 | 20 `fakeregfile_128x64` | -85,285 / -98 ps | 1,024 / 37 |
+| `cj_sch` on `cdb70ec` | 353,823 / not run | 48,337 / not run | 2 `fakeregfile_128x64` | -5,553 ps / not run | 6,616 / not run |
+| `cj_prs` on `cdb70ec` | 94,985 / not run | 16,820 / not run | 12 `fakeregfile_128x64` | -139 ps / not run | 72 / not run |
+| `cj_reg` on `cdb70ec` | 130,922 / not run | 22,733 / not run | 20 `fakeregfile_128x64` | -83,739 ps / not run | 1,024 / not run |
+| `cj_hdlc_egr` alone on `cdb70ec` | 22,753 / not run | 7,375 / not run | 16 `fakeregfile_128x64` | -1,389 ps / not run | 272 / not run |
+
+The rows on `cdb70ec` come from `make -C syn synth-<unit>` with
+`NUM_CORES=1` on the shared machine, and `make -C syn synth-top-hier`
+assembled the first three under the top level (see `doc/implementation.rst`,
+Hierarchical block netlist). The `cj_link` synthesis of that run was killed
+by the out-of-memory killer after 19 minutes at 4.3 GB, so the block has no
+`cj_link` netlist yet.
+
+`make -C syn netlist-sim` passes on the `cj_hdlc_egr` yosys netlist of
+`cdb70ec` in Icarus with the ASAP7 cell and macro models: 12 of 12 frames on
+the line match their bodies and FCS, and the ready, events and taken bytes are
+known in every cycle from the end of reset, with every flop starting unknown.
+On the netlist of `b738eac` it failed with 10 of 12 frames wrong, because the
+ring write indexed its input word past the end in every lane that wraps into
+the next word, which Verilator hid and `cdb70ec` fixes. No top-level test has
+run on a netlist, because the block has no complete netlist.
 
 ## Coverage
 
@@ -410,7 +433,7 @@ data and no cover point was counted, so the target was not met.
 | design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit; findings 48, 49, 57 and the drain of a shed link in finding 56 have tests since the last full run (`dr48_wait_bank`, `dr49_late_commit`, `dr57_one_condition`, `dr56_shed_drain`) |
 | coverage target | `make coverage` has not run over the whole suite; its figures are from the 17 unit-bench tests only (see Coverage), where the playout buffer is below 90% (89.2% lines, 83.3% branches), and the tracker, demultiplexer, fast C&M bridge, builder, scatter, most of the scheduler, parser and register unit and `cj_link` have no figure and no cover point of the test plan has a count; an instrumented group bench of the top level did not finish building in 46 minutes on the shared machine, so coverage stays outside CI |
 | `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and so is the playout proof that a slot set is played at most once (2 flows, a window of 3 or 4 slots). The receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles, and the playout window check at 26 cycles, which only reaches the first set of the tracked slot and no play. The playout proof that a play is never stale did not close in 900 s and is not in the target, so only its twin in the playout checker checks it. The scheduler queue's order and no-loss twins are bound in every top-level bench and held in every test of the last full `make test`. In the last `.ci/run` the receive FIFO proof did not elaborate, because its file list lacked the CRC row include that the receive buffer now uses; the list is fixed and that proof was run again alone (see CI time). CI runs `make formal` (`doc/formal.rst`). |
-| timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; the guard estimate has since been rebuilt with the port minimum starting from registered, port-masked limits, and the close count of the gather replaces the next-close search of `u_cut`, neither synthesized yet (implementation chapter, close estimate); `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` meets timing after buffering on `bc8d84b` (+361 ps, no failing endpoint, with the length check); `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; the input registers, configuration copies and egress CRC check made since then have been timed only unit by unit, and the packetizer and next-close search groups are unchanged; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; no `make pnr` has finished: `cj_prs` at full size has 94,732 instances, above the 40,000 a layout is meant to take, and its layout stopped at pin placement at `CORE_UTILIZATION` 40 (PPL-0024, 9,863 pins for 8,556 places) and was stopped unfinished in placement after about 95 minutes at 28 |
+| timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; with the sequential port gap check and the old guard (`f9f13e5`) it has 294,423 cells after buffering against 390,012 and misses by 129 ps on 49 endpoints, all still in the guard's port slack minimum; the guard estimate has since been rebuilt with the port minimum starting from registered, port-masked limits, and the close count of the gather replaces the next-close search of `u_cut`, neither synthesized yet (implementation chapter, close estimate); `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` meets timing after buffering on `bc8d84b` (+361 ps, no failing endpoint, with the length check); `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; the input registers, configuration copies and egress CRC check made since then have been timed only unit by unit, and the packetizer and next-close search groups are unchanged; whole-block synthesis does not fit the shared 24 GB machine, so the block is built hierarchically from unit netlists (`make -C syn synth-top-hier`), and on `cdb70ec` it has had `cj_sch`, `cj_prs` and `cj_reg` (579,739 cells, 87,892 um2, -83,739 ps before buffering) but no `cj_link`, whose synthesis was killed by the out-of-memory killer at 4.3 GB; the four units are each far above the 40,000 cells a layout is meant to take, so `make pnr` lays out the link pieces that fit at full size (`PNR_UNITS`), and no layout has finished: the first, `cj_hdlc_egr` at full size on the RTL of `b738eac` (22,545 instances after floorplan), was in its first detailed routing iteration after 110 minutes, at -0.6 ps setup WNS after global routing and repair; no layout at reduced size has run |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | the window has 32 numbers and `floor((16384 - L)/P_cm)` places, so more than 31 segments in 40 us, or a run of short frames at large `P_cm` behind a late segment, still drops the frame in progress (interface chapter, reassembly ring; design review finding 27) |
