@@ -394,7 +394,7 @@ data and no cover point was counted, so the target was not met.
 | failing tests | the tests of `dv/tests.txt` that fail are listed one by one in `dv/known_issues.txt` |
 | target measurements | with the MAC model at the 25 Gb/s line rate, throughput and playout delay are met at N_bf 28 and 48, and latency is missed in every load test that measures it, by up to 301 cycles against 200 (see Measured results) |
 | MAC model rate | the MAC model paces both directions at 25 Gb/s with 20 bytes of preamble and gap per frame; `regs_rx_overflow` alone runs it at the beat rate (36.8 Gb/s). `load_burst` still adds its own receive pacing behind the 40 us hold, which gives the same rate |
-| random configurations | the draw of `load_rand` spans every container slot, up to 16 samples per container, method 1 blocks up to 2^15 basic frames and one to four links per port, and every draw passes the commit rules as the model computes them; `load_rand_s3` fails on a slow C&M frame (`dv/known_issues.txt`); of the 50 seeds of `make test-long` 24 were run before the method 1 fix and all 24 failed (21 of them on that fault, 12 on a LOST count one below the control lag on links whose egress started late, which the test now lengthens its run for, and 4 on a slow C&M frame missing at ingress that is not yet told apart between the design and the framer model); after the fix `load_rand_s4` and `load_rand_s5` were run again and passed; `load_rand` never fails a port |
+| random configurations | the draw of `load_rand` spans every container slot, up to 16 samples per container, method 1 blocks up to 2^15 basic frames and one to four links per port, and every draw passes the commit rules as the model computes them; `load_rand_s3` fails on a slow C&M frame (`dv/known_issues.txt`); of the 50 seeds of `make test-long` 24 were run before the method 1 fix and all 24 failed (21 of them on that fault, 12 on a LOST count one below the control lag on links whose egress started late, which the test now lengthens its run for, and 4 on a slow C&M frame missing at ingress that is not yet told apart between the design and the framer model); after the fix the 21 seeds that had failed on it were run again on `tb_top_load`, and 19 passed while `load_rand_s13` and `load_rand_s30` failed only on the missing slow C&M frame; `load_rand_s10`, `load_rand_s36` and `load_rand_s38` were not run again; `load_rand` never fails a port |
 | method 1 blocks above 256 basic frames | blocks of 2^9 to 2^15 basic frames run across hyperframes from the origin (interface chapter), and the gather was fixed to count them so, where it had stuffed the end of every hyperframe; `load_m1_blocks` passes nine block ends at k 9 and one at k 12, and `unit_axg` block ends at k 9, 10 and 12, but no test reaches a block end at k 13 to 15 (up to 128 hyperframes); after a resynchronization the block count starts again at the hyperframe where the tracker resumes; the wider stuffing distance (29 bits) in the gather's grid stage has not been through synthesis or timing |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times and played IQ as zeros; `load_b40_draw` rebuilds that link with the rest of the load drawn as in `load_rand` and does not reproduce it (BLD_UNDERRUN 0, 646 egress basic frames compared without error on that link), and since the method 1 fix it passes |
