@@ -13,10 +13,12 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
+# The file grouping is fixed rather than taken from the job count, so that
+# builds with different job counts generate the same C++ and share the cache
 VERILATOR = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
     "-Wno-style", "-O2", "--x-assign", "unique", "--x-initial", "unique",
-    "-CFLAGS", "-O1",
+    "--output-groups", "2", "-CFLAGS", "-O1",
 ]
 
 
@@ -39,7 +41,7 @@ def read_known(path):
     return known
 
 
-COVERAGE = ["--coverage-line", "--coverage-user"]
+COVERAGE = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
 
 
 def build(bench, build_dir, coverage=False, jobs="2"):
@@ -160,7 +162,7 @@ UNITS = [
     ("axc", ("cj_axc_", "cj_axg_")),
     ("pkt", ("cj_pkt",)),
     ("sch", ("cj_sch",)),
-    ("prs", ("cj_prs", "cj_crc32_d64")),
+    ("prs", ("cj_prs", "cj_crc32_d64", "cj_crc32_rows")),
     ("pob", ("cj_pob",)),
     ("bld", ("cj_bld",)),
     ("reg", ("cj_reg", "cj_sync", "cj_rst_sync")),
@@ -371,13 +373,17 @@ def coverage_report(build_dir, tests, failing, waiver_path):
     passed = True
     for unit in [u for u, _ in UNITS] + ["other"]:
         mine = [r for r in rows if r[1] == unit]
-        if not mine:
+        if not mine and unit == "other":
             continue
         missing = [os.path.basename(r[0]) for r in mine if r[3] is None]
         mine = [r for r in mine if r[3] is not None]
         lhit, ltotal, bhit, btotal = (sum(r[i] for r in mine) for i in range(2, 6))
         lines_pct, branches_pct = percent(lhit, ltotal), percent(bhit, btotal)
         ok = lines_pct >= TARGET and branches_pct >= TARGET
+        # A unit without points has no figure, which is no pass
+        if not ltotal or not btotal:
+            ok = False
+            missing = missing or ["no " + ("line" if not ltotal else "branch") + " points"]
         result = "ok" if ok else f"below {TARGET:.0f}%"
         # A listed shortfall passes while the unit holds its listed figures
         if unit in shortfalls:
@@ -393,7 +399,7 @@ def coverage_report(build_dir, tests, failing, waiver_path):
                           f" (lines {floor_lines:.1f}% branches {floor_branches:.1f}%)")
         if missing:
             ok = False
-            result = "no data for " + " ".join(missing)
+            result = "no figure: " + " ".join(missing)
         passed = passed and ok
         if not mine:
             report.append(f"{unit:7} {'-':>15} {'-':>15}  " + result)
