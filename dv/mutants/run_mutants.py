@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import contextlib
 import os
 import shutil
 import subprocess
@@ -37,9 +38,14 @@ def locate(lines, number, old):
     return None
 
 
-# A copy's build takes several GB, while its run takes one core and little
-# memory, so fewer builds than runs go at once
-BUILD_SLOTS = threading.Semaphore(3)
+# A group bench build takes 2 to 3 GB, so fewer of them than runs go at once.
+# Unit benches are small and are limited only by the pool.
+GROUP_SLOTS = threading.Semaphore(3)
+
+
+def set_group_slots(count):
+    global GROUP_SLOTS
+    GROUP_SLOTS = threading.Semaphore(count)
 
 
 def bench_of(test):
@@ -78,10 +84,11 @@ def check_row(row, build, coverage):
         handle.write("\n".join(lines))
     # Only the bench of the row's test is built, like the test run, so the
     # compiler cache holds every object the mutant leaves unchanged
-    env = dict(os.environ, CJ_BUILD_JOBS="2")
+    env = dict(os.environ, CJ_BUILD_JOBS=os.environ.get("CJ_BUILD_JOBS", "2"))
     runner = [sys.executable, os.path.join(work, "dv", "run_tests.py"), "--build", os.path.join(work, "build"),
               "--jobs", "1", "--timeout", "2400"] + (["--coverage-data"] if coverage else [])
-    with BUILD_SLOTS:
+    slots = GROUP_SLOTS if bench_of(test).startswith("tb_top") else contextlib.nullcontext()
+    with slots:
         built = subprocess.run(runner + ["--build-only", test], cwd=work, capture_output=True, text=True, env=env)
     finished = time.time()
     if built.returncode != 0:
@@ -101,10 +108,13 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--tests", default="", help="comma list of tests whose mutants run")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
+    parser.add_argument("--builds", type=int, default=3,
+                        help="group bench builds at once")
     parser.add_argument("--coverage", action="store_true",
                         help="build the copies with coverage, as make test builds its benches")
     parser.add_argument("ids", nargs="*")
     opts = parser.parse_args()
+    set_group_slots(opts.builds)
     enabled = set(opts.tests.split(",")) if opts.tests else None
     waived = {row[0]: row[1] for row in read_rows(WAIVED)}
     listed = {row[0]: row[1] for row in read_rows(SURVIVORS)}
@@ -112,6 +122,8 @@ def main():
     rows = [row for row in read_rows(TABLE) if not opts.ids or row[0] in opts.ids]
     # Waived rows are decided already; running one may only end by the wall clock
     chosen = [row for row in rows if (enabled is None or row[5] in enabled) and row[0] not in waived]
+    # Group bench rows first, so that the unit rows fill the tail
+    chosen.sort(key=lambda row: not (bench_of(row[5]) or "").startswith("tb_top"))
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
         verdicts = dict(zip((row[0] for row in chosen),
                             pool.map(lambda row: run_row(row, opts.build, opts.coverage), chosen)))
