@@ -21,6 +21,13 @@ VERILATOR = [
     "--output-groups", "2", "-CFLAGS", "-O1",
 ]
 
+# Code that runs once (constructors, coverage point registration) is built at
+# -O0 and without the precompiled header made at -O1. With coverage one
+# function registers some 40,000 points, which takes GCC most of a build at -O1.
+for pattern in ("%__Slow.o", "%_Slow_0.o", "%_Slow_1.o"):
+    VERILATOR += ["-MAKEFLAGS", f"--eval={pattern}:CPPFLAGS+=-O0",
+                  "-MAKEFLAGS", f"--eval={pattern}:VK_PCH_I_SLOW="]
+
 
 def read_list(path):
     entries = []
