@@ -44,19 +44,19 @@ programmed delay out of a 64 KB playout buffer per link.
 ## Use
 
 The test command is `make lint elab test`. CI runs `.ci/run`, which installs
-what it needs, runs that command, then `make formal FORMAL_JOBS=5` and
-`make mutants`. Every stage stops CI with a failure when it fails. Coverage
-is not in CI yet (see Coverage).
+what it needs, runs that command, then `make formal FORMAL_JOBS=5`,
+`make mutants` and `make coverage`. Every stage stops CI with a failure when
+it fails.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the whole top level, warnings are errors |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make ram-macros` | Yosys elaborates the one-port RAM wrapper with macros at the sizes the design uses and checks the macro counts (outside CI) |
-| `make test` | builds the benches of `dv/benches.txt` that the tests of `dv/tests.txt` name and runs those tests |
+| `make test` | builds the benches of `dv/benches.txt` that the tests of `dv/tests.txt` name, with the design instrumented for coverage, and runs those tests |
 | `make test-long` | runs the longer seeds and the payload sweep of `dv/tests_long.txt` on the same benches (outside CI) |
 | `make mutants` | applies each row of the mutant table to a copy of the RTL, builds the bench of the row's test and runs that test |
-| `make coverage` | builds its own copy of the benches with line and user coverage, runs the tests and checks the coverage target (see Coverage; outside CI) |
+| `make coverage` | merges the coverage data that `make test` left and checks the coverage target (see Coverage) |
 | `make model` | Murphi models of the playout buffer (outside CI, needs the Debian package `rumur`) |
 | `make formal` | SymbiYosys proofs at reduced sizes, `FORMAL_JOBS` at a time (two unless given; CI runs five) |
 | `make synth`, `make timing`, `make pnr` | synthesis, WC timing after buffering, and layout on ASAP7 (outside CI) |
@@ -85,8 +85,10 @@ The benches are built with the model at `-O1`, except the file that holds
 the test sequence of `tb_top_load`, `tb_top_fault` or `tb_top_regs`, which is
 built at `-O0` because it is one large function. Verilator joins the smaller
 sequences of the other groups into a group of files, which is built at
-`-O1`. `CJ_VERILATOR_FLAGS="-CFLAGS -O0"` in the environment builds
-everything at `-O0`, which is quicker to build and slower to run.
+`-O1`. The code that runs once (constructors, initial code and the
+registration of the coverage points) is built at `-O0`.
+`CJ_VERILATOR_FLAGS="-CFLAGS -O0"` in the environment builds everything at
+`-O0`, which is quicker to build and slower to run.
 `dv/run_tests.py` builds half as many benches at once as `--jobs`, with
 `CJ_BUILD_JOBS` compiler jobs each (the cores shared out unless given), and
 starts the tests of each bench as soon as it is built.
@@ -96,56 +98,65 @@ Benches are built through `ccache` when it is installed, with the cache in
 relative to the project root, so a copy of the tree generates the same C++.
 The cache does not carry one group bench over to another, because every
 generated file includes the precompiled header with the testbench class,
-which differs between groups. A mutant copy is built like `make test`, and
-the cache serves it every compiled group of files (Verilator joins most
-generated files into as many groups as its build jobs) that the mutant leaves
-unchanged. For row M03 two generated files of `tb_top_restart` changed.
+which differs between groups. Verilator joins most generated files into two
+groups (`--output-groups 2`) whatever the job count, so the C++ does not
+depend on `CJ_BUILD_JOBS`. A mutant copy is built like `make test`, with
+coverage, and the cache serves it every compiled group of files that the
+mutant leaves unchanged.
 
 ### CI time
 
 CI should take about 30 minutes on an eight-core machine and must stay under
-120 minutes on a two-core one. It took 69 to 96 minutes on the eight-core
-machine while the top level was one bench, whose test sequence alone took 20
-to 25 minutes to compile on one core. With one bench per test group the
-largest generated file is 16.7 MB (`tb_top_load`) instead of 46 MB.
-
-The figures below come from `.ci/run` on a clean clone of this tree's RTL
-and tests (commit `638a310`; the commits after it change only the README
-and the design review), with an empty HOME, on the eight-core, 24 GB machine with nothing else running. The
-mutant figures come from an earlier run on the same RTL, whose formal stage
-had stopped at a file-list error of the receive FIFO proof that is now fixed.
+120 minutes on a two-core one. `.ci/run` prints the wall time of each stage
+(`== stage done in N s`). The figures below come from `.ci/run` on a clean
+clone of commit `286d4f0` with an empty HOME, on the eight-core, 24 GB
+machine while it was shared with other jobs (load average about 25). To keep
+to its share the run was given `JOBS=4 CJ_BUILD_JOBS=3 MUTANT_BUILDS=2
+MUTANT_JOBS=4`, so at most two group benches built at once, where CI on its
+own machine uses every core.
 
 | Stage | Wall time | Result |
 |---|---|---|
-| installs, `make lint elab` | about 1 min | clean |
-| `make test` | 19 min | 114 passed, the 8 listed tests failed as listed |
-| `make formal FORMAL_JOBS=5` | 40 s | 7 of 7 proofs passed |
-| `make mutants` | 26 min | 27 killed, M24 equivalent, M18 and M20 waived |
+| installs, `make lint elab` | 217 s | clean |
+| `make test` | unfinished after 52 minutes | 8 of 122 tests finished, all passed |
+| `make formal FORMAL_JOBS=5` | not reached | |
+| `make mutants` | not reached | |
+| `make coverage` | not reached | |
 
-The group benches built in parallel with the unit benches and the first
-tests, from an empty compiler cache:
+By then the instrumented `tb_top_basic` had built in 1,852 s and
+`tb_top_load` in 2,227 s, two at a time with three compiler jobs each, and
+`tb_top_fault` and `tb_top_regs` were building. These are not ratios to a
+plain build, because the load on the machine changed during the run.
 
-| Bench | Largest generated file | Build time |
-|---|---|---|
-| `tb_top_basic` | `Vtb_top_tb_top__0.cpp`, 5.2 MB | 454 s |
-| `tb_top_load` | `Vtb_top_tb_top__0.cpp`, 16.7 MB | 573 s |
-| `tb_top_fault` | `Vtb_top_tb_top__0.cpp`, 8.8 MB | 300 s |
-| `tb_top_regs` | `Vtb_top_tb_top__0.cpp`, 7.5 MB | 557 s |
-| `tb_top_review` | `Vtb_top_tb_top__0.cpp`, 3.9 MB | 341 s |
-| `tb_top_restart` | `Vtb_top_tb_top__4__Slow.cpp`, 3.0 MB | 415 s |
+The last complete `.ci/run` took 46.6 minutes on the same machine with
+nothing else running, before coverage was in CI (commit `638a310`, plain
+builds, all cores): about 1 minute for installs, lint and elaboration,
+19.2 minutes for `make test` (114 passed, the 8 listed tests failed as
+listed), 40 s for `make formal` (7 of 7 proofs) and 26 minutes for
+`make mutants` (27 killed, M24 equivalent, M18 and M20 waived). Since then
+four mutant rows run on unit benches instead of group benches, unit bench
+copies no longer wait for a build slot, and the copies are built with
+coverage like `make test`, so that the cache it filled still serves them. The effect of
+these changes on the mutant stage has not been measured.
 
-Every group bench compiles the design and the checkers again, about 400 s of
-CPU each, because each generated file includes the precompiled header with
-the group's testbench class and the compiler cache cannot share them across
-groups. On two cores the six builds alone take about half an hour, so CI
-there is expected near 100 minutes, which was not measured.
+Only `rtl/` and the cover point checkers are instrumented
+(`dv/coverage.vlt`). Verilator registers the coverage points of a group
+bench, about 40,000 of them, in one generated function, which took most of
+an instrumented build at `-O1` and is now built at `-O0`. In one run
+on the shared machine, `dv/run_tests.py --build-only egress_restart` built a
+plain `tb_top_restart` in 29.8 minutes (390 s of user and 276 s of system
+CPU), while the same build with coverage of `rtl/` and the cover points only,
+started at the same moment and before the `-O0` change, was stopped
+unfinished after 62 minutes with its registration file group still compiling.
+The instrumented build with the `-O0` change has been timed only inside the
+`.ci/run` above.
 
-A mutant copy builds only the bench of its row's test, and the cache serves
-it the files the mutant leaves unchanged. In the run above the copies took
-122 s to 588 s to build and 0 s to 215 s to run, seven at a time.
+Every group bench compiles the design and the checkers again, because the
+compiler cache cannot share objects across groups. CI on two cores has not
+been measured.
 
-Outside CI are `make test-long`, `make coverage`, `make model`, `make synth`,
-`make timing` and `make pnr`.
+Outside CI are `make test-long`, `make ram-macros`, `make model`,
+`make synth`, `make timing` and `make pnr`.
 
 ## Features
 
@@ -327,18 +338,19 @@ are listed in `doc/implementation.rst`.
 
 ## Coverage
 
-`make coverage` builds the benches into `BUILD/coverage` with Verilator line
-and user coverage (`--coverage-line --coverage-user`), runs the tests of
-`dv/tests.txt` (or those named in `COVERAGE_TESTS`) with one data file per
-test, merges the files with `verilator_coverage` and checks the target. It
-has a build of its own because an instrumented build costs several times a
-plain one (below), which `make test` would then pay too. `dv/run_tests.py
---coverage-data` builds, runs and keeps the data files and verdicts without
-a report, and `--merge-only` reports on the data files already in a build
-folder. The summary in `BUILD/coverage/coverage/summary.txt` gives lines and branches
-per file and per unit of `rtl/`, then every cover point of the test plan
-(`doc/testplan.rst`) with its count and the number of tests that hit it.
-`cover_tests.txt` next to it names those tests.
+`make test` builds every bench with Verilator line and user coverage
+(`--coverage-line --coverage-user`) and keeps one data file per test in
+`BUILD/coverage`. Only the design and the cover point checkers
+(`dv/sva/cj_cover_*.sv`) are instrumented. `dv/coverage.vlt` turns coverage
+off for the testbench, the unit benches, the assertion checkers and the
+Verilator standard package. `make coverage` then merges the data files with
+`verilator_coverage`, writes `BUILD/coverage/summary.txt` and checks the
+target. The summary gives lines and branches per file and per unit of
+`rtl/`, then every cover point of the test plan (`doc/testplan.rst`) with its
+count and the number of tests that hit it, and `cover_tests.txt` next to it
+names those tests. `COVERAGE_TESTS` limits the report to the named tests.
+`dv/run_tests.py --coverage` builds, runs and reports in one call, for
+example on a few unit benches.
 
 The target is 90% of lines and branches in every unit after the exclusions
 of `dv/coverage_waivers.txt`, and a count above zero for every cover point
@@ -346,42 +358,29 @@ that is not waived there. Each exclusion has its reason on its line. The
 target fails when:
 
 - a unit is below 90% and is not listed as a known shortfall,
+- a unit has no figure, because an `rtl/` file of it has no data or it has no line or branch points,
 - a cover point is never hit, or a cover point named in the test plan has no data,
-- an `rtl/` file has no data,
 - a test of the list timed out, crashed or left no data file.
 
 A test that fails normally still counts and is named in the summary.
 
-A unit can be listed as a known shortfall in `dv/known_issues.txt` with a
-line of the form `coverage:pob lines 89.2% branches 83.3% reason`. The unit
-names are those of the summary (`trk`, `cwd`, `hdlc`, `fcm`, `axc`, `pkt`,
-`sch`, `prs`, `pob`, `bld`, `reg`, `top`, `shared`), and the figures are the
-last measured ones. A listed unit passes while it holds both figures and
-fails when it falls below either, and an unlisted unit below 90% fails. No
-unit is listed yet, because the whole suite has not yet run with coverage.
+A unit below target is listed as a known shortfall in `dv/known_issues.txt`
+with a line of the form `coverage:pob lines 89.2% branches 83.3% reason`,
+until it has the tests it lacks. The unit names are those of the summary
+(`trk`, `cwd`, `hdlc`, `fcm`, `axc`, `pkt`, `sch`, `prs`, `pob`, `bld`, `reg`,
+`top`, `shared`), and the figures are the last measured ones. A listed unit
+passes while it holds both figures and fails when it falls below either.
 
 Branches are the `if`, `else`, `case` and conditional-operator points that
 Verilator writes. Points of one kind on one line are merged, so the branch
 figures are per line and kind, not per instance.
 
-The instrumentation makes the builds much dearer. On the loaded machine
-`tb_sch_gap` took 1,103 s (381 s of CPU) to build with coverage and 300 s
-(138 s of CPU) without (`dv/run_tests.py --coverage-data` against a plain
-build, the plain one through the shared compiler cache, which may have held
-some of its objects). Its test ran in 1 s either way, which is too short to
-show the run-time cost. An instrumented `tb_top_restart`
-(`dv/run_tests.py --coverage-data --build-only`) was stopped unfinished after
-46 minutes, when one of its file groups had taken 17 minutes of CPU alone,
-against 990 s (416 s of CPU) for the whole plain build. The run-time cost on
-the top-level tests is therefore not measured. Instrumenting only `rtl/`
-and the cover point checkers would make it smaller, and has not been tried.
-From that one test `cj_sch_gap.v` had 354 of 381 lines (92.9%) and 155 of
-163 branches (95.1%).
-
-The last figures are from the 17 unit-bench tests on commit `76f9782`, when
-the coverage build of the single top-level bench did not finish in 94
-minutes. All 17 passed. The units that only the top level reaches had no
-data and no cover point was counted, so the target was not met.
+The whole suite has not yet run to the report with this build, so there is
+no per-unit table yet. In the `.ci/run` of CI time, `dv/run_tests.py
+--merge-only` over the data of the first seven top-level tests to finish
+(`loopback`, `loopback_ts`, `hf_inside` and the four `scm_split3` tests) gave
+every unit a figure and counted 28 of the 86 cover points, which shows that
+the data reaches the report but says nothing yet about the target.
 
 ## Known issues
 
@@ -396,7 +395,7 @@ data and no cover point was counted, so the target was not met.
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times and played IQ as zeros; `load_b40_draw` rebuilds that link with the rest of the load drawn as in `load_rand` and does not reproduce it (BLD_UNDERRUN 0, 646 egress basic frames compared without error on that link), and it fails on the method 1 fault of the other links |
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero |
 | design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit; findings 48, 49, 57 and the drain of a shed link in finding 56 have tests since the last full run (`dr48_wait_bank`, `dr49_late_commit`, `dr57_one_condition`, `dr56_shed_drain`) |
-| coverage target | `make coverage` has not run over the whole suite; its figures are from the 17 unit-bench tests only (see Coverage), where the playout buffer is below 90% (89.2% lines, 83.3% branches), and the tracker, demultiplexer, fast C&M bridge, builder, scatter, most of the scheduler, parser and register unit and `cj_link` have no figure and no cover point of the test plan has a count; an instrumented group bench of the top level did not finish building in 46 minutes on the shared machine, so coverage stays outside CI |
+| coverage target | coverage is in CI, from the instrumented `make test` build, but `make coverage` has not yet run over the whole suite, so no unit has a whole-suite figure, no `coverage:` entry is listed in `dv/known_issues.txt` and the first CI run that reaches the report may fail on a unit below 90% or a cover point never hit (see Coverage) |
 | `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and so is the playout proof that a slot set is played at most once (2 flows, a window of 3 or 4 slots). The receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles, and the playout window check at 26 cycles, which only reaches the first set of the tracked slot and no play. The playout proof that a play is never stale did not close in 900 s and is not in the target, so only its twin in the playout checker checks it. The scheduler queue's order and no-loss twins are bound in every top-level bench and held in every test of the last full `make test`. In the last `.ci/run` the receive FIFO proof did not elaborate, because its file list lacked the CRC row include that the receive buffer now uses; the list is fixed and that proof was run again alone (see CI time). CI runs `make formal` (`doc/formal.rst`). |
 | timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` meets timing after buffering on `bc8d84b` (+361 ps, no failing endpoint, with the length check); `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; the input registers, configuration copies and egress CRC check made since then have been timed only unit by unit, and the packetizer and next-close search groups are unchanged; whole-block synthesis does not fit the shared 24 GB machine, so synthesis runs unit by unit; no `make pnr` has finished: `cj_prs` at full size has 94,732 instances, above the 40,000 a layout is meant to take, and its layout stopped at pin placement at `CORE_UTILIZATION` 40 (PPL-0024, 9,863 pins for 8,556 places) and was stopped unfinished in placement after about 95 minutes at 28 |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
@@ -410,5 +409,5 @@ data and no cover point was counted, so the target was not met.
 | size parameters | the playout buffer, the receive FIFO, the HDLC engine and the scheduler queue have size parameters, and so do the gather and scatter (container count `AXC_N`) and the packetizer (page count `PAGES`), all at full size by default; the reduced sizes of the last three have only been elaborated (slang at 8 containers and 32 pages), never simulated; the builder (frame slots `SLOT_W`) and the register unit (links `LINKS`) have them too, and their reduced sizes have only been linted (`doc/implementation.rst`) |
 | port gap check placement | the check's run length ignores the 48-cycle close-to-port depth D and the point in the basic frame where a container closes, so with the register chapter's example placement in forward order the last AxC frames of one link ended about 6 cycles before the other link's first close, and VSD and Ctrl_AxC frames seemed to leave only at their maximum wait (inferred from frame spacing in `load_full`, not from TX_HELD); `load_full` places its containers in reverse order to avoid it |
 | close-to-port depth | with nothing ahead of it on the port an AxC packet's first beat came 49 to 51 cycles after its closing ingress beat in `load_full`, against the 48 cycles of the interface chapter; not analysed |
-| bench build time | every group bench compiles the design and the checkers again (about 400 s of CPU each), because each generated file includes the precompiled header with the group's testbench class and the compiler cache cannot share them, so the six builds cost about 52 minutes of CPU (see CI time) |
-| surviving mutants | in the last full `make mutants` (see CI time) 27 rows were killed; M24 survives and is shown equivalent by eqy at reduced size (`dv/mutants/survivors.tsv` gives the run), and M18 and M20 are waived with reasons in `dv/mutants/waived.tsv` |
+| bench build time | every group bench compiles the design and the checkers again (about 400 s of CPU each without coverage), because each generated file includes the precompiled header with the group's testbench class and the compiler cache cannot share them |
+| surviving mutants | in the last full `make mutants` (the `.ci/run` on commit `638a310`) 27 rows were killed, and M01, M10, M12 and M30 have since moved to unit tests that kill them; M24 survives and is shown equivalent by eqy at reduced size (`dv/mutants/survivors.tsv` gives the run), and M18 and M20 are waived with reasons in `dv/mutants/waived.tsv` |
