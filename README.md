@@ -125,7 +125,7 @@ own machine uses every core.
 
 By then the instrumented `tb_top_basic` had built in 1,852 s and
 `tb_top_load` in 2,227 s, two at a time with three compiler jobs each, and
-`tb_top_fault` and `tb_top_regs` were building. These are not ratios to a
+`tb_top_fault` and `tb_top_review` were building. These are not ratios to a
 plain build, because the load on the machine changed during the run.
 
 The last complete `.ci/run` took 46.6 minutes on the same machine with
