@@ -118,14 +118,15 @@ own machine uses every core.
 | Stage | Wall time | Result |
 |---|---|---|
 | installs, `make lint elab` | 217 s | clean |
-| `make test` | unfinished after 52 minutes | 8 of 122 tests finished, all passed |
+| `make test` | unfinished after 76 minutes | 36 of 122 tests finished: 30 passed, and `load_full`, `load_full_cross`, `load_full_long` and `load_rand_s1` to `load_rand_s3` failed as listed |
 | `make formal FORMAL_JOBS=5` | not reached | |
 | `make mutants` | not reached | |
 | `make coverage` | not reached | |
 
-By then the instrumented `tb_top_basic` had built in 1,852 s and
-`tb_top_load` in 2,227 s, two at a time with three compiler jobs each, and
-`tb_top_fault` and `tb_top_review` were building. These are not ratios to a
+By then the instrumented group benches had built in 1,852 s
+(`tb_top_basic`), 2,227 s (`tb_top_load`), 2,180 s (`tb_top_fault`) and
+2,144 s (`tb_top_review`), two at a time with three compiler jobs each, and
+`tb_top_regs` and `tb_top_restart` were building. These are not ratios to a
 plain build, because the load on the machine changed during the run.
 
 The last complete `.ci/run` took 46.6 minutes on the same machine with
