@@ -24,7 +24,7 @@ MUTANT_BUILDS ?= 3
 # Proofs that run at once
 FORMAL_JOBS ?= 2
 
-# Coverage merges the data of these tests; empty means all of dv/tests.txt
+# Coverage runs these tests; empty means all of dv/tests.txt
 COVERAGE_TESTS ?=
 
 .PHONY: all lint lint-verilator lint-slang elab ram-macros test test-long coverage mutants model formal synth timing pnr clean
@@ -47,20 +47,21 @@ ram-macros:
 	mkdir -p $(BUILD)
 	yosys -q -l $(BUILD)/ram_sp_macros.log -s syn/ram_sp_macros.ys
 
-# One build serves the tests and the coverage report, with only the design
-# and the cover points instrumented (dv/coverage.vlt)
+# An instrumented build costs two to three times a plain one, so make test
+# stays plain and make coverage builds its own copy (only the design and the
+# cover points are instrumented, dv/coverage.vlt)
 test:
-	$(PYTHON) dv/run_tests.py --coverage-data --build $(BUILD) --jobs $(JOBS) --timeout 2400
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --timeout 2400
 
 test-long:
-	$(PYTHON) dv/run_tests.py --coverage-data --build $(BUILD) --jobs $(JOBS) --timeout 5400 --list dv/tests_long.txt
+	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --timeout 5400 --list dv/tests_long.txt
 
 coverage:
-	$(PYTHON) dv/run_tests.py --merge-only --build $(BUILD) $(COVERAGE_TESTS)
+	$(PYTHON) dv/run_tests.py --coverage --build $(BUILD)/coverage --jobs $(JOBS) --timeout 5400 $(COVERAGE_TESTS)
 
 # Copies are built like make test, so the compiler cache serves them
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --tests "$(MUTANT_TESTS)" --coverage --builds $(MUTANT_BUILDS) $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --tests "$(MUTANT_TESTS)" --builds $(MUTANT_BUILDS) $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 model:
 	mkdir -p $(BUILD)/model

@@ -111,7 +111,7 @@ def main():
     parser.add_argument("--builds", type=int, default=3,
                         help="group bench builds at once")
     parser.add_argument("--coverage", action="store_true",
-                        help="build the copies with coverage, as make test builds its benches")
+                        help="build the copies with line and user coverage")
     parser.add_argument("ids", nargs="*")
     opts = parser.parse_args()
     set_group_slots(opts.builds)
