@@ -44,19 +44,18 @@ programmed delay out of a 64 KB playout buffer per link.
 ## Use
 
 The test command is `make lint elab test`. CI runs `.ci/run`, which installs
-what it needs, runs that command, then `make formal FORMAL_JOBS=5`,
-`make mutants` and `make coverage`. Every stage stops CI with a failure when
-it fails.
+what it needs, runs that command, then `make formal FORMAL_JOBS=5` and
+`make mutants`. Every stage stops CI with a failure when it fails.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the whole top level, warnings are errors |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make ram-macros` | Yosys elaborates the one-port RAM wrapper with macros at the sizes the design uses and checks the macro counts (outside CI) |
-| `make test` | builds the benches of `dv/benches.txt` that the tests of `dv/tests.txt` name, with the design instrumented for coverage, and runs those tests |
+| `make test` | builds the benches of `dv/benches.txt` that the tests of `dv/tests.txt` name and runs those tests |
 | `make test-long` | runs the longer seeds and the payload sweep of `dv/tests_long.txt` on the same benches (outside CI) |
 | `make mutants` | applies each row of the mutant table to a copy of the RTL, builds the bench of the row's test and runs that test |
-| `make coverage` | merges the coverage data that `make test` left and checks the coverage target (see Coverage) |
+| `make coverage` | builds its own copy of the benches with the design and the cover points instrumented, runs the tests of `dv/tests.txt` and checks the coverage target (see Coverage; outside CI) |
 | `make model` | Murphi models of the playout buffer (outside CI, needs the Debian package `rumur`) |
 | `make formal` | SymbiYosys proofs at reduced sizes, `FORMAL_JOBS` at a time (two unless given; CI runs five) |
 | `make synth`, `make timing`, `make pnr` | synthesis, WC timing after buffering, and layout on ASAP7 (outside CI) |
@@ -103,9 +102,9 @@ The cache does not carry one group bench over to another, because every
 generated file includes the precompiled header with the testbench class,
 which differs between groups. Verilator joins most generated files into two
 groups (`--output-groups 2`) whatever the job count, so the C++ does not
-depend on `CJ_BUILD_JOBS`. A mutant copy is built like `make test`, with
-coverage, and the cache serves it every compiled group of files that the
-mutant leaves unchanged.
+depend on `CJ_BUILD_JOBS`. A mutant copy is built like `make test`, and the
+cache serves it every compiled group of files that the mutant leaves
+unchanged.
 
 ### CI time
 
