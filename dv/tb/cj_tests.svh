@@ -638,10 +638,12 @@
     // Slow C&M map one byte per hyperframe above the line limit of a quarter
     // byte per cycle, then at the limit. Half the entries name bytes past T/8,
     // which do not count. Ingress is disabled, so the short basic frame does
-    // not meet the port gap check.
+    // not meet the port gap check. The BEAT commits above made the link run,
+    // so the activation label moves ahead of its positions.
     begin
       int bytes = 0;
       cfg[0].ing_en = 0;
+      cfg[0].start_hfn = 6;
       for (int x = 1; x < 256; x++) begin
         if (x % 64 == 0) continue;
         cfg[0].map_cls[x] = CLS_SCM;
