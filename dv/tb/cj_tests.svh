@@ -634,16 +634,25 @@
       end
       cfg[0].beat = -1;
     end
+  endtask
+
+  // Slow C&M map above the line rate, then at it
+  task automatic test_cmt_refuse_scm_rate();
+    cfg[0].default_map();
+    axc_flow(0, 0, 32, 0, 0, 0, 5);
+    scm_flow(0, 0);
+    cfg[0].pcm = 64;
+    cfg[0].scm_max = 32 * 64;
+    global_setup();
+    cfg[0].alloc_rings();
 
     // Slow C&M map one byte per hyperframe above the line limit of a quarter
     // byte per cycle, then at the limit. Half the entries name bytes past T/8,
     // which do not count. Ingress is disabled, so the short basic frame does
-    // not meet the port gap check. The BEAT commits above made the link run,
-    // so the activation label moves ahead of its positions.
+    // not meet the port gap check.
     begin
       int bytes = 0;
       cfg[0].ing_en = 0;
-      cfg[0].start_hfn = 6;
       for (int x = 1; x < 256; x++) begin
         if (x % 64 == 0) continue;
         cfg[0].map_cls[x] = CLS_SCM;
@@ -654,9 +663,9 @@
       program_link(0);
       $display("slow C&M map of %0d bytes per hyperframe", bytes);
       wr(R_BF_CYCLES, 32'(4 * bytes - 4));
-      expect_commit(0, REF_SCM_RATE, 5);
+      expect_commit(0, REF_SCM_RATE, 1);
       wr(R_BF_CYCLES, 32'(4 * bytes));
-      expect_commit(0, 0, 5);
+      expect_commit(0, 0, 1);
     end
   endtask
 
@@ -761,6 +770,7 @@
       "port_fail_last": test_port_fail(3);
       "timed_start": test_timed_start();
       "cmt_refuse": test_cmt_refuse();
+      "cmt_refuse_scm_rate": test_cmt_refuse_scm_rate();
       "tbl_readback": test_tbl_readback();
       "apb_b2b": test_apb_b2b();
       default: begin
