@@ -305,6 +305,7 @@
   int        eg_start_bfn[4] = '{-1, -1, -1, -1};   // expected first label in timed mode
   int        eg_start_hfn[4];
   longint    eg_start_cycle[4];
+  longint    eg_first_pos[4];
 
   function automatic void deframer_restart(int l);
     eg_locked[l] = 0;
@@ -351,6 +352,7 @@
         eg_pos[l] = pos_of(eg_start_bfn[l], eg_start_hfn[l], 0);
       end
       eg_start_cycle[l] = longint'(cycle);
+      eg_first_pos[l] = eg_pos[l];
       eg_off[l] = 0;
       $display("link %0d egress starts at BFN %0d HFN %0d", l, last_bfn_of_hfn[l][hfn], hfn);
     end
@@ -486,6 +488,79 @@
         body.push_back(1'b0);
       end
     end
+    return matched;
+  endfunction
+
+  // Slow C&M frames that the framer put on the line of a live link, decoded
+  // from the control bytes of the basic frames sent whole from the live
+  // hyperframe on. A sent frame missing here never reached the ingress.
+  function automatic int scm_line_check(int l);
+    bit bits[$];
+    longint at[$];   // basic frame of each line byte
+    bit body[$];
+    int ones = 0;
+    bit in_frame = 0;
+    int matched = 0;
+    int next_sent = 0;
+    int bad = 0;
+    bit [7:0] shreg = 0;
+    longint last_end = -1;
+    longint p = grid_origin[l];
+    if (p < 0) return 0;
+    while (src_bf[l].exists(p) && p != fr_pos[l]) begin
+      int x = int'(p % 256);
+      for (int y = 0; y < cfg[l].cwb; y++) begin
+        if (cfg[l].map_cls[x] == CLS_SCM && y >= cfg[l].map_y0[x] && y <= cfg[l].map_y1[x]) begin
+          for (int b = 0; b < 8; b++) bits.push_back(cfg[l].msb_first ? src_bf[l][p][8*y+7-b] : src_bf[l][p][8*y+b]);
+          at.push_back(p);
+        end
+      end
+      p = (p + 1) % POS_MOD;
+    end
+
+    // Flags, aborts and stuffing as the receiver sees them
+    for (int i = 0; i < bits.size(); i++) begin
+      shreg = {bits[i], shreg[7:1]};
+      if (shreg == 8'h7E) begin
+        if (in_frame && body.size() >= 7 + 16) begin
+          repeat (7) void'(body.pop_back());
+          if (crc16_bits(body) != 16'hF0B8) bad++;
+          else begin
+            bit payload[$];
+            int nbits = body.size() - 16;
+            for (int k = 0; k < nbits; k++) payload.push_back(body[k]);
+            for (int s = next_sent; s < scm_sent[l].size(); s++) begin
+              if (scm_sent_bits[l][s] == nbits && frame_bits_equal(l, scm_sent[l][s], nbits, payload)) begin
+                matched++;
+                next_sent = s + 1;
+                last_end = at[i/8];
+                break;
+              end
+            end
+          end
+        end
+        body.delete();
+        in_frame = 1;
+        ones = 0;
+        continue;
+      end
+      if (!in_frame) continue;
+      if (bits[i]) begin
+        ones++;
+        if (ones >= 7) begin
+          in_frame = 0;
+          body.delete();
+          continue;
+        end
+        body.push_back(1'b1);
+      end else begin
+        if (ones != 5) body.push_back(1'b0);
+        ones = 0;
+      end
+    end
+    $display("link %0d: %0d of %0d HDLC frames on the framer line from the live hyperframe, %0d with a bad FCS, last one ends at hyperframe %0d X %0d, %0d line bytes up to hyperframe %0d X %0d",
+             l, matched, scm_sent[l].size(), bad, last_end / 256 % 150, last_end % 256, at.size(),
+             (at.size() > 0) ? at[$] / 256 % 150 : -1, (at.size() > 0) ? at[$] % 256 : -1);
     return matched;
   endfunction
 

@@ -639,6 +639,9 @@
     int zero[14] = '{LEV_TRK_RESYNC, 1, 2, LEV_HDI_CRC, 5, 6, LEV_FCI_ERROR, LEV_FCI_POLICE, LEV_PKT_NOPAGE, 11,
                      LEV_PKT_SHED, LEV_FCO_CRC, LEV_FCO_POLICE, 16};
     int matched = check_scm(l);
+    if (cfg[l].flow_en[34] && scm_line_check(l) != scm_sent[l].size()) begin
+      fail($sformatf("link %0d: the framer line carried fewer slow C&M frames than the %0d sent", l, scm_sent[l].size()));
+    end
     check_link(l, min_compared);
     $display("link %0d: egress delay %0d cycles against %0d programmed, variation %0d cycles", l, delay_min[l],
              cfg[l].delay, delay_max[l] - delay_min[l]);
@@ -653,6 +656,13 @@
       if (cfg[l].flow_en[34]) check_load_flow(l, 34, -1, -1);
     end
     foreach (zero[i]) expect_link_counter(l, zero[i], 0, $sformatf("event %0d", zero[i]));
+
+    // A local egress timeline starts at the first ingress hyperframe after
+    // egress is enabled, which is the live one because the commit comes first
+    if (!cfg[l].timed && eg_first_pos[l] != grid_origin[l]) begin
+      fail($sformatf("link %0d egress started at HFN %0d X %0d, expected the live hyperframe at HFN %0d", l,
+                     eg_first_pos[l] / 256 % 150, eg_first_pos[l] % 256, grid_origin[l] / 256 % 150));
+    end
     if (!cfg[l].flow_en[34]) scm_sent[l].delete();
     expect_link_counter(l, LEV_HDI_FRAMES, scm_sent[l].size(), "HDI_FRAMES");
     expect_link_counter(l, LEV_HDO_FRAMES, scm_sent[l].size(), "HDO_FRAMES");
@@ -666,7 +676,8 @@
     begin
       bit [31:0] underruns;
       link_counter(l, LEV_BLD_UNDERRUN, underruns);
-      $display("link %0d: BLD_UNDERRUN %0d, egress from cycle %0d", l, underruns, eg_start_cycle[l]);
+      $display("link %0d: BLD_UNDERRUN %0d, egress from cycle %0d at HFN %0d, live from HFN %0d", l, underruns,
+               eg_start_cycle[l], eg_first_pos[l] / 256 % 150, grid_origin[l] / 256 % 150);
       if (ld_check_underrun && eg_start_cycle[l] > LD_POB_CLEAR && underruns != 0) begin
         fail($sformatf("link %0d BLD_UNDERRUN counter %0d, expected 0", l, underruns));
       end
@@ -1348,6 +1359,7 @@
   // Every traffic test runs through this one sequence
   task automatic load_test(string kind);
     longint span;
+    longint live_bf[4];
     bit [3:0] running = 0;
     case (kind)
       "rand": setup_rand();
@@ -1378,12 +1390,19 @@
     end
     for (int l = 0; l < ld_links; l++) configure_link(l, ld_bfn[l], ld_hfn[l]);
     expect_egress_running(4'h0);
-    for (int l = 0; l < ld_links; l++) start_framer(l, ld_bfn[l], ld_hfn[l]);
+    for (int l = 0; l < ld_links; l++) begin
+      live_bf[l] = ingress_bf_count[l] + longint'(ld_phase_hf[0]) * 256;
+      start_framer(l, ld_bfn[l], ld_hfn[l]);
+    end
 
     // Live after one hyperframe, then slow and fast C&M and the network impairments
     run_hyperframes(0, ld_phase_hf[0]);
     ld_rate_from = longint'(cycle) + 4000;
     for (int l = 0; l < ld_links; l++) begin
+      // A framer can make its last basic frame before the live hyperframe a
+      // cycle after link 0 does, so each link waits for its own and no slow
+      // C&M frame starts before its link is live
+      while (ingress_bf_count[l] < live_bf[l]) @(posedge clk);
       scm_enable[l] = cfg[l].flow_en[34];
       if (kind == "rand" || kind == "b40_draw") ld_queue_scm(l, 2);
       for (int i = 0; i < ld_fcm_frames[l]; i++) begin
