@@ -258,20 +258,20 @@ hyperframe against the frames sent.
 
 The random seeds were run with `dv/run_tests.py --jobs 2` on the
 `tb_top_load` bench of `make test` and `make test-long`, built from commit
-`57451f3` (the method 1 fix merged and slow C&M started per link). 22 of the
-53 seeds were run and all 22 passed (seeds 2 to 4, 10, 11, 13, 15, 16, 18 to
-26, 30, 31, 33, 36, 38), in 126 to 380 s each on the shared machine. Seeds 1,
-5 to 9, 12, 14, 17, 27 to 29, 32, 34, 35, 37, 39 to 53 were not run on this
-tree. Before the merge, on the RTL and tests of `5d4cafa`, seeds 3, 10, 11,
-13, 15, 16, 18, 30, 31 and 33 were run and all failed. Seed 10 failed only on
-the slow C&M start, seed 3 on it and on the method 1 fault, and the other
-eight on the method 1 fault first (their printed errors stop at 20, and seeds
-13 and 30 also lost the first slow C&M frame of link 2). Seed 10 had also
-counted LOST one below the control lag before the run was lengthened, and
-none of its three errors in this run was a LOST count. Seeds 11, 36 and 38,
-which had failed on that count, pass on `57451f3`. On `c4f08a0`, the method 1
-fix without the slow C&M change, the 21 seeds that had failed on method 1
-were run again, and 19 passed while seeds 13 and 30 lost the slow C&M frame.
+`57451f3` (the method 1 fix merged and slow C&M started per link). 33 of the
+53 seeds were run and all 33 passed (seeds 1 to 7, 9 to 11, 13, 15, 16, 18 to
+31, 33, 36, 38 to 41), in 112 to 380 s each on the shared machine. Seeds 8,
+12, 14, 17, 32, 34, 35, 37, 42 to 53 were not run on this tree. Before the
+merge, on the RTL and tests of `5d4cafa`, seeds 3, 10, 11, 13, 15, 16, 18,
+30, 31 and 33 were run and all failed. Seed 10 failed only on the slow C&M
+start, seed 3 on it and on the method 1 fault, and the other eight on the
+method 1 fault first (their printed errors stop at 20, and seeds 13 and 30
+also lost the first slow C&M frame of link 2). Seed 10 had also counted LOST
+one below the control lag before the run was lengthened, and none of its
+three errors in this run was a LOST count. Seeds 11, 36 and 38, which had
+failed on that count, pass on `57451f3`. On `c4f08a0`, the method 1 fix
+without the slow C&M change, the 21 seeds that had failed on method 1 were
+run again, and 19 passed while seeds 13 and 30 lost the slow C&M frame.
 
 Of the other tests of `make test-long`, `load_full_nbf48` and
 `load_full_long_nbf32` were run with the paced model on an earlier tree with
@@ -422,7 +422,7 @@ data and no cover point was counted, so the target was not met.
 | failing tests | the tests of `dv/tests.txt` that fail are listed one by one in `dv/known_issues.txt` |
 | target measurements | with the MAC model at the 25 Gb/s line rate, throughput and playout delay are met at N_bf 28 and 48, and latency is missed in every load test that measures it, by up to 301 cycles against 200 (see Measured results) |
 | MAC model rate | the MAC model paces both directions at 25 Gb/s with 20 bytes of preamble and gap per frame; `regs_rx_overflow` alone runs it at the beat rate (36.8 Gb/s). `load_burst` still adds its own receive pacing behind the 40 us hold, which gives the same rate |
-| random configurations | the draw of `load_rand` spans every container slot, up to 16 samples per container, method 1 blocks up to 2^15 basic frames and one to four links per port, and every draw passes the commit rules as the model computes them; on commit `57451f3` 22 of the 53 seeds of `make test` and `make test-long` were run and all passed, and 31 were not run (see Measured results); `load_rand` never fails a port |
+| random configurations | the draw of `load_rand` spans every container slot, up to 16 samples per container, method 1 blocks up to 2^15 basic frames and one to four links per port, and every draw passes the commit rules as the model computes them; on commit `57451f3` 33 of the 53 seeds of `make test` and `make test-long` were run and all passed, and 20 were not run (see Measured results); `load_rand` never fails a port |
 | method 1 blocks above 256 basic frames | blocks of 2^9 to 2^15 basic frames run across hyperframes from the origin (interface chapter), and the gather was fixed to count them so, where it had stuffed the end of every hyperframe; `load_m1_blocks` passes nine block ends at k 9 and one at k 12, and `unit_axg` block ends at k 9, 10 and 12, but no test reaches a block end at k 13 to 15 (up to 128 hyperframes); after a resynchronization the block count starts again at the hyperframe where the tracker resumes; the wider stuffing distance (29 bits) in the gather's grid stage has not been through synthesis or timing |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times and played IQ as zeros; `load_b40_draw` rebuilds that link with the rest of the load drawn as in `load_rand` and does not reproduce it (BLD_UNDERRUN 0, 646 egress basic frames compared without error on that link), and since the method 1 fix it passes |
