@@ -394,14 +394,14 @@ run on a netlist, because the block has no complete netlist.
 
 ## Coverage
 
-`make test` builds every bench with Verilator line and user coverage
-(`--coverage-line --coverage-user`) and keeps one data file per test in
-`BUILD/coverage`. Only the design and the cover point checkers
-(`dv/sva/cj_cover_*.sv`) are instrumented. `dv/coverage.vlt` turns coverage
-off for the testbench, the unit benches, the assertion checkers and the
-Verilator standard package. `make coverage` then merges the data files with
-`verilator_coverage`, writes `BUILD/coverage/summary.txt` and checks the
-target. The summary gives lines and branches per file and per unit of
+`make coverage` builds its own copy of every bench in `BUILD/coverage` with
+Verilator line and user coverage (`--coverage-line --coverage-user`), runs
+the tests and keeps one data file per test. Only the design and the cover
+point checkers (`dv/sva/cj_cover_*.sv`) are instrumented. `dv/coverage.vlt`
+turns coverage off for the testbench, the unit benches, the assertion
+checkers and the Verilator standard package. The data files are merged with
+`verilator_coverage` into `BUILD/coverage/summary.txt`, and the target is
+checked. The summary gives lines and branches per file and per unit of
 `rtl/`, then every cover point of the test plan (`doc/testplan.rst`) with its
 count and the number of tests that hit it, and `cover_tests.txt` next to it
 names those tests. `COVERAGE_TESTS` limits the report to the named tests.
@@ -431,12 +431,16 @@ Branches are the `if`, `else`, `case` and conditional-operator points that
 Verilator writes. Points of one kind on one line are merged, so the branch
 figures are per line and kind, not per instance.
 
-The whole suite has not yet run to the report with this build, so there is
-no per-unit table yet. In the `.ci/run` of CI time, `dv/run_tests.py
---merge-only` over the data of the first seven top-level tests to finish
-(`loopback`, `loopback_ts`, `hf_inside` and the four `scm_split3` tests) gave
-every unit a figure and counted 28 of the 86 cover points, which shows that
-the data reaches the report but says nothing yet about the target.
+Coverage is not in CI. An instrumented group bench took two to three times
+as long to build as a plain one on the shared machine (about 2,200 s against
+650 to 1,000 s for plain group benches built in the same hours, not in one
+run), which would take CI well past its half hour. The whole suite has not
+run to the report, so there is no per-unit table. `dv/run_tests.py
+--merge-only` over the data of the first seven top-level tests of one
+instrumented run (`loopback`, `loopback_ts`, `hf_inside` and the four
+`scm_split3` tests) gave every unit a figure and counted 28 of the 86 cover
+points, which shows that the data reaches the report but says nothing about
+the target.
 
 ## Known issues
 
@@ -455,7 +459,7 @@ the data reaches the report but says nothing yet about the target.
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times and played IQ as zeros; `load_b40_draw` rebuilds that link with the rest of the load drawn as in `load_rand` and does not reproduce it (BLD_UNDERRUN 0, 646 egress basic frames compared without error on that link), and it fails on the method 1 fault of the other links |
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero |
 | design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit; findings 48, 49, 57 and the drain of a shed link in finding 56 have tests since the last full run (`dr48_wait_bank`, `dr49_late_commit`, `dr57_one_condition`, `dr56_shed_drain`) |
-| coverage target | coverage is in CI, from the instrumented `make test` build, but `make coverage` has not yet run over the whole suite, so no unit has a whole-suite figure, no `coverage:` entry is listed in `dv/known_issues.txt` and the first CI run that reaches the report may fail on a unit below 90% or a cover point never hit (see Coverage) |
+| coverage target | `make coverage` has not run over the whole suite, so no unit has a whole-suite figure against the 90 % target and no cover point count is known, and coverage stays outside CI because an instrumented build costs two to three times a plain one (see Coverage) |
 | `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and so is the playout proof that a slot set is played at most once (2 flows, a window of 3 or 4 slots). The receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles, and the playout window check at 26 cycles, which only reaches the first set of the tracked slot and no play. The playout proof that a play is never stale did not close in 900 s and is not in the target, so only its twin in the playout checker checks it. The scheduler queue's order and no-loss twins are bound in every top-level bench and held in every test of the last full `make test`. In the last `.ci/run` the receive FIFO proof did not elaborate, because its file list lacked the CRC row include that the receive buffer now uses; the list is fixed and that proof was run again alone (see CI time). CI runs `make formal` (`doc/formal.rst`). |
 | timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; with the sequential port gap check and the old guard (`f9f13e5`) it has 294,423 cells after buffering against 390,012 and misses by 129 ps on 49 endpoints, all still in the guard's port slack minimum; the guard estimate has since been rebuilt with the port minimum starting from registered, port-masked limits, and the close count of the gather replaces the next-close search of `u_cut`, neither synthesized yet (implementation chapter, close estimate); `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` meets timing after buffering on `bc8d84b` (+361 ps, no failing endpoint, with the length check); `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; the input registers, configuration copies and egress CRC check made since then have been timed only unit by unit, and the packetizer and next-close search groups are unchanged; whole-block synthesis does not fit the shared 24 GB machine, so the block is built hierarchically from unit netlists (`make -C syn synth-top-hier`), and on `cdb70ec` it has had `cj_sch`, `cj_prs` and `cj_reg` (579,739 cells, 87,892 um2, -83,739 ps before buffering) but no `cj_link`, whose synthesis was killed by the out-of-memory killer at 4.3 GB; the four units are each far above the 40,000 cells a layout is meant to take, so `make pnr` lays out the link pieces that fit at full size (`PNR_UNITS`), and no layout has finished: the first, `cj_hdlc_egr` at full size on the RTL of `b738eac` (22,545 instances after floorplan), was in its first detailed routing iteration after 110 minutes, at -0.6 ps setup WNS after global routing and repair; no layout at reduced size has run |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
