@@ -170,11 +170,8 @@ is in the beat, ``trk_iq_sof`` is set and ``trk_iq_sof_lane`` is its lane;
 lower marked lanes end the previous basic frame. ``trk_iq_pos`` is the
 position of the basic frame that owns the highest marked lane.
 ``trk_resync`` tells every user to drop partial state; the next output
-starts at a basic frame. ``trk_beat`` pulses for every beat the tracker
-takes once the BFN is known, also for a beat without IQ bytes, with
-``trk_beat_off``, the offset of the beat's first byte in its basic frame,
-for the close count. ``trk_hf_start`` pulses with ``trk_hf_label`` when a
-hyperframe starts at the framer.
+starts at a basic frame. ``trk_hf_start`` pulses with ``trk_hf_label`` when
+a hyperframe starts at the framer.
 
 Demultiplexer to HDLC receive (``cwd_cm_*``). The slow C&M bytes of one
 control word, packed from lane 0 in Y order, with their count and bank. No
@@ -200,13 +197,8 @@ with count and last. Words of different flows interleave; words of one flow
 come in order. ``axg_pos`` is the position of the packet's first basic frame
 and ``axg_bank`` its bank, both valid on every word. ``axg_drop`` on the
 last word discards a packet that a resynchronization cut short.
-``axg_close_beats`` is
-the number of ingress beats still to come up to and including the beat that
-closes the link's next AxC packet, all ones when no AxC packet is open or
-the tracker is out of sync. The tracker strobes the gather for every beat
-it takes, also for a beat without IQ bytes, and the count follows every
-strobe a fixed number of cycles later. ``axg_beat`` passes that strobe on
-to the scheduler at the same delay.
+``axg_next_close`` is
+the number of basic frames until the next AxC packet of the link closes.
 
 Packetizer to scheduler (``pkt_desc_*``). A descriptor names the flow, the
 first page and the frame length in bytes. ``pkt_desc_fcs`` asks the port
@@ -262,15 +254,10 @@ order, zero outside enabled containers, last on the final word.
 HDLC transmit to builder. ``hdo_byte`` is always the next slow C&M byte for
 the line, with the bit order applied; ``bld_cm_take`` consumes it.
 
-Register unit and scheduler, port gap check (``reg_gap_*``, ``sch_gap_*``).
-The commit logic pulses ``reg_gap_start`` with ``reg_gap_link`` when a
-commit reaches its PORT_GAP check. The scheduler evaluates the link's
-pending bank against the ingress banks of the other links on its primary
-port and raises ``sch_gap_done`` for one cycle with ``sch_gap_link``,
-and with ``sch_gap_bad`` high when the commit would leave the port a gap
-shorter than the guard band needs. A new start restarts the evaluation. The
-commit logic waits for done of its own link after every start, and refuses
-the commit with PORT_GAP when bad is high.
+Scheduler to register unit (``sch_gap_bad``). One level per link, high when
+committing the link's pending bank would leave its port a gap shorter than
+the guard band needs. The commit logic refuses a commit of link L with
+PORT_GAP while bit L is high.
 
 Events. ``*_ev`` outputs are one-cycle pulses, each counted once by
 ``cj_reg``. Flow events (``*_fev_*``) carry a flow and a counter code with
@@ -318,11 +305,10 @@ What the scheduler keeps for this:
    * - Item
      - Source
      - Use
-   * - ingress beats to the next AxC close, per link
-     - ``axg_close_beats``
+   * - basic frames to the next AxC close, per link
+     - ``axg_next_close``
      - close estimate
-   * - cycles since the link's last beat, and a hold of D cycles after each
-       close
+   * - cycles since that count changed, and a 64-cycle hold after a close
      - own counters
      - close estimate
    * - AxC flows with queued descriptors, per link
@@ -337,10 +323,7 @@ What the scheduler keeps for this:
    * - BF_CYCLES, PORT_RATE, GUARD
      - global configuration
      - estimate, port time, slack
-   * - BEAT, both banks
-     - scalar word 26
-     - estimate, port gap check
-   * - container enable, first bit, N_c and phase, both banks
+   * - container enable, N_c and phase, both banks
      - AXC words 0 and 1
      - port gap check
    * - enables of flows 32 to 35, both banks
@@ -349,84 +332,18 @@ What the scheduler keeps for this:
    * - K_hf, segment bytes and V of flows 32 and 33, both banks
      - FLOW words 5 and 6
      - port gap check, longest frame
-   * - T, B, N_bf, P_cm, FCM_POL_ING burst, ingress enable and primary port,
-       both banks
+   * - N_bf, P_cm, FCM_POL_ING burst, ingress enable and primary port, both
+       banks
      - scalar words
      - port gap check
 
-The guard estimates each link's next close as ``k*I - t``, k being
-``axg_close_beats``, I the beat interval of BEAT in the link's ingress bank
-and t the cycles since the link's last beat strobe. t restarts at every
-strobe, also when k stays the same, because two consecutive beats can both
-close a packet. The estimate needs one multiplier per link and no divide,
-and it is formed ahead by the depth of the guard's own pipeline. A close
-whose estimate has reached zero stays due until its closing beat arrives,
-and its packet then falls due D cycles after that beat, by which time its
-descriptor is queued. Non-AxC frames are taken only into an empty port
-engine, so the guard decides at the take for a frame that starts within W
-cycles of it.
+The check runs per link on the bank that ``reg_tbl_bank`` names and on the
+active bank, one container per cycle, and restarts its pass on the pending
+bank after a table write or a bank flip, so its result is at most 64 cycles
+old. ``cj_sch`` registers ``trk_bank``, PORT_RATE and BF_CYCLES at its input,
+and the check copies its scalar fields into flops, so a bank flip reaches the
+check one cycle after the tracker makes it and a scalar change one cycle
+after it is written. The run length needs, for every container, the sum over the containers
+of the link with a later or equal phase, so the container copies sit in
+flops and are compared all at once.
 
-The port gap check runs on request, once per commit. The container copies
-sit in a RAM behind the ``cj_ram_dp`` wrapper, one word per container and
-bank, written from the table bus. Their enables stay in flops, because they
-must read as zero after a reset and the RAM is not cleared. The check walks
-the counted links one after another. A derive pass reads one container per
-cycle and writes its close time and port time into a 32-entry table, and a
-run pass adds, for each container, the port times of the containers that
-close at or after it, four per cycle. The port verdict then uses the same sums, minima and maxima
-as before. Done follows the start within 1,280 cycles, which the commit can
-afford because it waits for a hyperframe boundary anyway.
-
-Close times instead of basic frames
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The guard, the port gap check and the placement rule used to treat an AxC
-close as falling at the start of its basic frame. At full load (two 10 Gb/s
-links of 32 containers of 75 bits per 25 Gb/s port, N_bf 28) this went wrong
-in three ways:
-
-- The register example put two or three containers on each phase, so they
-  closed within about 9 cycles of each other and the third packet waited
-  about 115 cycles for the other two. GUARD was then 85 and S 37, so every
-  control frame above 180 bytes had to wait for one of the two gaps of a
-  period, and frames above 1172 bytes were refused.
-- The check charged each container from the start of its basic frame and
-  left out D. A container that ends late in its basic frame closes up to
-  about 146 cycles later than that, so runs were charged short (67 cycles
-  short in the N_bf 10 example of the interface chapter).
-- The guard knew only the basic frame of a link's next close, and took the
-  close as due at once for 64 cycles after it.
-
-We now work with the close time of each container, its phase times BF plus
-the time of its closing beat at the link's beat rate. The gather counts
-beats to the next close, the scheduler scales the count by the programmed
-beat interval, and the estimate is exact for a framer with an even beat
-rate. The check computes each container's close time and port time and
-takes the run from those, with the packet falling due D after its close.
-The guard holds a frame only against packets that fall due within its
-reach, so D drops out of the run lengths and enters through S alone.
-Software spreads the closes about one port time apart, and at full load the
-longest AxC wait falls to 2.6 cycles. GUARD becomes 193, S 142, and each
-port keeps two gaps of 158.4 cycles. With the margins for beat timing and
-the take-to-wire time added later (``J`` and ``W`` in the interface
-chapter) this placement gives GUARD 188 and no longer carries 1529-byte
-frames, and the register chapter gives a placement over 12 basic frames at
-GUARD 138 that does.
-
-A check with these close times over all pairs of containers, in parallel,
-would have grown ``cj_sch`` further. Its synthesis by ``make -C syn
-timing-cj_sch`` grew from 222,878 cells to 354,096 (implementation chapter)
-as the check that compares one container against all others in each cycle
-was built up. A commit waits for a hyperframe boundary, thousands of cycles away,
-so the check is now sequential with a done flag.
-
-The close-to-port depth D was stated as 48 cycles, but the first AxC beat
-can come later, and part of the spread is in the gather. It cuts
-the IQ bits of a beat into one piece per container and handles one piece per
-cycle, so a closing piece that comes second or third in its beat leaves one
-or two cycles later. At T = 160 and B = 64 the last beat of a basic frame
-completes two groups with three pieces, and the last of them closes
-container 31. The accumulator can also end a packet with two words, which
-the word queue hands on one per cycle. We keep this pipeline and state D as
-51 cycles for a closing beat of at most three pieces, with one cycle more for
-each further piece.

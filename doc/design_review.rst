@@ -755,165 +755,3 @@ listed in the README's known limits.
        is at or below the highest discarded number, or a number within 32
        of the head was discarded.
      - ``hdlc_discard_head``
-
-Review of the close-time change
--------------------------------
-
-Rows 69 to 81 came from one reviewer who read the requirements and the
-specification of the change to close times (beat interval register,
-sequential port gap check, placement rule and D of 51 cycles), without the
-RTL. We checked the cases against the RTL where the fix depends on what the
-block does. Each fix below is written into the specification, and the RTL
-of the change (BEAT refusal, close count of the gather, guard estimate,
-non-AxC take into an empty engine, sequential port gap check) follows it.
-Row 82 was found afterwards, when the load tests ran on that RTL.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 4 36 8 30 22
-
-   * - #
-     - Failing case
-     - Severity
-     - Fix
-     - Test or run
-   * - 69
-     - A non-AxC frame was checked at its take, but the port engine takes a
-       frame into its back slot as soon as the frame on the bus is fetched.
-       In the full-load example a 1518-byte fast C&M frame of link 1 went
-       out behind link 0's 1529-byte VSD frame, and link 1's next AxC
-       packet waited 411.5 cycles, a latency of 462.5.
-     - high
-     - A non-AxC frame is taken only into an empty port engine, and the
-       guard decides in the take cycle. Its first beat follows within W =
-       16 cycles, and S is reduced by W (``S = A - D - W``). AxC packets
-       keep their back-to-back fetch.
-     - ``load_full_long``, and ``a_take_ctl_empty`` and ``a_take_ctl_axc``
-       in ``cj_sch_sva`` on every take of a non-AxC frame
-   * - 70
-     - Nothing bounded the framer's beat timing. A framer that sent 40
-       beats back to back and then paused had a 1529-byte frame taken 39
-       cycles before a close that the estimate put 146 cycles away, a
-       latency of 246.7.
-     - high
-     - The framer streams section requires every beat within J = 4 cycles
-       of its ideal time. A leaves ``2J + 1`` for the estimate and G adds
-       2J. The testbench framer issues every beat within one cycle of its
-       ideal time (``cj_framer_bfm.svh``, read, not measured).
-     - not tested, because no framer model moves beats by up to J and a
-       framer outside the rule is not supported
-   * - 71
-     - Each link counts its packet grid from its own activation
-       hyperframe, and 256 mod 28 is 4. With link 1 committed one
-       hyperframe after link 0 the runs overlapped and an AxC packet waited
-       398.6 cycles with no control traffic.
-     - high
-     - Links on one port run from locked framers and are activated a
-       multiple of ``N / gcd(N, 256)`` hyperframes apart (7 at N_bf 28).
-       Unlocked framers and larger offsets are a known limit in the README.
-     - not tested, a software rule
-   * - 72
-     - The check accepted ports whose gaps were all 2.52 cycles long.
-       Every non-AxC frame is held while an AxC descriptor is queued, so
-       none could be taken before its maximum wait, and two forced out
-       together made an AxC packet wait 276.9 cycles.
-     - high
-     - F must also be at least ``k * (D - d_q + 4)`` when a non-AxC flow
-       is enabled. d_q is 38 cycles, 13 cycles before the packet falls due
-       (3 to the take and 10 from the take to the first beat, traced in
-       ``cj_sch``), so the bound is 17 cycles per gap.
-     - ``unit_sch_gap_doc``, a case with eight containers 18.72 cycles apart
-   * - 73
-     - One check engine served every commit and done did not name the
-       commit it answered, so a commit with ingress disabled could leave an
-       evaluation running into the next commit.
-     - medium
-     - The check starts only for a commit that reaches PORT_GAP, the
-       commit logic waits for done after every start, a new start restarts
-       the check and done carries the link number. Two rows are added to
-       the requests-that-meet table.
-     - ``unit_sch_gap_doc`` (restart and link number), ``regs_commit``
-   * - 74
-     - After an APB reset the text did not say whether the core takes a
-       new access while a commit started before the reset still validates.
-     - medium
-     - Read in ``cj_reg_apb.v`` and ``cj_reg.v``: the core serves one
-       access at a time and leaves the commit's wait state only when the
-       validation answers, and the bridge holds the first access after the
-       reset with ``pready`` low until its own answer comes. No RTL change
-       is needed, and the register chapter and the requests-that-meet table
-       say so.
-     - ``reset_apb_load`` for the commit going on and the first access
-       completing; no test checks that this access waits for the validation
-   * - 75
-     - A close whose estimate had reached zero but whose beat had not come
-       was released D cycles later, so a framer pause before a closing beat
-       gave a latency of 236.7.
-     - medium
-     - A close stays due until its beat arrives, the D hold starts at the
-       beat, and a link whose tracker is out of sync has no close estimate.
-       A framer that stops with a packet open holds the long frames of its
-       port to their maximum wait, which is stated.
-     - not tested, because no test pauses the framer before a closing beat
-   * - 76
-     - AxC packets of the old bank still open at h had no stated outcome.
-     - medium
-     - The gather restarts the grid at every bank change: it closes the
-       open packets of the old bank at once, one per cycle, and starts the
-       new bank from its phases. The AxC packets of the port can then wait
-       up to 31 AxC port times, which misses the target around h. This is
-       stated as it is and listed as a known limit.
-     - not tested, a stated limit
-   * - 77
-     - The check left no margin for estimate error, whole-cycle timing or
-       the beat offset when B does not divide 16T, so GUARD 179 to 185 were
-       accepted in the full-load example with real gaps shorter than G.
-     - medium
-     - G is ``C_max - S + 2J + 2``, plus I when B does not divide 16T. The
-       comparisons are "at least" on values in 1/256 cycle with truncated
-       products.
-     - ``unit_sch_gap_doc``, the full-load cases at the accepted and refused
-       GUARD
-   * - 78
-     - The tracker only hands the gather beats with IQ bytes, and t
-       restarted only when the count changed, so two consecutive closing
-       beats made the estimate early by up to 2I.
-     - low
-     - The tracker strobes the gather for every beat and the scheduler
-       restarts t at every beat.
-     - ``unit_axg`` compares the count after every beat with the closing
-       beats of its container model, closes in consecutive beats included;
-       the guard estimate itself is not compared with real closes
-   * - 79
-     - BEAT was never checked and resets to 0, which makes every estimate
-       0.
-     - low
-     - A commit with ingress enabled is refused with reason BEAT (code 12,
-       checked before PORT_GAP) when ``2*|BEAT*T - 16*B*BF_CYCLES| > T``.
-     - ``cmt_refuse``
-   * - 80
-     - GUARD is global while A was given per port.
-     - low
-     - A is taken from the port for which the rule gives the lower value.
-     - not tested, a software rule
-   * - 81
-     - The rule of committing links on one port one at a time did not say
-       which links are on the port when a link moves between ports.
-     - low
-     - The rule names every link whose active or pending bank has the port
-       as its primary port.
-     - not tested, a software rule
-   * - 82
-     - Within a group the flows of a link take turns at the port, while the
-       guard bound and the GUARD rule count each AxC packet's wait behind
-       the packets that closed before it. In ``load_full`` (placement rule,
-       GUARD 188) link 1 flows 0, 13 and 26 closed at cycles 185018, 185074
-       and 185134 behind two 669-byte control frames that held the port to
-       185184. Flow 26 went first, then flow 0 at 185246 (228 cycles) and
-       flow 13 at 185360 (286 cycles), where close order gives about 171.
-     - high
-     - Not fixed. Serve the AxC packets of a link in close order (a per-link
-       order queue of closed AxC packets ahead of the flow turn), or give
-       a GUARD rule that allows for the turn. The first keeps the bound of
-       the guard as written.
-     - ``load_full``, ``load_full_long`` (listed)

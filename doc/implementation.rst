@@ -1031,9 +1031,10 @@ further:
   bit product and the run end) and two more port stages (the members are
   registered, then the sums, minima and maxima are taken in pairs).
 
-None of these changes touches the take or the path of an AxC packet. In
-``unit_sch_gap`` the result of that gap check settled at most 48 cycles after
-a table write, within the 64 cycles that the register chapter then allowed.
+None of these changes touches the take or the path of an AxC packet, so the
+close-to-port depth D stays at 48 cycles. In ``unit_sch_gap`` the gap result
+settles at most 48 cycles after a table write, within the 64 cycles of the
+register chapter.
 
 We ran ``make -C syn timing-cj_sch`` with ``NUM_CORES=2`` on the RTL of
 ``0e2e362``, which has these changes but not the later guard hold of a new
@@ -1084,8 +1085,7 @@ failing endpoints, from ``timing_failing.rpt``:
      - logic depth, 42 cells, the same minimum
 
 Registering the dues of each port, masked by port and shed state, before
-the minimum would take this group apart. The close estimate below does
-this, and it has not been synthesized.
+the minimum would take this group apart. It has not been made.
 
 ``make -C syn timing-cj_link`` ran on the RTL of ``ad8a755`` with
 ``NUM_CORES=2`` on the shared machine, and its synthesis alone took about
@@ -1138,90 +1138,6 @@ changed. This is the first figure of ``cj_link`` after
 buffering. Its earlier runs were a synthesis without buffering on
 ``ef353a6`` (-9,711 ps) and a synthesis stopped after 31 minutes on
 ``4fbfdc4``.
-
-Sequential port gap check
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The port gap check on close times replaces the parallel check that the
-synthesis above measured. That check kept the container fields of both banks
-of every link in flops (5,376 bits) and, for each of the four links in every
-cycle, compared one container against all 32 others of its bank and summed
-their sizes, so that its results were always settled. The sequential check
-works only on request and holds much less.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Item
-     - Storage
-   * - first bit, phase and N_c of every container, bank and link
-     - ``u_geom``, 256 words of 32 bits behind ``cj_ram_dp``
-   * - container enables, both banks of every link
-     - 256 flops
-   * - enables of flows 32 to 35, K_hf, SEG and V of flows 32 and 33, both banks
-     - 544 flops
-   * - scalars, maximum waits and period of the link under evaluation
-     - 241 flops
-   * - close time, port time and enable of each container of that link
-     - 32 entries of 25, 24 and 1 bits, 1,600 flops
-   * - derive, run and control flow pipelines, port totals and verdict
-     - the rest of the flops
-
-In each cycle the derive pass reads one container word and forms its close
-time and port time (multipliers of 9 by 12, 8 by 16, 11 by 15, 8 by 24 and 8
-by 16 bits), and the first four cycles of a link also take one control flow
-each through the longest-frame logic (8 by 13 and 9 by 16 bits). In the run
-pass each cycle compares one close time with four others and adds four port
-times into the container's sum.
-
-We compared the two checks with a generic ``synth -flatten`` of
-``cj_sch_gap`` alone in yosys, run by hand because no make target covers a
-single unit file. The sequential check gives 46,564 cells, of which 12,057
-are flops, 8,192 of them the RAM array (flops there, a macro in the ASAP7
-flow) and 3,865 the rest. The parallel check of ``5c66068`` gives 102,898
-cells, of which 13,804 are flops.
-
-The beat of the closing bit is ``floor(floor((T + f + N_c - 1) / 8) / nb)``
-with nb = B/8, and the division by nb is a multiply by ``ceil(2^14 / nb)``
-and a shift by 14, exact for every nb of 1 to 8 below 2,048. Beat numbers
-and packet beats are held in 8 bits, which every configuration that passes
-the BEATS and PAYLOAD rows (at most 149 beats per basic frame and 194 beats
-per packet) fits, and larger values saturate at 255.
-
-In ``unit_sch_gap_doc`` done followed the start 310 cycles after it with one
-counted link, 610 to 612 with two and 1,210 with four.
-
-We ran ``make -C syn timing-cj_sch`` with ``NUM_CORES=2`` on the RTL of
-``f9f13e5``, which has the sequential check but still the guard of the
-basic-frame estimate. The whole target took 59 minutes on the shared machine.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Netlist
-     - Cells
-     - Area (um2)
-     - Worst setup slack at 1739 ps
-     - Failing endpoints
-   * - yosys, before buffering
-     - 266,641
-     - 36,646
-     - -5,616 ps
-     - 1,493
-   * - after ``repair_design``
-     - 294,423
-     - 40,207
-     - -129 ps (TNS -4,019 ps)
-     - 49
-
-Against the run on ``0e2e362`` above (354,096 cells before buffering and
--114 ps after it) the scheduler is 87,455 cells smaller before buffering
-and 95,589 after it. Every failing endpoint after buffering is in
-``u_guard``, from ``sch_shed`` to ``slack_g3`` (45 levels), the port slack
-minimum that already failed there.
-The worst path of the gap check runs from the ``u_geom`` macro read to
-``d2_offset`` and keeps +71.5 ps, and the geometry RAM is one of the three
-``fakeregfile_128x64`` macros of ``cj_sch``.
 
 Receive CRC and link inputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1414,80 +1330,6 @@ next-close search in ``u_cut`` (-115 ps), the configuration paths into the
 builder (``u_bld`` ``u_tl``) and the ``reg_act_bank`` paths through the
 tracker. ``cj_link`` as a whole has not been
 timed with any of the changes above.
-
-Close estimate
-~~~~~~~~~~~~~~
-
-The close estimate of the interface chapter is built in two places. The
-gather part ``cj_axg_close`` takes the tracker's strobe for every ingress
-beat with the offset of the beat's first byte, and the guard scales the
-count it publishes.
-
-``cj_axg_close`` keeps its own basic-frame grid per link, restarted like the
-cut stage's after a resynchronization or a bank change. For the beat after
-the strobed one it forms, per container, a key of the basic frames to the
-container's closing basic frame and its closing byte, takes the minimum over
-the open containers, converts the key into bytes and the bytes into beats
-with a reciprocal of the beat bytes (``ceil(2^20/b)``, exact for the byte
-counts of a packet period). It has seven stages:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Work
-   * - C1
-     - grid index of the next beat, bank select of each container's phase,
-       closing basic frame and closing byte
-   * - C2
-     - per container key, open containers only
-   * - C3, C4
-     - four-way, then eight-way minimum
-   * - C5
-     - bytes to the close, one 9 x 5 bit multiply
-   * - C6, C7
-     - bytes times the reciprocal in two partial products, then their sum
-       and the count
-
-The count and its strobe leave C7 ten cycles after the ingress beat reaches
-the link's framer port. The next-close search of ``u_cut``, which counted
-basic frames from the cut stage state and had failing paths of its own
-(above), is removed.
-
-The guard registers the count, the strobe and BEAT of the ingress bank, and
-needs six more cycles to the take:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Work
-   * - e0
-     - count, cycles since the strobe, the last 36 closing strobes
-   * - e1
-     - count times BEAT as two 8 x 24 bit products, oldest closing strobe
-   * - e2
-     - sum of the products, time term, due of the oldest closing strobe
-   * - e3
-     - estimate less the time term, floored at D + S
-   * - e4
-     - nearer of the estimate and the closing strobe, masked by port and
-       shed state
-   * - ``slack_g3``
-     - minimum of the four links of each port, two levels
-   * - ``hold_g3``
-     - port time of the held frame against the port minimum
-
-The slack S and D are folded into the constant of the subtraction in e3, so
-the port minimum has no adder behind it, and the port and shed selects
-moved in front of a register. The guard forms its estimate for the take
-cycle by counting 16 cycles from the ingress beat (``BEAT_LAG`` 10 and six
-stages). A queued AxC descriptor holds a non-AxC frame in the take cycle
-itself, through ``axc_now``, besides ``axc_port_g3``.
-
-Neither ``cj_axg_close`` nor the new guard has been through ``make -C syn
-timing-cj_link`` or ``make -C syn timing-cj_sch``, so their timing at
-575 MHz is not known.
 
 Layout
 ------

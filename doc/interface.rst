@@ -150,16 +150,7 @@ of the beat's first byte.
 
 Ingress beats are pushed with ``fi_valid``, at most one per cycle. The link
 needs ``16*T/B`` beats per basic frame, which must not exceed 149, and a
-commit above that is refused.
-
-Beat j of a basic frame, counting the beat that holds its first byte as
-beat 0, must come within ``J = 4`` core cycles of ``s + j*I``, s being the
-ideal start of the basic frame on the framer's own grid and I the beat
-interval (BEAT in the register chapter). The scheduler's guard band and the
-port gap check are budgeted for this tolerance, and a framer that bursts or
-pauses beyond it can make AxC packets miss the latency target. The framer
-model of the testbench issues each beat in the first cycle at or after its
-ideal time, so it keeps within one cycle. A beat whose sideband is not the expected next
+commit above that is refused. A beat whose sideband is not the expected next
 position is counted as a resynchronization, and the tracker waits for a beat
 with offset 0 and X 0 before it takes data again. Bytes of a partial basic
 frame at that point are dropped. An AxC packet that is open at a
@@ -748,177 +739,92 @@ Guard band
 The port time of a frame is ``C = ceil((n + 20)/8) * R`` cycles, n being its
 length in bytes with the FCS, 20 the preamble and gap, and ``R`` the port's
 PORT_RATE divided by 256. A non-AxC frame (flows 32 to 35) with port time C
-is taken only when all of these hold for its port:
+is taken only when both of these hold for its port:
 
-- the port engine holds no frame, neither one on the bus nor one fetched
-  behind it;
-- no AxC descriptor of a link carried by the port is queued;
-- no AxC packet of a link carried by the port falls due within ``C - S``
-  cycles.
-
-A frame is taken in the cycle in which the port engine accepts it from the
-pick, and the conditions are those of that cycle. The frame's first beat
-shows at ``tx_tvalid`` at most ``W = 16`` cycles after the take: 10 cycles
-to fetch and format its first word on a free TX buffer, and the rest for the
-buffer read of the other port and for the buffer's write queue. "Within" is
-strict: a packet that falls due exactly ``C - S`` cycles after the take does
-not hold the frame, and the guard compares in units of 1/256 cycle. AxC
-packets are also taken while a frame is on the bus. The engine then fetches
-the packet behind that frame and sends it right after it.
+- no AxC descriptor of a link carried by the port is queued, and
+- no AxC close of a link carried by the port is due within ``C - S`` cycles.
 
 The links carried by a port are those that PORT_STATUS shows on it, except
 shed links. A frame that has been held for its flow's maximum wait is taken
-regardless, as soon as the port engine holds no frame. The maximum wait
-counts the cycles in which the guard holds the frame at the head of its
-flow, and restarts when the head changes or the flow's queue empties.
-Whatever the maximum wait, a frame is also held in the first four cycles
-after it reaches the head of an empty flow and in the first four cycles
-after its link moves to another port, because the guard needs them to
-evaluate it. These cycles count toward the wait. The maximum wait is taken
-from the ingress bank of the link, which changes at the activation label h.
-The scheduler registers the bank at its input, so its maximum wait, token
-rates and port choice follow a bank change one cycle after the tracker makes
-it.
+regardless. The maximum wait counts the cycles in which the guard holds the
+frame at the head of its flow, and restarts when the head changes or the
+flow's queue empties. Whatever the maximum wait, a frame is also held in the
+first four cycles after it reaches the head of an empty flow and in the
+first four cycles after its link moves to another port, because the guard
+needs them to evaluate it. These cycles count toward the wait. The maximum
+wait is taken from the ingress bank of the link, which changes at the
+activation label h. The scheduler registers the
+bank at its input, so its maximum wait, token rates and port choice follow a
+bank change one cycle after the tracker makes it.
 
 TX_HELD of a port counts a non-AxC frame once, when that port takes it while
-the second or third condition above fails, which is only possible once its
-wait has reached the maximum. A frame that the guard held for a while and
-that is then taken because the conditions hold does not count. With a
-maximum wait of zero, every non-AxC frame that the port takes while the
-second or third condition fails counts.
+at least one of the two conditions above fails, which is only possible once
+its wait has reached the maximum. A frame that the guard held for a while and
+that is then taken because both conditions hold does not count. With a
+maximum wait of zero, every non-AxC frame that the port takes while at least
+one condition fails counts.
 
-An AxC packet falls due at the port D cycles after its close. The close is
-the ingress beat that carries the last bit of the packet's container in its
-last basic frame, and D is the close-to-port depth, 51 cycles: the packet
-shows its first beat at ``tx_tvalid`` at most 51 cycles after that beat is
-taken, when the port is free and nothing waits ahead of it in the scheduler.
-The gather cuts the IQ bits of a beat into one piece per container and
-handles one piece per cycle, and D holds when the closing beat brings at
-most three pieces. Every further piece of that beat ahead of the closing
-one adds a cycle, and software then lowers A by as much. The packet's
-descriptor is queued ``d_q = D - 13 = 38`` cycles after the close: the queue
-entry, the pick and the take need 3 cycles and the fetch and formatting 10
-more. The ingress-to-wire latency of an AxC packet is counted from the
-closing beat to its first beat on the port, and the target is 200 cycles.
+The guard slack is ``S = max(0, A - D)``. A is the allowed AxC wait, set in
+GUARD. D is the close-to-port pipeline depth, 48 cycles: an AxC packet shows
+its first beat at ``tx_tvalid`` at most 48 cycles after the ingress beat that
+completes its last basic frame is taken, when it waits for nothing in the
+scheduler. A packet that becomes due while a non-AxC frame started under this
+rule is on the wire waits at most S cycles for it, so its first beat leaves
+within ``A`` cycles of that ingress beat. AxC packets that fall due together
+also wait for each other, within a link and between links. Software sets A
+to 200 less the longest such wait on the port, which keeps the ingress-to-wire
+target of 200 cycles beyond the packet fill time. MAC backpressure is not
+part of the budget.
 
-The guard slack is ``S = max(0, A - D - W)``, A being the allowed AxC wait
-set in GUARD. A non-AxC frame taken under the rule above ends on the wire at
-most ``S + W`` cycles after the due time of any AxC packet of the port, and
-an AxC packet that falls due meanwhile follows it without a gap, so the
-packet leaves within ``D + W + S = A`` cycles of its close. AxC packets that
-fall due together also wait for each other, within a link and between
-links, and the close estimate below can be off by up to ``2J + 1`` cycles.
-Software therefore sets A to 200 less the longest wait of an AxC packet
-behind other AxC packets of the port and less ``2J + 1``, rounded down.
-GUARD is global, so software takes A from the port for which this gives the
-lower value. MAC backpressure is not part of the budget.
+Close estimate. The scheduler knows when a link's next AxC packet closes only
+through the count ``k`` of basic frames until that close, which the gather
+publishes (256 when no AxC packet is open). It counts the cycles ``t`` since
+``k`` last changed and takes the close as due in ``max(0, k*BF - t)`` cycles,
+BF being BF_CYCLES divided by 256. The close is taken as due at once in two
+more cases:
 
-Close estimate. The tracker gives the gather a strobe for every ingress beat
-that it takes, also for a beat without IQ bytes. The gather of each link
-publishes the number ``k`` of ingress beats still to come up to and
-including the beat that closes the link's next AxC packet (all ones when no
-AxC packet is open), and updates it at every strobe. The scheduler restarts
-its count ``t`` at every beat of the link, whether or not k changes, and
-takes the next close as ``max(0, k*I - t)`` cycles away, I being the beat
-interval from BEAT in the link's ingress bank. The packet falls due D cycles
-after the close. The guard forms the estimate for the cycle in which it is
-used, so its own pipeline adds nothing to the error.
+- for 64 cycles after ``k`` leaves the value 1, because a packet has just
+  closed and its descriptor reaches the queue about 20 cycles later;
+- while ``k`` is 1 and ``t`` is at least BF, which happens when another
+  packet of the link is one basic frame from its close at the same boundary.
 
-With every beat at its ideal time the estimate is exact to within the
-rounding of I and one cycle. The last beat before a decision and the closing
-beat can each be J cycles from their ideal times, so the estimate is within
-``2J + 1`` cycles of the real close. When B does not divide 16T the beats do
-not start at the first byte of a basic frame, and the close falls within
-one beat interval of the close time that the port gap check computes.
-
-A close whose estimate has reached zero stays due until its closing beat
-arrives, and its packet is taken to fall due D cycles after the current
-cycle. From the closing beat on, the packet falls due D cycles after that
-beat, and the guard counts it with the time left to that point. Its
-descriptor is queued before then, and from then on the second condition
-holds the frame. A link whose tracker is out of sync has no close estimate,
-and no frame is held by its closes. A framer that stops with an AxC packet
-open while its tracker stays in sync holds every frame with a port time
-above ``S + D`` on the links of its port to the maximum wait, until its
-beats resume or its tracker leaves sync.
+The estimate follows the beat rhythm of the framer. A framer that delivers a
+link's beats unevenly moves its closes by up to one beat interval against the
+estimate, and A must leave room for that.
 
 Placement and the port gap
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A long non-AxC frame can only leave in a stretch of the port in which no AxC
-packet falls due. Software places the containers of the links on a port by
-these rules:
-
-- successive AxC closes on the port lie at least one AxC port time apart,
-  or as near to that as the beat grid allows, so that a packet hardly waits
-  for the one before it;
-- each link's closes form one run in its packet period, and the runs of the
-  links on a port are placed apart, so that the port keeps one gap after
-  each run;
-- GUARD is set from the longest wait that the placement leaves, as the
-  guard band section above states.
-
-The close time of a container is its phase times BF plus the time of its
-closing beat inside the basic frame (see the port gap check in the register
-chapter). Containers that end early in a basic frame close early, so two
-containers on neighbouring phases can close almost a whole basic frame
-apart, or a few beats apart.
-
+A long non-AxC frame can only leave in a stretch of the port without AxC
+closes. Software places each link's containers so that their packets fall
+due back to back in a run, which leaves the rest of the packet period free.
 A commit is refused with reason PORT_GAP when the port could be left without
-a gap in which its longest non-AxC frame can be taken and finish in time
-(``G`` in the register chapter, ``C_max - S`` with allowances for the beat
-timing), or, when a non-AxC flow is enabled, without gaps of 17 cycles in
-which a short frame can be taken at all. Every enabled non-AxC flow needs a
-maximum wait of at least one packet period, and of m periods when m flows on
-the port have frames longer than S, so that a held frame reaches a gap
-before it is forced out. The check refuses a shorter one.
+a gap of ``C_max - S`` (see the port gap check in the register chapter).
+Every enabled non-AxC flow needs a maximum wait of at least one packet
+period, and of m periods when m flows on the port have frames longer than
+S, so that a held frame reaches a gap before it is forced out. The check
+refuses a shorter one.
 
 The check does not know how the packet grids of different links lie against
-each other, and takes the worst placement: the runs of the links on a port
-may split the free time into as many gaps as there are runs. Each link
-counts its packet grid from its own activation hyperframe, and ``256 mod N``
-is not zero for most N, so two links committed in different hyperframes can
-have grids that are shifted by whole basic frames. The latency budget holds
-between links only when their runs stay where software placed them, so
-software keeps these rules for links that share a port:
+each other. Each link counts its grid from its own activation hyperframe, and
+each framer has its own timing, so the runs of two links can meet anywhere.
+The check therefore takes the worst placement: the runs of the links on a
+port may split the free time into as many gaps as there are runs. For the
+same reason the latency budget holds between links only when their framers
+are aligned and software has placed their runs apart, or when A allows for a
+packet waiting behind the run of another link.
 
-- their framers are locked to one reference, with the basic frame starts of
-  the links within J cycles of each other;
-- their activation hyperframes differ by a multiple of ``N / gcd(N, 256)``
-  (7 at N_bf 28, 5 at N_bf 10, 1 when N divides 256), so that their grids
-  coincide.
-
-A grid offset beyond this, and unlocked framers that drift apart, move the
-run of one link into the run of another, and AxC packets then wait behind
-another link's run and miss the latency target. This is a known limit.
-
-Every commit of a link restarts its packet grid at h, also when N_bf and the
-phases are kept. The gather closes each AxC packet of the old bank that is
-still open at the first beat of h at once, short, one per cycle, and starts
-the packets of the new bank from their phases. At N_bf above 1 some packets
-are always open at h, so up to 32 short packets of the link fall due within
-a few dozen cycles, and AxC packets of every link on the port can wait up to
-31 AxC port times behind them. The port gap check does not count this
-transition, and the latency target is missed around h. This is a known
-limit, and the grid rule above still applies to the new h.
-
-As an example, take two 1200-bit containers at first bits 0 and 1200 on
-each of two links with T = 160 and B = 64, on a 25 Gb/s port (PORT_RATE
-377, R = 1.473), N_bf = 10 and BF = 149.74 cycles (a beat interval of 3.743
-cycles). Each packet carries 1500 bytes and takes 285.7 cycles on the port,
-and the period is 1497.4 cycles. The first container closes in beat 21 of
-its basic frame and the second in beat 39. With phases 0 and 2 the closes
-fall 366.9 cycles apart, no packet waits for another, and GUARD is 191 (S =
-124). Each run is 652.6 cycles and the free time is 192.3 cycles. The
-longest non-AxC frame (here a 1529-byte VSD segment, 285.7 cycles) needs two
-gaps of 171.7 cycles, so the commit is refused. With phases 0 and 1 the runs
-shrink to 571.4 cycles, but the second packet waits 68.6 cycles for the
-first, GUARD falls to 122 and the gaps needed grow to 2 x 240.7 cycles
-against 354.6 free, which is refused as well. Packets this long leave room
-for frames of 1529 bytes only with one such link on the port. The check
-used before these rules charged every container from the start of its basic
-frame and accepted the first placement, while its real run was 67.4 cycles
-longer.
+As an example, take two 1200-bit containers on each of two links on a 25 Gb/s
+port (PORT_RATE 377, R = 1.473), N_bf = 10 and BF = 149.74 cycles. Each
+packet carries 1500 bytes and takes 285.7 cycles on the port, and the period
+is 1497.4 cycles. With phases 0 and 2 on each link, each run is charged
+585.2 cycles and the free time is 327.0 cycles. The longest non-AxC frame
+(here a 1529-byte VSD segment, 285.7 cycles) with A = 200 and S = 152 needs
+gaps of 133.7 cycles, and two of them fit, so the commit is accepted. If the framers are
+aligned and the second link uses phases 4 and 6, no AxC packet waits for
+another and A = 200 meets the target. If they are not aligned, a packet can
+wait up to one run (585.2 cycles) behind the other link, and the target
+cannot be met with packets this long.
 
 A non-AxC frame that does not fit into any gap is forced out by its maximum
 wait, and AxC packets behind it can then miss the latency target. This
@@ -1174,20 +1080,6 @@ Requests that meet
      - while a commit of the link is under way its pending bank is locked and
        the write ends with ``pslverr``; a write before the commit is in the
        committed bank
-   * - COMMIT with GO of a link while the port gap check evaluates a commit
-       of another link
-     - cannot happen from the APB, because the core serves one access at a
-       time and a COMMIT write completes only after its validation. The
-       commit logic starts the check only for a commit that reaches the
-       PORT_GAP check and waits for its done, and done carries the link
-       number, so a commit never takes the result of another link. A start
-       during an evaluation restarts the check for the new link
-   * - APB access after an APB reset while a COMMIT started before the reset
-       is still validating
-     - the core takes the new access only when the validation has answered,
-       and the access waits with ``pready`` low until then. The old COMMIT
-       completes in the core, and its answer is not returned to the bus. A
-       commit that validates never sees a write that came after its COMMIT
    * - counter increment and APB read of the counter
      - the read returns the value before that cycle's increment, and the
        increment is kept

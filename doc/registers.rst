@@ -319,7 +319,7 @@ STATUS fields:
 Scalar words
 ~~~~~~~~~~~~
 
-Word ``i`` of the pending bank is at offset ``4i``. Words 27 to 31 are
+Word ``i`` of the pending bank is at offset ``4i``. Words 26 to 31 are
 reserved and hold what is written to them.
 
 .. list-table::
@@ -382,21 +382,6 @@ reserved and hold what is written to them.
    * - 25
      - BFN_INIT
      - [11:0] egress BFN in local mode before the first lock
-   * - 26
-     - BEAT
-     - [23:0] ingress beat interval I, core cycles per beat, 8.16 fixed
-       point
-
-BEAT is used by the guard and the port gap check of the scheduler. Software
-writes ``round(BF_CYCLES * 16 * B / T)``, the basic-frame time
-divided by the ``16*T/B`` beats of a basic frame and scaled by 65536. At
-BF_CYCLES 38333, T = 160 and B = 64 this is 245331 (3.7435 cycles). The
-rounding error stays below 0.3 cycles over the longest packet of 256 basic
-frames. A commit with ingress enabled is refused with BEAT when the value is
-more than half a unit from this, which the commit logic tests as
-``2*|BEAT*T - 16*B*BF_CYCLES| > T`` with multiplies only. A change of
-BF_CYCLES therefore needs new BEAT values, and the links are committed again
-as for the other global fields read by the check.
 
 Tables
 ~~~~~~
@@ -487,10 +472,8 @@ Commit
 ------
 
 A write to COMMIT with GO set starts the validation of the pending bank of
-that link. The write completes once validation is done, and STATUS then
-shows the outcome. Validation takes about 620 core cycles, and up to 1,900
-when ingress is enabled, because the port gap check must report done before
-the LABEL check. A write without GO does nothing.
+that link. The write completes once validation is done, about 620 core cycles
+later, and STATUS then shows the outcome. A write without GO does nothing.
 
 An accepted commit sets ``STATUS.BUSY`` and locks the pending bank. Writes to
 its scalar words and tables complete with ``PSLVERR`` until the commit
@@ -567,11 +550,6 @@ gives the reason.
      - RING
      - egress enabled
      - a ring ending beyond 64 KB, or two rings overlapping
-   * - 12
-     - BEAT
-     - ingress enabled
-     - ``|BEAT*T - 16*B*BF_CYCLES| > T/2``, BEAT not the beat interval of
-       the link's T and B at the programmed BF_CYCLES, rounded
    * - 11
      - PORT_GAP
      - ingress enabled
@@ -609,29 +587,22 @@ the result and shows it to the commit logic, which refuses the commit with
 PORT_GAP when it is set.
 
 For a counted link with an enabled container, with packet length N (its
-N_bf), BF = BF_CYCLES/256, I = BEAT/65536 and R = PORT_RATE of P divided by
-256, each enabled container i with phase ``phase_i``, first bit ``f_i`` and
-``N_c,i`` bits has, with T and B of the link in the same bank:
+N_bf), BF = BF_CYCLES/256 and R = PORT_RATE of P divided by 256:
 
-- its close time ``t_i = phase_i * BF + j_i * I``, where
-  ``j_i = floor((T + f_i + N_c,i - 1) / B)`` is the beat of the basic frame
-  that carries its last bit, counting the beat that starts the basic frame
-  as beat 0;
-- its port time ``p_i = (floor(N * N_c,i / 64) + 7) * R`` when
-  ``N * N_c,i`` is above 280 bits, and ``11 * R`` otherwise.
-
-The link's period is ``N * BF``, and its run starts at ``t_a``, the earliest
-close among its enabled containers. The run length is the largest, over its
-enabled containers i, of ``t_i - t_a + W_i``, where ``W_i`` is the sum of
-``p_j`` over the enabled containers j with ``t_j`` at or after ``t_i``.
-Every packet falls due D cycles after its close, so the run occupies the
-port from ``t_a + D`` to ``t_a + D`` plus its length when the port is free
-at its start, and D drops out of the length.
+- its period is ``N * BF``;
+- its run starts at ``a``, the lowest phase among its enabled containers;
+- its run length is the largest, over its enabled containers i, of
+  ``(phase_i - a) * BF + (floor(N * M_i / 64) + 7 * n_i + 4 * s_i) * R``,
+  where ``n_i`` is the number of its enabled containers with a phase of at
+  least ``phase_i``, ``M_i`` the sum of their N_c and ``s_i`` the number of
+  them with ``N * N_c`` of 280 bits or less.
 
 A packet of ``q = N * N_c`` bits above 280 bits (36 payload bytes or more)
 takes ``ceil(q/64) + 6`` beats with header, FCS, preamble and gap, which is
 at most ``floor(q/64) + 7``. A packet of 280 bits or less is padded to a
-64-byte frame and takes 11 beats.
+64-byte frame and takes 11 beats. The run length is therefore at least the
+time at which the link's last packet of the period leaves when the port is
+free at the start of the run.
 
 The check passes when no counted link has an enabled container. Otherwise
 it passes when all of these hold:
@@ -643,31 +614,14 @@ it passes when all of these hold:
   number of enabled non-AxC flows of the counted links whose longest frame
   (below) has a port time above S;
 - the free time ``F = P_0 - (sum of the run lengths)`` is at least
-  ``k * max(G, 0)``, and at least ``k * (D - d_q + 4) = 17k`` cycles when a
-  non-AxC flow of a counted link is enabled.
+  ``k * max(G, 0)``.
 
 ``P_0`` is the shortest period among the counted links with an enabled
 container, and k is the number of those links when they all have the same N,
-or twice that number plus one when they do not. With equal N each run is one
-arc of the same circle, so the free time falls into at most k gaps. With
-different N a window of ``P_0`` cycles holds at most two pieces of each run.
-
-The gap needed by the longest frame is ``G = C_max - S + 2J + 2``, S being
-the guard slack and J the beat tolerance of the interface chapter, plus I
-when B does not divide 16T for a counted link. With several such links the
-largest of their I is added, because a gap can lie next to the run of any
-of them. The 2J cycles allow for the
-closes on each side of a gap moving by J, the 2 cycles for whole-cycle
-timing of the take, and I for the beat offset inside a basic frame when B
-does not divide 16T. The second bound of F keeps room for short frames,
-because every frame is held from the cycle an AxC descriptor is queued,
-``D - d_q`` cycles before its packet falls due, and a frame that newly
-reaches the head of its flow is held for four more cycles.
-
-Close times, port times, run lengths, F and G are computed in units of
-1/256 cycle, each product truncated to that unit, and the comparisons are
-"at least" on those values. The truncation loses less than 0.2 cycles over
-a run, which the 2 cycles of G cover.
+or twice that number plus one when they do not. ``G = C_max - S``, S being
+the guard slack of the scheduler chapter. With equal N each run is one arc of
+the same circle, so the free time falls into at most k gaps. With different N
+a window of ``P_0`` cycles holds at most two pieces of each run.
 
 ``C_max`` is the port time ``ceil((n + 20)/8) * R`` of the longest frame that
 an enabled non-AxC flow of a counted link can send with the bank it is
@@ -701,25 +655,13 @@ When several of them fall due together, the last one reaches a gap only m
 periods later.
 
 Example. Two links on port 0 with PORT_RATE 377 (R = 1.473), BF_CYCLES 38333
-(BF = 149.74 cycles), BEAT 245331 (I = 3.7435 cycles, 40 beats per basic
-frame), locked framers and activation hyperframes a multiple of 7 apart.
-Each link has T = 160, B = 64, N_bf 28 and 32 containers of 75 bits at first
-bits ``75c`` (263-byte payloads, 57.43 cycles each), so container c closes
-in beat ``floor((234 + 75c) / 64)``. B divides 16T, so G has no term in I.
-
-We first spread each link's closes over 13 basic frames. Link 0 gives
-container ``13i mod 32`` the phase ``floor(13i / 32)`` for i = 0 to 31,
-which spreads the closes over phases 0 to 12 in steps of 13/32 of a basic
-frame. Link 1 uses the same placement from phase 14.
-
-- Successive closes of a link fall 56.15 to 67.38 cycles apart, and the
-  last close of one link lies 217.12 cycles before the first of the other.
-- With the port free at the start of a run, the longest wait of an AxC
-  packet behind another is 2.56 cycles.
-- Each run is 1937.93 cycles against a period of 4192.67 cycles, so each
-  gap is 158.41 cycles, F is 316.81 cycles and k is 2.
-- GUARD is ``floor(200 - 2.56 - 9) = 188``, and S is ``188 - 51 - 16 =
-  121``.
+(BF = 149.74 cycles) and aligned framers. Each link has N_bf 28 and 32
+containers of 75 bits (263-byte payloads, 57.4 cycles each) on 13
+consecutive phases, three on each even phase and two on each odd one and on
+the last. Link 0 uses phases 0 to 12 and link 1 phases 14 to 26, so an AxC
+packet waits at most for two others of its own group (114.9 cycles). GUARD
+is therefore 85 and S is 37. Each run is charged 1913.20 cycles (its last
+group) against a period of 4192.67 cycles, so F is 366.27 cycles and k is 2.
 
 .. list-table::
    :header-rows: 1
@@ -729,105 +671,55 @@ frame. Link 1 uses the same placement from phase 14.
      - n
      - C_max
      - G
-     - k * max(G, 17)
+     - k * max(G, 0)
      - Result
    * - P_cm 64, VSD and Ctrl_AxC with V 640 and K_hf 1, fast C&M burst 512
      - 669
      - 128.12
-     - 17.12
-     - 34.24
+     - 91.12
+     - 182.24
      - accepted
    * - the same with the VSD payload at 1143 bytes (V 1143)
      - 1172
      - 219.43
-     - 108.43
-     - 216.86
+     - 182.43
+     - 364.85
      - accepted
-   * - the first row with VSD at V 2400, K_hf 1 and SEG 1500, fast C&M burst
-       1518
-     - 1529
-     - 285.70
-     - 174.70
-     - 349.40
+   * - the same with the VSD payload at 1144 bytes (V 1144)
+     - 1173
+     - 220.90
+     - 183.90
+     - 367.80
      - PORT_GAP
-   * - the row above at GUARD 204 (S = 137)
+   * - the first row with VSD at V 2400, K_hf 1 and SEG 1500
      - 1529
      - 285.70
-     - 158.70
-     - 317.40
+     - 248.70
+     - 497.39
      - PORT_GAP
-   * - the row above at GUARD 205 (S = 138)
-     - 1529
-     - 285.70
-     - 157.70
-     - 315.40
-     - accepted
 
-In the first two rows VSD and Ctrl_AxC of both links exceed S (m = 4), so
-every enabled non-AxC flow needs a maximum wait of at least 16,770.69
-cycles. In the third row fast C&M exceeds S as well (m = 6), and the wait
-must be at least 25,156.03 cycles. GUARD 205 is the lowest value at which
-the third row is accepted, but it is above the 188 that the latency budget
-allows, so with this placement 1529-byte frames cannot be carried within
-the target.
-
-Frames of 1529 bytes need shorter runs, which costs AxC wait. Link 0 gives
-container ``11i mod 32`` the phase ``floor(12i / 32)``, which spreads the
-closes over phases 0 to 11, and link 1 again uses the same placement from
-phase 14.
-
-- Successive closes of a link fall 41.18 to 108.56 cycles apart, and the
-  last close of one link lies 355.63 cycles before the first of the other.
-- The longest wait of an AxC packet behind another is 52.71 cycles.
-- Each run is 1850.85 cycles, so each gap is 245.48 cycles and F is 490.96
-  cycles.
-- GUARD is ``floor(200 - 52.71 - 9) = 138``, and S is 71.
-
-With the control flows of the third row, G is 224.70 and ``k * G`` is
-449.40 cycles, so the commit is accepted, and m = 6 asks for maximum waits
-of at least 25,156.03 cycles. The lowest GUARD at which it is accepted is
-118 (S = 51, ``k * G`` = 489.40), and GUARD 117 is refused (491.40).
+In the first row six flows exceed S (VSD, Ctrl_AxC and fast C&M of both
+links), so every enabled non-AxC flow needs a maximum wait of at least
+25,156.03 cycles. With 1518-byte fast C&M frames (a burst of 1518 or more)
+this load is refused at any GUARD the latency target allows.
 
 GUARD, PORT_RATE and BF_CYCLES are read by the check but are not checked
 when they are written. Software changes them only while every link with the
 port as its primary port has ingress disabled, and commits those links
 again afterwards.
 
-Evaluation. The check runs on request, on the link's pending bank and the
-ingress banks of the other links, and reports its result with a done flag
-that carries the link number. The commit logic starts it only for a commit
-that reaches the PORT_GAP row of the refusal table, and after every start it
-waits for done of that link before it decides PORT_GAP, also when a later
-row could refuse the commit. A start while an evaluation is under way
-restarts the check for the new link. The counted links are evaluated one
-after another in link order:
-
-- a derive pass reads the link's 32 container copies, one per cycle, and
-  computes ``t_i`` and ``p_i`` of each enabled container into a 32-entry
-  table;
-- a run pass takes each enabled container i in turn and adds the ``p_j``
-  with ``t_j`` at or after ``t_i``, four containers j per cycle, keeping the
-  earliest close and the largest ``t_i + W_i``;
-- after the last counted link the port verdict is formed from the run
-  lengths, periods, longest frames and maximum waits as above.
-
-A link takes at most 304 cycles (32 for the derive pass, 256 for the run
-pass and 16 of pipeline), and the verdict 8 more, so done follows the start
-within 1,280 core cycles. The check reads the tables and scalar words as they
-are when it starts. No APB access reaches the core meanwhile, because the
-core serves one access at a time and answers the COMMIT write only when
-validation is done. This also holds across an APB reset: the core finishes
-the access it holds, and the first access after the reset waits with
-``pready`` low until that validation has answered. The LABEL check follows
-the port gap check, so ``h`` must still be ahead 1,900 cycles after the
-write.
+The result follows a table write or a bank flip within 64 core cycles, and a
+change of scalar words or global configuration within 128. The commit logic
+reads it 128 or more core cycles after it takes the COMMIT write, so a table
+write just before COMMIT is always seen.
 
 The check cannot see a commit of another link that is still in progress. It
 counts such a link with its ingress bank until the ingress reaches the
 activation label. Software therefore commits links that share a port one at
-a time. A commit of link L for port P starts only when every earlier commit
-of a link whose active or pending bank has P as its primary port has
-completed, which includes a link that moves onto P or away from it.
+a time, starting a commit only when every earlier commit of a link on the
+same port has completed.
+
+Validation samples the result once its container scan has drained.
 
 Validation does not compare the pending rings with those of the active bank
 that are still draining, and does not check V against the subchannel map.
@@ -1023,9 +915,8 @@ The port counters that count drops are these.
      - received frames that match a link as RoE and fail a header check of
        the link they go to (see below)
    * - port counter 11, TX_HELD
-     - non-AxC frames taken by the port while an AxC descriptor is queued or
-       an AxC packet falls due too soon, after their flow's maximum wait
-       (FLOW word 3)
+     - non-AxC frames taken by the port while at least one of the two guard
+       conditions fails, after their flow's maximum wait (FLOW word 3)
 
 A frame that matches a link as RoE goes to the lowest-numbered matching
 link, and if it fails a header check there it is a bad header, whichever

@@ -23,8 +23,6 @@ module cj_axc_gather #(
     input  wire [  27:0] trk_iq_pos,
     input  wire          trk_iq_bank,
     input  wire          trk_resync,
-    input  wire          trk_beat,
-    input  wire [   8:0] trk_beat_off,
     output wire          axg_valid,
     input  wire          pkt_axg_ready,
     output wire [   4:0] axg_flow,
@@ -34,8 +32,7 @@ module cj_axc_gather #(
     output wire          axg_drop,
     output wire [  27:0] axg_pos,
     output wire          axg_bank,
-    output wire          axg_beat,
-    output wire [  15:0] axg_close_beats
+    output wire [   8:0] axg_next_close
 );
 
   // The shared include files define constants this module does not use
@@ -66,10 +63,6 @@ module cj_axc_gather #(
   reg  [         8:0] axg_iqb_b1;
   reg  [         7:0] axg_nbf_m1_b0;
   reg  [         7:0] axg_nbf_m1_b1;
-  reg  [         4:0] axg_cwb_q_b0;
-  reg  [         4:0] axg_cwb_q_b1;
-  reg  [         2:0] axg_bpb_m1_b0;
-  reg  [         2:0] axg_bpb_m1_b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,19 +70,11 @@ module cj_axc_gather #(
       axg_iqb_b1    <= 9'd0;
       axg_nbf_m1_b0 <= 8'd0;
       axg_nbf_m1_b1 <= 8'd0;
-      axg_cwb_q_b0  <= 5'd0;
-      axg_cwb_q_b1  <= 5'd0;
-      axg_bpb_m1_b0 <= 3'd0;
-      axg_bpb_m1_b1 <= 3'd0;
     end else begin
       axg_iqb_b0    <= {axg_cwb_b0, 4'd0} - {4'd0, axg_cwb_b0};
       axg_iqb_b1    <= {axg_cwb_b1, 4'd0} - {4'd0, axg_cwb_b1};
       axg_nbf_m1_b0 <= axg_lcfg_b0[CJ_LC_NBF_M1_LSB+:8];
       axg_nbf_m1_b1 <= axg_lcfg_b1[CJ_LC_NBF_M1_LSB+:8];
-      axg_cwb_q_b0  <= axg_cwb_b0;
-      axg_cwb_q_b1  <= axg_cwb_b1;
-      axg_bpb_m1_b0 <= axg_lcfg_b0[CJ_LC_BEAT_M1_LSB+:3];
-      axg_bpb_m1_b1 <= axg_lcfg_b1[CJ_LC_BEAT_M1_LSB+:3];
     end
   end
 
@@ -237,31 +222,8 @@ module cj_axc_gather #(
       .axg_pc_last   (axg_pc_last),
       .axg_pc_drop   (axg_pc_drop),
       .axg_pc_pos    (axg_pc_pos),
-      .axg_pc_bank   (axg_pc_bank)
-  );
-
-  // CLOSE ESTIMATE
-  cj_axg_close #(
-      .AXC_N(AXC_N)
-  ) u_close (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .axg_cwb_b0     (axg_cwb_q_b0),
-      .axg_cwb_b1     (axg_cwb_q_b1),
-      .axg_bpb_m1_b0  (axg_bpb_m1_b0),
-      .axg_bpb_m1_b1  (axg_bpb_m1_b1),
-      .axg_nbf_m1_b0  (axg_nbf_m1_b0),
-      .axg_nbf_m1_b1  (axg_nbf_m1_b1),
-      .axg_cfg_en     (axg_cfg_en),
-      .axg_cfg_nc     (axg_cfg_nc),
-      .axg_cfg_end    (axg_cfg_end),
-      .axg_cfg_phase  (axg_cfg_phase),
-      .trk_beat       (trk_beat),
-      .trk_beat_off   (trk_beat_off),
-      .trk_beat_bank  (trk_iq_bank),
-      .trk_resync     (trk_resync),
-      .axg_beat       (axg_beat),
-      .axg_close_beats(axg_close_beats)
+      .axg_pc_bank   (axg_pc_bank),
+      .axg_next_close(axg_next_close)
   );
 
   // ACCUMULATION

@@ -33,7 +33,8 @@ module cj_axg_cut #(
     output wire                axg_pc_last,
     output wire                axg_pc_drop,
     output wire [        27:0] axg_pc_pos,
-    output wire                axg_pc_bank
+    output wire                axg_pc_bank,
+    output wire [         8:0] axg_next_close
 );
 
   // The shared include files define constants this module does not use
@@ -65,6 +66,8 @@ module cj_axg_cut #(
   integer         ip;
   integer         ib;
   integer         ir;
+  integer         im;
+  integer         iq;
 
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin
@@ -449,5 +452,53 @@ module cj_axg_cut #(
 
   assign axg_inflight = {2'd0, axg_valid_s1} + {2'd0, axg_valid_s2} + {2'd0, axg_valid_z} +
       {2'd0, axg_valid_o};
+
+  // NEXT CLOSE
+  // Minimum over open flows of the frames left in their packet, in two
+  // registered levels of four-way and eight-way minimum.
+  wire [8:0] axg_nbf_nc = {1'b0, axg_nbf_m1_s2} + 9'd1;
+  reg  [8:0] axg_left                                  [0:N-1];
+  reg  [8:0] axg_min4                                  [  0:7];
+  reg  [8:0] axg_min4_s1                               [  0:7];
+  reg  [8:0] axg_min_all;
+  reg  [8:0] axg_next_q;
+
+  always @(*) begin
+    for (im = 0; im < N; im = im + 1) begin
+      if (!axg_open[im]) begin
+        axg_left[im] = 9'd256;
+      end else if (axg_cnt[im] == 8'd0) begin
+        axg_left[im] = axg_nbf_nc;
+      end else begin
+        axg_left[im] = {1'b0, axg_cnt[im]};
+      end
+    end
+    for (im = 0; im < 8; im = im + 1) begin
+      axg_min4[im] = axg_left[4*im];
+      if (axg_left[4*im+1] < axg_min4[im]) axg_min4[im] = axg_left[4*im+1];
+      if (axg_left[4*im+2] < axg_min4[im]) axg_min4[im] = axg_left[4*im+2];
+      if (axg_left[4*im+3] < axg_min4[im]) axg_min4[im] = axg_left[4*im+3];
+    end
+    axg_min_all = axg_min4_s1[0];
+    for (im = 1; im < 8; im = im + 1) begin
+      if (axg_min4_s1[im] < axg_min_all) axg_min_all = axg_min4_s1[im];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (iq = 0; iq < 8; iq = iq + 1) begin
+        axg_min4_s1[iq] <= 9'd256;
+      end
+      axg_next_q <= 9'd256;
+    end else begin
+      for (iq = 0; iq < 8; iq = iq + 1) begin
+        axg_min4_s1[iq] <= axg_min4[iq];
+      end
+      axg_next_q <= axg_min_all;
+    end
+  end
+
+  assign axg_next_close = axg_next_q;
 
 endmodule

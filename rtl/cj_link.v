@@ -75,8 +75,7 @@ module cj_link #(
     output wire [  7:0] pkt_desc_page,
     output wire [ 10:0] pkt_desc_len,
     output wire         pkt_desc_fcs,
-    output wire         axg_beat,
-    output wire [ 15:0] axg_close_beats,
+    output wire [  8:0] axg_next_close,
     input  wire         sch_shed,
     input  wire         sch_shed_drop,
     input  wire [  1:0] sch_rd_req,
@@ -139,8 +138,6 @@ module cj_link #(
   wire [27:0] trk_iq_pos;
   wire        trk_iq_bank;
   wire        trk_resync;
-  wire        trk_beat;
-  wire [ 8:0] trk_beat_off;
   wire        trk_live;
   wire        trk_hf_start;
   wire [19:0] trk_hf_label;
@@ -324,8 +321,6 @@ module cj_link #(
       .trk_iq_pos     (trk_iq_pos),
       .trk_iq_bank    (trk_iq_bank),
       .trk_resync     (trk_resync),
-      .trk_beat       (trk_beat),
-      .trk_beat_off   (trk_beat_off),
       .trk_live       (trk_live),
       .trk_hf_start   (trk_hf_start),
       .trk_hf_label   (trk_hf_label),
@@ -444,8 +439,6 @@ module cj_link #(
       .trk_iq_pos     (trk_iq_pos),
       .trk_iq_bank    (trk_iq_bank),
       .trk_resync     (trk_resync),
-      .trk_beat       (trk_beat),
-      .trk_beat_off   (trk_beat_off),
       .axg_valid      (axg_valid),
       .pkt_axg_ready  (pkt_axg_ready),
       .axg_flow       (axg_flow),
@@ -455,8 +448,7 @@ module cj_link #(
       .axg_drop       (axg_drop),
       .axg_pos        (axg_pos),
       .axg_bank       (axg_bank),
-      .axg_beat       (axg_beat),
-      .axg_close_beats(axg_close_beats)
+      .axg_next_close (axg_next_close)
   );
 
   cj_pkt #(

@@ -41,11 +41,7 @@ module cj_reg #(
     input  wire [   3:0] bld_run,
     input  wire [   1:0] sch_port_failed,
     input  wire [   3:0] sch_link_port,
-    output wire          reg_gap_start,
-    output wire [   1:0] reg_gap_link,
-    input  wire          sch_gap_done,
-    input  wire [   1:0] sch_gap_link,
-    input  wire          sch_gap_bad,
+    input  wire [   3:0] sch_gap_bad,
     input  wire [  95:0] lnk_ev,
     input  wire [   3:0] pkt_fev_valid,
     input  wire [  23:0] pkt_fev_flow,
@@ -281,7 +277,6 @@ module cj_reg #(
   wire [3:0] cm_answer;
   wire [3:0] cm_st_refused;
   wire [15:0] cm_st_reason;
-  wire [3:0] cm_gap_start;
   reg [3:0] cm_go;
 
   wire [3:0] cnt_link_err;
@@ -676,11 +671,8 @@ module cj_reg #(
           .ing_hf(trk_ing_hf[20*l+:20]),
           .egr_hf(bld_egr_hf[20*l+:20]),
           .egr_run(bld_run[l]),
-          .bf_cycles(g_cfg[CJ_G_BF_CYCLES_LSB+:16]),
-          .cm_gap_start(cm_gap_start[l]),
-          .sch_gap_done(sch_gap_done),
-          .sch_gap_link(sch_gap_link),
-          .sch_gap_bad(sch_gap_bad),
+          .sch_gap_bad(sch_gap_bad[l]),
+          .bf_cycles(reg_gcfg[CJ_G_BF_CYCLES_LSB+:16]),
           .cm_act_bank(cm_act_bank[l]),
           .cm_busy(cm_busy[l]),
           .cm_hf(cm_hf[20*l+:20]),
@@ -702,15 +694,8 @@ module cj_reg #(
       assign cm_answer[l] = 1'b1;
       assign cm_st_refused[l] = 1'b0;
       assign cm_st_reason[4*l+:4] = 4'd0;
-      assign cm_gap_start[l] = 1'b0;
     end
   endgenerate
-
-  // PORT GAP REQUEST
-  // The access engine serves one commit at a time, so at most one link starts
-  // the check in a cycle.
-  assign reg_gap_start = |cm_gap_start;
-  assign reg_gap_link  = {cm_gap_start[3] || cm_gap_start[2], cm_gap_start[3] || cm_gap_start[1]};
 
   // COUNTERS
   cj_reg_cnt #(

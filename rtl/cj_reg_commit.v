@@ -20,11 +20,8 @@ module cj_reg_commit #(
     input  wire [  19:0] ing_hf,
     input  wire [  19:0] egr_hf,
     input  wire          egr_run,
-    input  wire [  15:0] bf_cycles,
-    output wire          cm_gap_start,
-    input  wire          sch_gap_done,
-    input  wire [   1:0] sch_gap_link,
     input  wire          sch_gap_bad,
+    input  wire [  15:0] bf_cycles,
     output wire          cm_act_bank,
     output wire          cm_busy,
     output wire [  19:0] cm_hf,
@@ -68,7 +65,6 @@ module cj_reg_commit #(
   localparam [3:0] V_WRAP = 4'd6;
   localparam [3:0] V_DECIDE = 4'd7;
   localparam [3:0] V_RESULT = 4'd8;
-  localparam [3:0] V_GAP = 4'd9;
 
   reg  [ 3:0] cm_state;
   reg         cm_bank_q;
@@ -211,25 +207,23 @@ module cj_reg_commit #(
   reg [9:0] pc_win_m1;
   reg [10:0] pc_pcm;
   reg [15:0] pc_scm_max;
-  reg [23:0] pc_beat;
   reg pc_ing;
   reg pc_egr;
   reg [7:0] cfg_lag_max;
   reg ac_ing;
 
   always @(posedge clk) begin
-    pc_cwb <= pend_cfg[CJ_LC_CWB_LSB+:5];
-    pc_beat_m1 <= pend_cfg[CJ_LC_BEAT_M1_LSB+:3];
-    pc_nbf_m1 <= pend_cfg[CJ_LC_NBF_M1_LSB+:8];
-    pc_win_m1 <= pend_cfg[CJ_LC_WIN_M1_LSB+:10];
-    pc_pcm <= pend_cfg[CJ_LC_PCM_LSB+:11];
-    pc_scm_max <= pend_cfg[CJ_LC_SCM_MAX_LSB+:16];
-    pc_beat <= pend_cfg[CJ_LC_BEAT_LSB+:24];
-    pc_ing <= pend_cfg[CJ_LC_ING_EN];
-    pc_egr <= pend_cfg[CJ_LC_EGR_EN];
+    pc_cwb      <= pend_cfg[CJ_LC_CWB_LSB+:5];
+    pc_beat_m1  <= pend_cfg[CJ_LC_BEAT_M1_LSB+:3];
+    pc_nbf_m1   <= pend_cfg[CJ_LC_NBF_M1_LSB+:8];
+    pc_win_m1   <= pend_cfg[CJ_LC_WIN_M1_LSB+:10];
+    pc_pcm      <= pend_cfg[CJ_LC_PCM_LSB+:11];
+    pc_scm_max  <= pend_cfg[CJ_LC_SCM_MAX_LSB+:16];
+    pc_ing      <= pend_cfg[CJ_LC_ING_EN];
+    pc_egr      <= pend_cfg[CJ_LC_EGR_EN];
     cfg_lag_max <= (pend_cfg[CJ_LC_LAG_LSB+:8] > act_cfg[CJ_LC_LAG_LSB+:8]) ?
         pend_cfg[CJ_LC_LAG_LSB+:8] : act_cfg[CJ_LC_LAG_LSB+:8];
-    ac_ing <= act_cfg[CJ_LC_ING_EN];
+    ac_ing      <= act_cfg[CJ_LC_ING_EN];
   end
 
   wire [3:0] pc_nb = {1'b0, pc_beat_m1} + 4'd1;
@@ -326,7 +320,6 @@ module cj_reg_commit #(
   wire [12:0] seg_next = {1'b0, seg_acc} + {2'd0, pc_pcm};
   reg ck_axc;
   reg ck_ring;
-  reg ck_beat_rate;
   reg ck_any;
   reg ck_egr;
   reg [11:0] ck_iq_bits;
@@ -448,34 +441,21 @@ module cj_reg_commit #(
     end
   end
 
-  // LINE RATE LIMIT
+  // SCHEDULER GAP FLAG
+  reg gap_bad_q;
   reg [15:0] bf_cycles_q;
 
   always @(posedge clk) begin
     bf_cycles_q <= bf_cycles;
   end
 
-  // BEAT INTERVAL
-  // BEAT*T and 16*B*BF_CYCLES, both taken over 8 here (T and B are kept as
-  // byte counts), must differ by at most T/2. The products settle within
-  // three cycles of the scalars, long before the scan ends.
-  reg [28:0] be_lhs;
-  reg [27:0] be_rhs;
-  reg [28:0] be_diff;
-  reg        be_off;
-
-  always @(posedge clk) begin
-    be_lhs  <= {5'd0, pc_beat} * {24'd0, pc_cwb};
-    be_rhs  <= {20'd0, pc_nb, 4'd0} * {12'd0, bf_cycles_q};
-    be_diff <= (be_lhs >= {1'b0, be_rhs}) ? be_lhs - {1'b0, be_rhs} : {1'b0, be_rhs} - be_lhs;
-    be_off  <= ({be_diff, 1'b0} > {25'd0, pc_cwb});
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_bad_q <= 1'b0;
+    end else begin
+      gap_bad_q <= sch_gap_bad;
+    end
   end
-
-  // SCHEDULER GAP CHECK
-  // The result is taken only with done of this link; a done of another link
-  // answers a start that a later one has overridden.
-  reg gap_start_q;
-  wire gap_answer = sch_gap_done && (sch_gap_link == LINK[1:0]);
 
   // LABEL ARITHMETIC
   // hf = BFN * 150 + HFN as shifts and adds, over two cycles.
@@ -552,8 +532,6 @@ module cj_reg_commit #(
       ck_reason = CJ_REF_AXC;
     end else if (ck_ring) begin
       ck_reason = CJ_REF_RING;
-    end else if (ck_beat_rate) begin
-      ck_reason = CJ_REF_BEAT;
     end else begin
       // Only the scheduler gap flag is left
       ck_reason = CJ_REF_PORT_GAP;
@@ -571,14 +549,13 @@ module cj_reg_commit #(
       ck_payload      <= 1'b0;
       ck_scm_ts       <= 1'b0;
       ck_scm_rate     <= 1'b0;
-      ck_segs         <= 1'b0;
-      seg_en          <= 1'b0;
-      seg_done        <= 1'b0;
-      seg_acc         <= 12'd0;
-      seg_longest     <= 16'd0;
+      ck_segs     <= 1'b0;
+      seg_en      <= 1'b0;
+      seg_done    <= 1'b0;
+      seg_acc     <= 12'd0;
+      seg_longest <= 16'd0;
       ck_axc          <= 1'b0;
       ck_ring         <= 1'b0;
-      ck_beat_rate    <= 1'b0;
       ck_any          <= 1'b0;
       ck_egr          <= 1'b0;
       ck_iq_bits      <= 12'd0;
@@ -588,11 +565,9 @@ module cj_reg_commit #(
       cm_answer_q     <= 1'b0;
       cm_st_refused_q <= 1'b0;
       cm_st_reason_q  <= 4'd0;
-      gap_start_q     <= 1'b0;
     end else begin
       cm_refused_q <= 1'b0;
       cm_answer_q  <= 1'b0;
-      gap_start_q  <= 1'b0;
 
       case (cm_state)
         V_IDLE: begin
@@ -609,28 +584,27 @@ module cj_reg_commit #(
         end
 
         V_SCALAR: begin
-          ck_any       <= pc_any;
-          ck_egr       <= pc_egr;
-          ck_iq_bits   <= pc_iq_bits;
-          ck_nbf       <= pc_nbf;
-          ck_win       <= pc_win;
-          ck_format    <= pc_any && (pc_cwb == 5'd0 || pc_cwb > CWB_MAX);
-          ck_beats     <= pc_any && ({2'd0, pc_cwb16} > pc_nb149);
-          ck_window    <= pc_egr && ({2'd0, pc_nbf} + 11'd2 > pc_win);
-          ck_payload   <= pc_any && sn_scm_en[cm_pbank] && (pc_pcm < PCM_MIN || pc_pcm > PCM_MAX);
-          ck_scm_ts    <= pc_any && sn_scm_ts[cm_pbank];
-          ck_scm_rate  <= 1'b0;
-          ck_segs      <= 1'b0;
-          seg_en       <= pc_any && sn_scm_en[cm_pbank] && (pc_pcm >= PCM_MIN);
-          seg_done     <= 1'b0;
-          seg_acc      <= {1'b0, pc_pcm};
-          seg_longest  <= pc_scm_max;
-          ck_axc       <= 1'b0;
-          ck_ring      <= 1'b0;
-          ck_beat_rate <= 1'b0;
-          sc_i         <= 6'd0;
-          sc_j         <= 6'd0;
-          cm_state     <= V_SCAN;
+          ck_any      <= pc_any;
+          ck_egr      <= pc_egr;
+          ck_iq_bits  <= pc_iq_bits;
+          ck_nbf      <= pc_nbf;
+          ck_win      <= pc_win;
+          ck_format   <= pc_any && (pc_cwb == 5'd0 || pc_cwb > CWB_MAX);
+          ck_beats    <= pc_any && ({2'd0, pc_cwb16} > pc_nb149);
+          ck_window   <= pc_egr && ({2'd0, pc_nbf} + 11'd2 > pc_win);
+          ck_payload  <= pc_any && sn_scm_en[cm_pbank] && (pc_pcm < PCM_MIN || pc_pcm > PCM_MAX);
+          ck_scm_ts   <= pc_any && sn_scm_ts[cm_pbank];
+          ck_scm_rate <= 1'b0;
+          ck_segs     <= 1'b0;
+          seg_en      <= pc_any && sn_scm_en[cm_pbank] && (pc_pcm >= PCM_MIN);
+          seg_done    <= 1'b0;
+          seg_acc     <= {1'b0, pc_pcm};
+          seg_longest <= pc_scm_max;
+          ck_axc      <= 1'b0;
+          ck_ring     <= 1'b0;
+          sc_i        <= 6'd0;
+          sc_j        <= 6'd0;
+          cm_state    <= V_SCAN;
         end
 
         // The largest multiple of P_cm within the reassembly places is found
@@ -656,25 +630,14 @@ module cj_reg_commit #(
           end
         end
 
+        // The scan lasts far longer than the 64 cycles the scheduler needs
+        // to settle its gap flag after the last table write, so the flag is
+        // sampled here.
         V_DRAIN: begin
           if (!p1_valid && !p2_valid && !p3_valid && !p4_valid) begin
-            ck_segs      <= seg_fail;
-            ck_scm_rate  <= rate_fail;
-            ck_beat_rate <= pc_ing && be_off;
-            if (ck_early_fail || seg_fail || rate_fail || (pc_ing && be_off)) begin
-              cm_state <= V_RESULT;
-            end else if (pc_ing) begin
-              gap_start_q <= 1'b1;
-              cm_state    <= V_GAP;
-            end else begin
-              cm_state <= V_SAMPLE;
-            end
-          end
-        end
-
-        V_GAP: begin
-          if (gap_answer) begin
-            cm_state <= sch_gap_bad ? V_RESULT : V_SAMPLE;
+            ck_segs     <= seg_fail;
+            ck_scm_rate <= rate_fail;
+            cm_state    <= (ck_early_fail || seg_fail || rate_fail || gap_bad_q) ? V_RESULT : V_SAMPLE;
           end
         end
 
@@ -786,7 +749,6 @@ module cj_reg_commit #(
     end
   end
 
-  assign cm_gap_start  = gap_start_q;
   assign cm_act_bank   = cm_bank_q;
   assign cm_busy       = cm_busy_q;
   assign cm_hf         = cm_hf_q;

@@ -118,11 +118,10 @@ module cj_roe_top (
   wire [  21:0] prs_pev_len;
   wire [  23:0] sch_pev;
   wire [  21:0] sch_pev_len;
-  wire          reg_gap_start;
-  wire [   1:0] reg_gap_link;
-  wire          sch_gap_done;
-  wire [   1:0] sch_gap_link;
-  wire          sch_gap_bad;
+  // The commit logic does not take the port gap level yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   3:0] sch_gap_bad;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [   1:0] sch_port_failed;
   wire [   3:0] sch_link_port;
 
@@ -133,8 +132,7 @@ module cj_roe_top (
   wire [  31:0] pkt_desc_page;
   wire [  43:0] pkt_desc_len;
   wire [   3:0] pkt_desc_fcs;
-  wire [   3:0] axg_beat;
-  wire [  63:0] axg_close_beats;
+  wire [  35:0] axg_next_close;
   wire [   3:0] sch_shed;
   wire [   3:0] sch_shed_drop;
   wire [   7:0] sch_rd_req;
@@ -253,8 +251,7 @@ module cj_roe_top (
           .pkt_desc_page    (pkt_desc_page[8*l+:8]),
           .pkt_desc_len     (pkt_desc_len[11*l+:11]),
           .pkt_desc_fcs     (pkt_desc_fcs[l]),
-          .axg_beat         (axg_beat[l]),
-          .axg_close_beats  (axg_close_beats[16*l+:16]),
+          .axg_next_close   (axg_next_close[9*l+:9]),
           .sch_shed         (sch_shed[l]),
           .sch_shed_drop    (sch_shed_drop[l]),
           .sch_rd_req       (sch_rd_req[2*l+:2]),
@@ -371,8 +368,7 @@ module cj_roe_top (
       .pkt_desc_page  (pkt_desc_page),
       .pkt_desc_len   (pkt_desc_len),
       .pkt_desc_fcs   (pkt_desc_fcs),
-      .axg_beat       (axg_beat),
-      .axg_close_beats(axg_close_beats),
+      .axg_next_close (axg_next_close),
       .sch_shed       (sch_shed),
       .sch_shed_drop  (sch_shed_drop),
       .sch_rd_req     (sch_rd_req),
@@ -395,10 +391,6 @@ module cj_roe_top (
       .sch_link_port  (sch_link_port),
       .sch_pev        (sch_pev),
       .sch_pev_len    (sch_pev_len),
-      .reg_gap_start  (reg_gap_start),
-      .reg_gap_link   (reg_gap_link),
-      .sch_gap_done   (sch_gap_done),
-      .sch_gap_link   (sch_gap_link),
       .sch_gap_bad    (sch_gap_bad)
   );
 
@@ -444,10 +436,6 @@ module cj_roe_top (
       .bld_run          (bld_run),
       .sch_port_failed  (sch_port_failed),
       .sch_link_port    (sch_link_port),
-      .reg_gap_start    (reg_gap_start),
-      .reg_gap_link     (reg_gap_link),
-      .sch_gap_done     (sch_gap_done),
-      .sch_gap_link     (sch_gap_link),
       .sch_gap_bad      (sch_gap_bad),
       .lnk_ev           (lnk_ev),
       .pkt_fev_valid    (pkt_fev_valid),

@@ -21,8 +21,7 @@ module cj_sch (
     input  wire [  31:0] pkt_desc_page,
     input  wire [  43:0] pkt_desc_len,
     input  wire [   3:0] pkt_desc_fcs,
-    input  wire [   3:0] axg_beat,
-    input  wire [  63:0] axg_close_beats,
+    input  wire [  35:0] axg_next_close,
     output wire [   3:0] sch_shed,
     output wire [   3:0] sch_shed_drop,
     output wire [   7:0] sch_rd_req,
@@ -45,11 +44,7 @@ module cj_sch (
     output wire [   3:0] sch_link_port,
     output wire [  23:0] sch_pev,
     output wire [  21:0] sch_pev_len,
-    input  wire          reg_gap_start,
-    input  wire [   1:0] reg_gap_link,
-    output wire          sch_gap_done,
-    output wire [   1:0] sch_gap_link,
-    output wire          sch_gap_bad
+    output wire [   3:0] sch_gap_bad
 );
 
   // The shared constant files define more names than this module uses.
@@ -72,10 +67,7 @@ module cj_sch (
   localparam [2:0] TBL_WORD_WAIT = 3'd3;
   localparam [7:0] SWEEP_PERIOD_END = 8'd255;
   localparam [5:0] SWEEP_LAST_FLOW = 6'd35;
-  localparam CLOSE_TO_PORT = 51;  // D
-  localparam TAKE_TO_WIRE = 16;  // W
-  localparam [7:0] GUARD_DEPTH = CLOSE_TO_PORT + TAKE_TO_WIRE;
-  localparam BEAT_W = 24;
+  localparam [7:0] CLOSE_TO_PORT = 8'd48;
 
   genvar gl;
   genvar gp;
@@ -117,36 +109,18 @@ module cj_sch (
   end
 
   // GUARD SLACK
-  // The allowed AxC wait less the close-to-port depth and the take-to-wire
-  // time, S = max(0, A - D - W).
+  // The allowed AxC wait less the close-to-port depth of an idle scheduler.
   reg  [       7:0] guard_slack;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       guard_slack <= 8'd0;
-    end else if (guard_allow > GUARD_DEPTH) begin
-      guard_slack <= guard_allow - GUARD_DEPTH;
+    end else if (guard_allow > CLOSE_TO_PORT) begin
+      guard_slack <= guard_allow - CLOSE_TO_PORT;
     end else begin
       guard_slack <= 8'd0;
     end
   end
-
-  // BEAT INTERVAL OF THE INGRESS BANK
-  reg [4*BEAT_W-1:0] beat_interval;
-
-  generate
-    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_beat
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          beat_interval[BEAT_W*gl+:BEAT_W] <= {BEAT_W{1'b0}};
-        end else begin
-          beat_interval[BEAT_W*gl+:BEAT_W] <= trk_bank_q[gl] ?
-              reg_lcfg_b1[CJ_LCFG_W*gl+CJ_LC_BEAT_LSB+:BEAT_W] :
-              reg_lcfg_b0[CJ_LCFG_W*gl+CJ_LC_BEAT_LSB+:BEAT_W];
-        end
-      end
-    end
-  endgenerate
 
   // ACTIVE LINK CONFIGURATION
   wire [       3:0] port_pri;
@@ -162,7 +136,6 @@ module cj_sch (
 
   // ENGINE STATUS
   wire [ 1:0] eng_take_ready;
-  wire [ 1:0] eng_take_empty;
   wire [ 1:0] eng_stall_fail;
   wire [ 1:0] eng_drain_room;
   wire [ 1:0] eng_rq_valid;
@@ -442,9 +415,7 @@ module cj_sch (
     end
   endgenerate
 
-  cj_sch_guard #(
-      .CLOSE_TO_PORT(CLOSE_TO_PORT)
-  ) u_guard (
+  cj_sch_guard u_guard (
       .clk           (clk),
       .rst_n         (rst_n),
       .tbl_wait_we   (tbl_wait_we),
@@ -457,10 +428,9 @@ module cj_sch (
       .shed          (shed_q),
       .port_rate0    (port_rate0_q),
       .port_rate1    (port_rate1_q),
-      .beat_interval (beat_interval),
+      .bf_cycles     (bf_cycles_q),
       .guard_slack   (guard_slack),
-      .axg_beat      (axg_beat),
-      .axg_close_beats(axg_close_beats),
+      .axg_next_close(axg_next_close),
       .axc_queued    (axc_queued),
       .ctl_len       (q_ctl_len),
       .ctl_fcs       (q_ctl_fcs),
@@ -486,12 +456,8 @@ module cj_sch (
       .port_rate0 (port_rate0_q),
       .port_rate1 (port_rate1_q),
       .bf_cycles  (bf_cycles_q),
-      .guard_allow(guard_allow),
+      .guard_slack(guard_slack),
       .wait_table (wait_table),
-      .gap_start  (reg_gap_start),
-      .gap_link   (reg_gap_link),
-      .gap_done   (sch_gap_done),
-      .done_link  (sch_gap_link),
       .gap_bad    (sch_gap_bad)
   );
 
@@ -504,8 +470,6 @@ module cj_sch (
   reg  [          15:0] ctl_idle_s1;
 
   wire [           3:0] link_ok = ~shed_q & ~link_block & ~blackout_busy;
-  // A non-AxC frame is offered only while its port engine holds no frame.
-  wire [           3:0] ctl_ok;
   wire [           3:0] take_link_ok = ~shed_q & ~link_block_q & ~blackout_busy;
 
   wire [127:0] axc_tok_next;
@@ -519,11 +483,10 @@ module cj_sch (
           {32{link_ok[gl]}};
       assign axc_idle_next[32*gl+:32] = q_nonempty[36*gl+:32] & ~q_tokens[36*gl+:32] &
           {32{link_ok[gl]}};
-      assign ctl_ok[gl] = link_ok[gl] && eng_take_empty[link_port_q[gl]];
       assign ctl_tok_next[4*gl+:4] = q_nonempty[36*gl+32+:4] & q_tokens[36*gl+32+:4] &
-          ~hold[4*gl+:4] & {4{ctl_ok[gl]}};
+          ~hold[4*gl+:4] & {4{link_ok[gl]}};
       assign ctl_idle_next[4*gl+:4] = q_nonempty[36*gl+32+:4] & ~q_tokens[36*gl+32+:4] &
-          ~hold[4*gl+:4] & {4{ctl_ok[gl]}};
+          ~hold[4*gl+:4] & {4{link_ok[gl]}};
     end
   endgenerate
 
@@ -579,10 +542,9 @@ module cj_sch (
     for (gp = 0; gp < CJ_PORTS; gp = gp + 1) begin : g_take
       wire [1:0] link = cand_link[2*gp+:2];
       wire [5:0] flow = cand_flow[6*gp+:6];
-      // A control candidate is checked against the guard and the engine once
-      // more, because the pick works on state a few cycles old.
-      wire ctl_hold = (flow >= CTL_BASE) &&
-          (hold[CTL_N*link+flow[1:0]] || !eng_take_empty[gp]);
+      // A control candidate is checked against the guard once more, because
+      // the pick works on hold bits a few cycles old.
+      wire ctl_hold = (flow >= CTL_BASE) && hold[CTL_N*link+flow[1:0]];
       assign take_ok[gp] = cand_valid[gp] && (link_port_q[link] == gp) && take_link_ok[link] &&
           q_dq_idle[link] && !q_charge_busy[link] && !ctl_hold;
       assign take[gp] = take_ok[gp] && eng_take_ready[gp];
@@ -730,7 +692,6 @@ module cj_sch (
           .stall_limit(stall_limit),
           .stall_fail (eng_stall_fail[gp]),
           .take_ready (eng_take_ready[gp]),
-          .take_empty (eng_take_empty[gp]),
           .take_valid (take_ok[gp]),
           .take_link  (cand_link[2*gp+:2]),
           .take_flow  (cand_flow[6*gp+:6]),

@@ -11,7 +11,6 @@ module cj_sch_eng (
 
     // FRAME TAKE
     output wire        take_ready,
-    output wire        take_empty,  // no frame held, for a non-AxC take
     input  wire        take_valid,
     input  wire [ 1:0] take_link,
     input  wire [ 5:0] take_flow,
@@ -164,7 +163,6 @@ module cj_sch_eng (
   wire quiet = !flushing && !close_busy && !front_requeue && !back_requeue && !rq_valid_q;
   wire slot_free = !front_valid || (!back_valid && front_fetch && !fetch_active);
   reg take_ready_q;
-  reg take_empty_q;
   reg take_q;
   wire take;
 
@@ -174,17 +172,14 @@ module cj_sch_eng (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       take_ready_q <= 1'b0;
-      take_empty_q <= 1'b0;
       take_q       <= 1'b0;
     end else begin
       take_ready_q <= quiet && free_room_take && slot_free;
-      take_empty_q <= quiet && free_room_take && !front_valid && !back_valid;
       take_q       <= take;
     end
   end
 
   assign take_ready = take_ready_q && !take_q && !failed && !failed_q;
-  assign take_empty = take_empty_q && !take_q && !failed && !failed_q;
   assign take = take_ready && take_valid;
   wire take_to_front = !front_valid || (complete && !back_valid);
 

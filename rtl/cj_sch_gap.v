@@ -1,4 +1,4 @@
-// Port gap check of one commit, evaluated link after link on request.
+// Port gap check that tells the commit logic when a pending bank leaves its port too short a gap.
 
 module cj_sch_gap (
     input wire clk,
@@ -12,8 +12,8 @@ module cj_sch_gap (
     input wire        tbl_bank,
 
     // CONFIGURATION
-    // Only the enable, port, T, B, N_bf, P_cm, BEAT and fast C&M burst fields
-    // of the scalar vectors are used.
+    // Only the enable, port, N_bf, P_cm and fast C&M burst fields of the
+    // scalar vectors are used.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [4095:0] reg_lcfg_b0,
     input wire [4095:0] reg_lcfg_b1,
@@ -22,15 +22,10 @@ module cj_sch_gap (
     input wire [  15:0] port_rate0,
     input wire [  15:0] port_rate1,
     input wire [  15:0] bf_cycles,
-    input wire [   7:0] guard_allow,
+    input wire [   7:0] guard_slack,
     input wire [ 511:0] wait_table,
 
-    // REQUEST AND RESULT
-    input  wire       gap_start,
-    input  wire [1:0] gap_link,
-    output wire       gap_done,
-    output wire [1:0] done_link,
-    output wire       gap_bad
+    output wire [3:0] gap_bad
 );
 
   // The shared constant files define more names than this module uses.
@@ -39,790 +34,817 @@ module cj_sch_gap (
   `include "cj_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam CONT = 32;
   localparam CONT_W = 5;
-  localparam GEOM_AW = 8;  // {link, bank, container}
-  localparam GEOM_W = 32;  // {first bit, phase, N_c}
   localparam NC_W = 12;
-  localparam CLOSE_W = 25;  // close time, 1/256 cycle
-  localparam PORT_W = 24;  // port time of one packet, 1/256 cycle
-  localparam SUM_W = 29;  // port times of 32 packets
-  localparam END_W = 30;
-  localparam PERIOD_W = 25;
-  localparam TOTAL_W = 32;  // run lengths of four links
+  localparam SUM_W = 17;  // 32 containers of up to 4095 bits
+  localparam BEATS_W = 16;
+  localparam TIME_W = 32;  // cycles in 8.8 fixed point
   localparam FREE_W = 34;
+  localparam WAIT_TBL_W = 16;
+  localparam CTL_N = 4;
+  localparam WAIT_BANK = CJ_LINKS * CTL_N;  // wait table index is {bank, link, control flow}
+  localparam [CONT_W-1:0] LAST_CONT = 5'd31;
+  localparam STAGES = 8;
+  localparam [BEATS_W-1:0] BEATS_MAX = {BEATS_W{1'b1}};
+  localparam [TIME_W:0] TIME_MAX = {1'b0, {TIME_W{1'b1}}};
+  localparam [5:0] FLOW_CTL_FIRST = 6'd32;
   localparam FRAME_W = 12;  // frame bytes with FCS, up to 29 + 2047
-  localparam WAIT_TBL_W = 16;  // wait table index is {bank, link, control flow}
-
-  // Allowed wait less D (51) and W (16) gives the guard slack S.
-  localparam [7:0] SLACK_OFFSET = 8'd67;
-  localparam [FREE_W-1:0] GAP_MARGIN = 34'd2560;  // 2J + 2 cycles at J = 4
-  localparam [FREE_W-1:0] SHORT_GAP = 34'd4352;  // D - d_q + 4 = 17 cycles
-  localparam [20:0] PAD_BITS = 21'd280;
-  localparam [7:0] PAD_BEATS = 8'd11;
-  localparam [14:0] HEADER_BEATS = 15'd7;
-  localparam [7:0] BEATS_MAX = 8'hFF;
   localparam [FRAME_W-1:0] CTRL_HEADER_FCS = 12'd29;  // RoE control header, subtype and FCS
   localparam [FRAME_W-1:0] FRAME_MIN = 12'd64;
   localparam [FRAME_W-1:0] FCM_LONGEST = 12'd1518;
-  localparam [20:0] CTRL_PAYLOAD_MAX = 21'd1500;
-  localparam [12:0] CTRL_WHOLE_MAX = 13'd1500;
-  localparam [5:0] FLOW_CTL_FIRST = 6'd32;
+  localparam [12:0] CTRL_PAYLOAD_MAX = 13'd1500;
   localparam [2:0] FLOW_WORD_SIZE = 3'd5;
   localparam [2:0] FLOW_WORD_BYTES = 3'd6;
 
-  // STATES
-  localparam [2:0] G_IDLE = 3'd0;
-  localparam [2:0] G_LINK = 3'd1;
-  localparam [2:0] G_DERIVE = 3'd2;
-  localparam [2:0] G_RUN = 3'd3;
-  localparam [2:0] G_END = 3'd4;
-  localparam [2:0] G_ADD = 3'd5;
-  localparam [2:0] G_VERDICT = 3'd6;
-
-  // floor(y / nb) for y below 2048 as (y * ceil(2^14 / nb)) >> 14, exact
-  // for every nb of 1 to 8.
-  function [14:0] beat_recip;
-    input [2:0] nb_m1;
+  // Largest N_c whose packet of N_bf * N_c bits is padded to the shortest
+  // frame (280 bits, 35 payload bytes), floor(280 / N_bf) by ranges of N_bf.
+  function [8:0] small_limit;
+    input [8:0] nbf;
     begin
-      case (nb_m1)
-        3'd0: beat_recip = 15'd16384;
-        3'd1: beat_recip = 15'd8192;
-        3'd2: beat_recip = 15'd5462;
-        3'd3: beat_recip = 15'd4096;
-        3'd4: beat_recip = 15'd3277;
-        3'd5: beat_recip = 15'd2731;
-        3'd6: beat_recip = 15'd2341;
-        default: beat_recip = 15'd2048;
-      endcase
-    end
-  endfunction
-
-  // B divides 16T, with T/8 of 1 to 20 and B/8 of 1 to 8
-  function beat_even;
-    input [2:0] nb_m1;
-    input [4:0] cwb;
-    begin
-      case (nb_m1)
-        3'd2, 3'd5:
-        beat_even = (cwb == 5'd3) || (cwb == 5'd6) || (cwb == 5'd9) ||
-            (cwb == 5'd12) || (cwb == 5'd15) || (cwb == 5'd18);
-        3'd4: beat_even = (cwb == 5'd5) || (cwb == 5'd10) || (cwb == 5'd15) || (cwb == 5'd20);
-        3'd6: beat_even = (cwb == 5'd7) || (cwb == 5'd14);
-        default: beat_even = 1'b1;
-      endcase
+      if (nbf <= 9'd1) small_limit = 9'd280;
+      else if (nbf <= 9'd2) small_limit = 9'd140;
+      else if (nbf <= 9'd3) small_limit = 9'd93;
+      else if (nbf <= 9'd4) small_limit = 9'd70;
+      else if (nbf <= 9'd5) small_limit = 9'd56;
+      else if (nbf <= 9'd6) small_limit = 9'd46;
+      else if (nbf <= 9'd7) small_limit = 9'd40;
+      else if (nbf <= 9'd8) small_limit = 9'd35;
+      else if (nbf <= 9'd9) small_limit = 9'd31;
+      else if (nbf <= 9'd10) small_limit = 9'd28;
+      else if (nbf <= 9'd11) small_limit = 9'd25;
+      else if (nbf <= 9'd12) small_limit = 9'd23;
+      else if (nbf <= 9'd13) small_limit = 9'd21;
+      else if (nbf <= 9'd14) small_limit = 9'd20;
+      else if (nbf <= 9'd15) small_limit = 9'd18;
+      else if (nbf <= 9'd16) small_limit = 9'd17;
+      else if (nbf <= 9'd17) small_limit = 9'd16;
+      else if (nbf <= 9'd18) small_limit = 9'd15;
+      else if (nbf <= 9'd20) small_limit = 9'd14;
+      else if (nbf <= 9'd21) small_limit = 9'd13;
+      else if (nbf <= 9'd23) small_limit = 9'd12;
+      else if (nbf <= 9'd25) small_limit = 9'd11;
+      else if (nbf <= 9'd28) small_limit = 9'd10;
+      else if (nbf <= 9'd31) small_limit = 9'd9;
+      else if (nbf <= 9'd35) small_limit = 9'd8;
+      else if (nbf <= 9'd40) small_limit = 9'd7;
+      else if (nbf <= 9'd46) small_limit = 9'd6;
+      else if (nbf <= 9'd56) small_limit = 9'd5;
+      else if (nbf <= 9'd70) small_limit = 9'd4;
+      else if (nbf <= 9'd93) small_limit = 9'd3;
+      else if (nbf <= 9'd140) small_limit = 9'd2;
+      else small_limit = 9'd1;
     end
   endfunction
 
   genvar gl;
+  genvar gb;
   genvar gk;
 
   // TABLE DECODE
-  wire axc_we = tbl_we && (tbl_addr[11:7] == CJ_L_AXC[13:9]);
-  wire axc_w0 = axc_we && (tbl_addr[1:0] == 2'd0);
-  wire axc_w1 = axc_we && (tbl_addr[1:0] == 2'd1);
-  wire [GEOM_AW-1:0] axc_entry = {tbl_link, tbl_bank, tbl_addr[6:2]};
-  wire              ctl_table = tbl_we && (tbl_addr[11:9] == CJ_L_FLOW[13:11]) &&
+  wire       axc_we = tbl_we && (tbl_addr[11:7] == CJ_L_AXC[13:9]);
+  wire       axc_w0 = axc_we && (tbl_addr[1:0] == 2'd0);
+  wire       axc_w1 = axc_we && (tbl_addr[1:0] == 2'd1);
+  wire [CONT_W-1:0] axc_cont = tbl_addr[6:2];
+  wire       ctl_table = tbl_we && (tbl_addr[11:9] == CJ_L_FLOW[13:11]) &&
       (tbl_addr[8:5] == FLOW_CTL_FIRST[5:2]);
-  wire ctl_we = ctl_table && (tbl_addr[2:0] == 3'd0);
-  wire size_we = ctl_table && !tbl_addr[4] && (tbl_addr[2:0] == FLOW_WORD_SIZE);
-  wire bytes_we = ctl_table && !tbl_addr[4] && (tbl_addr[2:0] == FLOW_WORD_BYTES);
-  wire [3:0] ctl_entry = {tbl_link, tbl_bank, tbl_addr[3]};  // VSD or Ctrl_AxC
-  wire [2:0] ctl_bank_entry = {tbl_link, tbl_bank};
+  wire       ctl_we = ctl_table && (tbl_addr[2:0] == 3'd0);
+  wire       size_we = ctl_table && !tbl_addr[4] && (tbl_addr[2:0] == FLOW_WORD_SIZE);
+  wire       bytes_we = ctl_table && !tbl_addr[4] && (tbl_addr[2:0] == FLOW_WORD_BYTES);
+  wire [1:0] ctl_flow = tbl_addr[4:3];
 
-  // CONTROL FLOW WORDS, index {link, bank} or {link, bank, flow}
-  reg [3:0] fl_en[0:7];
-  reg [7:0] fl_khf[0:15];
-  reg [10:0] fl_seg[0:15];
-  reg [12:0] fl_vbytes[0:15];
+  // LINK AND BANK RESULTS, index {link, bank}
+  reg  [CJ_LINKS*2-1:0] res_any;
+  reg  [CJ_LINKS*2-1:0] res_bad_phase;
+  reg  [           7:0] res_start     [0:CJ_LINKS*2-1];
+  reg  [    TIME_W-1:0] res_end       [0:CJ_LINKS*2-1];
+  reg  [    TIME_W-1:0] res_start_abs [0:CJ_LINKS*2-1];
+  reg  [    TIME_W-1:0] res_len       [0:CJ_LINKS*2-1];
+
+  // SCALARS PER LINK AND BANK
+  reg  [CJ_LINKS*2-1:0] cfg_ing;
+  reg  [CJ_LINKS*2-1:0] cfg_port;
+  reg  [           8:0] cfg_nbf       [0:CJ_LINKS*2-1];
+  reg  [          15:0] cfg_rate      [0:CJ_LINKS*2-1];
+  reg  [          10:0] cfg_pcm       [0:CJ_LINKS*2-1];
+  reg  [          15:0] cfg_burst     [0:CJ_LINKS*2-1];  // fast C&M ingress burst
+  reg  [           3:0] cfg_ctl_en    [0:CJ_LINKS*2-1];
+  reg  [    TIME_W-1:0] cfg_period    [0:CJ_LINKS*2-1];
+  reg  [    TIME_W-1:0] cfg_cmax      [0:CJ_LINKS*2-1];
+  reg  [           8:0] cfg_small_nc  [0:CJ_LINKS*2-1];
+  reg  [           3:0] cfg_long_flow [0:CJ_LINKS*2-1];  // port time above S, per control flow
+
+  // FLOW SCAN for the per-flow slack compare, one control flow per cycle
+  reg  [           1:0] flow_scan;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flow_scan <= 2'd0;
+    end else begin
+      flow_scan <= flow_scan + 2'd1;
+    end
+  end
 
   generate
-    for (gk = 0; gk < 8; gk = gk + 1) begin : g_fl_en
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          fl_en[gk] <= 4'd0;
-        end else if (ctl_we && ctl_bank_entry == gk) begin
-          fl_en[gk][tbl_addr[4:3]] <= tbl_wdata[CJ_FL_EN];
-        end
-      end
-    end
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_cfg
+      for (gb = 0; gb < 2; gb = gb + 1) begin : g_bank
+        localparam INDEX = 2 * gl + gb;
+        wire [CJ_LCFG_W-1:0] lcfg = gb ? reg_lcfg_b1[CJ_LCFG_W*gl+:CJ_LCFG_W] :
+            reg_lcfg_b0[CJ_LCFG_W*gl+:CJ_LCFG_W];
+        wire size_hit = (tbl_link == gl) && (tbl_bank == gb);
 
-    for (gk = 0; gk < 16; gk = gk + 1) begin : g_fl_size
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          fl_khf[gk]    <= 8'd0;
-          fl_seg[gk]    <= 11'd0;
-          fl_vbytes[gk] <= 13'd0;
-        end else begin
-          if (size_we && ctl_entry == gk) begin
-            fl_khf[gk] <= tbl_wdata[CJ_FL_KHF_LSB+:8];
-            fl_seg[gk] <= tbl_wdata[CJ_FL_SEG_LSB+:11];
+        // Scalars are copied into flops before any arithmetic, because the
+        // scalar vectors come straight from the register block.
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            cfg_ing[INDEX]   <= 1'b0;
+            cfg_port[INDEX]  <= 1'b0;
+            cfg_nbf[INDEX]   <= 9'd1;
+            cfg_pcm[INDEX]   <= 11'd0;
+            cfg_burst[INDEX] <= 16'd0;
+            cfg_rate[INDEX]  <= 16'd0;
+          end else begin
+            cfg_ing[INDEX]   <= lcfg[CJ_LC_ING_EN];
+            cfg_port[INDEX]  <= lcfg[CJ_LC_PORT_PRI];
+            cfg_nbf[INDEX]   <= {1'b0, lcfg[CJ_LC_NBF_M1_LSB+:8]} + 9'd1;
+            cfg_pcm[INDEX]   <= lcfg[CJ_LC_PCM_LSB+:11];
+            cfg_burst[INDEX] <= lcfg[CJ_LC_FPI_BURST_LSB+:16];
+            cfg_rate[INDEX]  <= lcfg[CJ_LC_PORT_PRI] ? port_rate1 : port_rate0;
           end
-          if (bytes_we && ctl_entry == gk) begin
-            fl_vbytes[gk] <= tbl_wdata[CJ_FL_VBYTES_LSB+:13];
+        end
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            cfg_ctl_en[INDEX] <= 4'd0;
+          end else if (ctl_we && size_hit) begin
+            cfg_ctl_en[INDEX][ctl_flow] <= tbl_wdata[CJ_FL_EN];
+          end
+        end
+
+        // VSD AND CTRL_AXC FRAMES
+        reg [FRAME_W-1:0] ctl_frame[0:1];
+
+        for (gk = 0; gk < 2; gk = gk + 1) begin : g_ctl
+          reg  [         7:0] khf;
+          reg  [        10:0] seg;
+          reg  [        12:0] vbytes;
+          reg  [        20:0] product;
+          reg                 split;
+          reg  [        10:0] seg_payload;
+          wire [        10:0] whole_payload = (product > {8'd0, CTRL_PAYLOAD_MAX}) ?
+              CTRL_PAYLOAD_MAX[10:0] : product[10:0];
+          wire [        10:0] payload = split ? seg_payload : whole_payload;
+          wire [FRAME_W-1:0] frame = {1'b0, payload} + CTRL_HEADER_FCS;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              khf    <= 8'd0;
+              seg    <= 11'd0;
+              vbytes <= 13'd0;
+            end else begin
+              if (size_we && size_hit && ctl_flow[0] == gk) begin
+                khf <= tbl_wdata[CJ_FL_KHF_LSB+:8];
+                seg <= tbl_wdata[CJ_FL_SEG_LSB+:11];
+              end
+              if (bytes_we && size_hit && ctl_flow[0] == gk) begin
+                vbytes <= tbl_wdata[CJ_FL_VBYTES_LSB+:13];
+              end
+            end
+          end
+
+          always @(posedge clk) begin
+            product     <= {13'd0, khf} * {8'd0, vbytes};
+            split       <= vbytes > CTRL_PAYLOAD_MAX;
+            seg_payload <= ({2'd0, seg} < vbytes) ? seg : vbytes[10:0];
+          end
+
+          // A payload below 35 bytes is padded to the shortest frame.
+          always @(posedge clk) begin
+            if (!cfg_ctl_en[INDEX][gk] || payload == 11'd0) begin
+              ctl_frame[gk] <= {FRAME_W{1'b0}};
+            end else begin
+              ctl_frame[gk] <= (frame < FRAME_MIN) ? FRAME_MIN : frame;
+            end
+          end
+        end
+
+        // LONGEST FRAME AND ITS PORT TIME
+        reg  [FRAME_W-1:0] scm_frame;
+        reg  [FRAME_W-1:0] fcm_frame;
+        reg  [FRAME_W-1:0] long_bytes;
+        reg  [        8:0] long_beats;
+        wire [FRAME_W-1:0] ctl_long = (ctl_frame[0] > ctl_frame[1]) ? ctl_frame[0] : ctl_frame[1];
+        wire [FRAME_W-1:0] own_long = (scm_frame > fcm_frame) ? scm_frame : fcm_frame;
+        // Only the beat count of the rounded-up length is used.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [FRAME_W:0] long_round = {1'b0, long_bytes} + 13'd27;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        always @(posedge clk) begin
+          scm_frame <= cfg_ctl_en[INDEX][2] ? ({1'b0, cfg_pcm[INDEX]} + CTRL_HEADER_FCS) :
+              {FRAME_W{1'b0}};
+          if (!cfg_ctl_en[INDEX][3] || cfg_burst[INDEX] < {4'd0, FRAME_MIN}) begin
+            fcm_frame <= {FRAME_W{1'b0}};
+          end else begin
+            fcm_frame <= (cfg_burst[INDEX] > {4'd0, FCM_LONGEST}) ? FCM_LONGEST :
+                cfg_burst[INDEX][FRAME_W-1:0];
+          end
+          long_bytes <= (ctl_long > own_long) ? ctl_long : own_long;
+          long_beats <= (long_bytes == {FRAME_W{1'b0}}) ? 9'd0 : long_round[11:3];
+        end
+
+        always @(posedge clk) begin
+          cfg_period[INDEX]   <= {23'd0, cfg_nbf[INDEX]} * {16'd0, bf_cycles};
+          cfg_cmax[INDEX]     <= {23'd0, long_beats} * {16'd0, cfg_rate[INDEX]};
+          cfg_small_nc[INDEX] <= small_limit(cfg_nbf[INDEX]);
+        end
+
+        // ONE FLOW AGAINST THE SLACK
+        reg  [FRAME_W-1:0] scan_frame;
+        reg  [        1:0] scan_flow_s1;
+        reg  [        8:0] scan_beats;
+        reg  [        1:0] scan_flow_s2;
+        reg  [ TIME_W-1:0] scan_time;
+        reg  [        1:0] scan_flow_s3;
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [FRAME_W:0] scan_round = {1'b0, scan_frame} + 13'd27;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        always @(posedge clk) begin
+          case (flow_scan)
+            2'd0: scan_frame <= ctl_frame[0];
+            2'd1: scan_frame <= ctl_frame[1];
+            2'd2: scan_frame <= scm_frame;
+            default: scan_frame <= fcm_frame;
+          endcase
+          scan_flow_s1 <= flow_scan;
+          scan_beats   <= (scan_frame == {FRAME_W{1'b0}}) ? 9'd0 : scan_round[11:3];
+          scan_flow_s2 <= scan_flow_s1;
+          scan_time    <= {23'd0, scan_beats} * {16'd0, cfg_rate[INDEX]};
+          scan_flow_s3 <= scan_flow_s2;
+        end
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            cfg_long_flow[INDEX] <= 4'd0;
+          end else begin
+            cfg_long_flow[INDEX][scan_flow_s3] <= scan_time > {16'd0, guard_slack, 8'd0};
           end
         end
       end
     end
   endgenerate
 
-  // CONTAINER COPIES
-  // Enables stay in flops so that they read as zero after reset. The other
-  // fields of a container sit in one RAM word, merged by a read-modify-write
-  // over two cycles; table strobes come at least four cycles apart.
-  reg [255:0] cont_en;
-  reg geom_rmw_s1;
-  reg geom_w1_s1;
-  reg [GEOM_AW-1:0] geom_entry_s1;
-  reg [19:0] geom_data_s1;
-  wire [GEOM_W-1:0] geom_rdata;
-  wire [    GEOM_W-1:0] geom_merged = geom_w1_s1 ? {geom_rdata[31:20], geom_data_s1} :
-      {geom_data_s1[11:0], geom_rdata[19:0]};
-  wire geom_rmw = axc_w0 || axc_w1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cont_en     <= 256'd0;
-      geom_rmw_s1 <= 1'b0;
-    end else begin
-      if (axc_w0) begin
-        cont_en[axc_entry] <= tbl_wdata[CJ_AX_EN];
-      end
-      geom_rmw_s1 <= geom_rmw;
-    end
-  end
-
-  always @(posedge clk) begin
-    geom_w1_s1 <= axc_w1;
-    geom_entry_s1 <= axc_entry;
-    geom_data_s1  <= axc_w1 ? {tbl_wdata[CJ_AX_PHASE_LSB+:8], tbl_wdata[CJ_AX_NC_LSB+:NC_W]} :
-        {8'd0, tbl_wdata[CJ_AX_FIRST_LSB+:12]};
-  end
-
-  // SEQUENCE
-  reg  [        2:0] state;
-  reg  [        1:0] chk_link;
-  reg  [        3:0] chk_bank;
-  reg  [        3:0] chk_counted;
-  reg  [       15:0] chk_rate;
-  reg  [        7:0] chk_slack;
-  reg  [        1:0] cur;
-  reg  [        7:0] step;
-  reg                start_q;
-  reg  [        1:0] start_link_q;
-  wire               derive_issue = (state == G_DERIVE) && !step[CONT_W];
-  wire               run_issue = (state == G_RUN);
-  wire [GEOM_AW-1:0] derive_entry = {cur, chk_bank[cur], step[CONT_W-1:0]};
-
-  cj_ram_dp #(
-      .DW(GEOM_W),
-      .AW(GEOM_AW)
-  ) u_geom (
-      .clk  (clk),
-      .wen  (geom_rmw_s1),
-      .waddr(geom_entry_s1),
-      .wdata(geom_merged),
-      .ren  (geom_rmw || derive_issue),
-      .raddr(geom_rmw ? axc_entry : derive_entry),
-      .rdata(geom_rdata)
-  );
-
-  // COMMITTING LINK AND ITS PORT
-  wire pend_bank = !trk_bank[start_link_q];
-  wire [CJ_LCFG_W-1:0] start_lcfg = pend_bank ?
-      reg_lcfg_b1[CJ_LCFG_W*start_link_q+:CJ_LCFG_W] :
-      reg_lcfg_b0[CJ_LCFG_W*start_link_q+:CJ_LCFG_W];
-  wire start_port = start_lcfg[CJ_LC_PORT_PRI];
-  wire [3:0] start_bank;
-  wire [3:0] start_counted;
-
+  // RUN OF EACH LINK AND BANK
+  // Every link walks its containers one per cycle, alternating between its
+  // two banks, and restarts on the written bank after a table write or on the
+  // pending bank after a bank change.
   generate
-    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_count
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_run
       localparam [1:0] LINK_ID = gl;
-      wire bank = (start_link_q == LINK_ID) ? !trk_bank[gl] : trk_bank[gl];
-      wire ing = bank ? reg_lcfg_b1[CJ_LCFG_W*gl+CJ_LC_ING_EN] :
-          reg_lcfg_b0[CJ_LCFG_W*gl+CJ_LC_ING_EN];
-      wire port = bank ? reg_lcfg_b1[CJ_LCFG_W*gl+CJ_LC_PORT_PRI] :
-          reg_lcfg_b0[CJ_LCFG_W*gl+CJ_LC_PORT_PRI];
-      assign start_bank[gl] = bank;
-      assign start_counted[gl] = (start_link_q == LINK_ID) || (ing && (port == start_port));
-    end
-  endgenerate
 
-  // LINK SCALARS, loaded when the link's turn comes
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CJ_LCFG_W-1:0] cur_lcfg = chk_bank[cur] ? reg_lcfg_b1[CJ_LCFG_W*cur+:CJ_LCFG_W] :
-      reg_lcfg_b0[CJ_LCFG_W*cur+:CJ_LCFG_W];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [4:0] cur_wait_base = {chk_bank[cur], cur, 2'd0};
-  reg [8:0] lk_nbf;
-  reg [7:0] lk_tbits_m1;  // T - 1
-  reg [14:0] lk_recip;
-  reg lk_even;
-  reg [23:0] lk_beat;
-  reg [10:0] lk_pcm;
-  reg [15:0] lk_burst;
-  reg [3:0] lk_ctl_en;
-  reg [7:0] lk_khf[0:1];
-  reg [10:0] lk_seg[0:1];
-  reg [12:0] lk_vbytes[0:1];
-  reg [WAIT_TBL_W-1:0] lk_wait[0:3];
-  reg [PERIOD_W-1:0] lk_period;
+      // Container copies stay in flops because every pass step compares one
+      // container against all others of its bank.
+      reg  [CONT*2-1:0] cont_en;
+      reg  [  NC_W-1:0] cont_nc    [0:CONT*2-1];  // {bank, container}
+      reg  [       7:0] cont_phase [0:CONT*2-1];
 
-  always @(posedge clk) begin
-    if (state == G_LINK) begin
-      lk_nbf       <= {1'b0, cur_lcfg[CJ_LC_NBF_M1_LSB+:8]} + 9'd1;
-      lk_tbits_m1  <= {cur_lcfg[CJ_LC_CWB_LSB+:5], 3'd0} - 8'd1;
-      lk_recip     <= beat_recip(cur_lcfg[CJ_LC_BEAT_M1_LSB+:3]);
-      lk_even      <= beat_even(cur_lcfg[CJ_LC_BEAT_M1_LSB+:3], cur_lcfg[CJ_LC_CWB_LSB+:5]);
-      lk_beat      <= cur_lcfg[CJ_LC_BEAT_LSB+:24];
-      lk_pcm       <= cur_lcfg[CJ_LC_PCM_LSB+:11];
-      lk_burst     <= cur_lcfg[CJ_LC_FPI_BURST_LSB+:16];
-      lk_ctl_en    <= fl_en[{cur, chk_bank[cur]}];
-      lk_khf[0]    <= fl_khf[{cur, chk_bank[cur], 1'b0}];
-      lk_khf[1]    <= fl_khf[{cur, chk_bank[cur], 1'b1}];
-      lk_seg[0]    <= fl_seg[{cur, chk_bank[cur], 1'b0}];
-      lk_seg[1]    <= fl_seg[{cur, chk_bank[cur], 1'b1}];
-      lk_vbytes[0] <= fl_vbytes[{cur, chk_bank[cur], 1'b0}];
-      lk_vbytes[1] <= fl_vbytes[{cur, chk_bank[cur], 1'b1}];
-      lk_wait[0]   <= wait_table[WAIT_TBL_W*(cur_wait_base+5'd0)+:WAIT_TBL_W];
-      lk_wait[1]   <= wait_table[WAIT_TBL_W*(cur_wait_base+5'd1)+:WAIT_TBL_W];
-      lk_wait[2]   <= wait_table[WAIT_TBL_W*(cur_wait_base+5'd2)+:WAIT_TBL_W];
-      lk_wait[3]   <= wait_table[WAIT_TBL_W*(cur_wait_base+5'd3)+:WAIT_TBL_W];
-    end
-    lk_period <= {16'd0, lk_nbf} * {9'd0, bf_cycles};
-  end
+      for (gk = 0; gk < CONT * 2; gk = gk + 1) begin : g_cont
+        wire hit = (tbl_link == LINK_ID) && ({tbl_bank, axc_cont} == gk);
 
-  // DERIVE PASS
-  // Close time t = phase * BF + j * I and port time p of one container per
-  // cycle, into the container table.
-  reg                d1_valid;
-  reg  [ CONT_W-1:0] d1_cont;
-  reg                d1_en;
-  reg                d2_valid;
-  reg  [ CONT_W-1:0] d2_cont;
-  reg                d2_en;
-  reg                d2_bad;
-  reg  [       10:0] d2_bytes;  // T + f + N_c - 1 over 8
-  reg  [       20:0] d2_bits;  // N_bf * N_c
-  reg  [       23:0] d2_offset;
-  reg                d3_valid;
-  reg  [ CONT_W-1:0] d3_cont;
-  reg                d3_en;
-  reg                d3_bad;
-  reg  [        7:0] d3_beat;
-  reg  [        7:0] d3_beats;
-  reg  [       23:0] d3_offset;
-  reg                d4_valid;
-  reg  [ CONT_W-1:0] d4_cont;
-  reg                d4_en;
-  reg                d4_bad;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg  [       31:0] d4_beat_time;  // cycles in 16.16, truncated to 1/256
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg  [ PORT_W-1:0] d4_port;
-  reg  [       23:0] d4_offset;
-
-  wire [       11:0] rd_first = geom_rdata[31:20];
-  wire [   NC_W-1:0] rd_nc = geom_rdata[11:0];
-  wire [        7:0] rd_phase = geom_rdata[19:12];
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [       13:0] last_bit = {6'd0, lk_tbits_m1} + {2'd0, rd_first} + {2'd0, rd_nc};
-  wire [       25:0] beat_full = {15'd0, d2_bytes} * {11'd0, lk_recip};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [       14:0] bits_beats = d2_bits[20:6] + HEADER_BEATS;
-  wire [CLOSE_W-1:0] close_d4 = {1'b0, d4_offset} + {1'b0, d4_beat_time[31:8]};
-
-  // The geometry RAM answers a derive read in the cycle after it, and table
-  // writes never meet a check, so the snoop never takes these cycles.
-  always @(posedge clk) begin
-    d1_cont   <= step[CONT_W-1:0];
-    d1_en     <= cont_en[derive_entry];
-
-    d2_cont   <= d1_cont;
-    d2_en     <= d1_en;
-    d2_bad    <= d1_en && ({1'b0, rd_phase} >= lk_nbf);
-    d2_bytes  <= last_bit[13:3];
-    d2_bits   <= {12'd0, lk_nbf} * {9'd0, rd_nc};
-    d2_offset <= {16'd0, rd_phase} * {8'd0, bf_cycles};
-
-    d3_cont   <= d2_cont;
-    d3_en     <= d2_en;
-    d3_bad    <= d2_bad;
-    d3_beat   <= (beat_full[25:22] != 4'd0) ? BEATS_MAX : beat_full[21:14];
-    if (d2_bits <= PAD_BITS) begin
-      d3_beats <= PAD_BEATS;
-    end else begin
-      d3_beats <= (bits_beats[14:8] != 7'd0) ? BEATS_MAX : bits_beats[7:0];
-    end
-    d3_offset    <= d2_offset;
-
-    d4_cont      <= d3_cont;
-    d4_en        <= d3_en;
-    d4_bad       <= d3_bad;
-    d4_beat_time <= {24'd0, d3_beat} * {8'd0, lk_beat};
-    d4_port      <= {16'd0, d3_beats} * {8'd0, chk_rate};
-    d4_offset    <= d3_offset;
-  end
-
-  // CONTAINER TABLE
-  reg [CLOSE_W-1:0] tab_close                   [0:31];
-  reg [ PORT_W-1:0] tab_port                    [0:31];
-  reg [       31:0] tab_en;
-  reg               lk_any;
-  reg               lk_bad;
-  reg [CLOSE_W-1:0] lk_start;  // earliest close
-
-  always @(posedge clk) begin
-    if (d4_valid) begin
-      tab_close[d4_cont] <= close_d4;
-      tab_port[d4_cont]  <= d4_port;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tab_en   <= 32'd0;
-      lk_any   <= 1'b0;
-      lk_bad   <= 1'b0;
-      lk_start <= {CLOSE_W{1'b1}};
-    end else if (state == G_LINK) begin
-      lk_any   <= 1'b0;
-      lk_bad   <= 1'b0;
-      lk_start <= {CLOSE_W{1'b1}};
-    end else if (d4_valid) begin
-      tab_en[d4_cont] <= d4_en;
-      lk_any          <= lk_any || d4_en;
-      lk_bad          <= lk_bad || d4_bad;
-      if (d4_en && close_d4 < lk_start) begin
-        lk_start <= close_d4;
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            cont_en[gk]    <= 1'b0;
+            cont_nc[gk]    <= {NC_W{1'b0}};
+            cont_phase[gk] <= 8'd0;
+          end else begin
+            if (axc_w0 && hit) begin
+              cont_en[gk] <= tbl_wdata[CJ_AX_EN];
+            end
+            if (axc_w1 && hit) begin
+              cont_nc[gk]    <= tbl_wdata[CJ_AX_NC_LSB+:NC_W];
+              cont_phase[gk] <= tbl_wdata[CJ_AX_PHASE_LSB+:8];
+            end
+          end
+        end
       end
-    end
-  end
 
-  // RUN PASS
-  // Container i against containers 4g to 4g + 3 in each cycle, for g of 0 to
-  // 7, adding the port times of those that close at or after it.
-  wire [CONT_W-1:0] run_i = step[7:3];
-  wire [2:0] run_g = step[2:0];
-  reg r1_valid;
-  reg r1_first;
-  reg r1_last;
-  reg [2:0] r1_g;
-  reg r1_en;
-  reg [CLOSE_W-1:0] r1_close;
-  reg r2_valid;
-  reg r2_first;
-  reg r2_last;
-  reg r2_en;
-  reg [CLOSE_W-1:0] r2_close;
-  reg [PORT_W-1:0] r2_port[0:3];
-  reg r3_valid;
-  reg r3_first;
-  reg r3_last;
-  reg r3_en;
-  reg [CLOSE_W-1:0] r3_close;
-  reg [PORT_W:0] r3_pair[0:1];
-  reg r4_valid;
-  reg r4_first;
-  reg r4_last;
-  reg r4_en;
-  reg [CLOSE_W-1:0] r4_close;
-  reg [PORT_W+1:0] r4_quad;
-  reg r5_valid;
-  reg r5_en;
-  reg [CLOSE_W-1:0] r5_close;
-  reg [SUM_W-1:0] r5_sum;
-  reg r6_valid;
-  reg [END_W-1:0] r6_end;
-  reg [END_W-1:0] lk_end;  // latest close plus the port times behind it
-  reg [SUM_W-1:0] run_acc;
-  wire [ SUM_W-1:0] run_acc_next = (r4_first ? {SUM_W{1'b0}} : run_acc) +
-      {{(SUM_W - PORT_W - 2) {1'b0}}, r4_quad};
+      // PASS CONTROL
+      reg              bank_q;
+      reg              pass_bank;
+      reg [CONT_W-1:0] pass_index;
+      reg [STAGES-1:0] stage_valid;
+      wire write_here = (axc_we || ctl_we) && (tbl_link == LINK_ID);
+      wire restart = write_here || (trk_bank[gl] != bank_q);
 
-  always @(posedge clk) begin
-    r1_first   <= (run_g == 3'd0);
-    r1_last    <= (run_g == 3'd7);
-    r1_g       <= run_g;
-    r1_en      <= tab_en[run_i];
-    r1_close   <= tab_close[run_i];
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bank_q      <= 1'b0;
+          pass_bank   <= 1'b1;
+          pass_index  <= {CONT_W{1'b0}};
+          stage_valid <= {STAGES{1'b0}};
+        end else begin
+          bank_q <= trk_bank[gl];
+          if (restart) begin
+            pass_bank   <= write_here ? tbl_bank : !trk_bank[gl];
+            pass_index  <= {CONT_W{1'b0}};
+            stage_valid <= {STAGES{1'b0}};
+          end else begin
+            pass_index  <= pass_index + 1'b1;
+            if (pass_index == LAST_CONT) begin
+              pass_bank <= !pass_bank;
+            end
+            stage_valid <= {stage_valid[STAGES-2:0], 1'b1};
+          end
+        end
+      end
 
-    r2_first   <= r1_first;
-    r2_last    <= r1_last;
-    r2_en      <= r1_en;
-    r2_close   <= r1_close;
-
-    r3_first   <= r2_first;
-    r3_last    <= r2_last;
-    r3_en      <= r2_en;
-    r3_close   <= r2_close;
-    r3_pair[0] <= {1'b0, r2_port[0]} + {1'b0, r2_port[1]};
-    r3_pair[1] <= {1'b0, r2_port[2]} + {1'b0, r2_port[3]};
-
-    r4_first   <= r3_first;
-    r4_last    <= r3_last;
-    r4_en      <= r3_en;
-    r4_close   <= r3_close;
-    r4_quad    <= {1'b0, r3_pair[0]} + {1'b0, r3_pair[1]};
-
-    run_acc    <= run_acc_next;
-    r5_en      <= r4_en;
-    r5_close   <= r4_close;
-    r5_sum     <= run_acc_next;
-
-    r6_end     <= {{(END_W - CLOSE_W) {1'b0}}, r5_close} + {{(END_W - SUM_W) {1'b0}}, r5_sum};
-  end
-
-  generate
-    for (gk = 0; gk < 4; gk = gk + 1) begin : g_lane
-      localparam [1:0] LANE = gk;
-      wire [CONT_W-1:0] cont = {r1_g, LANE};
-      wire later = tab_en[cont] && (tab_close[cont] >= r1_close);
+      // STAGE 1, the container under test
+      reg              bank_s1;
+      reg              first_s1;
+      reg              last_s1;
+      reg              en_s1;
+      reg [       7:0] phase_s1;
 
       always @(posedge clk) begin
-        r2_port[gk] <= later ? tab_port[cont] : {PORT_W{1'b0}};
+        bank_s1  <= pass_bank;
+        first_s1 <= (pass_index == {CONT_W{1'b0}});
+        last_s1  <= (pass_index == LAST_CONT);
+        en_s1    <= cont_en[{pass_bank, pass_index}];
+        phase_s1 <= cont_phase[{pass_bank, pass_index}];
+      end
+
+      // STAGE 2, containers at or after it
+      reg              bank_s2;
+      reg              first_s2;
+      reg              last_s2;
+      reg              en_s2;
+      reg [       7:0] phase_s2;
+      reg [  CONT-1:0] later_s2;
+      reg [  CONT-1:0] padded_s2;
+      reg [  NC_W-1:0] nc_s2      [0:CONT-1];
+      wire [8:0] small_nc_s1 = cfg_small_nc[2*gl+bank_s1];
+
+      for (gk = 0; gk < CONT; gk = gk + 1) begin : g_later
+        localparam [CONT_W-1:0] SLOT = gk;
+        wire later = cont_en[{bank_s1, SLOT}] && (cont_phase[{bank_s1, SLOT}] >= phase_s1);
+
+        always @(posedge clk) begin
+          later_s2[gk]  <= later;
+          padded_s2[gk] <= later && (cont_nc[{bank_s1, SLOT}] <= {3'd0, small_nc_s1});
+          nc_s2[gk]     <= later ? cont_nc[{bank_s1, SLOT}] : {NC_W{1'b0}};
+        end
+      end
+
+      always @(posedge clk) begin
+        bank_s2  <= bank_s1;
+        first_s2 <= first_s1;
+        last_s2  <= last_s1;
+        en_s2    <= en_s1;
+        phase_s2 <= phase_s1;
+      end
+
+      // STAGE 3, sums in groups of four
+      reg              bank_s3;
+      reg              first_s3;
+      reg              last_s3;
+      reg              en_s3;
+      reg [       7:0] phase_s3;
+      reg [      13:0] part_nc    [0:7];
+      reg [       2:0] part_count [0:7];
+      reg [       2:0] part_small [0:7];
+
+      for (gk = 0; gk < 8; gk = gk + 1) begin : g_part
+        always @(posedge clk) begin
+          part_nc[gk] <= {2'd0, nc_s2[4*gk]} + {2'd0, nc_s2[4*gk+1]} +
+              {2'd0, nc_s2[4*gk+2]} + {2'd0, nc_s2[4*gk+3]};
+          part_count[gk] <= {2'd0, later_s2[4*gk]} + {2'd0, later_s2[4*gk+1]} +
+              {2'd0, later_s2[4*gk+2]} + {2'd0, later_s2[4*gk+3]};
+          part_small[gk] <= {2'd0, padded_s2[4*gk]} + {2'd0, padded_s2[4*gk+1]} +
+              {2'd0, padded_s2[4*gk+2]} + {2'd0, padded_s2[4*gk+3]};
+        end
+      end
+
+      always @(posedge clk) begin
+        bank_s3  <= bank_s2;
+        first_s3 <= first_s2;
+        last_s3  <= last_s2;
+        en_s3    <= en_s2;
+        phase_s3 <= phase_s2;
+      end
+
+      // STAGE 4, totals
+      reg             bank_s4;
+      reg             first_s4;
+      reg             last_s4;
+      reg             en_s4;
+      reg [      7:0] phase_s4;
+      reg [SUM_W-1:0] nc_s4;
+      reg [      5:0] count_s4;
+      reg [      5:0] small_s4;
+
+      always @(posedge clk) begin
+        bank_s4  <= bank_s3;
+        first_s4 <= first_s3;
+        last_s4  <= last_s3;
+        en_s4    <= en_s3;
+        phase_s4 <= phase_s3;
+        nc_s4 <= {3'd0, part_nc[0]} + {3'd0, part_nc[1]} + {3'd0, part_nc[2]} +
+            {3'd0, part_nc[3]} + {3'd0, part_nc[4]} + {3'd0, part_nc[5]} +
+            {3'd0, part_nc[6]} + {3'd0, part_nc[7]};
+        count_s4 <= {3'd0, part_count[0]} + {3'd0, part_count[1]} + {3'd0, part_count[2]} +
+            {3'd0, part_count[3]} + {3'd0, part_count[4]} + {3'd0, part_count[5]} +
+            {3'd0, part_count[6]} + {3'd0, part_count[7]};
+        small_s4 <= {3'd0, part_small[0]} + {3'd0, part_small[1]} + {3'd0, part_small[2]} +
+            {3'd0, part_small[3]} + {3'd0, part_small[4]} + {3'd0, part_small[5]} +
+            {3'd0, part_small[6]} + {3'd0, part_small[7]};
+      end
+
+      // STAGE 5, bits and overhead beats
+      // A packet of more than 280 bits is charged 7 beats of overhead and a
+      // padded one 11.
+      wire [          8:0] nbf_s4 = cfg_nbf[2*gl+bank_s4];
+      reg                  bank_s5;
+      reg                  first_s5;
+      reg                  last_s5;
+      reg                  en_s5;
+      reg                  bad_phase_s5;
+      reg [           7:0] phase_s5;
+      reg [     SUM_W+8:0] bits_s5;
+      reg [           9:0] overhead_s5;
+
+      always @(posedge clk) begin
+        bank_s5      <= bank_s4;
+        first_s5     <= first_s4;
+        last_s5      <= last_s4;
+        en_s5        <= en_s4;
+        bad_phase_s5 <= en_s4 && ({1'b0, phase_s4} >= nbf_s4);
+        phase_s5     <= phase_s4;
+        bits_s5      <= nbf_s4 * nc_s4;
+        overhead_s5  <= ({4'd0, count_s4} * 10'd7) + ({4'd0, small_s4} * 10'd4);
+      end
+
+      // STAGE 6, beats charged to the containers at or after it
+      // The bit count is divided by 64 bits per beat, rounding down.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SUM_W+8:0] bits_wide = bits_s5;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [SUM_W+3:0] beats_wide = {1'b0, bits_wide[SUM_W+8:6]} +
+          {{(SUM_W - 6) {1'b0}}, overhead_s5};
+      reg              bank_s6;
+      reg              first_s6;
+      reg              last_s6;
+      reg              en_s6;
+      reg              bad_phase_s6;
+      reg [       7:0] phase_s6;
+      reg [BEATS_W-1:0] beats_s6;
+      reg [      15:0] rate_s6;
+
+      always @(posedge clk) begin
+        bank_s6      <= bank_s5;
+        first_s6     <= first_s5;
+        last_s6      <= last_s5;
+        en_s6        <= en_s5;
+        bad_phase_s6 <= bad_phase_s5;
+        phase_s6     <= phase_s5;
+        beats_s6     <= (beats_wide > {{(SUM_W + 4 - BEATS_W) {1'b0}}, BEATS_MAX}) ? BEATS_MAX :
+            beats_wide[BEATS_W-1:0];
+        rate_s6      <= cfg_rate[2*gl+bank_s5];
+      end
+
+      // STAGE 7, time in 8.8 cycles
+      reg              bank_s7;
+      reg              first_s7;
+      reg              last_s7;
+      reg              en_s7;
+      reg              bad_phase_s7;
+      reg [       7:0] phase_s7;
+      reg [TIME_W-1:0] work_s7;
+      reg [      23:0] offset_s7;
+
+      always @(posedge clk) begin
+        bank_s7      <= bank_s6;
+        first_s7     <= first_s6;
+        last_s7      <= last_s6;
+        en_s7        <= en_s6;
+        bad_phase_s7 <= bad_phase_s6;
+        phase_s7     <= phase_s6;
+        work_s7      <= beats_s6 * rate_s6;
+        offset_s7    <= phase_s6 * bf_cycles;
+      end
+
+      // STAGE 8, end of the container's packets
+      wire [TIME_W:0] end_s7 = {1'b0, work_s7} + {9'd0, offset_s7};
+      reg              bank_s8;
+      reg              first_s8;
+      reg              last_s8;
+      reg              en_s8;
+      reg              bad_phase_s8;
+      reg [       7:0] phase_s8;
+      reg [TIME_W-1:0] end_s8;
+
+      always @(posedge clk) begin
+        bank_s8      <= bank_s7;
+        first_s8     <= first_s7;
+        last_s8      <= last_s7;
+        en_s8        <= en_s7;
+        bad_phase_s8 <= bad_phase_s7;
+        phase_s8     <= phase_s7;
+        end_s8       <= (end_s7 > TIME_MAX) ? {TIME_W{1'b1}} : end_s7[TIME_W-1:0];
+      end
+
+      // RUN START AND END OVER THE PASS
+      reg              acc_any;
+      reg              acc_bad_phase;
+      reg [       7:0] acc_start;
+      reg [TIME_W-1:0] acc_end;
+      wire             take_any = first_s8 ? en_s8 : (acc_any || en_s8);
+      wire             take_bad = first_s8 ? bad_phase_s8 : (acc_bad_phase || bad_phase_s8);
+      wire [       7:0] take_start = (en_s8 && (first_s8 || phase_s8 < acc_start)) ? phase_s8 :
+          (first_s8 ? 8'hFF : acc_start);
+      wire [TIME_W-1:0] take_end = (en_s8 && (first_s8 || end_s8 > acc_end)) ? end_s8 :
+          (first_s8 ? {TIME_W{1'b0}} : acc_end);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          acc_any       <= 1'b0;
+          acc_bad_phase <= 1'b0;
+          acc_start     <= 8'hFF;
+          acc_end       <= {TIME_W{1'b0}};
+        end else begin
+          acc_any       <= take_any;
+          acc_bad_phase <= take_bad;
+          acc_start     <= take_start;
+          acc_end       <= take_end;
+        end
+      end
+
+      // The last container of a pass closes the result of its bank.
+      for (gb = 0; gb < 2; gb = gb + 1) begin : g_result
+        localparam INDEX = 2 * gl + gb;
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            res_any[INDEX]       <= 1'b0;
+            res_bad_phase[INDEX] <= 1'b0;
+            res_start[INDEX]     <= 8'd0;
+            res_end[INDEX]       <= {TIME_W{1'b0}};
+          end else if (stage_valid[STAGES-1] && !restart && last_s8 && bank_s8 == gb) begin
+            res_any[INDEX]       <= take_any;
+            res_bad_phase[INDEX] <= take_bad;
+            res_start[INDEX]     <= take_start;
+            res_end[INDEX]       <= take_end;
+          end
+        end
+
+        always @(posedge clk) begin
+          res_start_abs[INDEX] <= {16'd0, res_start[INDEX]} * {16'd0, bf_cycles};
+          res_len[INDEX]       <= res_end[INDEX] - res_start_abs[INDEX];
+        end
+      end
+    end
+  endgenerate
+
+  // PORT CHECK PER LINK
+  // One link is checked per cycle: its pending bank against the ingress
+  // banks of the other links with the same primary port.
+  reg  [1:0] check_link;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_link <= 2'd0;
+    end else begin
+      check_link <= check_link + 2'd1;
+    end
+  end
+
+  // STAGE C0, members
+  wire       check_port = cfg_port[2*check_link+!trk_bank[check_link]];
+  reg  [1:0] check_link_c0;
+  reg  [3:0] member_c0;
+  reg  [3:0] bank_c0;
+
+  generate
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_member
+      localparam [1:0] LINK_ID = gl;
+      wire bank = (check_link == LINK_ID) ? !trk_bank[gl] : trk_bank[gl];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          member_c0[gl] <= 1'b0;
+          bank_c0[gl]   <= 1'b0;
+        end else begin
+          member_c0[gl] <= cfg_ing[2*gl+bank] && (cfg_port[2*gl+bank] == check_port);
+          bank_c0[gl]   <= bank;
+        end
+      end
+    end
+  endgenerate
+
+  // STAGE C1, member data
+  reg [       1:0] check_link_c1;
+  reg [       3:0] has_c1;
+  reg [       3:0] member_c1;
+  reg [       3:0] bad_phase_c1;
+  reg [       3:0] overrun_c1;
+  reg [       8:0] nbf_c1       [0:CJ_LINKS-1];
+  reg [TIME_W-1:0] len_c1       [0:CJ_LINKS-1];
+  reg [TIME_W-1:0] period_c1    [0:CJ_LINKS-1];
+  reg [TIME_W-1:0] wait_c1      [0:CJ_LINKS-1];
+  reg [TIME_W-1:0] cmax_c1      [0:CJ_LINKS-1];
+  reg [       2:0] long_c1      [0:CJ_LINKS-1];  // control flows whose frames exceed S
+
+  generate
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_c1
+      localparam INDEX0 = 2 * gl;
+      wire        bank = bank_c0[gl];
+      wire [ 3:0] ctl_en = cfg_ctl_en[INDEX0+bank];
+      wire [ 3:0] long_flow = cfg_long_flow[INDEX0+bank];
+      wire [15:0] wait0 = wait_table[WAIT_TBL_W*(WAIT_BANK*bank+CTL_N*gl+0)+:WAIT_TBL_W];
+      wire [15:0] wait1 = wait_table[WAIT_TBL_W*(WAIT_BANK*bank+CTL_N*gl+1)+:WAIT_TBL_W];
+      wire [15:0] wait2 = wait_table[WAIT_TBL_W*(WAIT_BANK*bank+CTL_N*gl+2)+:WAIT_TBL_W];
+      wire [15:0] wait3 = wait_table[WAIT_TBL_W*(WAIT_BANK*bank+CTL_N*gl+3)+:WAIT_TBL_W];
+      wire [15:0] wait01 = (!ctl_en[1] || (ctl_en[0] && wait0 < wait1)) ?
+          (ctl_en[0] ? wait0 : 16'hFFFF) : wait1;
+      wire [15:0] wait23 = (!ctl_en[3] || (ctl_en[2] && wait2 < wait3)) ?
+          (ctl_en[2] ? wait2 : 16'hFFFF) : wait3;
+      wire [15:0] wait_min = (wait01 < wait23) ? wait01 : wait23;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          has_c1[gl]       <= 1'b0;
+          member_c1[gl]    <= 1'b0;
+          bad_phase_c1[gl] <= 1'b0;
+          overrun_c1[gl]   <= 1'b0;
+        end else begin
+          has_c1[gl]       <= member_c0[gl] && res_any[INDEX0+bank];
+          member_c1[gl]    <= member_c0[gl];
+          bad_phase_c1[gl] <= member_c0[gl] && res_bad_phase[INDEX0+bank];
+          overrun_c1[gl]   <= member_c0[gl] && res_any[INDEX0+bank] &&
+              (res_len[INDEX0+bank] > cfg_period[INDEX0+bank]);
+        end
+      end
+
+      always @(posedge clk) begin
+        nbf_c1[gl]    <= cfg_nbf[INDEX0+bank];
+        len_c1[gl]    <= res_len[INDEX0+bank];
+        period_c1[gl] <= cfg_period[INDEX0+bank];
+        wait_c1[gl]   <= {8'd0, wait_min, 8'd0};
+        cmax_c1[gl]   <= member_c0[gl] ? cfg_cmax[INDEX0+bank] : {TIME_W{1'b0}};
+        long_c1[gl]   <= member_c0[gl] ? ({2'd0, long_flow[0]} + {2'd0, long_flow[1]} +
+            {2'd0, long_flow[2]} + {2'd0, long_flow[3]}) : 3'd0;
+      end
+    end
+  endgenerate
+
+  // STAGE C2, pairs of links
+  reg               any_c2;
+  reg               bad_c2;
+  reg  [       2:0] runs_c2;
+  reg               mixed_c2;
+  reg  [TIME_W-1:0] period_c2    [0:1];
+  reg  [TIME_W:0]   len_c2       [0:1];
+  reg  [TIME_W-1:0] wait_c2      [0:1];
+  reg  [TIME_W-1:0] cmax_c2      [0:1];
+  reg  [       3:0] long_c2      [0:1];
+  reg               mixed;
+
+  always @(*) begin : b_mixed
+    integer m;
+    mixed = 1'b0;
+    for (m = 0; m < CJ_LINKS; m = m + 1) begin
+      if (has_c1[m] && has_c1[0] && nbf_c1[m] != nbf_c1[0]) mixed = 1'b1;
+      if (has_c1[m] && has_c1[1] && nbf_c1[m] != nbf_c1[1]) mixed = 1'b1;
+      if (has_c1[m] && has_c1[2] && nbf_c1[m] != nbf_c1[2]) mixed = 1'b1;
+    end
+  end
+
+  generate
+    for (gk = 0; gk < 2; gk = gk + 1) begin : g_pair
+      localparam FIRST = 2 * gk;
+      localparam SECOND = 2 * gk + 1;
+      wire [TIME_W-1:0] period_first = has_c1[FIRST] ? period_c1[FIRST] : {TIME_W{1'b1}};
+      wire [TIME_W-1:0] period_second = has_c1[SECOND] ? period_c1[SECOND] : {TIME_W{1'b1}};
+      wire [TIME_W-1:0] wait_first = member_c1[FIRST] ? wait_c1[FIRST] : {TIME_W{1'b1}};
+      wire [TIME_W-1:0] wait_second = member_c1[SECOND] ? wait_c1[SECOND] : {TIME_W{1'b1}};
+
+      always @(posedge clk) begin
+        period_c2[gk] <= (period_second < period_first) ? period_second : period_first;
+        len_c2[gk] <= (has_c1[FIRST] ? {1'b0, len_c1[FIRST]} : {(TIME_W + 1) {1'b0}}) +
+            (has_c1[SECOND] ? {1'b0, len_c1[SECOND]} : {(TIME_W + 1) {1'b0}});
+        wait_c2[gk] <= (wait_second < wait_first) ? wait_second : wait_first;
+        cmax_c2[gk] <= (cmax_c1[SECOND] > cmax_c1[FIRST]) ? cmax_c1[SECOND] : cmax_c1[FIRST];
+        long_c2[gk] <= {1'b0, long_c1[FIRST]} + {1'b0, long_c1[SECOND]};
       end
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lk_end <= {END_W{1'b0}};
-    end else if (state == G_LINK) begin
-      lk_end <= {END_W{1'b0}};
-    end else if (r6_valid && r6_end > lk_end) begin
-      lk_end <= r6_end;
-    end
-  end
-
-  // CONTROL FLOWS OF THE LINK, one per cycle in the first cycles of its
-  // derive pass
-  reg f1_valid;
-  reg [1:0] f1_flow;
-  reg f2_valid;
-  reg [1:0] f2_flow;
-  reg f2_en;
-  reg [20:0] f2_product;
-  reg f2_split;
-  reg [10:0] f2_seg_bytes;
-  reg [WAIT_TBL_W-1:0] f2_wait;
-  reg f3_valid;
-  reg f3_en;
-  reg [FRAME_W-1:0] f3_frame;
-  reg [WAIT_TBL_W-1:0] f3_wait;
-  reg f4_valid;
-  reg f4_en;
-  reg [8:0] f4_beats;
-  reg [WAIT_TBL_W-1:0] f4_wait;
-  reg f5_valid;
-  reg f5_en;
-  reg [24:0] f5_time;
-  reg [WAIT_TBL_W-1:0] f5_wait;
-
-  wire [12:0] f1_vbytes = lk_vbytes[f1_flow[0]];
-  wire [10:0] f2_whole = (f2_product > CTRL_PAYLOAD_MAX) ? CTRL_WHOLE_MAX[10:0] : f2_product[10:0];
-  wire [10:0] f2_payload = f2_split ? f2_seg_bytes : f2_whole;
-  wire [FRAME_W-1:0] f2_ctl_frame = {1'b0, f2_payload} + CTRL_HEADER_FCS;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [FRAME_W:0] f3_round = {1'b0, f3_frame} + 13'd27;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk) begin
-    f1_flow <= step[1:0];
-
-    f2_flow <= f1_flow;
-    f2_en <= lk_ctl_en[f1_flow];
-    f2_product <= {13'd0, lk_khf[f1_flow[0]]} * {8'd0, f1_vbytes};
-    f2_split <= f1_vbytes > CTRL_WHOLE_MAX;
-    f2_seg_bytes <= ({2'd0, lk_seg[f1_flow[0]]} < f1_vbytes) ? lk_seg[f1_flow[0]] : f1_vbytes[10:0];
-    f2_wait <= lk_wait[f1_flow];
-
-    f3_en <= f2_en;
-    f3_wait <= f2_wait;
-    if (!f2_en) begin
-      f3_frame <= {FRAME_W{1'b0}};
-    end else if (f2_flow == 2'd2) begin
-      f3_frame <= {1'b0, lk_pcm} + CTRL_HEADER_FCS;
-    end else if (f2_flow == 2'd3) begin
-      if (lk_burst < {4'd0, FRAME_MIN}) f3_frame <= {FRAME_W{1'b0}};
-      else if (lk_burst > {4'd0, FCM_LONGEST}) f3_frame <= FCM_LONGEST;
-      else f3_frame <= lk_burst[FRAME_W-1:0];
-    end else if (f2_payload == 11'd0) begin
-      f3_frame <= {FRAME_W{1'b0}};
+      check_link_c0 <= 2'd0;
+      check_link_c1 <= 2'd0;
+      any_c2        <= 1'b0;
+      bad_c2        <= 1'b0;
+      runs_c2       <= 3'd0;
+      mixed_c2      <= 1'b0;
     end else begin
-      f3_frame <= (f2_ctl_frame < FRAME_MIN) ? FRAME_MIN : f2_ctl_frame;
-    end
-
-    f4_en    <= f3_en;
-    f4_wait  <= f3_wait;
-    f4_beats <= (f3_frame == {FRAME_W{1'b0}}) ? 9'd0 : f3_round[11:3];
-
-    f5_en    <= f4_en;
-    f5_wait  <= f4_wait;
-    f5_time  <= {16'd0, f4_beats} * {9'd0, chk_rate};
-  end
-
-  // PIPELINE VALIDS, cleared by a start
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      d1_valid <= 1'b0;
-      d2_valid <= 1'b0;
-      d3_valid <= 1'b0;
-      d4_valid <= 1'b0;
-      r1_valid <= 1'b0;
-      r2_valid <= 1'b0;
-      r3_valid <= 1'b0;
-      r4_valid <= 1'b0;
-      r5_valid <= 1'b0;
-      r6_valid <= 1'b0;
-      f1_valid <= 1'b0;
-      f2_valid <= 1'b0;
-      f3_valid <= 1'b0;
-      f4_valid <= 1'b0;
-      f5_valid <= 1'b0;
-    end else if (start_q) begin
-      d1_valid <= 1'b0;
-      d2_valid <= 1'b0;
-      d3_valid <= 1'b0;
-      d4_valid <= 1'b0;
-      r1_valid <= 1'b0;
-      r2_valid <= 1'b0;
-      r3_valid <= 1'b0;
-      r4_valid <= 1'b0;
-      r5_valid <= 1'b0;
-      r6_valid <= 1'b0;
-      f1_valid <= 1'b0;
-      f2_valid <= 1'b0;
-      f3_valid <= 1'b0;
-      f4_valid <= 1'b0;
-      f5_valid <= 1'b0;
-    end else begin
-      d1_valid <= derive_issue;
-      d2_valid <= d1_valid;
-      d3_valid <= d2_valid;
-      d4_valid <= d3_valid;
-      r1_valid <= run_issue;
-      r2_valid <= r1_valid;
-      r3_valid <= r2_valid;
-      r4_valid <= r3_valid;
-      r5_valid <= r4_valid && r4_last;
-      r6_valid <= r5_valid && r5_en;
-      f1_valid <= derive_issue && (step[7:2] == 6'd0);
-      f2_valid <= f1_valid;
-      f3_valid <= f2_valid;
-      f4_valid <= f3_valid;
-      f5_valid <= f4_valid;
+      check_link_c0 <= check_link;
+      check_link_c1 <= check_link_c0;
+      any_c2        <= |has_c1;
+      bad_c2        <= |bad_phase_c1 || |overrun_c1;
+      runs_c2       <= {2'd0, has_c1[0]} + {2'd0, has_c1[1]} + {2'd0, has_c1[2]} +
+          {2'd0, has_c1[3]};
+      mixed_c2      <= mixed;
     end
   end
 
-  wire derive_busy = d1_valid || d2_valid || d3_valid || d4_valid || f1_valid || f2_valid ||
-      f3_valid || f4_valid || f5_valid;
-  wire run_busy = r1_valid || r2_valid || r3_valid || r4_valid || r5_valid || r6_valid;
-
-  // PORT TOTALS
-  reg [2:0] pt_runs;  // counted links with an enabled container
-  reg pt_mixed;
-  reg [8:0] pt_nbf;
-  reg [PERIOD_W-1:0] pt_period;  // P_0
-  reg [TOTAL_W-1:0] pt_len;
-  reg pt_bad;
-  reg [15:0] pt_beat_extra;
-  reg [24:0] pt_cmax;
-  reg [4:0] pt_long;
-  reg pt_ctl;
-  reg [WAIT_TBL_W-1:0] pt_wait;
-  reg [END_W-1:0] lk_len;
-  wire [24:0] slack_time = {9'd0, chk_slack, 8'd0};
+  // STAGE C3, shortest period, total run length and the longest frame
+  wire [TIME_W-1:0] cmax_port = (cmax_c2[1] > cmax_c2[0]) ? cmax_c2[1] : cmax_c2[0];
+  wire signed [FREE_W-1:0] gap_need = $signed({2'b00, cmax_port}) -
+      $signed({{(FREE_W - 16) {1'b0}}, guard_slack, 8'd0});
+  wire [4:0] long_port = {1'b0, long_c2[0]} + {1'b0, long_c2[1]};
+  reg  [       1:0] check_link_c2;
+  reg               any_c3;
+  reg               bad_c3;
+  reg  [       3:0] gaps_c3;
+  reg  [TIME_W-1:0] period_c3;
+  reg  [TIME_W+1:0] len_c3;
+  reg  [TIME_W-1:0] wait_c3;
+  reg  [FREE_W-1:0] gap_c3;
+  reg  [       4:0] periods_c3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pt_runs       <= 3'd0;
-      pt_mixed      <= 1'b0;
-      pt_nbf        <= 9'd0;
-      pt_period     <= {PERIOD_W{1'b1}};
-      pt_len        <= {TOTAL_W{1'b0}};
-      pt_bad        <= 1'b0;
-      pt_beat_extra <= 16'd0;
-      pt_cmax       <= 25'd0;
-      pt_long       <= 5'd0;
-      pt_ctl        <= 1'b0;
-      pt_wait       <= {WAIT_TBL_W{1'b1}};
-      lk_len        <= {END_W{1'b0}};
-    end else if (start_q) begin
-      pt_runs       <= 3'd0;
-      pt_mixed      <= 1'b0;
-      pt_nbf        <= 9'd0;
-      pt_period     <= {PERIOD_W{1'b1}};
-      pt_len        <= {TOTAL_W{1'b0}};
-      pt_bad        <= 1'b0;
-      pt_beat_extra <= 16'd0;
-      pt_cmax       <= 25'd0;
-      pt_long       <= 5'd0;
-      pt_ctl        <= 1'b0;
-      pt_wait       <= {WAIT_TBL_W{1'b1}};
+      check_link_c2 <= 2'd0;
+      any_c3        <= 1'b0;
+      bad_c3        <= 1'b0;
+      gaps_c3       <= 4'd0;
+      period_c3     <= {TIME_W{1'b0}};
+      len_c3        <= {(TIME_W + 2) {1'b0}};
+      wait_c3       <= {TIME_W{1'b0}};
+      gap_c3        <= {FREE_W{1'b0}};
+      periods_c3    <= 5'd1;
     end else begin
-      if (f5_valid) begin
-        if (f5_time > pt_cmax) pt_cmax <= f5_time;
-        if (f5_time > slack_time) pt_long <= pt_long + 5'd1;
-        if (f5_en) begin
-          pt_ctl <= 1'b1;
-          if (f5_wait < pt_wait) pt_wait <= f5_wait;
-        end
-      end
+      check_link_c2 <= check_link_c1;
+      any_c3        <= any_c2;
+      bad_c3        <= bad_c2;
+      gaps_c3       <= mixed_c2 ? {runs_c2, 1'b1} : {1'b0, runs_c2};
+      period_c3     <= (period_c2[1] < period_c2[0]) ? period_c2[1] : period_c2[0];
+      len_c3        <= {1'b0, len_c2[0]} + {1'b0, len_c2[1]};
+      wait_c3       <= (wait_c2[1] < wait_c2[0]) ? wait_c2[1] : wait_c2[0];
+      gap_c3        <= gap_need[FREE_W-1] ? {FREE_W{1'b0}} : gap_need;
+      periods_c3    <= (long_port == 5'd0) ? 5'd1 : long_port;
+    end
+  end
 
-      if (state == G_END) begin
-        lk_len <= lk_end - {{(END_W - CLOSE_W) {1'b0}}, lk_start};
-      end
+  // STAGE C4, free time, gaps needed and the wait needed
+  reg  [       1:0] check_link_c3;
+  reg  [       1:0] check_link_c4;
+  reg               any_c4;
+  reg               bad_c4;
+  reg  [FREE_W-1:0] free_c4;
+  reg  [FREE_W+3:0] need_c4;
+  reg  [TIME_W-1:0] wait_c4;
+  reg  [TIME_W+4:0] wait_need_c4;
 
-      if (state == G_ADD) begin
-        if (!lk_even && lk_beat[23:8] > pt_beat_extra) begin
-          pt_beat_extra <= lk_beat[23:8];
-        end
-        if (lk_any) begin
-          pt_runs <= pt_runs + 3'd1;
-          pt_nbf  <= lk_nbf;
-          if (pt_runs != 3'd0 && lk_nbf != pt_nbf) pt_mixed <= 1'b1;
-          if (lk_period < pt_period) pt_period <= lk_period;
-          pt_len <= pt_len + {{(TOTAL_W - END_W) {1'b0}}, lk_len};
-          if (lk_bad || lk_len > {{(END_W - PERIOD_W) {1'b0}}, lk_period}) pt_bad <= 1'b1;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_link_c3 <= 2'd0;
+      check_link_c4 <= 2'd0;
+      any_c4        <= 1'b0;
+      bad_c4        <= 1'b0;
+      free_c4       <= {FREE_W{1'b0}};
+      need_c4       <= {(FREE_W + 4) {1'b0}};
+      wait_c4       <= {TIME_W{1'b0}};
+      wait_need_c4  <= {(TIME_W + 5) {1'b0}};
+    end else begin
+      check_link_c3 <= check_link_c2;
+      check_link_c4 <= check_link_c3;
+      any_c4        <= any_c3;
+      bad_c4        <= bad_c3;
+      free_c4       <= {2'b00, period_c3} - len_c3;
+      need_c4       <= gaps_c3 * gap_c3;
+      wait_c4       <= wait_c3;
+      wait_need_c4  <= {32'd0, periods_c3} * {5'd0, period_c3};
+    end
+  end
+
+  // STAGE C5, verdict
+  wire free_short = free_c4[FREE_W-1] || ({4'd0, free_c4} < need_c4);
+  wire verdict_bad = any_c4 && (bad_c4 || free_short || ({5'd0, wait_c4} < wait_need_c4));
+  reg  [3:0] bad_q;
+
+  generate
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_bad
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bad_q[gl] <= 1'b0;
+        end else if (check_link_c4 == gl) begin
+          bad_q[gl] <= verdict_bad;
         end
       end
     end
-  end
+  endgenerate
 
-  // VERDICT
-  reg [3:0] v1_gaps;
-  reg [FREE_W-1:0] v1_free;
-  reg [FREE_W-1:0] v1_gap;
-  reg [FREE_W-1:0] v1_short;
-  reg [4:0] v1_periods;
-  reg [FREE_W-1:0] v2_gap;
-  reg [FREE_W+3:0] v3_gap_need;
-  reg [29:0] v3_wait_need;
-  wire [    FREE_W-1:0] gap_need = {9'd0, pt_cmax} + GAP_MARGIN +
-      {{(FREE_W - 16) {1'b0}}, pt_beat_extra} - {9'd0, slack_time};
-  wire free_short = v1_free[FREE_W-1] || ({4'd0, v1_free} < v3_gap_need);
-  wire wait_short = pt_ctl && ({6'd0, pt_wait, 8'd0} < v3_wait_need);
-  wire verdict = (pt_runs != 3'd0) && (pt_bad || free_short || wait_short);
-
-  always @(posedge clk) begin
-    v1_gaps <= pt_mixed ? {pt_runs, 1'b1} : {1'b0, pt_runs};
-    v1_free <= {{(FREE_W - PERIOD_W) {1'b0}}, pt_period} - {{(FREE_W - TOTAL_W) {1'b0}}, pt_len};
-    v1_gap <= gap_need[FREE_W-1] ? {FREE_W{1'b0}} : gap_need;
-    v1_short <= pt_ctl ? SHORT_GAP : {FREE_W{1'b0}};
-    v1_periods <= (pt_long == 5'd0) ? 5'd1 : pt_long;
-
-    v2_gap <= (v1_short > v1_gap) ? v1_short : v1_gap;
-
-    v3_gap_need <= {{FREE_W{1'b0}}, v1_gaps} * {4'd0, v2_gap};
-    v3_wait_need <= {25'd0, v1_periods} * {5'd0, pt_period};
-  end
-
-  // SEQUENCER
-  // Every link takes 1 + 32 + 256 cycles and the pipeline drains, 4 and 6
-  // cycles, and 2 to add its run; the verdict takes 4.
-  reg       done_q;
-  reg [1:0] done_link_q;
-  reg       bad_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_q      <= 1'b0;
-      start_link_q <= 2'd0;
-    end else begin
-      start_q      <= gap_start;
-      start_link_q <= gap_link;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state       <= G_IDLE;
-      chk_link    <= 2'd0;
-      chk_bank    <= 4'd0;
-      chk_counted <= 4'd0;
-      chk_rate    <= 16'd0;
-      chk_slack   <= 8'd0;
-      cur         <= 2'd0;
-      step        <= 8'd0;
-      done_q      <= 1'b0;
-      done_link_q <= 2'd0;
-      bad_q       <= 1'b0;
-    end else begin
-      done_q <= 1'b0;
-      if (start_q) begin
-        state       <= G_LINK;
-        chk_link    <= start_link_q;
-        chk_bank    <= start_bank;
-        chk_counted <= start_counted;
-        chk_rate    <= start_port ? port_rate1 : port_rate0;
-        chk_slack   <= (guard_allow > SLACK_OFFSET) ? guard_allow - SLACK_OFFSET : 8'd0;
-        cur         <= 2'd0;
-        step        <= 8'd0;
-      end else begin
-        case (state)
-          G_LINK: begin
-            step <= 8'd0;
-            if (chk_counted[cur]) begin
-              state <= G_DERIVE;
-            end else if (cur == 2'd3) begin
-              state <= G_VERDICT;
-            end else begin
-              cur <= cur + 2'd1;
-            end
-          end
-
-          G_DERIVE: begin
-            if (step[CONT_W]) begin
-              if (!derive_busy) begin
-                state <= G_RUN;
-                step  <= 8'd0;
-              end
-            end else begin
-              step <= step + 8'd1;
-            end
-          end
-
-          G_RUN: begin
-            step <= step + 8'd1;
-            if (step == 8'd255) begin
-              state <= G_END;
-            end
-          end
-
-          G_END: begin
-            if (!run_busy) begin
-              state <= G_ADD;
-            end
-          end
-
-          G_ADD: begin
-            step <= 8'd0;
-            if (cur == 2'd3) begin
-              state <= G_VERDICT;
-            end else begin
-              cur   <= cur + 2'd1;
-              state <= G_LINK;
-            end
-          end
-
-          G_VERDICT: begin
-            step <= step + 8'd1;
-            if (step == 8'd3) begin
-              state       <= G_IDLE;
-              done_q      <= !gap_start;
-              done_link_q <= chk_link;
-              bad_q       <= verdict;
-            end
-          end
-
-          default: state <= G_IDLE;
-        endcase
-      end
-    end
-  end
-
-  assign gap_done  = done_q;
-  assign done_link = done_link_q;
-  assign gap_bad   = bad_q;
+  assign gap_bad = bad_q;
 
 endmodule

@@ -38,8 +38,6 @@ module cj_trk #(
     output wire [  27:0] trk_iq_pos,
     output wire          trk_iq_bank,
     output wire          trk_resync,
-    output wire          trk_beat,
-    output wire [   8:0] trk_beat_off,
     output wire          trk_live,
     output wire          trk_hf_start,
     output wire [  19:0] trk_hf_label,
@@ -378,8 +376,6 @@ module cj_trk #(
   reg [27:0] trk_iq_pos_s2;
   reg trk_bank_s2;
   reg trk_resync_s2;
-  reg trk_beat_s2;
-  reg [8:0] trk_beat_off_s2;
   reg trk_hfs_s2;
   reg [19:0] trk_hf_label_s2;
   reg [63:0] trk_tod_q;
@@ -422,8 +418,6 @@ module cj_trk #(
       trk_iq_pos_s2   <= 28'd0;
       trk_bank_s2     <= 1'b0;
       trk_resync_s2   <= 1'b0;
-      trk_beat_s2     <= 1'b0;
-      trk_beat_off_s2 <= 9'd0;
       trk_hfs_s2      <= 1'b0;
       trk_hf_label_s2 <= 20'd0;
       trk_tod_q       <= 64'd0;
@@ -442,8 +436,6 @@ module cj_trk #(
       trk_iq_pos_s2   <= trk_iq_next ? {trk_lin_next, trk_nx_x} : {trk_lin_head, trk_x_s1};
       trk_bank_s2     <= trk_bank_now;
       trk_resync_s2   <= trk_jump || trk_drop_lock;
-      trk_beat_s2     <= trk_take && trk_live_now;
-      trk_beat_off_s2 <= trk_off_s1;
       trk_hfs_s2      <= trk_hfs && trk_live_now;
       trk_hf_label_s2 <= trk_hf_new;
       if (trk_hfs) begin
@@ -473,8 +465,6 @@ module cj_trk #(
   assign trk_iq_pos      = trk_iq_pos_s2;
   assign trk_iq_bank     = trk_bank_s2;
   assign trk_resync      = trk_resync_s2;
-  assign trk_beat        = trk_beat_s2;
-  assign trk_beat_off    = trk_beat_off_s2;
   assign trk_live        = trk_live_q;
   assign trk_hf_start    = trk_hfs_s2;
   assign trk_hf_label    = trk_hf_label_s2;

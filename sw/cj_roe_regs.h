@@ -145,7 +145,6 @@
 #define CJ_LW_FCM_POL_EGR      19u
 #define CJ_LW_SYNC0            20u
 #define CJ_LW_BFN_INIT         25u
-#define CJ_LW_BEAT             26u
 
 /* CTRL word */
 #define CJ_LC_ING_EN           0x00000001u
@@ -191,8 +190,6 @@
 #define CJ_LC_FP_BURST_MASK    0xFFFF0000u
 /* BFN_INIT word */
 #define CJ_LC_BFN_INIT_MASK    0x00000FFFu
-/* BEAT word, core cycles per ingress beat in 8.16 fixed point */
-#define CJ_LC_BEAT_MASK        0x00FFFFFFu
 
 /* COMMIT */
 #define CJ_CMT_BFN_SHIFT       0
@@ -223,7 +220,6 @@
 #define CJ_REF_FORMAT          9u
 #define CJ_REF_SCM_SEGS        10u
 #define CJ_REF_PORT_GAP        11u
-#define CJ_REF_BEAT            12u
 #define CJ_REF_SCM_RATE        13u
 
 /* Linear hyperframe label BFN * 150 + HFN */

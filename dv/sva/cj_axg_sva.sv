@@ -14,9 +14,7 @@ module cj_axg_sva (
     input logic        axg_drop,
     input logic [27:0] axg_pos,
     input logic        axg_bank,
-    input logic        axg_beat,
-    input logic [15:0] axg_close_beats,
-    input logic        trk_resync,
+    input logic [ 8:0] axg_next_close,
     input logic        g0_push,
     input logic        g1_push,
     input logic        gq_pop,
@@ -46,14 +44,8 @@ module cj_axg_sva (
   assert property (axg_valid && !axg_last |-> axg_count == 4'd8);
   a_out_drop :
   assert property (axg_valid && axg_drop |-> axg_last);
-
-  // CLOSE COUNT
-  // The closing beat itself is always still to come, and the count moves
-  // only with a beat or a resynchronization.
-  a_close_beats_nonzero :
-  assert property (axg_close_beats != 16'd0);
-  a_close_beats_steady :
-  assert property (!axg_beat && !$past(trk_resync) |-> $stable(axg_close_beats));
+  a_next_close :
+  assert property (axg_next_close <= 9'd256);
 
   // GROUP QUEUE
   a_gq_overflow :
@@ -92,9 +84,7 @@ bind cj_axc_gather cj_axg_sva u_axg_sva (
     .axg_drop      (axg_drop),
     .axg_pos       (axg_pos),
     .axg_bank      (axg_bank),
-    .axg_beat      (axg_beat),
-    .axg_close_beats(axg_close_beats),
-    .trk_resync    (trk_resync),
+    .axg_next_close(axg_next_close),
     .g0_push       (axg_g0_push),
     .g1_push       (axg_g1_push),
     .gq_pop        (axg_gq_pop),

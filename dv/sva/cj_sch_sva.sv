@@ -27,9 +27,6 @@ module cj_sch_sva (
     input logic [  3:0] cand_link,
     input logic [ 11:0] cand_flow,
     input logic [ 15:0] hold,
-    input logic [ 15:0] held_flag,
-    input logic [  3:0] axc_queued,
-    input logic [  1:0] eng_take_empty,
     input logic [  7:0] eng_held_links,
     input logic [  3:0] q_dq_valid,
     input logic [  3:0] q_dq_ready
@@ -158,29 +155,6 @@ module cj_sch_sva (
   a_take_ctl_guard1 :
   assert property (@(posedge clk) disable iff (!rst_n)
     take[1] && cand_flow[11:6] >= 6'd32 |-> !hold[4*cand_link[3:2]+cand_flow[7:6]]);
-
-  // A non-AxC frame is taken only into a port engine that holds no frame, no
-  // frame of a link on the engine's port, and only while no AxC descriptor of
-  // a link on that port is queued, unless its maximum wait has run out.
-  generate
-    for (p = 0; p < 2; p++) begin : g_take_ctl
-      logic       take_ctl;
-      logic [1:0] take_link;
-      logic [3:0] take_port_links;
-      assign take_ctl = take[p] && cand_flow[6*p+:6] >= 6'd32;
-      assign take_link = cand_link[2*p+:2];
-      for (l = 0; l < 4; l++) begin : g_on_port
-        assign take_port_links[l] = sch_link_port[l] == p[0] && !sch_shed[l];
-      end
-      a_take_ctl_empty :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        take_ctl |-> eng_take_empty[p] && eng_held_links[4*p+:4] == 4'd0);
-      a_take_ctl_axc :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        take_ctl && (axc_queued & take_port_links) != 4'd0 |->
-          held_flag[4*take_link+cand_flow[6*p+:2]]);
-    end
-  endgenerate
 
   // a take on the registered link state never finds the queue busy, and
   // never takes a link whose frames the other engine still holds
@@ -381,56 +355,35 @@ module cj_sch_guard_sva (
     input logic [ 1:0] axc_port_g3,
     input logic [15:0] hold_g3,
     input logic [15:0] hold,
-    input logic [15:0] held,
     input logic [15:0] settle_flag,
     input logic [15:0] ctl_nonempty,
     input logic [49:0] slack_g3,
     input logic [383:0] fin_g2,
-    input logic [ 1:0] axc_now,
-    input logic [ 8:0] due_floor,
-    input logic [99:0] est_lim_e3,
-    input logic [99:0] pend_lim_e3,
-    input logic [ 3:0] closing,
-    input logic [199:0] lim_e4
+    input logic [99:0] due_g2,
+    input logic [35:0] close_g0,
+    input logic [27:0] close_hold_g0
 );
 
   genvar l;
   genvar c;
   generate
     for (l = 0; l < 4; l++) begin : g_link
-      // a queued AxC descriptor marks its port at once and a cycle later
-      a_axc_now :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        axc_queued[l] && !shed[l] |-> axc_now[link_port[l]]);
+      // a queued AxC descriptor marks its port
       a_axc_port :
       assert property (@(posedge clk) disable iff (!rst_n)
         axc_queued[l] && !shed[l] |=> axc_port_g3[$past(link_port[l])]);
 
-      // an open close is never put less than D + S after the take, because it
-      // stays due until its beat comes
-      a_est_floor :
+      // a close just seen counts as due at once
+      a_close_due_now :
       assert property (@(posedge clk) disable iff (!rst_n)
-        est_lim_e3[25*l+:25] >= {8'd0, $past(due_floor), 8'd0});
-
-      // a closing beat sets a due time within D + S on the link's port
-      a_close_pends :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        closing[l] && !$changed(due_floor) |-> ##4
-          pend_lim_e3[25*l+:25] <= {8'd0, $past(due_floor), 8'd0});
-
-      // a link off a port leaves that port's limit open
-      a_lim_port :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        (shed[l] || link_port[l]) |=> lim_e4[25*l+:25] == 25'h1FFFFFF);
+        close_hold_g0[7*l+:7] != 7'd0 |=> ##1
+          due_g2[25*l+:25] == 25'd0);
 
       for (c = 0; c < 4; c++) begin : g_flow
         // an AxC descriptor queued on the port holds every non-AxC frame
         a_axc_holds :
         assert property (@(posedge clk) disable iff (!rst_n)
           axc_port_g3[link_port[l]] |=> hold_g3[4*l+c]);
-        a_axc_holds_now :
-        assert property (@(posedge clk) disable iff (!rst_n)
-          axc_now[link_port[l]] && ctl_nonempty[4*l+c] |-> hold[4*l+c] || held[4*l+c]);
 
         // a frame that would run past the slack of the nearest close is held
         a_due_holds :
@@ -440,7 +393,7 @@ module cj_sch_guard_sva (
         // only the maximum wait releases a held frame
         a_hold_follows :
         assert property (@(posedge clk) disable iff (!rst_n)
-          hold[4*l+c] |-> hold_g3[4*l+c] || axc_now[link_port[l]] || settle_flag[4*l+c]);
+          hold[4*l+c] |-> hold_g3[4*l+c] || settle_flag[4*l+c]);
 
         // a frame new at the head of its flow waits for its own port time
         a_head_settles :
@@ -480,9 +433,6 @@ bind cj_sch cj_sch_sva u_cj_sch_sva (
     .cand_link     (cand_link),
     .cand_flow     (cand_flow),
     .hold          (hold),
-    .held_flag     (held_flag),
-    .axc_queued    (axc_queued),
-    .eng_take_empty(eng_take_empty),
     .eng_held_links(eng_held_links),
     .q_dq_valid    (q_dq_valid),
     .q_dq_ready    (q_dq_ready)
@@ -552,18 +502,13 @@ bind cj_sch_guard cj_sch_guard_sva u_cj_sch_guard_sva (
     .axc_port_g3  (axc_port_g3),
     .hold_g3      (hold_g3),
     .hold         (hold),
-    .held         (held),
     .settle_flag  (settle_flag),
     .ctl_nonempty (ctl_nonempty),
     .slack_g3     ({slack_g3[1], slack_g3[0]}),
     .fin_g2       ({fin_g2[15], fin_g2[14], fin_g2[13], fin_g2[12], fin_g2[11], fin_g2[10],
                     fin_g2[9], fin_g2[8], fin_g2[7], fin_g2[6], fin_g2[5], fin_g2[4],
                     fin_g2[3], fin_g2[2], fin_g2[1], fin_g2[0]}),
-    .axc_now      (axc_now),
-    .due_floor    (due_floor),
-    .est_lim_e3   ({est_lim_e3[3], est_lim_e3[2], est_lim_e3[1], est_lim_e3[0]}),
-    .pend_lim_e3  ({pend_lim_e3[3], pend_lim_e3[2], pend_lim_e3[1], pend_lim_e3[0]}),
-    .closing      (closing_flag),
-    .lim_e4       ({lim_e4[7], lim_e4[6], lim_e4[5], lim_e4[4], lim_e4[3], lim_e4[2],
-                    lim_e4[1], lim_e4[0]})
+    .due_g2       ({due_g2[3], due_g2[2], due_g2[1], due_g2[0]}),
+    .close_g0     ({close_g0[3], close_g0[2], close_g0[1], close_g0[0]}),
+    .close_hold_g0({close_hold_g0[3], close_hold_g0[2], close_hold_g0[1], close_hold_g0[0]})
 );

@@ -7,7 +7,6 @@ ${CJ_ROOT}/dv/sva/cj_pkt_sva.sv
 ${CJ_ROOT}/dv/sva/cj_prs_sva.sv
 ${CJ_ROOT}/dv/sva/cj_reg_sva.sv
 ${CJ_ROOT}/dv/sva/cj_sch_sva.sv
-${CJ_ROOT}/dv/sva/cj_sch_gap_sva.sv
 ${CJ_ROOT}/dv/sva/cj_pob_sva.sv
 ${CJ_ROOT}/dv/sva/cj_hdlc_sva.sv
 ${CJ_ROOT}/dv/sva/cj_fcm_sva.sv

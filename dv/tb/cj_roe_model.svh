@@ -425,8 +425,7 @@
   // COMMIT VALIDATION
   localparam int MDL_AXC_WAIT  = 4000;    // FLOW word 3 as the testbench programs it
   localparam int MDL_CTRL_WAIT = 40000;
-  localparam int MDL_PIPE_DEPTH = GAP_D;  // close-to-port depth D of the guard band
-  localparam int MDL_TAKE_WAIT = GAP_W;   // take to first beat W of a non-AxC frame
+  localparam int MDL_PIPE_DEPTH = 48;     // close-to-port depth D of the guard band
   int mdl_guard = 200;
   int mdl_port_rate[2] = '{377, 377};
 
@@ -435,48 +434,25 @@
     return (f >= 32) ? MDL_CTRL_WAIT : MDL_AXC_WAIT;
   endfunction
 
-  function automatic longint gap_bf_fixed();
-    return longint'(bf_period_milli) * 256 / 1000;
-  endfunction
-
-  // The link as the port gap check sees it
-  function automatic gap_cfg gap_view(link_cfg c);
-    gap_cfg g = new(c.link);
-    g.nbf = c.nbf;
-    g.cwb = c.cwb;
-    g.beat_bytes = c.beat_bytes;
-    g.beat = beat_word(c);
-    for (int a = 0; a < 32; a++) begin
-      g.axc_en[a] = c.axc_en[a];
-      g.axc_first[a] = c.axc_first[a];
-      g.axc_nc[a] = c.axc_nc[a];
-      g.axc_phase[a] = c.axc_phase[a];
-    end
-    for (int f = 0; f < 4; f++) begin
-      g.flow_en[f] = c.flow_en[32+f];
-      g.flow_wait[f] = gap_max_wait(c, 32 + f);
-    end
-    g.pcm = c.pcm;
-    g.fcm_burst = c.fcm_burst & 'hFFFF;
-    for (int f = 0; f < 2; f++) begin
-      g.khf[f] = c.khf[32+f] & 'hFF;
-      g.seg_bytes[f] = c.seg_bytes[32+f] & 'h7FF;
-      g.vbytes[f] = c.vbytes[32+f] & 'h1FFF;
-    end
-    return g;
-  endfunction
-
-  function automatic gap_check gap_port(int p);
-    gap_check g = new;
-    g.bf_cycles = gap_bf_fixed();
-    g.port_rate = mdl_port_rate[p];
-    g.guard = mdl_guard;
-    return g;
-  endfunction
-
   // Longest frame of one enabled non-AxC flow in bytes with the FCS, 0 when it sends none
   function automatic int gap_flow_bytes(link_cfg c, int f);
-    return int'(flow_bytes(gap_view(c), f - 32));
+    int khf = c.khf[f] & 'hFF;
+    int seg = c.seg_bytes[f] & 'h7FF;
+    int v = c.vbytes[f] & 'h1FFF;
+    int burst = c.fcm_burst & 'hFFFF;
+    longint payload;
+    if (!c.flow_en[f]) return 0;
+    case (f)
+      34: return 29 + c.pcm;
+      35: return (burst < 64) ? 0 : ((burst < 1518) ? burst : 1518);
+      32, 33: begin
+        if (v <= 1500) payload = (longint'(khf) * v < 1500) ? longint'(khf) * v : 1500;
+        else payload = (seg < v) ? seg : v;
+        if (payload == 0) return 0;
+        return (29 + payload > 64) ? int'(29 + payload) : 64;
+      end
+      default: return 0;
+    endcase
   endfunction
 
   function automatic int gap_frame_bytes(link_cfg c);
@@ -490,17 +466,38 @@
   endfunction
 
   function automatic real gap_bf_cycles();
-    return real'(gap_bf_fixed()) / 256.0;
+    return real'(longint'(bf_period_milli) * 256 / 1000) / 256.0;
   endfunction
 
-  // Guard slack S = A - D - W
   function automatic real gap_slack();
-    return real'(gap_port(0).slack_of(mdl_guard)) / 256.0;
+    return (mdl_guard > MDL_PIPE_DEPTH) ? real'(mdl_guard - MDL_PIPE_DEPTH) : 0.0;
   endfunction
 
-  // Run length of one link's AxC packets from its earliest close
+  // Run length of one link's AxC packets, the time its last packet of a period
+  // leaves when the port is free at the start of the run
   function automatic real gap_run(link_cfg c, int p);
-    return real'(gap_port(p).run_length(gap_view(c))) / 256.0;
+    real bf = gap_bf_cycles();
+    real rate = mdl_port_rate[p] / 256.0;
+    real run = 0;
+    int first = 256;
+    for (int a = 0; a < 32; a++) if (c.axc_en[a] && c.axc_phase[a] < first) first = c.axc_phase[a];
+    for (int i = 0; i < 32; i++) begin
+      int count = 0;
+      int short_count = 0;
+      longint bits = 0;
+      real length;
+      if (!c.axc_en[i]) continue;
+      for (int j = 0; j < 32; j++) begin
+        if (c.axc_en[j] && c.axc_phase[j] >= c.axc_phase[i]) begin
+          count++;
+          bits += c.axc_nc[j];
+          if (longint'(c.nbf) * c.axc_nc[j] <= 280) short_count++;
+        end
+      end
+      length = (c.axc_phase[i] - first) * bf + real'(longint'(c.nbf) * bits / 64 + 7 * count + 4 * short_count) * rate;
+      if (length > run) run = length;
+    end
+    return run;
   endfunction
 
   function automatic bit gap_has_axc(link_cfg c);
@@ -508,71 +505,78 @@
     return 0;
   endfunction
 
-  // Links the check counts for a commit of pending, with others the ingress
-  // banks of the other links
-  function automatic void gap_counted(link_cfg pending, link_cfg others[$], ref gap_cfg counted[$]);
-    counted = {};
-    counted.push_back(gap_view(pending));
-    foreach (others[i]) begin
-      if (others[i] != null && others[i].ing_en && others[i].port_pri == pending.port_pri) counted.push_back(gap_view(others[i]));
-    end
-  endfunction
-
   // Port gap check of a commit: pending is the link's pending bank and others
   // the ingress banks of the other links. Returns the smallest margin in
   // cycles, negative when the check fails. The figures of the last call are
   // kept in the gap_* variables below for the test logs.
-  real   gap_need;
-  real   gap_free;
-  real   gap_period;
-  real   gap_cmax;
-  int    gap_k;
-  int    gap_m;
-  string gap_why;
+  real gap_need;
+  real gap_free;
+  real gap_period;
+  real gap_cmax;
+  int  gap_k;
+  int  gap_m;
 
   function automatic real port_gap_margin(link_cfg pending, link_cfg others[$]);
-    gap_check g = gap_port(pending.port_pri);
-    gap_cfg counted[$];
-    bit bad;
+    link_cfg counted[$];
+    int p = pending.port_pri;
+    real bf = gap_bf_cycles();
+    real slack = gap_slack();
+    real period = 0;
+    real runs = 0;
     real margin = 1.0e9;
-    gap_counted(pending, others, counted);
-    bad = g.bad(counted);
-    gap_need = g.need / 256.0;
-    gap_free = g.free_time / 256.0;
-    gap_period = g.period_min / 256.0;
-    gap_cmax = g.c_max / 256.0;
-    gap_k = g.k;
-    gap_m = g.m;
-    gap_why = g.why;
-    if (g.run.size() == 0 && !bad) return margin;
-    begin
-      int r = 0;
-      foreach (counted[i]) begin
-        real spare;
-        if (!counted[i].has_axc() || r >= g.run.size()) continue;
-        spare = real'(longint'(counted[i].nbf) * g.bf_cycles - g.run[r]) / 256.0;
-        if (spare < margin) margin = spare;
-        r++;
+    int links = 0;
+    bit same_n = 1;
+    int first_n = 0;
+
+    counted.push_back(pending);
+    foreach (others[i]) if (others[i] != null && others[i].ing_en && others[i].port_pri == p) counted.push_back(others[i]);
+    gap_need = 0;
+    gap_free = 0;
+    gap_period = 0;
+    gap_cmax = 0;
+    gap_k = 0;
+    gap_m = 0;
+
+    // Runs and periods
+    foreach (counted[i]) begin
+      link_cfg c = counted[i];
+      real run;
+      if (!gap_has_axc(c)) continue;
+      for (int a = 0; a < 32; a++) if (c.axc_en[a] && c.axc_phase[a] >= c.nbf) return -1.0e9;
+      run = gap_run(c, p);
+      if (c.nbf * bf - run < margin) margin = c.nbf * bf - run;
+      if (links == 0 || c.nbf * bf < period) period = c.nbf * bf;
+      if (links == 0) first_n = c.nbf;
+      else if (c.nbf != first_n) same_n = 0;
+      runs += run;
+      links++;
+    end
+    if (links == 0) return 1.0e9;
+    gap_period = period;
+    gap_k = same_n ? links : 2 * links + 1;
+
+    // Longest frame and flows above the slack
+    foreach (counted[i]) begin
+      for (int f = 32; f < 36; f++) begin
+        int bytes = gap_flow_bytes(counted[i], f);
+        if (bytes == 0) continue;
+        if (gap_port_time(bytes, p) > gap_cmax) gap_cmax = gap_port_time(bytes, p);
+        if (gap_port_time(bytes, p) > slack) gap_m++;
       end
     end
+
+    // Maximum wait of every enabled flow
+    foreach (counted[i]) begin
+      for (int f = 32; f < 36; f++) begin
+        if (counted[i].flow_en[f] && gap_max_wait(counted[i], f) < ((gap_m > 1) ? gap_m : 1) * period) return -1.0e9;
+      end
+    end
+
+    // Free time against the gaps
+    gap_free = period - runs;
+    if (gap_cmax > slack) gap_need = gap_k * (gap_cmax - slack);
     if (gap_free - gap_need < margin) margin = gap_free - gap_need;
-    if (bad && margin >= 0) margin = -1.0e9;
-    if (!bad && margin < 0) margin = 0;
     return margin;
-  endfunction
-
-  // Lowest GUARD at which the check accepts the commit, -1 when none does
-  function automatic int port_gap_lowest_guard(link_cfg pending, link_cfg others[$]);
-    gap_cfg counted[$];
-    gap_counted(pending, others, counted);
-    return gap_port(pending.port_pri).lowest_guard(counted);
-  endfunction
-
-  // GUARD by the software rule for the links on port p
-  function automatic int port_rule_guard(link_cfg links[$], int p);
-    gap_cfg counted[$];
-    foreach (links[i]) if (links[i] != null && links[i].ing_en && links[i].port_pri == p) counted.push_back(gap_view(links[i]));
-    return gap_port(p).rule_guard(counted);
   endfunction
 
   // GUARD BAND HOLDS
@@ -674,7 +678,6 @@
       end
       foreach (low[i]) for (int j = 0; j < i; j++) if (low[i] < high[j] && low[j] < high[i]) return 5;
     end
-    if (c.ing_en && beat_refused(beat_word(c), gap_bf_fixed(), c.cwb, c.beat_bytes)) return 12;
     if (c.ing_en && port_gap_margin(c, others) < 0) return 11;
     if (h_hfn > 149) return 2;
     if (ingress_active && !((h - ing_hf + HF_MOD) % HF_MOD inside {[1:307199]})) return 2;

@@ -136,7 +136,6 @@ package cj_tb_pkg;
     int        iq_owner[2400];
     int        fcm_rate_egr = -1;     // -1 takes the ingress policer values
     int        fcm_burst_egr = -1;
-    int        beat = -1;             // BEAT, -1 writes the rounded beat interval
 
     function new(int link_index);
       link = link_index;

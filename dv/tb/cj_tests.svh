@@ -578,7 +578,6 @@
   localparam int R_IRQ_STATUS_ADDR = 'h010;
   localparam int LEV_CMT_REFUSED_IDX = 23;
   localparam int REF_SCM_SEGS = 10;
-  localparam int REF_BEAT = 12;
   localparam int REF_SCM_RATE = 13;
 
   // Write COMMIT with GO and check the outcome in STATUS, IRQ_STATUS and the counter
@@ -615,25 +614,9 @@
     program_link(0);
     expect_commit(0, REF_SCM_SEGS, 1);
 
-    // BEAT off the rounded beat interval by two units, one unit each way, then exact
     cfg[0].scm_max = 32 * 64;
     wr(lbase(0) + 16, 32'(cfg[0].pcm | (cfg[0].scm_max << 16)));
-    begin
-      link_cfg none[$];
-      int offsets[4] = '{2, 1, -1, 0};
-      int refusals = 1;
-      int rounded = beat_word(cfg[0]);
-      foreach (offsets[i]) begin
-        int reason;
-        cfg[0].beat = rounded + offsets[i];
-        reason = commit_reason(cfg[0], 0, 0, 0, 0, 0, 0, none);
-        if (offsets[i] != 0 && reason != REF_BEAT) fail($sformatf("BEAT %0d: the model gives reason %0d", cfg[0].beat, reason));
-        if (reason != 0) refusals++;
-        wr(lbase(0) + 4 * 26, 32'(cfg[0].beat));
-        expect_commit(0, reason, refusals);
-      end
-      cfg[0].beat = -1;
-    end
+    expect_commit(0, 0, 1);
   endtask
 
   // Slow C&M map above the line rate, then at it

@@ -464,7 +464,7 @@
     if (c.class_bytes(CLS_SCM) > 0) scm_flow(l, $urandom_range(0, 'h7FFF_FFFF));
     c.pcm = $urandom_range(64, 1500);
     // A port of short frames keeps every slow C&M packet within the guard slack
-    while (short_frames && c.pcm > 64 && gap_port_time(29 + c.pcm, c.port_pri) > gap_slack()) c.pcm = 64 + (c.pcm - 64) / 2;
+    while (short_frames && c.pcm > 64 && gap_port_time(29 + c.pcm, c.port_pri) > mdl_guard - MDL_PIPE_DEPTH) c.pcm = 64 + (c.pcm - 64) / 2;
     c.scm_max = $urandom_range(160, 2048 / c.pcm * c.pcm);
     c.flow_en[35] = !short_frames;
     c.flow_id[35] = 35;
@@ -751,7 +751,6 @@
         else for (int i = 0; i < 32; i++) c.axc_phase[i] = $urandom_range(0, c.nbf - 1);
       end
       13: for (int i = 0; i < 32; i++) c.axc_phase[i] = $urandom_range(0, c.nbf - 1);
-      14: c.beat = beat_word(c) + ($urandom_range(0, 1) ? 1 : -1) * $urandom_range(1, 4000);
       default: ;
     endcase
   endfunction
@@ -775,8 +774,7 @@
     v[144+:16] = 16'(c.scm_max);
     v[160+:16] = 16'(c.etype);
     v[176+:6] = 6'(c.axc_pt);
-    v[832+:24] = 24'(beat_word(c));
-    for (int w = 0; w < 27; w++) queue_write(addr, data, lbase(l) + 4 * w, v[32*w+:32]);
+    for (int w = 0; w < 26; w++) queue_write(addr, data, lbase(l) + 4 * w, v[32*w+:32]);
     for (int a = 0; a < 32; a++) begin
       queue_write(addr, data, lbase(l) + L_AXC + 16 * a, 32'(c.axc_en[a] | (c.axc_m3[a] << 1) | (c.axc_first[a] << 16)));
       queue_write(addr, data, lbase(l) + L_AXC + 16 * a + 4, 32'(c.axc_nc[a] | (c.axc_phase[a] << 16)));
@@ -805,7 +803,7 @@
   task automatic test_load_refuse();
     int seed = 1;
     int refused[4];
-    int reasons[13];
+    int reasons[12];
     bit [31:0] status;
     bit [31:0] value;
     bit [31:0] ing_hf;
@@ -842,7 +840,7 @@
       // the end. Before that ingress stays on only where the commit is refused.
       if (trial < trials) begin
         // The first broken rule steps through the list, so a short run reaches every reason
-        for (int r = 0; r < rules; r++) break_rule(l, (r == 0) ? trial % 15 : $urandom_range(0, 14));
+        for (int r = 0; r < rules; r++) break_rule(l, (r == 0) ? trial % 14 : $urandom_range(0, 13));
         if ($urandom_range(0, 7) == 0) cfg[l].egr_en = 0;
         if ($urandom_range(0, 7) == 0) hfn = $urandom_range(150, 255);
         if (ingress_active[l] || commit_reason(cfg[l], hfn, bfn * 150 + hfn, ingress_active[l], ing_hf[19:0], 0,
@@ -897,7 +895,7 @@
     end
     rd(R_GSTATUS, value);
     if (value[3:0] != 0) fail($sformatf("GSTATUS 0x%02x shows an egress timeline with no framer running", value));
-    for (int r = 0; r < 13; r++) if (reasons[r] > 0) $display("reason %0d: %0d commits", r, reasons[r]);
+    for (int r = 0; r < 12; r++) if (reasons[r] > 0) $display("reason %0d: %0d commits", r, reasons[r]);
     for (int l = 0; l < 4; l++) expect_link_counter(l, 23, refused[l], "CMT_REFUSED");
     rd('h010, value);
     for (int l = 0; l < 4; l++) if (refused[l] > 0 && !value[4+l]) fail($sformatf("IRQ_STATUS 0x%05x without COMMIT_REF of link %0d", value, l));
@@ -906,8 +904,7 @@
   // FULL LOAD: FOUR LINKS AT 10 GB/S, TWO PER PORT
   // Every byte of the IQ area in 32 containers of 75 bits, slow C&M, VSD,
   // Ctrl_AxC and fast C&M positions in the map
-  function automatic void full_link(int l, int nbf, int vsd_words, int win, int delay_bf, int spread = 0,
-                                  int step = 0);
+  function automatic void full_link(int l, int nbf, int vsd_words, int win, int delay_bf, int spread = 0);
     link_cfg c = cfg[l];
     c.cwb = 20;
     c.beat_bytes = 8;
@@ -928,17 +925,20 @@
         c.map_y1[x] = c.cwb - 1;
       end
     end
-    // With a step, the placement rule of the register chapter gives container
-    // step * i mod 32 the phase spread * i / 32. Without one the packets of a
-    // link close over spread basic frames, or with spread 0 over the whole
-    // basic frames of their run. The second link of a port starts half a
-    // period later.
+    // The packets of a link close over spread basic frames. With spread 0
+    // they close over the whole basic frames of the run they take when they
+    // all close together, and with spread -1 over the run rounded up, so that
+    // they do not fall due faster than the port sends them. The second link
+    // of a port starts half a period later.
     for (int a = 0; a < 32; a++) axc_flow(l, a, 75, 75 * a, 0, a % 2, a);
-    if (step > 0) begin
-      for (int i = 0; i < 32; i++) c.axc_phase[(step*i)%32] = l % 2 * (nbf / 2) + spread * i / 32;
-    end else begin
+    begin
       real run_bf = gap_run(c, c.port_pri) / gap_bf_cycles();
       int phases = (spread > 0) ? spread : imax(1, (spread < 0) ? $rtoi($ceil(run_bf)) : $rtoi(run_bf));
+
+      // A container late in the basic frame closes up to 0.9 basic frames
+      // after its phase, which the port gap check does not charge. Placed in
+      // reverse, the last phase of a run holds containers 0 and 1, so the gap
+      // before the other link's run stays open.
       for (int a = 0; a < 32; a++) begin
         int order = (spread != 0) ? 31 - a : a;
         c.axc_phase[a] = l % 2 * (nbf / 2) + order * phases / 32;
@@ -980,8 +980,7 @@
     int nbf = 28;
     int delay_bf;
     int win;
-    int spread = jitter ? 0 : (long_frames ? 12 : 13);
-    int step = jitter ? 0 : (long_frames ? 11 : 13);
+    int spread = jitter ? 0 : -1;
     int guard = -1;
     if ($value$plusargs("NBF=%d", nbf)) $display("N_bf %0d from the command line", nbf);
     if ($value$plusargs("PHASES=%d", spread)) $display("containers spread over %0d basic frames from the command line", spread);
@@ -995,7 +994,7 @@
       win = delay_bf + 20;
     end
     for (int l = 0; l < 4; l++) begin
-      full_link(l, nbf, long_frames ? 30 : 8, win, delay_bf, spread, step);
+      full_link(l, nbf, long_frames ? 30 : 8, win, delay_bf, spread);
       ld_fcm_frames[l] = 4;
       // Fast C&M frames stay within 504 bytes here. The port gap check charges
       // the policer burst, so it is lowered from 65535 to 512
@@ -1018,18 +1017,43 @@
     ld_figures = 1;
     ld_all_flow_counters = 1;
 
-    // GUARD by the software rule, from the port that gives the lower value
+    // GUARD is 200 less the longest wait of an AxC packet behind the others
+    // that fall due with it on its port
     if (!jitter) begin
-      link_cfg links[$];
-      for (int l = 0; l < 4; l++) links.push_back(cfg[l]);
-      for (int p = 0; p < 2; p++) begin
-        int port_guard = port_rule_guard(links, p);
-        $display("port %0d: GUARD %0d by the software rule", p, port_guard);
-        if (guard < 0 || port_guard < guard) guard = port_guard;
-      end
+      real wait_worst = 0;
+      for (int p = 0; p < 2; p++) if (ld_group_wait(p) > wait_worst) wait_worst = ld_group_wait(p);
+      guard = imax(0, LD_LAT_TARGET - $rtoi($ceil(wait_worst)));
+      $display("longest AxC group wait %0.1f cycles, GUARD %0d by the software rule", wait_worst, guard);
     end
     if ($value$plusargs("GUARD=%d", guard)) $display("GUARD %0d from the command line", guard);
     if (guard >= 0) mdl_guard = guard;
+  endfunction
+
+  // Longest wait of an AxC packet behind the others that fall due with it on
+  // port p, over two periods, with aligned framers and an idle port before
+  // the first close
+  function automatic real ld_group_wait(int p);
+    real bf = gap_bf_cycles();
+    real rate = mdl_port_rate[p] / 256.0;
+    real free_at = 0;
+    real worst = 0;
+    int nbf = 0;
+    for (int l = 0; l < ld_links; l++) if (cfg[l].port_pri == p) nbf = imax(nbf, cfg[l].nbf);
+    for (int slot = 0; slot < 2 * nbf; slot++) begin
+      for (int l = 0; l < ld_links; l++) begin
+        if (cfg[l].port_pri != p) continue;
+        for (int a = 0; a < 32; a++) begin
+          longint bits = longint'(cfg[l].nbf) * cfg[l].axc_nc[a];
+          real close_at = slot * bf;
+          real start;
+          if (!cfg[l].axc_en[a] || cfg[l].axc_phase[a] != slot % cfg[l].nbf) continue;
+          start = (free_at > close_at) ? free_at : close_at;
+          if (start - close_at > worst) worst = start - close_at;
+          free_at = start + real'((bits <= 280) ? 11 : (bits + 63) / 64 + 6) * rate;
+        end
+      end
+    end
+    return worst;
   endfunction
 
   // First link whose commit the model refuses, committing in link order
@@ -1332,86 +1356,6 @@
     mdl_guard = 200;
   endtask
 
-  // PLACEMENT REFUSED FOR LONG FRAMES AND THE LOWEST GUARD
-  // Control flows with 1529-byte VSD segments and 1518-byte fast C&M frames.
-  // Port 0 carries the links with closes over 13 basic frames, refused at
-  // the GUARD of the software rule, and port 1 those over 12. Each port is
-  // committed at the GUARD values of the register chapter's example, and
-  // every result is compared with the model.
-  task automatic test_load_gap_lowest();
-    int doc_rule[2] = '{188, 138};
-    int doc_lowest[2] = '{205, 118};
-    link_cfg links[$];
-    link_cfg accepted[$];
-    int refused[4];
-    bit [31:0] status;
-    setup_full("long");
-    for (int l = 0; l < 2; l++) begin
-      for (int i = 0; i < 32; i++) cfg[l].axc_phase[(13*i)%32] = l * (cfg[l].nbf / 2) + 13 * i / 32;
-    end
-    for (int l = 0; l < 4; l++) begin
-      cfg[l].alloc_rings();
-      links.push_back(cfg[l]);
-      program_link(l);
-    end
-    global_setup();
-
-    for (int p = 0; p < 2; p++) begin
-      int first = 2 * p;
-      int second = 2 * p + 1;
-      int rule = port_rule_guard(links, p);
-      int lowest;
-      int guards[$];
-      link_cfg ahead[$];
-      ahead.push_back(cfg[first]);
-      lowest = port_gap_lowest_guard(cfg[second], ahead);
-      $display("port %0d: GUARD %0d by the software rule, %0d the lowest the check accepts", p, rule, lowest);
-      if (rule != doc_rule[p] || lowest != doc_lowest[p]) begin
-        fail($sformatf("port %0d: the model gives GUARD %0d and lowest %0d, the register chapter %0d and %0d", p, rule,
-                       lowest, doc_rule[p], doc_lowest[p]));
-      end
-      if (lowest < 1) return;
-      if (rule < lowest - 1) guards.push_back(rule);
-      guards.push_back(lowest - 1);
-      guards.push_back(lowest);
-
-      foreach (guards[g]) begin
-        mdl_guard = guards[g];
-        wr(R_GUARD, 32'(mdl_guard));
-        for (int l = first; l <= second; l++) begin
-          int expect_code;
-          real margin;
-          bit done = 0;
-          foreach (accepted[a]) if (accepted[a] == cfg[l]) done = 1;
-          if (done) continue;
-          expect_code = commit_reason(cfg[l], 0, 0, 0, 0, 0, 0, accepted);
-          margin = port_gap_margin(cfg[l], accepted);
-          ld_commit(l, 0, 0, status);
-          $display("GUARD %0d link %0d: STATUS 0x%03x, model reason %0d, margin %0.2f, free %0.2f, gaps need %0.2f, m %0d%s%s",
-                   mdl_guard, l, status, expect_code, margin, gap_free, gap_need, gap_m, (gap_why == "") ? "" : ", ", gap_why);
-          if (l == second && expect_code != ((mdl_guard < lowest) ? 11 : 0)) begin
-            fail($sformatf("GUARD %0d link %0d: the model gives reason %0d against its lowest GUARD %0d", mdl_guard, l,
-                           expect_code, lowest));
-          end
-          // A link the design accepted is not committed again, also when the model refuses it
-          if (!status[2]) accepted.push_back(cfg[l]);
-          if (expect_code == 0) begin
-            if (status[2]) fail($sformatf("GUARD %0d link %0d: refused with reason %0d, the model accepts", mdl_guard, l,
-                                          status[7:4]));
-          end else begin
-            refused[l]++;
-            if (!status[2] || status[7:4] != expect_code) begin
-              fail($sformatf("GUARD %0d link %0d: STATUS 0x%03x, the model predicts reason %0d", mdl_guard, l, status,
-                             expect_code));
-            end
-          end
-        end
-      end
-    end
-    for (int l = 0; l < 4; l++) expect_link_counter(l, 23, refused[l], "CMT_REFUSED");
-    mdl_guard = 200;
-  endtask
-
   // Every traffic test runs through this one sequence
   task automatic load_test(string kind);
     longint span;
@@ -1529,7 +1473,6 @@
       "load_rand": load_test("rand");
       "load_refuse": test_load_refuse();
       "load_gap": test_load_gap();
-      "load_gap_lowest": test_load_gap_lowest();
       "load_full": load_test("");
       "load_full_cross": load_test("cross");
       "load_full_long": load_test("long");

@@ -1653,7 +1653,6 @@
     v[608+:16] = 16'((c.fcm_rate_egr >= 0) ? c.fcm_rate_egr : c.fcm_rate);
     v[624+:16] = 16'((c.fcm_burst_egr >= 0) ? c.fcm_burst_egr : c.fcm_burst);
     for (int y = 0; y < 20; y++) v[640+8*y+:8] = c.sync[y];
-    v[832+:24] = 24'(beat_word(c));
     return v;
   endfunction
 
@@ -1762,7 +1761,7 @@
     rd(lbase(0) + L_STATUS, status);
     if (status[2:0] != 3'b010 || status[10:8] != 3'b111) fail($sformatf("STATUS 0x%03x after the first commit", status));
     v = link_vector(0);
-    for (int w = 0; w < 27; w++) expect_reg(lbase(0) + 4 * w, v[32*w+:32], $sformatf("pending scalar word %0d", w));
+    for (int w = 0; w < 26; w++) expect_reg(lbase(0) + 4 * w, v[32*w+:32], $sformatf("pending scalar word %0d", w));
     expect_reg(lbase(0) + L_MAP, 0, "pending MAP entry 0");
     expect_reg(lbase(0) + L_MAP + 4 * 64, 0, "pending MAP entry 64");
     expect_reg(lbase(0) + L_AXC + 4, 0, "pending container 0 word 1");
@@ -1909,7 +1908,7 @@
     // Tables are zero after reset, so only the nonzero words are written
     v = link_vector(0);
     fmt_ok = v[32+:32];
-    for (int w = 0; w < 27; w++) wr(lbase(0) + 4 * w, v[32*w+:32]);
+    for (int w = 0; w < 26; w++) wr(lbase(0) + 4 * w, v[32*w+:32]);
     write_nonzero_tables(0);
     update_iq_keep(0);
     commit_link(0, 4095, 147);

@@ -4,7 +4,6 @@
 
 module tb_top;
   import cj_tb_pkg::*;
-  import cj_gap_pkg::*;
 
   // CLOCKS AND RESETS
   localparam int CLK_PS = 1740;
@@ -251,12 +250,6 @@ module tb_top;
   endfunction
 
   // A configuration passed in goes to the pending bank and leaves the model's own maps alone
-  // BEAT, BF_CYCLES * 16 * B / T rounded, with BF_CYCLES as global_setup writes it
-  function automatic int beat_word(link_cfg c);
-    if (c.beat >= 0) return c.beat;
-    return int'(beat_interval(longint'(bf_period_milli) * 256 / 1000, c.cwb, c.beat_bytes));
-  endfunction
-
   task automatic program_link(int l, link_cfg next = null);
     link_cfg c = (next == null) ? cfg[l] : next;
     bit [1023:0] v = '0;
@@ -291,7 +284,6 @@ module tb_top;
     v[608+:16] = 16'((c.fcm_rate_egr >= 0) ? c.fcm_rate_egr : c.fcm_rate);
     v[624+:16] = 16'((c.fcm_burst_egr >= 0) ? c.fcm_burst_egr : c.fcm_burst);
     for (int y = 0; y < 20; y++) v[640+8*y+:8] = c.sync[y];
-    v[832+:24] = 24'(beat_word(c));
     for (int w = 0; w < 32; w++) queue_write(addr, data, lbase(l) + 4 * w, v[32*w+:32]);
     for (int x = 0; x < 256; x++) begin
       queue_table(addr, data, lbase(l) + L_MAP + 4 * x, 32'(c.map_cls[x] | (c.map_y0[x] << 4) | (c.map_y1[x] << 9)));

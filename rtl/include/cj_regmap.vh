@@ -94,7 +94,6 @@ localparam CJ_LW_FCM_POL_ING       = 18;
 localparam CJ_LW_FCM_POL_EGR       = 19;
 localparam CJ_LW_SYNC0             = 20;          // 5 words, sync word bytes 0..19
 localparam CJ_LW_BFN_INIT          = 25;
-localparam CJ_LW_BEAT              = 26;
 
 // Field positions in the link configuration vector
 localparam CJ_LC_ING_EN            = 0;           // mapper direction enable
@@ -126,7 +125,6 @@ localparam CJ_LC_FPE_RATE_LSB      = 608;         // [15:0] fast C&M policer tow
 localparam CJ_LC_FPE_BURST_LSB     = 624;         // [15:0]
 localparam CJ_LC_SYNC_LSB          = 640;         // [159:0] sync word, byte Y at [8Y+7:8Y]
 localparam CJ_LC_BFN_INIT_LSB      = 800;         // [11:0] egress BFN in local mode before the first lock
-localparam CJ_LC_BEAT_LSB          = 832;         // [23:0] ingress beat interval, 8.16 fixed point
 
 // COMMIT word
 localparam CJ_CMT_BFN_LSB          = 0;           // [11:0]
@@ -152,7 +150,6 @@ localparam [3:0] CJ_REF_WINDOW     = 4'd8;        // N_bf does not fit the windo
 localparam [3:0] CJ_REF_FORMAT     = 4'd9;        // word width or T out of range
 localparam [3:0] CJ_REF_SCM_SEGS   = 4'd10;       // longest slow C&M body does not fit the reassembly places
 localparam [3:0] CJ_REF_PORT_GAP   = 4'd11;       // scheduler flags the pending bank (sch_gap_bad)
-localparam [3:0] CJ_REF_BEAT       = 4'd12;       // BEAT does not match T, B and BF_CYCLES
 localparam [3:0] CJ_REF_SCM_RATE   = 4'd13;       // slow C&M map above the 0.25 bytes per cycle of the line
 
 // SUBCHANNEL MAP word (entry X at CJ_L_MAP + 4X) follows CJ_MAP_* of cj_defs.vh

@@ -28,8 +28,6 @@ module tb_axg;
   logic [  27:0] iq_pos = 0;
   logic          iq_bank = 0;
   logic          resync = 0;
-  logic          beat = 0;
-  logic [   8:0] beat_off = 0;
   wire           axg_valid;
   logic          axg_ready = 1;
   wire  [   4:0] axg_flow;
@@ -39,8 +37,7 @@ module tb_axg;
   wire           axg_drop;
   wire  [  27:0] axg_pos;
   wire           axg_bank;
-  wire           axg_beat;
-  wire  [  15:0] axg_close_beats;
+  wire  [   8:0] axg_next_close;
 
   always #1 clk = ~clk;
 
@@ -66,8 +63,6 @@ module tb_axg;
       .trk_iq_pos     (iq_pos),
       .trk_iq_bank    (iq_bank),
       .trk_resync     (resync),
-      .trk_beat       (beat),
-      .trk_beat_off   (beat_off),
       .axg_valid      (axg_valid),
       .pkt_axg_ready  (axg_ready),
       .axg_flow       (axg_flow),
@@ -77,8 +72,7 @@ module tb_axg;
       .axg_drop       (axg_drop),
       .axg_pos        (axg_pos),
       .axg_bank       (axg_bank),
-      .axg_beat       (axg_beat),
-      .axg_close_beats(axg_close_beats)
+      .axg_next_close (axg_next_close)
   );
 
   // CONFIGURATION MODEL
@@ -129,25 +123,9 @@ module tb_axg;
     bit sof;
     int pos;
     bit bank;
-    int off;
-    bit close;
   } sbyte_t;
 
   sbyte_t stream[$];
-  int bf_base;
-
-  // CLOSE COUNT MODEL
-  // Each driven beat records whether the model closed a packet in one of its
-  // bytes, and the count the gather published after each beat is compared at
-  // the end of a test with the distance to the next such beat. Beats whose
-  // next close lies beyond a resynchronization or a bank change, or past the
-  // end of the run, are not compared.
-  bit beat_close[$];
-  int beat_seg[$];
-  bit beat_bank[$];
-  int dut_beats[$];
-  int seg_id = 0;
-  int close_checked = 0;
 
   // TABLE BUS
   task automatic tbl_write(input int addr, input bit [31:0] data, input bit bank);
@@ -291,10 +269,7 @@ module tb_axg;
         end
         cbits[c].push_back(stuff ? 1'b0 : v);
       end
-      if (pmod(seg_k + 1 - ct.phase, nbf) == 0) begin
-        stream[bf_base+cfg[b].cwb+(ct.first+ct.nc-1)/8].close = 1;
-        emit(c);
-      end
+      if (pmod(seg_k + 1 - ct.phase, nbf) == 0) emit(c);
     end
     seg_k++;
   endtask
@@ -308,9 +283,8 @@ module tb_axg;
       int cwb = cfg[b].cwb;
       byte unsigned iq[] = new[15 * cwb];
       foreach (iq[i]) iq[i] = 8'($urandom);
-      bf_base = stream.size();
-      for (int i = 0; i < cwb; i++) stream.push_back('{8'($urandom), 0, 0, pos, b[0], i, 0});
-      foreach (iq[i]) stream.push_back('{iq[i], 1, i == 0, pos, b[0], cwb + i, 0});
+      for (int i = 0; i < cwb; i++) stream.push_back('{8'($urandom), 0, 0, pos, b[0]});
+      foreach (iq[i]) stream.push_back('{iq[i], 1, i == 0, pos, b[0]});
       model_bf(iq, pos, b);
     end
   endtask
@@ -327,20 +301,13 @@ module tb_axg;
       cyc = (cyc == CPB - 1) ? 0 : cyc + 1;
       iq_valid = 0;
       go = burst ? (cyc < beats_per_bf) : (acc >= CPB);
-      beat = 0;
       if (go) begin
-        bit closes = 0;
         if (!burst) acc -= CPB;
         iq_mask = 0;
         iq_sof  = 0;
         iq_data = {32'($urandom), 32'($urandom)};
-        beat = 1;
-        beat_off = 9'(stream[0].off);
-        beat_bank.push_back(stream[0].bank);
-        if (!stream[0].iq) iq_bank = stream[0].bank;
         for (int l = 0; l < bbytes && stream.size() > 0; l++) begin
           sbyte_t s = stream.pop_front();
-          closes |= s.close;
           iq_data[8*l+:8] = s.v;
           if (s.iq) begin
             iq_mask[l] = 1;
@@ -353,48 +320,10 @@ module tb_axg;
           end
         end
         iq_valid = iq_mask != 0;
-        beat_close.push_back(closes);
-        beat_seg.push_back(seg_id);
       end
     end
     @(negedge clk);
     iq_valid = 0;
-    beat = 0;
-  endtask
-
-  always @(posedge clk) begin
-    if (rst_n && axg_beat) dut_beats.push_back(int'(axg_close_beats));
-  end
-
-  task automatic check_close_beats(input string name);
-    int next = -1;
-    int exp_beats[$];
-    if (dut_beats.size() != beat_close.size()) begin
-      $display("ERROR %s: %0d beat strobes for %0d beats", name, dut_beats.size(),
-               beat_close.size());
-      errors++;
-    end
-    exp_beats = {};
-    for (int n = beat_close.size() - 1; n >= 0; n--) begin
-      exp_beats.push_front(next < 0 ? -1 : next - n);
-      if (beat_close[n]) next = n;
-    end
-    for (int n = 0; n < beat_close.size() && n < dut_beats.size(); n++) begin
-      int m = n + exp_beats[n];
-      if (exp_beats[n] < 0 || beat_seg[m] != beat_seg[n] || beat_bank[m] != beat_bank[n]) continue;
-      close_checked++;
-      if (dut_beats[n] != exp_beats[n]) begin
-        if (errors < 40) begin
-          $display("ERROR %s: beat %0d published %0d beats to the close, expected %0d", name, n,
-                   dut_beats[n], exp_beats[n]);
-        end
-        errors++;
-      end
-    end
-    beat_close.delete();
-    beat_seg.delete();
-    beat_bank.delete();
-    dut_beats.delete();
   endtask
 
   // OUTPUT CHECK
@@ -503,9 +432,8 @@ module tb_axg;
       $display("ERROR %s: %0d expected packets never came", name, left);
       errors++;
     end
-    check_close_beats(name);
-    $display("%s: %0d packets checked, %0d words, %0d close counts checked, queue peaks %0d and %0d, errors so far %0d",
-             name, checked, words, close_checked, gq_peak, wq_peak, errors);
+    $display("%s: %0d packets checked, %0d words, queue peaks %0d and %0d, errors so far %0d",
+             name, checked, words, gq_peak, wq_peak, errors);
     gq_peak = 0;
     wq_peak = 0;
   endtask
@@ -609,7 +537,6 @@ module tb_axg;
     resync = 1;
     @(negedge clk);
     resync = 0;
-    seg_id++;
     force_restart = 1;
     gen_bfs(512, 150, 0, 1 << 30);
     drive(6, 64);
@@ -647,7 +574,7 @@ module tb_axg;
     drive(8, 40, 1);
     finish_test("T=160 B=64 bursts");
 
-    if (errors == 0 && checked > 0 && close_checked > 0) $display("PASS");
+    if (errors == 0 && checked > 0) $display("PASS");
     else $display("FAIL");
     $finish;
   end

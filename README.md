@@ -194,11 +194,11 @@ Measured results, and every test that fails is named in
 | Statistics and interrupts through APB: flow, link and port counters driven by their events, commit at the activation label with its refusal reasons and with a control lag across the BFN wrap, table readback, TX shedding, guard band holds after a failover (TX_HELD), TX buffer drops by page cap and by an exhausted pool, fast C&M FIFO overflow toward the framer, builder underrun while the playout buffer clears. FCO_CRC has no test because the ports cannot produce it | `regs_cnt_flow`, `regs_cnt_link`, `regs_shed`, `regs_tx_held`, `regs_pkt_cap`, `regs_pkt_nopage`, `regs_fco_overflow`, `regs_bld_underrun`, `regs_commit`, `regs_commit_wrap`, `regs_commit_lag`, `regs_tables`, `cmt_refuse`, `tbl_readback`, `apb_b2b` |
 | Receive buffer overflow with both ports sending one link's packets back to back, counted within the model's bounds | `regs_rx_overflow` |
 | Interrupts: each cause raised, masked and cleared, `irq` within the bounds of the register chapter, an event in the cycle of its W1C clear kept, counter reads meeting increments | `regs_irq`, `regs_commit_wrap` |
-| Random per-link configurations on four links and both ports (word width, rate up to the whole IQ area, 1 to 32 containers in any slot with up to 16 samples, method 1 blocks up to 2^15 and fractional containers, method 3, N_bf, phases, T=0 and T=1, control map, delay, one to four links per port, fast C&M policer burst), no builder underrun, commit refusals predicted by the model in the documented order, port gap refusals and the lowest accepted GUARD, both ports delivering one link's packets, a link of five-byte beats at T=8 alone and among random links, VSD and Ctrl_AxC in segments. Seeds 4 to 53 of `load_rand` are in `make test-long` | `load_rand_s1`, `load_rand_s2`, `load_rand_s3`, `load_refuse_s1`, `load_gap`, `load_gap_nbf23`, `load_gap_lowest`, `load_cross`, `load_b40`, `load_b40_draw`, `load_segments` |
+| Random per-link configurations on four links and both ports (word width, rate up to the whole IQ area, 1 to 32 containers in any slot with up to 16 samples, method 1 blocks up to 2^15 and fractional containers, method 3, N_bf, phases, T=0 and T=1, control map, delay, one to four links per port, fast C&M policer burst), no builder underrun, commit refusals predicted by the model in the documented order, port gap refusals and the lowest accepted GUARD, both ports delivering one link's packets, a link of five-byte beats at T=8 alone and among random links, VSD and Ctrl_AxC in segments. Seeds 4 to 53 of `load_rand` are in `make test-long` | `load_rand_s1`, `load_rand_s2`, `load_rand_s3`, `load_refuse_s1`, `load_gap`, `load_gap_nbf23`, `load_cross`, `load_b40`, `load_b40_draw`, `load_segments` |
 | Counters of tracker byte errors and of each kind of bad RoE header | `regs_cnt_events` |
 | APB bridge at three clock ratios with back-to-back transfers, wait states and resets of either domain in mid-transfer | `unit_apb`, `unit_apb_slow_core`, `unit_apb_fast_pclk` |
 | Pipelined playout writer at line rate with the reader running, back-to-back duplicates, reset in mid-packet | `unit_pob`, `unit_pob_rate64`, `unit_pob_rate256`, `unit_pob_rate1500`, `unit_pob_slots`, `unit_pob_reset` |
-| Port gap check on close times against a model written from the register chapter: the examples of the register and interface chapters at their accepted and refused GUARD, the 17-cycle gaps, the beat interval in G when B does not divide 16T, padded packets, maximum waits, a start during an evaluation and the link number of done (`unit_sch_gap_doc`), and against the rule model of the testbench (`unit_sch_gap`) | `unit_sch_gap`, `unit_sch_gap_doc` |
+| Port gap check of the guard band against its own model | `unit_sch_gap` |
 | Gather bit-exact at T=160/B=64 with 32 containers of 75 bits and N_bf=27, T=128/B=16, method 1 and 3 stuffing, method 1 blocks of 2^9 to 2^15 basic frames over 4,200 basic frames (block ends at k 9, 10 and 12, N_st up to 4,095) | `unit_axg` |
 | HDLC receive and transmit against a bit-serial model; slow C&M reassembly of whole runs from the first segment, reset in mid-frame, a third frame overtaking the first, idle jumps and restarts of the sequence number, a stopped line with 32 frames queued and the input never held, one segment 23000 cycles late at 0.17 and 0.09 bytes per cycle | `unit_hdlc` |
 | Slow C&M discards counted once per lost frame: a stopped line with every later frame discarded, segments overtaking after a reset, a lost E next to a lost F, a frame with a discarded last segment dropped at once, frames racing a full line queue, and an egress stop with frames queued, on the line and in the window | `hdlc_discard_stopped`, `hdlc_reasm_once`, `hdlc_discard_head`, `hdlc_queue_race`, `hdlc_egress_stop` |
@@ -292,36 +292,36 @@ Of the other tests of `make test-long`, `load_full_nbf48` and
 `load_full_long_nbf32` were run with the paced model on an earlier tree with
 GUARD 200, where both miss the latency target.
 
-The three N_bf 28 rows that name `dv/run_tests.py` were measured on the
-close-time RTL of the scheduler and the gather, with those tests run alone
-through `dv/run_tests.py` (as `make test` runs them), not in a full run.
-
 | Target | Figure | Configuration | Test and make target |
 |---|---|---|---|
 | Throughput | no drop and no underrun on any link over four hyperframes, 9.10 to 9.33 Gb/s of AxC payload per link | N_bf 28 (263-byte payloads), slow C&M as the only control flow, 40 us of delay variation | `load_jitter`, `make test` |
 | Throughput with every control flow | no drop and no underrun, 8.87 to 9.21 Gb/s of AxC payload per link, flow counters as the model expects | N_bf 48 (450-byte payloads), slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes | `load_full_nbf48`, `make test-long` |
-| Throughput with every control flow at N_bf 28 | 9.10 to 9.33 Gb/s of AxC payload per link over 149,334 cycles, flow counters as the model expects | N_bf 28, slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes with a policer burst of 512, placement rule of the register chapter, GUARD 188 | `load_full`, `load_full_cross`, `dv/run_tests.py` |
+| Throughput with every control flow at N_bf 28 | 9.09 to 9.33 Gb/s of AxC payload per link over 149,334 cycles, flow counters as the model expects | N_bf 28, slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes with a policer burst of 512, GUARD 85 | `load_full`, `load_full_cross`, `make test` |
 | Playout delay | every egress sample at its label, delay 29,058 cycles against 29,049 programmed on every link, variation 1 cycle | N_bf 28, 40 us of variation with 0.8 % loss and 0.8 % duplication | `load_jitter`, `make test` |
 | Playout after a 40 us hold | 572 egress basic frames compared per link, delay 29,058 cycles against 29,049 programmed, variation 1 cycle, RX_OVERFLOW 0 and flow counters as the model expects | one 10 Gb/s link per port at N_bf 28, every RoE frame held for 40 us and then released, as are all later frames, at the line rate | `load_burst`, `make test` |
 | Playout delay with every control flow at N_bf 28 | 978 egress basic frames compared per link, delay 6,597 cycles against 6,588 programmed, variation 1 cycle | N_bf 28 with every control flow as above | `load_full`, `load_full_cross`, `make test` |
 | Latency | missed, worst 285 cycles, 36 of 1,307 packets per port above 200 | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48`, `make test-long` |
-| Latency at N_bf 28 | missed, worst 286 cycles, 8 and 6 of 2,277 packets above 200 on ports 0 and 1 | N_bf 28 with every control flow as above, closes over 13 basic frames by the placement rule, GUARD 188 | `load_full`, `load_full_cross`, `dv/run_tests.py` |
+| Latency at N_bf 28 | missed, worst 219 cycles, 15 and 16 of 2,277 packets above 200 on ports 0 and 1 | N_bf 28 with every control flow as above, containers over 13 basic frames in reverse order, GUARD 85 | `load_full`, `load_full_cross`, `make test` |
 | Latency with long control frames | missed, worst 297 cycles, 123 of 1,984 packets per port above 200, 9.16 Gb/s of AxC payload per link | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, GUARD 200 | `load_full_long_nbf32`, `make test-long` |
-| Latency with long control frames at N_bf 28 | missed, worst 228 cycles, 19 and 21 of 2,278 packets above 200 on ports 0 and 1 | N_bf 28, frames as in the row above, closes over 12 basic frames by the placement rule, GUARD 138 | `load_full_long`, `dv/run_tests.py` |
+| Latency with long control frames at N_bf 28 | not measured, link 1 refused with PORT_GAP (free 366.3 cycles, gaps need 497.4) | N_bf 28, frames as in the row above, containers over 13 basic frames, GUARD 85 | `load_full_long`, `make test` |
 
 These cases are not met:
 
-- The latency target is missed in every load test that measures it. With
-  the placement rule of the register chapter and GUARD 188, `load_full`
-  misses it once a hyperframe at the first two packets of the second run of
-  each port (flows 0 and 13 of link 1 or 3, 228 and 286 cycles), although
-  A = 188 bounds the wait behind a non-AxC frame.
+- The latency target is missed in every load test that measures it. The
+  packets above 200 cycles are the second and third of those that close in
+  one basic frame, which queue behind each other at the port. At N_bf 28 a
+  packet takes about 57 cycles of port time. `load_full` now places 32
+  containers over 13 basic frames, in reverse so that containers 0 and 1
+  close last, and sets GUARD 85 (200 less the 114.9-cycle wait of the third
+  packet of a group), as the register chapter example does. The worst
+  latency fell from 278 to 219 cycles.
 - In `load_full_cross` no link arrives on both ports at once with the
   placement of `load_full`.
-- `load_full_long` places its closes over 12 basic frames and sets GUARD
-  138, both by the register chapter, and its commits are accepted. The
-  worst latency is 228 cycles, mostly at the packets that wait behind
-  another AxC packet of their run.
+- `load_full_long` sets GUARD by the same rule as `load_full`, and its
+  commits are refused, as the register chapter says for 1518-byte fast C&M
+  frames. Over 16 basic frames the two runs of a port no longer fit in the
+  period. With `+GUARD=151`, the lowest value the check accepts, the worst
+  latency was 449 cycles with the containers placed in forward order.
 - With the same frames at N_bf 23 the free time is 245.4 cycles against two
   gaps of 133.7 cycles, so the second link of each port is refused with
   PORT_GAP at GUARD 200. The lowest accepted GUARD is 212
@@ -452,16 +452,12 @@ the target.
 | random configurations | the draw of `load_rand` spans every container slot, up to 16 samples per container, method 1 blocks up to 2^15 basic frames and one to four links per port, and every draw passes the commit rules as the model computes them; on commit `57451f3` 33 of the 53 seeds of `make test` and `make test-long` were run and all passed, and 20 were not run (see Measured results); `load_rand` never fails a port |
 | method 1 blocks above 256 basic frames | blocks of 2^9 to 2^15 basic frames run across hyperframes from the origin (interface chapter), and the gather was fixed to count them so, where it had stuffed the end of every hyperframe; `load_m1_blocks` passes nine block ends at k 9 and one at k 12, and `unit_axg` block ends at k 9, 10 and 12, but no test reaches a block end at k 13 to 15 (up to 128 hyperframes); after a resynchronization the block count starts again at the hyperframe where the tracker resumes; the wider stuffing distance (29 bits) in the gather's grid stage has not been through synthesis or timing |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
-| AxC service order | the AxC flows of a link take turns at the port, while the guard bound and the GUARD rule of the register chapter count each packet's wait in close order, so a packet can go out behind packets of its link that closed after it; with the placement rule's GUARD this misses the latency target (design review row 82) |
-| packet grids of links on one port | the latency budget between links holds only for locked framers whose basic frames lie within 4 cycles of each other and for activation hyperframes a multiple of `N_bf / gcd(N_bf, 256)` apart (7 at N_bf 28); unlocked framers drift out of this and their runs then overlap (interface chapter, placement and the port gap) |
-| commit at full load | every commit restarts the link's packet grid at h and closes its open AxC packets there at once, so AxC packets of the port can wait up to 31 AxC port times around h; the port gap check does not count the transition |
-| framer beat timing | the guard and the port gap check are budgeted for ingress beats within 4 cycles of their ideal times; a framer that bursts or pauses beyond that is not supported, and no test drives one |
-| random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times and played IQ as zeros; `load_b40_draw` rebuilds that link with the rest of the load drawn as in `load_rand` and does not reproduce it (BLD_UNDERRUN 0, 646 egress basic frames compared without error on that link), and it fails on the method 1 fault of the other links |
+| random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times and played IQ as zeros; `load_b40_draw` rebuilds that link with the rest of the load drawn as in `load_rand` and does not reproduce it (BLD_UNDERRUN 0, 646 egress basic frames compared without error on that link), and since the method 1 fix it passes |
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero |
 | design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit; findings 48, 49, 57 and the drain of a shed link in finding 56 have tests since the last full run (`dr48_wait_bank`, `dr49_late_commit`, `dr57_one_condition`, `dr56_shed_drain`) |
 | coverage target | `make coverage` has not run over the whole suite, so no unit has a whole-suite figure against the 90 % target and no cover point count is known, and coverage stays outside CI because an instrumented build costs two to three times a plain one (see Coverage) |
 | `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and so is the playout proof that a slot set is played at most once (2 flows, a window of 3 or 4 slots). The receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles, and the playout window check at 26 cycles, which only reaches the first set of the tracked slot and no play. The playout proof that a play is never stale did not close in 900 s and is not in the target, so only its twin in the playout checker checks it. The scheduler queue's order and no-loss twins are bound in every top-level bench and held in every test of the last full `make test`. In the last `.ci/run` the receive FIFO proof did not elaborate, because its file list lacked the CRC row include that the receive buffer now uses; the list is fixed and that proof was run again alone (see CI time). CI runs `make formal` (`doc/formal.rst`). |
-| timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; with the sequential port gap check and the old guard (`f9f13e5`) it has 294,423 cells after buffering against 390,012 and misses by 129 ps on 49 endpoints, all still in the guard's port slack minimum; the guard estimate has since been rebuilt with the port minimum starting from registered, port-masked limits, and the close count of the gather replaces the next-close search of `u_cut`, neither synthesized yet (implementation chapter, close estimate); `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` meets timing after buffering on `bc8d84b` (+361 ps, no failing endpoint, with the length check); `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; the input registers, configuration copies and egress CRC check made since then have been timed only unit by unit, and the packetizer and next-close search groups are unchanged; whole-block synthesis does not fit the shared 24 GB machine, so the block is built hierarchically from unit netlists (`make -C syn synth-top-hier`), and on `cdb70ec` it has had `cj_sch`, `cj_prs` and `cj_reg` (579,739 cells, 87,892 um2, -83,739 ps before buffering) but no `cj_link`, whose synthesis was killed by the out-of-memory killer at 4.3 GB; the four units are each far above the 40,000 cells a layout is meant to take, so `make pnr` lays out the link pieces that fit at full size (`PNR_UNITS`), and no layout has finished: the first, `cj_hdlc_egr` at full size on the RTL of `b738eac` (22,545 instances after floorplan), was in its first detailed routing iteration after 110 minutes, at -0.6 ps setup WNS after global routing and repair; no layout at reduced size has run |
+| timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` meets timing after buffering on `bc8d84b` (+361 ps, no failing endpoint, with the length check); `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; the input registers, configuration copies and egress CRC check made since then have been timed only unit by unit, and the packetizer and next-close search groups are unchanged; whole-block synthesis does not fit the shared 24 GB machine, so the block is built hierarchically from unit netlists (`make -C syn synth-top-hier`), and on `cdb70ec` it has had `cj_sch`, `cj_prs` and `cj_reg` (579,739 cells, 87,892 um2, -83,739 ps before buffering) but no `cj_link`, whose synthesis was killed by the out-of-memory killer at 4.3 GB; the four units are each far above the 40,000 cells a layout is meant to take, so `make pnr` lays out the link pieces that fit at full size (`PNR_UNITS`), and no layout has finished: the first, `cj_hdlc_egr` at full size on the RTL of `b738eac` (22,545 instances after floorplan), was in its first detailed routing iteration after 110 minutes, at -0.6 ps setup WNS after global routing and repair; no layout at reduced size has run |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | the window has 32 numbers and `floor((16384 - L)/P_cm)` places, so more than 31 segments in 40 us, or a run of short frames at large `P_cm` behind a late segment, still drops the frame in progress (interface chapter, reassembly ring; design review finding 27) |
@@ -472,6 +468,6 @@ the target.
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
 | size parameters | the playout buffer, the receive FIFO, the HDLC engine and the scheduler queue have size parameters, and so do the gather and scatter (container count `AXC_N`) and the packetizer (page count `PAGES`), all at full size by default; the reduced sizes of the last three have only been elaborated (slang at 8 containers and 32 pages), never simulated; the builder (frame slots `SLOT_W`) and the register unit (links `LINKS`) have them too, and their reduced sizes have only been linted (`doc/implementation.rst`) |
 | port gap check placement | the check's run length ignores the 48-cycle close-to-port depth D and the point in the basic frame where a container closes, so with the register chapter's example placement in forward order the last AxC frames of one link ended about 6 cycles before the other link's first close, and VSD and Ctrl_AxC frames seemed to leave only at their maximum wait (inferred from frame spacing in `load_full`, not from TX_HELD); `load_full` places its containers in reverse order to avoid it |
-| close-to-port depth | with nothing ahead of it on the port an AxC packet's first beat came 49 to 51 cycles after its closing ingress beat in `load_full` before the close estimate, and 49 or 50 cycles for the 124 such packets of `load_full` with `+TX_TRACE` on `4e3fc80`; the interface chapter and the guard (`CLOSE_TO_PORT` in `cj_sch.v`) use D = 51; the spread was read in the RTL (one piece per cycle in the cut stage, two-word packet ends in the accumulator), not traced stage by stage, and the path was not shortened |
+| close-to-port depth | with nothing ahead of it on the port an AxC packet's first beat came 49 to 51 cycles after its closing ingress beat in `load_full`, against the 48 cycles of the interface chapter; not analysed |
 | bench build time | every group bench compiles the design and the checkers again (about 400 s of CPU each without coverage), because each generated file includes the precompiled header with the group's testbench class and the compiler cache cannot share them |
 | surviving mutants | in the last full `make mutants` (the `.ci/run` on commit `638a310`) 27 rows were killed, and M01, M10, M12 and M30 have since moved to unit tests that kill them; M24 survives and is shown equivalent by eqy at reduced size (`dv/mutants/survivors.tsv` gives the run), and M18 and M20 are waived with reasons in `dv/mutants/waived.tsv` |
