@@ -561,8 +561,8 @@ gives the reason.
      - HFN above 149, or ``h`` not ahead of ING_HF (ingress enabled in the
        active bank) or of EGR_HF (egress running)
 
-The enables named in the second column are those of the pending bank, except
-for LABEL. "Ahead" means ``(h − x) mod 614400`` in 1 to 307199. An AxC ring
+Code 12 is not used. The enables named in the second column are those of the
+pending bank, except for LABEL. "Ahead" means ``(h − x) mod 614400`` in 1 to 307199. An AxC ring
 of an enabled container covers ``D·N_c`` bits from its ring base. A control
 ring of VSD or Ctrl_AxC covers ``RING_HF·V`` bytes and counts only when its
 flow is enabled with V and RING_HF both nonzero. The label check is made last
