@@ -111,55 +111,26 @@ unchanged.
 CI should take about 30 minutes on an eight-core machine and must stay under
 120 minutes on a two-core one. `.ci/run` prints the wall time of each stage
 (`== stage done in N s`). The figures below come from `.ci/run` on a clean
-clone of commit `286d4f0` with an empty HOME, on the eight-core, 24 GB
-machine while it was shared with other jobs (load average about 25). To keep
-to its share the run was given `JOBS=4 CJ_BUILD_JOBS=3 MUTANT_BUILDS=2
-MUTANT_JOBS=4`, so at most two group benches built at once, where CI on its
-own machine uses every core.
+clone of commit `cbe635b` (this tree's RTL and tests) with an empty HOME, on
+the eight-core, 24 GB machine, with all cores. A layout and a synthesis run
+shared the machine for the whole run.
 
 | Stage | Wall time | Result |
 |---|---|---|
-| installs, `make lint elab` | 217 s | clean |
-| `make test` | unfinished after 76 minutes | 36 of 122 tests finished: 30 passed, and `load_full`, `load_full_cross`, `load_full_long` and `load_rand_s1` to `load_rand_s3` failed as listed |
-| `make formal FORMAL_JOBS=5` | not reached | |
-| `make mutants` | not reached | |
-| `make coverage` | not reached | |
+| installs, `make lint elab` | 74 s | clean |
+| `make test` | 1,261 s | 126 passed, the 3 listed tests failed as listed |
+| `make formal FORMAL_JOBS=5` | 61 s | 7 of 7 proofs passed |
+| `make mutants` | 1,189 s | 27 killed, M24 equivalent (listed), M18 and M20 waived |
+| whole `.ci/run` | 43.3 min | passed |
 
-By then the instrumented group benches had built in 1,852 s
-(`tb_top_basic`), 2,227 s (`tb_top_load`), 2,180 s (`tb_top_fault`) and
-2,144 s (`tb_top_review`), two at a time with three compiler jobs each, and
-`tb_top_regs` and `tb_top_restart` were building. These are not ratios to a
-plain build, because the load on the machine changed during the run.
+In that run the six group benches built in 286 to 568 s each, four at a
+time, with the code that runs once (constructors, initial code) built at
+`-O0`. Four mutant rows now run on unit benches instead of group benches
+(M01, M10, M12, M30), and unit bench copies no longer wait for a group bench
+build slot. CI on two cores has not been measured.
 
-The last complete `.ci/run` took 46.6 minutes on the same machine with
-nothing else running, before coverage was in CI (commit `638a310`, plain
-builds, all cores): about 1 minute for installs, lint and elaboration,
-19.2 minutes for `make test` (114 passed, the 8 listed tests failed as
-listed), 40 s for `make formal` (7 of 7 proofs) and 26 minutes for
-`make mutants` (27 killed, M24 equivalent, M18 and M20 waived). Since then
-four mutant rows run on unit benches instead of group benches, unit bench
-copies no longer wait for a build slot, and the copies are built with
-coverage like `make test`, so that the cache it filled still serves them. The effect of
-these changes on the mutant stage has not been measured.
-
-Only `rtl/` and the cover point checkers are instrumented
-(`dv/coverage.vlt`). Verilator registers the coverage points of a group
-bench, about 40,000 of them, in one generated function, which took most of
-an instrumented build at `-O1` and is now built at `-O0`. In one run
-on the shared machine, `dv/run_tests.py --build-only egress_restart` built a
-plain `tb_top_restart` in 29.8 minutes (390 s of user and 276 s of system
-CPU), while the same build with coverage of `rtl/` and the cover points only,
-started at the same moment and before the `-O0` change, was stopped
-unfinished after 62 minutes with its registration file group still compiling.
-The instrumented build with the `-O0` change has been timed only inside the
-`.ci/run` above.
-
-Every group bench compiles the design and the checkers again, because the
-compiler cache cannot share objects across groups. CI on two cores has not
-been measured.
-
-Outside CI are `make test-long`, `make ram-macros`, `make model`,
-`make synth`, `make timing` and `make pnr`.
+Coverage is not in CI (see Coverage). Outside CI are also `make test-long`,
+`make ram-macros`, `make model`, `make synth`, `make timing` and `make pnr`.
 
 ## Features
 
@@ -249,44 +220,29 @@ below were taken with the paced model. The worst latencies taken earlier
 with the model at the beat rate (36.8 Gb/s) were 145 to 181 cycles, except
 279 in `load_full_long`, so the misses below appear with the slower port.
 
-In the last full run of `make test`, in `.ci/run` on a clean clone of this
-tree's RTL and test content with an empty HOME on the eight-core machine,
-114 of 122 tests passed in 19 minutes, benches included. The other 8 are
-entries of `dv/known_issues.txt`: the latency misses below (`load_full`,
-`load_full_cross`, `load_full_long`), `scm_fast`, which loses one of its ten
-slow C&M frames with two HDO_REASM counts, and the random draws
-`load_rand_s1` to `load_rand_s3` and `load_b40_draw`, which fail on the
-method 1 fault of the known-issues table. That fault has since been fixed
-in the gather. In a run of `tb_top_load` alone after the fix, `load_rand_s1`,
-`load_rand_s2`, `load_b40_draw` and the new `load_m1_blocks` passed, and
-`load_rand_s3` failed only on its slow C&M frame. Every per-flow counter of
-the full-load tests matches the model.
+In the last full run of `make test`, in the `.ci/run` of CI time, 126 of the
+129 tests of `dv/tests.txt` passed. The other three are the latency misses
+of `dv/known_issues.txt` (`load_full`, `load_full_cross`, `load_full_long`).
+`load_m1_blocks` (method 1 blocks of 2^9 to 2^15 basic frames across
+hyperframes), the random draws `load_rand_s1` to `load_rand_s3`,
+`load_b40_draw`, `scm_fast` and the new slow C&M and refusal tests pass.
+Every per-flow counter of the full-load tests matches the model.
 
-That slow C&M frame was lost by the test. It started slow C&M on every link
-once link 0 had made the last basic frame before its live hyperframe, but the
-framers do not make their basic frames in the same cycle. By the framer's
-beat rate, link 2 made that basic frame 1 to 73 cycles later in
-`load_rand_s3`, `s10`, `s13` and `s30`, so its first frame began in bytes the
-ingress does not use. The test now waits for each link's own live hyperframe,
-and the load checks decode the framer's slow C&M line from the live
-hyperframe against the frames sent.
+The random seeds of `make test-long` (`load_rand_s4` to `load_rand_s53`,
+with `load_rand_s1` to `s3` of `make test`) ran with `dv/run_tests.py --jobs
+2` on `tb_top_load` built from commit `57451f3`, which has the method 1 fix
+and the per-link slow C&M start but not the slow C&M reassembly fixes, the
+receive-side queue changes or the HDLC ring write fix. There 43 of the 53
+seeds ran and all 43 passed (seeds 1 to 33, 36 and 38 to 46), in 112 to
+380 s each on the shared machine. The other ten (seeds 34, 35, 37 and 47 to 53) ran on the bench of the `.ci/run` of CI time (commit `cbe635b`) and all passed, in 99 to 183 s each, as did seeds 1 to 3 in `make test`. So every seed has passed, but 40 of them only on the earlier tree.
 
-The random seeds were run with `dv/run_tests.py --jobs 2` on the
-`tb_top_load` bench of `make test` and `make test-long`, built from commit
-`57451f3` (the method 1 fix merged and slow C&M started per link). 33 of the
-53 seeds were run and all 33 passed (seeds 1 to 7, 9 to 11, 13, 15, 16, 18 to
-31, 33, 36, 38 to 41), in 112 to 380 s each on the shared machine. Seeds 8,
-12, 14, 17, 32, 34, 35, 37, 42 to 53 were not run on this tree. Before the
-merge, on the RTL and tests of `5d4cafa`, seeds 3, 10, 11, 13, 15, 16, 18,
-30, 31 and 33 were run and all failed. Seed 10 failed only on the slow C&M
-start, seed 3 on it and on the method 1 fault, and the other eight on the
-method 1 fault first (their printed errors stop at 20, and seeds 13 and 30
-also lost the first slow C&M frame of link 2). Seed 10 had also counted LOST
-one below the control lag before the run was lengthened, and none of its
-three errors in this run was a LOST count. Seeds 11, 36 and 38, which had
-failed on that count, pass on `57451f3`. On `c4f08a0`, the method 1 fix
-without the slow C&M change, the 21 seeds that had failed on method 1 were
-run again, and 19 passed while seeds 13 and 30 lost the slow C&M frame.
+The slow C&M frame that the random draws used to lose was lost by the test.
+It started slow C&M on every link once link 0 had made the last basic frame
+before its live hyperframe, but the framers do not make their basic frames in
+the same cycle, so a later link could begin its first frame in bytes the
+ingress does not use. The test now waits for each link's own live
+hyperframe, and the load checks decode the framer's slow C&M line from the
+live hyperframe against the frames sent.
 
 Of the other tests of `make test-long`, `load_full_nbf48` and
 `load_full_long_nbf32` were run with the paced model on an earlier tree with
@@ -449,7 +405,7 @@ the target.
 | failing tests | the tests of `dv/tests.txt` that fail are listed one by one in `dv/known_issues.txt` |
 | target measurements | with the MAC model at the 25 Gb/s line rate, throughput and playout delay are met at N_bf 28 and 48, and latency is missed in every load test that measures it, by up to 301 cycles against 200 (see Measured results) |
 | MAC model rate | the MAC model paces both directions at 25 Gb/s with 20 bytes of preamble and gap per frame; `regs_rx_overflow` alone runs it at the beat rate (36.8 Gb/s). `load_burst` still adds its own receive pacing behind the 40 us hold, which gives the same rate |
-| random configurations | the draw of `load_rand` spans every container slot, up to 16 samples per container, method 1 blocks up to 2^15 basic frames and one to four links per port, and every draw passes the commit rules as the model computes them; on commit `57451f3` 33 of the 53 seeds of `make test` and `make test-long` were run and all passed, and 20 were not run (see Measured results); `load_rand` never fails a port |
+| random configurations | the draw of `load_rand` spans every container slot, up to 16 samples per container, method 1 blocks up to 2^15 basic frames and one to four links per port, and every draw passes the commit rules as the model computes them; all 53 seeds of `make test` and `make test-long` pass, 43 of them run on commit `57451f3` and the other ten with seeds 1 to 3 on `cbe635b` (see Measured results); `load_rand` never fails a port |
 | method 1 blocks above 256 basic frames | blocks of 2^9 to 2^15 basic frames run across hyperframes from the origin (interface chapter), and the gather was fixed to count them so, where it had stuffed the end of every hyperframe; `load_m1_blocks` passes nine block ends at k 9 and one at k 12, and `unit_axg` block ends at k 9, 10 and 12, but no test reaches a block end at k 13 to 15 (up to 128 hyperframes); after a resynchronization the block count starts again at the hyperframe where the tracker resumes; the wider stuffing distance (29 bits) in the gather's grid stage has not been through synthesis or timing |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times and played IQ as zeros; `load_b40_draw` rebuilds that link with the rest of the load drawn as in `load_rand` and does not reproduce it (BLD_UNDERRUN 0, 646 egress basic frames compared without error on that link), and since the method 1 fix it passes |
@@ -470,4 +426,4 @@ the target.
 | port gap check placement | the check's run length ignores the 48-cycle close-to-port depth D and the point in the basic frame where a container closes, so with the register chapter's example placement in forward order the last AxC frames of one link ended about 6 cycles before the other link's first close, and VSD and Ctrl_AxC frames seemed to leave only at their maximum wait (inferred from frame spacing in `load_full`, not from TX_HELD); `load_full` places its containers in reverse order to avoid it |
 | close-to-port depth | with nothing ahead of it on the port an AxC packet's first beat came 49 to 51 cycles after its closing ingress beat in `load_full`, against the 48 cycles of the interface chapter; not analysed |
 | bench build time | every group bench compiles the design and the checkers again (about 400 s of CPU each without coverage), because each generated file includes the precompiled header with the group's testbench class and the compiler cache cannot share them |
-| surviving mutants | in the last full `make mutants` (the `.ci/run` on commit `638a310`) 27 rows were killed, and M01, M10, M12 and M30 have since moved to unit tests that kill them; M24 survives and is shown equivalent by eqy at reduced size (`dv/mutants/survivors.tsv` gives the run), and M18 and M20 are waived with reasons in `dv/mutants/waived.tsv` |
+| surviving mutants | in the last full `make mutants` (the `.ci/run` of CI time) 27 rows were killed, M01, M10, M12 and M30 on unit tests; M24 survives and is shown equivalent by eqy at reduced size (`dv/mutants/survivors.tsv` gives the run), and M18 and M20 are waived with reasons in `dv/mutants/waived.tsv` |
