@@ -1360,18 +1360,40 @@ both delays once the supply ports ``VDD`` and ``VSS`` of the power grid were
 left out of the check. The corner loop of the script on the same database,
 with global-route parasitics in place of the extracted ones, gave a setup
 WNS of -0.6 ps at WC and +341.7 ps at BC and a hold WNS of +58.8 ps at WC and
-+20.4 ps at BC, which agrees with the flow's figure for that stage. No
-summary of a routed design has been written yet.
++20.4 ps at BC, which agrees with the flow's figure for that stage. The
+summary of the routed design follows.
 
 The first layout of ``cj_hdlc_egr`` at full size (``make -C syn
-pnr-cj_hdlc_egr PNR_UNITS=cj_hdlc_egr NUM_CORES=2``) ran on a copy of the
-tree at ``5d4cafa`` (RTL of ``b738eac``), which still has the ring write fault described
-under Netlist simulation. The fault changes a few lanes of one byte rotation,
-so we expect the same size and timing after the fix, but this has not been
-measured. After 110 minutes the layout was in the first iteration of
-detailed routing, 20 % through it after 11 minutes at 5.9 GB, when this was
-written, so it has no summary yet. The figures so far come from the flow's
-stage metrics:
+pnr-cj_hdlc_egr PNR_UNITS=cj_hdlc_egr NUM_CORES=2``) ran to the end on a copy
+of the tree at ``5d4cafa`` (RTL of ``b738eac``), which still has the ring write
+fault described under Netlist simulation. The fix changes the lane index of
+one byte rotation and nothing else, so we expect the same size and timing,
+but the layout has not been repeated on the fixed RTL. ``make -C syn
+layout-summary-cj_hdlc_egr`` on the finished layout passes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``cj_hdlc_egr``, RTL ``b738eac``
+   * - Cells (with taps and fill), area
+     - 73,476, 15,495.1 um2
+   * - Macros
+     - 16 ``fakeregfile_128x64``
+   * - Setup WNS at WC, at BC
+     - +9.4 ps, +367.6 ps (TNS 0 at both)
+   * - Hold WNS at WC, at BC
+     - +57.3 ps, +20.7 ps (TNS 0 at both)
+   * - Routed signal nets
+     - 25,286 of 25,286
+   * - Router DRC violations
+     - 0
+   * - Ports with both port delays
+     - 2,195 of 2,195
+
+The run took 3 h 55 min with two cores, of which detailed routing took
+2 h 36 min at a peak of 9.6 GB, global placement 24 min and global routing
+30 min. The flow's stage figures before routing were:
 
 .. list-table::
    :header-rows: 1
@@ -1405,11 +1427,9 @@ stage metrics:
 
 Pin placement fitted at ``CORE_UTILIZATION`` 40. The repair after global
 routing took the estimated setup slack from -108.2 ps on 632 endpoints
-(the worst at ``wr_data`` and ``sg_d`` of the input stage) to +0.1 ps with a setup
-margin of zero, and the incremental global route after it left -0.6 ps.
-If the routed design keeps a negative slack, the next step is a setup margin
-for the flow's repair (``SETUP_SLACK_MARGIN``), not a slower clock. That
-has not been tried.
+(the worst at ``wr_data`` and ``sg_d`` of the input stage) to +0.1 ps with a
+setup margin of zero, and detailed routing with the extracted parasitics
+ended at +9.4 ps.
 
 Hierarchical block netlist
 --------------------------
