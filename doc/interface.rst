@@ -55,86 +55,131 @@ Ports
 
 Link ``L`` (0 to 3) uses slice ``L`` of every link vector, for instance
 ``fi_data[64L+63:64L]``. Port ``P`` (0 or 1) uses slice ``P`` of every port
-vector.
+vector. The slice column says whether a port is a link vector, a port vector
+or a single port, and the width is that of one slice.
 
 .. list-table::
    :header-rows: 1
 
    * - Port
-     - Width per link or port
      - Direction
+     - Slice
+     - Width
      - Meaning
-   * - ``fi_valid``
-     - 1
+   * - ``clk``
      - in
+     - none
+     - 1
+     - core clock
+   * - ``rst_n``
+     - in
+     - none
+     - 1
+     - core reset, active low
+   * - ``fi_valid``
+     - in
+     - link
+     - 1
      - framer ingress beat valid, push only
    * - ``fi_data``
-     - 64
      - in
+     - link
+     - 64
      - beat bytes, byte ``j`` at ``[8j+7:8j]``, B/8 bytes valid from lane 0
    * - ``fi_hfn``
-     - 8
      - in
+     - link
+     - 8
      - HFN (Z) of the beat's first byte, 0 to 149
    * - ``fi_bf``
-     - 8
      - in
+     - link
+     - 8
      - basic frame number (X) of the beat's first byte
    * - ``fi_offset``
-     - 9
      - in
+     - link
+     - 9
      - byte offset of the beat's first byte in its basic frame
    * - ``fo_ready``
-     - 1
      - in
+     - link
+     - 1
      - framer egress pull
    * - ``fo_valid``, ``fo_data``, ``fo_hfn``, ``fo_bf``, ``fo_offset``
-     - 1, 64, 8, 8, 9
      - out
+     - link
+     - 1, 64, 8, 8, 9
      - framer egress beat and its position
    * - ``fci_valid``, ``fci_data``, ``fci_last``, ``fci_error``
-     - 1, 8, 1, 1
      - in
+     - link
+     - 1, 8, 1, 1
      - fast C&M frame bytes from the framer, push only
-   * - ``fco_valid``, ``fco_ready``, ``fco_data``, ``fco_last``, ``fco_error``
-     - 1, 1 (in), 8, 1, 1
+   * - ``fco_valid``, ``fco_data``, ``fco_last``, ``fco_error``
      - out
+     - link
+     - 1, 8, 1, 1
      - fast C&M frame bytes to the framer
+   * - ``fco_ready``
+     - in
+     - link
+     - 1
+     - framer takes the fast C&M byte
    * - ``tx_tdata``, ``tx_tkeep``, ``tx_tlast``, ``tx_tuser``, ``tx_tvalid``
-     - 64, 8, 1, 1, 1
      - out
+     - port
+     - 64, 8, 1, 1, 1
      - AXI4-Stream toward the MAC, ``tx_tuser`` marks an aborted frame
    * - ``tx_tready``
-     - 1
      - in
+     - port
+     - 1
      - MAC accepts the beat
    * - ``rx_tdata``, ``rx_tkeep``, ``rx_tlast``, ``rx_tuser``, ``rx_tvalid``
-     - 64, 8, 1, 1, 1
      - in
+     - port
+     - 64, 8, 1, 1, 1
      - AXI4-Stream from the MAC, ``rx_tuser`` marks a MAC-detected error
    * - ``rx_tready``
-     - 1
      - out
+     - port
+     - 1
      - high except in core reset
    * - ``eth_link_up``
-     - 1
      - in
+     - port
+     - 1
      - port link status from the MAC
    * - ``tod``
+     - in
+     - none
      - 64
-     - in
      - time of day, ``{seconds[31:0], nanoseconds[31:0]}``
-   * - ``pclk``, ``presetn``, ``psel``, ``penable``, ``pwrite``, ``paddr[17:0]``, ``pwdata[31:0]``, ``pstrb[3:0]``, ``pprot[2:0]``
-     - 
+   * - ``pclk``
      - in
-     - APB4 slave
-   * - ``pready``, ``prdata[31:0]``, ``pslverr``
-     - 
-     - out
-     - APB4 slave
-   * - ``irq``
+     - none
      - 1
+     - APB clock
+   * - ``presetn``
+     - in
+     - none
+     - 1
+     - APB reset, active low
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - none
+     - 1, 1, 1, 18, 32, 4, 3
+     - APB4 slave request
+   * - ``pready``, ``prdata``, ``pslverr``
      - out
+     - none
+     - 1, 32, 1
+     - APB4 slave response
+   * - ``irq``
+     - out
+     - none
+     - 1
      - level interrupt, synchronous to ``clk``
 
 Framer streams
