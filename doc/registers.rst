@@ -892,29 +892,57 @@ the interface chapter.
      - CMT_REFUSED
      - refused commits of the link
 
-The port counters that count drops are these.
+The port counters are numbered as follows.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 8 18 74
 
-   * - Counter
+   * - Index
+     - Name
      - Counts
-   * - port counter 2, RX_CRC
+   * - 0
+     - RX_FRAMES
+     - received frames stored in the receive buffer, which are those not
+       dropped as RX_OVERFLOW, RX_MAC_ERR or RX_CRC (frames later counted as
+       RX_UNKNOWN or RX_BAD_HDR included)
+   * - 1
+     - RX_BYTES
+     - bytes of the frames counted in RX_FRAMES, FCS included
+   * - 2
+     - RX_CRC
      - received frames dropped for a wrong CRC-32
-   * - port counter 3, RX_MAC_ERR
+   * - 3
+     - RX_MAC_ERR
      - received frames dropped for ``rx_tuser``, a ``rx_tkeep`` fault or a
        length below 64 bytes
-   * - port counter 4, RX_UNKNOWN
+   * - 4
+     - RX_UNKNOWN
      - received frames that no link matches as RoE (destination address
        and RoE EtherType of a link with egress enabled) and no link takes as
        fast C&M
-   * - port counter 5, RX_OVERFLOW
+   * - 5
+     - RX_OVERFLOW
      - received frames dropped as too long or for lack of receive-buffer room
-   * - port counter 6, RX_BAD_HDR
+   * - 6
+     - RX_BAD_HDR
      - received frames that match a link as RoE and fail a header check of
        the link they go to (see below)
-   * - port counter 11, TX_HELD
+   * - 7
+     - TX_FRAMES
+     - frames sent whole on the port
+   * - 8
+     - TX_BYTES
+     - bytes of the frames counted in TX_FRAMES, FCS included
+   * - 9
+     - TX_ABORT
+     - frames ended by a closing beat with ``tx_tuser`` high (interface
+       chapter, Ethernet ports)
+   * - 10
+     - FAILOVER
+     - failures of the port, counted when the failure is declared
+   * - 11
+     - TX_HELD
      - non-AxC frames taken by the port while at least one of the two guard
        conditions fails, after their flow's maximum wait (FLOW word 3)
 
