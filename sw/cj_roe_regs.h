@@ -29,11 +29,17 @@
 #define CJ_R_SHED              0x050u
 #define CJ_R_BF_CYCLES         0x054u
 #define CJ_R_REORDER           0x058u
-#define CJ_R_GCFG7             0x05Cu
+#define CJ_R_GUARD             0x05Cu
 #define CJ_R_PORT_STATUS       0x060u
 
 #define CJ_ID_VALUE            0x434A5245u
 #define CJ_VERSION_VALUE       0x00010000u
+
+/* VERSION */
+#define CJ_VERSION_MAJOR_SHIFT 16
+#define CJ_VERSION_MAJOR_MASK  0xFFFF0000u
+#define CJ_VERSION_MINOR_SHIFT 0
+#define CJ_VERSION_MINOR_MASK  0x0000FFFFu
 
 /* GSTATUS */
 #define CJ_GS_RUN_SHIFT        0
@@ -79,6 +85,8 @@
 #define CJ_G_BF_CYCLES_MASK      0x0000FFFFu
 /* REORDER */
 #define CJ_G_REORDER_MASK        0x00FFFFFFu
+/* GUARD */
+#define CJ_G_GUARD_MASK          0x000000FFu
 
 /* PORT COUNTERS, counter i of port p at CJ_A_PORT_CNT + p * 0x40 + 4 * i */
 #define CJ_PEV_RX_FRAMES       0u
