@@ -27,17 +27,23 @@ FORMAL_JOBS ?= 2
 # Coverage runs these tests; empty means all of dv/tests.txt
 COVERAGE_TESTS ?=
 
-.PHONY: all lint lint-verilator lint-slang elab ram-macros test test-long coverage mutants model formal synth timing pnr clean
+.PHONY: all lint lint-verilator lint-slang lint-docs elab ram-macros test test-long coverage mutants model formal synth timing pnr clean
 
 all: lint elab test
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-docs
 
 lint-verilator:
 	verilator --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
 
 lint-slang:
 	slang -f $(RTL_F) --top $(TOP) -Wextra -Werror --error-limit=50
+
+# C header and testbench constants against the register chapter, top-level
+# ports against the interface chapter
+lint-docs:
+	$(PYTHON) dv/scripts/check_regs_header.py --root $(CJ_ROOT)
+	$(PYTHON) dv/scripts/check_top_ports.py --root $(CJ_ROOT)
 
 elab:
 	mkdir -p $(BUILD)
