@@ -139,6 +139,8 @@ class Header:
                 continue
             if value is None:
                 raise CheckError(f"{where}: {name} has no value")
+            if name in self.values or name in self.macros:
+                raise CheckError(f"{where}: {name} defined twice")
             expression = re.sub(r"\(uint32_t\)", "", value)
             expression = re.sub(r"\b(0[xX][0-9a-fA-F]+|\d+)[uU]\b", r"\1", expression)
             if args is not None:
@@ -309,6 +311,7 @@ def check_windows(check, table, state):
     link0, stride = int(match.group(1), 16), int(match.group(2), 16)
     check.equal("CJ_A_LINK0", link0, where, "link window base")
     check.equal("CJ_A_LINK_STRIDE", stride, where, "link window stride")
+    state["link_stride"] = stride
     for link in range(state["links"]):
         check.compared += 1
         if check.call("CJ_A_LINK", link) != link0 + stride * link:
@@ -623,7 +626,7 @@ def check_testbench(check, paths):
     return count
 
 
-def run(root, doc_path, header_path, interface_path, tb_paths):
+def run(doc_path, header_path, interface_path, tb_paths):
     header = Header(header_path)
     check = Check(header)
     with open(doc_path, encoding="utf-8") as handle:
@@ -655,9 +658,7 @@ def run(root, doc_path, header_path, interface_path, tb_paths):
 
     # Order matters: the windows give strides and counts, the interrupt bits
     # are the fields of IRQ_STATUS
-    state["link_stride"] = 0x4000
     check_windows(check, one(("Window", "Base", "Contents")), state)
-    state["link_stride"] = header.values.get("CJ_A_LINK_STRIDE", 0x4000)
     state["irq_fields"] = check_named_bits(check, one(("Bits", "Name", "Set by")), "CJ_IRQ_",
                                            "IRQ_STATUS")
     check_global(check, one(("Offset", "Name", "Access", "Reset", "Fields")), state)
@@ -718,7 +719,7 @@ def main():
         print("check_regs_header: FAIL: no testbench files found")
         return 1
     try:
-        check, tb_count = run(root, doc_path, header_path, interface_path, tb_paths)
+        check, tb_count = run(doc_path, header_path, interface_path, tb_paths)
     except (CheckError, OSError) as error:
         print(f"check_regs_header: FAIL: {error}")
         return 1

@@ -12,14 +12,12 @@ class CheckError(Exception):
 
 DIRECTIVE = re.compile(r"^(\s*)\.\. list-table::\s*(.*)$")
 OPTION = re.compile(r"^\s+:[a-z-]+:.*$")
-HEADING_LINE = re.compile(r"^([=\-~^\"'`#*+])\1{2,}\s*$")
 
 
 class Table:
-    def __init__(self, path, line, section, rows):
+    def __init__(self, path, line, rows):
         self.path = path
         self.line = line
-        self.section = section
         self.header = tuple(rows[0][1]) if rows else ()
         self.rows = rows[1:]
 
@@ -28,7 +26,7 @@ class Table:
 
 
 def read_tables(path):
-    """Every list-table of a file with its section and each row's line number.
+    """Every list-table of a file with the line number of each row.
 
     A line inside a table that is neither a row, a cell nor a continuation, or
     a row whose cell count differs from the header, raises CheckError.
@@ -36,13 +34,9 @@ def read_tables(path):
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
     tables = []
-    section = ""
     index = 0
     while index < len(lines):
         text = lines[index]
-        if index + 1 < len(lines) and text.strip() and HEADING_LINE.match(lines[index + 1]) \
-                and len(lines[index + 1].strip()) >= len(text.strip()):
-            section = text.strip()
         match = DIRECTIVE.match(text)
         if not match:
             index += 1
@@ -80,7 +74,7 @@ def read_tables(path):
         for row_line, cells in rows:
             if len(cells) != width:
                 raise CheckError(f"{path}:{row_line}: row has {len(cells)} cells, header has {width}")
-        tables.append(Table(path, start, section, rows))
+        tables.append(Table(path, start, rows))
     return tables
 
 
