@@ -118,10 +118,7 @@ module cj_roe_top (
   wire [  21:0] prs_pev_len;
   wire [  23:0] sch_pev;
   wire [  21:0] sch_pev_len;
-  // The commit logic does not take the port gap level yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [   3:0] sch_gap_bad;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [   1:0] sch_port_failed;
   wire [   3:0] sch_link_port;
 
