@@ -97,7 +97,7 @@ module cj_reg #(
   localparam [13:0] L_FCNT_END = CJ_L_FLOW_CNT + 14'h0900;
   localparam [13:0] L_LCNT_END = CJ_L_LINK_CNT + 14'h0060;
   localparam [11:0] G_PCNT_END = CJ_A_PORT_CNT[11:0] + 12'h080;
-  localparam [11:0] G_GCFG_END = CJ_R_GCFG7 + 12'h004;
+  localparam [11:0] G_GCFG_END = CJ_R_GUARD + 12'h004;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ 2:0] reg_pprot_unused = pprot;  // protection attributes are not checked
@@ -298,7 +298,7 @@ module cj_reg #(
 
   // WRITABLE FIELDS
   // Reserved bits are dropped on the write so that they read as zero. Scalar
-  // words 26 to 31 and GCFG7 have no fields and keep the whole word.
+  // words 26 to 31 and GUARD have no fields and keep the whole word.
   reg [31:0] scalar_mask;
   reg [31:0] gcfg_mask;
 

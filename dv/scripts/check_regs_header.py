@@ -96,7 +96,7 @@ PROSE_CELLS = {
 TB_PREFIXES = {"A_": "CJ_A_", "R_": "CJ_R_", "L_": "CJ_L_", "CLS_": "CJ_CLS_",
                "LEV_": "CJ_LEV_", "LCNT_": "CJ_LEV_", "PEV_": "CJ_PEV_", "PCNT_": "CJ_PEV_",
                "FEV_": "CJ_FEV_", "REF_": "CJ_REF_"}
-TB_NAMES = {"R_GCFG7": "CJ_R_GUARD", "R_IRQ_STATUS_ADDR": "CJ_R_IRQ_STATUS",
+TB_NAMES = {"R_IRQ_STATUS_ADDR": "CJ_R_IRQ_STATUS",
             "L_ING_HF_WORD": "CJ_L_ING_HF", "LEV_CMT_REFUSED_IDX": "CJ_LEV_CMT_REFUSED",
             "CLS_BFNL": "CJ_CLS_BFN_LO", "CLS_BFNH": "CJ_CLS_BFN_HI",
             "ID_VALUE": "CJ_ID_VALUE", "VERSION_VALUE": "CJ_VERSION_VALUE",

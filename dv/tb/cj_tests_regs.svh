@@ -3,7 +3,6 @@
   // REGISTER MAP ADDITIONS
   localparam int R_VERSION      = 'h004;
   localparam int R_IRQ_ENABLE   = 'h014;
-  localparam int R_GCFG7        = 'h05C;
   localparam int L_TOD_NS       = 'h088;
   localparam int L_TOD_S        = 'h08C;
   localparam int L_TOD_HF       = 'h090;
@@ -231,7 +230,7 @@
         check_width(addr[i], mask[i], $sformatf("0x%03x", addr[i]), wide, narrow);
         if (addr[i] != R_PORT_CTRL) wr(addr[i], 32'h0);
       end
-      wr(R_GCFG7, 32'hA5A5_0F0F);
+      wr(R_GUARD, 32'hA5A5_0F0F);
       if (wide != "") fail($sformatf("global reserved bits do not read as zero:%s", wide));
       if (narrow != "") fail($sformatf("global fields do not hold ones:%s", narrow));
     end

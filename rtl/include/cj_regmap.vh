@@ -20,7 +20,7 @@ localparam [11:0] CJ_R_PORT1_RATE  = 12'h04C;
 localparam [11:0] CJ_R_SHED        = 12'h050;
 localparam [11:0] CJ_R_BF_CYCLES   = 12'h054;
 localparam [11:0] CJ_R_REORDER     = 12'h058;
-localparam [11:0] CJ_R_GCFG7       = 12'h05C;
+localparam [11:0] CJ_R_GUARD       = 12'h05C;
 localparam [11:0] CJ_R_PORT_STATUS = 12'h060;     // RO
 
 localparam [31:0] CJ_ID_VALUE      = 32'h434A_5245;
