@@ -1583,6 +1583,41 @@ top-level tests passed. The difference is now held in a 3-bit variable.
 ``scm_split3_dup``, ``scm_split3_loss`` and ``scm_split3_reorder`` pass on
 ``cdb70ec``. The rest of ``make test`` was not run on it.
 
+Document checks
+---------------
+
+``make lint-docs`` is part of ``make lint`` and runs two scripts of
+``dv/scripts`` in about a second.
+
+``check_regs_header.py`` reads every list-table of ``doc/registers.rst``
+and every line of ``sw/cj_roe_regs.h``. It compares the window bases and
+strides, the register offsets, the ID and VERSION reset values, every field
+position and mask, the scalar word numbers, the subchannel classes, the
+refusal codes and the counter numbers, and it evaluates the address macros
+of the header at the first and last index of each table. A chapter entry
+without its define fails, and so does a define that the chapter does not
+give. Header names that differ from the chapter are listed in the mapping
+tables of the script. The register constants of the testbench are compared
+with the header by the same script.
+
+``check_top_ports.py`` resolves the port list of ``cj_roe_top`` with the
+localparams of its include files and compares name, direction and total
+width with the port table of ``doc/interface.rst`` in both directions.
+
+A table row, header line or port declaration that a script cannot read
+fails the check. The scripts do not compare:
+
+- the access column, because the header carries no access type;
+- descriptions, timing and the rules given in prose (access rules,
+  interrupt bounds, commit, port gap check, counter semantics);
+- the sync word byte layout, which is held as fixed text so that a change
+  fails, and the bit layout of the MASK words;
+- counts without a define in the header (256 MAP entries, 32 containers
+  and masks, 64 RXMAP entries, 32 scalar words);
+- ``rtl/include/cj_regmap.vh``, and the address arithmetic that the
+  testbench writes inline (table strides and the scalar word bits of
+  ``program_link``). These were read by hand and agree.
+
 Not run
 -------
 
@@ -1599,22 +1634,13 @@ Not run
   it is shared, and the unit figures remain the only ones.
 * ``repair_timing`` on ``cj_prs``, which has nothing to repair on ``4fbfdc4``, and on every
   failing endpoint of ``cj_sch``, which was stopped as described above.
-* A finished ``make pnr``. Every unit is well over 40,000 cells, and
-  ``cj_link`` would take most of a day at the usual rate of about 30,000
-  cells an hour. A layout of ``cj_prs`` alone (``make -C syn pnr-cj_prs``,
-  RTL of ``a4aaff2``) stopped at I/O placement at ``CORE_UTILIZATION`` 40,
-  because its 9,863 pins need a die perimeter of 947 um and had 827 um
-  (PPL-0024). Run again at ``CORE_UTILIZATION`` 28, with 97,582 instances
-  after floorplan, it was in global placement when this was written.
-  ``make -C syn layout-summary-<unit>`` reads a finished layout and gives
-  cells, area, macros, setup and hold WNS and TNS at WC and BC, routed nets
-  and router DRC violations. It has only been tried on a copy of the
-  buffered ``cj_prs`` netlist, with hand-written metric files in place of
-  the flow reports, where it read the timing of both corners. It has not
-  read a routed design.
-* The BC corner and hold timing. Both corners are set up for the flow, but only
-  the WC setup figures were read.
-* Simulation of the synthesized netlist. The macro models in ``syn/models/``
-  were checked only against the wrapper behavioural models, with random
-  reads and writes (including same-address collisions) on every array shape
-  in the table above, in Icarus.
+* A layout of ``cj_link``, ``cj_sch``, ``cj_prs`` or ``cj_reg`` whole.
+  Every one of them is well over 40,000 cells, so ``make pnr`` lays out
+  the pieces of ``cj_link`` that fit at full size (``PNR_UNITS``). A layout
+  of ``cj_prs`` alone on ``a4aaff2`` stopped at I/O placement at
+  ``CORE_UTILIZATION`` 40 (9,863 pins need a die perimeter of 947 um, PPL-0024)
+  and was not finished at 28.
+* BC corner and hold timing of the unit netlists. Both corners are read
+  only in the layout summary, and the unit timing above is WC setup.
+* Simulation of the netlist of a whole unit other than ``cj_hdlc_egr``
+  (see Netlist simulation) and of the top level, which Icarus cannot compile.

@@ -35,7 +35,7 @@ programmed delay out of a 64 KB playout buffer per link.
 | `dv/tb/` | top-level testbench, reference model and tests |
 | `dv/unit/` | unit benches of the gather, HDLC engine, packetizer, receive buffer, CRC rows, playout buffer, port gap check, APB bridge and link and port counters |
 | `dv/sva/` | bound assertion checkers, one per unit |
-| `dv/scripts/` | pcap check with a scapy RoE layer |
+| `dv/scripts/` | pcap check with a scapy RoE layer, and the document checks of `make lint` |
 | `dv/mutants/` | mutant table and its scripts |
 | `doc/` | architecture, interface specification, registers, playout buffer, design review, formal and implementation notes |
 | `sw/` | C register header |
@@ -49,7 +49,7 @@ what it needs, runs that command, then `make formal FORMAL_JOBS=5` and
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Wextra` on the whole top level, warnings are errors |
+| `make lint` | Verilator `-Wall` and slang `-Wextra` on the whole top level, warnings are errors, then `lint-docs`: the C register header and the testbench register constants against `doc/registers.rst`, and the top-level ports against `doc/interface.rst` |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make ram-macros` | Yosys elaborates the one-port RAM wrapper with macros at the sizes the design uses and checks the macro counts (outside CI) |
 | `make test` | builds the benches of `dv/benches.txt` that the tests of `dv/tests.txt` name and runs those tests |
