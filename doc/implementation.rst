@@ -1431,6 +1431,37 @@ routing took the estimated setup slack from -108.2 ps on 632 endpoints
 setup margin of zero, and detailed routing with the extracted parasitics
 ended at +9.4 ps.
 
+The next pieces of ``PNR_UNITS`` were laid out one after the other
+with ``make -C syn pnr PNR_UNITS="cj_fcm_egr cj_hdlc_ing cj_fcm_ing
+cj_prs_rxq" NUM_CORES=2`` on a copy of the tree at ``cc37283`` (its RTL
+is that of ``cbe635b``), while other synthesis and simulation runs shared
+the machine. Each figure below is from ``make -C syn
+layout-summary-<unit>`` on the finished layout, and a unit without a row
+had not finished.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (with taps and fill)
+     - Area (um2)
+     - Macros
+     - Setup WNS WC, BC (ps)
+     - Hold WNS WC, BC (ps)
+     - Nets routed, DRC
+     - Wall time
+   * - ``cj_fcm_egr``
+     - 16,789
+     - 2,844.9
+     - 2 ``fakeregfile_128x64``
+     - +65.5, +648.1
+     - +38.6, +13.9
+     - 6,866 of 6,866, 0
+     - 86 min (detailed routing 69 min at 2.8 GB)
+
+Every summary passes, with no negative TNS at either corner and both port
+delays on every port.
+
 Hierarchical block netlist
 --------------------------
 
