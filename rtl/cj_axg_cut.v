@@ -455,13 +455,23 @@ module cj_axg_cut #(
 
   // NEXT CLOSE
   // Minimum over open flows of the frames left in their packet, in two
-  // registered levels of four-way and eight-way minimum.
+  // registered levels of four-way and eight-way minimum, each a balanced
+  // tree of two-way minimums.
   wire [8:0] axg_nbf_nc = {1'b0, axg_nbf_m1_s2} + 9'd1;
   reg  [8:0] axg_left                                  [0:N-1];
   reg  [8:0] axg_min4                                  [  0:7];
   reg  [8:0] axg_min4_s1                               [  0:7];
+  reg  [8:0] axg_min_pair                              [  0:3];
   reg  [8:0] axg_min_all;
   reg  [8:0] axg_next_q;
+
+  function [8:0] axg_min2;
+    input [8:0] a;
+    input [8:0] b;
+    begin
+      axg_min2 = (b < a) ? b : a;
+    end
+  endfunction
 
   always @(*) begin
     for (im = 0; im < N; im = im + 1) begin
@@ -474,15 +484,14 @@ module cj_axg_cut #(
       end
     end
     for (im = 0; im < 8; im = im + 1) begin
-      axg_min4[im] = axg_left[4*im];
-      if (axg_left[4*im+1] < axg_min4[im]) axg_min4[im] = axg_left[4*im+1];
-      if (axg_left[4*im+2] < axg_min4[im]) axg_min4[im] = axg_left[4*im+2];
-      if (axg_left[4*im+3] < axg_min4[im]) axg_min4[im] = axg_left[4*im+3];
+      axg_min4[im] = axg_min2(axg_min2(axg_left[4*im], axg_left[4*im+1]),
+                              axg_min2(axg_left[4*im+2], axg_left[4*im+3]));
     end
-    axg_min_all = axg_min4_s1[0];
-    for (im = 1; im < 8; im = im + 1) begin
-      if (axg_min4_s1[im] < axg_min_all) axg_min_all = axg_min4_s1[im];
+    for (im = 0; im < 4; im = im + 1) begin
+      axg_min_pair[im] = axg_min2(axg_min4_s1[2*im], axg_min4_s1[2*im+1]);
     end
+    axg_min_all = axg_min2(axg_min2(axg_min_pair[0], axg_min_pair[1]),
+                           axg_min2(axg_min_pair[2], axg_min_pair[3]));
   end
 
   always @(posedge clk or negedge rst_n) begin
