@@ -224,17 +224,21 @@ module cj_axg_cut #(
   wire [   12:0] axg_ge_s1 = {1'b0, axg_gs_s1} + {6'd0, axg_nb_s1, 3'd0};
   wire           axg_pfirst_s1 = axg_first_s1 >= axg_gs_s1;
   wire           axg_plast_s1 = axg_end_s1 <= axg_ge_s1;
-  wire [   11:0] axg_lo_s1 = axg_pfirst_s1 ? axg_first_s1 : axg_gs_s1;
+  wire [    6:0] axg_lo_s1 = axg_pfirst_s1 ? axg_first_s1[6:0] : axg_gs_s1[6:0];
   wire [    6:0] axg_hi_s1 = axg_plast_s1 ? axg_end_s1[6:0] : axg_ge_s1[6:0];
-  wire [    6:0] axg_n_s1 = axg_hi_s1 - axg_lo_s1[6:0];  // at most 64
-  wire [   11:0] axg_a_s1 = axg_lo_s1 - axg_first_s1;
+  wire [    6:0] axg_n_s1 = axg_hi_s1 - axg_lo_s1;  // at most 64
   wire [    5:0] axg_sh_s1 = axg_lo_s1[5:0];  // groups start on 64-bit steps
+
+  // Container bits from the piece start to the container end, summed from
+  // the table fields alongside the first-bit compare instead of after it
+  wire [   12:0] axg_rest_mid_s1 = {1'b0, axg_nc_s1} + {1'b0, axg_first_s1} - {1'b0, axg_gs_s1};
+  wire [   12:0] axg_rest_s1 = axg_pfirst_s1 ? {1'b0, axg_nc_s1} : axg_rest_mid_s1;
 
   reg  [   63:0] axg_data_s2;
   reg  [    4:0] axg_c_s2;
   reg  [    5:0] axg_sh_s2;
   reg  [    6:0] axg_n_s2;
-  reg  [   11:0] axg_a_s2;
+  reg  [   12:0] axg_rest_s2;
   reg  [   11:0] axg_nc_s2;
   reg            axg_pfirst_s2;
   reg            axg_plast_s2;
@@ -274,7 +278,7 @@ module cj_axg_cut #(
     axg_data_s2   <= axg_data_s1;
     axg_sh_s2     <= axg_sh_s1;
     axg_n_s2      <= axg_n_s1;
-    axg_a_s2      <= axg_a_s1;
+    axg_rest_s2   <= axg_rest_s1;
     axg_nc_s2     <= axg_nc_s1;
     axg_phase_s2  <= axg_cfg_phase[8*axg_e_s1+:8];
     axg_kmask_s2  <= axg_cfg_kmask[BW*axg_e_s1+:BW];
@@ -311,7 +315,29 @@ module cj_axg_cut #(
   wire axg_upd = axg_valid_s2 && !axg_flush_s2 && axg_pfirst_s2;
   wire axg_carry_s2 = axg_pfirst_s2 ? axg_carry_new : axg_carry[axg_c_s2];
   wire axg_close_s2 = axg_pfirst_s2 ? axg_close_new : axg_close[axg_c_s2];
-  wire [11:0] axg_s_s2 = axg_pfirst_s2 ? axg_s_new : axg_stuff[axg_c_s2];
+
+  // Keep candidates
+  // Each stuffing source gets its own subtractor, so the distance compare
+  // only steers the last mux into axg_keep_z.
+  wire [12:0] axg_k_old = axg_rest_s2 - {1'b0, axg_stuff[axg_c_s2]};
+  wire [12:0] axg_k_dist = {1'b0, axg_nc_s2} - {1'b0, axg_d0[11:0]};
+  wire [12:0] axg_k_m3 = {1'b0, axg_nc_s2} - {1'b0, axg_s_m3};
+  reg [12:0] axg_k_s2;
+
+  always @(*) begin
+    if (!axg_pfirst_s2) begin
+      axg_k_s2 = axg_k_old;
+    end else if (axg_m3_s2) begin
+      axg_k_s2 = axg_k_m3;
+    end else if (!axg_d_pos) begin
+      axg_k_s2 = {1'b0, axg_nc_s2};
+    end else if (axg_d_ge) begin
+      axg_k_s2 = 13'd0;
+    end else begin
+      axg_k_s2 = axg_k_dist;
+    end
+  end
+
   wire axg_shut = axg_valid_s2 && !axg_flush_s2 && axg_plast_s2 && axg_close_s2;
   wire [N-1:0] axg_c_oh = {{(N - 1) {1'b0}}, 1'b1} << axg_c_s2;
   wire [N-1:0] axg_f_oh = {{(N - 1) {1'b0}}, 1'b1} << axg_fpick;
@@ -394,7 +420,7 @@ module cj_axg_cut #(
   always @(posedge clk) begin
     axg_data_z <= axg_data_s2;
     axg_sh_z   <= axg_sh_s2;
-    axg_keep_z <= {1'b0, axg_nc_s2} - {1'b0, axg_s_s2} - {1'b0, axg_a_s2};
+    axg_keep_z <= axg_k_s2;
   end
 
   wire [63:0] axg_shifted_z = axg_data_z << axg_sh_z;
