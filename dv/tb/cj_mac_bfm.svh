@@ -409,8 +409,14 @@
   task automatic pcap_open(int p);
     string path;
     string dir;
+    string stem;
+    int    seed;
     if (!$value$plusargs("PCAP_DIR=%s", dir)) dir = ".";
-    path = $sformatf("%s/%s_port%0d.pcap", dir, test_name, p);
+
+    // Seeded runs of one test can share a folder
+    stem = test_name;
+    if ($value$plusargs("SEED=%d", seed)) stem = $sformatf("%s_s%0d", test_name, seed);
+    path = $sformatf("%s/%s_port%0d.pcap", dir, stem, p);
     pcap_fd[p] = $fopen(path, "wb");
     pcap_word(p, 32'hA1B23C4D);
     pcap_half(p, 16'd2);
