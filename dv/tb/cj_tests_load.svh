@@ -1467,6 +1467,58 @@
     for (int c = 0; c < 8; c++) check_flow_counters(0, c, phase[c]);
   endtask
 
+  // METHOD 1 BLOCK ENDS AT K 13 AND 15
+  // One link starts at HFN 140 and runs a few hyperframes past the first end
+  // of its 2^k blocks, so that block spans the BFN step. The stuffing of the
+  // shorter and longer blocks beside it must fall only on their own ends.
+  task automatic test_load_m1_end(int k);
+    int nc[8] = '{15, 16, 24, 12, 20, 8, 30, 16};
+    int klog2_13[8] = '{13, 13, 13, 13, 12, 14, 13, 15};
+    int klog2_15[8] = '{15, 15, 15, 15, 14, 13, 15, 12};
+    int nst[8] = '{7, 40, 4000, 4095, 100, 31, 30, 3};
+    int phase[8] = '{0, 5, 0, 3, 0, 0, 1, 0};
+    int first = 0;
+    int hyperframes = (1 << (k - 8)) + 4;
+    longint block_end;
+    if (k != 13 && k != 15) begin
+      fail($sformatf("no method 1 block end test at k %0d", k));
+      return;
+    end
+    bf_period_milli = 40000;
+    watchdog_cycles = longint'(hyperframes + 2) * HF_BF * bf_period_milli / 1000 + 400_000;
+    cfg[0].cwb = 2;
+    cfg[0].beat_bytes = 4;
+    cfg[0].default_map();
+    cfg[0].delay = delay_cycles(32);
+    for (int c = 0; c < 8; c++) begin
+      axc_flow(0, c, nc[c], first, phase[c], c % 2, c + 1);
+      cfg[0].axc_blk_log2[c] = (k == 13) ? klog2_13[c] : klog2_15[c];
+      cfg[0].axc_nst[c] = nst[c];
+      first += nc[c];
+    end
+    global_setup();
+    start_link(0, 0, 140);
+    block_end = (grid_origin[0] + (longint'(1) << k)) % POS_MOD;
+    $display("link 0: first block end at k %0d before BFN %0d HFN %0d", k, block_end / 38400,
+             (block_end / 256) % 150);
+    run_hyperframes(0, hyperframes);
+    freeze_far_end();
+
+    // Every egress basic frame from the origin to past the block end compared
+    $display("link 0: egress from position %0d to %0d, %0d basic frames compared", eg_first_pos[0], eg_pos[0],
+             eg_compared[0]);
+    if (eg_first_pos[0] > block_end - 512 || eg_pos[0] < block_end + 256) begin
+      fail($sformatf("link 0: egress from %0d to %0d does not span the block end at %0d", eg_first_pos[0], eg_pos[0],
+                     block_end));
+    end
+    if (eg_compared[0] != eg_pos[0] - eg_first_pos[0]) begin
+      fail($sformatf("link 0: %0d egress basic frames compared of %0d played", eg_compared[0],
+                     eg_pos[0] - eg_first_pos[0]));
+    end
+    check_link(0, (hyperframes - 2) * HF_BF);
+    for (int c = 0; c < 8; c++) check_flow_counters(0, c, phase[c]);
+  endtask
+
   task automatic run_test_load(string name, output bit found);
     found = 1;
     case (name)
@@ -1483,6 +1535,8 @@
       "load_b40": load_test("b40");
       "load_b40_draw": load_test("b40_draw");
       "load_m1_blocks": test_load_m1_blocks();
+      "load_m1_k13": test_load_m1_end(13);
+      "load_m1_k15": test_load_m1_end(15);
       default: found = 0;
     endcase
   endtask
