@@ -471,6 +471,11 @@
     // Half the links lower the policer burst, which shortens the longest fast
     // C&M frame the port gap check charges
     if (c.flow_en[35] && $urandom_range(0, 1)) c.fcm_burst = $urandom_range(64, 1518);
+
+    // The egress policer keeps the full burst. Frames that left the framer far
+    // apart can wait at the port and reach the far end back to back, and a
+    // bucket of the lowered size would then drop one of them by the rule.
+    c.fcm_burst_egr = 'hFFFF;
     lag = imax(c.khf[32], c.khf[33]) + 1;
     c.lag = lag;
 
