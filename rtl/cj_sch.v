@@ -426,6 +426,8 @@ module cj_sch (
       .trk_bank_next (trk_bank),
       .link_port     (link_port_q),
       .shed          (shed_q),
+      .link_port_next(link_port_next),
+      .shed_next     (shed_next),
       .port_rate0    (port_rate0_q),
       .port_rate1    (port_rate1_q),
       .bf_cycles     (bf_cycles_q),

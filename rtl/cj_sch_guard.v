@@ -15,6 +15,8 @@ module cj_sch_guard (
     input wire [ 3:0] trk_bank_next,  // the ingress bank of the next cycle
     input wire [ 3:0] link_port,
     input wire [ 3:0] shed,
+    input wire [ 3:0] link_port_next,
+    input wire [ 3:0] shed_next,
     input wire [15:0] port_rate0,
     input wire [15:0] port_rate1,
     input wire [15:0] bf_cycles,
@@ -85,7 +87,11 @@ module cj_sch_guard (
   reg  [      SINCE_W+7:0] elapsed_g1    [0:CJ_LINKS-1];
   reg  [     CJ_LINKS-1:0] none_g1;
   reg  [     CJ_LINKS-1:0] now_g1;
+  // Read only by the bound checker, the ports use their own copies.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg  [        DUE_W-1:0] due_g2        [0:CJ_LINKS-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [        DUE_W-1:0] port_due_g2   [0:CJ_PORTS*CJ_LINKS-1];  // {port, link}
   reg  [        DUE_W-1:0] slack_g3      [0:CJ_PORTS-1];
   reg  [     CJ_PORTS-1:0] axc_port_g3;
 
@@ -96,6 +102,7 @@ module cj_sch_guard (
     for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_close
       wire [8:0] close_in = axg_next_close[9*gl+:9];
       wire changed = (close_in != close_g0[gl]);
+      reg [DUE_W-1:0] due_next;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -121,17 +128,36 @@ module cj_sch_guard (
           none_g1[gl] <= (close_g0[gl] == CLOSE_NONE);
           now_g1[gl] <= (close_hold_g0[gl] != {CLOSE_HOLD_W{1'b0}}) ||
               ((close_g0[gl] == 9'd1) && ({since_g0[gl], 8'd0} >= bf_wide));
+          due_g2[gl] <= due_next;
+        end
+      end
 
-          // A close just seen stays due even when no packet is open yet,
-          // because the gather shows no count until the next packet opens.
-          if (now_g1[gl]) begin
-            due_g2[gl] <= {DUE_W{1'b0}};
-          end else if (none_g1[gl]) begin
-            due_g2[gl] <= DUE_NEVER;
-          end else if ({1'b0, elapsed_g1[gl]} >= close_at_g1[gl]) begin
-            due_g2[gl] <= {DUE_W{1'b0}};
+      // A close just seen stays due even when no packet is open yet,
+      // because the gather shows no count until the next packet opens.
+      always @(*) begin
+        if (now_g1[gl]) begin
+          due_next = {DUE_W{1'b0}};
+        end else if (none_g1[gl]) begin
+          due_next = DUE_NEVER;
+        end else if ({1'b0, elapsed_g1[gl]} >= close_at_g1[gl]) begin
+          due_next = {DUE_W{1'b0}};
+        end else begin
+          due_next = close_at_g1[gl] - {1'b0, elapsed_g1[gl]};
+        end
+      end
+
+      // The copy of each port is masked with the port and shed state of the
+      // next cycle, so it matches due_g2 masked in its own cycle and the
+      // minimum sees no older state than before.
+      for (gc = 0; gc < CJ_PORTS; gc = gc + 1) begin : g_port_due
+        localparam [0:0] PORT = gc;
+        wire carried = (link_port_next[gl] == PORT) && !shed_next[gl];
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            port_due_g2[CJ_LINKS*gc+gl] <= DUE_NEVER;
           end else begin
-            due_g2[gl] <= close_at_g1[gl] - {1'b0, elapsed_g1[gl]};
+            port_due_g2[CJ_LINKS*gc+gl] <= carried ? due_next : DUE_NEVER;
           end
         end
       end
@@ -146,23 +172,16 @@ module cj_sch_guard (
   // PORT SLACK
   // The nearest close of each port plus the slack, and whether the port has
   // any AxC descriptor queued.
-  reg [DUE_W-1:0] slack_min[0:CJ_PORTS-1];
   reg [CJ_PORTS-1:0] axc_port;
 
-  always @(*) begin : b_slack_min
+  always @(*) begin : b_axc_port
     integer l;
     integer p;
     for (p = 0; p < CJ_PORTS; p = p + 1) begin
-      slack_min[p] = DUE_NEVER;
-      axc_port[p]  = 1'b0;
+      axc_port[p] = 1'b0;
       for (l = 0; l < CJ_LINKS; l = l + 1) begin
-        if (link_port[l] == p[0] && !shed[l]) begin
-          if (due_g2[l] < slack_min[p]) begin
-            slack_min[p] = due_g2[l];
-          end
-          if (axc_queued[l]) begin
-            axc_port[p] = 1'b1;
-          end
+        if (link_port[l] == p[0] && !shed[l] && axc_queued[l]) begin
+          axc_port[p] = 1'b1;
         end
       end
     end
@@ -170,17 +189,26 @@ module cj_sch_guard (
 
   generate
     for (gc = 0; gc < CJ_PORTS; gc = gc + 1) begin : g_port_slack
+      wire [DUE_W-1:0] due0 = port_due_g2[CJ_LINKS*gc+0];
+      wire [DUE_W-1:0] due1 = port_due_g2[CJ_LINKS*gc+1];
+      wire [DUE_W-1:0] due2 = port_due_g2[CJ_LINKS*gc+2];
+      wire [DUE_W-1:0] due3 = port_due_g2[CJ_LINKS*gc+3];
+
+      // Minimum as a tree of pairs
+      wire [DUE_W-1:0] min01 = (due1 < due0) ? due1 : due0;
+      wire [DUE_W-1:0] min23 = (due3 < due2) ? due3 : due2;
+      wire [DUE_W-1:0] slack_min = (min23 < min01) ? min23 : min01;
+
+      // Saturate on the carry
+      wire [DUE_W:0] slack_sum = {1'b0, slack_min} + {1'b0, slack_wide};
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           slack_g3[gc]    <= DUE_NEVER;
           axc_port_g3[gc] <= 1'b0;
         end else begin
           axc_port_g3[gc] <= axc_port[gc];
-          if (slack_min[gc] > DUE_NEVER - slack_wide) begin
-            slack_g3[gc] <= DUE_NEVER;
-          end else begin
-            slack_g3[gc] <= slack_min[gc] + slack_wide;
-          end
+          slack_g3[gc]    <= slack_sum[DUE_W] ? DUE_NEVER : slack_sum[DUE_W-1:0];
         end
       end
     end

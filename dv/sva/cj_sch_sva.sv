@@ -360,6 +360,7 @@ module cj_sch_guard_sva (
     input logic [49:0] slack_g3,
     input logic [383:0] fin_g2,
     input logic [99:0] due_g2,
+    input logic [199:0] port_due_g2,
     input logic [35:0] close_g0,
     input logic [27:0] close_hold_g0
 );
@@ -372,6 +373,14 @@ module cj_sch_guard_sva (
       a_axc_port :
       assert property (@(posedge clk) disable iff (!rst_n)
         axc_queued[l] && !shed[l] |=> axc_port_g3[$past(link_port[l])]);
+
+      // each port copy is the due of a link that the port carries
+      for (c = 0; c < 2; c++) begin : g_port
+        a_port_due :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          port_due_g2[25*(4*c+l)+:25] ==
+            ((link_port[l] == c && !shed[l]) ? due_g2[25*l+:25] : {25{1'b1}}));
+      end
 
       // a close just seen counts as due at once
       a_close_due_now :
@@ -509,6 +518,8 @@ bind cj_sch_guard cj_sch_guard_sva u_cj_sch_guard_sva (
                     fin_g2[9], fin_g2[8], fin_g2[7], fin_g2[6], fin_g2[5], fin_g2[4],
                     fin_g2[3], fin_g2[2], fin_g2[1], fin_g2[0]}),
     .due_g2       ({due_g2[3], due_g2[2], due_g2[1], due_g2[0]}),
+    .port_due_g2  ({port_due_g2[7], port_due_g2[6], port_due_g2[5], port_due_g2[4],
+                    port_due_g2[3], port_due_g2[2], port_due_g2[1], port_due_g2[0]}),
     .close_g0     ({close_g0[3], close_g0[2], close_g0[1], close_g0[0]}),
     .close_hold_g0({close_hold_g0[3], close_hold_g0[2], close_hold_g0[1], close_hold_g0[0]})
 );
