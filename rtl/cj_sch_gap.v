@@ -253,8 +253,16 @@ module cj_sch_gap (
           long_beats <= (long_bytes == {FRAME_W{1'b0}}) ? 9'd0 : long_round[11:3];
         end
 
+        // The period is multiplied in two byte halves over two cycles,
+        // because the whole 9 x 16 product missed the clock. The gap result
+        // settles one cycle later, well inside its 64 cycles.
+        reg [16:0] period_lo;
+        reg [16:0] period_hi;
+
         always @(posedge clk) begin
-          cfg_period[INDEX]   <= {23'd0, cfg_nbf[INDEX]} * {16'd0, bf_cycles};
+          period_lo           <= {8'd0, cfg_nbf[INDEX]} * {9'd0, bf_cycles[7:0]};
+          period_hi           <= {8'd0, cfg_nbf[INDEX]} * {9'd0, bf_cycles[15:8]};
+          cfg_period[INDEX]   <= {15'd0, period_lo} + {7'd0, period_hi, 8'd0};
           cfg_cmax[INDEX]     <= {23'd0, long_beats} * {16'd0, cfg_rate[INDEX]};
           cfg_small_nc[INDEX] <= small_limit(cfg_nbf[INDEX]);
         end
