@@ -161,31 +161,73 @@ def coverage_file(build_dir, name):
     return os.path.join(build_dir, "coverage", name + ".dat")
 
 
+# The eleven units of doc/architecture.rst by their top modules. A file is
+# counted for the unit whose tops reach it through instances and includes.
+# Coverage data merges every instance of a module into one count, so a file
+# that several units reach (RAM wrappers, FIFO, table input, CRC-32) cannot be
+# split between them and is counted as shared. A file reached only from
+# cj_link or cj_roe_top is counted as top.
 UNITS = [
     ("trk", ("cj_trk",)),
     ("cwd", ("cj_cwd",)),
-    ("hdlc", ("cj_hdlc_", "cj_crc16_d8")),
-    ("fcm", ("cj_fcm_",)),
-    ("axc", ("cj_axc_", "cj_axg_")),
+    ("hdlc", ("cj_hdlc_ing", "cj_hdlc_egr")),
+    ("fcm", ("cj_fcm_ing", "cj_fcm_egr")),
+    ("axc", ("cj_axc_gather", "cj_axc_scatter")),
     ("pkt", ("cj_pkt",)),
     ("sch", ("cj_sch",)),
-    ("prs", ("cj_prs", "cj_crc32_d64", "cj_crc32_rows")),
+    ("prs", ("cj_prs",)),
     ("pob", ("cj_pob",)),
     ("bld", ("cj_bld",)),
-    ("reg", ("cj_reg", "cj_sync", "cj_rst_sync")),
-    ("top", ("cj_link", "cj_roe_top")),
-    ("shared", ("cj_ram_", "cj_fifo", "cj_tbl_in")),
+    ("reg", ("cj_reg",)),
 ]
+GROUPS = [unit for unit, _ in UNITS] + ["top", "shared"]
+TOP_MODULE = "cj_roe_top"
 
 TARGET = 90.0
 
+MODULE = re.compile(r"^\s*module\s+(\w+)", re.M)
+INSTANCE = re.compile(r"^\s*(\w+)\s*(?:#|\w+\s*\()", re.M)
+INCLUDE = re.compile(r'^\s*`include\s+"([^"]+)"', re.M)
 
-def unit_of(path):
-    base = os.path.basename(path)
-    for unit, prefixes in UNITS:
-        if base.startswith(prefixes):
-            return unit
-    return "other"
+
+def rtl_units(rtl_dir):
+    """Group of every file under rtl_dir, keyed by its path relative to the root."""
+    rtl_dir = os.path.abspath(rtl_dir)
+    texts, modules = {}, {}
+    for folder in (rtl_dir, os.path.join(rtl_dir, "include")):
+        for base in sorted(os.listdir(folder)):
+            if base.endswith((".v", ".vh")):
+                path = os.path.join(folder, base)
+                with open(path) as handle:
+                    text = re.sub(r"//[^\n]*|/\*.*?\*/", "", handle.read(), flags=re.S)
+                texts[path] = text
+                for module in MODULE.findall(text):
+                    modules[module] = path
+
+    children = {}
+    for path, text in texts.items():
+        used = {modules[m] for m in INSTANCE.findall(text) if m in modules}
+        used |= {os.path.join(rtl_dir, "include", f) for f in INCLUDE.findall(text)}
+        children[path] = used - {path}
+
+    def reach(tops):
+        seen, todo = set(), [modules[t] for t in tops if t in modules]
+        while todo:
+            path = todo.pop()
+            if path not in seen:
+                seen.add(path)
+                todo.extend(children.get(path, ()))
+        return seen
+
+    owners = {unit: reach(tops) for unit, tops in UNITS}
+    whole = reach([TOP_MODULE])
+    groups = {}
+    for path in texts:
+        mine = [unit for unit, _ in UNITS if path in owners[unit]]
+        group = mine[0] if len(mine) == 1 else "shared" if mine else \
+            "top" if path in whole else "other"
+        groups[os.path.join("rtl", os.path.relpath(path, rtl_dir))] = group
+    return groups
 
 
 def read_waivers(path):
@@ -315,6 +357,28 @@ def read_cover_points(path):
     return points
 
 
+def file_rows(files, waived, groups, rtl):
+    """Per file: name, group, lines hit and total, branches hit and total.
+
+    A file that has no data gets None for its counts, and a file waived with
+    file:* is left out.
+    """
+    rows = []
+    for name in sorted(set(rtl) | set(files)):
+        skip = waived.get(name, set())
+        if "*" in skip:
+            continue
+        if name not in files:
+            rows.append((name, groups.get(name, "other"), None, None, None, None))
+            continue
+        lines = {n: c for n, c in files[name]["lines"].items() if n not in skip}
+        branches = {k: c for k, c in files[name]["branches"].items() if k[0] not in skip}
+        rows.append((name, groups.get(name, "other"),
+                     sum(1 for c in lines.values() if c), len(lines),
+                     sum(1 for c in branches.values() if c), len(branches)))
+    return rows
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -346,19 +410,7 @@ def coverage_report(build_dir, tests, failing, waiver_path):
     # Per file, after waivers
     rtl = sorted(os.path.join("rtl", f) for f in os.listdir(os.path.join(ROOT, "rtl"))
                  if f.endswith(".v"))
-    rows = []
-    for name in sorted(set(rtl) | set(files)):
-        if name not in files and "*" in waived.get(name, set()):
-            continue
-        if name not in files:
-            rows.append((name, unit_of(name), None, None, None, None))
-            continue
-        skip = waived.get(name, set())
-        lines = {n: c for n, c in files[name]["lines"].items() if n not in skip}
-        branches = {k: c for k, c in files[name]["branches"].items() if k[0] not in skip}
-        rows.append((name, unit_of(name),
-                     sum(1 for c in lines.values() if c), len(lines),
-                     sum(1 for c in branches.values() if c), len(branches)))
+    rows = file_rows(files, waived, rtl_units(os.path.join(ROOT, "rtl")), rtl)
 
     commit = subprocess.run(["git", "describe", "--always", "--dirty", "--abbrev=12"], cwd=ROOT,
                             capture_output=True, text=True).stdout.strip() or "unknown"
@@ -378,7 +430,7 @@ def coverage_report(build_dir, tests, failing, waiver_path):
     # Per unit
     report += ["", f"{'unit':7} {'lines':>15} {'branches':>15}  result"]
     passed = True
-    for unit in [u for u, _ in UNITS] + ["other"]:
+    for unit in GROUPS + ["other"]:
         mine = [r for r in rows if r[1] == unit]
         if not mine and unit == "other":
             continue
@@ -414,7 +466,7 @@ def coverage_report(build_dir, tests, failing, waiver_path):
         report.append(f"{unit:7} {lhit:5}/{ltotal:<5} {percent(lhit, ltotal):5.1f}%"
                       f" {bhit:5}/{btotal:<5} {percent(bhit, btotal):5.1f}%  " + result)
 
-    units = {u for u, _ in UNITS} | {"other"}
+    units = set(GROUPS) | {"other"}
     for unit in sorted(set(shortfalls) - units):
         report.append(f"coverage: dv/known_issues.txt lists unit {unit}, which does not exist")
         passed = False
