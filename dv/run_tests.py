@@ -304,12 +304,7 @@ def read_plan_points(path):
 
 
 def read_info(path):
-    """Line and branch counts per rtl/ file from an lcov file.
-
-    Verilator writes a statement block as a branch named "block"; those are
-    lines, not decisions, and are left out of the branch count. Points of one
-    kind on one line are merged, so a branch is counted once per line and kind.
-    """
+    """Line counts per rtl/ file from an lcov file."""
     files = {}
     current = None
     with open(path) as handle:
@@ -319,19 +314,46 @@ def read_info(path):
                 source = os.path.relpath(os.path.realpath(os.path.join(ROOT, line[3:])), ROOT)
                 current = files.setdefault(source, {"lines": {}, "branches": {}}) \
                     if source.startswith("rtl" + os.sep) else None
-            elif current is None:
-                continue
-            elif line.startswith("DA:"):
+            elif current is not None and line.startswith("DA:"):
                 number, count = line[3:].split(",")[:2]
                 lines = current["lines"]
                 lines[int(number)] = lines.get(int(number), 0) + int(count)
-            elif line.startswith("BRDA:"):
-                number, block, branch, count = line[5:].split(",")
-                if branch == "block":
-                    continue
-                key = (int(number), block, branch)
-                branches = current["branches"]
-                branches[key] = branches.get(key, 0) + (0 if count == "-" else int(count))
+    return files
+
+
+# Decisions among the points of a data file, by type and comment. Verilator
+# writes case items as line points.
+BRANCH_KINDS = {("branch", "if"), ("branch", "else"), ("branch", "cond_then"),
+                ("branch", "cond_else"), ("line", "case")}
+
+
+def read_branches(path):
+    """Branch counts per rtl/ file from a coverage data file, keyed by line and kind.
+
+    The lcov file cannot be used for branches. verilator_coverage writes
+    branch records only on lines that carry more than one point, and repeats
+    a point on every line of its statement span, so a module with several
+    specializations (one per link) gets records that a module with one does
+    not. Here every if, else, conditional operator arm and case item counts
+    once at its own line, summed over instances and specializations.
+    """
+    files = {}
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            if not line.startswith("C '"):
+                continue
+            key, _, count = line.rstrip().rpartition(" ")
+            fields = dict(f.split("\x02", 1) for f in key[3:-1].split("\x01") if "\x02" in f)
+            kind = (fields.get("t"), fields.get("o"))
+            if kind not in BRANCH_KINDS:
+                continue
+            source = os.path.relpath(os.path.realpath(os.path.join(ROOT, fields.get("f", ""))),
+                                     ROOT)
+            if not source.startswith("rtl" + os.sep):
+                continue
+            branches = files.setdefault(source, {})
+            point = (int(fields["l"]), kind[1])
+            branches[point] = branches.get(point, 0) + int(count)
     return files
 
 
@@ -402,6 +424,8 @@ def coverage_report(build_dir, tests, failing, waiver_path):
     waived, cover_waived = read_waivers(waiver_path)
     shortfalls = read_shortfalls(os.path.join(ROOT, "dv", "known_issues.txt"))
     files = read_info(info)
+    for name, branches in read_branches(merged).items():
+        files.setdefault(name, {"lines": {}, "branches": {}})["branches"] = branches
     for name in waived:
         if name not in files and "*" not in waived[name]:
             print(f"coverage: waiver names {name}, which has no coverage data")

@@ -105,5 +105,33 @@ class Waivers(unittest.TestCase):
         self.assertEqual(rows, [("rtl/cj_c.v", "pob", None, None, None, None)])
 
 
+def point(fields, count):
+    return "C '" + "".join(f"\x01{k}\x02{v}" for k, v in fields) + f"' {count}\n"
+
+
+class Branches(unittest.TestCase):
+    def test_points_of_two_specializations(self):
+        lines = ["# SystemC::Coverage-3\n"]
+        for page, count in (("cj_x", 3), ("cj_x__L1", 0)):
+            for kind, span, hits in (("if", "56-62", count), ("else", "63-69", 7)):
+                lines.append(point([("f", "rtl/cj_x.v"), ("l", "56"), ("t", "branch"),
+                                    ("page", "v_branch/" + page), ("o", kind), ("S", span),
+                                    ("h", "tb.u_" + page)], hits))
+            lines.append(point([("f", "rtl/cj_x.v"), ("l", "55"), ("t", "line"),
+                                ("page", "v_line/" + page), ("o", "block"), ("S", "55-70")], 9))
+            lines.append(point([("f", "rtl/cj_x.v"), ("l", "80"), ("t", "line"),
+                                ("page", "v_line/" + page), ("o", "case"), ("S", "80")], 0))
+        lines.append(point([("f", "dv/tb/tb.sv"), ("l", "5"), ("t", "branch"),
+                            ("page", "v_branch/tb"), ("o", "if")], 1))
+        with tempfile.NamedTemporaryFile("w", suffix=".dat", delete=False) as handle:
+            handle.writelines(lines)
+        try:
+            branches = run_tests.read_branches(handle.name)
+        finally:
+            os.remove(handle.name)
+        self.assertEqual(branches, {"rtl/cj_x.v": {(56, "if"): 3, (56, "else"): 14,
+                                                   (80, "case"): 0}})
+
+
 if __name__ == "__main__":
     unittest.main()
