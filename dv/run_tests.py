@@ -426,10 +426,9 @@ def coverage_report(build_dir, tests, failing, waiver_path):
     files = read_info(info)
     for name, branches in read_branches(merged).items():
         files.setdefault(name, {"lines": {}, "branches": {}})["branches"] = branches
-    for name in waived:
-        if name not in files and "*" not in waived[name]:
-            print(f"coverage: waiver names {name}, which has no coverage data")
-            return False
+    # A waiver of a file without data fails the target, and the report is
+    # still written, so that a run of a few tests shows its figures
+    stale = [name for name in waived if name not in files and "*" not in waived[name]]
 
     # Per file, after waivers
     rtl = sorted(os.path.join("rtl", f) for f in os.listdir(os.path.join(ROOT, "rtl"))
@@ -490,6 +489,9 @@ def coverage_report(build_dir, tests, failing, waiver_path):
         report.append(f"{unit:7} {lhit:5}/{ltotal:<5} {percent(lhit, ltotal):5.1f}%"
                       f" {bhit:5}/{btotal:<5} {percent(bhit, btotal):5.1f}%  " + result)
 
+    for name in stale:
+        report.append(f"coverage: waiver names {name}, which has no coverage data")
+        passed = False
     units = set(GROUPS) | {"other"}
     for unit in sorted(set(shortfalls) - units):
         report.append(f"coverage: dv/known_issues.txt lists unit {unit}, which does not exist")
