@@ -270,9 +270,85 @@ Results
 -------
 
 ``make coverage`` measures the cover points together with line and branch
-coverage. On commit ``76f9782`` the coverage build of ``tb_top`` did not
-finish in the time available on the shared machine (stopped after 94 minutes
-in the C++ compile), so none of the cover points above has a count yet and
-the target is not met. The 17 unit-bench tests ran with coverage and passed.
-Their line and branch figures are in the README, and the unit benches carry
-no cover points.
+coverage. The first run over the whole suite was started on the RTL of
+``cc37283`` and had not finished when these figures were taken. At that point
+74 of the 130 tests of ``dv/tests.txt`` had left data: every unit-bench test,
+every test of ``tb_top_load`` and ``tb_top_basic``, and five of
+``tb_top_fault``. ``tb_top_regs``, ``tb_top_review``, ``tb_top_restart`` and
+the other tests of ``tb_top_fault`` had not run. Of the 74, the three load
+tests of ``dv/known_issues.txt`` failed as listed there and the rest passed.
+The figures below come from ``dv/run_tests.py --merge-only`` over those 74
+data files. More tests can only add to a count, so every unit figure is a
+lower bound of the whole-suite figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+     - Cover points hit
+   * - ``trk``
+     - 195 of 199 (98.0 %)
+     - 73 of 74 (98.6 %)
+     - none in the unit
+   * - ``cwd``
+     - 110 of 113 (97.3 %)
+     - 38 of 38 (100 %)
+     - none in the unit
+   * - ``hdlc``
+     - 810 of 812 (99.8 %)
+     - 300 of 312 (96.2 %)
+     - 2 of 3
+   * - ``fcm``
+     - 242 of 242 (100 %)
+     - 121 of 122 (99.2 %)
+     - none in the unit
+   * - ``axc``
+     - 673 of 674 (99.9 %)
+     - 243 of 248 (98.0 %)
+     - 3 of 3
+   * - ``pkt``
+     - 517 of 522 (99.0 %)
+     - 268 of 275 (97.5 %)
+     - 11 of 12
+   * - ``sch``
+     - 1,249 of 1,266 (98.7 %)
+     - 419 of 429 (97.7 %)
+     - none in the unit
+   * - ``prs``
+     - 682 of 691 (98.7 %)
+     - 225 of 230 (97.8 %)
+     - none in the unit
+   * - ``pob``
+     - 865 of 886 (97.6 %)
+     - 325 of 332 (97.9 %)
+     - none in the unit
+   * - ``bld``
+     - 475 of 482 (98.5 %)
+     - 193 of 204 (94.6 %)
+     - none in the unit
+   * - ``reg``
+     - 718 of 737 (97.4 %)
+     - 255 of 271 (94.1 %)
+     - 20 of 44, ``c_lev_fco_crc`` waived
+   * - ``top``
+     - 10 of 10 (100 %)
+     - 4 of 4 (100 %)
+     - 24 of 24
+   * - ``shared``
+     - 69 of 69 (100 %)
+     - 22 of 22 (100 %)
+     - none in the unit
+
+Cover points are counted for the unit whose module the checker is bound
+into. The counter events are sampled in ``cj_reg_cnt`` and ``cj_reg_fcnt``,
+so they belong to ``reg``. Every unit is above 90 % in lines and branches on
+this subset. 60 of the 86 cover points were hit, ``c_lev_fco_crc`` is
+waived, and 25 had a count of zero. Those 25 are the points whose expected
+test had not run yet: the counter events of the error, policing, drop and
+overflow tests (``regs_cnt_link``, ``fcm_police``, ``regs_pkt_cap``,
+``regs_pkt_nopage``, ``regs_shed``, ``regs_rx_overflow``, ``regs_tx_held``,
+``regs_fco_overflow``, ``regs_cnt_flow``, ``eth_err``, ``resync``,
+``window_early``), and the aborted slow C&M frames of ``regs_cnt_link``. The
+target is met only when the whole run reports every cover point hit.
