@@ -134,7 +134,6 @@ module cj_hdlc_egr #(
   reg fl_req;
   reg [DQ_AW+1:0] fl_left;
   reg [IDX_W-1:0] fl_held;  // frames in the window, taken in idle cycles
-  integer fl_bit;
   wire tx_busy;
   wire fl_busy = fl_req || (fl_left != {(DQ_AW + 2) {1'b0}});
 
@@ -277,17 +276,33 @@ module cj_hdlc_egr #(
     dc_lbits      <= el_lbits[hf_e_abs];
   end
 
-  // A run held at the head without F is one frame as well
-  reg [IDX_W-1:0] fl_count;
-  always @(*) begin
-    fl_count = {{(IDX_W - 1) {1'b0}}, rs_map[0] && !rs_fmap[0]};
-    for (fl_bit = 0; fl_bit < SEGS; fl_bit = fl_bit + 1) begin
-      fl_count = fl_count + {{(IDX_W - 1) {1'b0}}, rs_fmap[fl_bit]};
+  // HELD FRAME COUNT
+  // Place 0 counts once whether it holds a first segment or a run without F,
+  // so the count is the number of set bits of the first segment map with
+  // place 0 taken from the window map. It is summed as a tree of adders.
+  wire [SEGS-1:0] fl_first = {rs_fmap[SEGS-1:1], rs_fmap[0] || rs_map[0]};
+
+  genvar fl_level;
+  genvar fl_node;
+  generate
+    for (fl_level = 0; fl_level < SEG_AW; fl_level = fl_level + 1) begin : g_fl_sum
+      localparam NODES = SEGS >> (fl_level + 1);
+      localparam SUM_W = fl_level + 2;
+      wire [NODES*SUM_W-1:0] sum;
+      for (fl_node = 0; fl_node < NODES; fl_node = fl_node + 1) begin : g_node
+        if (fl_level == 0) begin : g_leaf
+          assign sum[SUM_W*fl_node+:SUM_W] = {1'b0, fl_first[2*fl_node]} + {1'b0, fl_first[2*fl_node+1]};
+        end else begin : g_pair
+          assign sum[SUM_W*fl_node+:SUM_W] =
+              {1'b0, g_fl_sum[fl_level-1].sum[(SUM_W-1)*(2*fl_node)+:SUM_W-1]} +
+              {1'b0, g_fl_sum[fl_level-1].sum[(SUM_W-1)*(2*fl_node+1)+:SUM_W-1]};
+        end
+      end
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
-    fl_held <= fl_count;
+    fl_held <= g_fl_sum[SEG_AW-1].sum;
   end
 
   // HEAD MOVE
