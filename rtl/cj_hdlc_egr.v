@@ -41,11 +41,9 @@ module cj_hdlc_egr #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam BYTE_AW = RING_AW;
-  localparam WORD_AW = BYTE_AW - 3;
   localparam USED_W = BYTE_AW + 1;
   localparam SEGS = 1 << SEG_AW;
   localparam IDX_W = SEG_AW + 1;  // index or count 0..SEGS
-  localparam [IDX_W-1:0] IDX_SEGS = SEGS;
   localparam WOFF_W = USED_W + 1;  // window offset, one bit of headroom
   localparam [USED_W-1:0] RING_BYTES = {1'b1, {BYTE_AW{1'b0}}};
   localparam [30:0] BEHIND = 31'd1024;  // repeats recognised this far behind the head
@@ -73,8 +71,7 @@ module cj_hdlc_egr #(
   // REASSEMBLY WINDOW
   // Place n of the window starts n * P_cm past rs_fb + rs_base whatever frame
   // it belongs to, so its address never depends on an incomplete frame. The
-  // three maps are relative to the head rs_f0. End details are kept by the
-  // low bits of the sequence number, so they never move.
+  // three maps are relative to the head rs_f0.
   reg [1:0] in_state;
   reg rs_sync;  // rs_f0 is a valid head or reference
   reg rs_hunt;  // no window, waiting for a first segment
@@ -94,9 +91,6 @@ module cj_hdlc_egr #(
   reg [23:0] rs_timer;
   reg [BYTE_AW-1:0] rs_fb;
   reg [USED_W-1:0] rs_used;
-  reg [10:0] el_bytes[0:SEGS-1];
-  reg [2:0] el_lbits[0:SEGS-1];
-  reg el_abort[0:SEGS-1];
 
   // SEGMENT IN FLIGHT
   reg [30:0] sg_seq;
@@ -133,177 +127,90 @@ module cj_hdlc_egr #(
   reg fl_run_q;
   reg fl_req;
   reg [DQ_AW+1:0] fl_left;
-  reg [IDX_W-1:0] fl_held;  // frames in the window, taken in idle cycles
+  wire [IDX_W-1:0] fl_held;  // frames in the window, taken in idle cycles
   wire tx_busy;
   wire fl_busy = fl_req || (fl_left != {(DQ_AW + 2) {1'b0}});
 
-  // LOWEST END AND NEXT FIRST SEGMENT
-  reg [SEG_AW-1:0] hf_e_idx;
-  reg [SEG_AW-1:0] hf_k_idx;
-  reg [SEG_AW-1:0] hf_top_idx;
-  integer scan;
-  always @(*) begin
-    hf_e_idx   = {SEG_AW{1'b0}};
-    hf_k_idx   = {SEG_AW{1'b0}};
-    hf_top_idx = {SEG_AW{1'b0}};
-    for (scan = SEGS - 1; scan >= 0; scan = scan - 1) begin
-      if (rs_emap[scan]) begin
-        hf_e_idx = scan[SEG_AW-1:0];
-      end
-      if (rs_fmap[scan] && (scan != 0)) begin
-        hf_k_idx = scan[SEG_AW-1:0];
-      end
-    end
-    for (scan = 0; scan < SEGS; scan = scan + 1) begin
-      if (rs_map[scan]) begin
-        hf_top_idx = scan[SEG_AW-1:0];
-      end
-    end
-  end
-
-  // FRAME AT THE HEAD
-  wire hf_e_any = (rs_emap != {SEGS{1'b0}});
-  wire hf_k_any = (rs_fmap[SEGS-1:1] != {(SEGS - 1) {1'b0}});
-  wire [SEGS-1:0] hf_e_mask = {SEGS{1'b1}} >> ({1'b0, {SEG_AW{1'b1}}} - {1'b0, hf_e_idx});
-  wire [SEGS-1:0] hf_k_mask = {SEGS{1'b1}} >> ({1'b1, {SEG_AW{1'b0}}} - {1'b0, hf_k_idx});
-  wire hf_k_in_run = hf_k_any && (hf_k_idx <= hf_e_idx);
-  wire hf_e_below_k = hf_e_any && (hf_e_idx < hf_k_idx);
-  wire hf_complete = rs_map[0] && rs_fmap[0] && hf_e_any && ((rs_map & hf_e_mask) == hf_e_mask) && !hf_k_in_run;
-  wire hf_broken = rs_map[0] && (!rs_fmap[0] ||
-      (hf_k_any && ((rs_map & hf_k_mask) == hf_k_mask) && !hf_e_below_k));
+  // HEAD DECODE
   wire [SEGS-1:0] rs_map_inc = rs_map + {{(SEGS - 1) {1'b0}}, 1'b1};
   wire rs_hole = (rs_map != {SEGS{1'b0}}) && ((rs_map_inc & rs_map) != {SEGS{1'b0}});
-  reg  rs_expired;  // one cycle late, which keeps the wait compare off the head move
-
-  wire [SEG_AW-1:0] hf_e_abs = rs_f0[SEG_AW-1:0] + hf_e_idx;
-  wire [10:0] hf_last_bytes = el_bytes[hf_e_abs];
-  // Held places lie inside the ring, so offsets of held segments fit USED_W
-  wire [USED_W-1:0] pcm_u = {{(USED_W - 11) {1'b0}}, pcm_q};
-  wire [USED_W-1:0] hf_e_off = {{(USED_W - SEG_AW) {1'b0}}, hf_e_idx} * pcm_u;
-  wire [USED_W-1:0] hf_len = hf_e_off + {{(USED_W - 11) {1'b0}}, hf_last_bytes};
-
-  // A drop goes past the lowest held end when no first segment comes before
-  // it, so the next frame keeps its segments.
-  wire hf_to_end = hf_e_any && !hf_k_in_run;
-  wire [IDX_W-1:0] hf_shift_end = {1'b0, hf_e_idx} + 1'b1;
-  wire [IDX_W-1:0] hf_shift_drop = hf_to_end ? hf_shift_end :
-      hf_k_any ? {1'b0, hf_k_idx} : ({1'b0, hf_top_idx} + 1'b1);
-  wire hf_empty_drop = !hf_to_end && !hf_k_any;
-  wire [SEGS-1:0] hf_keep_end = ~({SEGS{1'b1}} >> ({1'b1, {SEG_AW{1'b0}}} - hf_shift_end));
-  wire [SEGS-1:0] hf_keep_drop = ~({SEGS{1'b1}} >> ({1'b1, {SEG_AW{1'b0}}} - hf_shift_drop));
-  wire [USED_W-1:0] hf_span_drop = {{(USED_W - IDX_W) {1'b0}}, hf_shift_drop} * pcm_u;
-
-  // HEAD DECODE
-  // The decode is registered to keep the multiplies and priority encoders
-  // out of the head move. It is used only after an idle cycle without a move,
-  // when the window it was taken from is still current.
-  reg dc_dirty;
-  reg dc_complete;
-  reg dc_broken;
-  reg dc_good;
-  reg dc_later_end;
-  reg dc_later_drop;
-  reg dc_empty_drop;
-  reg [IDX_W-1:0] dc_shift_end;
-  reg [IDX_W-1:0] dc_shift_drop;
-  reg [USED_W-1:0] dc_len;
-  reg [USED_W-1:0] dc_adv;  // window space up to the end of the frame
-  reg [USED_W-1:0] dc_base_end;  // window start past a dropped complete frame
-  reg [USED_W-1:0] dc_base_drop;
-  reg [10:0] dc_slack;
-  reg [2:0] dc_lbits;
-  reg dc_at_disc;  // head at or below the highest discarded number
-  reg dc_over_end;  // a commit moves the head past it
-  reg dc_over_drop;  // a drop discards the frame that holds it
-  reg dc_low_far;  // the repeat range no longer reaches below rs_low
-  reg dc_follow;  // the head continues the frame last dropped or discarded
   wire rs_idle = (in_state == IN_IDLE);
   wire rs_move;
+  wire dc_dirty;
+  wire dc_complete;
+  wire dc_broken;
+  wire dc_good;
+  wire dc_later_end;
+  wire dc_later_drop;
+  wire dc_empty_drop;
+  wire [IDX_W-1:0] dc_shift_end;
+  wire [IDX_W-1:0] dc_shift_drop;
+  wire [USED_W-1:0] dc_len;
+  wire [USED_W-1:0] dc_adv;
+  wire [USED_W-1:0] dc_base_end;
+  wire [USED_W-1:0] dc_base_drop;
+  wire [10:0] dc_slack;
+  wire [2:0] dc_lbits;
+  wire dc_at_disc;
+  wire dc_over_end;
+  wire dc_over_drop;
+  wire dc_low_far;
+  wire dc_follow;
+  wire rs_expired;
+  wire end_we;
+  wire [10:0] end_bytes;
 
-  // DISCARDED NUMBER AGAINST THE HEAD
-  // A frame spans at most 32 numbers, so a drop that empties the window
-  // holds the discarded number only when it lies within 32 of the head.
-  wire [30:0] dm_d = rs_dmax - rs_f0;
-  // Only the sign and the high bits are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [30:0] lw_d = rs_f0 - rs_low;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire dm_ahead = rs_dval && !dm_d[30];
-  wire dm_near = (dm_d[30:IDX_W] == {(31 - IDX_W) {1'b0}});
-  wire [IDX_W-1:0] dm_idx = dm_d[IDX_W-1:0];
-  wire [IDX_W-1:0] dm_span = hf_empty_drop ? IDX_SEGS : hf_shift_drop;
-  // A frame whose first segment is held ends within 32 numbers of it, so a
-  // discard that can belong to it lies within 64 of the head
-  wire dm_in_run = (rs_dmap[SEGS-1:0] & (hf_empty_drop ? {SEGS{1'b1}} : ~hf_keep_drop)) != {SEGS{1'b0}};
-  wire dm_any = (rs_dmap[SEGS-1:0] != {SEGS{1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dc_dirty     <= 1'b1;
-      dc_complete  <= 1'b0;
-      dc_broken    <= 1'b0;
-      dc_at_disc   <= 1'b0;
-      dc_over_end  <= 1'b0;
-      dc_over_drop <= 1'b0;
-      dc_low_far   <= 1'b0;
-      dc_follow    <= 1'b0;
-      rs_expired   <= 1'b0;
-    end else begin
-      dc_dirty     <= rs_move || !rs_idle;
-      dc_complete  <= hf_complete;
-      dc_broken    <= hf_broken;
-      dc_at_disc   <= (dm_ahead || dm_any) && (rs_map != {SEGS{1'b0}});
-      dc_over_end  <= dm_ahead && dm_near && (dm_idx < hf_shift_end);
-      dc_over_drop <= (dm_ahead && dm_near && (dm_idx < dm_span)) || dm_in_run;
-      dc_low_far   <= (lw_d[30:10] != 21'd0);
-      dc_follow    <= rs_tail && (rs_next == rs_f0) && rs_map[0] && !rs_fmap[0];
-      rs_expired   <= rs_hole && (rs_timer >= reg_reorder_wait);
-    end
-  end
-
-  always @(posedge clk) begin
-    dc_good       <= !el_abort[hf_e_abs] && ((hf_e_idx != {SEG_AW{1'b0}}) || (hf_last_bytes != 11'd0));
-    dc_later_end  <= (rs_map & hf_keep_end) != {SEGS{1'b0}};
-    dc_later_drop <= ((rs_map & hf_keep_drop) != {SEGS{1'b0}}) && !hf_empty_drop;
-    dc_empty_drop <= hf_empty_drop;
-    dc_shift_end  <= hf_shift_end;
-    dc_shift_drop <= hf_shift_drop;
-    dc_len        <= hf_len;
-    dc_adv        <= rs_base + hf_len;
-    dc_base_end   <= rs_base + hf_e_off + pcm_u;
-    dc_base_drop  <= rs_base + hf_span_drop;
-    dc_slack      <= pcm_q - hf_last_bytes;
-    dc_lbits      <= el_lbits[hf_e_abs];
-  end
-
-  // HELD FRAME COUNT
-  // Place 0 counts once whether it holds a first segment or a run without F,
-  // so the count is the number of set bits of the first segment map with
-  // place 0 taken from the window map. It is summed as a tree of adders.
-  wire [SEGS-1:0] fl_first = {rs_fmap[SEGS-1:1], rs_fmap[0] || rs_map[0]};
-
-  genvar fl_level;
-  genvar fl_node;
-  generate
-    for (fl_level = 0; fl_level < SEG_AW; fl_level = fl_level + 1) begin : g_fl_sum
-      localparam NODES = SEGS >> (fl_level + 1);
-      localparam SUM_W = fl_level + 2;
-      wire [NODES*SUM_W-1:0] sum;
-      for (fl_node = 0; fl_node < NODES; fl_node = fl_node + 1) begin : g_node
-        if (fl_level == 0) begin : g_leaf
-          assign sum[SUM_W*fl_node+:SUM_W] = {1'b0, fl_first[2*fl_node]} + {1'b0, fl_first[2*fl_node+1]};
-        end else begin : g_pair
-          assign sum[SUM_W*fl_node+:SUM_W] =
-              {1'b0, g_fl_sum[fl_level-1].sum[(SUM_W-1)*(2*fl_node)+:SUM_W-1]} +
-              {1'b0, g_fl_sum[fl_level-1].sum[(SUM_W-1)*(2*fl_node+1)+:SUM_W-1]};
-        end
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    fl_held <= g_fl_sum[SEG_AW-1].sum;
-  end
+  cj_hdlc_tx_head #(
+      .SEG_AW(SEG_AW),
+      .USED_W(USED_W)
+  ) u_head (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pcm_q           (pcm_q),
+      .rs_idle         (rs_idle),
+      .rs_move         (rs_move),
+      .rs_map          (rs_map),
+      .rs_fmap         (rs_fmap),
+      .rs_emap         (rs_emap),
+      .rs_dmap         (rs_dmap[SEGS-1:0]),
+      .rs_f0           (rs_f0),
+      .rs_base         (rs_base),
+      .rs_dval         (rs_dval),
+      .rs_dmax         (rs_dmax),
+      .rs_low          (rs_low),
+      .rs_tail         (rs_tail),
+      .rs_next         (rs_next),
+      .rs_hole         (rs_hole),
+      .rs_timer        (rs_timer),
+      .reg_reorder_wait(reg_reorder_wait),
+      .end_we          (end_we),
+      .end_addr        (sg_seq[SEG_AW-1:0]),
+      .end_bytes       (end_bytes),
+      .end_lbits       (sg_lbits),
+      .end_abort       (sg_abort),
+      .dc_dirty        (dc_dirty),
+      .dc_complete     (dc_complete),
+      .dc_broken       (dc_broken),
+      .dc_good         (dc_good),
+      .dc_later_end    (dc_later_end),
+      .dc_later_drop   (dc_later_drop),
+      .dc_empty_drop   (dc_empty_drop),
+      .dc_shift_end    (dc_shift_end),
+      .dc_shift_drop   (dc_shift_drop),
+      .dc_len          (dc_len),
+      .dc_adv          (dc_adv),
+      .dc_base_end     (dc_base_end),
+      .dc_base_drop    (dc_base_drop),
+      .dc_slack        (dc_slack),
+      .dc_lbits        (dc_lbits),
+      .dc_at_disc      (dc_at_disc),
+      .dc_over_end     (dc_over_end),
+      .dc_over_drop    (dc_over_drop),
+      .dc_low_far      (dc_low_far),
+      .dc_follow       (dc_follow),
+      .rs_expired      (rs_expired),
+      .fl_held         (fl_held)
+  );
 
   // HEAD MOVE
   wire rs_ready = rs_idle && !dc_dirty && !fl_busy;
@@ -421,6 +328,8 @@ module cj_hdlc_egr #(
   wire in_wr = in_word && sg_acc && !sg_ovf && in_fits;
   wire in_seg_end = in_word && prs_cm_last;
   wire in_seg_ok = !sg_ovf && in_fits && (sg_end || (in_bytes == {1'b0, pcm_q}));
+  assign end_we = in_seg_end && sg_acc && in_seg_ok && sg_end;
+  assign end_bytes = in_bytes[10:0];
 
   wire [30:0] in_dmax_d = prs_cm_seq - rs_dmax;
   // Only the sign and the high bits are used
@@ -586,11 +495,6 @@ module cj_hdlc_egr #(
       sg_abort  <= prs_cm_abort;
       sg_lbits  <= prs_cm_last_bits;
     end
-    if (in_seg_end && sg_acc && in_seg_ok && sg_end) begin
-      el_bytes[sg_seq[SEG_AW-1:0]] <= in_bytes[10:0];
-      el_lbits[sg_seq[SEG_AW-1:0]] <= sg_lbits;
-      el_abort[sg_seq[SEG_AW-1:0]] <= sg_abort;
-    end
   end
 
   assign hdo_ev = ev_q;
@@ -638,88 +542,24 @@ module cj_hdlc_egr #(
     end
   end
 
-  // RING WRITE STAGE
-  reg               wr_v;
-  reg [BYTE_AW-1:0] wr_addr;
-  reg [       63:0] wr_data;
-  reg [        3:0] wr_count;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_v <= 1'b0;
-    end else begin
-      wr_v <= in_wr;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (in_wr) begin
-      wr_addr  <= rs_fb + sg_woff[BYTE_AW-1:0];
-      wr_data  <= prs_cm_data;
-      wr_count <= in_count;
-    end
-  end
-
-  // RING RAMS
-  // The ring is two banks of 64-bit words, even and odd word addresses. An
-  // unaligned word of input spans two neighbouring words, one in each bank,
-  // so both halves are written in the same cycle with byte enables.
-  wire [  2:0] wr_lane = wr_addr[2:0];
-  wire [WORD_AW-1:0] wr_word = wr_addr[BYTE_AW-1:3];
-  reg  [ 63:0] wr_rot;
-  reg  [  7:0] wr_low;  // lanes of the first word
-  reg  [  7:0] wr_high;  // lanes that wrap into the next word
-  reg  [  2:0] wr_from;  // input lane of each ring lane
-  integer      lane;
-
-  // The input lane is kept in a 3-bit variable so that it wraps modulo 8.
-  // Inside the part-select the difference would be 32 bits wide, and a
-  // wrapping lane would index past the word, which synthesis leaves undefined.
-  always @(*) begin
-    for (lane = 0; lane < 8; lane = lane + 1) begin
-      wr_from = lane[2:0] - wr_lane;
-      wr_rot[8*lane+:8] = wr_data[8*wr_from+:8];
-      wr_low[lane] = wr_v && (lane[2:0] >= wr_lane) && ({1'b0, lane[2:0] - wr_lane} < wr_count);
-      wr_high[lane] = wr_v && (lane[2:0] < wr_lane) && ({1'b0, lane[2:0] - wr_lane} < wr_count);
-    end
-  end
-
+  // RING
   wire               rd_en;
   wire [BYTE_AW-1:0] rd_addr;
-  reg  [        3:0] rd_sel_s1;  // bank and lane of the byte in flight
-  wire [       63:0] rd_bank_data [0:1];
+  wire [        7:0] rd_byte;
 
-  always @(posedge clk) begin
-    if (rd_en) begin
-      rd_sel_s1 <= rd_addr[3:0];
-    end
-  end
-
-  genvar bank;
-  generate
-    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      // The first word goes to its own bank and the wrapped lanes to the other
-      wire               bk_own = (wr_word[0] == bank[0]);
-      wire [WORD_AW-2:0] bk_row = wr_word[WORD_AW-1:1] + {{(WORD_AW - 2) {1'b0}}, !bk_own && (bank == 0)};
-      wire [        7:0] bk_wbe = bk_own ? wr_low : wr_high;
-
-      cj_ram_dpm #(
-          .DW(64),
-          .AW(WORD_AW - 1)
-      ) u_ring (
-          .clk  (clk),
-          .wen  (bk_wbe != 8'd0),
-          .wbe  (bk_wbe),
-          .waddr(bk_row),
-          .wdata(wr_rot),
-          .ren  (rd_en && (rd_addr[3] == bank[0])),
-          .raddr(rd_addr[BYTE_AW-1:4]),
-          .rdata(rd_bank_data[bank])
-      );
-    end
-  endgenerate
-
-  wire [63:0] rd_word = rd_bank_data[rd_sel_s1[3]];
+  cj_hdlc_tx_ring #(
+      .BYTE_AW(BYTE_AW)
+  ) u_ring (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_wr   (in_wr),
+      .in_addr (rs_fb + sg_woff[BYTE_AW-1:0]),
+      .in_data (prs_cm_data),
+      .in_count(in_count),
+      .rd_en   (rd_en),
+      .rd_addr (rd_addr),
+      .rd_byte (rd_byte)
+  );
 
   // LINE SIDE
 
@@ -737,7 +577,7 @@ module cj_hdlc_egr #(
       .dq_pop      (dq_pop),
       .rd_en       (rd_en),
       .rd_addr     (rd_addr),
-      .rd_data     (rd_word[8*rd_sel_s1[2:0]+:8]),
+      .rd_data     (rd_byte),
       .free_valid  (tx_free_valid),
       .free_len    (tx_free_len),
       .hdo_byte    (hdo_byte),

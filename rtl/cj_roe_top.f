@@ -15,6 +15,8 @@ ${CJ_ROOT}/rtl/cj_hdlc_rx_deframe.v
 ${CJ_ROOT}/rtl/cj_hdlc_rx_seg.v
 ${CJ_ROOT}/rtl/cj_hdlc_ing.v
 ${CJ_ROOT}/rtl/cj_hdlc_tx_line.v
+${CJ_ROOT}/rtl/cj_hdlc_tx_head.v
+${CJ_ROOT}/rtl/cj_hdlc_tx_ring.v
 ${CJ_ROOT}/rtl/cj_hdlc_egr.v
 ${CJ_ROOT}/rtl/cj_fcm_ing.v
 ${CJ_ROOT}/rtl/cj_fcm_egr.v

@@ -163,7 +163,8 @@ NETLIST_SIM_NETLIST ?= $(call result_dir,cj_hdlc_egr)/1_2_yosys.v
 NETLIST_SIM_DIR ?= $(SYN_BUILD)/netlist_sim
 cell_models = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 macro_models = $(sort $(wildcard $(CURDIR)/models/*.v))
-hdlc_egr_rtl = $(addprefix $(CJ_ROOT)/rtl/,cj_hdlc_egr.v cj_hdlc_tx_line.v cj_ram_dp.v \
+hdlc_egr_rtl = $(addprefix $(CJ_ROOT)/rtl/,cj_hdlc_egr.v cj_hdlc_tx_head.v cj_hdlc_tx_ring.v \
+	cj_hdlc_tx_line.v cj_ram_dp.v \
 	cj_ram_dpm.v cj_ram_tile.v cj_crc16_d8.v)
 netlist_bench = $(CJ_ROOT)/dv/unit/hdlc/tb_hdlc_egr_gl.sv
 

@@ -248,7 +248,7 @@ bind cj_hdlc_egr cj_hdlc_tx_sva u_hdlc_tx_sva (
     .rs_emap     (rs_emap),
     .rs_hunt     (rs_hunt),
     .rs_move     (rs_move),
-    .hf_complete (hf_complete),
+    .hf_complete (u_head.hf_complete),
     .in_wr       (in_wr),
     .in_end_woff (in_end_woff),
     .rs_free     (rs_free),
