@@ -68,6 +68,8 @@ ${CJ_ROOT}/rtl/cj_sch.v
 ${CJ_ROOT}/rtl/cj_reg_apb.v
 ${CJ_ROOT}/rtl/cj_reg_cnt.v
 ${CJ_ROOT}/rtl/cj_reg_fcnt.v
+${CJ_ROOT}/rtl/cj_reg_cmt_map.v
+${CJ_ROOT}/rtl/cj_reg_cmt_scan.v
 ${CJ_ROOT}/rtl/cj_reg_commit.v
 ${CJ_ROOT}/rtl/cj_reg.v
 ${CJ_ROOT}/rtl/cj_link.v
