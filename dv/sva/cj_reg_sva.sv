@@ -302,3 +302,46 @@ bind cj_reg_apb cj_reg_apb_sva u_cj_reg_apb_sva (
     .apb_addr_q      (apb_addr_q),
     .apb_wdata_q     (apb_wdata_q)
 );
+
+// Checker for the commit of one link, bound into cj_reg_commit.
+
+module cj_reg_commit_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [3:0] cm_state,
+    input logic       sc_busy,
+    input logic       mp_on,
+    input logic       mp_v1,
+    input logic       mp_v2
+);
+
+  localparam logic [3:0] V_SCALAR = 4'd1;
+  localparam logic [3:0] V_DRAIN = 4'd3;
+
+  // SLOW C&M MAP SWEEP
+  // The drain reads the line rate result when the scan pipeline is empty.
+  // The map sum takes its last byte count two cycles after the last map read
+  // and the rate follows a cycle later, so the sweep must have been idle in
+  // the cycle before that read.
+  logic mp_swept;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mp_swept <= 1'b0;
+    else if (cm_state == V_SCALAR) mp_swept <= 1'b0;
+    else if (mp_on) mp_swept <= 1'b1;
+  end
+
+  a_sweep_before_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cm_state == V_DRAIN && !sc_busy |-> mp_swept && $past(!mp_on && !mp_v1 && !mp_v2));
+
+endmodule
+
+bind cj_reg_commit cj_reg_commit_sva u_cj_reg_commit_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .cm_state(cm_state),
+    .sc_busy (sc_busy),
+    .mp_on   (u_map.mp_on),
+    .mp_v1   (u_map.mp_v1),
+    .mp_v2   (u_map.mp_v2)
+);
