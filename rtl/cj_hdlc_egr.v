@@ -58,7 +58,7 @@ module cj_hdlc_egr #(
   // CONFIGURATION
   wire ho_msb = bld_bank ? reg_lcfg_b1[CJ_LC_CM_MSB_FIRST] : reg_lcfg_b0[CJ_LC_CM_MSB_FIRST];
   wire [10:0] ho_pcm = bld_bank ? reg_lcfg_b1[CJ_LC_PCM_LSB+:11] : reg_lcfg_b0[CJ_LC_PCM_LSB+:11];
-  reg  [10:0] pcm_q;
+  reg [10:0] pcm_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,7 +337,7 @@ module cj_hdlc_egr #(
   wire [30:0] in_low_d = prs_cm_seq - rs_low;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg [2:0] ev_q;
+  reg  [ 2:0] ev_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -464,9 +464,11 @@ module tb_hdlc;
     end
     if (tx_lossy) begin
       int at = -1;
-      foreach (tx_expect[i]) if (tx_expect[i] == body) begin
-        at = i;
-        break;
+      foreach (tx_expect[i]) begin
+        if (tx_expect[i] == body) begin
+          at = i;
+          break;
+        end
       end
       if (at < 0) begin
         $display("ERROR transmitted frame of %0d bits is none of those sent", body.size());
@@ -479,10 +481,11 @@ module tb_hdlc;
     exp = tx_expect.pop_front();
     if (exp != body) begin
       $display("ERROR transmitted frame of %0d bits, expected %0d", body.size(), exp.size());
-      foreach (body[i])
-      if (i < exp.size() && body[i] != exp[i]) begin
-        $display("  first difference at bit %0d, time %0t", i, $time);
-        break;
+      foreach (body[i]) begin
+        if (i < exp.size() && body[i] != exp[i]) begin
+          $display("  first difference at bit %0d, time %0t", i, $time);
+          break;
+        end
       end
       errors++;
     end else begin
@@ -540,8 +543,8 @@ module tb_hdlc;
     if (rst_n && prs_cm_valid && !hdo_cm_ready) begin
       in_wait++;
       if (in_wait == IN_WAIT_MAX + 1) begin
-        $display("ERROR input held for more than %0d cycles at sequence %0d, time %0t", IN_WAIT_MAX,
-                 prs_cm_seq, $time);
+        $display("ERROR input held for more than %0d cycles at sequence %0d, time %0t",
+                 IN_WAIT_MAX, prs_cm_seq, $time);
         errors++;
       end
     end else begin
@@ -688,7 +691,7 @@ module tb_hdlc;
 
   // Several frames as one pool of segments, sent in a chosen order
   tx_seg_t pool[$];
-  bitq_t   pool_body[$];
+  bitq_t pool_body[$];
 
   task automatic pool_add(input int nbits);
     bit body[$];
@@ -775,7 +778,8 @@ module tb_hdlc;
     end
     tx_wait_idle(200);
     if (tx_ev_seen[1] != 36) begin
-      $display("ERROR %0d of 36 discarded frames counted while the line was stopped", tx_ev_seen[1]);
+      $display("ERROR %0d of 36 discarded frames counted while the line was stopped",
+               tx_ev_seen[1]);
       errors++;
     end
     line_stop = 1'b0;
@@ -857,8 +861,9 @@ module tb_hdlc;
     pool_expect('{1});
     tx_wait_idle(15000);
     if (tx_expect.size() != 0) begin
-      $display("ERROR %0d frames not sent %0d cycles after the line started under a reorder time of %0d",
-               tx_expect.size(), $time / 2 - start, reg_reorder_wait);
+      $display(
+          "ERROR %0d frames not sent %0d cycles after the line started under a reorder time of %0d",
+          tx_expect.size(), $time / 2 - start, reg_reorder_wait);
       errors++;
     end
     tx_wait_idle(int'(reg_reorder_wait) + 4000);
@@ -897,7 +902,7 @@ module tb_hdlc;
                sent - tx_sent_unseen);
       errors++;
     end
-    egr_run = 1'b1;
+    egr_run   = 1'b1;
     line_stop = 1'b0;
     tx_wait_idle(2000);
     tx_seq += 20;
@@ -957,277 +962,277 @@ module tb_hdlc;
       run_case(case_name);
     end else begin
 
-    // Idle flags, then the three-packet frame ending off a byte boundary
-    repeat (4) put_flag();
-    put_frame(150 * 8 + 3, 0);
-    repeat (2) put_flag();
-    feed_line();
-    repeat (200) @(negedge clk);
-    if (exp_segs.size() != 3 || got_segs.size() != 3) begin
-      $display("ERROR three-packet frame gave %0d segments, model %0d", got_segs.size(),
-               exp_segs.size());
-      errors++;
-    end
-    drain(1);
-
-    // Random frames, LSB first, with backpressure
-    ready_pct = 70;
-    run_random(60);
-    flush_line();
-
-    // MSB first and a segment size off the word grid
-    set_cfg(1'b1, 100, 2000);
-    repeat (3) put_flag();
-    run_random(60);
-    drain(400);
-
-    // Short frames and runts
-    for (int n = 1; n <= 24; n++) begin
-      put_frame(n, 0);
+      // Idle flags, then the three-packet frame ending off a byte boundary
+      repeat (4) put_flag();
+      put_frame(150 * 8 + 3, 0);
+      repeat (2) put_flag();
       feed_line();
-    end
-    for (int n = 0; n < 6; n++) begin
-      bit b[$];
-      for (int i = 0; i < n; i++) line.push_back(1'b0);
-      put_flag();
-    end
-    flush_line();
-
-    // Overlong frames
-    set_cfg(1'b0, 64, 200);
-    ready_pct = 100;
-    put_frame(8 * 250, 0);
-    put_frame(8 * 200, 0);
-    put_frame(8 * 201 + 1, 0);
-    put_frame(8 * 100 + 5, 0);
-    flush_line();
-
-    // Resync inside a frame
-    set_cfg(1'b0, 64, 2000);
-    put_frame(8 * 180, 0);
-    begin
-      bit keep[$];
-      repeat (900) keep.push_back(line.pop_front());
-      line = keep;
-    end
-    feed_line();
-    drain(300);
-    @(negedge clk);
-    trk_resync = 1'b1;
-    ref_resync();
-    @(negedge clk);
-    trk_resync = 1'b0;
-    repeat (2) put_flag();
-    put_frame(8 * 70 + 2, 0);
-    repeat (2) put_flag();
-    feed_line();
-    drain(400);
-
-    // Transmit side: reassembly and line
-    set_cfg(1'b0, 64, 2000);
-    tx_frame(8 * 150 + 3, 0, 0);
-    tx_frame(8 * 20 + 1, 0, 0);
-
-    // Segments of the next frame overtake a middle or last segment
-    tx_pair(8 * 150 + 3, 8 * 40, '{0, 2, 3, 1});
-    tx_pair(8 * 150 + 3, 8 * 40, '{0, 1, 3, 2});
-    tx_pair(8 * 150 + 3, 8 * 100, '{0, 2, 3, 4, 1});
-    for (int f = 0; f < 30; f++) begin
-      automatic int r = $urandom_range(0, 9);
-      automatic int mode = (r < 5) ? 0 : (r < 7) ? 1 : (r < 8) ? 2 : (r < 9) ? 3 : 4;
-      tx_frame(8 * $urandom_range(1, 300) + $urandom_range(0, 7), mode, 0);
-    end
-    tx_frame(8 * 200, 5, 0);
-    tx_frame(8 * 130, 0, 0);
-    tx_frame(8 * 90 + 6, 0, 0);
-    tx_wait_idle(60000);
-
-    // Third and fourth frames overtake the second segment of the first
-    pool_clear();
-    pool_add(8 * 100);
-    pool_add(8 * 20);
-    pool_add(8 * 30);
-    pool_add(8 * 10);
-    pool_expect('{0, 1, 2, 3});
-    pool_send('{0, 2, 3, 4, 1});
-    tx_wait_idle(8000);
-
-    // Lost middle segment: the next frame keeps its own places
-    pool_clear();
-    pool_add(8 * 150);
-    pool_add(8 * 70);
-    pool_expect('{1});
-    tx_ev_exp[1]++;
-    pool_send('{0, 2, 3, 4});
-    tx_wait_idle(int'(reg_reorder_wait) + 4000);
-
-    // Lost middle segment, and the next first segment comes after the drop
-    pool_clear();
-    pool_add(8 * 150);
-    pool_add(8 * 70);
-    pool_expect('{1});
-    tx_ev_exp[1]++;
-    pool_send('{0, 2, 4});
-    tx_wait_idle(int'(reg_reorder_wait) + 200);
-    pool_send('{3});
-    tx_wait_idle(4000);
-
-    // Segment of a frame without its first segment is never sent
-    pool_clear();
-    pool_add(8 * 150);
-    pool_add(8 * 40);
-    pool.delete(0);
-    pool_expect('{1});
-    tx_ev_exp[1] += 1;
-    pool_send('{0, 1, 2});
-    tx_wait_idle(int'(reg_reorder_wait) + 4000);
-
-    // Forty numbers skipped into an idle window
-    tx_seq += 40;
-    tx_frame(8 * 50, 0, 0);
-    tx_wait_idle(4000);
-
-    // Late frame overtaken while the line holds most of the ring
-    // Ten long frames on a slow line leave room for five places of 256 bytes,
-    // so the first segment of the frame after the late one finds no place in
-    // an empty window. The empty window is dropped and counted, that segment
-    // becomes the head, and the late segments come in as repeats.
-    set_cfg(1'b0, 256, 2000);
-    take_gap = 200;
-    pool_clear();
-    for (int i = 0; i < 10; i++) pool_add(8 * 1500);
-    pool_add(8 * 1100);
-    pool_add(8 * 100);
-    pool_expect('{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 11});
-    tx_ev_exp[1]++;
-    tx_ev_exp[2] += 5;
-    begin
-      int order[$];
-      for (int i = 0; i < 60; i++) order.push_back(i);
-      order.push_back(65);
-      for (int i = 60; i < 65; i++) order.push_back(i);
-      pool_send(order);
-    end
-    take_gap = 5;
-    tx_wait_idle(80000);
-    take_gap = 6;
-    set_cfg(1'b0, 64, 2000);
-
-    // Far-end restart far below the head, then within the repeat range
-    tx_seq -= 5000;
-    tx_frame(8 * 50 + 3, 0, 0);
-    tx_wait_idle(4000);
-    begin
-      automatic int head = tx_seq;
-      tx_seq -= 100;
-      tx_ev_exp[2]++;
-      tx_frame(8 * 20, 0, 1);
-      tx_seq = head;
-    end
-    tx_frame(8 * 60, 0, 0);
-    tx_wait_idle(4000);
-
-    // Frames of exactly 32 and 33 segments
-    // The 33rd segment forces the drop of the other 32 and then follows the
-    // dropped run, so the frame counts once
-    tx_frame(8 * 32 * 64, 0, 0);
-    tx_wait_idle(30000);
-    tx_ev_exp[1] += 1;
-    tx_frame(8 * 33 * 64, 0, 1);
-    tx_frame(8 * 40, 0, 0);
-    tx_wait_idle(30000);
-
-    // Reset between the first and second segments of a frame
-    pool_clear();
-    pool_add(8 * 150);
-    pool_add(8 * 30);
-    pool_expect('{1});
-    pool_send('{0});
-    tx_wait_idle(200);
-    pulse_reset();
-    // The two tail segments are one run, counted once
-    tx_ev_exp[1] += 1;
-    pool_send('{1, 2, 3});
-    tx_wait_idle(4000);
-
-    // Frame across the sequence number wrap
-    tx_seq = 32'h7FFF_FFFE;
-    tx_frame(8 * 150 + 5, 0, 0);
-    tx_frame(8 * 30, 1, 0);
-    tx_wait_idle(6000);
-    set_cfg(1'b1, 100, 2000);
-    for (int f = 0; f < 20; f++) begin
-      automatic int r = $urandom_range(0, 9);
-      automatic int mode = (r < 6) ? 0 : (r < 8) ? 1 : 2;
-      tx_frame(8 * $urandom_range(1, 300) + $urandom_range(0, 7), mode, 0);
-    end
-    tx_frame(8 * 300, 0, 0);
-    tx_wait_idle(30000);
-
-    // Line stopped with 32 frames queued and a complete frame at the head
-    // A segment 32 numbers ahead is lost at once instead of holding the input
-    // until the line starts its next frame. The frames before it are sent,
-    // and its own frame is dropped and counted once when the head reaches it.
-    set_cfg(1'b0, 64, 2000);
-    line_stop = 1'b1;
-    begin
-      int sent = 0;
-      int lost_seq;
-      int resume;
-      while (!dut_egr.dq_full && sent < 40) begin
-        tx_frame(64, 0, 0);
-        sent++;
+      repeat (200) @(negedge clk);
+      if (exp_segs.size() != 3 || got_segs.size() != 3) begin
+        $display("ERROR three-packet frame gave %0d segments, model %0d", got_segs.size(),
+                 exp_segs.size());
+        errors++;
       end
-      tx_frame(64, 0, 0);
-      tx_wait_idle(20);
-      $display("line stopped after %0d frames", sent + 1);
-      in_wait_max = 0;
-      resume = tx_seq;
-      lost_seq = tx_seq + 31;
-      tx_seq = lost_seq;
-      fork
-        begin
-          tx_wait_idle(5000);
-          line_stop = 1'b0;
-        end
-      join_none
-      tx_frame(64, 0, 1);
-      $display("segment %0d ahead of a full line queue taken after %0d cycles", lost_seq - resume + 1,
-               in_wait_max);
-      wait (!line_stop);
-      take_gap = 5;
-      tx_wait_idle(3000);
-      tx_seq = resume;
-      for (int i = 0; i < 31; i++) tx_frame(64, 0, 0);
-      tx_seq = lost_seq + 1;
+      drain(1);
+
+      // Random frames, LSB first, with backpressure
+      ready_pct = 70;
+      run_random(60);
+      flush_line();
+
+      // MSB first and a segment size off the word grid
+      set_cfg(1'b1, 100, 2000);
+      repeat (3) put_flag();
+      run_random(60);
+      drain(400);
+
+      // Short frames and runts
+      for (int n = 1; n <= 24; n++) begin
+        put_frame(n, 0);
+        feed_line();
+      end
+      for (int n = 0; n < 6; n++) begin
+        bit b[$];
+        for (int i = 0; i < n; i++) line.push_back(1'b0);
+        put_flag();
+      end
+      flush_line();
+
+      // Overlong frames
+      set_cfg(1'b0, 64, 200);
+      ready_pct = 100;
+      put_frame(8 * 250, 0);
+      put_frame(8 * 200, 0);
+      put_frame(8 * 201 + 1, 0);
+      put_frame(8 * 100 + 5, 0);
+      flush_line();
+
+      // Resync inside a frame
+      set_cfg(1'b0, 64, 2000);
+      put_frame(8 * 180, 0);
+      begin
+        bit keep[$];
+        repeat (900) keep.push_back(line.pop_front());
+        line = keep;
+      end
+      feed_line();
+      drain(300);
+      @(negedge clk);
+      trk_resync = 1'b1;
+      ref_resync();
+      @(negedge clk);
+      trk_resync = 1'b0;
+      repeat (2) put_flag();
+      put_frame(8 * 70 + 2, 0);
+      repeat (2) put_flag();
+      feed_line();
+      drain(400);
+
+      // Transmit side: reassembly and line
+      set_cfg(1'b0, 64, 2000);
+      tx_frame(8 * 150 + 3, 0, 0);
+      tx_frame(8 * 20 + 1, 0, 0);
+
+      // Segments of the next frame overtake a middle or last segment
+      tx_pair(8 * 150 + 3, 8 * 40, '{0, 2, 3, 1});
+      tx_pair(8 * 150 + 3, 8 * 40, '{0, 1, 3, 2});
+      tx_pair(8 * 150 + 3, 8 * 100, '{0, 2, 3, 4, 1});
+      for (int f = 0; f < 30; f++) begin
+        automatic int r = $urandom_range(0, 9);
+        automatic int mode = (r < 5) ? 0 : (r < 7) ? 1 : (r < 8) ? 2 : (r < 9) ? 3 : 4;
+        tx_frame(8 * $urandom_range(1, 300) + $urandom_range(0, 7), mode, 0);
+      end
+      tx_frame(8 * 200, 5, 0);
+      tx_frame(8 * 130, 0, 0);
+      tx_frame(8 * 90 + 6, 0, 0);
+      tx_wait_idle(60000);
+
+      // Third and fourth frames overtake the second segment of the first
+      pool_clear();
+      pool_add(8 * 100);
+      pool_add(8 * 20);
+      pool_add(8 * 30);
+      pool_add(8 * 10);
+      pool_expect('{0, 1, 2, 3});
+      pool_send('{0, 2, 3, 4, 1});
+      tx_wait_idle(8000);
+
+      // Lost middle segment: the next frame keeps its own places
+      pool_clear();
+      pool_add(8 * 150);
+      pool_add(8 * 70);
+      pool_expect('{1});
       tx_ev_exp[1]++;
-      tx_frame(64, 0, 0);
+      pool_send('{0, 2, 3, 4});
       tx_wait_idle(int'(reg_reorder_wait) + 4000);
+
+      // Lost middle segment, and the next first segment comes after the drop
+      pool_clear();
+      pool_add(8 * 150);
+      pool_add(8 * 70);
+      pool_expect('{1});
+      tx_ev_exp[1]++;
+      pool_send('{0, 2, 4});
+      tx_wait_idle(int'(reg_reorder_wait) + 200);
+      pool_send('{3});
+      tx_wait_idle(4000);
+
+      // Segment of a frame without its first segment is never sent
+      pool_clear();
+      pool_add(8 * 150);
+      pool_add(8 * 40);
+      pool.delete(0);
+      pool_expect('{1});
+      tx_ev_exp[1] += 1;
+      pool_send('{0, 1, 2});
+      tx_wait_idle(int'(reg_reorder_wait) + 4000);
+
+      // Forty numbers skipped into an idle window
+      tx_seq += 40;
+      tx_frame(8 * 50, 0, 0);
+      tx_wait_idle(4000);
+
+      // Late frame overtaken while the line holds most of the ring
+      // Ten long frames on a slow line leave room for five places of 256 bytes,
+      // so the first segment of the frame after the late one finds no place in
+      // an empty window. The empty window is dropped and counted, that segment
+      // becomes the head, and the late segments come in as repeats.
+      set_cfg(1'b0, 256, 2000);
+      take_gap = 200;
+      pool_clear();
+      for (int i = 0; i < 10; i++) pool_add(8 * 1500);
+      pool_add(8 * 1100);
+      pool_add(8 * 100);
+      pool_expect('{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 11});
+      tx_ev_exp[1]++;
+      tx_ev_exp[2] += 5;
+      begin
+        int order[$];
+        for (int i = 0; i < 60; i++) order.push_back(i);
+        order.push_back(65);
+        for (int i = 60; i < 65; i++) order.push_back(i);
+        pool_send(order);
+      end
+      take_gap = 5;
+      tx_wait_idle(80000);
       take_gap = 6;
-    end
+      set_cfg(1'b0, 64, 2000);
 
-    // Forty microseconds of delay near the line's own limit
-    // The line makes two bits a cycle, so the builder takes one byte in five
-    // cycles here and the segments come at 0.17 bytes a cycle. One segment
-    // is 23000 cycles late under a reorder time of 24000, the frames behind
-    // it take 8 KB of places, and none is lost.
-    set_cfg(1'b0, 1024, 2000);
-    take_gap = 5;
-    reg_reorder_wait = 24'd24000;
-    begin
-      int sizes[$];
-      repeat (12) sizes.push_back(2000);
-      paced_send(sizes, 170, '{3}, 23000);
-    end
-    tx_wait_idle(40000);
+      // Far-end restart far below the head, then within the repeat range
+      tx_seq -= 5000;
+      tx_frame(8 * 50 + 3, 0, 0);
+      tx_wait_idle(4000);
+      begin
+        automatic int head = tx_seq;
+        tx_seq -= 100;
+        tx_ev_exp[2]++;
+        tx_frame(8 * 20, 0, 1);
+        tx_seq = head;
+      end
+      tx_frame(8 * 60, 0, 0);
+      tx_wait_idle(4000);
 
-    // The scm_fast frames at its rate of about 0.1 bytes a cycle
-    set_cfg(1'b0, 256, 2000);
-    take_gap = 10;
-    paced_send('{64, 1500, 200, 999, 65, 1200, 128, 1499, 777, 64}, 90, '{2}, 23000);
-    tx_wait_idle(80000);
-    take_gap = 6;
-    reg_reorder_wait = 24'd3000;
+      // Frames of exactly 32 and 33 segments
+      // The 33rd segment forces the drop of the other 32 and then follows the
+      // dropped run, so the frame counts once
+      tx_frame(8 * 32 * 64, 0, 0);
+      tx_wait_idle(30000);
+      tx_ev_exp[1] += 1;
+      tx_frame(8 * 33 * 64, 0, 1);
+      tx_frame(8 * 40, 0, 0);
+      tx_wait_idle(30000);
+
+      // Reset between the first and second segments of a frame
+      pool_clear();
+      pool_add(8 * 150);
+      pool_add(8 * 30);
+      pool_expect('{1});
+      pool_send('{0});
+      tx_wait_idle(200);
+      pulse_reset();
+      // The two tail segments are one run, counted once
+      tx_ev_exp[1] += 1;
+      pool_send('{1, 2, 3});
+      tx_wait_idle(4000);
+
+      // Frame across the sequence number wrap
+      tx_seq = 32'h7FFF_FFFE;
+      tx_frame(8 * 150 + 5, 0, 0);
+      tx_frame(8 * 30, 1, 0);
+      tx_wait_idle(6000);
+      set_cfg(1'b1, 100, 2000);
+      for (int f = 0; f < 20; f++) begin
+        automatic int r = $urandom_range(0, 9);
+        automatic int mode = (r < 6) ? 0 : (r < 8) ? 1 : 2;
+        tx_frame(8 * $urandom_range(1, 300) + $urandom_range(0, 7), mode, 0);
+      end
+      tx_frame(8 * 300, 0, 0);
+      tx_wait_idle(30000);
+
+      // Line stopped with 32 frames queued and a complete frame at the head
+      // A segment 32 numbers ahead is lost at once instead of holding the input
+      // until the line starts its next frame. The frames before it are sent,
+      // and its own frame is dropped and counted once when the head reaches it.
+      set_cfg(1'b0, 64, 2000);
+      line_stop = 1'b1;
+      begin
+        int sent = 0;
+        int lost_seq;
+        int resume;
+        while (!dut_egr.dq_full && sent < 40) begin
+          tx_frame(64, 0, 0);
+          sent++;
+        end
+        tx_frame(64, 0, 0);
+        tx_wait_idle(20);
+        $display("line stopped after %0d frames", sent + 1);
+        in_wait_max = 0;
+        resume = tx_seq;
+        lost_seq = tx_seq + 31;
+        tx_seq = lost_seq;
+        fork
+          begin
+            tx_wait_idle(5000);
+            line_stop = 1'b0;
+          end
+        join_none
+        tx_frame(64, 0, 1);
+        $display("segment %0d ahead of a full line queue taken after %0d cycles",
+                 lost_seq - resume + 1, in_wait_max);
+        wait (!line_stop);
+        take_gap = 5;
+        tx_wait_idle(3000);
+        tx_seq = resume;
+        for (int i = 0; i < 31; i++) tx_frame(64, 0, 0);
+        tx_seq = lost_seq + 1;
+        tx_ev_exp[1]++;
+        tx_frame(64, 0, 0);
+        tx_wait_idle(int'(reg_reorder_wait) + 4000);
+        take_gap = 6;
+      end
+
+      // Forty microseconds of delay near the line's own limit
+      // The line makes two bits a cycle, so the builder takes one byte in five
+      // cycles here and the segments come at 0.17 bytes a cycle. One segment
+      // is 23000 cycles late under a reorder time of 24000, the frames behind
+      // it take 8 KB of places, and none is lost.
+      set_cfg(1'b0, 1024, 2000);
+      take_gap = 5;
+      reg_reorder_wait = 24'd24000;
+      begin
+        int sizes[$];
+        repeat (12) sizes.push_back(2000);
+        paced_send(sizes, 170, '{3}, 23000);
+      end
+      tx_wait_idle(40000);
+
+      // The scm_fast frames at its rate of about 0.1 bytes a cycle
+      set_cfg(1'b0, 256, 2000);
+      take_gap = 10;
+      paced_send('{64, 1500, 200, 999, 65, 1200, 128, 1499, 777, 64}, 90, '{2}, 23000);
+      tx_wait_idle(80000);
+      take_gap = 6;
+      reg_reorder_wait = 24'd3000;
     end
     tx_ev_exp[0] = tx_frames_ok + tx_sent_unseen;
     if (tx_expect.size() != 0) begin
@@ -1246,14 +1251,10 @@ module tb_hdlc;
     $display("longest input wait %0d cycles", in_wait_all);
     if (exp_segs.size() != 0 || got_segs.size() != 0) begin
       $display("ERROR %0d segments missing, %0d extra", exp_segs.size(), got_segs.size());
-      foreach (got_segs[i])
-      $display(
-          "  extra: %0d bytes end %0d abort %0d bits %0d",
-          got_segs[i].data.size(),
-          got_segs[i].e,
-          got_segs[i].abort,
-          got_segs[i].last_bits
-      );
+      foreach (got_segs[i]) begin
+        $display("  extra: %0d bytes end %0d abort %0d bits %0d", got_segs[i].data.size(),
+                 got_segs[i].e, got_segs[i].abort, got_segs[i].last_bits);
+      end
       errors++;
     end
     for (int i = 0; i < 4; i++) begin
