@@ -91,6 +91,10 @@ module cj_pkt #(
   wire [3:0] ft_seg_mode;
   wire [43:0] ft_seg;
   wire [51:0] ft_vbytes;
+  wire ft_word0_we;
+  wire [6:0] ft_word0_slot;
+  wire ft_word0_en;
+  wire [8:0] ft_word0_cap;
 
   cj_pkt_ftab #(
       .LINK(LINK)
@@ -112,7 +116,11 @@ module cj_pkt #(
       .ft_lim       (ft_lim),
       .ft_seg_mode  (ft_seg_mode),
       .ft_seg       (ft_seg),
-      .ft_vbytes    (ft_vbytes)
+      .ft_vbytes    (ft_vbytes),
+      .ft_word0_we  (ft_word0_we),
+      .ft_word0_slot(ft_word0_slot),
+      .ft_word0_en  (ft_word0_en),
+      .ft_word0_cap (ft_word0_cap)
   );
 
   // CONTROL BYTES
@@ -239,6 +247,8 @@ module cj_pkt #(
   wire [7:0] pg_page;
   wire pg_none;
   wire [323:0] pg_held;
+  wire pg_freed;
+  wire [5:0] pg_freed_flow;
   wire pg_alloc;
   wire [5:0] pg_alloc_flow;
   wire wr_lk_we;
@@ -274,6 +284,10 @@ module cj_pkt #(
       .ft_en        (ft_en),
       .ft_cap       (ft_cap),
       .ft_seq       (ft_seq),
+      .ft_word0_we  (ft_word0_we),
+      .ft_word0_slot(ft_word0_slot),
+      .ft_word0_en  (ft_word0_en),
+      .ft_word0_cap (ft_word0_cap),
       .trk_bank     (trk_bank),
       .sch_shed     (sch_shed),
       .op_next_load (op_next_load),
@@ -297,6 +311,8 @@ module cj_pkt #(
       .pg_page      (pg_page),
       .pg_none      (pg_none),
       .pg_held      (pg_held),
+      .pg_freed     (pg_freed),
+      .pg_freed_flow(pg_freed_flow),
       .pg_alloc     (pg_alloc),
       .pg_alloc_flow(pg_alloc_flow),
       .wr_lk_we     (wr_lk_we),
@@ -409,6 +425,8 @@ module cj_pkt #(
       .pg_page       (pg_page),
       .pg_none       (pg_none),
       .pg_held       (pg_held),
+      .pg_freed      (pg_freed),
+      .pg_freed_flow (pg_freed_flow),
       .lk_we         (lk_we),
       .lk_page       (lk_page),
       .lk_next       (lk_next),

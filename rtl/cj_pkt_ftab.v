@@ -20,7 +20,11 @@ module cj_pkt_ftab #(
     output wire [  43:0] ft_lim,         // 11 bits at 11(2b+k), k 0 VSD, 1 Ctrl_AxC
     output wire [   3:0] ft_seg_mode,
     output wire [  43:0] ft_seg,
-    output wire [  51:0] ft_vbytes       // 13 bits at 13(2b+k)
+    output wire [  51:0] ft_vbytes,      // 13 bits at 13(2b+k)
+    output wire          ft_word0_we,
+    output wire [   6:0] ft_word0_slot,  // 36b+f
+    output wire          ft_word0_en,
+    output wire [   8:0] ft_word0_cap
 );
 
   // Shared constant files, most of their names serve other units
@@ -222,5 +226,11 @@ module cj_pkt_ftab #(
   assign ft_seg_mode = ft_segm_q;
   assign ft_seg = ft_seg_q;
   assign ft_vbytes = ft_vbytes_q;
+
+  // Word 0 write of this cycle, forwarded to the writer's flow lookup
+  assign ft_word0_we = ft_we && (ft_wword == 3'd0);
+  assign ft_word0_slot = ft_slot;
+  assign ft_word0_en = tbl_wdata_q[CJ_FL_EN];
+  assign ft_word0_cap = tbl_wdata_q[CJ_FL_CAP_LSB+:9];
 
 endmodule

@@ -14,6 +14,8 @@ module cj_pkt_page #(
     output wire [          PAGE_W-1:0] pg_page,
     output wire                        pg_none,
     output wire [FLOWS*(PAGE_W+1)-1:0] pg_held,
+    output wire                        pg_freed,
+    output wire [          FLOW_W-1:0] pg_freed_flow,
     input  wire                        lk_we,
     input  wire [          PAGE_W-1:0] lk_page,
     input  wire [          PAGE_W-1:0] lk_next,
@@ -142,6 +144,8 @@ module cj_pkt_page #(
   assign wk_ren = wk_accept || wk_more;
   assign wk_raddr = wk_more ? wk_next : wk_new_page;
   assign dr_ready = wk_gnt[2];
+  assign pg_freed = wk_free;
+  assign pg_freed_flow = wk_owner;
 
   // FREE LIST
   // Pages that were never used are handed out from a counter first, so the

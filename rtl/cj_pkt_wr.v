@@ -6,6 +6,10 @@ module cj_pkt_wr (
     input  wire [  71:0] ft_en,
     input  wire [ 647:0] ft_cap,
     input  wire [2231:0] ft_seq,
+    input  wire          ft_word0_we,
+    input  wire [   6:0] ft_word0_slot,
+    input  wire          ft_word0_en,
+    input  wire [   8:0] ft_word0_cap,
     input  wire          trk_bank,
     input  wire          sch_shed,
     input  wire          op_next_load,
@@ -29,6 +33,8 @@ module cj_pkt_wr (
     input  wire [   7:0] pg_page,
     input  wire          pg_none,
     input  wire [ 323:0] pg_held,
+    input  wire          pg_freed,
+    input  wire [   5:0] pg_freed_flow,
     output wire          pg_alloc,
     output wire [   5:0] pg_alloc_flow,
     output wire          wr_lk_we,
@@ -141,16 +147,43 @@ module cj_pkt_wr (
   wire [7:0] st_hfn_f = sr_entry[15:8];
   wire [7:0] st_xs_f = sr_entry[7:0];
 
+  // FLOW LOOKUP
+  // The flow fields of a word are read in the cycle it enters the writer
+  // stage, so the page decision starts from flops. The copies take the
+  // writer's update of the same flow in that cycle, a flow table write in
+  // that cycle or while the word waits, and every page allocated or freed.
+  reg [1:0] wr_mode_s1;
+  reg wr_bank_s1;
+  reg [10:0] wr_len_s1;
+  reg [7:0] wr_cur_s1;
+  reg wr_en0_s1;
+  reg wr_en1_s1;
+  reg [8:0] wr_cap0_s1;
+  reg [8:0] wr_cap1_s1;
+  reg [8:0] wr_held_s1;
+
+  wire [35:0] ft_en_b0 = ft_en[35:0];
+  wire [35:0] ft_en_b1 = ft_en[71:36];
+  wire [323:0] ft_cap_b0 = ft_cap[323:0];
+  wire [323:0] ft_cap_b1 = ft_cap[647:324];
+  wire [5:0] look_f = op_next_flow;
+  wire look_same = (look_f == op_flow);
+  wire look_word0_b0 = ft_word0_we && (ft_word0_slot == {1'b0, look_f});
+  wire look_word0_b1 = ft_word0_we && (ft_word0_slot == 7'd36 + {1'b0, look_f});
+  wire hold_word0_b0 = ft_word0_we && (ft_word0_slot == {1'b0, op_flow});
+  wire hold_word0_b1 = ft_word0_we && (ft_word0_slot == 7'd36 + {1'b0, op_flow});
+  wire [8:0] look_held = pg_held[9*look_f+:9] - {8'd0, pg_freed && (pg_freed_flow == look_f)};
+  wire [8:0] look_held_up = look_held + 9'd1;
+  wire [8:0] hold_held = wr_held_s1 - {8'd0, pg_freed && (pg_freed_flow == op_flow)};
+
   // WORD DECODE
   wire [5:0] wr_f = op_flow;
-  wire [1:0] wr_mode = st_mode[wr_f];
+  wire [1:0] wr_mode = wr_mode_s1;
   wire wr_axc = !wr_f[5];
   wire wr_fcm = (wr_f == CJ_FLOW_FCM);
   wire wr_ctl = wr_f[5] && !wr_fcm;
-  wire [6:0] wr_slot_op = op_bank ? (7'd36 + {1'b0, wr_f}) : {1'b0, wr_f};
-  wire wr_bank = (wr_mode == M_IDLE) ? op_bank : st_bank[wr_f];
-  wire [6:0] wr_slot = wr_bank ? (7'd36 + {1'b0, wr_f}) : {1'b0, wr_f};
-  wire wr_en_op = ft_en[wr_slot_op];
+  wire wr_bank = (wr_mode == M_IDLE) ? op_bank : wr_bank_s1;
+  wire wr_en_op = op_bank ? wr_en1_s1 : wr_en0_s1;
   wire wr_open_now = (wr_mode == M_IDLE) && wr_en_op;
   wire wr_active = wr_open_now || (wr_mode == M_OPEN);
 
@@ -165,7 +198,7 @@ module cj_pkt_wr (
 
   wire [10:0] wr_len0 = wr_axc ? CJ_AXC_PAY_OFF[10:0] : (wr_ctl ? CJ_CTL_PAY_OFF[10:0] : 11'd0);
   wire [127:0] wr_part0 = wr_ctl ? {56'd0, wr_subtype, 64'd0} : 128'd0;
-  wire [10:0] wr_len_q = st_len[wr_f];
+  wire [10:0] wr_len_q = wr_len_s1;
   wire [10:0] wr_base_len = wr_open_now ? wr_len0 : wr_len_q;
   wire [127:0] wr_base_part = wr_open_now ? wr_part0 : st_part_f;
 
@@ -189,8 +222,8 @@ module cj_pkt_wr (
   wire wr_skip_alloc = op_last && op_discard;
   wire wr_need_page = (wr_open_now || wr_need_more) && !wr_skip_alloc;
   wire wr_too_long = wr_new_len > LEN_MAX;
-  wire [8:0] wr_cap = ft_cap[9*wr_slot+:9];
-  wire [8:0] wr_held = pg_held[9*wr_f+:9];
+  wire [8:0] wr_cap = wr_bank ? wr_cap1_s1 : wr_cap0_s1;
+  wire [8:0] wr_held = wr_held_s1;
   wire wr_at_cap = (wr_cap != 9'd0) && (wr_held >= wr_cap);
   wire wr_fail_nopage = wr_need_page && (pg_none || wr_too_long);
   wire wr_fail_cap = wr_need_page && !wr_fail_nopage && wr_at_cap;
@@ -203,13 +236,13 @@ module cj_pkt_wr (
   wire wr_alloc = wr_take && wr_need_page && !wr_drop_now;
   wire wr_keep = wr_take && wr_active && !wr_drop_now;
   wire wr_close = wr_take && op_last && (wr_active || (wr_mode == M_DROP));
-  wire [7:0] wr_page_now = wr_open_now ? pg_page : st_cur[wr_f];
+  wire [7:0] wr_page_now = wr_open_now ? pg_page : wr_cur_s1;
 
   assign op_take = wr_take;
   assign pg_alloc = wr_alloc;
   assign pg_alloc_flow = wr_f;
   assign wr_lk_we = wr_alloc && !wr_open_now;
-  assign wr_lk_page = st_cur[wr_f];
+  assign wr_lk_page = wr_cur_s1;
   assign wr_lk_next = pg_page;
   assign wf_push_w = wr_keep && wr_complete && !wr_is_w1;
   assign wf_addr_w = {wr_page_now, wr_widx[3:0]};
@@ -244,6 +277,25 @@ module cj_pkt_wr (
   // is discarded but still takes its number, so the far end sees the loss.
   wire wr_seq_step = wr_close && (!op_discard || wr_axc) && !wr_fcm;
 
+  // NEXT FLOW STATE
+  reg [1:0] wr_mode_next;
+  always @(*) begin
+    if (op_last) begin
+      wr_mode_next = M_IDLE;
+    end else begin
+      case (wr_mode)
+        M_IDLE:  wr_mode_next = !wr_en_op ? M_SKIP : (wr_drop_now ? M_DROP : M_OPEN);
+        M_OPEN:  wr_mode_next = wr_drop_now ? M_DROP : M_OPEN;
+        default: wr_mode_next = wr_mode;
+      endcase
+    end
+  end
+
+  wire wr_set_cur = wr_alloc || (wr_keep && wr_open_now);
+  wire wr_bank_next = (wr_keep && wr_open_now) ? op_bank : wr_bank_s1;
+  wire [10:0] wr_len_next = wr_keep ? wr_new_len[10:0] : wr_len_s1;
+  wire [7:0] wr_cur_next = wr_set_cur ? pg_page : wr_cur_s1;
+
   // STATE UPDATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,47 +313,22 @@ module cj_pkt_wr (
       st_en_prev <= {CJ_FLOWS{1'b0}};
     end else begin
       if (wr_take) begin
-        case (wr_mode)
-          M_IDLE: begin
-            if (!wr_en_op) begin
-              st_mode[wr_f] <= op_last ? M_IDLE : M_SKIP;
-            end else if (wr_drop_now) begin
-              st_mode[wr_f] <= op_last ? M_IDLE : M_DROP;
-              st_capdrop[wr_f] <= wr_fail_cap;
-              st_pages[wr_f] <= 1'b0;
-            end else begin
-              st_mode[wr_f] <= op_last ? M_IDLE : M_OPEN;
-              st_bank[wr_f] <= op_bank;
-              st_s[wr_f] <= op_s;
-              st_first[wr_f] <= pg_page;
-              st_cur[wr_f] <= pg_page;
-              st_len[wr_f] <= wr_new_len[10:0];
-            end
-          end
-          M_OPEN: begin
-            if (wr_drop_now) begin
-              st_mode[wr_f] <= op_last ? M_IDLE : M_DROP;
-              st_capdrop[wr_f] <= wr_fail_cap;
-              st_pages[wr_f] <= 1'b1;
-            end else begin
-              st_mode[wr_f] <= op_last ? M_IDLE : M_OPEN;
-              st_len[wr_f]  <= wr_new_len[10:0];
-              if (wr_alloc) begin
-                st_cur[wr_f] <= pg_page;
-              end
-            end
-          end
-          M_SKIP: begin
-            if (op_last) begin
-              st_mode[wr_f] <= M_IDLE;
-            end
-          end
-          default: begin
-            if (op_last) begin
-              st_mode[wr_f] <= M_IDLE;
-            end
-          end
-        endcase
+        st_mode[wr_f] <= wr_mode_next;
+      end
+      if (wr_keep) begin
+        st_len[wr_f] <= wr_new_len[10:0];
+      end
+      if (wr_set_cur) begin
+        st_cur[wr_f] <= pg_page;
+      end
+      if (wr_keep && wr_open_now) begin
+        st_bank[wr_f]  <= op_bank;
+        st_s[wr_f]     <= op_s;
+        st_first[wr_f] <= pg_page;
+      end
+      if (wr_take && wr_drop_now) begin
+        st_capdrop[wr_f] <= wr_fail_cap;
+        st_pages[wr_f]   <= (wr_mode == M_OPEN);
       end
 
       // Sequence numbers load when the flow becomes enabled in the bank in force
@@ -324,6 +351,43 @@ module cj_pkt_wr (
 
   assign sr_we = wr_keep;
   assign sr_wdata = {wr_part_next, wr_w1_next, wr_pos_next, wr_hfn_next, wr_xs_next};
+
+  // LOOKUP REGISTERS
+  wire look_fwd = wr_take && look_same;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_mode_s1 <= M_IDLE;
+      wr_bank_s1 <= 1'b0;
+      wr_len_s1  <= 11'd0;
+      wr_cur_s1  <= 8'd0;
+      wr_en0_s1  <= 1'b0;
+      wr_en1_s1  <= 1'b0;
+      wr_cap0_s1 <= 9'd0;
+      wr_cap1_s1 <= 9'd0;
+      wr_held_s1 <= 9'd0;
+    end else if (op_next_load) begin
+      wr_mode_s1 <= look_fwd ? wr_mode_next : st_mode[look_f];
+      wr_bank_s1 <= look_fwd ? wr_bank_next : st_bank[look_f];
+      wr_len_s1  <= look_fwd ? wr_len_next : st_len[look_f];
+      wr_cur_s1  <= look_fwd ? wr_cur_next : st_cur[look_f];
+      wr_en0_s1  <= look_word0_b0 ? ft_word0_en : ft_en_b0[look_f];
+      wr_en1_s1  <= look_word0_b1 ? ft_word0_en : ft_en_b1[look_f];
+      wr_cap0_s1 <= look_word0_b0 ? ft_word0_cap : ft_cap_b0[9*look_f+:9];
+      wr_cap1_s1 <= look_word0_b1 ? ft_word0_cap : ft_cap_b1[9*look_f+:9];
+      wr_held_s1 <= (pg_alloc && look_same) ? look_held_up : look_held;
+    end else begin
+      if (hold_word0_b0) begin
+        wr_en0_s1  <= ft_word0_en;
+        wr_cap0_s1 <= ft_word0_cap;
+      end
+      if (hold_word0_b1) begin
+        wr_en1_s1  <= ft_word0_en;
+        wr_cap1_s1 <= ft_word0_cap;
+      end
+      wr_held_s1 <= hold_held;
+    end
+  end
 
   // CLOSE HAND-OVER
   always @(posedge clk or negedge rst_n) begin
@@ -348,7 +412,7 @@ module cj_pkt_wr (
         cs_status <= wr_status;
         cs_pages <= wr_pages;
         cs_first <= wr_open_now ? pg_page : st_first[wr_f];
-        cs_cur <= wr_open_now ? pg_page : (wr_alloc ? pg_page : st_cur[wr_f]);
+        cs_cur <= wr_open_now ? pg_page : (wr_alloc ? pg_page : wr_cur_s1);
         cs_len <= wr_new_len[10:0];
         cs_bank <= wr_bank;
         cs_s <= wr_open_now ? op_s : st_s[wr_f];
