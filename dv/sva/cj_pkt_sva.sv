@@ -93,7 +93,21 @@ module cj_pkt_sva (
     input logic         wk_ren,
     input logic [  7:0] wk_raddr,
     input logic         wk_busy,
-    input logic [ 14:0] wk_rdata
+    input logic [ 14:0] wk_rdata,
+    input logic [  5:0] op_flow,
+    input logic [ 71:0] ft_en,
+    input logic [647:0] ft_cap,
+    input logic [  1:0] st_mode         [36],
+    input logic [ 35:0] st_bank,
+    input logic [ 10:0] st_len          [36],
+    input logic [  7:0] st_cur          [36],
+    input logic [  1:0] look_mode,
+    input logic         look_bank,
+    input logic [ 10:0] look_len,
+    input logic [  7:0] look_cur,
+    input logic [  1:0] look_en,
+    input logic [ 17:0] look_cap,
+    input logic [  8:0] look_held
 );
 
   localparam int PAGES = 256;
@@ -367,6 +381,26 @@ module cj_pkt_sva (
   a_held_flow :
   assert property (sv_held_ok);
 
+  // WRITER LOOKUP
+  // The writer decides from copies of its word's flow fields, read one cycle
+  // ahead. Each copy must equal the field it stands for whenever a word is in
+  // the writer stage, also after a write of the same flow in the cycle before,
+  // a page allocated or freed meanwhile, or a flow table write while it waits.
+  a_look_mode :
+  assert property (op_valid |-> look_mode == st_mode[op_flow]);
+  a_look_bank :
+  assert property (op_valid |-> look_bank == st_bank[op_flow]);
+  a_look_len :
+  assert property (op_valid |-> look_len == st_len[op_flow]);
+  a_look_cur :
+  assert property (op_valid |-> look_cur == st_cur[op_flow]);
+  a_look_en :
+  assert property (op_valid |-> look_en == {ft_en[36+op_flow], ft_en[op_flow]});
+  a_look_cap :
+  assert property (op_valid |-> look_cap == {ft_cap[9*(36+op_flow)+:9], ft_cap[9*op_flow+:9]});
+  a_look_held :
+  assert property (op_valid |-> look_held == pg_held[9*op_flow+:9]);
+
   // UNIT INVARIANTS
   a_tbl_slot :
   assert property (pkt_tbl_rdata != 32'd0 |-> $past(reg_tbl_re, 3));
@@ -479,5 +513,19 @@ bind cj_pkt cj_pkt_sva u_cj_pkt_sva (
     .wk_ren           (u_page.wk_ren),
     .wk_raddr         (u_page.wk_raddr),
     .wk_busy          (u_page.wk_busy),
-    .wk_rdata         (u_page.wk_rdata)
+    .wk_rdata         (u_page.wk_rdata),
+    .op_flow          (op_flow),
+    .ft_en            (ft_en),
+    .ft_cap           (ft_cap),
+    .st_mode          (u_wr.st_mode),
+    .st_bank          (u_wr.st_bank),
+    .st_len           (u_wr.st_len),
+    .st_cur           (u_wr.st_cur),
+    .look_mode        (u_wr.wr_mode_s1),
+    .look_bank        (u_wr.wr_bank_s1),
+    .look_len         (u_wr.wr_len_s1),
+    .look_cur         (u_wr.wr_cur_s1),
+    .look_en          ({u_wr.wr_en1_s1, u_wr.wr_en0_s1}),
+    .look_cap         ({u_wr.wr_cap1_s1, u_wr.wr_cap0_s1}),
+    .look_held        (u_wr.wr_held_s1)
 );

@@ -726,6 +726,25 @@ module tb_pkt;
     fev_ready <= ($urandom_range(1) == 0);
   end
 
+  // WRITER LOOKUP HAZARDS
+  // Cycles in which the writer's flow lookup had to take in a change made in
+  // the same cycle: a page taken by the word ahead of the same flow, a page of
+  // the looked-up or waiting flow freed, a flow table write to that flow.
+  int hz_same_alloc = 0;
+  int hz_free = 0;
+  int hz_table = 0;
+
+  always @(posedge clk) begin
+    if (dut.u_wr.op_next_load && dut.u_wr.look_same && dut.u_wr.wr_alloc) hz_same_alloc++;
+    if (dut.u_page.pg_freed && ((dut.u_wr.op_next_load &&
+        dut.u_page.pg_freed_flow == dut.u_wr.look_f) || (dut.u_wr.op_valid &&
+        !dut.u_wr.op_next_load && dut.u_page.pg_freed_flow == dut.u_wr.op_flow)))
+      hz_free++;
+    if (dut.u_wr.look_word0_b0 || dut.u_wr.look_word0_b1 || (!dut.u_wr.op_next_load &&
+        dut.u_wr.op_valid && (dut.u_wr.hold_word0_b0 || dut.u_wr.hold_word0_b1)))
+      hz_table++;
+  end
+
   // PHASE CONTROL
   task automatic drain(input string phase);
     int quiet = 0;
@@ -898,6 +917,30 @@ module tb_pkt;
     eng_run = 1'b1;
     drain("cap");
     account("cap");
+
+    // Back-to-back words of two capped flows while their pages return, and
+    // cap rewrites of one of them during the traffic
+    begin
+      automatic int base_alloc = hz_same_alloc;
+      automatic int base_free = hz_free;
+      automatic int base_table = hz_table;
+      flow_setup(9, 1'b1, 1'b0, 9'd3, m_seq[9]);
+      flow_setup(10, 1'b1, 1'b0, 9'd3, m_seq[10]);
+      fork
+        run_axc(60, 300, 460, 9, 10, 0);
+        for (int k = 0; k < 40; k++) begin
+          repeat (int'($urandom_range(40, 5))) @(posedge clk);
+          tbl_write(10, 0, {15'd0, (k % 2 == 0) ? 9'd2 : 9'd3, m_id[0][10], 1'b0, 1'b1});
+        end
+      join
+      m_cap[10] = 9'd3;
+      drain("cap overlap");
+      account("cap overlap");
+      $display("cap overlap: lookups with a same-flow page %0d, a free %0d, a table write %0d",
+               hz_same_alloc - base_alloc, hz_free - base_free, hz_table - base_table);
+      if (hz_same_alloc == base_alloc) fail("no lookup behind a same-flow page allocation");
+      if (hz_free == base_free) fail("no lookup while a page of its flow was freed");
+    end
 
     // No free page: 64 frames of four pages fill the buffer
     flow_setup(9, 1'b1, 1'b0, 9'd0, m_seq[9]);
