@@ -119,7 +119,7 @@ address is read and written in the same cycle, as the behavioural model does.
      - 5
      - ``fakeregfile_128x64``, 2 words a row
      - 2
-   * - ``cj_hdlc_egr`` ring banks (``cj_ram_dpm``)
+   * - ``cj_hdlc_tx_ring`` ring banks (``cj_ram_dpm``)
      - 1024 x 64, byte enables
      - 8
      - ``fakeregfile_128x64``, byte enables through the bit mask
@@ -134,7 +134,7 @@ address is read and written in the same cycle, as the behavioural model does.
      - 4
      - ``fakeregfile_64x64``, 4 wide
      - 4
-   * - ``cj_reg_commit`` ``u_snoop``
+   * - ``cj_reg_cmt_scan`` ``u_snoop``
      - 128 x 41
      - 4
      - ``fakeregfile_128x64``
