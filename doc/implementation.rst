@@ -1133,8 +1133,8 @@ one more stage between the packetizer input and the page allocator, and a
 register after the fast C&M egress RAM would remove these groups. The input
 registers and the configuration copies have since been made, and the egress
 check was reworked instead of registered (see `Receive CRC and link
-inputs`_). The packetizer stage and the next-close search have not been
-changed. This is the first figure of ``cj_link`` after
+inputs`_). The packetizer stage and the next-close search were changed
+later (see `Packetizer lookup, gather cut and guard`_). This is the first figure of ``cj_link`` after
 buffering. Its earlier runs were a synthesis without buffering on
 ``ef353a6`` (-9,711 ps) and a synthesis stopped after 31 minutes on
 ``4fbfdc4``.
@@ -1323,13 +1323,131 @@ of each run:
   a port or ends in the group queue ``u_gq`` in either run, so the port path
   into ``u_gq`` seen in ``cj_link`` is not reproduced alone either.
 
-Of the ``cj_link`` groups on ``ad8a755``, these are left and have not been
-changed: the packetizer group from ``u_pkt.u_in`` ``op_s1`` through the
-writer ``cj_pkt_wr`` into the page allocator (-156 ps, 6,336 endpoints), the
-next-close search in ``u_cut`` (-115 ps), the configuration paths into the
+Of the ``cj_link`` groups on ``ad8a755``, the configuration paths into the
 builder (``u_bld`` ``u_tl``) and the ``reg_act_bank`` paths through the
-tracker. ``cj_link`` as a whole has not been
-timed with any of the changes above.
+tracker are left and have not been changed. The packetizer group and the
+next-close search are taken up in the next section. ``cj_link`` as a whole
+has not been timed with any of these changes.
+
+Packetizer lookup, gather cut and guard
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four units were changed for timing and timed alone with ``make -C syn
+timing-<unit> TIMING_UNITS=<unit> SYNTH_UNITS=<unit> NUM_CORES=1`` and the
+default buffered settings (``repair_design`` only, fanout limit 16,
+utilization 40), on the shared machine. A unit alone carries the port budget
+on every port, so a port path in these runs may not exist inside the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit alone
+     - RTL
+     - Cells after buffering
+     - Area (um2)
+     - WC setup WNS (ps)
+     - TNS (ps)
+     - Failing endpoints
+   * - ``cj_pkt``
+     - ``7abe12f``
+     - 125,162
+     - 45,934
+     - -125.6
+     - -310,049
+     - 6,581
+   * - ``cj_pkt``
+     - ``0cd1edc``
+     - 126,292
+     - 46,042
+     - +221.9
+     - 0
+     - 0
+   * - ``cj_axc_gather``
+     - ``7abe12f``
+     - 134,939
+     - 18,407
+     - +63.3
+     - 0
+     - 0
+   * - ``cj_axc_gather``
+     - ``349eaf6``
+     - 134,676
+     - 18,398
+     - +227.7
+     - 0
+     - 0
+   * - ``cj_sch``
+     - ``e33c0dc``
+     - 389,615
+     - 53,033
+     - -7.9
+     - -7.9
+     - 1
+   * - ``cj_hdlc_egr``
+     - ``cc37283``
+     - 28,984
+     - 8,158
+     - -108.2
+     - -37,988.5
+     - 502
+   * - ``cj_hdlc_egr``
+     - ``3164699``
+     - 29,558
+     - 8,197
+     - -100.7
+     - -253.1
+     - 3
+
+The changes are these.
+
+- Packetizer writer (``0cd1edc``). The writer read the mode, length,
+  current page and bank of its word's flow, the flow's enable and page cap
+  in both banks and its page count through 36-way and 72-way selects on
+  ``op_flow``, and its page decision fed the allocator, the link RAM write
+  and the write queue in the same cycle. It now reads these fields in the
+  cycle the word is loaded into the writer stage, into the ``_s1`` copies of
+  ``cj_pkt_wr``, so the decision starts from flops. No cycle is added. A
+  same-flow word ahead is forwarded, a page allocated or freed while the
+  word waits corrects the page count copy (``pg_freed`` from
+  ``cj_pkt_page``), and a flow table word 0 write corrects the enable and
+  cap copies (``ft_word0_*`` from ``cj_pkt_ftab``). ``cj_pkt_sva`` checks
+  every copy against its field while a word is in the stage (``a_look_*``),
+  and ``unit_pkt`` has a phase with two capped flows written back to back
+  while their pages return. The worst internal path is now ``op_s1`` into
+  the link RAMs of ``u_page`` (+258.7 ps, 37 levels). Synthesis of
+  ``cj_pkt`` alone peaks at 6.6 GB.
+- Gather cut (``b872d71``, ``349eaf6``). The four-way and eight-way
+  minimums of the next-close search are balanced trees of two-way minimums,
+  and the keep count has one subtractor per stuffing source, so the
+  distance compare drives only the last mux into ``axg_keep_z``. Registers
+  and cycles are unchanged, and a yosys equivalence check of ``cj_axg_cut``
+  against the old RTL proved all 3,820 points (run by hand, not a make
+  target). On the current RTL the gather alone met timing before the change
+  too, so the -167 ps of ``9d5cc16`` did not return. The worst paths now
+  end in the group queue ``u_gq``.
+- Guard (``e33c0dc``). Each port keeps its own copy of every link's due,
+  masked with the next values of the link-port and shed registers, so the
+  copy equals the masked due in every cycle and the guard's view is no
+  older than before. The minimum over four links is a tree of pairs and the
+  slack add saturates on its carry. ``a_port_due`` in the scheduler checker
+  compares each copy with the masked due. ``slack_g3`` now keeps +330 ps.
+  The one endpoint left ran from ``bf_cycles_q`` into ``u_gap``
+  ``cfg_period`` (40 cells, the product of N_bf and BF_CYCLES in one
+  cycle). The product is now formed from two byte halves over two cycles
+  (``71fff2c``). The gap result settles one cycle later at most, and
+  ``unit_sch_gap`` still sees every result settle within 48 of its 64
+  cycles.
+- Slow C&M transmitter (``3164699``). The held-frame count of the egress
+  stop is an adder tree (+622.9 ps before buffering into ``fl_held``, read
+  by hand with OpenSTA), and the unit is split into ``cj_hdlc_egr``,
+  ``cj_hdlc_tx_head`` and ``cj_hdlc_tx_ring``, which costs about 600 cells
+  of hierarchy. The three failing endpoints after buffering are ``sg_d``
+  from the input port ``prs_cm_seq`` (input delay 521.7 ps, 30 levels), the
+  input stage path that the layout repairs.
+
+``load_full`` gives the same worst latency (219 cycles, 11 of 2,277 packets
+per port above 200) before and after each change, with identical logs and
+captures for the guard and gather changes.
 
 Layout
 ------
