@@ -3,12 +3,14 @@
 
 import argparse
 import concurrent.futures
+import heapq
 import os
 import re
 import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -37,6 +39,17 @@ def read_list(path):
             if line:
                 entries.append(shlex.split(line))
     return entries
+
+
+def read_seconds(path):
+    """Run time of each test in a recent make test, used only to order the work."""
+    seconds = {}
+    if os.path.exists(path):
+        for entry in read_list(path):
+            if len(entry) != 2 or not entry[1].replace(".", "", 1).isdigit():
+                raise SystemExit(f"{path}: expected a test name and its seconds: {' '.join(entry)}")
+            seconds[entry[0]] = float(entry[1])
+    return seconds
 
 
 def read_known(path):
@@ -508,11 +521,21 @@ def main():
     failed_builds = set()
     if opts.no_build:
         benches = []
+    # A test missing from the times file counts as its bench's mean
+    recorded = read_seconds(os.path.join(ROOT, "dv", "test_seconds.txt"))
+    seconds = {}
+    for bench in needed:
+        known_times = [recorded[t[0]] for t in tests if t[1] == bench and t[0] in recorded]
+        mean = sum(known_times) / len(known_times) if known_times else 60.0
+        for test in tests:
+            if test[1] == bench:
+                seconds[test[0]] = recorded.get(test[0], mean)
+
     # Benches with the most test time build first, and each bench's tests
     # start as soon as it is built, while the other benches still compile
     weight = {}
     for test in tests:
-        weight[test[1]] = weight.get(test[1], 0) + (4 if test[0].startswith("load_") else 1)
+        weight[test[1]] = weight.get(test[1], 0) + seconds[test[0]]
     benches.sort(key=lambda b: -weight.get(b[0], 0))
     builders = max(1, opts.jobs // 2)
     build_jobs = os.environ.get("CJ_BUILD_JOBS", str(max(1, (os.cpu_count() or 2) // builders)))
@@ -523,12 +546,29 @@ def main():
     jobs = [None] * len(tests)
     run_pool = concurrent.futures.ThreadPoolExecutor(opts.jobs)
 
+    # READY QUEUE
+    # A free runner takes the longest test of every bench built so far, so
+    # the long tests of a late bench do not wait behind short ones and the
+    # short tests fill the tail
+    ready = []
+    ready_lock = threading.Lock()
+
+    def run_next():
+        with ready_lock:
+            _, index = heapq.heappop(ready)
+        try:
+            jobs[index].set_result(run(tests[index], opts.build, opts.timeout, instrument))
+        except Exception as exc:
+            jobs[index].set_exception(exc)
+
     def start(bench):
-        # Long top-level tests first, so that short ones fill the tail
-        order = sorted((i for i, t in enumerate(tests) if t[1] == bench),
-                       key=lambda i: not tests[i][0].startswith("load_"))
-        for index in order:
-            jobs[index] = run_pool.submit(run, tests[index], opts.build, opts.timeout, instrument)
+        for index, test in enumerate(tests):
+            if test[1] != bench:
+                continue
+            jobs[index] = concurrent.futures.Future()
+            with ready_lock:
+                heapq.heappush(ready, (-seconds[test[0]], index))
+            run_pool.submit(run_next)
 
     if opts.no_build:
         for bench in sorted(needed):
