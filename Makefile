@@ -15,7 +15,7 @@ export CJ_CCACHE_DIR
 # Mutant rows of these tests run; empty means every row
 MUTANT_TESTS ?=
 
-# Mutant copies at once; empty means one less than the cores
+# Mutant copies at once; empty means one less than the cores, two at least
 MUTANT_JOBS ?=
 
 # Group bench builds of mutant copies at once

@@ -107,7 +107,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     parser.add_argument("--tests", default="", help="comma list of tests whose mutants run")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) - 1))
+    # Two copies at least, so that a test run on two cores does not leave
+    # the other core idle
+    parser.add_argument("--jobs", type=int, default=max(2, (os.cpu_count() or 2) - 1))
     parser.add_argument("--builds", type=int, default=3,
                         help="group bench builds at once")
     parser.add_argument("--coverage", action="store_true",
