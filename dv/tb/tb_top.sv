@@ -461,9 +461,7 @@ module tb_top;
 `elsif CJ_TB_GROUP_REVIEW
     after_fault_dispatch();
     run_test_review(name, found);
-`elsif CJ_TB_GROUP_RESTART
-    after_fault_dispatch();
-    run_test_restart(name, found);
+    if (!found) run_test_restart(name, found);
 `else
     fail("bench built without a CJ_TB_GROUP_ define");
     found = 0;
