@@ -15,12 +15,16 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
-# The file grouping is fixed rather than taken from the job count, so that
-# builds with different job counts generate the same C++ and share the cache
+# Every generated file is compiled on its own (no file groups), whatever the
+# job count. Without the DFG pass Verilator keeps the set of members of the
+# model when a mutant changes an expression, so a mutant copy regenerates a
+# few files and the shared header unchanged, and the compiler cache serves it
+# the rest of the build of make test. With the DFG pass its numbered
+# temporaries shift and every file of the copy is compiled again.
 VERILATOR = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-    "-Wno-style", "-O2", "--x-assign", "unique", "--x-initial", "unique",
-    "--output-groups", "2", "-CFLAGS", "-O1",
+    "-Wno-style", "-O2", "-fno-dfg", "--x-assign", "unique", "--x-initial", "unique",
+    "--output-groups", "0", "-CFLAGS", "-O1",
 ]
 
 # Code that runs once (constructors, coverage point registration) is built at
