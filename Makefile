@@ -40,10 +40,11 @@ lint-slang:
 	slang -f $(RTL_F) --top $(TOP) -Wextra -Werror --error-limit=50
 
 # C header and testbench constants against the register chapter, top-level
-# ports against the interface chapter
+# ports against the interface chapter, and the coverage report's own tests
 lint-docs:
 	$(PYTHON) dv/scripts/check_regs_header.py --root $(CJ_ROOT)
 	$(PYTHON) dv/scripts/check_top_ports.py --root $(CJ_ROOT)
+	$(PYTHON) dv/scripts/test_coverage_report.py
 
 elab:
 	mkdir -p $(BUILD)
