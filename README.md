@@ -33,7 +33,7 @@ programmed delay out of a 64 KB playout buffer per link.
 | `rtl/` | Verilog-2005 RTL, one module per file, file list `cj_roe_top.f` |
 | `rtl/include/` | `cj_defs.vh` constants, `cj_regmap.vh` register map |
 | `dv/tb/` | top-level testbench, reference model and tests |
-| `dv/unit/` | unit benches of the gather, HDLC engine, packetizer, receive buffer, CRC rows, playout buffer, port gap check, APB bridge and link and port counters |
+| `dv/unit/` | unit benches of the gather, HDLC engine, packetizer, fast C&M ingress and egress, receive buffer, CRC rows, playout buffer, port gap check, APB bridge and link and port counters |
 | `dv/sva/` | bound assertion checkers, one per unit |
 | `dv/scripts/` | pcap check with a scapy RoE layer, and the document checks of `make lint` |
 | `dv/mutants/` | mutant table and its scripts |
@@ -44,12 +44,14 @@ programmed delay out of a 64 KB playout buffer per link.
 ## Use
 
 The test command is `make lint elab test`. CI runs `.ci/run`, which installs
-what it needs, runs that command, then `make formal FORMAL_JOBS=5` and
-`make mutants`. Every stage stops CI with a failure when it fails.
+what it needs, runs `make lint elab` in the background while `make test`
+runs, then `make formal FORMAL_JOBS=5` and `make mutants`. Every stage stops
+CI with a failure when it fails, and prints its wall time and the user and
+system time of its processes.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Wextra` on the whole top level, warnings are errors, then `lint-docs`: the C register header and the testbench register constants against `doc/registers.rst`, and the top-level ports against `doc/interface.rst` |
+| `make lint` | Verilator `-Wall` and slang `-Wextra` on the whole top level, warnings are errors, then `lint-docs`: the C register header and the testbench register constants against `doc/registers.rst`, the top-level ports against `doc/interface.rst`, and the tests of the coverage report |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make ram-macros` | Yosys elaborates the one-port RAM wrapper with macros at the sizes the design uses and checks the macro counts (outside CI) |
 | `make test` | builds the benches of `dv/benches.txt` that the tests of `dv/tests.txt` name and runs those tests |
@@ -72,39 +74,44 @@ each test names its bench in `dv/tests.txt` or `dv/tests_long.txt`:
 | `tb_top_load` | `cj_tests_load.svh` |
 | `tb_top_fault` | `cj_tests_fault.svh` |
 | `tb_top_regs` | `cj_tests_regs.svh` |
-| `tb_top_review` | `cj_tests_review.svh` |
-| `tb_top_restart` | `cj_tests_restart.svh` and `cj_tests_mut.svh` |
+| `tb_top_review` | `cj_tests_review.svh`, `cj_tests_restart.svh` and `cj_tests_mut.svh` |
 
 Verilator inlines every task call into the test sequence, so one bench of
 all tests compiled into a single function of 46 MB of C++. A group bench is
 built with its `CJ_TB_GROUP_` define, dispatches only that group's tests and
 keeps the module name `tb_top`, the BFMs, the model, the checkers and the
-watchdog. A new test is added to its group's dispatcher and names that
+watchdog. The review dispatcher hands a name it does not know to the
+restart dispatcher, so both sets of tests start after the same counter
+sweep. A new test is added to its group's dispatcher and names that
 group's bench. A test that names `tb_top` fails as an unknown bench, and a
 group bench fails a test name it does not know.
 
 The benches are built with the model at `-O1`, except the file that holds
-the test sequence of `tb_top_load`, `tb_top_fault` or `tb_top_regs`, which is
-built at `-O0` because it is one large function. Verilator joins the smaller
-sequences of the other groups into a group of files, which is built at
-`-O1`. The code that runs once (constructors, initial code and the
-registration of the coverage points) is built at `-O0`.
-`CJ_VERILATOR_FLAGS="-CFLAGS -O0"` in the environment builds everything at
-`-O0`, which is quicker to build and slower to run.
+the test sequence of a group, which is built at `-O0` because it is one
+large function, and the code that runs once (constructors, initial code and
+the registration of the coverage points), also at `-O0`. Verilator joins no
+generated files into groups (`--output-groups 0`) and runs without its DFG
+pass (`-fno-dfg`). `CJ_VERILATOR_FLAGS="-CFLAGS -O0"` in the environment
+builds everything at `-O0`, which is quicker to build and slower to run.
 `dv/run_tests.py` builds half as many benches at once as `--jobs`, with
-`CJ_BUILD_JOBS` compiler jobs each (the cores shared out unless given), and
-starts the tests of each bench as soon as it is built.
+`CJ_BUILD_JOBS` compiler jobs each (the cores shared out unless given).
+Benches build in the order of their tests' total time in
+`dv/test_seconds.txt`, and a free runner takes the longest test of the
+benches built so far. Those times come from a `.ci/run` and only order the
+work. A test missing from the file counts as the mean of its bench.
 
 Benches are built through `ccache` when it is installed, with the cache in
 `BUILD/ccache` (`CJ_CCACHE_DIR`). Verilator is given the sources by paths
 relative to the project root, so a copy of the tree generates the same C++.
 The cache does not carry one group bench over to another, because every
 generated file includes the precompiled header with the testbench class,
-which differs between groups. Verilator joins most generated files into two
-groups (`--output-groups 2`) whatever the job count, so the C++ does not
-depend on `CJ_BUILD_JOBS`. A mutant copy is built like `make test`, and the
-cache serves it every compiled group of files that the mutant leaves
-unchanged.
+which differs between groups. A mutant copy is built like `make test`.
+Because every generated file is its own object and the DFG pass is off, a
+mutant that changes an expression changes a few files and not the model
+header, and the cache serves every other object. With the DFG pass its
+numbered temporaries shift, the header changes and every file is compiled
+again. `make mutants` runs one copy less than the cores, two at least, and
+`MUTANT_BUILDS` (three) group bench builds at once.
 
 ### CI time
 
@@ -158,14 +165,14 @@ Measured results, and every test that fails is named in
 | Port failure by `link_up`, by a `tready` stall and on a held last beat, a failure inside a fast C&M frame on one link and under load | `port_fail_link`, `port_fail_stall`, `port_fail_last`, `port_fail_load_fcm`, `port_fail_fcm` |
 | Port failure under load on four links at the first beat, mid-frame, on a held last beat, with backpressure on the backup port and with a shed link | `port_fail_load_first`, `port_fail_load_mid`, `port_fail_load_last`, `port_fail_load_bp`, `port_fail_load_shed` |
 | Container table, control map and method 1 and 3 stuffing changed by a commit while the other links run | `cfg_change_axc`, `cfg_change_map`, `cfg_change_stuff` |
-| Method 1 blocks of 2^9, 2^12 and 2^15 basic frames with N_st inside one basic frame and over several, with and without a phase, over 20 hyperframes (nine block ends at k 9, one at k 12), payload and egress bit-exact | `load_m1_blocks` |
+| Method 1 blocks of 2^9, 2^12 and 2^15 basic frames with N_st inside one basic frame and over several, with and without a phase, over 20 hyperframes (nine block ends at k 9, one at k 12), payload and egress bit-exact; block ends at k 13 and k 15 after 32 and 128 hyperframes, the first block across the BFN step, in `make test-long` | `load_m1_blocks`, `load_m1_k13`, `load_m1_k15` |
 | Ethernet errors at the parsers (FCS, `tuser`, unknown EtherType, DA, flow_id, version, pkt_type), each dropped and counted with the next frame unharmed | `eth_err` |
 | Malformed frames at the parsers (runt, `tkeep` faults, an AxC payload 8 bytes short with a good FCS), each dropped and counted with the next frame unharmed | `eth_err_malformed` |
 | Each reset alone under traffic on four links | `reset_core`, `reset_apb`, `reset_core_load`, `reset_apb_load` |
 | Statistics and interrupts through APB: flow, link and port counters driven by their events, commit at the activation label with its refusal reasons and with a control lag across the BFN wrap, table readback, TX shedding, guard band holds after a failover (TX_HELD), TX buffer drops by page cap and by an exhausted pool, fast C&M FIFO overflow toward the framer, builder underrun while the playout buffer clears. FCO_CRC has no test because the ports cannot produce it | `regs_cnt_flow`, `regs_cnt_link`, `regs_shed`, `regs_tx_held`, `regs_pkt_cap`, `regs_pkt_nopage`, `regs_fco_overflow`, `regs_bld_underrun`, `regs_commit`, `regs_commit_wrap`, `regs_commit_lag`, `regs_tables`, `cmt_refuse`, `tbl_readback`, `apb_b2b` |
 | Receive buffer overflow with both ports sending one link's packets back to back, counted within the model's bounds | `regs_rx_overflow` |
 | Interrupts: each cause raised, masked and cleared, `irq` within the bounds of the register chapter, an event in the cycle of its W1C clear kept, counter reads meeting increments | `regs_irq`, `regs_commit_wrap` |
-| Random per-link configurations on four links and both ports (word width, rate up to the whole IQ area, 1 to 32 containers in any slot with up to 16 samples, method 1 blocks up to 2^15 and fractional containers, method 3, N_bf, phases, T=0 and T=1, control map, delay, one to four links per port, fast C&M policer burst), no builder underrun, commit refusals predicted by the model in the documented order, port gap refusals and the lowest accepted GUARD, both ports delivering one link's packets, a link of five-byte beats at T=8 alone and among random links, VSD and Ctrl_AxC in segments. Seeds 4 to 53 of `load_rand` are in `make test-long` | `load_rand_s1`, `load_rand_s2`, `load_rand_s3`, `load_refuse_s1`, `load_gap`, `load_gap_nbf23`, `load_cross`, `load_b40`, `load_b40_draw`, `load_segments` |
+| Random per-link configurations on four links and both ports (word width, rate up to the whole IQ area, 1 to 32 containers in any slot with up to 16 samples, method 1 blocks up to 2^15 and fractional containers, method 3, N_bf, phases, T=0 and T=1, control map, delay, one to four links per port, fast C&M policer burst), no builder underrun, commit refusals predicted by the model in the documented order, port gap refusals and the lowest accepted GUARD, both ports delivering one link's packets, a link of five-byte beats at T=8 alone and among random links, VSD and Ctrl_AxC in segments. Seeds 4 to 65 of `load_rand` are in `make test-long` | `load_rand_s1`, `load_rand_s2`, `load_rand_s3`, `load_refuse_s1`, `load_gap`, `load_gap_nbf23`, `load_cross`, `load_b40`, `load_b40_draw`, `load_segments` |
 | Counters of tracker byte errors and of each kind of bad RoE header | `regs_cnt_events` |
 | APB bridge at three clock ratios with back-to-back transfers, wait states and resets of either domain in mid-transfer | `unit_apb`, `unit_apb_slow_core`, `unit_apb_fast_pclk` |
 | Pipelined playout writer at line rate with the reader running, back-to-back duplicates, reset in mid-packet | `unit_pob`, `unit_pob_rate64`, `unit_pob_rate256`, `unit_pob_rate1500`, `unit_pob_slots`, `unit_pob_reset` |
@@ -176,7 +183,8 @@ Measured results, and every test that fails is named in
 | Receive buffer drop rules (FCS, `tuser`, `tkeep` faults, runts, oversize), each followed by a good frame | `unit_rxq` |
 | Parser payload length check against ceil(N_bf x N_c / 8) on every link, bank and container, one check per cycle | `unit_prs_len` |
 | CRC-32 of eight-byte words by constant XOR rows against the byte-serial `cj_crc32_d64`, and good and corrupted frames judged by the residue of their last-word byte count | `unit_crc32_rows` |
-| Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap | `unit_pkt` |
+| Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence wrap, two capped flows written back to back while their pages return and a cap is rewritten | `unit_pkt` |
+| Fast C&M ingress alone: CRC-32 and padding against the bench's own CRC, frame, error and policing events | `unit_fcm_ing` |
 | Flow counter event intake: every source served in turn when it is the only one with events, merged playout counts added whole | `unit_reg_fcnt_rr` |
 | Playout reader with every request of 32 flows lost while the counter unit takes one event in 9 cycles | `unit_pob_events` |
 | Merged LOST counts at their worst case: one flow missing 41 times per basic frame of 80 cycles, the writer queue full of late packets, the counter unit taking one event in 11 cycles, every miss counted | `unit_pob_lost_worst` |
@@ -186,17 +194,6 @@ Measured results, and every test that fails is named in
 
 `make test` prints the result of every test. A test that fails on the design
 stays in the suite and is named in `dv/known_issues.txt` with its reason.
-
-The top-level bench is built with the model at `-O1`, except the file that
-holds the compiled test sequence, which is built at `-O0` because it is one
-very large function. `CJ_VERILATOR_FLAGS="-CFLAGS -O0"` in the environment
-builds everything at `-O0`, which is quicker to build and slower to run.
-
-Benches are built through `ccache` when it is installed, with the cache in
-`BUILD/ccache` (`CJ_CCACHE_DIR`). Verilator is given the sources by paths
-relative to the project root, so a copy of the tree generates the same C++.
-`make mutants` builds each copy like `make test`, and the compiled test
-sequence, which is most of a build, comes from the cache.
 
 ## Measured results
 
