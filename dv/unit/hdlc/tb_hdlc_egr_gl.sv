@@ -12,6 +12,8 @@ module tb_hdlc_egr_gl;
   localparam SWAP_FRAME = 4;  // its second and third segments arrive swapped
   localparam SEQ_BASE = 1000;
   localparam DONE_CYCLES = 200000;
+  localparam WORD_CYCLES = 20000;  // longest wait for one input word
+  localparam RUN_CYCLES = 1000000;
 
   reg           clk = 1'b0;
   reg           rst_n = 1'b0;
@@ -62,6 +64,7 @@ module tb_hdlc_egr_gl;
   integer                seed = 20261221;
   integer                errors = 0;
   integer                x_cycles = 0;
+  integer                cycles = 0;
 
   // FRAMES AND THEIR SEGMENTS
   reg     [MAX_BITS-1:0] body            [0:FRAMES-1];
@@ -121,6 +124,7 @@ module tb_hdlc_egr_gl;
     integer w;
     integer k;
     integer cnt;
+    integer stall;
     begin
       nbytes = (body_bits[f] + 7) / 8;
       nseg = (nbytes + PCM - 1) / PCM;
@@ -144,7 +148,17 @@ module tb_hdlc_egr_gl;
         prs_cm_abort = 1'b0;
         prs_cm_last_bits = (s == nseg - 1) ? body_bits[f] % 8 : 0;
         @(negedge clk);
-        while (!taken_q) @(negedge clk);
+        stall = 0;
+        while (!taken_q) begin
+          if (stall == WORD_CYCLES) begin
+            $display("ERROR no hdo_cm_ready in %0d cycles for word %0d of segment %0d of frame %0d",
+                     WORD_CYCLES, w, s, f);
+            $display("ERROR ready %b ev %b byte %b at %0t", hdo_cm_ready, hdo_ev, hdo_byte, $time);
+            finish_fail;
+          end
+          stall = stall + 1;
+          @(negedge clk);
+        end
       end
       prs_cm_valid = 1'b0;
       repeat ($unsigned($random(seed)) % 20) @(negedge clk);
@@ -224,6 +238,25 @@ module tb_hdlc_egr_gl;
       end
     end
   endtask
+
+  // WATCHDOG
+  task finish_fail;
+    begin
+      $display("frames %0d of %0d, events sent %0d reassembly %0d duplicate %0d", frames_ok,
+               FRAMES, ev_seen[0], ev_seen[1], ev_seen[2]);
+      $display("FAIL");
+      $finish;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycles = cycles + 1;
+    if (cycles == RUN_CYCLES) begin
+      $display("ERROR run not finished in %0d cycles, %0d of %0d frames on the line", RUN_CYCLES,
+               frames_seen, FRAMES);
+      finish_fail;
+    end
+  end
 
   // MONITOR
   // Once reset is released the ready, events and every taken byte must be known
