@@ -159,6 +159,8 @@ $(addprefix layout-summary-,$(PNR_UNITS)): layout-summary-%:
 # macro models, and on a synthesized netlist of cj_hdlc_egr with the ASAP7
 # cell models. Every flop starts unknown, and the macros start with random
 # words (+cj_ram_random) as a RAM does at power-up. Each run must print PASS.
+# A floating input fails the build step. The RTL can hide one, because an
+# unknown if condition takes the else branch, while the gates pass it on.
 NETLIST_SIM_NETLIST ?= $(call result_dir,cj_hdlc_egr)/1_2_yosys.v
 NETLIST_SIM_DIR ?= $(SYN_BUILD)/netlist_sim
 cell_models = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
@@ -173,14 +175,17 @@ netlist-sim:
 	test -f $(NETLIST_SIM_NETLIST)
 	mkdir -p $(NETLIST_SIM_DIR)
 	rm -f $(NETLIST_SIM_DIR)/*.vvp $(NETLIST_SIM_DIR)/*.log
-	iverilog -g2012 -DCJ_SYNTH_MACROS -I $(CJ_ROOT)/rtl/include -o $(NETLIST_SIM_DIR)/rtl.vvp \
-	  $(macro_models) $(hdlc_egr_rtl) $(netlist_bench)
+	iverilog -g2012 -Wportbind -DCJ_SYNTH_MACROS -I $(CJ_ROOT)/rtl/include -o $(NETLIST_SIM_DIR)/rtl.vvp \
+	  $(macro_models) $(hdlc_egr_rtl) $(netlist_bench) \
+	  > $(NETLIST_SIM_DIR)/rtl_build.log 2>&1 || { cat $(NETLIST_SIM_DIR)/rtl_build.log; exit 1; }
+	! grep dangling $(NETLIST_SIM_DIR)/rtl_build.log
 	vvp -n $(NETLIST_SIM_DIR)/rtl.vvp +cj_ram_random > $(NETLIST_SIM_DIR)/rtl.log
 	tail -n 3 $(NETLIST_SIM_DIR)/rtl.log
 	grep -qx PASS $(NETLIST_SIM_DIR)/rtl.log
-	iverilog -g2012 -I $(CJ_ROOT)/rtl/include -o $(NETLIST_SIM_DIR)/netlist.vvp \
+	iverilog -g2012 -Wportbind -I $(CJ_ROOT)/rtl/include -o $(NETLIST_SIM_DIR)/netlist.vvp \
 	  $(cell_models) $(macro_models) $(NETLIST_SIM_NETLIST) $(netlist_bench) \
-	  > $(NETLIST_SIM_DIR)/netlist_build.log 2>&1
+	  > $(NETLIST_SIM_DIR)/netlist_build.log 2>&1 || { cat $(NETLIST_SIM_DIR)/netlist_build.log; exit 1; }
+	! grep dangling $(NETLIST_SIM_DIR)/netlist_build.log
 	vvp -n $(NETLIST_SIM_DIR)/netlist.vvp +cj_ram_random > $(NETLIST_SIM_DIR)/netlist.log
 	echo "netlist $(NETLIST_SIM_NETLIST)"
 	tail -n 3 $(NETLIST_SIM_DIR)/netlist.log

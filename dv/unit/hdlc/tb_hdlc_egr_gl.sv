@@ -32,6 +32,7 @@ module tb_hdlc_egr_gl;
   reg           prs_cm_abort;
   reg  [   2:0] prs_cm_last_bits;
   reg           bld_cm_take;
+  reg           bld_run;
   wire          hdo_cm_ready;
   wire [   7:0] hdo_byte;
   wire [   2:0] hdo_ev;
@@ -58,6 +59,7 @@ module tb_hdlc_egr_gl;
       .prs_cm_last_bits(prs_cm_last_bits),
       .hdo_byte        (hdo_byte),
       .bld_cm_take     (bld_cm_take),
+      .bld_run         (bld_run),
       .hdo_ev          (hdo_ev)
   );
 
@@ -319,6 +321,7 @@ module tb_hdlc_egr_gl;
     prs_cm_abort = 1'b0;
     prs_cm_last_bits = 3'd0;
     bld_cm_take = 1'b0;
+    bld_run = 1'b1;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (10) @(negedge clk);
