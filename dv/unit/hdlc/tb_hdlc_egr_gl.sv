@@ -113,7 +113,8 @@ module tb_hdlc_egr_gl;
     end
   endtask
 
-  // Ready sampled at the clock edge the word was taken on
+  // Ready sampled at the clock edge the word was taken on. An unknown ready
+  // counts as not taken, so it ends at the watchdog.
   reg taken_q = 1'b0;
   always @(posedge clk) taken_q <= prs_cm_valid && hdo_cm_ready;
 
@@ -151,7 +152,7 @@ module tb_hdlc_egr_gl;
         prs_cm_last_bits = (s == nseg - 1) ? body_bits[f] % 8 : 0;
         @(negedge clk);
         stall = 0;
-        while (!taken_q) begin
+        while (taken_q !== 1'b1) begin
           if (stall == WORD_CYCLES) begin
             $display("ERROR no hdo_cm_ready in %0d cycles for word %0d of segment %0d of frame %0d",
                      WORD_CYCLES, w, s, f);
