@@ -1732,6 +1732,38 @@ top-level tests passed. The difference is now held in a 3-bit variable.
 ``scm_split3_dup``, ``scm_split3_loss`` and ``scm_split3_reorder`` pass on
 ``cdb70ec``. The rest of ``make test`` was not run on it.
 
+The later RTL gave ``cj_hdlc_egr`` the input ``bld_run``, whose falling edge
+starts the egress stop flush, and the netlist bench was not given it, so the
+port floated. In the RTL run ``if (fl_run_q && !bld_run)`` takes its else
+branch when the condition is unknown, so the RTL half still passed. In the
+gates the unknown passes through the enable of the ``fl_req`` flop and
+spreads from there, and of the 572 flops with a reset, 1 was unknown at
+17 ns, 37 at 30 ns (``hdo_ev`` among them) and 523 at 60 ns. The bench then
+counted an unknown ready as a taken word and waited out its line limit, so
+the target seemed to hang. The fault was in the bench, and the RTL was not
+changed. The bench now drives ``bld_run`` high from the fourth cycle of
+reset, both compile steps run Icarus with ``-Wportbind`` and the target
+fails on a dangling input port, an unknown ready counts as not taken, and a
+watchdog ends the run with ``FAIL`` when a word is not taken in 20,000 cycles
+or the run has not finished in 1,000,000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Result
+   * - RTL of ``3164699`` (the split transmitter) with macro models
+     - pass, 12 of 12 frames, outputs known from the end of reset
+   * - ``cj_hdlc_egr`` yosys netlist of ``3164699``, 25,572 cells
+     - pass, 12 of 12 frames, outputs known from the end of reset
+   * - the same netlist with the bench of the fix without ``bld_run``
+     - fail at the watchdog, no ``hdo_cm_ready`` in 20,000 cycles for the
+       first word, ready, events and byte unknown
+
+The passing run of the target took 2 minutes 27 seconds at a peak of
+291 MB. ``bld_run`` is never lowered in this bench, so the egress stop is
+not covered on the netlist.
+
 Document checks
 ---------------
 

@@ -337,13 +337,13 @@ by the out-of-memory killer after 19 minutes at 4.3 GB, so the block has no
 `cj_link` netlist yet.
 
 `make -C syn netlist-sim` passes on the `cj_hdlc_egr` yosys netlist of
-`cdb70ec` in Icarus with the ASAP7 cell and macro models: 12 of 12 frames on
-the line match their bodies and FCS, and the ready, events and taken bytes are
-known in every cycle from the end of reset, with every flop starting unknown.
-On the netlist of `b738eac` it failed with 10 of 12 frames wrong, because the
-ring write indexed its input word past the end in every lane that wraps into
-the next word, which Verilator hid and `cdb70ec` fixes. No top-level test has
-run on a netlist, because the block has no complete netlist.
+`3164699` (the transmitter split into three files) in Icarus with the ASAP7
+cell and macro models: 12 of 12 frames on the line match their bodies and
+FCS, and the ready, events and taken bytes are known in every cycle from the
+end of reset, with every flop starting unknown. The bench had left the later
+input `bld_run` floating, which made the netlist run look endless; it now
+drives it, fails on a dangling input and has a cycle watchdog. No top-level
+test has run on a netlist, because the block has no complete netlist.
 
 ## Coverage
 
