@@ -1383,6 +1383,13 @@ on every port, so a port path in these runs may not exist inside the block.
      - -7.9
      - -7.9
      - 1
+   * - ``cj_sch``
+     - ``71fff2c``
+     - 390,674
+     - 53,216
+     - +22.4
+     - 0
+     - 0
    * - ``cj_hdlc_egr``
      - ``cc37283``
      - 28,984
@@ -1436,7 +1443,11 @@ The changes are these.
   cycle). The product is now formed from two byte halves over two cycles
   (``71fff2c``). The gap result settles one cycle later at most, and
   ``unit_sch_gap`` still sees every result settle within 48 of its 64
-  cycles.
+  cycles. With it ``cj_sch`` meets timing after buffering (+22.4 ps, no
+  failing endpoint; before buffering -5,514.7 ps on 6,577 endpoints, the
+  ``tbl_addr_q`` fanout). The worst path is now the format stage of each
+  engine, ``a_first_s1`` into ``crc_s2`` (33 levels), and the period
+  halves keep +133.4 ps.
 - Slow C&M transmitter (``3164699``). The held-frame count of the egress
   stop is an adder tree (+622.9 ps before buffering into ``fl_held``, read
   by hand with OpenSTA), and the unit is split into ``cj_hdlc_egr``,
