@@ -328,7 +328,22 @@ are listed in `doc/implementation.rst`.
 | `cj_prs` on `cdb70ec` | 94,985 / not run | 16,820 / not run | 12 `fakeregfile_128x64` | -139 ps / not run | 72 / not run |
 | `cj_reg` on `cdb70ec` | 130,922 / not run | 22,733 / not run | 20 `fakeregfile_128x64` | -83,739 ps / not run | 1,024 / not run |
 | `cj_hdlc_egr` alone on `cdb70ec` | 22,753 / not run | 7,375 / not run | 16 `fakeregfile_128x64` | -1,389 ps / not run | 272 / not run |
+| `cj_sch` on `e33c0dc` | 353,715 / 389,615 | 48,372 / 53,033 | 2 `fakeregfile_128x64` | -5,528 / -7.9 ps | 6,577 / 1 |
+| `cj_sch` on `71fff2c` | 354,788 / 390,674 | not read / 53,216 | 2 `fakeregfile_128x64` | -5,515 / +22.4 ps | 6,577 / 0 |
+| `cj_pkt` alone on `7abe12f` | 113,575 / 125,162 | 44,460 / 45,934 | in `cj_link` | -2,723 / -125.6 ps | 11,815 / 6,581 |
+| `cj_pkt` alone on `0cd1edc` | 114,446 / 126,292 | 44,553 / 46,042 | in `cj_link` | -2,680 / +221.9 ps | 4,565 / 0 |
+| `cj_axc_gather` alone on `7abe12f` | not read / 134,939 | not read / 18,407 | in `cj_link` | -479 / +63.3 ps | 79 / 0 |
+| `cj_axc_gather` alone on `349eaf6` | not read / 134,676 | not read / 18,398 | in `cj_link` | -479 / +227.7 ps | 79 / 0 |
+| `cj_hdlc_egr` alone on `cc37283` | 24,967 / 28,984 | 7,646 / 8,158 | 16 `fakeregfile_128x64` | -1,371 / -108.2 ps | 272 / 502 |
+| `cj_hdlc_egr` alone on `3164699` | 25,572 / 29,558 | 7,678 / 8,197 | 16 `fakeregfile_128x64` | -1,422 / -100.7 ps | 530 / 3 |
 
+The rows on `e33c0dc`, `71fff2c`, `0cd1edc`, `349eaf6`, `3164699` and the
+unit rows of `7abe12f` and `cc37283` (the same RTL as main before these
+changes) come from `make -C syn timing-<unit> TIMING_UNITS=<unit>
+SYNTH_UNITS=<unit> NUM_CORES=1` on the shared machine; a unit alone carries
+the port budget on every port (`doc/implementation.rst`, Packetizer lookup,
+gather cut and guard). The three `cj_hdlc_egr` endpoints that fail alone
+start at its input port `prs_cm_seq`, and its layout repairs that path.
 The rows on `cdb70ec` come from `make -C syn synth-<unit>` with
 `NUM_CORES=1` on the shared machine, and `make -C syn synth-top-hier`
 assembled the first three under the top level (see `doc/implementation.rst`,
