@@ -254,7 +254,7 @@ GUARD 200, where both miss the latency target.
 | Playout after a 40 us hold | 572 egress basic frames compared per link, delay 29,058 cycles against 29,049 programmed, variation 1 cycle, RX_OVERFLOW 0 and flow counters as the model expects | one 10 Gb/s link per port at N_bf 28, every RoE frame held for 40 us and then released, as are all later frames, at the line rate | `load_burst`, `make test` |
 | Playout delay with every control flow at N_bf 28 | 978 egress basic frames compared per link, delay 6,597 cycles against 6,588 programmed, variation 1 cycle | N_bf 28 with every control flow as above | `load_full`, `load_full_cross`, `make test` |
 | Latency | missed, worst 285 cycles, 36 of 1,307 packets per port above 200 | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48`, `make test-long` |
-| Latency at N_bf 28 | missed, worst 219 cycles, 15 and 16 of 2,277 packets above 200 on ports 0 and 1 | N_bf 28 with every control flow as above, containers over 13 basic frames in reverse order, GUARD 85 | `load_full`, `load_full_cross`, `make test` |
+| Latency at N_bf 28 | missed, worst 219 cycles, 11 of 2,277 packets above 200 on each port | N_bf 28 with every control flow as above, containers over 13 basic frames in reverse order, GUARD 85 | `load_full`, `load_full_cross`, `make test` |
 | Latency with long control frames | missed, worst 297 cycles, 123 of 1,984 packets per port above 200, 9.16 Gb/s of AxC payload per link | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, GUARD 200 | `load_full_long_nbf32`, `make test-long` |
 | Latency with long control frames at N_bf 28 | not measured, link 1 refused with PORT_GAP (free 366.3 cycles, gaps need 497.4) | N_bf 28, frames as in the row above, containers over 13 basic frames, GUARD 85 | `load_full_long`, `make test` |
 
