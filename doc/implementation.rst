@@ -1587,6 +1587,14 @@ had not finished.
      - +38.6, +13.9
      - 6,866 of 6,866, 0
      - 86 min (detailed routing 69 min at 2.8 GB)
+   * - ``cj_hdlc_ing``
+     - 25,089
+     - 3,949.3
+     - 2 ``fakeregfile_128x64``
+     - +171.2, +798.6
+     - +69.9, +16.7
+     - 10,235 of 10,235, 0
+     - 65 min (detailed routing 43 min at 3.8 GB)
 
 Every summary passes, with no negative TNS at either corner and both port
 delays on every port.
