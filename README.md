@@ -417,13 +417,13 @@ the target.
 | failing tests | the tests of `dv/tests.txt` that fail are listed one by one in `dv/known_issues.txt` |
 | target measurements | with the MAC model at the 25 Gb/s line rate, throughput and playout delay are met at N_bf 28 and 48, and latency is missed in every load test that measures it, by up to 301 cycles against 200 (see Measured results) |
 | MAC model rate | the MAC model paces both directions at 25 Gb/s with 20 bytes of preamble and gap per frame; `regs_rx_overflow` alone runs it at the beat rate (36.8 Gb/s). `load_burst` still adds its own receive pacing behind the 40 us hold, which gives the same rate |
-| random configurations | the draw of `load_rand` spans every container slot, up to 16 samples per container, method 1 blocks up to 2^15 basic frames and one to four links per port, and every draw passes the commit rules as the model computes them; all 53 seeds of `make test` and `make test-long` pass, 43 of them run on commit `57451f3` and the other ten with seeds 1 to 3 on `cbe635b` (see Measured results); `load_rand` never fails a port |
-| method 1 blocks above 256 basic frames | blocks of 2^9 to 2^15 basic frames run across hyperframes from the origin (interface chapter), and the gather was fixed to count them so, where it had stuffed the end of every hyperframe; `load_m1_blocks` passes nine block ends at k 9 and one at k 12, and `unit_axg` block ends at k 9, 10 and 12, but no test reaches a block end at k 13 to 15 (up to 128 hyperframes); after a resynchronization the block count starts again at the hyperframe where the tracker resumes; the wider stuffing distance (29 bits) in the gather's grid stage has not been through synthesis or timing |
+| random configurations | the draw of `load_rand` spans every container slot, up to 16 samples per container, method 1 blocks up to 2^15 basic frames and one to four links per port, and every draw passes the commit rules as the model computes them; all 65 seeds of `make test` and `make test-long` pass, but on three trees (see Measured results); `load_rand` never fails a port |
+| method 1 blocks above 256 basic frames | blocks of 2^9 to 2^15 basic frames run across hyperframes from the origin (interface chapter); `load_m1_blocks` passes nine block ends at k 9 and one at k 12, `unit_axg` block ends at k 9, 10 and 12, and `load_m1_k13` and `load_m1_k15` of `make test-long` one block end each at k 13 and k 15; after a resynchronization the block count starts again at the hyperframe where the tracker resumes; the wider stuffing distance (29 bits) keeps +153.8 ps with the gather timed alone |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times and played IQ as zeros; `load_b40_draw` rebuilds that link with the rest of the load drawn as in `load_rand` and does not reproduce it (BLD_UNDERRUN 0, 646 egress basic frames compared without error on that link), and since the method 1 fix it passes |
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero |
 | design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit; findings 48, 49, 57 and the drain of a shed link in finding 56 have tests since the last full run (`dr48_wait_bank`, `dr49_late_commit`, `dr57_one_condition`, `dr56_shed_drain`) |
-| coverage target | `make coverage` has not run over the whole suite, so no unit has a whole-suite figure against the 90 % target and no cover point count is known, and coverage stays outside CI because an instrumented build costs two to three times a plain one (see Coverage) |
+| coverage target | missed as a CI stage after two attempts: coverage stays outside CI, because an instrumented group bench builds in two to five times the time of a plain one and the instrumented suite needs several hours on this machine; over the 74 tests of `dv/tests.txt` that had data when the whole-suite run was read (all unit, load and basic tests and 5 of the fault tests), every unit is above 90 % of lines and branches and 60 of 86 cover points are hit (see Coverage); the whole suite has not run to its report |
 | `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and so is the playout proof that a slot set is played at most once (2 flows, a window of 3 or 4 slots). The receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles, and the playout window check at 26 cycles, which only reaches the first set of the tracked slot and no play. The playout proof that a play is never stale did not close in 900 s and is not in the target, so only its twin in the playout checker checks it. The scheduler queue's order and no-loss twins are bound in every top-level bench and held in every test of the last full `make test`. In the last `.ci/run` the receive FIFO proof did not elaborate, because its file list lacked the CRC row include that the receive buffer now uses; the list is fixed and that proof was run again alone (see CI time). CI runs `make formal` (`doc/formal.rst`). |
 | timing and area | timing at 575 MHz is not met after buffering, after three runs of the scheduler: `cj_sch` misses by 114 ps on 45 endpoints on the RTL of `0e2e362` (`make -C syn timing-cj_sch`), all in the guard's port slack minimum (48 cells from the registered link port and shed state), with no path from `back_valid`, the gap check or an input port left; `cj_reg` meets timing after buffering on `ad8a755` (+381 ps, no failing endpoint); `cj_prs` meets timing after buffering on `bc8d84b` (+361 ps, no failing endpoint, with the length check); `cj_link` misses by 293 ps on 8,832 endpoints on the RTL of `ad8a755`, from the `fci_data` and configuration input ports into the fast C&M CRC, HDLC FIFO count and gather RAMs, from the fast C&M egress RAM output, and by 45 to 48 cells from the packetizer input stage into the page allocator; the input registers, configuration copies and egress CRC check made since then have been timed only unit by unit, and the packetizer and next-close search groups are unchanged; whole-block synthesis does not fit the shared 24 GB machine, so the block is built hierarchically from unit netlists (`make -C syn synth-top-hier`), and on `cdb70ec` it has had `cj_sch`, `cj_prs` and `cj_reg` (579,739 cells, 87,892 um2, -83,739 ps before buffering) but no `cj_link`, whose synthesis was killed by the out-of-memory killer at 4.3 GB; the four units are each far above the 40,000 cells a layout is meant to take, so `make pnr` lays out the link pieces that fit at full size (`PNR_UNITS`), and no layout has finished: the first, `cj_hdlc_egr` at full size on the RTL of `b738eac` (22,545 instances after floorplan), was in its first detailed routing iteration after 110 minutes, at -0.6 ps setup WNS after global routing and repair; no layout at reduced size has run |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
@@ -437,5 +437,5 @@ the target.
 | size parameters | the playout buffer, the receive FIFO, the HDLC engine and the scheduler queue have size parameters, and so do the gather and scatter (container count `AXC_N`) and the packetizer (page count `PAGES`), all at full size by default; the reduced sizes of the last three have only been elaborated (slang at 8 containers and 32 pages), never simulated; the builder (frame slots `SLOT_W`) and the register unit (links `LINKS`) have them too, and their reduced sizes have only been linted (`doc/implementation.rst`) |
 | port gap check placement | the check's run length ignores the 48-cycle close-to-port depth D and the point in the basic frame where a container closes, so with the register chapter's example placement in forward order the last AxC frames of one link ended about 6 cycles before the other link's first close, and VSD and Ctrl_AxC frames seemed to leave only at their maximum wait (inferred from frame spacing in `load_full`, not from TX_HELD); `load_full` places its containers in reverse order to avoid it |
 | close-to-port depth | with nothing ahead of it on the port an AxC packet's first beat came 49 to 51 cycles after its closing ingress beat in `load_full`, against the 48 cycles of the interface chapter; not analysed |
-| bench build time | every group bench compiles the design and the checkers again (about 400 s of CPU each without coverage), because each generated file includes the precompiled header with the group's testbench class and the compiler cache cannot share them |
+| bench build time | every group bench compiles the design and the checkers again, because each generated file includes the precompiled header with the group's testbench class and the compiler cache cannot share them between groups |
 | surviving mutants | in the last full `make mutants` (the `.ci/run` of CI time) 27 rows were killed, M01, M10, M12 and M30 on unit tests; M24 survives and is shown equivalent by eqy at reduced size (`dv/mutants/survivors.tsv` gives the run), and M18 and M20 are waived with reasons in `dv/mutants/waived.tsv` |
