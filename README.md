@@ -425,7 +425,7 @@ the target.
 | design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit; findings 48, 49, 57 and the drain of a shed link in finding 56 have tests since the last full run (`dr48_wait_bank`, `dr49_late_commit`, `dr57_one_condition`, `dr56_shed_drain`) |
 | coverage target | missed as a CI stage after two attempts: coverage stays outside CI, because an instrumented group bench builds in two to five times the time of a plain one and the instrumented suite needs several hours on this machine; over the 74 tests of `dv/tests.txt` that had data when the whole-suite run was read (all unit, load and basic tests and 5 of the fault tests), every unit is above 90 % of lines and branches and 60 of 86 cover points are hit (see Coverage); the whole suite has not run to its report |
 | `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and so is the playout proof that a slot set is played at most once (2 flows, a window of 3 or 4 slots). The receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles, and the playout window check at 26 cycles, which only reaches the first set of the tracked slot and no play. The playout proof that a play is never stale did not close in 900 s and is not in the target, so only its twin in the playout checker checks it. The scheduler queue's order and no-loss twins are bound in every top-level bench and held in every test of the last full `make test`. In the last `.ci/run` the receive FIFO proof did not elaborate, because its file list lacked the CRC row include that the receive buffer now uses; the list is fixed and that proof was run again alone (see CI time). CI runs `make formal` (`doc/formal.rst`). |
-| timing and area | missed after two attempts on the last units, with these best figures (WC setup after buffering, `make -C syn timing-<unit>`): `cj_sch` meets timing on `71fff2c` (+22.4 ps, no failing endpoint); `cj_prs` meets on `bc8d84b` (+361 ps) and `cj_reg` on `ad8a755` (+381 ps), neither timed again since the later commit and slow C&M changes; `cj_link` as a whole misses by 293 ps on `ad8a755` and has not been timed with its later changes, because its synthesis needs 8 to 9 GB and two hours and was stopped for memory on the shared machine; the link pieces changed since meet timing alone (`cj_pkt` +221.9 ps, `cj_axc_gather` +227.7 ps, `cj_fcm_egr` +267 ps, `cj_fcm_ing` +47 ps, `cj_hdlc_ing` +126 ps, `cj_prs_rxq` +359 ps) except `cj_hdlc_egr` (-100.7 ps on 3 endpoints from its input port `prs_cm_seq`, a path its layout repairs), and the builder configuration paths and the tracker `reg_act_bank` paths of `ad8a755` are unchanged; the block is synthesized hierarchically (`make -C syn synth-top-hier`) and has had `cj_sch`, `cj_prs` and `cj_reg` but no `cj_link` netlist of the current RTL, so no whole-block figure exists; three layouts at full size pass their summary at WC and BC with every net routed and no DRC violation (`cj_hdlc_egr` on the RTL of `b738eac` at +9.4 ps, `cj_fcm_egr` and `cj_hdlc_ing` on `cbe635b` at +65.5 and +171.2 ps), and `cj_fcm_ing` and `cj_prs_rxq` of `PNR_UNITS` have not finished a layout; no layout at reduced size has run; the netlist simulation covers the `cj_hdlc_egr` netlist, and no top-level test has run on a netlist, because Icarus cannot compile the top-level bench and the block has no complete netlist |
+| timing and area | missed after two attempts on the last units, with these best figures (WC setup after buffering, `make -C syn timing-<unit>`): `cj_sch` meets timing on `71fff2c` (+22.4 ps, no failing endpoint); `cj_prs` meets on `bc8d84b` (+361 ps) and `cj_reg` on `ad8a755` (+381 ps), neither timed again since the later commit and slow C&M changes; `cj_link` as a whole misses by 293 ps on `ad8a755` and has not been timed with its later changes, because its synthesis needs 8 to 9 GB and two hours and was stopped for memory on the shared machine; the link pieces changed since meet timing alone (`cj_pkt` +221.9 ps on `0cd1edc`, `cj_axc_gather` +227.7 ps on `349eaf6`, and on `9d5cc16` `cj_fcm_egr` +267 ps, `cj_fcm_ing` +47 ps, `cj_hdlc_ing` +126 ps and `cj_prs_rxq` +359 ps, of which `cj_fcm_egr` and `cj_hdlc_ing` changed since and pass their layouts below) except `cj_hdlc_egr` (-100.7 ps on 3 endpoints from its input port `prs_cm_seq`, a path its layout repairs), and the builder configuration paths and the tracker `reg_act_bank` paths of `ad8a755` are unchanged; the block is synthesized hierarchically (`make -C syn synth-top-hier`) and has had `cj_sch`, `cj_prs` and `cj_reg` but no `cj_link` netlist of the current RTL, so no whole-block figure exists; three layouts at full size pass their summary at WC and BC with every net routed and no DRC violation (`cj_hdlc_egr` on the RTL of `b738eac` at +9.4 ps, `cj_fcm_egr` and `cj_hdlc_ing` on `cbe635b` at +65.5 and +171.2 ps), and `cj_fcm_ing` and `cj_prs_rxq` of `PNR_UNITS` have not finished a layout; no layout at reduced size has run; the netlist simulation covers the `cj_hdlc_egr` netlist, and no top-level test has run on a netlist, because Icarus cannot compile the top-level bench and the block has no complete netlist |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | the window has 32 numbers and `floor((16384 - L)/P_cm)` places, so more than 31 segments in 40 us, or a run of short frames at large `P_cm` behind a late segment, still drops the frame in progress (interface chapter, reassembly ring; design review finding 27) |
