@@ -217,21 +217,26 @@ below were taken with the paced model. The worst latencies taken earlier
 with the model at the beat rate (36.8 Gb/s) were 145 to 181 cycles, except
 279 in `load_full_long`, so the misses below appear with the slower port.
 
-In the last full run of `make test`, in the `.ci/run` of CI time, 126 of the
-129 tests of `dv/tests.txt` passed. The other three are the latency misses
+In the last full run of `make test`, in the `.ci/run` of CI time, 127 of the
+130 tests of `dv/tests.txt` passed. The other three are the latency misses
 of `dv/known_issues.txt` (`load_full`, `load_full_cross`, `load_full_long`).
-`load_m1_blocks` (method 1 blocks of 2^9 to 2^15 basic frames across
-hyperframes), the random draws `load_rand_s1` to `load_rand_s3`,
-`load_b40_draw`, `scm_fast` and the new slow C&M and refusal tests pass.
 Every per-flow counter of the full-load tests matches the model.
 
-The random seeds of `make test-long` (`load_rand_s4` to `load_rand_s53`,
-with `load_rand_s1` to `s3` of `make test`) ran with `dv/run_tests.py --jobs
-2` on `tb_top_load` built from commit `57451f3`, which has the method 1 fix
-and the per-link slow C&M start but not the slow C&M reassembly fixes, the
-receive-side queue changes or the HDLC ring write fix. There 43 of the 53
-seeds ran and all 43 passed (seeds 1 to 33, 36 and 38 to 46), in 112 to
-380 s each on the shared machine. The other ten (seeds 34, 35, 37 and 47 to 53) ran on the bench of the `.ci/run` of CI time (commit `cbe635b`) and all passed, in 99 to 183 s each, as did seeds 1 to 3 in `make test`. So every seed has passed, but 40 of them only on the earlier tree.
+The random seeds of `make test-long` have passed, but not on one tree. Seeds
+1 to 33, 36 and 38 to 46 passed on `tb_top_load` built from commit
+`57451f3`, before the slow C&M reassembly fixes, the receive-side queue
+changes and the HDLC ring write fix, in 112 to 380 s each on the shared
+machine. Seeds 34, 35, 37 and 47 to 53 passed on the bench of `cbe635b`.
+Seeds 54 to 65 ran on the RTL of `cc37283` (the timing changes of this tree
+came later), two at a time under a load average of 17 to 41, in 398 to
+1,142 s each. Ten passed at once. Seeds 54 and 59 each lost one fast C&M
+frame at the egress policer, which the interface chapter's token rule
+requires for seed 59 (frames of 1,156 and 325 bytes reached the receive side
+225 cycles apart against 266 cycles of refill at a burst of 1,215) and allows
+for seed 54. The test had given the egress policer the drawn, lowered
+ingress burst and expected no drop. It now programs the full burst at
+egress, and both seeds pass with every frame delivered. The ten other seeds
+were not run again on the fixed test. Seeds 1 to 3 pass in `make test`.
 
 The slow C&M frame that the random draws used to lose was lost by the test.
 It started slow C&M on every link once link 0 had made the last basic frame
@@ -242,20 +247,26 @@ hyperframe, and the load checks decode the framer's slow C&M line from the
 live hyperframe against the frames sent.
 
 Of the other tests of `make test-long`, `load_full_nbf48` and
-`load_full_long_nbf32` were run with the paced model on an earlier tree with
-GUARD 200, where both miss the latency target.
+`load_full_long_nbf32` now take GUARD from the software rule (71 and 70), and
+link 1 of each is refused with PORT_GAP, as the model predicts, so they
+measure no latency and are listed in `dv/known_issues.txt`.
+`load_full_nbf48_g200` and `load_full_long_nbf32_g200` run the same loads at
+GUARD 200, where the commits are accepted. Those figures below come from one
+run of each by hand on the RTL of `cc37283`. `load_m1_k13` and `load_m1_k15`
+pass (8,926 and 33,502 egress basic frames compared bit-exact across the
+block end, 180 s and 451 s of processor time).
 
 | Target | Figure | Configuration | Test and make target |
 |---|---|---|---|
 | Throughput | no drop and no underrun on any link over four hyperframes, 9.10 to 9.33 Gb/s of AxC payload per link | N_bf 28 (263-byte payloads), slow C&M as the only control flow, 40 us of delay variation | `load_jitter`, `make test` |
-| Throughput with every control flow | no drop and no underrun, 8.87 to 9.21 Gb/s of AxC payload per link, flow counters as the model expects | N_bf 48 (450-byte payloads), slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes | `load_full_nbf48`, `make test-long` |
+| Throughput with every control flow | no drop and no underrun, 8.867 to 9.199 Gb/s of AxC payload per link, flow counters as the model expects | N_bf 48 (450-byte payloads), slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes, GUARD 200 | `load_full_nbf48_g200`, `make test-long` |
 | Throughput with every control flow at N_bf 28 | 9.09 to 9.33 Gb/s of AxC payload per link over 149,334 cycles, flow counters as the model expects | N_bf 28, slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes with a policer burst of 512, GUARD 85 | `load_full`, `load_full_cross`, `make test` |
 | Playout delay | every egress sample at its label, delay 29,058 cycles against 29,049 programmed on every link, variation 1 cycle | N_bf 28, 40 us of variation with 0.8 % loss and 0.8 % duplication | `load_jitter`, `make test` |
 | Playout after a 40 us hold | 572 egress basic frames compared per link, delay 29,058 cycles against 29,049 programmed, variation 1 cycle, RX_OVERFLOW 0 and flow counters as the model expects | one 10 Gb/s link per port at N_bf 28, every RoE frame held for 40 us and then released, as are all later frames, at the line rate | `load_burst`, `make test` |
 | Playout delay with every control flow at N_bf 28 | 978 egress basic frames compared per link, delay 6,597 cycles against 6,588 programmed, variation 1 cycle | N_bf 28 with every control flow as above | `load_full`, `load_full_cross`, `make test` |
-| Latency | missed, worst 285 cycles, 36 of 1,307 packets per port above 200 | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48`, `make test-long` |
+| Latency | missed, worst 237 cycles, 162 of 1,306 packets per port above 200 | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48_g200`, `make test-long` |
 | Latency at N_bf 28 | missed, worst 219 cycles, 11 of 2,277 packets above 200 on each port | N_bf 28 with every control flow as above, containers over 13 basic frames in reverse order, GUARD 85 | `load_full`, `load_full_cross`, `make test` |
-| Latency with long control frames | missed, worst 297 cycles, 123 of 1,984 packets per port above 200, 9.16 Gb/s of AxC payload per link | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, GUARD 200 | `load_full_long_nbf32`, `make test-long` |
+| Latency with long control frames | missed, worst 238 cycles, 12 of 1,984 packets per port above 200, 9.153 to 9.163 Gb/s of AxC payload per link | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, GUARD 200 | `load_full_long_nbf32_g200`, `make test-long` |
 | Latency with long control frames at N_bf 28 | not measured, link 1 refused with PORT_GAP (free 366.3 cycles, gaps need 497.4) | N_bf 28, frames as in the row above, containers over 13 basic frames, GUARD 85 | `load_full_long`, `make test` |
 
 These cases are not met:
