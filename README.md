@@ -410,23 +410,50 @@ Branches are the `if`, `else`, `case` and conditional-operator points that
 Verilator writes. Points of one kind on one line are merged, so the branch
 figures are per line and kind, not per instance.
 
-Coverage is not in CI. An instrumented group bench took two to three times
-as long to build as a plain one on the shared machine (about 2,200 s against
-650 to 1,000 s for plain group benches built in the same hours, not in one
-run), which would take CI well past its half hour. The whole suite has not
-run to the report, so there is no per-unit table. `dv/run_tests.py
---merge-only` over the data of the first seven top-level tests of one
-instrumented run (`loopback`, `loopback_ts`, `hf_inside` and the four
-`scm_split3` tests) gave every unit a figure and counted 28 of the 86 cover
-points, which shows that the data reaches the report but says nothing about
-the target.
+Coverage is not in CI. An instrumented group bench took two to five times
+as long to build as a plain one on the shared machine (`tb_top_load` 867 s,
+`tb_top_basic` 2,996 s and `tb_top_fault` 1,842 s at a load average of 25
+to 30, against 308 to 699 s for the plain benches of the last `.ci/run`),
+and the whole instrumented suite needs several hours, which would take CI
+far past its half hour.
+
+`make coverage JOBS=3` was started over the whole suite on the RTL of
+`cc37283`. It had not finished when this was written. `dv/run_tests.py
+--merge-only` over the data of the 74 tests that had run by then (all 27
+unit-bench tests, the 16 load tests, the 26 basic tests and 5 of the 24
+fault tests; `unit_fcm_ing` added later from its own run) gives these
+figures. A test can only add hits, so every figure is a lower bound of the
+whole-suite figure.
+
+| Unit | Lines | Branches | Cover points hit |
+|---|---|---|---|
+| trk | 98.0 % (195/199) | 98.6 % (73/74) | none in the unit |
+| cwd | 97.3 % (110/113) | 100 % (38/38) | none in the unit |
+| hdlc | 99.8 % (810/812) | 96.2 % (300/312) | 2 of 3 |
+| fcm | 100 % (242/242) | 99.2 % (121/122) | none in the unit |
+| axc | 99.9 % (673/674) | 98.0 % (243/248) | 3 of 3 |
+| pkt | 99.0 % (517/522) | 97.5 % (268/275) | 11 of 12 |
+| sch | 98.7 % (1249/1266) | 97.7 % (419/429) | none in the unit |
+| prs | 98.7 % (682/691) | 97.8 % (225/230) | none in the unit |
+| pob | 97.6 % (865/886) | 97.9 % (325/332) | none in the unit |
+| bld | 98.5 % (475/482) | 94.6 % (193/204) | none in the unit |
+| reg | 97.4 % (718/737) | 94.1 % (255/271) | 20 of 44, `c_lev_fco_crc` waived |
+| top | 100 % (10/10) | 100 % (4/4) | 24 of 24 |
+| shared | 100 % (69/69) | 100 % (22/22) | none in the unit |
+
+Of the 86 cover points 60 were hit, one is waived and 25 were still at zero,
+each with its expected test among the regs and fault tests that had not run
+(`doc/testplan.rst`, Results). Every unit is above the 90 % target on this
+subset, so no unit is listed as a shortfall. The report groups every `rtl/`
+file under the unit that reaches it through instances and includes, and a
+file used by several units counts as `shared`.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | failing tests | the tests of `dv/tests.txt` that fail are listed one by one in `dv/known_issues.txt` |
-| target measurements | with the MAC model at the 25 Gb/s line rate, throughput and playout delay are met at N_bf 28 and 48, and latency is missed in every load test that measures it, by up to 301 cycles against 200 (see Measured results) |
+| target measurements | with the MAC model at the 25 Gb/s line rate, throughput and playout delay are met at N_bf 28 and 48, and latency is missed in every load test that measures it: worst 219 cycles at N_bf 28 and 237 and 238 cycles in the long loads at GUARD 200, and 449 cycles in `load_full_long` at the lowest GUARD its port gap check accepts (see Measured results) |
 | MAC model rate | the MAC model paces both directions at 25 Gb/s with 20 bytes of preamble and gap per frame; `regs_rx_overflow` alone runs it at the beat rate (36.8 Gb/s). `load_burst` still adds its own receive pacing behind the 40 us hold, which gives the same rate |
 | random configurations | the draw of `load_rand` spans every container slot, up to 16 samples per container, method 1 blocks up to 2^15 basic frames and one to four links per port, and every draw passes the commit rules as the model computes them; all 65 seeds of `make test` and `make test-long` pass, but on three trees (see Measured results); `load_rand` never fails a port |
 | method 1 blocks above 256 basic frames | blocks of 2^9 to 2^15 basic frames run across hyperframes from the origin (interface chapter); `load_m1_blocks` passes nine block ends at k 9 and one at k 12, `unit_axg` block ends at k 9, 10 and 12, and `load_m1_k13` and `load_m1_k15` of `make test-long` one block end each at k 13 and k 15; after a resynchronization the block count starts again at the hyperframe where the tracker resumes; the wider stuffing distance (29 bits) keeps +153.8 ps with the gather timed alone |
