@@ -355,23 +355,28 @@ def read_branches(path):
     once at its own line, summed over instances and specializations.
     """
     files = {}
+    for fields, count in data_points(path):
+        kind = (fields.get("t"), fields.get("o"))
+        if kind not in BRANCH_KINDS:
+            continue
+        source = os.path.relpath(os.path.realpath(os.path.join(ROOT, fields.get("f", ""))), ROOT)
+        if not source.startswith("rtl" + os.sep):
+            continue
+        branches = files.setdefault(source, {})
+        point = (int(fields["l"]), kind[1])
+        branches[point] = branches.get(point, 0) + count
+    return files
+
+
+def data_points(path):
+    """Fields and count of every point of a verilator_coverage data file."""
     with open(path, errors="replace") as handle:
         for line in handle:
             if not line.startswith("C '"):
                 continue
             key, _, count = line.rstrip().rpartition(" ")
             fields = dict(f.split("\x02", 1) for f in key[3:-1].split("\x01") if "\x02" in f)
-            kind = (fields.get("t"), fields.get("o"))
-            if kind not in BRANCH_KINDS:
-                continue
-            source = os.path.relpath(os.path.realpath(os.path.join(ROOT, fields.get("f", ""))),
-                                     ROOT)
-            if not source.startswith("rtl" + os.sep):
-                continue
-            branches = files.setdefault(source, {})
-            point = (int(fields["l"]), kind[1])
-            branches[point] = branches.get(point, 0) + int(count)
-    return files
+            yield fields, int(count)
 
 
 def read_cover_points(path):
@@ -381,18 +386,13 @@ def read_cover_points(path):
     source line, so a point's count is summed over links and ports.
     """
     points = {}
-    with open(path, errors="replace") as handle:
-        for line in handle:
-            if not line.startswith("C '"):
-                continue
-            key, _, count = line.rstrip().rpartition(" ")
-            fields = dict(f.split("\x02", 1) for f in key[3:-1].split("\x01") if "\x02" in f)
-            if fields.get("t") != "user":
-                continue
-            if not os.path.basename(fields.get("f", "")).startswith("cj_cover"):
-                continue
-            name = fields.get("page", "").split("/")[-1] + " " + fields.get("o", "")
-            points[name] = points.get(name, 0) + int(count)
+    for fields, count in data_points(path):
+        if fields.get("t") != "user":
+            continue
+        if not os.path.basename(fields.get("f", "")).startswith("cj_cover"):
+            continue
+        name = fields.get("page", "").split("/")[-1] + " " + fields.get("o", "")
+        points[name] = points.get(name, 0) + count
     return points
 
 
