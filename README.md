@@ -116,25 +116,28 @@ again. `make mutants` runs one copy less than the cores, two at least, and
 ### CI time
 
 CI should take about 30 minutes on an eight-core machine and must stay under
-120 minutes on a two-core one. `.ci/run` prints the wall time of each stage
-(`== stage done in N s`). The figures below come from `.ci/run` on a clean
-clone of commit `cbe635b` (this tree's RTL and tests) with an empty HOME, on
-the eight-core, 24 GB machine, with all cores. A layout and a synthesis run
+120 minutes on a two-core one. `.ci/run` prints the wall and processor time
+of each stage (`== stage done in N s`, `== stage cpu:`). The figures below
+come from `.ci/run` on a clean clone of commit `0ad6c2f` (this tree's RTL and
+tests; the later commits change documents, the long-test list, the netlist
+bench and the coverage report code) with an empty HOME, on the eight-core,
+24 GB machine (`nproc` 8), with all cores. A layout and a coverage run
 shared the machine for the whole run.
 
-| Stage | Wall time | Result |
-|---|---|---|
-| installs, `make lint elab` | 74 s | clean |
-| `make test` | 1,261 s | 126 passed, the 3 listed tests failed as listed |
-| `make formal FORMAL_JOBS=5` | 61 s | 7 of 7 proofs passed |
-| `make mutants` | 1,189 s | 27 killed, M24 equivalent (listed), M18 and M20 waived |
-| whole `.ci/run` | 43.3 min | passed |
+| Stage | Wall time | Processor time | Result |
+|---|---|---|---|
+| installs | 10 s | | |
+| `make lint elab`, beside `make test` | 88 s | 79 s | clean |
+| `make test` | 1,302 s | 8,539 s | 127 passed, the 3 listed tests failed as listed |
+| `make formal FORMAL_JOBS=5` | 63 s | 162 s | 7 of 7 proofs passed |
+| `make mutants` | 358 s | 1,833 s | 27 killed, M24 equivalent (listed), M18 and M20 waived |
+| whole `.ci/run` | 28.9 min | 175.7 min | passed |
 
-In that run the six group benches built in 286 to 568 s each, four at a
-time, with the code that runs once (constructors, initial code) built at
-`-O0`. Four mutant rows now run on unit benches instead of group benches
-(M01, M10, M12, M30), and unit bench copies no longer wait for a group bench
-build slot. CI on two cores has not been measured.
+The five group benches built in 308 to 699 s, and `make mutants` took 358 s
+against 1,189 s in the run before, because a mutant copy now recompiles only
+the few objects its change reaches. CI on two cores has not been measured.
+With both cores kept busy, which the job counts give there, the processor
+time of this run comes to about 88 minutes.
 
 Coverage is not in CI (see Coverage). Outside CI are also `make test-long`,
 `make ram-macros`, `make model`, `make synth`, `make timing` and `make pnr`.
@@ -462,7 +465,7 @@ file used by several units counts as `shared`.
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero |
 | design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit; findings 48, 49, 57 and the drain of a shed link in finding 56 have tests since the last full run (`dr48_wait_bank`, `dr49_late_commit`, `dr57_one_condition`, `dr56_shed_drain`) |
 | coverage target | missed as a CI stage after two attempts: coverage stays outside CI, because an instrumented group bench builds in two to five times the time of a plain one and the instrumented suite needs several hours on this machine; over the 74 tests of `dv/tests.txt` that had data when the whole-suite run was read (all unit, load and basic tests and 5 of the fault tests), every unit is above 90 % of lines and branches and 60 of 86 cover points are hit (see Coverage); the whole suite has not run to its report |
-| `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and so is the playout proof that a slot set is played at most once (2 flows, a window of 3 or 4 slots). The receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles, and the playout window check at 26 cycles, which only reaches the first set of the tracked slot and no play. The playout proof that a play is never stale did not close in 900 s and is not in the target, so only its twin in the playout checker checks it. The scheduler queue's order and no-loss twins are bound in every top-level bench and held in every test of the last full `make test`. In the last `.ci/run` the receive FIFO proof did not elaborate, because its file list lacked the CRC row include that the receive buffer now uses; the list is fixed and that proof was run again alone (see CI time). CI runs `make formal` (`doc/formal.rst`). |
+| `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and so is the playout proof that a slot set is played at most once (2 flows, a window of 3 or 4 slots). The receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles, and the playout window check at 26 cycles, which only reaches the first set of the tracked slot and no play. The playout proof that a play is never stale did not close in 900 s and is not in the target, so only its twin in the playout checker checks it. The scheduler queue's order and no-loss twins are bound in every top-level bench and held in every test of the last full `make test`. All seven proofs passed in the last `.ci/run`. CI runs `make formal` (`doc/formal.rst`). |
 | timing and area | missed after two attempts on the last units, with these best figures (WC setup after buffering, `make -C syn timing-<unit>`): `cj_sch` meets timing on `71fff2c` (+22.4 ps, no failing endpoint); `cj_prs` meets on `bc8d84b` (+361 ps) and `cj_reg` on `ad8a755` (+381 ps), neither timed again since the later commit and slow C&M changes; `cj_link` as a whole misses by 293 ps on `ad8a755` and has not been timed with its later changes, because its synthesis needs 8 to 9 GB and two hours and was stopped for memory on the shared machine; the link pieces changed since meet timing alone (`cj_pkt` +221.9 ps on `0cd1edc`, `cj_axc_gather` +227.7 ps on `349eaf6`, and on `9d5cc16` `cj_fcm_egr` +267 ps, `cj_fcm_ing` +47 ps, `cj_hdlc_ing` +126 ps and `cj_prs_rxq` +359 ps, of which `cj_fcm_egr` and `cj_hdlc_ing` changed since and pass their layouts below) except `cj_hdlc_egr` (-100.7 ps on 3 endpoints from its input port `prs_cm_seq`, a path its layout repairs), and the builder configuration paths and the tracker `reg_act_bank` paths of `ad8a755` are unchanged; the block is synthesized hierarchically (`make -C syn synth-top-hier`) and has had `cj_sch`, `cj_prs` and `cj_reg` but no `cj_link` netlist of the current RTL, so no whole-block figure exists; three layouts at full size pass their summary at WC and BC with every net routed and no DRC violation (`cj_hdlc_egr` on the RTL of `b738eac` at +9.4 ps, `cj_fcm_egr` and `cj_hdlc_ing` on `cbe635b` at +65.5 and +171.2 ps), and `cj_fcm_ing` and `cj_prs_rxq` of `PNR_UNITS` have not finished a layout; no layout at reduced size has run; the netlist simulation covers the `cj_hdlc_egr` netlist, and no top-level test has run on a netlist, because Icarus cannot compile the top-level bench and the block has no complete netlist |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
@@ -476,4 +479,4 @@ file used by several units counts as `shared`.
 | port gap check placement | the check's run length ignores the 48-cycle close-to-port depth D and the point in the basic frame where a container closes, so with the register chapter's example placement in forward order the last AxC frames of one link ended about 6 cycles before the other link's first close, and VSD and Ctrl_AxC frames seemed to leave only at their maximum wait (inferred from frame spacing in `load_full`, not from TX_HELD); `load_full` places its containers in reverse order to avoid it |
 | close-to-port depth | with nothing ahead of it on the port an AxC packet's first beat came 49 to 51 cycles after its closing ingress beat in `load_full`, against the 48 cycles of the interface chapter; not analysed |
 | bench build time | every group bench compiles the design and the checkers again, because each generated file includes the precompiled header with the group's testbench class and the compiler cache cannot share them between groups |
-| surviving mutants | in the last full `make mutants` (the `.ci/run` of CI time) 27 rows were killed, M01, M10, M12 and M30 on unit tests; M24 survives and is shown equivalent by eqy at reduced size (`dv/mutants/survivors.tsv` gives the run), and M18 and M20 are waived with reasons in `dv/mutants/waived.tsv` |
+| surviving mutants | in the last full `make mutants` (the `.ci/run` of CI time) 27 rows were killed, 12 of them on unit benches; M24 survives and is shown equivalent by eqy at reduced size (`dv/mutants/survivors.tsv` gives the run), and M18 and M20 are waived with reasons in `dv/mutants/waived.tsv` |
