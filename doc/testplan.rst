@@ -274,7 +274,7 @@ coverage. The first run over the whole suite was started on the RTL of
 ``cc37283`` and had not finished when these figures were taken. At that point
 74 of the 130 tests of ``dv/tests.txt`` had left data: every unit-bench test,
 every test of ``tb_top_load`` and ``tb_top_basic``, and five of
-``tb_top_fault``. ``tb_top_regs``, ``tb_top_review``, ``tb_top_restart`` and
+``tb_top_fault``. ``tb_top_regs``, ``tb_top_review``, ``tb_top_restart`` (whose two tests now run in ``tb_top_review``) and
 the other tests of ``tb_top_fault`` had not run. Of the 74, the three load
 tests of ``dv/known_issues.txt`` failed as listed there and the rest passed.
 The figures below come from ``dv/run_tests.py --merge-only`` over those 74
