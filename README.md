@@ -379,8 +379,8 @@ Cells include taps and fill, area the macros.
 | `cj_hdlc_ing` | `cbe635b` | 25,089 | 3,949.3 | +171.2 / +798.6 ps | +69.9 / +16.7 ps | 65 min |
 
 `cj_fcm_ing` and `cj_prs_rxq`, the other entries of `PNR_UNITS`, have not
-finished a layout. The `b738eac` layout has the ring write fault described
-below, whose fix changes one lane index.
+finished a layout. The `b738eac` layout predates the fix of the ring write
+lane index (`doc/implementation.rst`, Netlist simulation).
 
 `make -C syn netlist-sim` passes on the `cj_hdlc_egr` yosys netlist of
 `3164699` (the transmitter split into three files) in Icarus with the ASAP7
