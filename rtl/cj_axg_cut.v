@@ -484,7 +484,10 @@ module cj_axg_cut #(
   // registered levels of four-way and eight-way minimum, each a balanced
   // tree of two-way minimums.
   wire [8:0] axg_nbf_nc = {1'b0, axg_nbf_m1_s2} + 9'd1;
-  reg  [8:0] axg_left                                  [0:N-1];
+  // The search is built for 32 containers, and places above AXC_N stay
+  // closed at a reduced size.
+  localparam LEFT_N = 32;
+  reg  [8:0] axg_left                                  [0:LEFT_N-1];
   reg  [8:0] axg_min4                                  [  0:7];
   reg  [8:0] axg_min4_s1                               [  0:7];
   reg  [8:0] axg_min_pair                              [  0:3];
@@ -500,8 +503,10 @@ module cj_axg_cut #(
   endfunction
 
   always @(*) begin
-    for (im = 0; im < N; im = im + 1) begin
-      if (!axg_open[im]) begin
+    for (im = 0; im < LEFT_N; im = im + 1) begin
+      if (im >= N) begin
+        axg_left[im] = 9'd256;
+      end else if (!axg_open[im]) begin
         axg_left[im] = 9'd256;
       end else if (axg_cnt[im] == 8'd0) begin
         axg_left[im] = axg_nbf_nc;
