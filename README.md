@@ -118,9 +118,11 @@ again. `make mutants` runs one copy less than the cores, two at least, and
 CI should take about 30 minutes on an eight-core machine and must stay under
 120 minutes on a two-core one. `.ci/run` prints the wall and processor time
 of each stage (`== stage done in N s`, `== stage cpu:`). The figures below
-come from `.ci/run` on a clean clone of commit `0ad6c2f` (this tree's RTL and
-tests; the later commits change documents, the long-test list, the netlist
-bench and the coverage report code) with an empty HOME, on the eight-core,
+come from `.ci/run` on a clean clone of commit `0ad6c2f` (this tree's tests;
+the later commits change documents, the long-test list, the netlist bench,
+the coverage report code, and the gather's next-close search at reduced
+sizes only, which leaves the full-size logic as it was) with an empty HOME,
+on the eight-core,
 24 GB machine (`nproc` 8), with all cores. A layout and a coverage run
 shared the machine for the whole run.
 
