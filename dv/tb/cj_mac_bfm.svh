@@ -413,9 +413,11 @@
     int    seed;
     if (!$value$plusargs("PCAP_DIR=%s", dir)) dir = ".";
 
-    // Seeded runs of one test can share a folder
+    // Seeded runs of one test can share a folder, and runs of one test with
+    // other settings name their captures with PCAP_STEM
     stem = test_name;
     if ($value$plusargs("SEED=%d", seed)) stem = $sformatf("%s_s%0d", test_name, seed);
+    void'($value$plusargs("PCAP_STEM=%s", stem));
     path = $sformatf("%s/%s_port%0d.pcap", dir, stem, p);
     pcap_fd[p] = $fopen(path, "wb");
     pcap_word(p, 32'hA1B23C4D);
