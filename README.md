@@ -119,7 +119,7 @@ CI should take about 30 minutes on an eight-core machine and must stay under
 120 minutes on a two-core one. `.ci/run` prints the wall and processor time
 of each stage (`== stage done in N s`, `== stage cpu:`). The figures below
 come from `.ci/run` on a clean clone of commit `0ad6c2f` (this tree's tests;
-the later commits change documents, the long-test list, the netlist bench,
+the later commits change documents, the long-test list, the capture names of runs that share a test name, the netlist bench,
 the coverage report code, and the gather's next-close search at reduced
 sizes only; a yosys equivalence check of `cj_axg_cut` at full size against the rehearsed RTL proved all 4,336 points, run by hand) with an empty HOME,
 on the eight-core,
