@@ -1595,6 +1595,14 @@ had not finished.
      - +69.9, +16.7
      - 10,235 of 10,235, 0
      - 65 min (detailed routing 43 min at 3.8 GB)
+   * - ``cj_fcm_ing``
+     - 28,409
+     - 5,111.4
+     - 4 ``fakeregfile_128x64``
+     - +61.6, +719.7
+     - +53.6, +6.7
+     - 10,063 of 10,063, 0
+     - 53 min (detailed routing 35 min at 4.1 GB)
 
 Every summary passes, with no negative TNS at either corner and both port
 delays on every port.
