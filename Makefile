@@ -27,7 +27,7 @@ FORMAL_JOBS ?= 2
 # Coverage runs these tests; empty means all of dv/tests.txt
 COVERAGE_TESTS ?=
 
-.PHONY: all lint lint-verilator lint-slang lint-docs elab ram-macros test test-long coverage mutants model formal synth timing pnr clean
+.PHONY: all lint lint-verilator lint-slang lint-docs regs elab ram-macros test test-long coverage mutants model formal synth timing pnr clean
 
 all: lint elab test
 
@@ -39,12 +39,22 @@ lint-verilator:
 lint-slang:
 	slang -f $(RTL_F) --top $(TOP) -Wextra -Werror --error-limit=50
 
-# C header and testbench constants against the register chapter, top-level
-# ports against the interface chapter, and the coverage report's own tests
+# Generated register files against their table, the table against the
+# register chapter, top-level ports against the interface chapter, and the
+# coverage report's own tests
 lint-docs:
-	$(PYTHON) dv/scripts/check_regs_header.py --root $(CJ_ROOT)
+	rm -rf $(BUILD)/regs
+	$(PYTHON) dv/scripts/gen_regs.py --root $(CJ_ROOT) --out $(BUILD)/regs
+	diff -u sw/cj_roe_regs.h $(BUILD)/regs/sw/cj_roe_regs.h
+	diff -u rtl/include/cj_regmap.vh $(BUILD)/regs/rtl/include/cj_regmap.vh
+	diff -u dv/tb/cj_tb_regs.svh $(BUILD)/regs/dv/tb/cj_tb_regs.svh
+	$(PYTHON) dv/scripts/gen_regs.py --root $(CJ_ROOT) --check
 	$(PYTHON) dv/scripts/check_top_ports.py --root $(CJ_ROOT)
 	$(PYTHON) dv/scripts/test_coverage_report.py
+
+# Rewrites the register header, map and testbench constants from the table
+regs:
+	$(PYTHON) dv/scripts/gen_regs.py --root $(CJ_ROOT)
 
 elab:
 	mkdir -p $(BUILD)

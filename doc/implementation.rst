@@ -1794,19 +1794,29 @@ not covered on the netlist.
 Document checks
 ---------------
 
-``make lint-docs`` is part of ``make lint`` and runs two scripts of
-``dv/scripts`` in about a second.
+``make lint-docs`` is part of ``make lint`` and takes about a second.
 
-``check_regs_header.py`` reads every list-table of ``doc/registers.rst``
-and every line of ``sw/cj_roe_regs.h``. It compares the window bases and
-strides, the register offsets, the ID and VERSION reset values, every field
-position and mask, the scalar word numbers, the subchannel classes, the
-refusal codes and the counter numbers, and it evaluates the address macros
-of the header at the first and last index of each table. A chapter entry
-without its define fails, and so does a define that the chapter does not
-give. Header names that differ from the chapter are listed in the mapping
-tables of the script. The register constants of the testbench are compared
-with the header by the same script.
+The register table ``rtl/include/cj_regs.tsv`` is the one source of the C
+header ``sw/cj_roe_regs.h``, the RTL register map
+``rtl/include/cj_regmap.vh`` and the testbench constants
+``dv/tb/cj_tb_regs.svh``. ``dv/scripts/gen_regs.py`` writes all three, and
+``make regs`` runs it in place. The lint target regenerates them into
+``build/regs`` and fails on any difference with the committed files.
+
+``gen_regs.py --check`` then compares the table with ``doc/registers.rst``
+in both directions:
+
+- window bases and the link window stride;
+- names and offsets of the global registers and of the link window;
+- names and numbers of the scalar words;
+- IRQ_STATUS and STATUS bits by name;
+- refusal codes, per-flow counter codes, link and port counter numbers;
+- bit ranges of every register, scalar word and table word whose chapter
+  entry starts its fields with bit ranges.
+
+It also checks that every constant that ``rtl/include/cj_defs.vh`` shares
+with the table (counter numbers, map classes, flow numbers, sizes) has the
+same value in both.
 
 ``check_top_ports.py`` resolves the port list of ``cj_roe_top`` with the
 localparams of its include files and compares name, direction and total
@@ -1815,16 +1825,14 @@ width with the port table of ``doc/interface.rst`` in both directions.
 A table row, header line or port declaration that a script cannot read
 fails the check. The scripts do not compare:
 
-- the access column, because the header carries no access type;
+- the access and reset columns, the address macros of the C header and the
+  table sizes (256 MAP entries, 32 containers and masks, 64 RXMAP entries);
 - descriptions, timing and the rules given in prose (access rules,
   interrupt bounds, commit, port gap check, counter semantics);
-- the sync word byte layout, which is held as fixed text so that a change
-  fails, and the bit layout of the MASK words;
-- counts without a define in the header (256 MAP entries, 32 containers
-  and masks, 64 RXMAP entries, 32 scalar words);
-- ``rtl/include/cj_regmap.vh``, and the address arithmetic that the
-  testbench writes inline (table strides and the scalar word bits of
-  ``program_link``). These were read by hand and agree.
+- fields given in prose, which are the MAC words, the sync word, the MASK
+  words and the entries that say "same layout";
+- the address arithmetic that the testbench writes inline (table strides
+  and the scalar word bits of ``program_link``).
 
 Not run
 -------

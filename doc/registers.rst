@@ -27,6 +27,12 @@ The address space has a global window and one window per link.
 ``paddr[1:0]`` is ignored, so every access is a whole word. Unless stated
 otherwise, reserved bits read as zero and every register resets to zero.
 
+Every address, field and counter number of this chapter is a row of
+``rtl/include/cj_regs.tsv``, so a new register, field or counter is added as
+a row there (a counter or class also gets its line in ``cj_defs.vh``),
+followed by ``make regs`` and its description here, and ``make lint`` fails
+until all of them agree.
+
 Access rules
 ------------
 

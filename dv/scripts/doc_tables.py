@@ -1,4 +1,4 @@
-"""Strict readers for the list-tables of doc/ and for Verilog and C constants."""
+"""Strict readers for the list-tables of doc/ and for Verilog constants."""
 
 import ast
 import re
@@ -86,7 +86,6 @@ def literal(cell):
 # EXPRESSIONS
 
 VERILOG_NUMBER = re.compile(r"(\d+)?\s*'\s*([sS]?)([hHdDbBoO])\s*([0-9a-fA-F_xXzZ]+)")
-C_NUMBER = re.compile(r"\b(0[xX][0-9a-fA-F]+|\d+)[uUlL]*\b")
 ALLOWED_NODES = (ast.Expression, ast.BinOp, ast.UnaryOp, ast.Constant, ast.Name, ast.Load,
                  ast.Add, ast.Sub, ast.Mult, ast.FloorDiv, ast.Mod, ast.LShift, ast.RShift,
                  ast.BitOr, ast.BitAnd, ast.BitXor, ast.USub, ast.UAdd, ast.Invert)

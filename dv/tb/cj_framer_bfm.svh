@@ -118,14 +118,14 @@
       int cls = (y >= c.map_y0[x] && y <= c.map_y1[x]) ? c.map_cls[x] : CLS_NONE;
       bit [7:0] value;
       case (cls)
-        CLS_SYNC: value = c.sync[y];
-        CLS_HFN:  value = 8'(hfn);
-        CLS_BFNL: value = 8'(bfn);
-        CLS_BFNH: value = 8'(bfn >> 8);
-        CLS_SCM:  value = scm_next_byte(l);
-        default:  value = 8'($urandom);
+        CLS_SYNC:   value = c.sync[y];
+        CLS_HFN:    value = 8'(hfn);
+        CLS_BFN_LO: value = 8'(bfn);
+        CLS_BFN_HI: value = 8'(bfn >> 8);
+        CLS_SCM:    value = scm_next_byte(l);
+        default:    value = 8'($urandom);
       endcase
-      if ((cls == CLS_HFN && hf == fr_bad_hfn_hf[l]) || (cls == CLS_BFNL && hf == fr_bad_bfn_hf[l])) value ^= 8'h01;
+      if ((cls == CLS_HFN && hf == fr_bad_hfn_hf[l]) || (cls == CLS_BFN_LO && hf == fr_bad_bfn_hf[l])) value ^= 8'h01;
       bytes[8*y+:8] = value;
     end
     for (int j = c.cwb; j < 16 * c.cwb; j++) bytes[8*j+:8] = 8'($urandom);
@@ -197,7 +197,7 @@
       end
       care[8*y+:8] = 8'hFF;
       case (cls)
-        CLS_SYNC, CLS_HFN, CLS_BFNL, CLS_BFNH: bytes[8*y+:8] = src_bf[l][e][8*y+:8];
+        CLS_SYNC, CLS_HFN, CLS_BFN_LO, CLS_BFN_HI: bytes[8*y+:8] = src_bf[l][e][8*y+:8];
         CLS_SCM: care[8*y+:8] = 8'h00;
         CLS_VSD, CLS_CTRL: begin
           // Hyperframes before the link went live carry no control bytes

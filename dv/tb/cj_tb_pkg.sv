@@ -3,82 +3,9 @@
 package cj_tb_pkg;
 
   // REGISTER MAP
-  localparam int A_LINK0       = 'h10000;
-  localparam int A_LINK_STRIDE = 'h4000;
-  localparam int L_COMMIT      = 'h080;
-  localparam int L_STATUS      = 'h084;
-  localparam int L_MAP         = 'h400;
-  localparam int L_AXC         = 'h800;
-  localparam int L_MASK        = 'hC00;
-  localparam int L_FLOW        = 'h1000;
-  localparam int L_RXMAP       = 'h1800;
-  localparam int L_FLOW_CNT    = 'h2000;
-  localparam int L_LINK_CNT    = 'h3000;
-  localparam int R_SCRATCH     = 'h008;
-  localparam int R_PORT_CTRL   = 'h040;
-  localparam int R_PORT_STALL  = 'h044;
-  localparam int R_PORT0_RATE  = 'h048;
-  localparam int R_PORT1_RATE  = 'h04C;
-  localparam int R_BF_CYCLES   = 'h054;
-  localparam int R_REORDER     = 'h058;
-  localparam int R_GUARD       = 'h05C;
-  localparam int A_PORT_CNT    = 'h100;
-
-  // MAP CLASSES
-  localparam int CLS_NONE = 0;
-  localparam int CLS_SYNC = 1;
-  localparam int CLS_HFN  = 2;
-  localparam int CLS_BFNL = 3;
-  localparam int CLS_BFNH = 4;
-  localparam int CLS_SCM  = 5;
-  localparam int CLS_FCM  = 6;
-  localparam int CLS_VSD  = 7;
-  localparam int CLS_CTRL = 8;
-
-  // LINK COUNTERS
-  localparam int LEV_TRK_RESYNC   = 0;
-  localparam int LEV_HDI_FRAMES   = 3;
-  localparam int LEV_HDI_CRC      = 4;
-  localparam int LEV_FCI_FRAMES   = 7;
-  localparam int LEV_FCI_ERROR    = 8;
-  localparam int LEV_FCI_POLICE   = 9;
-  localparam int LEV_PKT_NOPAGE   = 10;
-  localparam int LEV_PKT_SHED     = 12;
-  localparam int LEV_FCO_FRAMES   = 13;
-  localparam int LEV_FCO_CRC      = 14;
-  localparam int LEV_FCO_POLICE   = 15;
-  localparam int LEV_HDO_FRAMES   = 17;
-  localparam int LEV_HDO_REASM    = 18;
-  localparam int LEV_HDO_DUP      = 19;
-  localparam int LEV_BLD_UNDERRUN = 20;
-
-  // PORT COUNTERS
-  localparam int PEV_RX_FRAMES    = 0;
-  localparam int PEV_RX_CRC       = 2;
-  localparam int PEV_RX_UNKNOWN   = 4;
-  localparam int PEV_RX_BAD_HDR   = 6;
-  localparam int PEV_TX_FRAMES    = 7;
-  localparam int PEV_TX_ABORT     = 9;
-  localparam int PEV_FAILOVER     = 10;
-  localparam int R_ID             = 'h000;
-  localparam int R_GSTATUS        = 'h00C;
-  localparam int R_PORT_STATUS    = 'h060;
-  localparam int ID_VALUE         = 'h434A5245;
-
-  // FLOW COUNTERS
-  localparam int FEV_TX_PKTS = 0;
-  localparam int FEV_TX_DROP = 1;
-  localparam int FEV_RX_PKTS = 2;
-  localparam int FEV_SEQ_GAP = 3;
-  localparam int FEV_OOO     = 4;
-  localparam int FEV_DUP     = 5;
-  localparam int FEV_LATE    = 6;
-  localparam int FEV_EARLY   = 7;
-  localparam int FEV_LOST    = 8;
-  localparam int FEV_ALIGN   = 9;
+  `include "cj_tb_regs.svh"
 
   localparam longint POS_MOD = 157286400;
-  localparam int HF_MOD = 614400;
 
   // Per-link configuration as the testbench programs it
   class link_cfg;
@@ -194,8 +121,8 @@ package cj_tb_pkg;
       map_y0[0] = 0;
       map_y1[0] = cwb - 1;
       map_cls[64] = CLS_HFN;
-      map_cls[128] = CLS_BFNL;
-      map_cls[192] = CLS_BFNH;
+      map_cls[128] = CLS_BFN_LO;
+      map_cls[192] = CLS_BFN_HI;
       for (int xs = 0; xs < 4; xs++) begin
         map_cls[1+64*xs] = CLS_SCM;
         map_y0[1+64*xs] = 0;

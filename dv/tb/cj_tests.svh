@@ -575,11 +575,6 @@
   endtask
 
   // COMMIT REFUSAL AND READBACK
-  localparam int R_IRQ_STATUS_ADDR = 'h010;
-  localparam int LEV_CMT_REFUSED_IDX = 23;
-  localparam int REF_SCM_SEGS = 10;
-  localparam int REF_SCM_RATE = 13;
-
   // Write COMMIT with GO and check the outcome in STATUS, IRQ_STATUS and the counter
   task automatic expect_commit(int l, int reason, int refusals);
     bit [31:0] status;
@@ -593,12 +588,12 @@
     if (reason != 0 && (!status[2] || status[7:4] != 4'(reason))) begin
       fail($sformatf("link %0d STATUS 0x%08x, expected refusal reason %0d", l, status, reason));
     end
-    rd(R_IRQ_STATUS_ADDR, irq_status);
+    rd(R_IRQ_STATUS, irq_status);
     if (irq_status[4+l] != (reason != 0)) begin
       fail($sformatf("IRQ_STATUS 0x%08x after a commit of link %0d", irq_status, l));
     end
-    wr(R_IRQ_STATUS_ADDR, irq_status);
-    link_counter(l, LEV_CMT_REFUSED_IDX, count);
+    wr(R_IRQ_STATUS, irq_status);
+    link_counter(l, LEV_CMT_REFUSED, count);
     if (count != refusals) fail($sformatf("link %0d CMT_REFUSED %0d, expected %0d", l, count, refusals));
   endtask
 
@@ -711,8 +706,8 @@
     bit err;
     @(posedge pclk);
     for (int n = 0; n < 300 && errors == 0; n++) begin
-      apb_b2b_access(R_IRQ_STATUS_ADDR + 4, 1, 32'(n), value, err);
-      apb_b2b_access(R_IRQ_STATUS_ADDR + 4, 0, 0, value, err);
+      apb_b2b_access(R_IRQ_STATUS + 4, 1, 32'(n), value, err);
+      apb_b2b_access(R_IRQ_STATUS + 4, 0, 0, value, err);
       if (err || value != (32'(n) & 32'hF_FFFF)) fail($sformatf("IRQ_ENABLE reads 0x%08x in round %0d", value, n));
       apb_b2b_access('h018, 0, 0, value, err);
       if (!err) fail("read of an unlisted address completed without PSLVERR");

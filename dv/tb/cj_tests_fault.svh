@@ -1,13 +1,5 @@
   // MODE CHANGES, FAILURES AND ERRORS UNDER LOAD
 
-  localparam int L_ING_HF = 'h094;
-  localparam int R_IRQ_STATUS = 'h010;
-  localparam int R_SHED = 'h050;
-  localparam int LCNT_HDI_LONG = 6;
-  localparam int LCNT_CMT_REFUSED = 23;
-  localparam int PCNT_RX_MAC_ERR = 3;
-  localparam int PCNT_RX_OVERFLOW = 5;
-
   // COMMON STEPS
   // The playout buffer sweeps its validity RAM for 32768 cycles after reset and its reader
   // waits meanwhile, so egress started earlier underruns. Fast programming can get there first.
@@ -238,7 +230,7 @@
       end
       if (next.flow_en[f] && mdl_pkts[0][f] == 0) fail($sformatf("link 0 flow %0d of the new table sent nothing", f));
     end
-    expect_link_counter(0, LCNT_CMT_REFUSED, 2, "CMT_REFUSED");
+    expect_link_counter(0, LEV_CMT_REFUSED, 2, "CMT_REFUSED");
   endtask
 
   function automatic void axc_flow_cfg(link_cfg c, int a, int nc, int first, int phase, bit ts, int flow_id);
@@ -399,7 +391,7 @@
     bit [31:0] value;
     int total = 0;
     int rx_errors = 0;
-    int codes[5] = '{PEV_RX_CRC, PCNT_RX_MAC_ERR, PEV_RX_UNKNOWN, PCNT_RX_OVERFLOW, PEV_RX_BAD_HDR};
+    int codes[5] = '{PEV_RX_CRC, PEV_RX_MAC_ERR, PEV_RX_UNKNOWN, PEV_RX_OVERFLOW, PEV_RX_BAD_HDR};
     bf_period_milli = 40000;
     if (malformed) kinds = '{RXE_RUNT, RXE_LENGTH, RXE_KEEP_ZERO, RXE_KEEP_HOLE};
     else kinds = '{RXE_FCS, RXE_TUSER, RXE_LONG, RXE_ETYPE, RXE_DA, RXE_FLOW_ID, RXE_VER, RXE_PKT_TYPE};
@@ -437,7 +429,7 @@
     if (rx_errors != total) fail($sformatf("%0d receive errors counted for %0d corrupted frames", rx_errors, total));
     if (!malformed) begin
       expect_port_counter(0, PEV_RX_CRC, 1, "RX_CRC");
-      expect_port_counter(0, PCNT_RX_MAC_ERR, 1, "RX_MAC_ERR");
+      expect_port_counter(0, PEV_RX_MAC_ERR, 1, "RX_MAC_ERR");
     end
   endtask
 
@@ -671,7 +663,7 @@
       read_status(0, status);
       $display("commit with a longest body of %0d bytes: STATUS 0x%08x", cfg[0].scm_max, status);
       if (!status[2]) fail("commit with a slow C&M body above 32 segments was accepted");
-      expect_link_counter(0, LCNT_CMT_REFUSED, 1, "CMT_REFUSED");
+      expect_link_counter(0, LEV_CMT_REFUSED, 1, "CMT_REFUSED");
       return;
     end
     start_link(0, 0, 0);
@@ -689,7 +681,7 @@
     freeze_far_end();
     check_link(0, 1024);
     expect_link_counter(0, LEV_HDO_REASM, 0, "HDO_REASM");
-    expect_link_counter(0, LCNT_HDI_LONG, 0, "HDI_LONG");
+    expect_link_counter(0, LEV_HDI_LONG, 0, "HDI_LONG");
   endtask
 
   // CORE RESET WITH THE TAIL OF A SLOW C&M FRAME IN FLIGHT

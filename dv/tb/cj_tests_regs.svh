@@ -1,44 +1,5 @@
   // STATISTICS, INTERRUPTS, COMMIT AND APB TESTS
 
-  // REGISTER MAP ADDITIONS
-  localparam int R_VERSION      = 'h004;
-  localparam int R_IRQ_ENABLE   = 'h014;
-  localparam int L_TOD_NS       = 'h088;
-  localparam int L_TOD_S        = 'h08C;
-  localparam int L_TOD_HF       = 'h090;
-  localparam int L_EGR_HF       = 'h098;
-  localparam int VERSION_VALUE  = 'h0001_0000;
-
-  localparam int LEV_TRK_HFN_ERR  = 1;
-  localparam int LEV_TRK_BFN_ERR  = 2;
-  localparam int LEV_HDI_ABORT    = 5;
-  localparam int LEV_HDI_LONG     = 6;
-  localparam int LEV_PKT_CAP      = 11;
-  localparam int LEV_FCO_OVERFLOW = 16;
-  localparam int LEV_CMT_REFUSED  = 23;
-  localparam int PEV_RX_BYTES     = 1;
-  localparam int PEV_RX_MAC_ERR   = 3;
-  localparam int PEV_RX_OVERFLOW  = 5;
-  localparam int PEV_TX_BYTES     = 8;
-  localparam int PEV_TX_HELD      = 11;
-
-  localparam int REF_BUSY    = 1;
-  localparam int REF_LABEL   = 2;
-  localparam int REF_BEATS   = 3;
-  localparam int REF_AXC     = 4;
-  localparam int REF_RING    = 5;
-  localparam int REF_PAYLOAD = 6;
-  localparam int REF_SCM_TS  = 7;
-  localparam int REF_WINDOW  = 8;
-  localparam int REF_FORMAT  = 9;
-
-  localparam int IRQ_LINK_ERR    = 0;
-  localparam int IRQ_COMMIT_REF  = 4;
-  localparam int IRQ_COMMIT_DONE = 8;
-  localparam int IRQ_PORT_ERR    = 12;
-  localparam int IRQ_FAILOVER    = 14;
-  localparam int IRQ_FLOW_ERR    = 16;
-
   // The clock phases repeat every 87 pclk periods (500 core cycles)
   localparam longint PHASE_PS     = 870000;
   localparam int     PHASE_CYCLES = 500;

@@ -1,13 +1,11 @@
   // EGRESS RESTART
-  localparam int R_GSTATUS = 'h00C;
-  localparam int L_ING_HF_WORD = 'h094;
 
   // Commit link 0 two hyperframes ahead of its ingress with the given bank, and follow it in the model
   task automatic commit_ahead(link_cfg next, output int h);
     bit [31:0] value;
     bit [31:0] status;
     program_link(0, next);
-    rd(lbase(0) + L_ING_HF_WORD, value);
+    rd(lbase(0) + L_ING_HF, value);
     h = (value[19:0] + 2) % HF_MOD;
     cfg_new[0] = next;
     grid_origin_new[0] = longint'(h) * 256;
@@ -68,10 +66,10 @@
     // The commit completes when egress reaches h + L.
     next = new cfg[0];
     next.egr_en = 0;
-    rd(lbase(0) + L_ING_HF_WORD, value);
+    rd(lbase(0) + L_ING_HF, value);
     while (((value[19:0] + 2 + cfg[0].lag) - first_label) % 4 != 1) begin
       run_hyperframes(0, 1);
-      rd(lbase(0) + L_ING_HF_WORD, value);
+      rd(lbase(0) + L_ING_HF, value);
     end
     commit_ahead(next, h);
     stop_hf = h + cfg[0].lag;

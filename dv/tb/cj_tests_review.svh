@@ -104,7 +104,7 @@
     if (status[0]) rv_wait_commit(0, status);
     $display("GUARD %0d: STATUS 0x%03x", low, status);
     if (status[2]) fail($sformatf("GUARD %0d: refused with reason %0d, the model accepts", low, status[7:4]));
-    expect_link_counter(0, LCNT_CMT_REFUSED, 1, "CMT_REFUSED");
+    expect_link_counter(0, LEV_CMT_REFUSED, 1, "CMT_REFUSED");
     mdl_guard = 200;
   endtask
 
@@ -1094,7 +1094,7 @@
     if (mdl_held_unknown[0] != 0) fail($sformatf("port 0: the model cannot tell %0d holds", mdl_held_unknown[0]));
     expect_port_counter(0, PEV_TX_HELD, mdl_tx_held[0], "TX_HELD");
     expect_link_counter(1, LEV_FCI_FRAMES, 3, "FCI_FRAMES");
-    expect_link_counter(1, LCNT_CMT_REFUSED, 0, "CMT_REFUSED");
+    expect_link_counter(1, LEV_CMT_REFUSED, 0, "CMT_REFUSED");
   endtask
 
   // COMMIT AFTER PACKETS OF h HAVE ARRIVED
@@ -1170,7 +1170,7 @@
     expect_flow_counter(0, 0, FEV_OOO, exp_ooo[0][0], "OOO");
     expect_flow_counter(0, 0, FEV_RX_PKTS, rx_all_pkts[0][0], "RX_PKTS");
     expect_flow_counter(0, 0, FEV_TX_PKTS, mdl_pkts[0][0], "TX_PKTS");
-    expect_link_counter(0, LCNT_CMT_REFUSED, 0, "CMT_REFUSED");
+    expect_link_counter(0, LEV_CMT_REFUSED, 0, "CMT_REFUSED");
   endtask
 
   // DRAIN OF A SHED LINK
