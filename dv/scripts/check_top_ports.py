@@ -62,8 +62,7 @@ def doc_ports(doc_path):
     slices["port"] = int(ports.group(1)) + 1
     tables = [table for table in read_tables(doc_path) if table.header == PORT_HEADER]
     if len(tables) != 1:
-        raise CheckError(f"{doc_path}: expected one port table with header {PORT_HEADER}, "
-                         f"found {len(tables)}")
+        raise CheckError(f"{doc_path}: {len(tables)} port tables, expected one")
     result = {}
     for row_line, cells in tables[0].rows:
         where = tables[0].where(row_line)
@@ -89,33 +88,25 @@ def doc_ports(doc_path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", default=os.path.join(os.path.dirname(__file__), "..", ".."))
-    parser.add_argument("--top", help="top-level RTL file, rtl/cj_roe_top.v unless given")
-    parser.add_argument("--doc", help="interface chapter, doc/interface.rst unless given")
-    args = parser.parse_args()
-    root = os.path.relpath(args.root)
-    top_path = args.top or os.path.join(root, "rtl", TOP + ".v")
-    doc_path = args.doc or os.path.join(root, "doc", "interface.rst")
+    root = os.path.relpath(parser.parse_args().root)
     try:
-        rtl = rtl_ports(root, top_path)
-        doc = doc_ports(doc_path)
+        rtl = rtl_ports(root, os.path.join(root, "rtl", TOP + ".v"))
+        doc = doc_ports(os.path.join(root, "doc", "interface.rst"))
     except (CheckError, OSError) as error:
         print(f"check_top_ports: FAIL: {error}")
         return 1
-    errors = []
-    for name in sorted(set(rtl) - set(doc)):
-        errors.append(f"port {name} of {TOP} is missing from the interface chapter")
-    for name in sorted(set(doc) - set(rtl)):
-        errors.append(f"port {name} of the interface chapter is not a port of {TOP}")
-    for name in sorted(set(rtl) & set(doc)):
-        if rtl[name] != doc[name]:
-            errors.append(f"port {name}: RTL {rtl[name][0]} of {rtl[name][1]} bits, "
-                          f"chapter {doc[name][0]} of {doc[name][1]} bits")
+    errors = [f"port {name} of {TOP} is missing from the interface chapter"
+              for name in sorted(set(rtl) - set(doc))]
+    errors += [f"port {name} of the interface chapter is not a port of {TOP}"
+               for name in sorted(set(doc) - set(rtl))]
+    errors += [f"port {name}: RTL {rtl[name][0]} of {rtl[name][1]} bits, "
+               f"chapter {doc[name][0]} of {doc[name][1]} bits"
+               for name in sorted(set(rtl) & set(doc)) if rtl[name] != doc[name]]
     for error in errors:
         print(f"check_top_ports: FAIL: {error}")
-    if errors:
-        return 1
-    print(f"check_top_ports: {len(rtl)} ports of {TOP} agree with the interface chapter")
-    return 0
+    if not errors:
+        print(f"check_top_ports: {len(rtl)} ports of {TOP} agree with the interface chapter")
+    return 1 if errors else 0
 
 
 if __name__ == "__main__":
