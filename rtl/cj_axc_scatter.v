@@ -56,21 +56,21 @@ module cj_axc_scatter #(
   localparam [13:0] AXC_WORD_BASE = CJ_L_AXC >> 2;
   localparam AXC_W = $clog2(AXC_N);
 
-  integer        i;
+  integer i;
 
   // TABLE BUS INPUT STAGE
   // Word 0 carries the first bit and word 1 the width, both 12 bits, so
   // only the field of the word written is registered.
-  wire    [12:0] tbl_field_in = {
+  wire [12:0] tbl_field_in = {
     reg_tbl_wdata[CJ_AX_EN],
     reg_tbl_addr[0] ? reg_tbl_wdata[CJ_AX_NC_LSB+:12] : reg_tbl_wdata[CJ_AX_FIRST_LSB+:12]
   };
-  wire           tbl_we_q;
+  wire tbl_we_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [11:0] tbl_addr_q;  // container word in bits 6:0
+  wire [11:0] tbl_addr_q;  // container word in bits 6:0
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [12:0] tbl_wdata_q;  // enable and a 12-bit field
-  wire           tbl_bank_q;
+  wire [12:0] tbl_wdata_q;  // enable and a 12-bit field
+  wire tbl_bank_q;
 
   cj_tbl_in #(
       .LINK    (LINK),
@@ -98,16 +98,16 @@ module cj_axc_scatter #(
 
   // CONTAINER TABLE COPY
   wire           tbl_hit;
-  wire    [ 4:0] tbl_cont;
-  wire    [AXC_W:0] tbl_index;
-  wire    [11:0] tbl_field = tbl_wdata_q[11:0];
+  wire [    4:0] tbl_cont;
+  wire [AXC_W:0] tbl_index;
+  wire [   11:0] tbl_field = tbl_wdata_q[11:0];
 
-  reg     [31:0] axs_en_b0;
-  reg     [31:0] axs_en_b1;
-  reg     [31:0] axs_nz_b0;
-  reg     [31:0] axs_nz_b1;
-  reg     [11:0] axs_first [0:2*AXC_N-1];
-  reg     [11:0] axs_nc    [0:2*AXC_N-1];
+  reg  [   31:0] axs_en_b0;
+  reg  [   31:0] axs_en_b1;
+  reg  [   31:0] axs_nz_b0;
+  reg  [   31:0] axs_nz_b1;
+  reg  [   11:0] axs_first                     [0:2*AXC_N-1];
+  reg  [   11:0] axs_nc                        [0:2*AXC_N-1];
 
   // Containers past AXC_N are never written, so their mask bits stay zero
   assign tbl_hit   = tbl_we_q && ({1'b0, tbl_addr_q[6:2]} < AXC_N[5:0]);

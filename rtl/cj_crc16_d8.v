@@ -2,8 +2,8 @@
 
 module cj_crc16_d8 (
     input  wire [15:0] crc_in,
-    input  wire [7:0]  bits,
-    input  wire [3:0]  count,
+    input  wire [ 7:0] bits,
+    input  wire [ 3:0] count,
     output wire [15:0] crc_out
 );
 

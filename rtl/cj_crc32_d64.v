@@ -3,7 +3,7 @@
 module cj_crc32_d64 (
     input  wire [31:0] crc_in,
     input  wire [63:0] data,
-    input  wire [3:0]  count,
+    input  wire [ 3:0] count,
     output wire [31:0] crc_out
 );
 

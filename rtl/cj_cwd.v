@@ -94,8 +94,8 @@ module cj_cwd #(
   // MAP CLEARING SWEEP
   // Zeroes both map copies after reset. APB accesses are refused for far
   // longer than the sweep after a core reset, so no table write is lost.
-  reg [MAP_AW:0] clr_cnt;
-  wire           clr_busy = !clr_cnt[MAP_AW];
+  reg  [MAP_AW:0] clr_cnt;
+  wire            clr_busy = !clr_cnt[MAP_AW];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,13 +160,13 @@ module cj_cwd #(
   assign cwd_tbl_rdata = cwd_rd_data_s3;
 
   // STAGE 1: LOOKUP
-  reg                cwd_valid_s1;
-  reg [        63:0] cwd_data_s1;
-  reg [         7:0] cwd_mask_s1;
-  reg [         4:0] cwd_y_s1;
-  reg [        19:0] cwd_hf_s1;
-  reg                cwd_bank_s1;
-  reg                cwd_clr_s1;
+  reg        cwd_valid_s1;
+  reg [63:0] cwd_data_s1;
+  reg [ 7:0] cwd_mask_s1;
+  reg [ 4:0] cwd_y_s1;
+  reg [19:0] cwd_hf_s1;
+  reg        cwd_bank_s1;
+  reg        cwd_clr_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,22 +191,22 @@ module cj_cwd #(
   end
 
   // An entry read during the sweep counts as class none
-  wire [CJ_MAP_W-1:0] cwd_entry_s1 = cwd_clr_s1 ? {CJ_MAP_W{1'b0}} : map_lookup;
+  wire    [CJ_MAP_W-1:0] cwd_entry_s1 = cwd_clr_s1 ? {CJ_MAP_W{1'b0}} : map_lookup;
 
   // LANE SELECTION
   // Marked lanes are contiguous, so lane j holds Y = y + j - lowest lane.
-  wire    [3:0] cwd_class = cwd_entry_s1[CJ_MAP_CLASS_LSB+:CJ_CLASS_W];
-  wire    [4:0] cwd_yfirst = cwd_entry_s1[CJ_MAP_YFIRST_LSB+:5];
-  wire    [4:0] cwd_ylast = cwd_entry_s1[CJ_MAP_YLAST_LSB+:5];
-  reg     [2:0] cwd_low;
-  reg     [7:0] cwd_keep;
-  reg     [2:0] cwd_kfirst;
-  reg     [3:0] cwd_kcount;
-  reg           cwd_sw_here;
-  reg     [7:0] cwd_sw_b;
-  reg     [5:0] cwd_lane_y;
+  wire    [         3:0] cwd_class = cwd_entry_s1[CJ_MAP_CLASS_LSB+:CJ_CLASS_W];
+  wire    [         4:0] cwd_yfirst = cwd_entry_s1[CJ_MAP_YFIRST_LSB+:5];
+  wire    [         4:0] cwd_ylast = cwd_entry_s1[CJ_MAP_YLAST_LSB+:5];
+  reg     [         2:0] cwd_low;
+  reg     [         7:0] cwd_keep;
+  reg     [         2:0] cwd_kfirst;
+  reg     [         3:0] cwd_kcount;
+  reg                    cwd_sw_here;
+  reg     [         7:0] cwd_sw_b;
+  reg     [         5:0] cwd_lane_y;
 
-  integer       j;
+  integer                j;
 
   always @(*) begin
     cwd_low = 3'd0;

@@ -37,14 +37,14 @@ module cj_pkt_ftab #(
   localparam [11:0] FLOW_BASE = CJ_L_FLOW[13:2];
   localparam [10:0] PAY_MAX = 11'd1500;
 
-  integer j;
+  integer        j;
 
   // TABLE BUS INPUT STAGE
-  wire        tbl_we_q;
-  wire        tbl_re_q;
-  wire [11:0] tbl_addr_q;
-  wire [31:0] tbl_wdata_q;
-  wire        tbl_bank_q;
+  wire           tbl_we_q;
+  wire           tbl_re_q;
+  wire    [11:0] tbl_addr_q;
+  wire    [31:0] tbl_wdata_q;
+  wire           tbl_bank_q;
 
   cj_tbl_in #(
       .LINK(LINK)
@@ -154,11 +154,11 @@ module cj_pkt_ftab #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          ft_en_q[slot]           <= 1'b0;
-          ft_ts_q[slot]           <= 1'b0;
-          ft_id_q[6*slot+:6]      <= 6'd0;
-          ft_cap_q[9*slot+:9]     <= 9'd0;
-          ft_seq_q[31*slot+:31]   <= 31'd0;
+          ft_en_q[slot]         <= 1'b0;
+          ft_ts_q[slot]         <= 1'b0;
+          ft_id_q[6*slot+:6]    <= 6'd0;
+          ft_cap_q[9*slot+:9]   <= 9'd0;
+          ft_seq_q[31*slot+:31] <= 31'd0;
         end else if (hit) begin
           if (ft_wword == 3'd0) begin
             ft_en_q[slot]       <= tbl_wdata_q[CJ_FL_EN];

@@ -3,11 +3,11 @@
 module cj_pob_ctab (
     input  wire        clk,
     input  wire        rst_n,
-    input  wire        tbl_we,         // registered bus of this link
+    input  wire        tbl_we,     // registered bus of this link
     input  wire [11:0] tbl_addr,
     input  wire [31:0] tbl_wdata,
     input  wire        tbl_bank,
-    output reg  [ 3:0] ct_en,          // entry {bank, flow - 32}
+    output reg  [ 3:0] ct_en,      // entry {bank, flow - 32}
     output reg  [63:0] ct_ring,
     output reg  [31:0] ct_khf,
     output reg  [43:0] ct_seg,
@@ -28,10 +28,9 @@ module cj_pob_ctab (
 
   // DECODE
   wire [11:0] tbl_off = tbl_addr - TBL_CTL_W;
-  wire        tbl_hit = tbl_we && tbl_addr >= TBL_CTL_W &&
-                        tbl_off < 12'd16;
-  wire [1:0] tbl_ent = {tbl_bank, tbl_off[3]};
-  wire [2:0] tbl_word = tbl_off[2:0];
+  wire        tbl_hit = tbl_we && tbl_addr >= TBL_CTL_W && tbl_off < 12'd16;
+  wire [ 1:0] tbl_ent = {tbl_bank, tbl_off[3]};
+  wire [ 2:0] tbl_word = tbl_off[2:0];
 
   // ENTRIES
   always @(posedge clk or negedge rst_n) begin

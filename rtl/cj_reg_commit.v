@@ -73,38 +73,38 @@ module cj_reg_commit #(
   wire        cm_pbank = ~cm_bank_q;
 
   // SNOOP
-  wire       sn_hit = tbl_we && (tbl_link == LINK[1:0]);
-  wire [1:0] sn_scm_en;
-  wire [1:0] sn_scm_ts;
+  wire        sn_hit = tbl_we && (tbl_link == LINK[1:0]);
+  wire [ 1:0] sn_scm_en;
+  wire [ 1:0] sn_scm_ts;
 
   // PENDING SCALARS
   // The fields the checks use are copied into flops every cycle, which takes
   // the bank select off the check paths. Both banks are still for many
   // cycles before a commit reads them, because scalars are written over APB
   // and the active bank changes only at the end of a commit.
-  reg [4:0] pc_cwb;
-  reg [2:0] pc_beat_m1;
-  reg [7:0] pc_nbf_m1;
-  reg [9:0] pc_win_m1;
-  reg [10:0] pc_pcm;
-  reg [15:0] pc_scm_max;
-  reg pc_ing;
-  reg pc_egr;
-  reg [7:0] cfg_lag_max;
-  reg ac_ing;
+  reg  [ 4:0] pc_cwb;
+  reg  [ 2:0] pc_beat_m1;
+  reg  [ 7:0] pc_nbf_m1;
+  reg  [ 9:0] pc_win_m1;
+  reg  [10:0] pc_pcm;
+  reg  [15:0] pc_scm_max;
+  reg         pc_ing;
+  reg         pc_egr;
+  reg  [ 7:0] cfg_lag_max;
+  reg         ac_ing;
 
   always @(posedge clk) begin
-    pc_cwb      <= pend_cfg[CJ_LC_CWB_LSB+:5];
-    pc_beat_m1  <= pend_cfg[CJ_LC_BEAT_M1_LSB+:3];
-    pc_nbf_m1   <= pend_cfg[CJ_LC_NBF_M1_LSB+:8];
-    pc_win_m1   <= pend_cfg[CJ_LC_WIN_M1_LSB+:10];
-    pc_pcm      <= pend_cfg[CJ_LC_PCM_LSB+:11];
-    pc_scm_max  <= pend_cfg[CJ_LC_SCM_MAX_LSB+:16];
-    pc_ing      <= pend_cfg[CJ_LC_ING_EN];
-    pc_egr      <= pend_cfg[CJ_LC_EGR_EN];
+    pc_cwb <= pend_cfg[CJ_LC_CWB_LSB+:5];
+    pc_beat_m1 <= pend_cfg[CJ_LC_BEAT_M1_LSB+:3];
+    pc_nbf_m1 <= pend_cfg[CJ_LC_NBF_M1_LSB+:8];
+    pc_win_m1 <= pend_cfg[CJ_LC_WIN_M1_LSB+:10];
+    pc_pcm <= pend_cfg[CJ_LC_PCM_LSB+:11];
+    pc_scm_max <= pend_cfg[CJ_LC_SCM_MAX_LSB+:16];
+    pc_ing <= pend_cfg[CJ_LC_ING_EN];
+    pc_egr <= pend_cfg[CJ_LC_EGR_EN];
     cfg_lag_max <= (pend_cfg[CJ_LC_LAG_LSB+:8] > act_cfg[CJ_LC_LAG_LSB+:8]) ?
         pend_cfg[CJ_LC_LAG_LSB+:8] : act_cfg[CJ_LC_LAG_LSB+:8];
-    ac_ing      <= act_cfg[CJ_LC_ING_EN];
+    ac_ing <= act_cfg[CJ_LC_ING_EN];
   end
 
   wire [3:0] pc_nb = {1'b0, pc_beat_m1} + 4'd1;
@@ -304,11 +304,11 @@ module cj_reg_commit #(
       ck_payload      <= 1'b0;
       ck_scm_ts       <= 1'b0;
       ck_scm_rate     <= 1'b0;
-      ck_segs     <= 1'b0;
-      seg_en      <= 1'b0;
-      seg_done    <= 1'b0;
-      seg_acc     <= 12'd0;
-      seg_longest <= 16'd0;
+      ck_segs         <= 1'b0;
+      seg_en          <= 1'b0;
+      seg_done        <= 1'b0;
+      seg_acc         <= 12'd0;
+      seg_longest     <= 16'd0;
       ck_axc          <= 1'b0;
       ck_ring         <= 1'b0;
       ck_any          <= 1'b0;
@@ -390,9 +390,9 @@ module cj_reg_commit #(
         // sampled here.
         V_DRAIN: begin
           if (!sc_busy) begin
-            ck_segs     <= seg_fail;
+            ck_segs <= seg_fail;
             ck_scm_rate <= rate_fail;
-            cm_state    <= (ck_early_fail || seg_fail || rate_fail || gap_bad_q) ? V_RESULT : V_SAMPLE;
+            cm_state <= (ck_early_fail || seg_fail || rate_fail || gap_bad_q) ? V_RESULT : V_SAMPLE;
           end
         end
 

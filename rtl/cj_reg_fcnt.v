@@ -100,7 +100,7 @@ module cj_reg_fcnt #(
   wire [SRC_N-1:0] sq_empty;
   wire [SRC_N-1:0] sq_valid = ~sq_empty;
   wire [SRC_N*SQ_W-1:0] sq_head;
-  reg  [SRC_N-1:0] fc_grant;
+  reg [SRC_N-1:0] fc_grant;
 
   // Nothing is taken while the core is in reset
   reg fc_live;
@@ -219,7 +219,7 @@ module cj_reg_fcnt #(
   assign fc_pick_code = fc_pick_addr[CJ_FEV_W-1:0];
   assign fc_pick_link = sq_head[SQ_W*fc_pick+FC_AW+:CJ_LINK_W];
   assign fc_pick_amount = sq_head[SQ_W*fc_pick+FC_AW+CJ_LINK_W+:AMT_W];
-  assign fc_pick_err  = (fc_pick_code != CJ_FEV_TX_PKTS) && (fc_pick_code != CJ_FEV_RX_PKTS);
+  assign fc_pick_err = (fc_pick_code != CJ_FEV_TX_PKTS) && (fc_pick_code != CJ_FEV_RX_PKTS);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
