@@ -21,7 +21,10 @@ module cj_pob #(
     input  wire          prs_pb_valid,
     output wire          pob_pb_ready,
     input  wire [  63:0] prs_pb_data,
+    // Slot lengths come from the configuration, so the byte count of a beat is not used
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [   3:0] prs_pb_count,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire          prs_pb_first,
     input  wire          prs_pb_last,
     input  wire [   5:0] prs_pb_flow,
@@ -177,10 +180,6 @@ module cj_pob #(
   wire [ 5:0] stg_flow;
   wire [27:0] stg_pos;
   wire [ 7:0] stg_seg;
-  // Slot lengths come from the configuration, so the received length is not used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [10:0] stg_bytes;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire        wr_stg_take;
   wire        wr_stg_ren;
   wire [ 7:0] wr_stg_raddr;
@@ -194,7 +193,6 @@ module cj_pob #(
       .prs_pb_valid  (prs_pb_valid),
       .pob_pb_ready  (pob_pb_ready),
       .prs_pb_data   (prs_pb_data),
-      .prs_pb_count  (prs_pb_count),
       .prs_pb_first  (prs_pb_first),
       .prs_pb_last   (prs_pb_last),
       .prs_pb_flow   (prs_pb_flow),
@@ -204,7 +202,6 @@ module cj_pob #(
       .stg_flow      (stg_flow),
       .stg_pos       (stg_pos),
       .stg_seg       (stg_seg),
-      .stg_bytes     (stg_bytes),
       .wr_stg_take   (wr_stg_take),
       .wr_stg_ren    (wr_stg_ren),
       .wr_stg_raddr  (wr_stg_raddr),

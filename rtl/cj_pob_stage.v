@@ -7,7 +7,6 @@ module cj_pob_stage (
     input  wire        prs_pb_valid,
     output wire        pob_pb_ready,
     input  wire [63:0] prs_pb_data,
-    input  wire [ 3:0] prs_pb_count,
     input  wire        prs_pb_first,
     input  wire        prs_pb_last,
     input  wire [ 5:0] prs_pb_flow,
@@ -17,7 +16,6 @@ module cj_pob_stage (
     output wire [ 5:0] stg_flow,
     output wire [27:0] stg_pos,
     output wire [ 7:0] stg_seg,
-    output wire [10:0] stg_bytes,
     input  wire        wr_stg_take,
     input  wire        wr_stg_ren,
     input  wire [ 7:0] wr_stg_raddr,
@@ -34,21 +32,18 @@ module cj_pob_stage (
   reg               stg_dbuf;  // next buffer for the writer decision
   reg  [       1:0] stg_taken;  // decided, not yet released
   reg  [BUF_AW-1:0] stg_widx;
-  reg  [      10:0] stg_bytes_q                                      [0:1];
   reg  [       5:0] stg_flow_q                                       [0:1];
   reg  [      27:0] stg_pos_q                                        [0:1];
   reg  [       7:0] stg_seg_q                                        [0:1];
 
   wire              stg_take;
   wire              stg_wr_en;
-  wire [      10:0] stg_bytes_nx;
 
   assign pob_pb_ready = !stg_full[stg_wbuf] && !stg_hold;
   assign stg_take = prs_pb_valid && pob_pb_ready;
 
-  // Words past the buffer are dropped; the byte count keeps growing so the writer sees the length.
+  // Words past the buffer are dropped. Slot lengths come from the configuration, not the packet.
   assign stg_wr_en = stg_take && (prs_pb_first || stg_widx != {BUF_AW{1'b1}});
-  assign stg_bytes_nx = (prs_pb_first ? 11'd0 : stg_bytes_q[stg_wbuf]) + {7'd0, prs_pb_count};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,13 +79,10 @@ module cj_pob_stage (
 
   // DESCRIPTORS
   always @(posedge clk) begin
-    if (stg_take) begin
-      stg_bytes_q[stg_wbuf] <= stg_bytes_nx;
-      if (prs_pb_first) begin
-        stg_flow_q[stg_wbuf] <= prs_pb_flow;
-        stg_pos_q[stg_wbuf]  <= prs_pb_pos;
-        stg_seg_q[stg_wbuf]  <= prs_pb_seg;
-      end
+    if (stg_take && prs_pb_first) begin
+      stg_flow_q[stg_wbuf] <= prs_pb_flow;
+      stg_pos_q[stg_wbuf]  <= prs_pb_pos;
+      stg_seg_q[stg_wbuf]  <= prs_pb_seg;
     end
   end
 
@@ -99,7 +91,6 @@ module cj_pob_stage (
   assign stg_flow  = stg_flow_q[stg_dbuf];
   assign stg_pos   = stg_pos_q[stg_dbuf];
   assign stg_seg   = stg_seg_q[stg_dbuf];
-  assign stg_bytes = stg_bytes_q[stg_dbuf];
 
   // PAYLOAD RAM
   cj_ram_dp #(
