@@ -266,6 +266,96 @@ Its cover point is kept so that a change to that rule shows, and it is
 waived in ``dv/coverage_waivers.txt`` with a line ``cover:c_lev_fco_crc``
 and the reason. A waived point at zero does not fail the target.
 
+Benches and builds
+------------------
+
+The top-level testbench ``dv/tb/tb_top.sv`` is built once per test group.
+Verilator inlines every task call into the test sequence, so one bench of all
+tests would compile into a single function of about 46 MB of C++. A group
+bench is built with its ``CJ_TB_GROUP_`` define, dispatches only that
+group's tests and keeps the module name ``tb_top``, the BFMs, the model, the
+checkers and the watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Tests of
+   * - ``tb_top_basic``
+     - ``cj_tests.svh``
+   * - ``tb_top_load``
+     - ``cj_tests_load.svh``
+   * - ``tb_top_fault``
+     - ``cj_tests_fault.svh``
+   * - ``tb_top_regs``
+     - ``cj_tests_regs.svh``
+   * - ``tb_top_review``
+     - ``cj_tests_review.svh``, ``cj_tests_restart.svh`` and ``cj_tests_mut.svh``
+
+The review dispatcher hands a name it does not know to the restart
+dispatcher, so both sets of tests start after the same counter sweep. A new
+test is added to its group's dispatcher and names that group's bench. A test
+that names ``tb_top`` fails as an unknown bench, and a group bench fails a
+test name it does not know.
+
+The model is built at ``-O1``. The file that holds the test sequence of a
+group is built at ``-O0`` because it is one large function, and so is the
+code that runs once (constructors, initial code and the registration of the
+coverage points). Verilator joins no generated files into groups
+(``--output-groups 0``) and runs without its DFG pass (``-fno-dfg``).
+``CJ_VERILATOR_FLAGS="-CFLAGS -O0"`` builds everything at ``-O0``, which is
+quicker to build and slower to run. ``dv/run_tests.py`` builds half as many
+benches at once as ``--jobs``, with ``CJ_BUILD_JOBS`` compiler jobs each.
+Benches build in the order of their tests' total time in
+``dv/test_seconds.txt``, and a free runner takes the longest test of the
+benches built so far. Those times only order the work, and a test missing
+from the file counts as the mean of its bench.
+
+Benches are built through ``ccache`` when it is installed, with the cache in
+``BUILD/ccache`` (``CJ_CCACHE_DIR``). Sources are given by paths relative to
+the project root, so a copy of the tree generates the same C++. The cache
+does not carry one group bench over to another, because every generated
+file includes the precompiled header with the group's testbench class. A
+mutant copy is built like ``make test``. Because every generated file is its
+own object and the DFG pass is off, a mutant that changes an expression
+changes a few files and not the model header, and the cache serves every
+other object.
+
+The MAC model runs both directions at the 25 Gb/s line rate. Its transmit
+side keeps a credit in bits, gains 25e9/575e6 bits per core cycle and holds
+``tx_tready`` low while the credit is short, charging every frame 20 bytes
+of preamble and gap. Its receive side starts a looped frame only when the
+previous frame and its gap would have left a 25 Gb/s line, and then sends
+the frame at one beat per cycle. Backpressure, delay variation, reordering,
+loss, duplication and port failures act on top of the pacing. A test can ask
+for a port at the beat rate (36.8 Gb/s) with ``+MAC_BEAT_RATE``, which only
+``regs_rx_overflow`` does, because its bounds need both ports delivering back
+to back.
+
+``make coverage`` builds its own copy of every bench in ``BUILD/coverage``
+with ``--coverage-line --coverage-user``. Only the design and the cover point
+checkers (``dv/sva/cj_cover_*.sv``) are instrumented, as ``dv/coverage.vlt``
+sets. The data files are merged into ``BUILD/coverage/summary.txt``, which
+gives lines and branches per file and per unit, then every cover point with
+its count and the number of tests that hit it (``cover_tests.txt`` names
+them). Branches are the ``if``, ``else``, ``case`` and conditional-operator
+points that Verilator writes, merged per line and kind. The target fails
+when:
+
+- a unit is below 90 % and is not listed as a known shortfall;
+- a unit has no figure, because an ``rtl/`` file of it has no data or it has
+  no line or branch points;
+- a cover point is never hit, or a cover point named in this plan has no
+  data;
+- a test of the list timed out, crashed or left no data file.
+
+A unit below target is listed in ``dv/known_issues.txt`` with a line of the
+form ``coverage:pob lines 89.2% branches 83.3% reason``, and passes while it
+holds both figures. The unit names are those of the summary (``trk``,
+``cwd``, ``hdlc``, ``fcm``, ``axc``, ``pkt``, ``sch``, ``prs``, ``pob``,
+``bld``, ``reg``, ``top``, ``shared``). A file used by several units counts
+as ``shared``.
+
 Results
 -------
 
