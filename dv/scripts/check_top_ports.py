@@ -70,12 +70,8 @@ def doc_ports(doc_path):
         widths = [width.strip() for width in cells[3].split(",")]
         direction = DIRECTIONS.get(cells[1].strip())
         slice_count = slices.get(cells[2].strip())
-        if direction is None:
-            raise CheckError(f"{where}: unknown direction '{cells[1]}'")
-        if slice_count is None:
-            raise CheckError(f"{where}: unknown slice '{cells[2]}'")
-        if len(names) != len(widths):
-            raise CheckError(f"{where}: {len(names)} ports and {len(widths)} widths")
+        if direction is None or slice_count is None or len(names) != len(widths):
+            raise CheckError(f"{where}: unparsed direction, slice or widths")
         for name, width in zip(names, widths):
             if not re.fullmatch(r"[a-z_][a-z0-9_]*", name) or not width.isdigit():
                 raise CheckError(f"{where}: unparsed port '{name}' or width '{width}'")
