@@ -53,8 +53,8 @@ Units
    * - Egress scheduler
      - ``cj_sch``
      - block
-     - 144 flow queues, class order with tokens, guard band, port engines,
-       failover
+     - 144 flow queues, AxC in close order, control with tokens, guard
+       band, port engines, failover
    * - Ingress parser and classifier
      - ``cj_prs``
      - block
@@ -264,6 +264,64 @@ Events. ``*_ev`` outputs are one-cycle pulses, each counted once by
 valid and ready; the source buffers them. The playout buffer merges its
 LOST events per flow and adds a count (``pob_fev_amount``), so one of its
 events can stand for several misses.
+
+Scheduler
+---------
+
+Each link has one descriptor queue per flow (``cj_sch_queue``), kept as
+linked lists through the link's 256 pages, and one order queue of its AxC
+packets (``cj_sch_order``). The order queue holds the flow number and the
+close stamp of every queued AxC descriptor, oldest first. It follows the
+flow queues operation by operation, because it is driven by the same
+enqueue, dequeue and requeue strobes that update them:
+
+- an AxC descriptor that enters its flow queue is pushed at the tail with
+  the stamp taken when the packetizer handed it over;
+- a take or a shed drop of an AxC descriptor pops the head;
+- a requeue of an AxC descriptor by a failed port is written in front of
+  the head with the stamp it left with.
+
+The port engines carry the stamp of each AxC frame they hold so that a
+requeue can restore it. The engine hands back its back frame before its
+front frame, so two requeued packets of one link come back in their old
+order.
+
+The stamp is the low 16 bits of a free-running cycle count. The queue is a
+circular buffer of 256 entries in a ``cj_ram_dp`` with the head entry in
+flops, and a pop or a requeue changes only the pointers and the head
+register. It cannot overflow because every entry belongs to a queued
+descriptor, and every queued descriptor holds at least one page of its
+link, which has 256. Descriptors in the port engines hold their pages as
+well, so a requeue cannot raise the count past 256 either.
+
+The pick runs in three registered stages:
+
+- for each link, the head flow and stamp and three state bits: the head is
+  valid, the link can be taken (not shed, blocked or in blackout), and the
+  head is being reloaded after a pop; and one age bit for each of the six
+  pairs of links, from a 16-bit subtract of their head stamps;
+- for each port, the link whose head is older than the heads of all other
+  links on the port, and the round-robin flow picks of the two control
+  groups;
+- for each port, that AxC head if it can be taken, otherwise a control group
+  and link in turn.
+
+A port waits rather than take a younger AxC packet while the link with the
+oldest head is in its blackout or blocked by the other engine, or while any
+link of the port is reloading its head. The age bits and state bits come
+from the same cycle. A head changes only at a take, a drop, a requeue or a
+push into an empty queue, and the first three put the link into its
+blackout for longer than the pipeline, so a candidate is always the head of
+its link at the take. The checker asserts this for every AxC take and drop,
+that every queued AxC descriptor has exactly one order entry, and that a
+port never takes an AxC packet while another link it carries has held an
+older head since the pick.
+
+The token buckets of the AxC flows are still refilled but no longer
+charged or read. Shed drains take the AxC head of the link when its queue
+holds one and otherwise the lowest control flow with a queued frame. A core
+reset clears the pointers with the flow queues. No other reset reaches the
+scheduler.
 
 Guard band
 ----------

@@ -154,6 +154,11 @@ address is read and written in the same cycle, as the behavioural model does.
      - 3
      - ``fakeregfile_128x64``, 4 words a row
      - 1
+   * - ``cj_sch_order`` ``u_order_ram``
+     - 256 x 21
+     - 4
+     - ``fakeregfile_128x64``, 2 words a row
+     - 1
 
 
 The slow C&M transmit ring is two banks of even and odd 64-bit words. A word
@@ -161,7 +166,7 @@ of input lands at any byte address, so it spans two neighbouring words, one
 in each bank, and both parts are written in the same cycle through the byte
 enables. This keeps one input word per cycle without a read-modify-write.
 
-In all, the table adds up to 64 ``fakeram7_2048x39``, 250
+In all, the table adds up to 64 ``fakeram7_2048x39``, 254
 ``fakeregfile_128x64`` and 16 ``fakeregfile_64x64``. The remaining arrays
 (page lists, container tables and small queues) stay in flops.
 
@@ -222,6 +227,10 @@ to ``cj_reg``, and ``cj_link`` passes ``CJ_BLD_SLOT_W`` to ``cj_bld``.
      - ``FLOWS``
      - 36
      - flow queues of one link
+   * - ``cj_sch_order``
+     - ``DEPTH_AW``, ``STAMP_W``
+     - 8, 16
+     - AxC order queue of one link and its close stamp
    * - ``cj_bld``
      - ``SLOT_W``
      - 2 (four slots)
@@ -1459,6 +1468,15 @@ The changes are these.
 ``load_full`` gives the same worst latency (219 cycles, 11 of 2,277 packets
 per port above 200) before and after each change, with identical logs and
 captures for the guard and gather changes.
+
+The close-order pick replaces the two AxC groups of ``cj_sch_pick``. The
+stamp subtracts of the six link pairs end in flops in ``cj_sch``, one stage
+ahead of the pick, so the port stage of the pick sees only AND-OR terms
+over six age bits and four state bits in place of the 32-bit round-robin
+search of two AxC groups. The order RAM is read only to reload the head
+register, and its read data ends in that register. The engines carry a
+16-bit stamp per frame slot, which adds a mux from the four head registers
+to their take inputs. ``cj_sch`` has not been synthesized with this change.
 
 Layout
 ------

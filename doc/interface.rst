@@ -774,9 +774,48 @@ by disabling and enabling egress.
 Scheduler
 ---------
 
-Each port serves in this order: AxC flows holding tokens from their
-guaranteed-rate bucket, control flows holding tokens, AxC without tokens,
-control without tokens. Within a group links and then flows take turns.
+Each port sends AxC packets ahead of control frames, and sends the AxC
+packets of the links it carries in close order. The scheduler stamps every
+AxC descriptor with the core cycle in which the packetizer hands it over.
+The packets of one link leave in the order of their stamps, whatever their
+flows, and the port takes the oldest of the oldest packets of its links.
+When two links offer packets with the same stamp, the lower link goes first.
+
+Control frames (flows 32 to 35) are taken only when no AxC packet of the
+port can be taken. Control flows holding tokens from their guaranteed-rate
+bucket go before those without, and within each of these two groups links
+and then flows take turns. AxC flows have no bucket in this choice.
+
+The guaranteed rate of an AxC flow follows from close order and the commit
+check. The check admits a placement only when every link's run fits in its
+packet period and the free time leaves the gaps that the guard needs (see
+the port gap check in the register chapter). In close order an AxC packet
+waits only for the AxC packets of its port that closed before it and for at
+most one non-AxC frame that the guard let start. Every AxC packet therefore
+leaves within a bounded time of its close, and each flow sends exactly the
+packets it closes.
+
+Stamps are 16 bits and are compared modulo 65,536. When the oldest packets
+of two links on one port were stamped 32,768 or more cycles apart, the order
+between those two links is free. This can only happen on a port that has
+been stalled or overloaded for that long.
+
+Close order holds through the other operations of the scheduler:
+
+- A port that fails hands its frames back (see Ethernet ports). A requeued
+  AxC packet keeps its stamp and goes back ahead of the other packets of its
+  link, so the port that takes the link over serves it in close order with
+  its own links.
+- The queued frames of a shed link are dropped, and the order in which they
+  are dropped is free.
+- A commit, a change of a link's container table and an ingress disable
+  leave queued packets in place, and they leave in close order.
+- A core reset empties every queue. An APB reset does not touch the
+  scheduler.
+
+A port that carries more AxC traffic than its rate, for instance after a
+failover of four links onto one port without shedding, sends control frames
+only in the time that AxC leaves free.
 
 Guard band
 ~~~~~~~~~~
@@ -816,8 +855,9 @@ completes its last basic frame is taken, when it waits for nothing in the
 scheduler. A packet that becomes due while a non-AxC frame started under this
 rule is on the wire waits at most S cycles for it, so its first beat leaves
 within ``A`` cycles of that ingress beat. AxC packets that fall due together
-also wait for each other, within a link and between links. Software sets A
-to 200 less the longest such wait on the port, which keeps the ingress-to-wire
+also wait for each other. In close order a packet waits only for the packets
+of its port that were stamped before it, on its own link and on the others.
+Software sets A to 200 less the longest such wait on the port, which keeps the ingress-to-wire
 target of 200 cycles beyond the packet fill time. MAC backpressure is not
 part of the budget.
 
@@ -1132,6 +1172,8 @@ Requests that meet
      - both chains are freed, in a free order
    * - a descriptor requeued by a failed port and a new one of its flow
      - the requeued descriptor goes ahead of the new one
+   * - AxC packets of two links on one port stamped in the same cycle
+     - the packet of the lower link is taken first
    * - the last byte of a fast C&M frame written into the FIFO toward the
        framer while 4 frames are queued and the head frame is being
        delivered

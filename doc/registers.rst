@@ -426,7 +426,7 @@ pending bank. A read returns the pending bank as well.
    * -
      - 2
      - [15:0] guaranteed rate, bytes per 256 cycles; [31:16] bucket depth,
-       bytes
+       bytes. The scheduler uses them for flows 32 to 35 only
    * -
      - 3
      - [15:0] maximum wait, cycles
