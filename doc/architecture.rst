@@ -281,45 +281,78 @@ enqueue, dequeue and requeue strobes that update them:
 - a requeue of an AxC descriptor by a failed port is written in front of
   the head with the stamp it left with.
 
+The flow queues of a link do at most one enqueue, dequeue or requeue per
+cycle, and a waiting descriptor stays in their input register until none of
+the others is under way. The order queue therefore sees at most one push,
+pop or requeue per cycle, and a push never meets a pop of the same link.
+
 The port engines carry the stamp of each AxC frame they hold so that a
 requeue can restore it. The engine hands back its back frame before its
 front frame, so two requeued packets of one link come back in their old
 order.
 
 The stamp is the low 16 bits of a free-running cycle count. The queue is a
-circular buffer of 256 entries in a ``cj_ram_dp`` with the head entry in
-flops, and a pop or a requeue changes only the pointers and the head
-register. It cannot overflow because every entry belongs to a queued
+circular buffer of 256 entries in a ``cj_ram_dp``, with a count of 9 bits
+and a copy of the head entry in flops. The RAM always holds every entry
+from the head pointer to the tail:
+
+- a push writes the tail, and also loads the head register when the queue
+  was empty;
+- a requeue writes the word in front of the head pointer, moves the pointer
+  onto it and loads the head register;
+- a pop moves the pointer and reads the next word, which reaches the head
+  register two cycles later. The head is marked as reloading meanwhile.
+
+The queue cannot overflow because every entry belongs to a queued
 descriptor, and every queued descriptor holds at least one page of its
 link, which has 256. Descriptors in the port engines hold their pages as
 well, so a requeue cannot raise the count past 256 either.
 
+Each head register keeps an age next to its stamp. The age is loaded with
+the cycle count less the stamp when the head changes, counts up every cycle
+and stops at 65,535. Ages are compared unsigned against each other, so the
+comparison is a total order and some link is always the oldest. A stamp
+compared with a stamp modulo 65,536 would not be, and three heads spread
+around the circle could stop a port for good.
+
 The pick runs in three registered stages:
 
-- for each link, the head flow and stamp and three state bits: the head is
-  valid, the link can be taken (not shed, blocked or in blackout), and the
-  head is being reloaded after a pop; and one age bit for each of the six
-  pairs of links, from a 16-bit subtract of their head stamps;
+- for each link, the head flow and three state bits (the head is valid, the
+  link can be taken because it is not shed, blocked or in blackout, and the
+  head is reloading), the control bitmaps, and one age bit for each of the
+  six pairs of links from a 16-bit compare of their head ages;
 - for each port, the link whose head is older than the heads of all other
-  links on the port, and the round-robin flow picks of the two control
-  groups;
-- for each port, that AxC head if it can be taken, otherwise a control group
-  and link in turn.
+  links on the port, and the round-robin flow picks of the three control
+  classes;
+- for each port, the class order of the interface chapter: released control
+  frames with tokens, then that AxC head if it can be taken, then the other
+  control classes.
 
 A port waits rather than take a younger AxC packet while the link with the
 oldest head is in its blackout or blocked by the other engine, or while any
 link of the port is reloading its head. The age bits and state bits come
 from the same cycle. A head changes only at a take, a drop, a requeue or a
-push into an empty queue, and the first three put the link into its
-blackout for longer than the pipeline, so a candidate is always the head of
-its link at the take. The checker asserts this for every AxC take and drop,
-that every queued AxC descriptor has exactly one order entry, and that a
-port never takes an AxC packet while another link it carries has held an
-older head since the pick.
+push into an empty queue. The first three put the link into its blackout
+for longer than the pipeline, so a candidate is always the head of its link
+at the take.
+
+A push into an empty queue loads the head and its age at the clock edge at
+which the flow queue raised its nonempty bit before this change, and both
+feed the same three stages. A lone AxC packet therefore reaches the take in
+as many cycles as before, and the close-to-port depth D of the guard band
+is unchanged.
+
+The scheduler checker keeps its own copy of every order queue, built from
+the flow-queue strobes alone. It asserts that the order queue holds exactly
+one entry for every queued AxC descriptor, that its head equals the oldest
+entry of the copy, that every AxC take and drop is of the head flow, that a
+requeue returns the newest taken entry with its stamp, and that a port never
+takes an AxC packet while another link it carries has held an older head
+since the pick.
 
 The token buckets of the AxC flows are still refilled but no longer
-charged or read. Shed drains take the AxC head of the link when its queue
-holds one and otherwise the lowest control flow with a queued frame. A core
+charged or read. Shed drains take the AxC head of the link when it is
+valid and otherwise the lowest control flow with a queued frame. A core
 reset clears the pointers with the flow queues. No other reset reaches the
 scheduler.
 

@@ -755,3 +755,61 @@ listed in the README's known limits.
        is at or below the highest discarded number, or a number within 32
        of the head was discarded.
      - ``hdlc_discard_head``
+   * - 69
+     - AxC packets of a link took turns by flow, so a packet that closed
+       first could leave after later packets of its port (load tests: 219
+       to 238 cycles against 200).
+     - high
+     - AxC packets leave each port in close order from a per-link order
+       queue.
+     - ``unit_sch_order``, ``load_full``, ``load_full_cross``
+   * - 70
+     - Head stamps compared pairwise modulo 65,536 form a cycle when three
+       heads on one port lie 19,000 cycles apart (after a 40,000-cycle
+       ``tx_tready`` stall), so no link is oldest and AxC on that port stops
+       for good.
+     - high
+     - Each head keeps an age that counts up from its stamp and stops at
+       65,535, and ages are compared unsigned. The order is total, so a
+       link always goes first.
+     - ``a_close_order`` in the scheduler checker. No test stalls a port for
+       40,000 cycles with three links queued
+   * - 71
+     - Two requeues of one link that change only the pointers and the head
+       register lose the first requeued entry, and a later reload reads a
+       stale word.
+     - high
+     - A requeue writes its entry into the RAM in front of the head as well
+       as into the head register, so the RAM holds every entry from the
+       head to the tail. The flow queues serialize enqueue, dequeue and
+       requeue, so a push never meets a pop or a requeue of the same link.
+     - ``unit_sch_order_failover``, ``unit_sch_order_shed``, and the
+       checker's copy of the order queues in every bench. The formal proof
+       still covers the flow queues only
+   * - 72
+     - On a port loaded beyond its rate (four links after a failover
+       without shedding) AxC is always takeable, so control frames never
+       leave, which undoes row 5.
+     - high
+     - A control frame that the guard let go at its maximum wait and that
+       holds tokens goes ahead of AxC. Other control frames follow AxC.
+     - ``port_fail_load_bp``. The 175 % case with a check of control
+       delivery is not written
+   * - 73
+     - The close-to-port depth D of 48 cycles was kept although the take
+       path changed, and the GUARD example has 0.1 cycle of margin.
+     - medium
+     - None. A push into an empty order queue loads the head and its age at
+       the edge that set the flow's nonempty bit before, and the three pick
+       stages are kept, so a lone packet takes as many cycles as before.
+     - ``unit_sch_order_lone`` compares the handover-to-``tx_tvalid`` time
+       of a lone packet with the figure of the previous scheduler
+   * - 74
+     - The interface said both that a frame at its maximum wait is taken
+       regardless and that control is taken only when no AxC can be, and a
+       wait for the oldest link let control into the back slot.
+     - low
+     - The interface gives one class order. A control frame without a
+       release and tokens is taken in any cycle in which no AxC packet can
+       be taken, including the few cycles of such a wait.
+     - not tested by a directed case

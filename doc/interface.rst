@@ -774,38 +774,51 @@ by disabling and enabling egress.
 Scheduler
 ---------
 
-Each port sends AxC packets ahead of control frames, and sends the AxC
-packets of the links it carries in close order. The scheduler stamps every
-AxC descriptor with the core cycle in which the packetizer hands it over.
-The packets of one link leave in the order of their stamps, whatever their
-flows, and the port takes the oldest of the oldest packets of its links.
-When two links offer packets with the same stamp, the lower link goes first.
+Each port sends the AxC packets of the links it carries in close order. The
+scheduler stamps every AxC descriptor with the core cycle in which the
+packetizer hands it over. The packets of one link leave in the order of
+their stamps, whatever their flows. Among the links of the port, the one
+whose oldest packet has waited longest goes first, and the lower link goes
+first when two have waited equally long.
 
-Control frames (flows 32 to 35) are taken only when no AxC packet of the
-port can be taken. Control flows holding tokens from their guaranteed-rate
-bucket go before those without, and within each of these two groups links
-and then flows take turns. AxC flows have no bucket in this choice.
+Control frames (flows 32 to 35) are served in three classes around AxC. In
+order of priority a port takes:
+
+#. a control frame that holds tokens from its guaranteed-rate bucket and
+   that the guard has let go at its maximum wait although an AxC packet is
+   queued or due (a released frame, see the guard band);
+#. the next AxC packet in close order;
+#. any other control frame that the guard lets go and that holds tokens;
+#. a control frame without tokens that the guard lets go.
+
+Within each control class links and then flows take turns. AxC flows have no
+bucket in this choice. A control frame of the last two classes is taken in
+any cycle in which no AxC packet can be taken. This includes the few cycles
+in which the port waits for the link with the oldest packet, after a take
+of that link or while its frames are handed back by the other port.
 
 The guaranteed rate of an AxC flow follows from close order and the commit
 check. The check admits a placement only when every link's run fits in its
 packet period and the free time leaves the gaps that the guard needs (see
 the port gap check in the register chapter). In close order an AxC packet
 waits only for the AxC packets of its port that closed before it and for at
-most one non-AxC frame that the guard let start. Every AxC packet therefore
-leaves within a bounded time of its close, and each flow sends exactly the
-packets it closes.
+most one non-AxC frame that the guard let start. On a port that the check
+covers every AxC packet therefore leaves within a bounded time of its close,
+and each AxC flow sends all the packets it closes.
 
-Stamps are 16 bits and are compared modulo 65,536. When the oldest packets
-of two links on one port were stamped 32,768 or more cycles apart, the order
-between those two links is free. This can only happen on a port that has
-been stalled or overloaded for that long.
+The age of a packet counts from its stamp and stops at 65,535 cycles. A
+packet whose own stamp lies 65,536 or more cycles back when it becomes the
+oldest of its link gets a smaller age than its true wait, and the order
+between its link and the others is then free until it leaves. The order is
+still total, so some link always goes first.
 
 Close order holds through the other operations of the scheduler:
 
 - A port that fails hands its frames back (see Ethernet ports). A requeued
   AxC packet keeps its stamp and goes back ahead of the other packets of its
   link, so the port that takes the link over serves it in close order with
-  its own links.
+  its own links. The frame that the takeover port had already picked when
+  the link arrived may leave before it.
 - The queued frames of a shed link are dropped, and the order in which they
   are dropped is free.
 - A commit, a change of a link's container table and an ingress disable
@@ -813,9 +826,13 @@ Close order holds through the other operations of the scheduler:
 - A core reset empties every queue. An APB reset does not touch the
   scheduler.
 
-A port that carries more AxC traffic than its rate, for instance after a
-failover of four links onto one port without shedding, sends control frames
-only in the time that AxC leaves free.
+A port can carry more traffic than its rate, for instance four links after
+a failover without shedding. Control frames then still leave, because a
+frame that has waited its maximum wait goes ahead of AxC whenever its flow
+holds tokens. Each control flow sends up to one frame per maximum wait,
+within its guaranteed rate. AxC packets take the rest of the port in close
+order, packets that find no page count PKT_NOPAGE, and no AxC flow keeps a
+guaranteed rate on such a port.
 
 Guard band
 ~~~~~~~~~~
@@ -829,8 +846,8 @@ is taken only when both of these hold for its port:
 - no AxC close of a link carried by the port is due within ``C - S`` cycles.
 
 The links carried by a port are those that PORT_STATUS shows on it, except
-shed links. A frame that has been held for its flow's maximum wait is taken
-regardless. The maximum wait counts the cycles in which the guard holds the
+shed links. A frame that has been held for its flow's maximum wait is let
+go, and the class order above decides when it is taken. The maximum wait counts the cycles in which the guard holds the
 frame at the head of its flow, and restarts when the head changes or the
 flow's queue empties. Whatever the maximum wait, a frame is also held in the
 first four cycles after it reaches the head of an empty flow and in the
