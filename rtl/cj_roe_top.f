@@ -59,6 +59,7 @@ ${CJ_ROOT}/rtl/cj_prs_rdbfn.v
 ${CJ_ROOT}/rtl/cj_prs_arb.v
 ${CJ_ROOT}/rtl/cj_prs.v
 ${CJ_ROOT}/rtl/cj_sch_queue.v
+${CJ_ROOT}/rtl/cj_sch_order.v
 ${CJ_ROOT}/rtl/cj_sch_pick.v
 ${CJ_ROOT}/rtl/cj_sch_guard.v
 ${CJ_ROOT}/rtl/cj_sch_gap.v

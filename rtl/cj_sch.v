@@ -68,6 +68,11 @@ module cj_sch (
   localparam [7:0] SWEEP_PERIOD_END = 8'd255;
   localparam [5:0] SWEEP_LAST_FLOW = 6'd35;
   localparam [7:0] CLOSE_TO_PORT = 8'd48;
+  localparam STAMP_W = 16;
+  localparam AXC_FLOW_W = 5;
+  localparam ORDER_COUNT_W = 9;
+  localparam [1:0] GRP_AXC = 2'd0;
+  localparam [1:0] GRP_CTL_IDLE = 2'd3;
 
   genvar gl;
   genvar gp;
@@ -144,6 +149,7 @@ module cj_sch (
   wire [15:0] eng_rq_page;
   wire [21:0] eng_rq_len;
   wire [ 1:0] eng_rq_fcs;
+  wire [31:0] eng_rq_stamp;
   wire [ 1:0] eng_rq_ready;
   wire [ 7:0] eng_held_links;
   wire [ 1:0] eng_ev_frame;
@@ -334,7 +340,10 @@ module cj_sch (
 
   // QUEUES
   wire [143:0] q_nonempty;
+  // The AxC buckets are still refilled, but only the control flags are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [143:0] q_tokens;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [175:0] q_ctl_len;
   wire [ 15:0] q_ctl_fcs;
   wire [ 15:0] q_ctl_change;
@@ -345,6 +354,10 @@ module cj_sch (
   wire [ 43:0] q_dq_len;
   wire [  3:0] q_dq_fcs;
   wire [  3:0] q_rq_ready;
+  wire [  3:0] q_enq_done;
+  wire [ 23:0] q_enq_flow;
+  wire [  3:0] q_dq_done;
+  wire [  3:0] q_rq_done;
 
   reg  [  3:0] q_dq_valid;
   reg  [ 23:0] q_dq_flow;
@@ -356,6 +369,7 @@ module cj_sch (
   reg  [  3:0] q_charge;
   reg  [ 23:0] q_charge_flow;
   reg  [ 43:0] q_charge_len;
+  reg  [ 63:0] q_rq_stamp;
 
   generate
     for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_queue
@@ -396,7 +410,68 @@ module cj_sch (
           .ctl_len        (q_ctl_len[44*gl+:44]),
           .ctl_fcs        (q_ctl_fcs[4*gl+:4]),
           .ctl_head_change(q_ctl_change[4*gl+:4]),
-          .charge_busy    (q_charge_busy[gl])
+          .charge_busy    (q_charge_busy[gl]),
+          .enq_done       (q_enq_done[gl]),
+          .enq_flow       (q_enq_flow[6*gl+:6]),
+          .dq_done        (q_dq_done[gl]),
+          .rq_done        (q_rq_done[gl])
+      );
+    end
+  endgenerate
+
+  // CLOSE STAMPS
+  // A descriptor waits alone in the input register of its queue, so one
+  // stamp per link is enough until it is enqueued.
+  reg  [STAMP_W-1:0] stamp_now;
+  reg  [STAMP_W-1:0] close_stamp_q [0:CJ_LINKS-1];
+
+  always @(posedge clk or negedge rst_n) begin : b_stamp
+    integer l;
+    if (!rst_n) begin
+      stamp_now <= {STAMP_W{1'b0}};
+      for (l = 0; l < CJ_LINKS; l = l + 1) begin
+        close_stamp_q[l] <= {STAMP_W{1'b0}};
+      end
+    end else begin
+      stamp_now <= stamp_now + 1'b1;
+      for (l = 0; l < CJ_LINKS; l = l + 1) begin
+        if (pkt_desc_valid[l] && sch_desc_ready[l]) begin
+          close_stamp_q[l] <= stamp_now;
+        end
+      end
+    end
+  end
+
+  // ORDER QUEUES
+  wire [ 3:0] ord_head_valid;
+  wire [ 3:0] ord_head_busy;
+  wire [19:0] ord_head_flow;
+  wire [63:0] ord_head_stamp;
+  wire [63:0] ord_head_age;
+  // The count is read only by the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [35:0] ord_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_order
+      cj_sch_order u_order (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .now       (stamp_now),
+          .push_valid(q_enq_done[gl] && !q_enq_flow[6*gl+AXC_FLOW_W]),
+          .push_flow (q_enq_flow[6*gl+:AXC_FLOW_W]),
+          .push_stamp(close_stamp_q[gl]),
+          .pop_valid (q_dq_done[gl] && !q_dq_flow[6*gl+AXC_FLOW_W]),
+          .ins_valid (q_rq_done[gl] && !q_rq_flow[6*gl+AXC_FLOW_W]),
+          .ins_flow  (q_rq_flow[6*gl+:AXC_FLOW_W]),
+          .ins_stamp (q_rq_stamp[STAMP_W*gl+:STAMP_W]),
+          .head_valid(ord_head_valid[gl]),
+          .head_busy (ord_head_busy[gl]),
+          .head_flow (ord_head_flow[AXC_FLOW_W*gl+:AXC_FLOW_W]),
+          .head_stamp(ord_head_stamp[STAMP_W*gl+:STAMP_W]),
+          .head_age  (ord_head_age[STAMP_W*gl+:STAMP_W]),
+          .count     (ord_count[ORDER_COUNT_W*gl+:ORDER_COUNT_W])
       );
     end
   endgenerate
@@ -466,25 +541,28 @@ module cj_sch (
   // READY BITMAPS
   reg  [           3:0] blackout_busy;
   reg  [BLACKOUT_W-1:0] blackout                                         [0:CJ_LINKS-1];
-  reg  [         127:0] axc_tok_s1;
-  reg  [         127:0] axc_idle_s1;
+  reg  [           3:0] axc_valid_s1;
+  reg  [           3:0] axc_ok_s1;
+  reg  [           3:0] axc_busy_s1;
+  reg  [           3:0] axc_port_s1;
+  reg  [          19:0] axc_flow_s1;
+  reg  [           5:0] axc_first_s1;
+  reg  [          15:0] ctl_rel_s1;
   reg  [          15:0] ctl_tok_s1;
   reg  [          15:0] ctl_idle_s1;
 
   wire [           3:0] link_ok = ~shed_q & ~link_block & ~blackout_busy;
   wire [           3:0] take_link_ok = ~shed_q & ~link_block_q & ~blackout_busy;
 
-  wire [127:0] axc_tok_next;
-  wire [127:0] axc_idle_next;
+  wire [ 15:0] ctl_rel_next;
   wire [ 15:0] ctl_tok_next;
   wire [ 15:0] ctl_idle_next;
+  wire [  5:0] axc_first_next;
 
   generate
     for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_ready_map
-      assign axc_tok_next[32*gl+:32] = q_nonempty[36*gl+:32] & q_tokens[36*gl+:32] &
-          {32{link_ok[gl]}};
-      assign axc_idle_next[32*gl+:32] = q_nonempty[36*gl+:32] & ~q_tokens[36*gl+:32] &
-          {32{link_ok[gl]}};
+      assign ctl_rel_next[4*gl+:4] = q_nonempty[36*gl+32+:4] & q_tokens[36*gl+32+:4] &
+          held_flag[4*gl+:4] & ~hold[4*gl+:4] & {4{link_ok[gl]}};
       assign ctl_tok_next[4*gl+:4] = q_nonempty[36*gl+32+:4] & q_tokens[36*gl+32+:4] &
           ~hold[4*gl+:4] & {4{link_ok[gl]}};
       assign ctl_idle_next[4*gl+:4] = q_nonempty[36*gl+32+:4] & ~q_tokens[36*gl+32+:4] &
@@ -492,17 +570,38 @@ module cj_sch (
     end
   endgenerate
 
+  // A link whose frames the other engine still holds may get back packets
+  // older than every head, so its port waits for it like for a reload.
+  // Ages are compared unsigned, which orders the heads totally. Equal ages
+  // go to the lower link.
+  assign axc_first_next[0] = ord_head_age[0+:STAMP_W] >= ord_head_age[16+:STAMP_W];
+  assign axc_first_next[1] = ord_head_age[0+:STAMP_W] >= ord_head_age[32+:STAMP_W];
+  assign axc_first_next[2] = ord_head_age[0+:STAMP_W] >= ord_head_age[48+:STAMP_W];
+  assign axc_first_next[3] = ord_head_age[16+:STAMP_W] >= ord_head_age[32+:STAMP_W];
+  assign axc_first_next[4] = ord_head_age[16+:STAMP_W] >= ord_head_age[48+:STAMP_W];
+  assign axc_first_next[5] = ord_head_age[32+:STAMP_W] >= ord_head_age[48+:STAMP_W];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      axc_tok_s1  <= 128'd0;
-      axc_idle_s1 <= 128'd0;
-      ctl_tok_s1  <= 16'd0;
-      ctl_idle_s1 <= 16'd0;
+      axc_valid_s1 <= 4'd0;
+      axc_ok_s1    <= 4'd0;
+      axc_busy_s1  <= 4'd0;
+      axc_port_s1  <= 4'd0;
+      axc_flow_s1  <= 20'd0;
+      axc_first_s1 <= 6'd0;
+      ctl_rel_s1   <= 16'd0;
+      ctl_tok_s1   <= 16'd0;
+      ctl_idle_s1  <= 16'd0;
     end else begin
-      axc_tok_s1  <= axc_tok_next;
-      axc_idle_s1 <= axc_idle_next;
-      ctl_tok_s1  <= ctl_tok_next;
-      ctl_idle_s1 <= ctl_idle_next;
+      axc_valid_s1 <= ord_head_valid & ~shed_q;
+      axc_ok_s1    <= ord_head_valid & link_ok;
+      axc_busy_s1  <= (ord_head_busy | link_block) & ~shed_q;
+      axc_port_s1  <= link_port_q;
+      axc_flow_s1  <= ord_head_flow;
+      axc_first_s1 <= axc_first_next;
+      ctl_rel_s1   <= ctl_rel_next;
+      ctl_tok_s1   <= ctl_tok_next;
+      ctl_idle_s1  <= ctl_idle_next;
     end
   end
 
@@ -516,8 +615,13 @@ module cj_sch (
   cj_sch_pick u_pick (
       .clk       (clk),
       .rst_n     (rst_n),
-      .axc_tok   (axc_tok_s1),
-      .axc_idle  (axc_idle_s1),
+      .axc_valid (axc_valid_s1),
+      .axc_ok    (axc_ok_s1),
+      .axc_busy  (axc_busy_s1),
+      .axc_port  (axc_port_s1),
+      .axc_flow  (axc_flow_s1),
+      .axc_first (axc_first_s1),
+      .ctl_rel   (ctl_rel_s1),
       .ctl_tok   (ctl_tok_s1),
       .ctl_idle  (ctl_idle_s1),
       .link_port (link_port_q),
@@ -539,6 +643,7 @@ module cj_sch (
   wire [21:0] take_len;
   wire [ 1:0] take_fcs;
   wire [ 1:0] take_held;
+  wire [31:0] take_stamp;
 
   generate
     for (gp = 0; gp < CJ_PORTS; gp = gp + 1) begin : g_take
@@ -553,6 +658,7 @@ module cj_sch (
       assign take_page[8*gp+:8] = q_dq_page[8*link+:8];
       assign take_len[11*gp+:11] = q_dq_len[11*link+:11];
       assign take_fcs[gp] = q_dq_fcs[link];
+      assign take_stamp[STAMP_W*gp+:STAMP_W] = ord_head_stamp[STAMP_W*link+:STAMP_W];
       // TX_HELD counts a control frame once, when it leaves after a hold.
       assign take_held[gp] = (flow >= CTL_BASE) && held_flag[CTL_N*link+flow[1:0]];
     end
@@ -571,8 +677,24 @@ module cj_sch (
   reg  [1:0] drain_link;
   reg  [5:0] drain_flow;
   wire       drain_port = drain_port_q[drain_link];
+  // A requeue into a link that is shed while both ports are down can change
+  // the order head between the choice and the drop, so an AxC drop checks
+  // that its flow is still the head.
+  wire       drain_head_ok = drain_flow[AXC_FLOW_W] || (ord_head_valid[drain_link] &&
+      ord_head_flow[AXC_FLOW_W*drain_link+:AXC_FLOW_W] == drain_flow[AXC_FLOW_W-1:0]);
   wire       drain = drain_pick && shed_q[drain_link] && !link_block_q[drain_link] &&
-      q_dq_ready[drain_link] && eng_drain_room[drain_port];
+      q_dq_ready[drain_link] && eng_drain_room[drain_port] && drain_head_ok;
+
+  // AxC frames are dropped from the head of the order queue, and control
+  // frames while that head is empty or reloading.
+  wire [3:0] drain_ready;
+
+  generate
+    for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_drain_ready
+      assign drain_ready[gl] = shed_q[gl] && !link_block[gl] &&
+          (ord_head_valid[gl] || |q_nonempty[36*gl+32+:4]);
+    end
+  endgenerate
 
   always @(*) begin : b_drain_find
     integer l;
@@ -581,14 +703,18 @@ module cj_sch (
     drain_find_link = 2'd0;
     drain_find_flow = 6'd0;
     for (l = CJ_LINKS - 1; l >= 0; l = l - 1) begin
-      if (shed_q[l] && !link_block[l] && |q_nonempty[36*l+:36]) begin
+      if (drain_ready[l]) begin
         drain_found     = 1'b1;
         drain_find_link = l[1:0];
       end
     end
-    for (c = CJ_FLOWS - 1; c >= 0; c = c - 1) begin
-      if (q_nonempty[36*drain_find_link+c]) begin
-        drain_find_flow = c[5:0];
+    if (ord_head_valid[drain_find_link]) begin
+      drain_find_flow = {1'b0, ord_head_flow[AXC_FLOW_W*drain_find_link+:AXC_FLOW_W]};
+    end else begin
+      for (c = CTL_N - 1; c >= 0; c = c - 1) begin
+        if (q_nonempty[36*drain_find_link+32+c]) begin
+          drain_find_flow = CTL_BASE + c[5:0];
+        end
       end
     end
   end
@@ -620,10 +746,11 @@ module cj_sch (
       q_rq_page[8*l+:8] = eng_rq_page[7:0];
       q_rq_len[11*l+:11] = eng_rq_len[10:0];
       q_rq_fcs[l] = eng_rq_fcs[0];
+      q_rq_stamp[STAMP_W*l+:STAMP_W] = eng_rq_stamp[0+:STAMP_W];
       for (p = 0; p < CJ_PORTS; p = p + 1) begin
         if (take[p] && cand_link[2*p+:2] == l[1:0]) begin
           q_dq_valid[l] = 1'b1;
-          q_charge[l]   = !cand_group[2*p+1];
+          q_charge[l]   = (cand_group[2*p+:2] != GRP_AXC) && (cand_group[2*p+:2] != GRP_CTL_IDLE);
         end
       end
       if (drain && drain_link == l[1:0]) begin
@@ -637,6 +764,7 @@ module cj_sch (
         q_rq_page[8*l+:8] = eng_rq_page[15:8];
         q_rq_len[11*l+:11] = eng_rq_len[21:11];
         q_rq_fcs[l] = eng_rq_fcs[1];
+        q_rq_stamp[STAMP_W*l+:STAMP_W] = eng_rq_stamp[STAMP_W+:STAMP_W];
       end
     end
   end
@@ -700,6 +828,7 @@ module cj_sch (
           .take_page  (take_page[8*gp+:8]),
           .take_len   (take_len[11*gp+:11]),
           .take_fcs   (take_fcs[gp]),
+          .take_stamp (take_stamp[STAMP_W*gp+:STAMP_W]),
           .rd_req     (rd_req),
           .rd_addr    (rd_addr),
           .rd_gnt     (rd_gnt),
@@ -719,6 +848,7 @@ module cj_sch (
           .rq_page    (eng_rq_page[8*gp+:8]),
           .rq_len     (eng_rq_len[11*gp+:11]),
           .rq_fcs     (eng_rq_fcs[gp]),
+          .rq_stamp   (eng_rq_stamp[STAMP_W*gp+:STAMP_W]),
           .rq_ready   (eng_rq_ready[gp]),
           .held_links (eng_held_links[4*gp+:4]),
           .ev_frame   (eng_ev_frame[gp]),

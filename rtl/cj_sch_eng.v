@@ -17,6 +17,7 @@ module cj_sch_eng (
     input  wire [ 7:0] take_page,
     input  wire [10:0] take_len,
     input  wire        take_fcs,
+    input  wire [15:0] take_stamp,
 
     // TX BUFFER READ, one lane per link
     output wire [  3:0] rd_req,
@@ -42,6 +43,7 @@ module cj_sch_eng (
     output wire [ 7:0] rq_page,
     output wire [10:0] rq_len,
     output wire        rq_fcs,
+    output wire [15:0] rq_stamp,
     input  wire        rq_ready,
     output wire [ 3:0] held_links,
 
@@ -72,6 +74,7 @@ module cj_sch_eng (
   localparam [FREE_CNT_W:0] FREE_DEPTH = 4'd4;
   localparam WORDS_W = 7;  // up to 96 words of 16 bytes in a frame
   localparam STALL_W = 24;
+  localparam STAMP_W = 16;
   localparam [3:0] LAST_PAGE_WORD = 4'd15;
 
   // FRAME SLOTS, the front is on the bus, the back is fetched behind it
@@ -81,6 +84,7 @@ module cj_sch_eng (
   reg [CJ_PAGE_W-1:0] front_page;
   reg [CJ_LEN_W-1:0] front_len;
   reg front_fcs;
+  reg [STAMP_W-1:0] front_stamp;
   reg front_id;
   reg front_fetch;
   reg front_form;
@@ -93,6 +97,7 @@ module cj_sch_eng (
   reg [CJ_PAGE_W-1:0] back_page;
   reg [CJ_LEN_W-1:0] back_len;
   reg back_fcs;
+  reg [STAMP_W-1:0] back_stamp;
   reg back_id;
   reg back_fetch;
   reg back_form;
@@ -110,6 +115,7 @@ module cj_sch_eng (
   reg [CJ_PAGE_W-1:0] rq_page_q;
   reg [CJ_LEN_W-1:0] rq_len_q;
   reg rq_fcs_q;
+  reg [STAMP_W-1:0] rq_stamp_q;
   reg drain_room_q;
 
   // FETCH STATE
@@ -352,6 +358,7 @@ module cj_sch_eng (
       front_page    <= {CJ_PAGE_W{1'b0}};
       front_len     <= {CJ_LEN_W{1'b0}};
       front_fcs     <= 1'b0;
+      front_stamp   <= {STAMP_W{1'b0}};
       front_id      <= 1'b0;
       front_fetch   <= 1'b0;
       front_form    <= 1'b0;
@@ -363,6 +370,7 @@ module cj_sch_eng (
       back_page     <= {CJ_PAGE_W{1'b0}};
       back_len      <= {CJ_LEN_W{1'b0}};
       back_fcs      <= 1'b0;
+      back_stamp    <= {STAMP_W{1'b0}};
       back_id       <= 1'b0;
       back_fetch    <= 1'b0;
       back_form     <= 1'b0;
@@ -378,6 +386,7 @@ module cj_sch_eng (
         front_page    <= back_page;
         front_len     <= back_len;
         front_fcs     <= back_fcs;
+        front_stamp   <= back_stamp;
         front_id      <= back_id;
         front_fetch   <= back_fetch || (fetch_start && fetch_on_back);
         front_form    <= back_form || (frame_start && form_on_back);
@@ -429,6 +438,7 @@ module cj_sch_eng (
           front_page    <= take_page;
           front_len     <= take_len;
           front_fcs     <= take_fcs;
+          front_stamp   <= take_stamp;
           front_id      <= next_id;
           front_fetch   <= 1'b0;
           front_form    <= 1'b0;
@@ -441,6 +451,7 @@ module cj_sch_eng (
           back_page    <= take_page;
           back_len     <= take_len;
           back_fcs     <= take_fcs;
+          back_stamp   <= take_stamp;
           back_id      <= next_id;
           back_fetch   <= 1'b0;
           back_form    <= 1'b0;
@@ -463,6 +474,7 @@ module cj_sch_eng (
       rq_page_q  <= {CJ_PAGE_W{1'b0}};
       rq_len_q   <= {CJ_LEN_W{1'b0}};
       rq_fcs_q   <= 1'b0;
+      rq_stamp_q <= {STAMP_W{1'b0}};
     end else if (rq_load) begin
       rq_valid_q <= 1'b1;
       rq_link_q  <= rq_back ? back_link : front_link;
@@ -470,6 +482,7 @@ module cj_sch_eng (
       rq_page_q  <= rq_back ? back_page : front_page;
       rq_len_q   <= rq_back ? back_len : front_len;
       rq_fcs_q   <= rq_back ? back_fcs : front_fcs;
+      rq_stamp_q <= rq_back ? back_stamp : front_stamp;
     end else if (rq_accept) begin
       rq_valid_q <= 1'b0;
     end
@@ -481,6 +494,7 @@ module cj_sch_eng (
   assign rq_page  = rq_page_q;
   assign rq_len   = rq_len_q;
   assign rq_fcs   = rq_fcs_q;
+  assign rq_stamp = rq_stamp_q;
 
   assign held_links = ({4{front_valid}} & (4'b0001 << front_link)) |
       ({4{back_valid}} & (4'b0001 << back_link)) |

@@ -1,15 +1,22 @@
-// Two-level round-robin pick of the next frame for each port, over link and flow ready bitmaps.
+// Pick of the next frame for each port: released control, AxC in close order, then control in turn.
 
 module cj_sch_pick (
     input wire clk,
     input wire rst_n,
 
-    // READY BITMAPS, link L in slice L
-    input wire [127:0] axc_tok,
-    input wire [127:0] axc_idle,
-    input wire [ 15:0] ctl_tok,
-    input wire [ 15:0] ctl_idle,
-    input wire [  3:0] link_port,
+    // AXC HEADS, link L in slice L
+    input wire [ 3:0] axc_valid,
+    input wire [ 3:0] axc_ok,
+    input wire [ 3:0] axc_busy,
+    input wire [ 3:0] axc_port,
+    input wire [19:0] axc_flow,
+    input wire [ 5:0] axc_first,  // per link pair, the lower link is older
+
+    // CONTROL BITMAPS, link L in slice L
+    input wire [15:0] ctl_rel,
+    input wire [15:0] ctl_tok,
+    input wire [15:0] ctl_idle,
+    input wire [ 3:0] link_port,
 
     // TAKES, port P in slice P
     input wire [ 1:0] take,
@@ -29,42 +36,16 @@ module cj_sch_pick (
   `include "cj_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam GROUPS = 4;
-  localparam GRP_AXC_TOK = 0;
-  localparam GRP_CTL_TOK = 1;
-  localparam GRP_AXC_IDLE = 2;
-  localparam GRP_CTL_IDLE = 3;
+  localparam CTL_GROUPS = 3;
+  localparam CTL_TOK = 0;
+  localparam CTL_REL = 1;
+  localparam CTL_IDLE = 2;
+  localparam [1:0] GRP_AXC = 2'd0;
+  localparam [1:0] GRP_CTL_TOK = 2'd1;
+  localparam [1:0] GRP_CTL_REL = 2'd2;
+  localparam [1:0] GRP_CTL_IDLE = 2'd3;
   localparam [5:0] CTL_BASE = 6'd32;
-
-  // first set bit after position last, wrapping; {found, index}
-  function automatic [5:0] pick32;
-    input [31:0] bits;
-    input [4:0] last;
-    reg [31:0] upper;
-    reg found;
-    reg [4:0] index;
-    integer i;
-    begin
-      upper = bits & ~((32'd2 << last) - 32'd1);
-      found = 1'b0;
-      index = 5'd0;
-      for (i = 31; i >= 0; i = i - 1) begin
-        if (upper[i]) begin
-          found = 1'b1;
-          index = i[4:0];
-        end
-      end
-      if (!found) begin
-        for (i = 31; i >= 0; i = i - 1) begin
-          if (bits[i]) begin
-            found = 1'b1;
-            index = i[4:0];
-          end
-        end
-      end
-      pick32 = {found, index};
-    end
-  endfunction
+  localparam AXC_FLOW_W = 5;
 
   function automatic [2:0] pick4;
     input [3:0] bits;
@@ -95,94 +76,212 @@ module cj_sch_pick (
     end
   endfunction
 
-  // ROUND-ROBIN POINTERS
-  reg [                4:0] flow_last[0:CJ_LINKS*GROUPS-1];  // per link and group
-  reg [                1:0] link_last[0:CJ_PORTS*GROUPS-1];  // per port and group
+  // link a goes before link b
+  function automatic first_of;
+    input [5:0] first;
+    input integer a;
+    input integer b;
+    integer lo;
+    integer hi;
+    reg [2:0] pair;
+    begin
+      lo = (a < b) ? a : b;
+      hi = (a < b) ? b : a;
+      case (4 * lo + hi)
+        1: pair = 3'd0;
+        2: pair = 3'd1;
+        3: pair = 3'd2;
+        6: pair = 3'd3;
+        7: pair = 3'd4;
+        default: pair = 3'd5;
+      endcase
+      first_of = (a < b) ? first[pair] : !first[pair];
+    end
+  endfunction
 
-  // STAGE 2, FLOW PICK PER LINK AND GROUP
-  reg [CJ_LINKS*GROUPS-1:0] any_s2;
-  reg [                4:0] flow_s2  [0:CJ_LINKS*GROUPS-1];
-  reg [CJ_LINKS*GROUPS-1:0] any_next;
-  reg [                4:0] flow_next[0:CJ_LINKS*GROUPS-1];
+  function automatic [1:0] group_of;
+    input integer c;
+    begin
+      if (c == CTL_TOK) begin
+        group_of = GRP_CTL_TOK;
+      end else if (c == CTL_REL) begin
+        group_of = GRP_CTL_REL;
+      end else if (c == CTL_IDLE) begin
+        group_of = GRP_CTL_IDLE;
+      end else begin
+        group_of = GRP_AXC;
+      end
+    end
+  endfunction
 
-  reg [                5:0] pick_a;
-  reg [                5:0] pick_b;
-  reg [                2:0] pick_c;
-  reg [                2:0] pick_d;
+  // ROUND-ROBIN POINTERS OF THE CONTROL CLASSES
+  reg [1:0] flow_last[0:CJ_LINKS*CTL_GROUPS-1];  // per link and class
+  reg [1:0] link_last[0:CJ_PORTS*CTL_GROUPS-1];  // per port and class
+
+  // STAGE 2, CONTROL FLOW PICK PER LINK AND CLASS
+  reg [CJ_LINKS*CTL_GROUPS-1:0] any_s2;
+  reg [1:0] flow_s2[0:CJ_LINKS*CTL_GROUPS-1];
+  reg [CJ_LINKS*CTL_GROUPS-1:0] any_next;
+  reg [1:0] flow_next[0:CJ_LINKS*CTL_GROUPS-1];
+  reg [2:0] pick_c;
 
   always @(*) begin : b_flow_pick
     integer l;
+    integer c;
     for (l = 0; l < CJ_LINKS; l = l + 1) begin
-      pick_a = pick32(axc_tok[32*l+:32], flow_last[GROUPS*l+GRP_AXC_TOK]);
-      pick_b = pick32(axc_idle[32*l+:32], flow_last[GROUPS*l+GRP_AXC_IDLE]);
-      pick_c = pick4(ctl_tok[4*l+:4], flow_last[GROUPS*l+GRP_CTL_TOK][1:0]);
-      pick_d = pick4(ctl_idle[4*l+:4], flow_last[GROUPS*l+GRP_CTL_IDLE][1:0]);
-      any_next[GROUPS*l+GRP_AXC_TOK] = pick_a[5];
-      flow_next[GROUPS*l+GRP_AXC_TOK] = pick_a[4:0];
-      any_next[GROUPS*l+GRP_AXC_IDLE] = pick_b[5];
-      flow_next[GROUPS*l+GRP_AXC_IDLE] = pick_b[4:0];
-      any_next[GROUPS*l+GRP_CTL_TOK] = pick_c[2];
-      flow_next[GROUPS*l+GRP_CTL_TOK] = {3'd0, pick_c[1:0]};
-      any_next[GROUPS*l+GRP_CTL_IDLE] = pick_d[2];
-      flow_next[GROUPS*l+GRP_CTL_IDLE] = {3'd0, pick_d[1:0]};
+      for (c = 0; c < CTL_GROUPS; c = c + 1) begin
+        if (c == CTL_TOK) begin
+          pick_c = pick4(ctl_tok[4*l+:4], flow_last[CTL_GROUPS*l+c]);
+        end else if (c == CTL_REL) begin
+          pick_c = pick4(ctl_rel[4*l+:4], flow_last[CTL_GROUPS*l+c]);
+        end else begin
+          pick_c = pick4(ctl_idle[4*l+:4], flow_last[CTL_GROUPS*l+c]);
+        end
+        any_next[CTL_GROUPS*l+c]  = pick_c[2];
+        flow_next[CTL_GROUPS*l+c] = pick_c[1:0];
+      end
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin : b_flow_reg
+  // STAGE 2, OLDEST AXC HEAD PER PORT
+  // A port offers no AxC head while the oldest one cannot be taken or any
+  // of its links is reloading, so a younger packet never overtakes it. The
+  // port of each link comes from the same cycle as its head state.
+  reg [1:0] axc_any_s2;
+  reg [1:0] axc_link_s2  [0:CJ_PORTS-1];
+  reg [4:0] axc_flow_s2  [0:CJ_PORTS-1];
+  reg [1:0] axc_any_next;
+  reg [1:0] axc_link_next[0:CJ_PORTS-1];
+  reg [4:0] axc_flow_next[0:CJ_PORTS-1];
+  reg [3:0] on_port;
+  reg [3:0] wins;
+  reg       win_found;
+  reg [1:0] win_link;
+
+  always @(*) begin : b_axc_pick
+    integer p;
     integer l;
+    integer j;
+    for (p = 0; p < CJ_PORTS; p = p + 1) begin
+      for (l = 0; l < CJ_LINKS; l = l + 1) begin
+        on_port[l] = (axc_port[l] == p[0]);
+      end
+      for (l = 0; l < CJ_LINKS; l = l + 1) begin
+        wins[l] = axc_valid[l] && on_port[l];
+        for (j = 0; j < CJ_LINKS; j = j + 1) begin
+          if (j != l && axc_valid[j] && on_port[j] && !first_of(axc_first, l, j)) begin
+            wins[l] = 1'b0;
+          end
+        end
+      end
+      win_found = 1'b0;
+      win_link  = 2'd0;
+      for (l = CJ_LINKS - 1; l >= 0; l = l - 1) begin
+        if (wins[l]) begin
+          win_found = 1'b1;
+          win_link  = l[1:0];
+        end
+      end
+      axc_any_next[p]  = win_found && axc_ok[win_link] && !(|(axc_busy & on_port));
+      axc_link_next[p] = win_link;
+      axc_flow_next[p] = axc_flow[AXC_FLOW_W*win_link+:AXC_FLOW_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin : b_stage2
+    integer i;
     if (!rst_n) begin
-      any_s2 <= {CJ_LINKS * GROUPS{1'b0}};
-      for (l = 0; l < CJ_LINKS * GROUPS; l = l + 1) begin
-        flow_s2[l] <= 5'd0;
+      any_s2     <= {CJ_LINKS * CTL_GROUPS{1'b0}};
+      axc_any_s2 <= 2'b00;
+      for (i = 0; i < CJ_LINKS * CTL_GROUPS; i = i + 1) begin
+        flow_s2[i] <= 2'd0;
+      end
+      for (i = 0; i < CJ_PORTS; i = i + 1) begin
+        axc_link_s2[i] <= 2'd0;
+        axc_flow_s2[i] <= 5'd0;
       end
     end else begin
-      any_s2 <= any_next;
-      for (l = 0; l < CJ_LINKS * GROUPS; l = l + 1) begin
-        flow_s2[l] <= flow_next[l];
+      any_s2     <= any_next;
+      axc_any_s2 <= axc_any_next;
+      for (i = 0; i < CJ_LINKS * CTL_GROUPS; i = i + 1) begin
+        flow_s2[i] <= flow_next[i];
+      end
+      for (i = 0; i < CJ_PORTS; i = i + 1) begin
+        axc_link_s2[i] <= axc_link_next[i];
+        axc_flow_s2[i] <= axc_flow_next[i];
       end
     end
   end
 
-  // STAGE 3, GROUP AND LINK PICK PER PORT
-  // Groups in priority order: AxC with tokens, control with tokens, AxC
-  // without, control without.
+  // STAGE 3, CLASS AND LINK PICK PER PORT
   reg [1:0] cand_valid_s3;
-  reg [1:0] cand_link_s3   [0:CJ_PORTS-1];
-  reg [5:0] cand_flow_s3   [0:CJ_PORTS-1];
-  reg [1:0] cand_group_s3  [0:CJ_PORTS-1];
+  reg [1:0] cand_link_s3    [0:CJ_PORTS-1];
+  reg [5:0] cand_flow_s3    [0:CJ_PORTS-1];
+  reg [1:0] cand_group_s3   [0:CJ_PORTS-1];
   reg [1:0] cand_valid_next;
-  reg [1:0] cand_link_next [0:CJ_PORTS-1];
-  reg [5:0] cand_flow_next [0:CJ_PORTS-1];
-  reg [1:0] cand_group_next[0:CJ_PORTS-1];
+  reg [1:0] cand_link_next  [0:CJ_PORTS-1];
+  reg [5:0] cand_flow_next  [0:CJ_PORTS-1];
+  reg [1:0] cand_group_next [0:CJ_PORTS-1];
 
   reg [3:0] link_mask;
   reg [2:0] pick_l;
-  reg [4:0] flow_sel;
+  reg       ctl_found;
+  reg [1:0] ctl_group;
+  reg [1:0] ctl_link;
+  reg [1:0] ctl_flow;
+  reg       rel_found;
+  reg [1:0] rel_link;
 
   always @(*) begin : b_port_pick
     integer l;
-    integer g;
+    integer c;
     integer p;
     for (p = 0; p < CJ_PORTS; p = p + 1) begin
-      cand_valid_next[p] = 1'b0;
-      cand_group_next[p] = 2'd0;
-      cand_link_next[p]  = 2'd0;
-      for (g = GROUPS - 1; g >= 0; g = g - 1) begin
+      // control classes, idle first so that tokens win
+      ctl_found = 1'b0;
+      ctl_group = GRP_CTL_IDLE;
+      ctl_link  = 2'd0;
+      rel_found = 1'b0;
+      rel_link  = 2'd0;
+      ctl_flow  = 2'd0;
+      for (c = CTL_GROUPS - 1; c >= 0; c = c - 1) begin
         for (l = 0; l < CJ_LINKS; l = l + 1) begin
-          link_mask[l] = any_s2[GROUPS*l+g] && (link_port[l] == p[0]);
+          link_mask[l] = any_s2[CTL_GROUPS*l+c] && (link_port[l] == p[0]);
         end
-        pick_l = pick4(link_mask, link_last[GROUPS*p+g]);
-        if (pick_l[2]) begin
-          cand_valid_next[p] = 1'b1;
-          cand_group_next[p] = g[1:0];
-          cand_link_next[p]  = pick_l[1:0];
+        pick_l = pick4(link_mask, link_last[CTL_GROUPS*p+c]);
+        if (c == CTL_REL) begin
+          rel_found = pick_l[2];
+          rel_link  = pick_l[1:0];
+        end else if (pick_l[2]) begin
+          ctl_found = 1'b1;
+          ctl_group = group_of(c);
+          ctl_link  = pick_l[1:0];
         end
       end
-      flow_sel = flow_s2[GROUPS*cand_link_next[p]+cand_group_next[p]];
-      if (cand_group_next[p][0]) begin
-        cand_flow_next[p] = CTL_BASE + {1'b0, flow_sel};
+
+      if (rel_found) begin
+        cand_valid_next[p] = 1'b1;
+        cand_group_next[p] = GRP_CTL_REL;
+        cand_link_next[p]  = rel_link;
+      end else if (axc_any_s2[p]) begin
+        cand_valid_next[p] = 1'b1;
+        cand_group_next[p] = GRP_AXC;
+        cand_link_next[p]  = axc_link_s2[p];
       end else begin
-        cand_flow_next[p] = {1'b0, flow_sel};
+        cand_valid_next[p] = ctl_found;
+        cand_group_next[p] = ctl_group;
+        cand_link_next[p]  = ctl_link;
+      end
+
+      if (cand_group_next[p] == GRP_AXC) begin
+        cand_flow_next[p] = {1'b0, axc_flow_s2[p]};
+      end else begin
+        for (c = 0; c < CTL_GROUPS; c = c + 1) begin
+          if (cand_group_next[p] == group_of(c)) begin
+            ctl_flow = flow_s2[CTL_GROUPS*cand_link_next[p]+c];
+          end
+        end
+        cand_flow_next[p] = CTL_BASE + {4'd0, ctl_flow};
       end
     end
   end
@@ -206,22 +305,35 @@ module cj_sch_pick (
     end
   end
 
-  // POINTER UPDATE
+  // POINTER UPDATE, control takes only
+  reg [3:0] flow_slot  [0:CJ_PORTS-1];
+  reg [2:0] link_slot  [0:CJ_PORTS-1];
+  reg [1:0] take_class;
+
+  always @(*) begin : b_slot
+    integer p;
+    for (p = 0; p < CJ_PORTS; p = p + 1) begin
+      take_class   = take_group[2*p+:2] - 2'd1;
+      flow_slot[p] = {take_link[2*p+:2], 1'b0} + {2'd0, take_link[2*p+:2]} + {2'd0, take_class};
+      link_slot[p] = (p[0] ? 3'd3 : 3'd0) + {1'b0, take_class};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin : b_pointer
     integer l;
     integer p;
     if (!rst_n) begin
-      for (l = 0; l < CJ_LINKS * GROUPS; l = l + 1) begin
-        flow_last[l] <= 5'd31;
+      for (l = 0; l < CJ_LINKS * CTL_GROUPS; l = l + 1) begin
+        flow_last[l] <= 2'd3;
       end
-      for (p = 0; p < CJ_PORTS * GROUPS; p = p + 1) begin
+      for (p = 0; p < CJ_PORTS * CTL_GROUPS; p = p + 1) begin
         link_last[p] <= 2'd3;
       end
     end else begin
       for (p = 0; p < CJ_PORTS; p = p + 1) begin
-        if (take[p]) begin
-          flow_last[{take_link[2*p+:2], take_group[2*p+:2]}] <= take_flow[6*p+:5];
-          link_last[{p[0], take_group[2*p+:2]}] <= take_link[2*p+:2];
+        if (take[p] && take_group[2*p+:2] != GRP_AXC) begin
+          flow_last[flow_slot[p]] <= take_flow[6*p+:2];
+          link_last[link_slot[p]] <= take_link[2*p+:2];
         end
       end
     end

@@ -50,7 +50,13 @@ module cj_sch_queue #(
     output wire [  4*LEN_W-1:0] ctl_len,
     output wire [          3:0] ctl_fcs,
     output wire [          3:0] ctl_head_change,
-    output wire                 charge_busy
+    output wire                 charge_busy,
+
+    // OPERATIONS DONE, for the order queue
+    output wire              enq_done,
+    output wire [FLOW_W-1:0] enq_flow,
+    output wire              dq_done,
+    output wire              rq_done
 );
 
   localparam BUCKET_W = 18;
@@ -411,6 +417,10 @@ module cj_sch_queue #(
     end
   endgenerate
 
+  assign enq_done    = do_enq;
+  assign enq_flow    = in_flow;
+  assign dq_done     = do_dq;
+  assign rq_done     = do_rq;
   assign nonempty    = valid;
   assign charge_busy = (charge_count >= CHARGE_LIMIT) || charge_full;
 
