@@ -523,3 +523,195 @@ bind cj_sch_guard cj_sch_guard_sva u_cj_sch_guard_sva (
     .close_g0     ({close_g0[3], close_g0[2], close_g0[1], close_g0[0]}),
     .close_hold_g0({close_hold_g0[3], close_hold_g0[2], close_hold_g0[1], close_hold_g0[0]})
 );
+
+module cj_sch_order_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 3:0] q_enq_done,
+    input logic [23:0] q_enq_flow,
+    input logic [ 3:0] q_dq_done,
+    input logic [23:0] q_dq_flow,
+    input logic [ 3:0] q_rq_done,
+    input logic [23:0] q_rq_flow,
+    input logic [63:0] q_rq_stamp,
+    input logic [63:0] close_stamp_q,
+    input logic [143:0] q_nonempty,
+    input logic [ 3:0] ord_head_valid,
+    input logic [19:0] ord_head_flow,
+    input logic [63:0] ord_head_stamp,
+    input logic [ 3:0] ord_head_busy,
+    input logic [35:0] ord_count,
+    input logic [ 3:0] link_port_q,
+    input logic [ 3:0] shed_q,
+    input logic [ 1:0] take,
+    input logic [ 3:0] cand_link,
+    input logic [11:0] cand_flow
+);
+
+  localparam int DEPTH = 256;
+  localparam int PICK_DEPTH = 3;
+
+  // MIRROR OF THE ORDER QUEUES
+  // Built from the strobes of the flow queues alone, so it holds one entry
+  // for every queued AxC descriptor, oldest first.
+  logic [ 4:0] m_flow [4][DEPTH];
+  logic [15:0] m_stamp[4][DEPTH];
+  int          m_head [4];
+  int          m_size [4];
+  int          m_per_flow[4][32];
+
+  // Entries popped by takes, newest on top. A failed port hands back the
+  // newest frames of a link first, so a requeue takes the top entry back.
+  logic [ 4:0] t_flow [4][8];
+  logic [15:0] t_stamp[4][8];
+  int          t_top  [4];
+  logic [ 3:0] rq_match;
+
+  always_comb begin
+    for (int l = 0; l < 4; l++) begin
+      rq_match[l] = t_flow[l][(t_top[l]+7)%8] == q_rq_flow[6*l+:5];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < 4; l++) begin
+        m_head[l] <= 0;
+        m_size[l] <= 0;
+        t_top[l]  <= 0;
+        for (int f = 0; f < 32; f++) m_per_flow[l][f] <= 0;
+      end
+    end else begin
+      for (int l = 0; l < 4; l++) begin
+        if (q_enq_done[l] && q_enq_flow[6*l+5] == 1'b0) begin
+          m_flow[l][(m_head[l]+m_size[l])%DEPTH]  <= q_enq_flow[6*l+:5];
+          m_stamp[l][(m_head[l]+m_size[l])%DEPTH] <= close_stamp_q[16*l+:16];
+          m_size[l] <= m_size[l] + 1;
+          m_per_flow[l][q_enq_flow[6*l+:5]] <= m_per_flow[l][q_enq_flow[6*l+:5]] + 1;
+        end
+        if (q_dq_done[l] && q_dq_flow[6*l+5] == 1'b0) begin
+          m_head[l] <= (m_head[l] + 1) % DEPTH;
+          m_size[l] <= m_size[l] - 1;
+          t_flow[l][t_top[l]] <= m_flow[l][m_head[l]];
+          t_stamp[l][t_top[l]] <= m_stamp[l][m_head[l]];
+          t_top[l] <= (t_top[l] + 1) % 8;
+          m_per_flow[l][q_dq_flow[6*l+:5]] <= m_per_flow[l][q_dq_flow[6*l+:5]] - 1;
+        end
+        if (q_rq_done[l] && q_rq_flow[6*l+5] == 1'b0) begin
+          m_flow[l][(m_head[l]+DEPTH-1)%DEPTH]  <= q_rq_flow[6*l+:5];
+          m_stamp[l][(m_head[l]+DEPTH-1)%DEPTH] <= t_stamp[l][(t_top[l]+7)%8];
+          m_head[l] <= (m_head[l] + DEPTH - 1) % DEPTH;
+          t_top[l] <= (t_top[l] + 7) % 8;
+          m_size[l] <= m_size[l] + 1;
+          m_per_flow[l][q_rq_flow[6*l+:5]] <= m_per_flow[l][q_rq_flow[6*l+:5]] + 1;
+        end
+      end
+    end
+  end
+
+  // PICK HISTORY, the head state the candidate of this cycle was picked from
+  logic [ 3:0] h_valid[PICK_DEPTH+1];
+  logic [63:0] h_stamp[PICK_DEPTH+1];
+  logic [ 3:0] h_port [PICK_DEPTH+1];
+  logic [ 3:0] h_shed [PICK_DEPTH+1];
+
+  always_comb begin
+    h_valid[0] = ord_head_valid;
+    h_stamp[0] = ord_head_stamp;
+    h_port[0]  = link_port_q;
+    h_shed[0]  = shed_q;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int d = 1; d <= PICK_DEPTH; d++) begin
+      h_valid[d] <= h_valid[d-1];
+      h_stamp[d] <= h_stamp[d-1];
+      h_port[d]  <= h_port[d-1];
+      h_shed[d]  <= h_shed[d-1];
+    end
+  end
+
+  function automatic logic older(input logic [15:0] a, input logic [15:0] b);
+    logic [15:0] diff;
+    diff = a - b;
+    return diff[15];
+  endfunction
+
+  genvar l;
+  genvar p;
+  generate
+    for (l = 0; l < 4; l++) begin : g_link
+      // every queued AxC descriptor has exactly one order entry
+      a_order_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ord_count[9*l+:9] == 9'(m_size[l]));
+      for (genvar f = 0; f < 32; f++) begin : g_flow
+        a_order_flow :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          q_nonempty[36*l+f] == (m_per_flow[l][f] != 0));
+      end
+      a_order_head :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ord_head_valid[l] |-> m_size[l] > 0 &&
+          ord_head_flow[5*l+:5] == m_flow[l][m_head[l]] &&
+          ord_head_stamp[16*l+:16] == m_stamp[l][m_head[l]]);
+      a_order_head_known :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        m_size[l] > 0 && !ord_head_valid[l] |-> ord_head_busy[l]);
+      a_order_room :
+      assert property (@(posedge clk) disable iff (!rst_n) m_size[l] <= DEPTH);
+
+      // a requeued AxC frame is the newest one taken, with its own stamp
+      a_order_requeue :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        q_rq_done[l] && !q_rq_flow[6*l+5] |-> rq_match[l] &&
+          q_rq_stamp[16*l+:16] == t_stamp[l][(t_top[l]+7)%8]);
+
+      // an AxC dequeue, take or drop, is of the head flow
+      a_order_pop_head :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        q_dq_done[l] && !q_dq_flow[6*l+5] |-> ord_head_valid[l] &&
+          ord_head_flow[5*l+:5] == q_dq_flow[6*l+:5]);
+    end
+
+    for (p = 0; p < 2; p++) begin : g_port
+      // No AxC take while another link of the port has held an older head
+      // since the candidate was picked.
+      for (l = 0; l < 4; l++) begin : g_other
+        a_close_order :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          take[p] && !cand_flow[6*p+5] && cand_link[2*p+:2] != l[1:0] &&
+            h_valid[PICK_DEPTH][l] && ord_head_valid[l] &&
+            h_stamp[PICK_DEPTH][16*l+:16] == ord_head_stamp[16*l+:16] &&
+            h_port[PICK_DEPTH][l] == p[0] && link_port_q[l] == p[0] &&
+            !h_shed[PICK_DEPTH][l] && !shed_q[l] |->
+          !older(ord_head_stamp[16*l+:16], ord_head_stamp[16*cand_link[2*p+:2]+:16]));
+      end
+    end
+  endgenerate
+
+endmodule
+
+bind cj_sch cj_sch_order_sva u_cj_sch_order_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .q_enq_done    (q_enq_done),
+    .q_enq_flow    (q_enq_flow),
+    .q_dq_done     (q_dq_done),
+    .q_dq_flow     (q_dq_flow),
+    .q_rq_done     (q_rq_done),
+    .q_rq_flow     (q_rq_flow),
+    .q_rq_stamp    (q_rq_stamp),
+    .close_stamp_q ({close_stamp_q[3], close_stamp_q[2], close_stamp_q[1], close_stamp_q[0]}),
+    .q_nonempty    (q_nonempty),
+    .ord_head_valid(ord_head_valid),
+    .ord_head_flow (ord_head_flow),
+    .ord_head_stamp(ord_head_stamp),
+    .ord_head_busy (ord_head_busy),
+    .ord_count     (ord_count),
+    .link_port_q   (link_port_q),
+    .shed_q        (shed_q),
+    .take          (take),
+    .cand_link     (cand_link),
+    .cand_flow     (cand_flow)
+);
