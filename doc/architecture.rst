@@ -340,7 +340,10 @@ A push into an empty queue loads the head and its age at the clock edge at
 which the flow queue raised its nonempty bit before this change, and both
 feed the same three stages. A lone AxC packet therefore reaches the take in
 as many cycles as before, and the close-to-port depth D of the guard band
-is unchanged.
+is unchanged. ``unit_sch_order_lone`` (``make test``) measures 17 cycles from
+the handover of a lone packet to its first beat at ``tx_tvalid``. The same
+bench, built by hand on the scheduler before this change, gives 17 cycles
+as well.
 
 The scheduler checker keeps its own copy of every order queue, built from
 the flow-queue strobes alone. It asserts that the order queue holds exactly

@@ -762,7 +762,10 @@ listed in the README's known limits.
      - high
      - AxC packets leave each port in close order from a per-link order
        queue.
-     - ``unit_sch_order``, ``load_full``, ``load_full_cross``
+     - ``unit_sch_order``. ``load_full`` and ``load_full_cross`` still miss
+       with the same figures as before (worst 219 cycles, 11 of 2277
+       packets per port), so their misses have another cause. The GUARD
+       200 loads of ``make test-long`` were not run
    * - 70
      - Head stamps compared pairwise modulo 65,536 form a cycle when three
        heads on one port lie 19,000 cycles apart (after a 40,000-cycle

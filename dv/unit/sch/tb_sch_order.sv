@@ -328,14 +328,6 @@ module tb_sch_order;
     end
   end
 
-  bit debug = 1'b0;
-  initial debug = $test$plusargs("DEBUG");
-  always @(posedge clk) begin
-    if (debug && cycle > 790 && cycle < 830)
-      $display("%0d v%b r%b l%b u%b d%h up%b failed%b", cycle, tx_tvalid[0], tx_tready[0], tx_tlast[0],
-               tx_tuser[0], tx_tdata[63:0], link_up, port_failed);
-  end
-
   // EXPECTED ORDER
   // Close order by stamp, then link, computed from the handshakes the bench
   // saw; the scheduler's own stamps are never read.
@@ -515,6 +507,61 @@ module tb_sch_order;
         next_serial[d.link] = d.serial;
       end
     end
+    idle(200);
+    run_full(2);
+  endtask
+
+  // One link queues a descriptor for every page with the port down, which
+  // fills its order queue to 256 entries.
+  task automatic run_full(input int link);
+    desc_t expect_list[$];
+    int base;
+    set_global(2'b00, 4'd0, 4'd0);
+    idle(16);
+    base = port_out[0].size();
+    sent.delete();
+    repeat (PAGES) queue_desc(link, $urandom_range(0, 31));
+    wait_sent();
+    checked++;
+    if (u_dut.ord_count[9*link+:9] != 9'(PAGES)) begin
+      $display("ERROR: order queue of link %0d holds %0d entries, expected %0d", link,
+               u_dut.ord_count[9*link+:9], PAGES);
+      errors++;
+    end
+    set_global(2'b01, 4'd0, 4'd0);
+    expect_list = sent;
+    wait_out(0, base + expect_list.size());
+    check_port(0, base, expect_list, "full order queue");
+  endtask
+
+  // A lone packet on an idle port, from the handover to the first beat at
+  // tx_tvalid. The limit is the figure of the scheduler before close order.
+  task automatic run_lone();
+    int limit;
+    int worst;
+    if (!$value$plusargs("LIMIT=%d", limit)) limit = 0;
+    for (int l = 0; l < LINKS; l++) set_ports(l, 0, 1);
+    set_global(2'b00, 4'd0, 4'd0);
+    reset_dut();
+    set_global(2'b01, 4'd0, 4'd0);
+    write_flow_tables();
+    worst = 0;
+    for (int i = 0; i < 16; i++) begin
+      longint start;
+      queue_desc(i % LINKS, (7 * i) % 32);
+      while (pending[i%LINKS].size() > 0) @(posedge clk);
+      start = sent[sent.size()-1].stamp;
+      while (!tx_tvalid[0]) @(posedge clk);
+      if (int'(cycle - start) > worst) worst = int'(cycle - start);
+      wait_out(0, i + 1);
+      idle(200);
+    end
+    $display("lone packet, handover to tx_tvalid: %0d cycles at most", worst);
+    checked++;
+    if (limit == 0 || worst > limit) begin
+      $display("ERROR: lone packet took %0d cycles, limit %0d", worst, limit);
+      errors++;
+    end
   endtask
 
   // Links 0 to 2 run on port 0 under backpressure, and port 0 loses its link
@@ -644,11 +691,9 @@ module tb_sch_order;
     load_rounds(12, LINKS);
     wait_sent();
     tx_tready = 2'b01;
-    if (debug) $display("%0d reset test: frames queued", cycle);
     while (!(tx_tvalid[0] && mon_in_frame[0])) @(negedge clk);
     tx_tready = 2'b00;
     idle(3);
-    if (debug) $display("%0d reset test: reset in a frame", cycle);
     set_global(2'b00, 4'd0, 4'd0);
     reset_dut();
     write_flow_tables();
@@ -659,7 +704,6 @@ module tb_sch_order;
     wait_sent();
     idle(16);
     set_global(2'b10, 4'd0, 4'd0);
-    if (debug) $display("%0d reset test: %0d frames queued again", cycle, sent.size());
     expect_list = sent;
     sort_close(expect_list);
     wait_out(1, expect_list.size());
@@ -683,6 +727,7 @@ module tb_sch_order;
       "failover": run_failover(-1);
       "shed": run_failover(1);
       "reset": run_reset();
+      "lone": run_lone();
       default: begin
         $display("ERROR: unknown mode %s", mode);
         errors++;
