@@ -317,9 +317,10 @@ around the circle could stop a port for good.
 
 The pick runs in three registered stages:
 
-- for each link, the head flow and three state bits (the head is valid, the
-  link can be taken because it is not shed, blocked or in blackout, and the
-  head is reloading), the control bitmaps, and one age bit for each of the
+- for each link, the head flow, its port and three state bits (the head is
+  valid, the link can be taken because it is not shed, blocked or in
+  blackout, and the link must be waited for because its head is reloading
+  or the other engine holds its frames), the control bitmaps, and one age bit for each of the
   six pairs of links from a 16-bit compare of their head ages;
 - for each port, the link whose head is older than the heads of all other
   links on the port, and the round-robin flow picks of the three control
@@ -329,8 +330,9 @@ The pick runs in three registered stages:
   control classes.
 
 A port waits rather than take a younger AxC packet while the link with the
-oldest head is in its blackout or blocked by the other engine, or while any
-link of the port is reloading its head. The age bits and state bits come
+oldest head is in its blackout, or while any link of the port is reloading
+its head or still has frames in the other engine. Those frames come back by
+requeue and can be older than every head. The age bits and state bits come
 from the same cycle. A head changes only at a take, a drop, a requeue or a
 push into an empty queue. The first three put the link into its blackout
 for longer than the pipeline, so a candidate is always the head of its link
