@@ -53,8 +53,8 @@ Units
    * - Egress scheduler
      - ``cj_sch``
      - block
-     - 144 flow queues, class order with tokens, guard band, port engines,
-       failover
+     - 144 flow queues, AxC in close order, control with tokens, guard
+       band, port engines, failover
    * - Ingress parser and classifier
      - ``cj_prs``
      - block
@@ -264,6 +264,102 @@ Events. ``*_ev`` outputs are one-cycle pulses, each counted once by
 valid and ready; the source buffers them. The playout buffer merges its
 LOST events per flow and adds a count (``pob_fev_amount``), so one of its
 events can stand for several misses.
+
+Scheduler
+---------
+
+Each link has one descriptor queue per flow (``cj_sch_queue``), kept as
+linked lists through the link's 256 pages, and one order queue of its AxC
+packets (``cj_sch_order``). The order queue holds the flow number and the
+close stamp of every queued AxC descriptor, oldest first. It follows the
+flow queues operation by operation, because it is driven by the same
+enqueue, dequeue and requeue strobes that update them:
+
+- an AxC descriptor that enters its flow queue is pushed at the tail with
+  the stamp taken when the packetizer handed it over;
+- a take or a shed drop of an AxC descriptor pops the head;
+- a requeue of an AxC descriptor by a failed port is written in front of
+  the head with the stamp it left with.
+
+The flow queues of a link do at most one enqueue, dequeue or requeue per
+cycle, and a waiting descriptor stays in their input register until none of
+the others is under way. The order queue therefore sees at most one push,
+pop or requeue per cycle, and a push never meets a pop of the same link.
+
+The port engines carry the stamp of each AxC frame they hold so that a
+requeue can restore it. The engine hands back its back frame before its
+front frame, so two requeued packets of one link come back in their old
+order.
+
+The stamp is the low 16 bits of a free-running cycle count. The queue is a
+circular buffer of 256 entries in a ``cj_ram_dp``, with a count of 9 bits
+and a copy of the head entry in flops. The RAM always holds every entry
+from the head pointer to the tail:
+
+- a push writes the tail, and also loads the head register when the queue
+  was empty;
+- a requeue writes the word in front of the head pointer, moves the pointer
+  onto it and loads the head register;
+- a pop moves the pointer and reads the next word, which reaches the head
+  register two cycles later. The head is marked as reloading meanwhile.
+
+The queue cannot overflow because every entry belongs to a queued
+descriptor, and every queued descriptor holds at least one page of its
+link, which has 256. Descriptors in the port engines hold their pages as
+well, so a requeue cannot raise the count past 256 either.
+
+Each head register keeps an age next to its stamp. The age is loaded with
+the cycle count less the stamp when the head changes, counts up every cycle
+and stops at 65,535. Ages are compared unsigned against each other, so the
+comparison is a total order and some link is always the oldest. A stamp
+compared with a stamp modulo 65,536 would not be, and three heads spread
+around the circle could stop a port for good.
+
+The pick runs in three registered stages:
+
+- for each link, the head flow, its port and three state bits (the head is
+  valid, the link can be taken because it is not shed, blocked or in
+  blackout, and the link must be waited for because its head is reloading
+  or the other engine holds its frames), the control bitmaps, and one age bit for each of the
+  six pairs of links from a 16-bit compare of their head ages;
+- for each port, the link whose head is older than the heads of all other
+  links on the port, and the round-robin flow picks of the three control
+  classes;
+- for each port, the class order of the interface chapter: released control
+  frames with tokens, then that AxC head if it can be taken, then the other
+  control classes.
+
+A port waits rather than take a younger AxC packet while the link with the
+oldest head is in its blackout, or while any link of the port is reloading
+its head or still has frames in the other engine. Those frames come back by
+requeue and can be older than every head. The age bits and state bits come
+from the same cycle. A head changes only at a take, a drop, a requeue or a
+push into an empty queue. The first three put the link into its blackout
+for longer than the pipeline, so a candidate is always the head of its link
+at the take.
+
+A push into an empty queue loads the head and its age at the clock edge at
+which the flow queue raised its nonempty bit before this change, and both
+feed the same three stages. A lone AxC packet therefore reaches the take in
+as many cycles as before, and the close-to-port depth D of the guard band
+is unchanged. ``unit_sch_order_lone`` (``make test``) measures 17 cycles from
+the handover of a lone packet to its first beat at ``tx_tvalid``. The same
+bench, built by hand on the scheduler before this change, gives 17 cycles
+as well.
+
+The scheduler checker keeps its own copy of every order queue, built from
+the flow-queue strobes alone. It asserts that the order queue holds exactly
+one entry for every queued AxC descriptor, that its head equals the oldest
+entry of the copy, that every AxC take and drop is of the head flow, that a
+requeue returns the newest taken entry with its stamp, and that a port never
+takes an AxC packet while another link it carries has held an older head
+since the pick.
+
+The token buckets of the AxC flows are still refilled but no longer
+charged or read. Shed drains take the AxC head of the link when it is
+valid and otherwise the lowest control flow with a queued frame. A core
+reset clears the pointers with the flow queues. No other reset reaches the
+scheduler.
 
 Guard band
 ----------
