@@ -232,9 +232,14 @@ port's line rate for one link.
 
 Parser to HDLC transmit (``prs_cm_*``). The payload of one slow C&M packet
 with its sequence number, F (``prs_cm_fseg``), E, abort and last_bits on
-every word. The HDLC transmit side takes the first word within 256 cycles
-and the rest at one word per cycle, whatever its line does, so the parser
-output never waits for a slow HDLC line.
+every word. Each port's parser writes the segments into an input queue per
+link and port (``cj_prs_cmq``), which never stalls it. A per-link arbiter
+reads the two queues of the link a segment at a time and drives
+``prs_cm_*`` from flops. ``prs_cm_cut`` marks a segment that found no room
+in its queue and arrives as its header alone. The HDLC transmit side takes
+the first word within 256 cycles and the rest at one word per cycle,
+whatever its line does. ``prs_cm_lost`` pulses for a segment that found
+every entry of its queue taken.
 
 Parser to fast C&M egress (``prs_fc_*``). One fast C&M frame with its FCS.
 

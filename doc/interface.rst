@@ -656,12 +656,70 @@ a first segment as after a core reset, and the line starts again with
 flags. No segment reaches a link whose egress is disabled, and a timeline
 disabled before it starts clears nothing.
 
-The first word of every segment is taken within 256 cycles of being
-presented, whatever the line side does. The wait covers the judgement and
-the head moves of a waiting segment, at most one per frame held in the
-window. One link's slow C&M line therefore never holds the parser of a port
-for longer than that. At 25 Gb/s a port delivers about 1400 bytes in 256
-cycles, which the 4 KB receive buffer holds beside a frame of 1530 bytes.
+The first word of every segment is taken from the input queues (below)
+within 256 cycles, whatever the line side does. The wait covers the
+judgement and the head moves of a waiting segment, at most one per frame held
+in the window. Only the input queues of the link wait for it.
+
+Slow C&M input queues
+^^^^^^^^^^^^^^^^^^^^^
+
+The parser never waits for reassembly. Every link has one slow C&M input
+queue per port, and the parser of a port writes the slow C&M segments of
+each link into that link's queue of its port, one word per cycle as it
+reads them. A slow C&M word at the parser output is taken in the cycle in
+which it is shown, so the slow C&M path of a link holds a port's parser for
+0 cycles, whatever the other links and the other port send.
+
+The bound follows from the rates. A 25 Gb/s port brings at most 5.43 bytes
+per cycle at 575 MHz, and the queue takes 8 bytes per cycle, so the write
+side never has to stall. The receive buffer holds a stored frame of 1530
+bytes and 2566 bytes more, which is 472 cycles of the line. None of this is
+used by slow C&M, so the whole of it stays with the playout buffer and fast
+C&M outputs.
+
+Each queue has a data area of 256 words of 8 bytes and room for 32 segment
+entries. The payload length of a segment is known at its first word, and the
+segment needs ``n = max(1, ceil(len/8))`` words. At the first word the queue
+decides:
+
+- Fewer than 16 entries are queued and the data area has ``n`` free words:
+  the segment is queued whole.
+- Otherwise, fewer than 32 entries are queued: only its header (sequence
+  number, F, E, abort and last_bits) is queued, marked as cut. Its words are
+  read and thrown away.
+- Otherwise the segment is lost at the queue and counts once as
+  HDO_REASM.
+
+The two queues of a link are read by a round-robin arbiter that alternates
+between them per segment, so a segment is never interleaved with another.
+A cut segment reaches reassembly as one word with ``prs_cm_cut`` set.
+
+A cut segment is judged like any other. Where it would be stored or would
+wait at the input, it is discarded and counted like a segment discarded for
+a full line queue, which records its number, so its frame is counted once
+by the rules above. A cut repeat counts as HDO_DUP, and a cut segment that
+arrives while reassembly waits for a first segment, or below the first head,
+is discarded and counted as such a segment is. A segment lost at the queue
+never reaches reassembly, so its frame is counted a second time when
+reassembly drops it. This is the only case in which one lost frame counts
+twice, and it needs more than 16 segments of one link and port to be queued.
+
+We sized the queues for these cases:
+
+- A segment of ``P_cm`` 1500 takes 188 words, so an empty queue always takes
+  a whole one.
+- In sequence order reassembly takes a segment of ``n`` words in about
+  ``n + 6`` cycles. The wire needs at least ``(8n + 50)/5.43`` cycles for it,
+  so one port's in-order stream never builds up in its queue.
+- The queue fills only while reassembly waits (up to 256 cycles per
+  segment) or serves the other port's queue. The shortest slow C&M packet
+  takes 84 bytes of wire time, 15.5 cycles, so the 16 entries kept for cut
+  headers take 247 cycles of arrivals after the whole-segment limit.
+
+A core reset empties the queues. When the egress timeline stops, the queues
+keep their segments, and a segment read after the clear is judged like one
+that arrives then. An APB reset does not touch them.
 
 Fast C&M flow
 ~~~~~~~~~~~~~
