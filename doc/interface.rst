@@ -693,7 +693,7 @@ decides:
 
 The two queues of a link are read by a round-robin arbiter that alternates
 between them per segment, so a segment is never interleaved with another.
-A cut segment reaches reassembly as one word with ``prs_cm_cut`` set.
+A cut segment reaches reassembly as its header alone.
 
 A cut segment is judged like any other. Where it would be stored or would
 wait at the input, it is discarded and counted like a segment discarded for
@@ -701,16 +701,18 @@ a full line queue, which records its number, so its frame is counted once
 by the rules above. A cut repeat counts as HDO_DUP, and a cut segment that
 arrives while reassembly waits for a first segment, or below the first head,
 is discarded and counted as such a segment is. A segment lost at the queue
-never reaches reassembly, so its frame is counted a second time when
+never reaches reassembly, so its frame can count a second time when
 reassembly drops it. This is the only case in which one lost frame counts
-twice, and it needs more than 16 segments of one link and port to be queued.
+twice, and it needs 32 segments of one link and port to be queued.
 
 We sized the queues for these cases:
 
 - A segment of ``P_cm`` 1500 takes 188 words, so an empty queue always takes
   a whole one.
 - In sequence order reassembly takes a segment of ``n`` words in about
-  ``n + 6`` cycles. The wire needs at least ``(8n + 50)/5.43`` cycles for it,
+  ``n + 6`` cycles. The wire needs at least ``(8n + 42)/5.43`` cycles for it
+(25 header bytes, the FCS, the preamble and gap, and a payload of at least
+``8n - 7`` bytes),
   so one port's in-order stream never builds up in its queue.
 - The queue fills only while reassembly waits (up to 256 cycles per
   segment) or serves the other port's queue. The shortest slow C&M packet

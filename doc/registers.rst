@@ -871,8 +871,9 @@ the interface chapter.
    * - 18
      - HDO_REASM
      - slow C&M frames lost by reassembly, once per frame at the first
-       discard or drop that loses it, and the frames held when the egress
-       timeline stops (interface chapter, slow C&M flow)
+       discard or drop that loses it, the frames held when the egress
+       timeline stops, and segments lost at a full input queue (interface
+       chapter, slow C&M flow)
    * - 19
      - HDO_DUP
      - repeated slow C&M segments and late ones of frames already sent or
