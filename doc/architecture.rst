@@ -233,13 +233,14 @@ port's line rate for one link.
 Parser to HDLC transmit (``prs_cm_*``). The payload of one slow C&M packet
 with its sequence number, F (``prs_cm_fseg``), E, abort and last_bits on
 every word. Each port's parser writes the segments into an input queue per
-link and port (``cj_prs_cmq``), which never stalls it. A per-link arbiter
-reads the two queues of the link a segment at a time and drives
-``prs_cm_*`` from flops. ``prs_cm_cut`` marks a segment that found no room
-in its queue and arrives as its header alone. The HDLC transmit side takes
-the first word within 256 cycles and the rest at one word per cycle,
-whatever its line does. ``prs_cm_lost`` pulses for a segment that found
-every entry of its queue taken.
+link and port, which never stalls it. ``cj_prs_cmq`` holds the two queues
+of a link and reads them a segment at a time, in turn, into a four-word
+output FIFO that drives ``prs_cm_*``. ``prs_cm_cut`` marks a segment that
+found no room and arrives as one word with its payload length in bits 10:0
+of the data. ``prs_cm_lost`` has one pulse per port for a segment that
+found every entry taken, and ``prs_cm_idle`` is high while both queues of
+the link are empty. The HDLC transmit side takes the first word within 256
+cycles and the rest at one word per cycle, whatever its line does.
 
 Parser to fast C&M egress (``prs_fc_*``). One fast C&M frame with its FCS.
 

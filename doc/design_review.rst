@@ -651,8 +651,8 @@ queues 32 complete frames, and a segment that would wait while the head is
 complete and the queue is full is discarded. One reviewer read the
 requirements and the changed chapters after the change had been built and
 reported rows 62 to 68. Rows 62, 63, 65, 66, 67 and 68 are fixed, and each
-has a test that fails on the RTL before the fix. Row 64 is not fixed and is
-listed in the README's known limits.
+has a test that fails on the RTL before the fix. Row 64 was fixed later by
+the slow C&M input queues (rows 69 to 74).
 
 .. list-table::
    :header-rows: 1
@@ -706,11 +706,13 @@ listed in the README's known limits.
        its 4 KB receive buffer, and frames of every link on the port are
        dropped as RX_OVERFLOW.
      - medium
-     - Not fixed, and not attempted with the other rows. Bound the hold
-       per port, for example by moving the head in the background at a
-       fixed rate and discarding and counting a segment that needs more,
-       or size the receive buffer for the worst hold.
-     - ``scm_hold_load`` covers one link's burst under full load
+     - Fixed. Each link has an input queue per port in the parser, which
+       takes every slow C&M word in the cycle it is shown, so the slow C&M
+       path holds a port's parser for 0 cycles. A segment that finds no
+       room is queued as a cut header, discarded by reassembly and counted
+       once per frame.
+     - ``cj_prs_hold_sva`` in every top-level test, ``unit_prs_cmq``,
+       ``hdlc_cut``, ``scm_hold_load``
    * - 65
      - A segment judged with a complete head and a full queue while the line
        side frees a queue entry in the same window of up to 256 cycles can
@@ -755,3 +757,84 @@ listed in the README's known limits.
        is at or below the highest discarded number, or a number within 32
        of the head was discarded.
      - ``hdlc_discard_head``
+
+Slow C&M input queue change
+---------------------------
+
+The input queues of row 64 were reviewed before their RTL was written. One
+reviewer read the requirements and the changed chapters and reported rows 69
+to 74.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 69
+     - P_cm 1500, segment A0 on port 0 and B0 and B1 back to back on port 1
+       one cycle later. B0 waits for A0, and when B1 arrives at cycle 286
+       the 256-word data area has at most 160 free words, so B1 is cut and
+       a good frame is lost. The sizing gave no exact service time.
+     - medium
+     - The data area has 512 words and the queue 64 entries, 48 of them
+       for whole segments. The interface chapter gives the service time
+       (``n + 4`` cycles and 2 per head move) and shows that both ports at
+       their line rate cut the seventh segment of a port, 18 KB against
+       the 5750 bytes that 40 us can bunch.
+     - ``unit_prs_cmq`` (the A0, B0, B1 case and the same-cycle variant
+       with a follower on each port)
+   * - 70
+     - Segments queued when the egress timeline stops were judged after the
+       clear. A continuation of a frame counted at the stop counted again,
+       and a complete frame queued behind it was sent to the framer after
+       the restart.
+     - medium
+     - Segments read from the stop until both queues of the link are empty
+       are discarded and counted like cut segments, and the clear makes the
+       number after the highest held number the last one dropped.
+     - ``hdlc_cut`` (egress stop with segments waiting, among them a
+       continuation of a held frame)
+   * - 71
+     - The receive-buffer margin was said to stay with the playout and
+       fast C&M outputs, but nothing bounds them. Link 0's 1500-byte AxC
+       packets arriving back to back on both ports are served every 397.8
+       cycles against 284.8 per port, and after about six packets per port
+       every link's frames are dropped as RX_OVERFLOW.
+     - medium
+     - Not fixed, because the playout writer is outside this change. The
+       interface chapter no longer claims the margin for the other outputs
+       and the two-port case of one link stays a limit of the playout
+       buffer.
+     - None
+   * - 72
+     - A segment lost at the queue counted at once for every segment, also
+       for a repeat, and both queues of a link could lose a segment in one
+       cycle with one pulse for both.
+     - medium
+     - Each port has its own lost pulse, and reassembly adds every pulse
+       to HDO_REASM one per cycle. A frame can count more than once after
+       a queue has run out of entries, and the interface chapter says so.
+       A record of lost numbers judged by reassembly was not built, because
+       losing needs 64 entries queued, beyond the window and line queue.
+     - ``hdlc_cut`` (pulses on both ports together with a reassembly
+       count), ``unit_prs_cmq`` (lost pulses with the reader stopped)
+   * - 73
+     - No bank rule for P_cm on the receive side, and a segment queued
+       before a commit that changes P_cm can be judged and placed with the
+       new value, so a held frame can be sent with wrong bytes.
+     - medium
+     - Not fixed in hardware. The interface chapter states that
+       reassembly uses the P_cm of the builder's bank and that software
+       changes P_cm only while egress is disabled.
+     - Software rule, not tested
+   * - 74
+     - A cut header carried no length, so the length rule could not be
+       applied to a cut segment.
+     - low
+     - The cut header carries the payload length, and a cut segment of a
+       wrong length is handled as a segment of that length.
+     - ``hdlc_cut`` (a cut segment shorter than P_cm without E)

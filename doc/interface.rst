@@ -653,8 +653,9 @@ the window (each held segment with ``F``, and a run at the head without
 Line bytes of earlier frames that the builder had not yet taken are lost as
 well, and those frames stay counted as HDO_FRAMES. Reassembly then waits for
 a first segment as after a core reset, and the line starts again with
-flags. No segment reaches a link whose egress is disabled, and a timeline
-disabled before it starts clears nothing.
+flags. No new segment is queued for a link whose egress is disabled, and a
+timeline disabled before it starts clears nothing. Segments queued before
+the stop are handled as given under the input queues below.
 
 The first word of every segment is taken from the input queues (below)
 within 256 cycles, whatever the line side does. The wait covers the
@@ -673,55 +674,97 @@ which it is shown, so the slow C&M path of a link holds a port's parser for
 
 The bound follows from the rates. A 25 Gb/s port brings at most 5.43 bytes
 per cycle at 575 MHz, and the queue takes 8 bytes per cycle, so the write
-side never has to stall. The receive buffer holds a stored frame of 1530
-bytes and 2566 bytes more, which is 472 cycles of the line. None of this is
-used by slow C&M, so the whole of it stays with the playout buffer and fast
-C&M outputs.
+side never has to stall. A stored frame takes up to 1536 bytes of the 4 KB
+receive buffer, and the other 2560 bytes last 471 cycles of the line. Slow
+C&M uses none of them.
 
-Each queue has a data area of 256 words of 8 bytes and room for 32 segment
-entries. The payload length of a segment is known at its first word, and the
-segment needs ``n = max(1, ceil(len/8))`` words. At the first word the queue
+Each queue has a data area of 512 words of 8 bytes and 64 segment entries.
+The payload length of a segment is known at its first word, and the segment
+needs ``n = max(1, ceil(len/8))`` words. At the first word the queue
 decides:
 
-- Fewer than 16 entries are queued and the data area has ``n`` free words:
+- Fewer than 48 entries are queued and the data area has ``n`` free words:
   the segment is queued whole.
-- Otherwise, fewer than 32 entries are queued: only its header (sequence
-  number, F, E, abort and last_bits) is queued, marked as cut. Its words are
-  read and thrown away.
-- Otherwise the segment is lost at the queue and counts once as
-  HDO_REASM.
+- Otherwise, fewer than 64 entries are queued: only its header (sequence
+  number, F, E, abort, last_bits and payload length) is queued, marked as
+  cut. Its words are read and thrown away.
+- Otherwise the segment is lost at the queue.
 
-The two queues of a link are read by a round-robin arbiter that alternates
-between them per segment, so a segment is never interleaved with another.
-A cut segment reaches reassembly as its header alone.
+An entry leaves the queue when reassembly starts on it, and its words are
+freed as they are read. The two queues of a link are read by a round-robin
+arbiter that alternates between them per segment, so a segment is never
+interleaved with another. A cut segment reaches reassembly as its header
+alone.
 
-A cut segment is judged like any other. Where it would be stored or would
-wait at the input, it is discarded and counted like a segment discarded for
-a full line queue, which records its number, so its frame is counted once
-by the rules above. A cut repeat counts as HDO_DUP, and a cut segment that
-arrives while reassembly waits for a first segment, or below the first head,
-is discarded and counted as such a segment is. A segment lost at the queue
-never reaches reassembly, so its frame can count a second time when
-reassembly drops it. This is the only case in which one lost frame counts
-twice, and it needs 32 segments of one link and port to be queued.
+Reassembly takes the first word of a segment ``n`` words long ``n + 4``
+cycles after the first word of the segment before it, plus 2 cycles for
+every head move in between. Within the limits of the reassembly ring and
+window no segment waits at the input, so in sequence order a segment with
+``E`` takes ``n + 6`` cycles and any other ``n + 4``.
 
-We sized the queues for these cases:
+Cut and lost segments
+^^^^^^^^^^^^^^^^^^^^^
 
-- A segment of ``P_cm`` 1500 takes 188 words, so an empty queue always takes
-  a whole one.
-- In sequence order reassembly takes a segment of ``n`` words in about
-  ``n + 6`` cycles. The wire needs at least ``(8n + 42)/5.43`` cycles for it
-(25 header bytes, the FCS, the preamble and gap, and a payload of at least
-``8n - 7`` bytes),
-  so one port's in-order stream never builds up in its queue.
-- The queue fills only while reassembly waits (up to 256 cycles per
-  segment) or serves the other port's queue. The shortest slow C&M packet
-  takes 84 bytes of wire time, 15.5 cycles, so the 16 entries kept for cut
-  headers take 247 cycles of arrivals after the whole-segment limit.
+A cut segment is judged like any other. A cut segment longer than ``P_cm``,
+or shorter without ``E``, is handled as a segment of that length and is not
+stored. Any other cut segment that would be stored or would wait at the
+input is discarded and counted like a segment discarded for a full line
+queue. Its number is recorded, so its frame is counted once by the rules
+above. A cut repeat counts as HDO_DUP, and a cut segment that arrives while
+reassembly waits for a first segment, or below the first head, is
+discarded and counted as such a segment is.
 
-A core reset empties the queues. When the egress timeline stops, the queues
-keep their segments, and a segment read after the clear is judged like one
-that arrives then. An APB reset does not touch them.
+A segment lost at the queue never reaches reassembly. It counts once as
+HDO_REASM, also when both ports of a link lose one in the same cycle and
+reassembly counts in that cycle as well. Because reassembly does not know its
+number, a frame counts once for each of its lost segments and can count
+again when reassembly drops it, and a lost repeat counts as well. HDO_REASM
+therefore counts every lost frame at least once, and more than once only
+after a queue has run out of entries.
+
+Queue sizing
+^^^^^^^^^^^^
+
+The queues are sized for the slow C&M that 40 us of delay variation can
+bunch, which the ring sizing puts at 5750 bytes of one link.
+
+- A segment at ``P_cm`` 1500 needs 188 words, and reassembly serves one in
+  194 cycles. Its wire time is 285 cycles.
+- With one port, the wire time of a segment, at least
+  ``(8n + 42)/5.43`` cycles for ``n`` words (25 header bytes, the FCS, the
+  preamble and gap, and at least ``8n - 7`` payload bytes), is longer than
+  ``n + 6``, so the queue never holds more than the segment being read and
+  the one arriving.
+- With both ports at their line rate and every segment at 188 words, each
+  queue is served once in 388 cycles and fed once in 285. The seventh
+  segment of a port is the first one cut. That is 18 KB of one link's slow
+  C&M, three times what 40 us can bunch.
+- The line queue holds 32 frames and the window 32 numbers, so reassembly
+  cannot keep more than 64 segments of a bunch. The 48 whole entries cover
+  that for one port, and the 16 more entries for cut headers keep the count
+  exact for another 247 cycles of the shortest packets (84 wire bytes,
+  15.5 cycles).
+
+Resets and egress stop
+^^^^^^^^^^^^^^^^^^^^^^
+
+A core reset empties the queues. An APB reset does not touch them.
+
+When the egress timeline stops, the queues keep their segments. Every
+segment that reassembly reads from the stop until the first cycle in which
+both queues of the link are empty is discarded and counted like a cut
+segment of a correct length, so it never reaches the framer after a
+restart. The
+clear of the window also makes the number after the highest held number
+the last number dropped, so a segment that continues a frame counted at
+the stop does not count again. Segments that arrive after the queues were
+empty are judged as after a core reset.
+
+Reassembly judges and places segments with the ``P_cm`` of the builder's
+bank, which changes at egress label h. A segment queued before a commit
+that changes ``P_cm`` can therefore be judged with the new value, and frames
+held across such a commit can be sent with wrong bytes. Software changes
+``P_cm`` only while egress is disabled.
 
 Fast C&M flow
 ~~~~~~~~~~~~~

@@ -389,6 +389,8 @@ module tb_hdlc;
   logic        prs_cm_end = 1'b0;
   logic        prs_cm_abort = 1'b0;
   logic [ 2:0] prs_cm_last_bits = '0;
+  logic        prs_cm_cut = 1'b0;
+  logic [ 1:0] prs_cm_lost = '0;
   logic [ 7:0] hdo_byte;
   logic        bld_cm_take = 1'b0;
   logic        egr_run = 1'b1;
@@ -413,6 +415,8 @@ module tb_hdlc;
       .prs_cm_end      (prs_cm_end),
       .prs_cm_abort    (prs_cm_abort),
       .prs_cm_last_bits(prs_cm_last_bits),
+      .prs_cm_cut      (prs_cm_cut),
+      .prs_cm_lost     (prs_cm_lost),
       .hdo_byte        (hdo_byte),
       .bld_cm_take     (bld_cm_take),
       .bld_run         (egr_run),
@@ -426,6 +430,7 @@ module tb_hdlc;
     bit abort;
     int last_bits;
     int seq;
+    bit cut;
   } tx_seg_t;
 
   typedef bit bitq_t[$];
@@ -582,6 +587,10 @@ module tb_hdlc;
 
   task automatic send_seg_now(input tx_seg_t sg);
     int nw = (sg.data.size() + 7) / 8;
+    if (sg.cut) begin
+      send_cut_now(sg);
+      return;
+    end
     for (int w = 0; w < nw; w++) begin
       logic [63:0] d = '0;
       int cnt = 0;
@@ -602,6 +611,24 @@ module tb_hdlc;
       do @(negedge clk); while (!hdo_cm_ready_q);
     end
     prs_cm_valid = 1'b0;
+  endtask
+
+  // A cut segment is its header alone, one word of no bytes
+  task automatic send_cut_now(input tx_seg_t sg);
+    prs_cm_valid = 1'b1;
+    prs_cm_data = '0;
+    prs_cm_count = 4'd0;
+    prs_cm_first = 1'b1;
+    prs_cm_last = 1'b1;
+    prs_cm_seq = sg.seq[30:0];
+    prs_cm_fseg = sg.f;
+    prs_cm_end = sg.e;
+    prs_cm_abort = sg.abort;
+    prs_cm_last_bits = sg.last_bits[2:0];
+    prs_cm_cut = 1'b1;
+    do @(negedge clk); while (!hdo_cm_ready_q);
+    prs_cm_valid = 1'b0;
+    prs_cm_cut   = 1'b0;
   endtask
 
   // Ready sampled at the clock edge the word was taken on
@@ -934,8 +961,86 @@ module tb_hdlc;
     end
   endtask
 
+  // Segments cut at the input queue. A cut middle segment loses its frame
+  // once, a cut repeat counts as a repeat, a cut first segment after a reset
+  // counts once with the rest of its run, a cut segment beyond the window
+  // counts its own frame and the incomplete head, and segments lost at the
+  // queue count one each. A cut segment never waits at the input.
+  task automatic case_cut();
+    set_cfg(1'b0, 64, 2000);
+    in_wait_max = 0;
+
+    pool_clear();
+    pool_add(8 * 150);
+    pool_add(8 * 40);
+    pool[1].cut = 1'b1;
+    pool_expect('{1});
+    tx_ev_exp[1]++;
+    pool_send('{0, 1, 2, 3});
+    tx_wait_idle(2000);
+    if (tx_ev_seen[1] != tx_ev_exp[1] || tx_expect.size() != 0) begin
+      $display("ERROR cut middle segment: %0d counts, %0d frames not sent", tx_ev_seen[1],
+               tx_expect.size());
+      errors++;
+    end
+
+    pool_clear();
+    pool_add(8 * 100);
+    pool_expect('{0});
+    pool_send('{0, 1});
+    tx_wait_idle(1000);
+    pool[0].cut = 1'b1;
+    tx_ev_exp[2]++;
+    pool_send('{0});
+    tx_wait_idle(200);
+
+    pulse_reset();
+    pool_clear();
+    pool_add(8 * 150);
+    pool_add(8 * 20);
+    pool[0].cut = 1'b1;
+    pool_expect('{1});
+    tx_ev_exp[1]++;
+    pool_send('{0, 1, 2, 3});
+    tx_wait_idle(2000);
+
+    pool_clear();
+    pool_add(8 * 150);
+    pool_send('{0, 2});
+    tx_seq += 40;
+    pool_add(8 * 30);
+    pool[3].cut = 1'b1;
+    tx_ev_exp[1] += 2;
+    pool_send('{3});
+    tx_wait_idle(2000);
+    if (tx_ev_seen[1] != tx_ev_exp[1]) begin
+      $display("ERROR cut segment beyond the window: %0d counts, expected %0d", tx_ev_seen[1],
+               tx_ev_exp[1]);
+      errors++;
+    end
+    tx_frame(8 * 70 + 1, 0, 0);
+    tx_wait_idle(2000);
+
+    @(negedge clk);
+    prs_cm_lost = 2'b11;
+    @(negedge clk);
+    prs_cm_lost = 2'b01;
+    @(negedge clk);
+    prs_cm_lost = 2'b10;
+    @(negedge clk);
+    prs_cm_lost = 2'b00;
+    tx_ev_exp[1] += 4;
+    tx_wait_idle(200);
+    if (in_wait_max > 16) begin
+      $display("ERROR a cut segment or its neighbours waited %0d cycles at the input",
+               in_wait_max);
+      errors++;
+    end
+  endtask
+
   task automatic run_case(input string name);
     case (name)
+      "cut": case_cut();
       "egress_stop": case_egress_stop();
       "queue_race": case_queue_race();
       "discard_stopped": case_discard_stopped();
