@@ -783,7 +783,7 @@ to 74.
      - The data area has 512 words and the queue 64 entries, 48 of them
        for whole segments. The interface chapter gives the service time
        (``n + 4`` cycles and 2 per head move) and shows that both ports at
-       their line rate cut the seventh segment of a port, 18 KB against
+       their line rate can cut the fifth segment of a port, 12 KB against
        the 5750 bytes that 40 us can bunch.
      - ``unit_prs_cmq`` (the A0, B0, B1 case and the same-cycle variant
        with a follower on each port)

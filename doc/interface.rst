@@ -690,8 +690,9 @@ decides:
   cut. Its words are read and thrown away.
 - Otherwise the segment is lost at the queue.
 
-An entry leaves the queue when reassembly starts on it, and its words are
-freed as they are read. The two queues of a link are read by a round-robin
+An entry leaves the queue when the arbiter starts to read it, and its words
+are freed as they are read. The arbiter reads into a four-word output FIFO,
+so it runs at most four words ahead of reassembly. The two queues of a link are read by a round-robin
 arbiter that alternates between them per segment, so a segment is never
 interleaved with another. A cut segment reaches reassembly as its header
 alone.
@@ -736,9 +737,9 @@ bunch, which the ring sizing puts at 5750 bytes of one link.
   ``n + 6``, so the queue never holds more than the segment being read and
   the one arriving.
 - With both ports at their line rate and every segment at 188 words, each
-  queue is served once in 388 cycles and fed once in 285. The seventh
-  segment of a port is the first one cut. That is 18 KB of one link's slow
-  C&M, three times what 40 us can bunch.
+  queue is served once in 388 cycles and fed once in 285. The fifth segment
+  of a port is the first one that can be cut. That is 12 KB of one link's
+  slow C&M, twice what 40 us can bunch.
 - The line queue holds 32 frames and the window 32 numbers, so reassembly
   cannot keep more than 64 segments of a bunch. The 48 whole entries cover
   that for one port, and the 16 more entries for cut headers keep the count

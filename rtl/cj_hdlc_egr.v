@@ -28,6 +28,9 @@ module cj_hdlc_egr #(
     input  wire          prs_cm_end,
     input  wire          prs_cm_abort,
     input  wire [   2:0] prs_cm_last_bits,
+    input  wire          prs_cm_cut,
+    input  wire [   1:0] prs_cm_lost,
+    input  wire          prs_cm_idle,
     output wire [   7:0] hdo_byte,
     input  wire          bld_cm_take,
     input  wire          bld_run,
@@ -94,6 +97,7 @@ module cj_hdlc_egr #(
 
   // SEGMENT IN FLIGHT
   reg [30:0] sg_seq;
+  reg [SEG_AW-1:0] sg_lo;  // low bits of the distance, ready a cycle early
   reg [30:0] sg_d;
   reg sg_fseg;
   reg sg_follow;  // number is rs_next
@@ -102,6 +106,8 @@ module cj_hdlc_egr #(
   reg sg_end;
   reg sg_abort;
   reg [2:0] sg_lbits;
+  reg sg_cut;  // header alone, nothing to store
+  reg sg_cut_bad;  // cut, with a length the length rule refuses
   reg sg_acc;
   reg sg_ovf;
   reg [SEG_AW-1:0] sg_idx;
@@ -126,6 +132,9 @@ module cj_hdlc_egr #(
   // one each, a cycle at a time, while the input waits.
   reg fl_run_q;
   reg fl_req;
+  reg fl_drain;  // queued segments from before the stop are discarded
+  reg fl_any_q;  // window held a segment
+  reg [SEG_AW-1:0] fl_top_q;  // highest held place
   reg [DQ_AW+1:0] fl_left;
   wire [IDX_W-1:0] fl_held;  // frames in the window, taken in idle cycles
   wire tx_busy;
@@ -250,6 +259,7 @@ module cj_hdlc_egr #(
     if (!rst_n) begin
       fl_run_q <= 1'b0;
       fl_req   <= 1'b0;
+      fl_drain <= 1'b0;
       fl_left  <= {(DQ_AW + 2) {1'b0}};
     end else begin
       fl_run_q <= bld_run;
@@ -257,6 +267,11 @@ module cj_hdlc_egr #(
         fl_req <= 1'b1;
       end else if (fl_go) begin
         fl_req <= 1'b0;
+      end
+      if (fl_run_q && !bld_run) begin
+        fl_drain <= 1'b1;
+      end else if (prs_cm_idle) begin
+        fl_drain <= 1'b0;
       end
       if (fl_go) begin
         fl_left <= {1'b0, dq_cnt} + {{(DQ_AW + 1) {1'b0}}, tx_busy} + {1'b0, fl_held};
@@ -269,7 +284,7 @@ module cj_hdlc_egr #(
 
   // Place and room, one cycle after the sequence difference
   wire [USED_W-1:0] rs_free = RING_BYTES - rs_used;
-  wire [SEG_AW-1:0] pr_idx = sg_d[SEG_AW-1:0];
+  wire [SEG_AW-1:0] pr_idx = sg_lo;
   wire [PR_W-1:0] pr_idx_off = {{(PR_W - SEG_AW) {1'b0}}, pr_idx} * {{(PR_W - 11) {1'b0}}, pcm_q};
   wire [PR_W-1:0] pr_base = {{(PR_W - USED_W) {1'b0}}, rs_base};
   wire [PR_W-1:0] pr_pcm = {{(PR_W - 11) {1'b0}}, pcm_q};
@@ -309,10 +324,15 @@ module cj_hdlc_egr #(
   // frame and the descriptor queue is full, the forced move could only come
   // after the line starts its next frame, so the segment is discarded and
   // counted instead. The queue state is the one of this judgement cycle.
-  wire cl_lose = cl_late && dc_complete && dc_good && dq_full;
+  // A cut segment of a valid length is discarded wherever it would be stored
+  // or would wait, so it is counted as lost and its number recorded.
+  wire sg_drop = sg_cut && !sg_cut_bad;
+  wire cl_lose = (cl_late && ((dc_complete && dc_good && dq_full) || sg_drop))
+      || (cl_place_ok && sg_drop);
   wire cl_wait = cl_late && !cl_lose;
-  wire cl_acc = cl_new_head || cl_place_ok;
-  wire cl_discard = !cl_acc && !cl_repeat && !cl_late;
+  wire cl_head = cl_new_head && !sg_drop;
+  wire cl_acc = cl_head || (cl_place_ok && !sg_drop);
+  wire cl_discard = !cl_acc && !cl_repeat && !cl_late && !cl_lose;
   wire cl_gone = cl_discard || cl_lose;
 
   // A segment without F that continues the frame last dropped or discarded
@@ -325,19 +345,39 @@ module cj_hdlc_egr #(
   wire [11:0] in_bytes = {1'b0, sg_bytes} + {8'd0, in_count};
   wire in_fits = (in_bytes <= {1'b0, pcm_q});
   wire in_word = in_take && (in_state == IN_STREAM);
-  wire in_wr = in_word && sg_acc && !sg_ovf && in_fits;
+  wire in_wr = in_word && sg_acc && !sg_cut && !sg_ovf && in_fits;
   wire in_seg_end = in_word && prs_cm_last;
-  wire in_seg_ok = !sg_ovf && in_fits && (sg_end || (in_bytes == {1'b0, pcm_q}));
+  wire in_seg_ok = !sg_cut && !sg_ovf && in_fits && (sg_end || (in_bytes == {1'b0, pcm_q}));
   assign end_we = in_seg_end && sg_acc && in_seg_ok && sg_end;
   assign end_bytes = in_bytes[10:0];
 
-  wire [30:0] in_dmax_d = prs_cm_seq - rs_dmax;
-  // Only the sign and the high bits are used
+  wire [30:0] pp_dmax_d = sg_seq - rs_dmax;
+  // Only the sign is used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [30:0] in_low_d = prs_cm_seq - rs_low;
+  wire [30:0] pp_low_d = sg_seq - rs_low;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg  [ 2:0] ev_q;
+  // Length of a cut segment against the length rule
+  wire [10:0] in_cut_len = prs_cm_data[10:0];
+  wire in_cut_bad = (in_cut_len > pcm_q) || (!prs_cm_end && (in_cut_len != pcm_q));
+
+  // LOST AT THE INPUT QUEUES
+  // Both ports can lose a segment in one cycle, so the losses are counted
+  // here and added to the reassembly count in cycles it does not use.
+  reg [5:0] ls_pend;
+  wire       ev1_busy = (rs_move && mv_count) || ((in_state == IN_CALC) && cl_gone && !cl_follow)
+      || (fl_left != {(DQ_AW + 2) {1'b0}});
+  wire ls_emit = !ev1_busy && (ls_pend != 6'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ls_pend <= 6'd0;
+    end else begin
+      ls_pend <= ls_pend + {5'd0, prs_cm_lost[0]} + {5'd0, prs_cm_lost[1]} - {5'd0, ls_emit};
+    end
+  end
+
+  reg [2:0] ev_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,7 +455,7 @@ module cj_hdlc_egr #(
           if (cl_gone && !rs_hunt && (sg_d[30:SEG_AW+1] == {(30 - SEG_AW) {1'b0}})) begin
             rs_dmap[sg_d[SEG_AW:0]] <= 1'b1;
           end
-          if (cl_new_head) begin
+          if (cl_head) begin
             rs_dmap <= {(2 * SEGS) {1'b0}};
             rs_lowv <= !rs_sync;
             rs_low  <= sg_seq;
@@ -461,12 +501,14 @@ module cj_hdlc_egr #(
       endcase
 
       // EGRESS STOP
+      // A segment that continues a frame counted here is not counted again
       if (fl_go) begin
         rs_dmap  <= {(2 * SEGS) {1'b0}};
         rs_lowv  <= 1'b0;
         rs_sync  <= 1'b0;
         rs_hunt  <= 1'b1;
-        rs_tail  <= 1'b0;
+        rs_tail  <= fl_any_q;
+        rs_next  <= rs_f0 + {{(31 - SEG_AW) {1'b0}}, fl_top_q} + 31'd1;
         rs_dval  <= 1'b0;
         rs_map   <= {SEGS{1'b0}};
         rs_fmap  <= {SEGS{1'b0}};
@@ -479,21 +521,43 @@ module cj_hdlc_egr #(
       if (fl_left != {(DQ_AW + 2) {1'b0}}) begin
         ev_q[1] <= 1'b1;
       end
+      if (ls_emit) begin
+        ev_q[1] <= 1'b1;
+      end
       ev_q[0] <= tx_sent;
     end
   end
 
+  // The sequence number is only registered here, and its comparisons are made
+  // in IN_PREP, which keeps the input port off the 31-bit subtracts.
   always @(posedge clk) begin
     if (in_start) begin
-      sg_seq    <= prs_cm_seq;
-      sg_d      <= prs_cm_seq - rs_f0;
-      sg_fseg   <= prs_cm_fseg;
-      sg_follow <= (prs_cm_seq == rs_next);
-      sg_above  <= !rs_dval || ((in_dmax_d != 31'd0) && !in_dmax_d[30]);
-      sg_below  <= rs_lowv && in_low_d[30];
-      sg_end    <= prs_cm_end;
-      sg_abort  <= prs_cm_abort;
-      sg_lbits  <= prs_cm_last_bits;
+      sg_seq     <= prs_cm_seq;
+      sg_lo      <= prs_cm_seq[SEG_AW-1:0] - rs_f0[SEG_AW-1:0];
+      sg_fseg    <= prs_cm_fseg;
+      sg_end     <= prs_cm_end;
+      sg_abort   <= prs_cm_abort;
+      sg_lbits   <= prs_cm_last_bits;
+      sg_cut     <= prs_cm_cut || fl_drain;
+      sg_cut_bad <= prs_cm_cut && !fl_drain && in_cut_bad;
+    end
+    if (in_state == IN_PREP) begin
+      sg_d      <= sg_seq - rs_f0;
+      sg_follow <= (sg_seq == rs_next);
+      sg_above  <= !rs_dval || ((pp_dmax_d != 31'd0) && !pp_dmax_d[30]);
+      sg_below  <= rs_lowv && pp_low_d[30];
+    end
+  end
+
+  // Highest held place, for the egress stop
+  integer top;
+  always @(posedge clk) begin
+    fl_any_q <= (rs_map != {SEGS{1'b0}});
+    fl_top_q <= {SEG_AW{1'b0}};
+    for (top = 0; top < SEGS; top = top + 1) begin
+      if (rs_map[top]) begin
+        fl_top_q <= top[SEG_AW-1:0];
+      end
     end
   end
 

@@ -110,6 +110,9 @@ module cj_link #(
     input  wire        prs_cm_abort,
     input  wire        prs_cm_fseg,
     input  wire [ 2:0] prs_cm_last_bits,
+    input  wire        prs_cm_cut,
+    input  wire [ 1:0] prs_cm_lost,
+    input  wire        prs_cm_idle,
     input  wire        prs_fc_valid,
     output wire        fco_fc_ready,
     input  wire [63:0] prs_fc_data,
@@ -243,10 +246,10 @@ module cj_link #(
   // meet in one cycle, so the second one waits in a count. The count stays
   // below the number of pages, because every drain frees at least one.
   localparam SHED_WAIT_W = 9;
-  reg  [SHED_WAIT_W-1:0] shed_wait;
+  reg [SHED_WAIT_W-1:0] shed_wait;
   wire [SHED_WAIT_W-1:0] shed_total = shed_wait + {{(SHED_WAIT_W - 1) {1'b0}}, pkt_ev[2]} +
       {{(SHED_WAIT_W - 1) {1'b0}}, sch_shed_drop};
-  wire                   shed_ev = (shed_total != {SHED_WAIT_W{1'b0}});
+  wire shed_ev = (shed_total != {SHED_WAIT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -630,6 +633,9 @@ module cj_link #(
       .prs_cm_abort    (prs_cm_abort),
       .prs_cm_fseg     (prs_cm_fseg),
       .prs_cm_last_bits(prs_cm_last_bits),
+      .prs_cm_cut      (prs_cm_cut),
+      .prs_cm_lost     (prs_cm_lost),
+      .prs_cm_idle     (prs_cm_idle),
       .hdo_byte        (hdo_byte),
       .bld_cm_take     (bld_cm_take),
       .bld_run         (bld_run),

@@ -45,6 +45,9 @@ module cj_prs (
     output wire [   3:0] prs_cm_abort,
     output wire [   3:0] prs_cm_fseg,
     output wire [  11:0] prs_cm_last_bits,
+    output wire [   3:0] prs_cm_cut,
+    output wire [   7:0] prs_cm_lost,
+    output wire [   3:0] prs_cm_idle,
     output wire [   3:0] prs_fc_valid,
     input  wire [   3:0] fco_fc_ready,
     output wire [ 255:0] prs_fc_data,
@@ -69,7 +72,6 @@ module cj_prs (
   localparam [1:0] ACT_CM = 2'd3;
   localparam [5:0] RXMAP_PAGE = CJ_L_RXMAP[13:8];
   localparam PB_W = 64 + 4 + 1 + 1 + 6 + 28 + 8;
-  localparam CM_W = 64 + 4 + 1 + 1 + 31 + 1 + 1 + 1 + 3;
   localparam FC_W = 64 + 4 + 1;
 
   // CONFIGURATION, active bank fields for the link match and N_bf of both banks
@@ -154,6 +156,7 @@ module cj_prs (
   wire [  1:0] dsp_out_end;
   wire [  1:0] dsp_out_abort;
   wire [  5:0] dsp_out_last_bits;
+  wire [ 21:0] dsp_out_len;
 
   generate
     for (g = 0; g < CJ_PORTS; g = g + 1) begin : g_port
@@ -301,7 +304,8 @@ module cj_prs (
           .dsp_out_seq      (dsp_out_seq[31*g+:31]),
           .dsp_out_end      (dsp_out_end[g]),
           .dsp_out_abort    (dsp_out_abort[g]),
-          .dsp_out_last_bits(dsp_out_last_bits[3*g+:3])
+          .dsp_out_last_bits(dsp_out_last_bits[3*g+:3]),
+          .dsp_out_len      (dsp_out_len[11*g+:11])
       );
 
       // PORT EVENTS
@@ -396,48 +400,38 @@ module cj_prs (
           .out_ready(pob_pb_ready[g])
       );
 
-      cj_prs_arb #(
-          .W(CM_W)
-      ) u_cm_arb (
-          .clk(clk),
-          .rst_n(rst_n),
-          .req_valid(cm_req),
-          .req_last(dsp_out_last),
-          .req_data({
-            dsp_out_data[127:64],
-            dsp_out_count[7:4],
-            dsp_out_first[1],
-            dsp_out_last[1],
-            dsp_out_seq[61:31],
-            dsp_out_seg[8],
-            dsp_out_end[1],
-            dsp_out_abort[1],
-            dsp_out_last_bits[5:3],
-            dsp_out_data[63:0],
-            dsp_out_count[3:0],
-            dsp_out_first[0],
-            dsp_out_last[0],
-            dsp_out_seq[30:0],
-            dsp_out_seg[0],
-            dsp_out_end[0],
-            dsp_out_abort[0],
-            dsp_out_last_bits[2:0]
-          }),
-          .arb_ready(arb_ready_all[6*g+2+:2]),
-          .arb_valid(prs_cm_valid[g]),
-          .arb_data({
-            prs_cm_data[64*g+:64],
-            prs_cm_count[4*g+:4],
-            prs_cm_first[g],
-            prs_cm_last[g],
-            prs_cm_seq[31*g+:31],
-            prs_cm_fseg[g],
-            prs_cm_end[g],
-            prs_cm_abort[g],
-            prs_cm_last_bits[3*g+:3]
-          }),
-          .out_ready(hdo_cm_ready[g])
+      // Slow C&M words are always taken, so no link holds a port's parser
+      cj_prs_cmq u_cmq (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .dsp_cm_valid    (cm_req),
+          .dsp_cm_data     (dsp_out_data),
+          .dsp_cm_count    (dsp_out_count),
+          .dsp_cm_first    (dsp_out_first),
+          .dsp_cm_last     (dsp_out_last),
+          .dsp_cm_len      (dsp_out_len),
+          .dsp_cm_seq      (dsp_out_seq),
+          .dsp_cm_fseg     ({dsp_out_seg[8], dsp_out_seg[0]}),
+          .dsp_cm_end      (dsp_out_end),
+          .dsp_cm_abort    (dsp_out_abort),
+          .dsp_cm_last_bits(dsp_out_last_bits),
+          .cmq_lost        (prs_cm_lost[2*g+:2]),
+          .cmq_idle        (prs_cm_idle[g]),
+          .cmq_valid       (prs_cm_valid[g]),
+          .hdo_cm_ready    (hdo_cm_ready[g]),
+          .cmq_data        (prs_cm_data[64*g+:64]),
+          .cmq_count       (prs_cm_count[4*g+:4]),
+          .cmq_first       (prs_cm_first[g]),
+          .cmq_last        (prs_cm_last[g]),
+          .cmq_seq         (prs_cm_seq[31*g+:31]),
+          .cmq_fseg        (prs_cm_fseg[g]),
+          .cmq_end         (prs_cm_end[g]),
+          .cmq_abort       (prs_cm_abort[g]),
+          .cmq_last_bits   (prs_cm_last_bits[3*g+:3]),
+          .cmq_cut         (prs_cm_cut[g])
       );
+
+      assign arb_ready_all[6*g+2+:2] = cm_req;
 
       cj_prs_arb #(
           .W(FC_W)

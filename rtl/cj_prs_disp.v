@@ -44,7 +44,8 @@ module cj_prs_disp (
     output wire [30:0] dsp_out_seq,
     output wire        dsp_out_end,
     output wire        dsp_out_abort,
-    output wire [ 2:0] dsp_out_last_bits
+    output wire [ 2:0] dsp_out_last_bits,
+    output wire [10:0] dsp_out_len
 );
 
   localparam [1:0] ACT_DROP = 2'd0;
@@ -58,8 +59,8 @@ module cj_prs_disp (
   // Verdict entry: action, link, flow, pos, seg, seq, ts, end, abort, last_bits, pay_len, shift, align, gflow
   localparam VW = 2 + 2 + 6 + 28 + 8 + 31 + 1 + 1 + 1 + 3 + 11 + 1 + 1 + 8;
 
-  // Output entry: kind, link, data, count, first, last, flow, pos, seg, seq, end, abort, last_bits
-  localparam OW = 2 + 2 + 64 + 4 + 1 + 1 + 6 + 28 + 8 + 31 + 1 + 1 + 3;
+  // Output entry: kind, link, data, count, first, last, flow, pos, seg, seq, end, abort, last_bits, pay_len
+  localparam OW = 2 + 2 + 64 + 4 + 1 + 1 + 6 + 28 + 8 + 31 + 1 + 1 + 3 + 11;
 
   // FRAME CREDIT
   reg  [VQ_AW:0] pend;  // frames started by the reader and not yet dispatched
@@ -295,7 +296,8 @@ module cj_prs_disp (
         h_seq,
         h_end,
         h_abort,
-        h_lbits
+        h_lbits,
+        h_pay_len
       };
     end
   end
@@ -324,8 +326,9 @@ module cj_prs_disp (
   assign dsp_out_pos       = of_head[OW-81-:28];
   assign dsp_out_seg       = of_head[OW-109-:8];
   assign dsp_out_seq       = of_head[OW-117-:31];
-  assign dsp_out_end       = of_head[4];
-  assign dsp_out_abort     = of_head[3];
-  assign dsp_out_last_bits = of_head[2:0];
+  assign dsp_out_end       = of_head[15];
+  assign dsp_out_abort     = of_head[14];
+  assign dsp_out_last_bits = of_head[13:11];
+  assign dsp_out_len       = of_head[10:0];
 
 endmodule

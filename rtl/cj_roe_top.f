@@ -57,6 +57,7 @@ ${CJ_ROOT}/rtl/cj_prs_disp.v
 ${CJ_ROOT}/rtl/cj_prs_flow.v
 ${CJ_ROOT}/rtl/cj_prs_rdbfn.v
 ${CJ_ROOT}/rtl/cj_prs_arb.v
+${CJ_ROOT}/rtl/cj_prs_cmq.v
 ${CJ_ROOT}/rtl/cj_prs.v
 ${CJ_ROOT}/rtl/cj_sch_queue.v
 ${CJ_ROOT}/rtl/cj_sch_pick.v

@@ -164,6 +164,9 @@ module cj_roe_top (
   wire [   3:0] prs_cm_abort;
   wire [   3:0] prs_cm_fseg;
   wire [  11:0] prs_cm_last_bits;
+  wire [   3:0] prs_cm_cut;
+  wire [   7:0] prs_cm_lost;
+  wire [   3:0] prs_cm_idle;
   wire [   3:0] prs_fc_valid;
   wire [   3:0] fco_fc_ready;
   wire [ 255:0] prs_fc_data;
@@ -281,6 +284,9 @@ module cj_roe_top (
           .prs_cm_abort     (prs_cm_abort[l]),
           .prs_cm_fseg      (prs_cm_fseg[l]),
           .prs_cm_last_bits (prs_cm_last_bits[3*l+:3]),
+          .prs_cm_cut       (prs_cm_cut[l]),
+          .prs_cm_lost      (prs_cm_lost[2*l+:2]),
+          .prs_cm_idle      (prs_cm_idle[l]),
           .prs_fc_valid     (prs_fc_valid[l]),
           .fco_fc_ready     (fco_fc_ready[l]),
           .prs_fc_data      (prs_fc_data[64*l+:64]),
@@ -333,6 +339,9 @@ module cj_roe_top (
       .prs_cm_abort     (prs_cm_abort),
       .prs_cm_fseg      (prs_cm_fseg),
       .prs_cm_last_bits (prs_cm_last_bits),
+      .prs_cm_cut       (prs_cm_cut),
+      .prs_cm_lost      (prs_cm_lost),
+      .prs_cm_idle      (prs_cm_idle),
       .prs_fc_valid     (prs_fc_valid),
       .fco_fc_ready     (fco_fc_ready),
       .prs_fc_data      (prs_fc_data),

@@ -5,6 +5,8 @@ ${CJ_ROOT}/dv/sva/cj_axs_sva.sv
 ${CJ_ROOT}/dv/sva/cj_bld_sva.sv
 ${CJ_ROOT}/dv/sva/cj_pkt_sva.sv
 ${CJ_ROOT}/dv/sva/cj_prs_sva.sv
+${CJ_ROOT}/dv/sva/cj_prs_hold_sva.sv
+${CJ_ROOT}/dv/sva/cj_prs_cmq_sva.sv
 ${CJ_ROOT}/dv/sva/cj_reg_sva.sv
 ${CJ_ROOT}/dv/sva/cj_sch_sva.sv
 ${CJ_ROOT}/dv/sva/cj_pob_sva.sv

@@ -391,6 +391,8 @@ module tb_hdlc;
   logic [ 2:0] prs_cm_last_bits = '0;
   logic        prs_cm_cut = 1'b0;
   logic [ 1:0] prs_cm_lost = '0;
+  logic        queue_idle = 1'b1;  // the input queues hold nothing beyond the shown word
+  wire         prs_cm_idle = queue_idle && !prs_cm_valid;
   logic [ 7:0] hdo_byte;
   logic        bld_cm_take = 1'b0;
   logic        egr_run = 1'b1;
@@ -417,6 +419,7 @@ module tb_hdlc;
       .prs_cm_last_bits(prs_cm_last_bits),
       .prs_cm_cut      (prs_cm_cut),
       .prs_cm_lost     (prs_cm_lost),
+      .prs_cm_idle     (prs_cm_idle),
       .hdo_byte        (hdo_byte),
       .bld_cm_take     (bld_cm_take),
       .bld_run         (egr_run),
@@ -459,7 +462,7 @@ module tb_hdlc;
     crc = ~fcs_of(body);
     for (int i = 0; i < 16; i++) rx[i] = dec_data[body.size()+i];
     if (rx != crc) begin
-      $display("ERROR transmit FCS of a %0d-bit frame", body.size());
+      $display("ERROR transmit FCS of a %0d-bit frame at %0t", body.size(), $time);
       errors++;
     end
     if (tx_expect.size() == 0) begin
@@ -613,10 +616,11 @@ module tb_hdlc;
     prs_cm_valid = 1'b0;
   endtask
 
-  // A cut segment is its header alone, one word of no bytes
+  // A cut segment is its header alone, one word of no bytes with the payload
+  // length in the data
   task automatic send_cut_now(input tx_seg_t sg);
     prs_cm_valid = 1'b1;
-    prs_cm_data = '0;
+    prs_cm_data = 64'(sg.data.size());
     prs_cm_count = 4'd0;
     prs_cm_first = 1'b1;
     prs_cm_last = 1'b1;
@@ -1031,9 +1035,83 @@ module tb_hdlc;
     prs_cm_lost = 2'b00;
     tx_ev_exp[1] += 4;
     tx_wait_idle(200);
+
+    // Losses on both ports in the cycles around a counted cut segment
+    pool_clear();
+    pool_add(8 * 150);
+    pool[1].cut = 1'b1;
+    pool_send('{0});
+    tx_wait_idle(100);
+    fork
+      pool_send('{1});
+      begin
+        repeat (12) begin
+          prs_cm_lost = 2'b11;
+          @(negedge clk);
+        end
+        prs_cm_lost = 2'b00;
+      end
+    join
+    pool_send('{2});
+    tx_ev_exp[1] += 1 + 24;
+    tx_wait_idle(300);
+    if (tx_ev_seen[1] != tx_ev_exp[1]) begin
+      $display("ERROR %0d counts for 24 losses and a cut segment, expected %0d",
+               tx_ev_seen[1] - tx_ev_exp[1] + 25, 25);
+      errors++;
+    end
+
+    // A cut middle segment of a wrong length is not stored, and its frame is
+    // counted when the reorder time ends
+    pool_clear();
+    pool_add(8 * 150);
+    pool_add(8 * 20);
+    pool[1].cut  = 1'b1;
+    pool[1].data = pool[1].data[0:39];
+    pool_send('{0, 1, 2});
+    tx_wait_idle(int'(reg_reorder_wait) / 2);
+    if (tx_ev_seen[1] != tx_ev_exp[1]) begin
+      $display("ERROR cut segment of a wrong length counted before the reorder time");
+      errors++;
+    end
+    tx_ev_exp[1]++;
+    pool_expect('{1});
+    pool_send('{3});
+    tx_wait_idle(int'(reg_reorder_wait) + 2000);
+
+    // Egress stops with a frame held and segments still queued. The queued
+    // continuation of the held frame is not counted again, a whole frame
+    // queued behind it is discarded and counted, and neither reaches the
+    // line after the restart.
+    pool_clear();
+    pool_add(8 * 150);
+    pool_add(8 * 30);
+    pool_send('{0});
+    tx_wait_idle(2000);
+    line_stop = 1'b1;
+    tx_wait_idle(20);
+    queue_idle = 1'b0;
+    egr_run = 1'b0;
+    tx_ev_exp[1] += 2;
+    pool_send('{1, 2, 3});
+    tx_wait_idle(200);
+    if (tx_ev_seen[1] != tx_ev_exp[1]) begin
+      $display("ERROR egress stop with queued segments: %0d counts, expected %0d", tx_ev_seen[1],
+               tx_ev_exp[1]);
+      errors++;
+    end
+    queue_idle = 1'b1;
+    tx_wait_idle(20);
+    // The line restarts on a byte boundary after what it had cut, which a
+    // receiver drops as a short frame, so the decoder hunts again
+    dec_hunt  = 1'b1;
+    egr_run   = 1'b1;
+    line_stop = 1'b0;
+    tx_wait_idle(200);
+    tx_frame(8 * 90 + 2, 0, 0);
+    tx_wait_idle(3000);
     if (in_wait_max > 16) begin
-      $display("ERROR a cut segment or its neighbours waited %0d cycles at the input",
-               in_wait_max);
+      $display("ERROR a cut segment or its neighbours waited %0d cycles at the input", in_wait_max);
       errors++;
     end
   endtask

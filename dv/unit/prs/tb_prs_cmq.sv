@@ -18,6 +18,7 @@ module tb_prs_cmq;
   logic [  1:0] dsp_cm_abort = '0;
   logic [  5:0] dsp_cm_last_bits = '0;
   logic [  1:0] cmq_lost;
+  logic         cmq_idle;
   logic         cmq_valid;
   logic         hdo_cm_ready = 1'b0;
   logic [ 63:0] cmq_data;
@@ -145,7 +146,7 @@ module tb_prs_cmq;
 
   task automatic check_seg(input bit cut, input byte unsigned data[$], input logic [30:0] seq,
                            input bit f, input bit e, input bit abort, input logic [2:0] lbits);
-    int port = port_of(seq);
+    int   port = port_of(seq);
     seg_t exp;
     // Segments lost at the queue leave the expected list at their pulse, so
     // the next expected one is the one received
@@ -223,7 +224,20 @@ module tb_prs_cmq;
     end
   end
 
-  always @(negedge clk) hdo_cm_ready = ($urandom_range(1, 100) <= ready_pct);
+  // The reader can also pause after every last word, as reassembly does
+  int reader_gap = 0;
+  int reader_hold = 0;
+  always @(negedge clk) begin
+    if (reader_hold > 0) begin
+      reader_hold--;
+      hdo_cm_ready = 1'b0;
+    end else begin
+      hdo_cm_ready = ($urandom_range(1, 100) <= ready_pct);
+    end
+  end
+  always @(posedge clk) begin
+    if (rst_n && cmq_valid && hdo_cm_ready && cmq_last) reader_hold <= reader_gap;
+  end
 
   // Held output
   logic         held_valid = 1'b0;
@@ -239,8 +253,18 @@ module tb_prs_cmq;
       errors++;
     end
     held_valid <= rst_n && cmq_valid && !hdo_cm_ready;
-    held_word <= {cmq_data, cmq_count, cmq_first, cmq_last, cmq_seq, cmq_fseg, cmq_end, cmq_abort,
-                  cmq_last_bits, cmq_cut};
+    held_word <= {
+      cmq_data,
+      cmq_count,
+      cmq_first,
+      cmq_last,
+      cmq_seq,
+      cmq_fseg,
+      cmq_end,
+      cmq_abort,
+      cmq_last_bits,
+      cmq_cut
+    };
   end
 
   task automatic drain(input int cycles);
@@ -269,14 +293,15 @@ module tb_prs_cmq;
   endtask
 
   // PHASES
-  // Reader stopped: the first 16 segments are queued whole, the next 16 as
-  // their headers, and the rest are lost. Six words each keep the first one
-  // in the queue while the output holds its first words.
+  // Reader stopped: the first segment is being read, the next 48 are queued
+  // whole, the next 16 as their headers, and the rest are lost. Six words
+  // each keep the first one open while the output holds four of its words.
   task automatic phase_fill(input int port);
     ready_pct = 0;
     repeat (4) @(negedge clk);
-    for (int i = 0; i < 40; i++) begin
-      send(port, make_seg(port, 45), 2, (i < 16) ? WHOLE : (i < 32) ? CUT : LOST);
+    for (int i = 0; i < 73; i++) begin
+      send(port, make_seg(port, 45), 2, (i < 49) ? WHOLE : (i < 65) ? CUT : LOST);
+      repeat (2) @(negedge clk);
     end
     repeat (10) @(negedge clk);
     if (got_lost[port] != 8) begin
@@ -284,21 +309,51 @@ module tb_prs_cmq;
                got_lost[port]);
       errors++;
     end
-    drain(800);
+    drain(1500);
     check_empty("fill");
   endtask
 
-  // Reader stopped: two segments of 120 words fill the data area, so a third
-  // one is cut although few entries are queued
+  // Reader stopped: two segments of 188 words leave fewer free words than a
+  // third one needs, so it is cut, and a one-word segment still fits
   task automatic phase_data_room(input int port);
     ready_pct = 0;
     repeat (4) @(negedge clk);
-    send(port, make_seg(port, 960), 0, WHOLE);
-    send(port, make_seg(port, 953), 0, WHOLE);
-    send(port, make_seg(port, 900), 0, CUT);
+    send(port, make_seg(port, 1500), 0, WHOLE);
+    send(port, make_seg(port, 1497), 0, WHOLE);
+    send(port, make_seg(port, 1500), 0, CUT);
     send(port, make_seg(port, 3), 0, WHOLE);
-    drain(600);
+    drain(1000);
     check_empty("data room");
+  endtask
+
+  // Segments of P_cm 1500 sent at their wire time of 285 cycles, starting at
+  // the given cycles on each port, against a reader that takes a segment of
+  // n words in n + 6 cycles
+  task automatic paced_pair(input int count[2], input int start[2], input int whole_min);
+    reader_gap = 6;
+    ready_pct  = 100;
+    fork
+      for (int i = 0; i < count[0]; i++) begin
+        automatic int p0 = 0;
+        wait_until(base_cycle + start[0] + 285 * i);
+        send(p0, make_seg(p0, 1500), 0, (i < whole_min) ? WHOLE : ANY);
+      end
+      for (int i = 0; i < count[1]; i++) begin
+        automatic int p1 = 1;
+        wait_until(base_cycle + start[1] + 285 * i);
+        send(p1, make_seg(p1, 1500), 0, (i < whole_min) ? WHOLE : ANY);
+      end
+    join
+    drain(4000);
+    reader_gap = 0;
+  endtask
+
+  longint cycle = 0;
+  longint base_cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic wait_until(input longint at);
+    while (cycle < at) @(negedge clk);
   endtask
 
   // One port at its line rate with a reader that always takes: every segment
@@ -309,9 +364,9 @@ module tb_prs_cmq;
       int len = $urandom_range(0, 1500);
       int nw = (len + 7) / 8;
       // 25 header bytes, FCS, preamble and gap at 5.43 bytes a cycle
-      int wire = ((len + 25 < 60) ? 60 : len + 25) + 24;
+      int wire_bytes = ((len + 25 < 60) ? 60 : len + 25) + 24;
       send(port, make_seg(port, len), 0, WHOLE);
-      repeat ((wire * 100 + 542) / 543 - ((nw == 0) ? 1 : nw)) @(negedge clk);
+      repeat ((wire_bytes * 100 + 542) / 543 - ((nw == 0) ? 1 : nw)) @(negedge clk);
     end
     drain(400);
     check_empty("line rate");
@@ -356,6 +411,21 @@ module tb_prs_cmq;
     for (int p = 0; p < 2; p++) got_lost[p] = 0;
     phase_data_room(1);
     phase_data_room(0);
+    // A0 on port 0, B0 and B1 on port 1 a cycle later, then the same-cycle
+    // case with a follower on each port, then eight segments on each port,
+    // of which the first four are queued whole
+    base_cycle = cycle;
+    paced_pair('{1, 2}, '{0, 1}, 2);
+    check_empty("A0, B0, B1");
+    base_cycle = cycle;
+    paced_pair('{2, 2}, '{0, 0}, 2);
+    check_empty("followers on both ports");
+    base_cycle = cycle;
+    paced_pair('{8, 8}, '{0, 0}, 4);
+    check_empty("both ports at line rate");
+    $display("both ports at line rate: whole %0d/%0d cut %0d/%0d so far", got_whole[0],
+             got_whole[1], got_cut[0], got_cut[1]);
+
     phase_line_rate(0, 200);
     phase_line_rate(1, 60);
     phase_random(300);
