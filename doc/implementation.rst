@@ -99,9 +99,10 @@ address is read and written in the same cycle, as the behavioural model does.
      - 1
      - ``fakeregfile_128x64``, 2 words a row
      - 16
-   * - ``cj_fcm_ing``, ``cj_pob_stage``, ``cj_prs_rxq`` RAMs
+   * - ``cj_fcm_ing``, ``cj_pob_stage``, ``cj_prs_rxq`` RAMs, ``cj_prs_cmq``
+       data areas
      - 512 x 64
-     - 10
+     - 18
      - ``fakeregfile_128x64``
      - 4
    * - ``cj_pkt_ftab`` ``u_ram``
@@ -161,9 +162,11 @@ of input lands at any byte address, so it spans two neighbouring words, one
 in each bank, and both parts are written in the same cycle through the byte
 enables. This keeps one input word per cycle without a read-modify-write.
 
-In all, the table adds up to 64 ``fakeram7_2048x39``, 250
+In all, the table adds up to 64 ``fakeram7_2048x39``, 282
 ``fakeregfile_128x64`` and 16 ``fakeregfile_64x64``. The remaining arrays
-(page lists, container tables and small queues) stay in flops.
+(page lists, container tables and small queues) stay in flops. The largest
+of them are the eight segment entry queues of ``cj_prs_cmq`` (64 x 62 bits
+each).
 
 The subchannel map is kept twice in ``cj_cwd`` because a lookup and a
 pending-bank readback can come in the same cycle and the register file has one
@@ -1452,9 +1455,13 @@ The changes are these.
   stop is an adder tree (+622.9 ps before buffering into ``fl_held``, read
   by hand with OpenSTA), and the unit is split into ``cj_hdlc_egr``,
   ``cj_hdlc_tx_head`` and ``cj_hdlc_tx_ring``, which costs about 600 cells
-  of hierarchy. The three failing endpoints after buffering are ``sg_d``
+  of hierarchy. The three failing endpoints after buffering were ``sg_d``
   from the input port ``prs_cm_seq`` (input delay 521.7 ps, 30 levels), the
-  input stage path that the layout repairs.
+  input stage path that the layout repairs. The sequence number is now only
+  registered at the first word, with the five low bits of its distance to
+  the head, and the 31-bit distance and comparisons are formed from that
+  register in the next cycle, which the judgement already spent waiting for
+  the place compare. The unit has not been timed again since.
 
 ``load_full`` gives the same worst latency (219 cycles, 11 of 2,277 packets
 per port above 200) before and after each change, with identical logs and

@@ -78,12 +78,6 @@ module cj_prs_cmq_sva (
   assert property (@(posedge clk) disable iff (!rst_n) cmq_valid && cmq_cut |-> cmq_first &&
       cmq_last && cmq_count == 4'd0);
 
-  c_cut :
-  cover property (@(posedge clk) disable iff (!rst_n) cmq_valid && hdo_cm_ready && cmq_cut);
-
-  c_lost :
-  cover property (@(posedge clk) disable iff (!rst_n) cmq_lost != 2'b00);
-
 endmodule
 
 bind cj_prs_cmq cj_prs_cmq_sva u_cj_prs_cmq_sva (

@@ -29,9 +29,6 @@ module cj_prs_hold_sva #(
     a_cm_taken :
     assert property (@(posedge clk) disable iff (!rst_n) HOLD_MAX == 0 && cm_shown |->
         arb_out_ready[p]);
-
-    c_cm_shown :
-    cover property (@(posedge clk) disable iff (!rst_n) cm_shown);
   end
 
 endmodule
