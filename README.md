@@ -491,7 +491,7 @@ file used by several units counts as `shared`.
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | the window has 32 numbers and `floor((16384 - L)/P_cm)` places, so more than 31 segments in 40 us, or a run of short frames at large `P_cm` behind a late segment, still drops the frame in progress (interface chapter, reassembly ring; design review finding 27) |
 | slow C&M line rate | a commit is refused with SCM_RATE when the map carries more than BF_CYCLES/4 slow C&M bytes per hyperframe (0.25 bytes per cycle, the transmit line's rate), so the check is only as good as the programmed BF_CYCLES |
-| slow C&M discards | row 64 of `doc/design_review.rst` is not fixed and was not attempted with rows 62 to 68: the 256-cycle input bound is per segment, so holds from several segments (one link's segments from both ports, or four links at P_cm 64) can still overflow a port's 4 KB receive buffer. HDO_REASM still misses a frame none of whose segments reassembly saw, and counts once for two frames when the E of one and the F of the next are both lost (interface chapter, slow C&M flow) |
+| slow C&M discards | HDO_REASM misses a frame none of whose segments reassembly saw, counts once for two frames when the E of one and the F of the next are both lost, and can count a frame more than once after a slow C&M input queue has run out of its 64 entries (interface chapter, slow C&M flow) |
 | slow C&M first-segment bit | a far end that does not set the first-segment bit of the extended header gets no slow C&M frame through |
 | late commit | the LABEL check does not look at the playout window, so a commit accepted after packets of h arrived drops those of a changed container length as RX_BAD_HDR, and software must commit more than `ceil(D/256) + 1` hyperframes before h (design review finding 49) |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
