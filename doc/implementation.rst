@@ -1461,7 +1461,11 @@ The changes are these.
   registered at the first word, with the five low bits of its distance to
   the head, and the 31-bit distance and comparisons are formed from that
   register in the next cycle, which the judgement already spent waiting for
-  the place compare. The unit has not been timed again since.
+  the place compare. With the input queues in front of it (``04e37da``)
+  the unit meets timing after buffering, +30.2 ps with no failing
+  endpoint (``make -C syn timing-cj_hdlc_egr TIMING_UNITS=cj_hdlc_egr
+  SYNTH_UNITS=cj_hdlc_egr``). The worst path is now the head decode,
+  ``rs_emap`` into ``dc_adv`` (40 levels).
 
 ``load_full`` gives the same worst latency (219 cycles, 11 of 2,277 packets
 per port above 200) before and after each change, with identical logs and
