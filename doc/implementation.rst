@@ -1466,6 +1466,13 @@ The changes are these.
   endpoint (``make -C syn timing-cj_hdlc_egr TIMING_UNITS=cj_hdlc_egr
   SYNTH_UNITS=cj_hdlc_egr``). The worst path is now the head decode,
   ``rs_emap`` into ``dc_adv`` (40 levels).
+- Slow C&M input queues (``04e37da``). ``cj_prs`` meets timing after
+  buffering, +442.1 ps with no failing endpoint (``make -C syn
+  timing-cj_prs TIMING_UNITS=cj_prs SYNTH_UNITS=cj_prs``), but it grows to
+  309,806 cells and 54,818 um2 with 44 ``fakeregfile_128x64``, about three
+  times its size before. Most of the growth is the eight segment entry
+  queues in flops. The worst path is the dispatcher output into the entry
+  queues (29 levels).
 
 ``load_full`` gives the same worst latency (219 cycles, 11 of 2,277 packets
 per port above 200) before and after each change, with identical logs and
