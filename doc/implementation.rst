@@ -97,9 +97,10 @@ address is read and written in the same cycle, as the behavioural model does.
      - 1
      - ``fakeregfile_128x64``, 2 words a row
      - 16
-   * - ``cj_fcm_ing``, ``cj_pob_stage``, ``cj_prs_rxq`` RAMs
+   * - ``cj_fcm_ing``, ``cj_pob_stage``, ``cj_prs_rxq`` RAMs, ``cj_prs_cmq``
+       data areas
      - 512 x 64
-     - 10
+     - 18
      - ``fakeregfile_128x64``
      - 4
    * - ``cj_pkt_ftab`` ``u_ram``
@@ -164,9 +165,11 @@ of input lands at any byte address, so it spans two neighbouring words, one
 in each bank, and both parts are written in the same cycle through the byte
 enables. This keeps one input word per cycle without a read-modify-write.
 
-In all, the table adds up to 64 ``fakeram7_2048x39``, 254
+In all, the table adds up to 64 ``fakeram7_2048x39``, 286
 ``fakeregfile_128x64`` and 16 ``fakeregfile_64x64``. The remaining arrays
-(page lists, container tables and small queues) stay in flops.
+(page lists, container tables and small queues) stay in flops. The largest
+of them are the eight segment entry queues of ``cj_prs_cmq`` (64 x 62 bits
+each).
 
 The subchannel map is kept twice in ``cj_cwd`` because a lookup and a
 pending-bank readback can come in the same cycle and the register file has one
@@ -548,7 +551,21 @@ Packetizer lookup, gather cut and guard
   cycles.
 - Slow C&M transmitter. The held-frame count of the egress stop is an adder
   tree, and the unit is split into ``cj_hdlc_egr``, ``cj_hdlc_tx_head`` and
-  ``cj_hdlc_tx_ring``, which costs about 600 cells of hierarchy.
+  ``cj_hdlc_tx_ring``, which costs about 600 cells of hierarchy. The
+  sequence number from the parser is only registered at the first word,
+  with the five low bits of its distance to the head, and the 31-bit
+  distance and comparisons are formed from that register in the next
+  cycle, which the judgement already spent waiting for the place compare.
+  The unit meets timing after buffering, +30.2 ps with no failing endpoint
+  (``make -C syn timing-cj_hdlc_egr TIMING_UNITS=cj_hdlc_egr
+  SYNTH_UNITS=cj_hdlc_egr``). The worst path is the head decode,
+  ``rs_emap`` into ``dc_adv`` (40 levels).
+- Slow C&M input queues. ``cj_prs`` meets timing after buffering, +442.1 ps
+  with no failing endpoint (``make -C syn timing-cj_prs TIMING_UNITS=cj_prs
+  SYNTH_UNITS=cj_prs``), at 309,806 cells and 54,818 um2 with 44
+  ``fakeregfile_128x64``. Most of its cells are the eight segment entry
+  queues in flops. The worst path is the dispatcher output into the entry
+  queues (29 levels).
 
 The close-order pick replaces the two AxC groups of ``cj_sch_pick``. The
 stamp subtracts of the six link pairs end in flops in ``cj_sch``, one stage

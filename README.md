@@ -230,7 +230,7 @@ the test plan that is not waived there. `make coverage` writes
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | the window has 32 numbers and `floor((16384 - L)/P_cm)` places, so more than 31 segments in 40 us, or a run of short frames at large `P_cm` behind a late segment, drops the frame in progress (design review finding 27) |
 | slow C&M line rate | the SCM_RATE refusal is only as good as the programmed BF_CYCLES |
-| slow C&M discards | design review row 64 is not fixed: holds from several segments can still overflow a port's 4 KB receive buffer. HDO_REASM misses a frame none of whose segments reassembly saw, and counts once for two frames when the E of one and the F of the next are both lost |
+| slow C&M discards | HDO_REASM misses a frame none of whose segments reassembly saw, counts once for two frames when the E of one and the F of the next are both lost, and can count a frame more than once after a slow C&M input queue has run out of its 64 entries (interface chapter, slow C&M flow) |
 | slow C&M first-segment bit | a far end that does not set the first-segment bit of the extended header gets no slow C&M frame through |
 | late commit | the LABEL check does not look at the playout window, so software must commit more than `ceil(D/256) + 1` hyperframes before h (design review finding 49) |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
