@@ -55,6 +55,10 @@
   int     ld_lat_missed[2];
   longint ld_tx_payload[4];           // AxC payload bytes of the measured span
   longint ld_tx_axc[4];
+  int     ld_lat_bound[2] = '{LD_LAT_TARGET, LD_LAT_TARGET};  // close to first beat the model allows
+  real    ld_lat_wait[2];             // longest AxC wait W behind other AxC packets
+  bit     ld_unaligned;               // framers not aligned, so runs of different links can meet
+  bit     ld_guard_rule;              // GUARD set by the software rule
   longint ld_rate_from = -1;
   longint ld_rate_to = -1;
   bit     ld_trace;                   // log every frame on the ports
@@ -123,7 +127,7 @@
     // The ingress beat that completes the packet ends its fill time, so the
     // 200 cycles count from there
     latency = ld_tx_start[p] - taken;
-    target = LD_LAT_TARGET;
+    target = ld_lat_bound[p];
     ld_lat_pkts[p]++;
     if (latency > ld_lat_worst[p]) begin
       ld_lat_worst[p] = latency;
@@ -948,6 +952,15 @@
         int order = (spread != 0) ? 31 - a : a;
         c.axc_phase[a] = l % 2 * (nbf / 2) + order * phases / 32;
       end
+
+      // Staggered: container P*i mod 32 on phase floor(P*i/32), P odd. With
+      // P 13 the containers of one phase are 122 bytes apart in the basic
+      // frame, so successive closes are about one packet's port time apart.
+      if (spread == -2) begin
+        int step = $rtoi($ceil(run_bf));
+        if (step % 2 == 0) step++;
+        for (int i = 0; i < 32; i++) c.axc_phase[(step * i) % 32] = l % 2 * (nbf / 2) + step * i / 32;
+      end
     end
     for (int f = 32; f < 34; f++) begin
       int v = c.class_bytes((f == 32) ? CLS_VSD : CLS_CTRL);
@@ -986,9 +999,11 @@
     int delay_bf;
     int win;
     int spread = jitter ? 0 : -1;
-    int guard = -1;
+    string place;
     if ($value$plusargs("NBF=%d", nbf)) $display("N_bf %0d from the command line", nbf);
+    if (variant == "long") spread = -2;
     if ($value$plusargs("PHASES=%d", spread)) $display("containers spread over %0d basic frames from the command line", spread);
+    if ($value$plusargs("PLACE=%s", place) && place == "stagger") spread = -2;
     if (jitter) begin
       // 40 us of variation needs the window and delay near the ring limit
       ld_jitter = 23000;
@@ -1016,22 +1031,151 @@
     ld_links = 4;
     ld_min_compared = 512;
     ld_phase_hf = '{1, 3, 1, jitter ? 1 : 0};
-    ld_lat_on = !jitter;
+    ld_lat_on = 1;
     ld_cross = variant == "cross";
     ld_impair = jitter;
     ld_figures = 1;
     ld_all_flow_counters = 1;
 
     // GUARD is 200 less the longest wait of an AxC packet behind the others
-    // that fall due with it on its port
-    if (!jitter) begin
-      real wait_worst = 0;
-      for (int p = 0; p < 2; p++) if (ld_group_wait(p) > wait_worst) wait_worst = ld_group_wait(p);
-      guard = imax(0, LD_LAT_TARGET - $rtoi($ceil(wait_worst)));
-      $display("longest AxC group wait %0.1f cycles, GUARD %0d by the software rule", wait_worst, guard);
+    // that fall due with it on its port. The staggered placement closes the
+    // packets of one phase apart, so its wait is taken from the close times.
+    ld_guard_by_rule(spread == -2);
+  endfunction
+
+  // GUARD by the software rule, unless the command line gives it
+  function automatic void ld_guard_by_rule(bit by_close = 0);
+    real wait_worst = 0;
+    int guard;
+    for (int p = 0; p < 2; p++) begin
+      real axc_wait = by_close ? ld_close_wait(p, -1) + ld_beat_cycles(p) : ld_group_wait(p);
+      if (axc_wait > wait_worst) wait_worst = axc_wait;
     end
-    if ($value$plusargs("GUARD=%d", guard)) $display("GUARD %0d from the command line", guard);
-    if (guard >= 0) mdl_guard = guard;
+    guard = imax(0, LD_LAT_TARGET - $rtoi($ceil(wait_worst)));
+    ld_guard_rule = 1;
+    $display("longest AxC group wait %0.1f cycles, GUARD %0d by the software rule", wait_worst, guard);
+    if ($value$plusargs("GUARD=%d", guard)) begin
+      $display("GUARD %0d from the command line", guard);
+      ld_guard_rule = 0;
+    end
+    mdl_guard = guard;
+  endfunction
+
+  // LATENCY BOUND
+  // Cycles from the start of a basic frame to the beat that closes container a
+  function automatic real ld_close_offset(int l, int a);
+    link_cfg c = cfg[l];
+    int last = c.cwb + (c.axc_first[a] + c.axc_nc[a] - 1) / 8;
+    real part = real'((last / c.beat_bytes + 1) * c.beat_bytes) / (16 * c.cwb);
+    return ((part < 1.0) ? part : 1.0) * gap_bf_cycles();
+  endfunction
+
+  function automatic real ld_axc_time(int l, int a, int p);
+    longint bits = longint'(cfg[l].nbf) * cfg[l].axc_nc[a];
+    return real'((bits <= 280) ? 11 : (bits + 63) / 64 + 6) * mdl_port_rate[p] / 256.0;
+  endfunction
+
+  // Longest beat interval of a framer on port p
+  function automatic real ld_beat_cycles(int p);
+    real worst = 0;
+    for (int l = 0; l < ld_links; l++) begin
+      real beat = gap_bf_cycles() * cfg[l].beat_bytes / (16 * cfg[l].cwb);
+      if (cfg[l].port_pri == p && beat > worst) worst = beat;
+    end
+    return worst;
+  endfunction
+
+  // Longest wait of an AxC packet behind other AxC packets on port p, from
+  // the close time of every container over two periods with aligned framers
+  // and every packet ready the same depth after its close. With only at 0 or
+  // above, link only alone.
+  function automatic real ld_close_wait(int p, int only);
+    real bf = gap_bf_cycles();
+    real close_at[$];
+    real length[$];
+    real free_at = 0;
+    real worst = 0;
+    int span = 0;
+    for (int l = 0; l < ld_links; l++) begin
+      if (cfg[l].port_pri == p && (only < 0 || l == only)) span = imax(span, 2 * cfg[l].nbf);
+    end
+    for (int slot = 0; slot < span; slot++) begin
+      for (int l = 0; l < ld_links; l++) begin
+        if (cfg[l].port_pri != p || (only >= 0 && l != only)) continue;
+        for (int a = 0; a < 32; a++) begin
+          if (!cfg[l].axc_en[a] || cfg[l].axc_phase[a] != slot % cfg[l].nbf) continue;
+          close_at.push_back(slot * bf + ld_close_offset(l, a));
+          length.push_back(ld_axc_time(l, a, p));
+        end
+      end
+    end
+    for (int i = 1; i < close_at.size(); i++) begin
+      for (int j = i; j > 0 && close_at[j] < close_at[j-1]; j--) begin
+        real t = close_at[j];
+        real u = length[j];
+        close_at[j] = close_at[j-1];
+        length[j] = length[j-1];
+        close_at[j-1] = t;
+        length[j-1] = u;
+      end
+    end
+    foreach (close_at[i]) begin
+      real start = (free_at > close_at[i]) ? free_at : close_at[i];
+      if (start - close_at[i] > worst) worst = start - close_at[i];
+      free_at = start + length[i];
+    end
+    return worst;
+  endfunction
+
+  // Latency bound of each port. The pipeline depth D, the guard slack S, one
+  // beat interval for the close estimate and the AxC wait W add up to 200 when
+  // GUARD follows the software rule with A of at least D. Otherwise the
+  // interface chapter gives no 200-cycle figure and the sum is the bound.
+  // With unaligned framers a packet can also wait behind a period of every
+  // link on its port, and a frame forced out by its maximum wait can take
+  // the port for its whole port time.
+  function automatic void ld_lat_plan();
+    real bf = gap_bf_cycles();
+    for (int p = 0; p < 2; p++) begin
+      real axc_wait = ld_close_wait(p, -1);
+      real hold = gap_slack() + ld_beat_cycles(p);
+      real bound;
+      string basis;
+      int links = 0;
+      if (ld_unaligned) begin
+        real work = 0;
+        real longest = 0;
+        axc_wait = 0;
+        for (int l = 0; l < ld_links; l++) begin
+          if (cfg[l].port_pri == p && gap_has_axc(cfg[l]) && cfg[l].nbf * bf > longest) longest = cfg[l].nbf * bf;
+        end
+        for (int l = 0; l < ld_links; l++) begin
+          real own;
+          if (cfg[l].port_pri != p || !gap_has_axc(cfg[l])) continue;
+          own = ld_close_wait(p, l);
+          if (own > axc_wait) axc_wait = own;
+          for (int a = 0; a < 32; a++) begin
+            if (cfg[l].axc_en[a]) work += $ceil(longest / (cfg[l].nbf * bf)) * ld_axc_time(l, a, p);
+          end
+        end
+        axc_wait += work;
+        for (int l = 0; l < ld_links; l++) begin
+          if (cfg[l].port_pri == p && gap_port_time(gap_frame_bytes(cfg[l]), p) > hold) hold = gap_port_time(gap_frame_bytes(cfg[l]), p);
+        end
+      end
+      for (int l = 0; l < ld_links; l++) links += cfg[l].port_pri == p;
+      ld_lat_wait[p] = axc_wait;
+      bound = MDL_PIPE_DEPTH + hold + axc_wait;
+      ld_lat_bound[p] = (ld_guard_rule && !ld_unaligned && mdl_guard >= MDL_PIPE_DEPTH) ? LD_LAT_TARGET
+                      : imax(LD_LAT_TARGET, $rtoi($ceil(bound)));
+      if (bound <= LD_LAT_TARGET) basis = "the target";
+      else if (ld_lat_bound[p] == LD_LAT_TARGET) basis = "the target by the GUARD rule";
+      else basis = "outside the 200-cycle rule";
+      if (links > 0) begin
+        $display("port %0d: AxC wait %0.1f cycles, D %0d, slack and beat %0.1f, latency bound %0d cycles (%s)", p, axc_wait,
+                 MDL_PIPE_DEPTH, hold, ld_lat_bound[p], basis);
+      end
+    end
   endfunction
 
   // Longest wait of an AxC packet behind the others that fall due with it on
@@ -1157,6 +1301,7 @@
              ld_draws_refused, restart, ld_short_port[0], ld_short_port[1], ld_links_on(0), ld_links_on(1));
     ld_links = 4;
     ld_min_compared = 256;
+    ld_unaligned = 1;
     // The egress plays at least L hyperframes after the delay, so that the
     // first L, which have no control source, are all counted lost
     ld_phase_hf = '{1, 2 + longest / (bf_period_milli * HF_BF / 1000), 1 + lag, 0};
@@ -1180,6 +1325,7 @@
     ld_min_compared = 512;
     ld_phase_hf = '{2, 2, 0, 0};
     ld_hold = 1;
+    ld_guard_by_rule();
   endfunction
 
   // VSD of 2000 bytes and Ctrl_AxC of 1600 bytes per hyperframe in seven
@@ -1212,6 +1358,7 @@
     ld_links = 1;
     ld_min_compared = 2048;
     ld_phase_hf = '{10, 0, 0, 0};
+    ld_guard_by_rule();
   endfunction
 
   // One link with five-byte beats that straddle its 16-byte basic frames
@@ -1233,6 +1380,7 @@
     ld_links = 1;
     ld_min_compared = 256;
     ld_phase_hf = '{1, 3, 1, 0};
+    ld_guard_by_rule();
   endfunction
 
   // Short two-port case at a compressed basic-frame period: odd flow_ids of
@@ -1258,6 +1406,35 @@
     ld_phase_hf = '{1, 3, 1, 0};
     ld_cross = 1;
     ld_figures = 1;
+    ld_guard_by_rule();
+  endfunction
+
+  // The placement example of the interface chapter: two links on port 0,
+  // each with two 1200-bit containers at N_bf 10, on phases 0 and 2 and on
+  // phases 4 and 6, with 1529-byte VSD segments and GUARD 200. The chapter
+  // accepts it and states that no AxC packet waits for another.
+  function automatic void setup_example();
+    for (int l = 0; l < 2; l++) begin
+      link_cfg c = cfg[l];
+      full_link(l, 10, 30, 46, 26);
+      c.port_pri = 0;
+      c.port_bak = 1;
+      for (int a = 0; a < 32; a++) begin
+        c.axc_en[a] = 0;
+        c.flow_en[a] = 0;
+      end
+      axc_flow(l, 0, 1200, 0, 4 * l, 0, 0);
+      axc_flow(l, 1, 1200, 1200, 4 * l + 2, 1, 1);
+      ld_fcm_frames[l] = 2;
+    end
+    ld_fcm_bytes = 1514;
+    ld_links = 2;
+    ld_min_compared = 512;
+    ld_phase_hf = '{1, 3, 1, 0};
+    ld_figures = 1;
+    ld_all_flow_counters = 1;
+    mdl_guard = 200;
+    ld_guard_rule = 1;
   endfunction
 
   function automatic void print_figures(longint span);
@@ -1270,15 +1447,6 @@
       $display("link %0d: %0d AxC packets, %0d payload bytes in %0d cycles, %0.3f Gb/s of AxC payload", l,
                ld_tx_axc[l], ld_tx_payload[l], span, gbps);
       if (ld_tx_axc[l] < due) fail($sformatf("link %0d: %0d AxC packets in the span, below the line rate", l, ld_tx_axc[l]));
-    end
-    if (ld_lat_on) begin
-      for (int p = 0; p < 2; p++) begin
-        $display("port %0d: %0d AxC packets, worst latency %0d cycles after the last ingress beat (%s), target %0d, %0d missed",
-                 p, ld_lat_pkts[p], ld_lat_worst[p], ld_lat_worst_at[p], LD_LAT_TARGET, ld_lat_missed[p]);
-        $display("port %0d: worst margin %0d cycles against the packet fill time plus %0d", p, ld_lat_fill_margin[p],
-                 LD_LAT_TARGET);
-        if (ld_lat_pkts[p] == 0) fail($sformatf("port %0d: no AxC packet measured", p));
-      end
     end
     if (ld_cross) begin
       for (int l = 0; l < ld_links; l++) begin
@@ -1298,6 +1466,20 @@
     for (int p = 0; p < 2; p++) begin
       if (ld_hold) $display("port %0d: %0d frames held for 40 us and released at 25 Gb/s, %0d more paced behind them", p,
                             ld_held[p], ld_paced[p]);
+    end
+  endfunction
+
+  function automatic void print_latency();
+    if (!ld_lat_on) return;
+    for (int p = 0; p < 2; p++) begin
+      int links = 0;
+      for (int l = 0; l < ld_links; l++) links += cfg[l].port_pri == p && gap_has_axc(cfg[l]);
+      if (links == 0 && ld_lat_pkts[p] == 0) continue;
+      $display("port %0d: %0d AxC packets, worst latency %0d cycles after the last ingress beat (%s), bound %0d, %0d missed",
+               p, ld_lat_pkts[p], ld_lat_worst[p], ld_lat_worst_at[p], ld_lat_bound[p], ld_lat_missed[p]);
+      $display("port %0d: worst margin %0d cycles against the packet fill time plus %0d", p, ld_lat_fill_margin[p],
+               LD_LAT_TARGET);
+      if (ld_lat_pkts[p] == 0) fail($sformatf("port %0d: no AxC packet measured", p));
     end
   endfunction
 
@@ -1371,6 +1553,7 @@
       "burst": setup_burst();
       "segments": setup_segments();
       "cross_short": setup_cross();
+      "example": setup_example();
       "b40": setup_b40();
       "b40_draw": begin
         ld_b40_draw = 1;
@@ -1380,6 +1563,8 @@
     endcase
     if (errors > 0) return;
     for (int l = 0; l < ld_links; l++) print_link(l);
+    ld_lat_on = 1;
+    ld_lat_plan();
     ld_jitter_roe_only = 1;
     loop_jitter = ld_hold ? 0 : ld_jitter;
     global_setup();
@@ -1435,6 +1620,7 @@
     freeze_far_end();
 
     if (ld_figures) print_figures(span);
+    print_latency();
     for (int l = 0; l < ld_links; l++) begin
       check_load_link(l, ld_min_compared, ld_fcm_frames[l]);
       running[l] = 1;
@@ -1442,6 +1628,13 @@
     check_load_ports();
     expect_egress_running(running);
   endtask
+
+  function automatic void ld_m1_latency();
+    ld_links = 1;
+    ld_guard_by_rule();
+    ld_lat_on = 1;
+    ld_lat_plan();
+  endfunction
 
   // METHOD 1 BLOCKS OVER SEVERAL HYPERFRAMES
   // Blocks of 2^9 to 2^15 basic frames on one link, with N_st inside one
@@ -1464,10 +1657,12 @@
       cfg[0].axc_nst[c] = nst[c];
       first += nc[c];
     end
+    ld_m1_latency();
     global_setup();
     start_link(0, 0, 0);
     run_hyperframes(0, 20);
     freeze_far_end();
+    print_latency();
     check_link(0, 16 * 256);
     for (int c = 0; c < 8; c++) check_flow_counters(0, c, phase[c]);
   endtask
@@ -1501,6 +1696,7 @@
       cfg[0].axc_nst[c] = nst[c];
       first += nc[c];
     end
+    ld_m1_latency();
     global_setup();
     start_link(0, 0, 140);
     block_end = (grid_origin[0] + (longint'(1) << k)) % POS_MOD;
@@ -1508,6 +1704,7 @@
              (block_end / 256) % 150);
     run_hyperframes(0, hyperframes);
     freeze_far_end();
+    print_latency();
 
     // Every egress basic frame from the origin to past the block end compared
     $display("link 0: egress from position %0d to %0d, %0d basic frames compared", eg_first_pos[0], eg_pos[0],
@@ -1542,6 +1739,7 @@
       "load_m1_blocks": test_load_m1_blocks();
       "load_m1_k13": test_load_m1_end(13);
       "load_m1_k15": test_load_m1_end(15);
+      "load_example_n10": load_test("example");
       default: found = 0;
     endcase
   endtask
