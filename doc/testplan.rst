@@ -266,6 +266,167 @@ Its cover point is kept so that a change to that rule shows, and it is
 waived in ``dv/coverage_waivers.txt`` with a line ``cover:c_lev_fco_crc``
 and the reason. A waived point at zero does not fail the target.
 
+Latency
+-------
+
+Every load test of ``tb_top_load`` that carries traffic measures the latency
+of every AxC packet. It is counted from the ingress beat that carries the
+last bit of the container in the packet's last basic frame to the packet's
+first beat taken at the port (``tx_tvalid`` and ``tx_tready``). The monitor
+sits at the near port, ahead of the network model, so delay variation,
+holds, loss and reordering do not reach it and every load test can measure
+it. A packet above its bound fails the test.
+
+The bound follows the guard band of the interface chapter. A packet waits
+for the close-to-port depth D (48 cycles), for at most one non-AxC frame
+that the guard let start (the slack S, plus one beat interval of the framer
+for the close estimate), and for the AxC packets of its port that closed
+before it (W). The testbench computes W from the close time of every
+container, that is the beat that carries its last byte, and serves the
+packets of a port in close order over two periods with aligned framers.
+
+- When GUARD is set by the software rule and is at least D, the bound is
+  200 cycles.
+- When the rule gives a GUARD below D, the interface chapter gives no
+  200-cycle figure. The bound is then ``D + S + beat + W``, or 200 when that
+  is lower.
+- With framers that are not aligned (``load_rand``, ``load_b40_draw``) a
+  packet can also wait behind the runs of the other links. W then adds one
+  period of the AxC packets of every link on the port, and the port time of
+  the longest non-AxC frame stands in for S, because a frame forced out by
+  its maximum wait can take the port. These bounds lie far above 200 cycles,
+  so the random seeds check the bound of the rule and not the target.
+
+The software rule takes the longest wait from the phases alone, as the
+register chapter example does, and every container of a phase is counted as
+closing at the start of it. The staggered placement (``+PLACE=stagger``)
+puts container ``13*i mod 32`` on phase ``floor(13*i/32)`` at N_bf 28, so
+the containers of one phase are 122 bytes apart in the basic frame and
+successive closes of a port are about one packet's port time (57.4 cycles)
+apart. Its GUARD is taken from the close times instead (W 2.6 cycles and one
+beat, GUARD 193). ``load_full_long`` uses this placement, which the port gap
+check accepts with 1,529-byte VSD and 1,518-byte fast C&M frames (free time
+366.27 cycles against two gaps of 140.7), while the placement of the
+register chapter example is refused at any GUARD the rule allows.
+
+``load_example_n10`` runs the placement example of the interface chapter:
+two links on port 0, each with two 1,200-bit containers at N_bf 10, on
+phases 0 and 2 and on phases 4 and 6, 1,529-byte VSD segments, two
+1,514-byte fast C&M frames per link and GUARD 200. The chapter accepts it
+and states that no AxC packet waits for another, so the bound is 200 cycles.
+Counted from the close times, a container 0 packet of link 1 closes 229.4
+cycles after the container 1 packet of link 0, which takes 285.7 cycles of
+port time, so W is 53.6 cycles.
+
+These tests carry traffic and measure no latency:
+
+- the port failure, reset and slow C&M hold tests of the other groups,
+  because after a failover a port carries links that the port gap check
+  does not cover;
+- ``load_refuse`` and ``load_gap``, which only commit;
+- ``load_full_nbf48`` and ``load_full_long_nbf32``, whose commits are
+  refused with PORT_GAP as the model predicts.
+
+The figures below were measured on the RTL of this tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - GUARD
+     - W, cycles
+     - Bound, cycles
+     - Worst, cycles
+     - Result
+   * - ``load_full``, ``load_full_cross``
+     - 85
+     - 154.4
+     - 200
+     - 219
+     - 11 of 2,277 packets above the bound on each port
+   * - ``load_full_stagger``
+     - 193
+     - 2.6
+     - 200
+     - 297
+     - 6 of 2,277 above on each port
+   * - ``load_full_long``
+     - 193
+     - 2.6
+     - 200
+     - 291
+     - 30 of 2,277 above on each port
+   * - ``load_example_n10``
+     - 200
+     - 53.6
+     - 200
+     - 621
+     - 35 of 406 above
+   * - ``load_jitter``
+     - 31
+     - 118.7
+     - 200
+     - 163
+     - passed
+   * - ``load_burst``
+     - 31
+     - 118.7
+     - 200
+     - 163
+     - passed
+   * - ``load_cross``
+     - 103
+     - 66.5
+     - 200
+     - 110
+     - passed
+   * - ``load_segments``
+     - 200
+     - 0
+     - 200
+     - 47
+     - passed
+   * - ``load_m1_blocks``
+     - 135
+     - 44.8
+     - 200
+     - 98
+     - passed
+   * - ``load_b40``
+     - 0
+     - 148.5
+     - 244
+     - 177
+     - passed
+   * - ``load_rand_s1``
+     - 200
+     - 3,248.7 and 3,802.1
+     - 3,581 and 4,123
+     - 1,268 and 1,484
+     - passed
+   * - ``load_rand_s2``
+     - 200
+     - 1,385.1 and 386.3
+     - 1,705 and 719
+     - 641 and 301
+     - passed
+   * - ``load_rand_s3`` (every link on port 1)
+     - 200
+     - 9,006.5
+     - 9,210
+     - 3,096
+     - passed
+   * - ``load_b40_draw``
+     - 200
+     - 768.5 and 2,054.3
+     - 1,101 and 2,387
+     - 240 and 923
+     - passed
+
+Where two figures are given, they are those of port 0 and port 1. The seeds
+of ``dv/tests_long.txt``, ``load_m1_k13`` and ``load_m1_k15`` carry the same
+check and were not run with it.
+
 Results
 -------
 

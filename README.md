@@ -272,7 +272,9 @@ block end, 180 s and 451 s of processor time).
 | Latency | missed, worst 237 cycles, 162 of 1,306 packets per port above 200 | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48_g200`, `make test-long` |
 | Latency at N_bf 28 | missed, worst 219 cycles, 11 of 2,277 packets above 200 on each port | N_bf 28 with every control flow as above, containers over 13 basic frames in reverse order, GUARD 85 | `load_full`, `load_full_cross`, `make test` |
 | Latency with long control frames | missed, worst 238 cycles, 12 of 1,984 packets per port above 200, 9.153 to 9.163 Gb/s of AxC payload per link | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, GUARD 200 | `load_full_long_nbf32_g200`, `make test-long` |
-| Latency with long control frames at N_bf 28 | not measured, link 1 refused with PORT_GAP (free 366.3 cycles, gaps need 497.4) | N_bf 28, frames as in the row above, containers over 13 basic frames, GUARD 85 | `load_full_long`, `make test` |
+| Latency with long control frames at N_bf 28 | missed, worst 291 cycles, 30 of 2,277 packets above 200 on each port | N_bf 28, frames as in the row above, container 13*i mod 32 on phase floor(13*i/32), GUARD 193 from the close times | `load_full_long`, `make test` |
+| Latency at N_bf 28 with staggered containers | missed, worst 297 cycles, 6 of 2,277 packets above 200 on each port | as `load_full` with the containers of `load_full_long`, GUARD 193 | `load_full_stagger`, `make test` |
+| Latency of the interface chapter's placement example | missed, worst 621 cycles, 35 of 406 packets above 200 | two links on port 0, two 1,200-bit containers each at N_bf 10, 1,529-byte VSD segments, GUARD 200 | `load_example_n10`, `make test` |
 
 These cases are not met:
 
@@ -286,11 +288,12 @@ These cases are not met:
   latency fell from 278 to 219 cycles.
 - In `load_full_cross` no link arrives on both ports at once with the
   placement of `load_full`.
-- `load_full_long` sets GUARD by the same rule as `load_full`, and its
-  commits are refused, as the register chapter says for 1518-byte fast C&M
-  frames. Over 16 basic frames the two runs of a port no longer fit in the
-  period. With `+GUARD=151`, the lowest value the check accepts, the worst
-  latency was 449 cycles with the containers placed in forward order.
+- With the placement of `load_full`, the commits of `load_full_long` are
+  refused at any GUARD the rule allows, as the register chapter says for
+  1518-byte fast C&M frames. `load_full_long` therefore staggers the
+  containers so that successive closes of a port are about one packet's port
+  time apart. The check then accepts GUARD 193, and the latency is missed as
+  in the table. The test plan gives the latency bound of every load test.
 - With the same frames at N_bf 23 the free time is 245.4 cycles against two
   gaps of 133.7 cycles, so the second link of each port is refused with
   PORT_GAP at GUARD 200. The lowest accepted GUARD is 212
