@@ -1129,8 +1129,9 @@
 
   // Latency bound of each port. The pipeline depth D, the guard slack S, one
   // beat interval for the close estimate and the AxC wait W add up to 200 when
-  // GUARD follows the software rule with A of at least D. Otherwise the
-  // interface chapter gives no 200-cycle figure and the sum is the bound.
+  // GUARD follows the software rule with A of at least D. When the rule gives
+  // A below D the interface chapter has no 200-cycle figure and the sum is the
+  // bound. A GUARD from the command line keeps 200.
   // With unaligned framers a packet can also wait behind a period of every
   // link on its port, and a frame forced out by its maximum wait can take
   // the port for its whole port time.
@@ -1166,8 +1167,8 @@
       for (int l = 0; l < ld_links; l++) links += cfg[l].port_pri == p;
       ld_lat_wait[p] = axc_wait;
       bound = MDL_PIPE_DEPTH + hold + axc_wait;
-      ld_lat_bound[p] = (ld_guard_rule && !ld_unaligned && mdl_guard >= MDL_PIPE_DEPTH) ? LD_LAT_TARGET
-                      : imax(LD_LAT_TARGET, $rtoi($ceil(bound)));
+      ld_lat_bound[p] = (ld_unaligned || (ld_guard_rule && mdl_guard < MDL_PIPE_DEPTH)) ? imax(LD_LAT_TARGET, $rtoi($ceil(bound)))
+                      : LD_LAT_TARGET;
       if (bound <= LD_LAT_TARGET) basis = "the target";
       else if (ld_lat_bound[p] == LD_LAT_TARGET) basis = "the target by the GUARD rule";
       else basis = "outside the 200-cycle rule";
