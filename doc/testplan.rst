@@ -285,8 +285,8 @@ before it (W). The testbench computes W from the close time of every
 container, that is the beat that carries its last byte, and serves the
 packets of a port in close order over two periods with aligned framers.
 
-- When GUARD is set by the software rule and is at least D, the bound is
-  200 cycles.
+- When GUARD is set by the software rule and is at least D, or is given on
+  the command line, the bound is 200 cycles.
 - When the rule gives a GUARD below D, the interface chapter gives no
   200-cycle figure. The bound is then ``D + S + beat + W``, or 200 when that
   is lower.
@@ -324,8 +324,8 @@ These tests carry traffic and measure no latency:
   because after a failover a port carries links that the port gap check
   does not cover;
 - ``load_refuse`` and ``load_gap``, which only commit;
-- ``load_full_nbf48`` and ``load_full_long_nbf32``, whose commits are
-  refused with PORT_GAP as the model predicts.
+- ``load_full_nbf48``, whose commit is refused with PORT_GAP as the model
+  predicts.
 
 The figures below were measured on the RTL of this tree.
 
@@ -356,6 +356,18 @@ The figures below were measured on the RTL of this tree.
      - 200
      - 291
      - 30 of 2,277 above on each port
+   * - ``load_full_long_nbf32``
+     - 195
+     - 1.2
+     - 200
+     - 174
+     - passed
+   * - ``load_full_long_nbf32_g200``
+     - 200
+     - 1.2
+     - 200
+     - 174
+     - passed
    * - ``load_example_n10``
      - 200
      - 53.6
@@ -423,9 +435,10 @@ The figures below were measured on the RTL of this tree.
      - 240 and 923
      - passed
 
-Where two figures are given, they are those of port 0 and port 1. The seeds
-of ``dv/tests_long.txt``, ``load_m1_k13`` and ``load_m1_k15`` carry the same
-check and were not run with it.
+Where two figures are given, they are those of port 0 and port 1. The other
+tests of ``dv/tests_long.txt`` (seeds 4 to 65 of ``load_rand``,
+``load_full_nbf48_g200``, ``load_m1_k13`` and ``load_m1_k15``) carry the
+same check and were not run with it.
 
 Results
 -------

@@ -251,13 +251,14 @@ ingress does not use. The test now waits for each link's own live
 hyperframe, and the load checks decode the framer's slow C&M line from the
 live hyperframe against the frames sent.
 
-Of the other tests of `make test-long`, `load_full_nbf48` and
-`load_full_long_nbf32` now take GUARD from the software rule (71 and 70), and
-link 1 of each is refused with PORT_GAP, as the model predicts, so they
-measure no latency and are listed in `dv/known_issues.txt`.
-`load_full_nbf48_g200` and `load_full_long_nbf32_g200` run the same loads at
-GUARD 200, where the commits are accepted. Those figures below come from one
-run of each by hand on the RTL of `cc37283`. `load_m1_k13` and `load_m1_k15`
+Of the other tests of `make test-long`, `load_full_nbf48` takes GUARD from
+the software rule (71), and link 1 is refused with PORT_GAP, as the model
+predicts, so it measures no latency and is listed in `dv/known_issues.txt`.
+`load_full_nbf48_g200` runs the same load at GUARD 200, where the commits are
+accepted. Its figures below come from one run by hand on the RTL of
+`cc37283`. `load_full_long_nbf32` and `load_full_long_nbf32_g200` stagger
+their containers as `load_full_long` does, take GUARD 195 from the close
+times or 200 from the command line, and pass. `load_m1_k13` and `load_m1_k15`
 pass (8,926 and 33,502 egress basic frames compared bit-exact across the
 block end, 180 s and 451 s of processor time).
 
@@ -271,7 +272,7 @@ block end, 180 s and 451 s of processor time).
 | Playout delay with every control flow at N_bf 28 | 978 egress basic frames compared per link, delay 6,597 cycles against 6,588 programmed, variation 1 cycle | N_bf 28 with every control flow as above | `load_full`, `load_full_cross`, `make test` |
 | Latency | missed, worst 237 cycles, 162 of 1,306 packets per port above 200 | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48_g200`, `make test-long` |
 | Latency at N_bf 28 | missed, worst 219 cycles, 11 of 2,277 packets above 200 on each port | N_bf 28 with every control flow as above, containers over 13 basic frames in reverse order, GUARD 85 | `load_full`, `load_full_cross`, `make test` |
-| Latency with long control frames | missed, worst 238 cycles, 12 of 1,984 packets per port above 200, 9.153 to 9.163 Gb/s of AxC payload per link | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, GUARD 200 | `load_full_long_nbf32_g200`, `make test-long` |
+| Latency with long control frames | met, worst 174 cycles, no packet of 1,984 per port above 200, 9.163 Gb/s of AxC payload per link | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, staggered containers, GUARD 195 (also 174 cycles at GUARD 200) | `load_full_long_nbf32`, `load_full_long_nbf32_g200`, `make test-long` |
 | Latency with long control frames at N_bf 28 | missed, worst 291 cycles, 30 of 2,277 packets above 200 on each port | N_bf 28, frames as in the row above, container 13*i mod 32 on phase floor(13*i/32), GUARD 193 from the close times | `load_full_long`, `make test` |
 | Latency at N_bf 28 with staggered containers | missed, worst 297 cycles, 6 of 2,277 packets above 200 on each port | as `load_full` with the containers of `load_full_long`, GUARD 193 | `load_full_stagger`, `make test` |
 | Latency of the interface chapter's placement example | missed, worst 621 cycles, 35 of 406 packets above 200 | two links on port 0, two 1,200-bit containers each at N_bf 10, 1,529-byte VSD segments, GUARD 200 | `load_example_n10`, `make test` |
