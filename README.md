@@ -183,8 +183,10 @@ port.
 | Playout delay with every control flow at N_bf 28 | to be measured on the release tree | N_bf 28 with every control flow as above | `load_full`, `load_full_cross`, `make test` |
 | Latency: fill time plus 200 cycles | to be measured on the release tree | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48_g200`, `make test-long` |
 | Latency at N_bf 28 | to be measured on the release tree | N_bf 28 with every control flow, containers over 13 basic frames in reverse order, GUARD 85 | `load_full`, `load_full_cross`, `make test` |
-| Latency with long control frames | to be measured on the release tree | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, GUARD 200 | `load_full_long_nbf32_g200`, `make test-long` |
-| Latency with long control frames at N_bf 28 | to be measured on the release tree | N_bf 28, frames as in the row above, containers over 13 basic frames, GUARD 85 | `load_full_long`, `make test` |
+| Latency with long control frames | to be measured on the release tree | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, staggered containers, GUARD 195 and 200 | `load_full_long_nbf32`, `load_full_long_nbf32_g200`, `make test-long` |
+| Latency with long control frames at N_bf 28 | to be measured on the release tree | N_bf 28, frames as in the row above, container 13*i mod 32 on phase floor(13*i/32), GUARD 193 from the close times | `load_full_long`, `make test` |
+| Latency at N_bf 28 with staggered containers | to be measured on the release tree | as `load_full` with the containers of `load_full_long`, GUARD 193 | `load_full_stagger`, `make test` |
+| Latency of the interface chapter's placement example | to be measured on the release tree | two links on port 0, two 1,200-bit containers each at N_bf 10, 1,529-byte VSD segments, GUARD 200 | `load_example_n10`, `make test` |
 | Playout writer period, 64 / 256 / 1500-byte packets | to be measured on the release tree | unit bench, packets queued at once, reader running | `unit_pob_rate64`, `unit_pob_rate256`, `unit_pob_rate1500`, `make test` |
 | Tests of `dv/tests.txt` passing | to be measured on the release tree | whole suite | `make test` |
 
