@@ -175,6 +175,48 @@ module cj_axc_gather #(
       .count   (axg_gq_count)
   );
 
+  // GRID KEEPER
+  localparam G_BANK = 74;
+  localparam G_POS_LSB = 75;
+  localparam G_RESTART = 103;
+  localparam G_FIRST = 104;
+  localparam G_RESYNC = 105;
+
+  wire        axg_grid_busy;
+  wire        axg_grid_keep;
+  wire        axg_grid_we;
+  wire [ 3:0] axg_grid_pair;
+  wire [15:0] axg_grid_cnt;
+  wire [29:0] axg_grid_blk;
+  wire [57:0] axg_grid_dist;
+  wire        axg_ld_frame = axg_gq_pop && axg_gq_head[G_FIRST] && !axg_gq_head[G_RESTART];
+  wire        axg_ld_restart = axg_gq_pop && axg_gq_head[G_RESTART];
+
+  cj_axg_grid #(
+      .AXC_N(AXC_N)
+  ) u_grid (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .axg_nbf_m1_b0(axg_nbf_m1_b0),
+      .axg_nbf_m1_b1(axg_nbf_m1_b1),
+      .axg_cfg_nc   (axg_cfg_nc),
+      .axg_cfg_phase(axg_cfg_phase),
+      .axg_cfg_kmask(axg_cfg_kmask),
+      .axg_cfg_dinit(axg_cfg_dinit),
+      .axg_frame    (axg_ld_frame),
+      .axg_restart  (axg_ld_restart),
+      .axg_resync   (axg_gq_head[G_RESYNC]),
+      .axg_pos      (axg_gq_head[G_POS_LSB+:28]),
+      .axg_bank     (axg_gq_head[G_BANK]),
+      .axg_grid_busy(axg_grid_busy),
+      .axg_grid_keep(axg_grid_keep),
+      .axg_grid_we  (axg_grid_we),
+      .axg_grid_pair(axg_grid_pair),
+      .axg_grid_cnt (axg_grid_cnt),
+      .axg_grid_blk (axg_grid_blk),
+      .axg_grid_dist(axg_grid_dist)
+  );
+
   // CUTTING
   wire        axg_room;
   wire [ 2:0] axg_cut_inflight;
@@ -209,6 +251,13 @@ module cj_axc_gather #(
       .axg_q_head    (axg_gq_head),
       .axg_q_pop     (axg_gq_pop),
       .axg_room      (axg_room),
+      .axg_grid_busy (axg_grid_busy),
+      .axg_grid_keep (axg_grid_keep),
+      .axg_grid_we   (axg_grid_we),
+      .axg_grid_pair (axg_grid_pair),
+      .axg_grid_cnt  (axg_grid_cnt),
+      .axg_grid_blk  (axg_grid_blk),
+      .axg_grid_dist (axg_grid_dist),
       .axg_mask_re   (axg_mask_re),
       .axg_mask_raddr(axg_mask_raddr),
       .axg_mask_rdata(axg_mask_rdata),

@@ -20,6 +20,13 @@ module cj_axg_cut #(
     input  wire [       105:0] axg_q_head,
     output wire                axg_q_pop,
     input  wire                axg_room,
+    input  wire                axg_grid_busy,
+    input  wire                axg_grid_keep,
+    input  wire                axg_grid_we,
+    input  wire [         3:0] axg_grid_pair,
+    input  wire [        15:0] axg_grid_cnt,
+    input  wire [        29:0] axg_grid_blk,
+    input  wire [        57:0] axg_grid_dist,
     output wire                axg_mask_re,
     output wire [         8:0] axg_mask_raddr,
     input  wire [        31:0] axg_mask_rdata,
@@ -119,12 +126,12 @@ module cj_axg_cut #(
   end
 
   // Restart waits until no cut piece is ahead in S1 or S2, because S2 owns
-  // the open bits.
+  // the open bits, and until the grid keeper has written every container.
   wire axg_can_issue = axg_room && !axg_mask_busy;
   wire axg_drain = (axg_valid_s1 && !axg_flush_s1) || (axg_valid_s2 && !axg_flush_s2);
   wire axg_in_restart = axg_valid_g && axg_restart_g;
   wire axg_do_flush = axg_in_restart && !axg_drain && (axg_open != {N{1'b0}}) && axg_can_issue;
-  wire axg_do_fresh = axg_in_restart && !axg_drain && (axg_open == {N{1'b0}});
+  wire axg_do_fresh = axg_in_restart && !axg_drain && (axg_open == {N{1'b0}}) && !axg_grid_busy;
   wire axg_do_piece = axg_valid_g && !axg_restart_g && (axg_hit_g != {N{1'b0}}) && axg_can_issue;
   wire [N-1:0] axg_pick_oh = {{(N - 1) {1'b0}}, 1'b1} << axg_pick;
   wire [N-1:0] axg_hit_left = axg_hit_g & ~axg_pick_oh;
@@ -352,6 +359,12 @@ module cj_axg_cut #(
       end
       axg_carry <= {N{1'b0}};
       axg_close <= {N{1'b0}};
+    end else if (axg_grid_we) begin
+      for (ir = 0; ir < 2; ir = ir + 1) begin
+        axg_cnt[{axg_grid_pair[AXC_W-2:0], ir[0]}]  <= axg_grid_cnt[8*ir+:8];
+        axg_blk[{axg_grid_pair[AXC_W-2:0], ir[0]}]  <= axg_grid_blk[BW*ir+:BW];
+        axg_dist[{axg_grid_pair[AXC_W-2:0], ir[0]}] <= axg_grid_dist[DW*ir+:DW];
+      end
     end else if (axg_upd) begin
       axg_cnt[axg_c_s2]   <= axg_bnd ? axg_nbf_m1_s2 : axg_cnt0 - 8'd1;
       axg_blk[axg_c_s2]   <= axg_blk_end ? {BW{1'b0}} : axg_blk0 + 1'b1;
@@ -367,7 +380,7 @@ module cj_axg_cut #(
       axg_open  <= {N{1'b0}};
       axg_fresh <= {N{1'b1}};
     end else if (axg_do_fresh) begin
-      axg_fresh <= {N{1'b1}};
+      axg_fresh <= axg_grid_keep ? {N{1'b0}} : {N{1'b1}};
     end else begin
       if (axg_do_flush) begin
         axg_open <= axg_open & ~axg_f_oh;

@@ -23,6 +23,7 @@ ${CJ_ROOT}/rtl/cj_fcm_egr.v
 ${CJ_ROOT}/rtl/cj_axg_cfg.v
 ${CJ_ROOT}/rtl/cj_axg_pack.v
 ${CJ_ROOT}/rtl/cj_axg_cut.v
+${CJ_ROOT}/rtl/cj_axg_grid.v
 ${CJ_ROOT}/rtl/cj_axg_acc.v
 ${CJ_ROOT}/rtl/cj_axg_fifo2w.v
 ${CJ_ROOT}/rtl/cj_axc_gather.v

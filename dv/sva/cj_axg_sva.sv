@@ -23,7 +23,14 @@ module cj_axg_sva (
     input logic        g_lost,
     input logic        w0_push,
     input logic        w1_push,
-    input logic [ 4:0] wq_count
+    input logic [ 4:0] wq_count,
+    input logic        ld_restart,
+    input logic        ld_resync,
+    input logic [ 7:0] ld_x,
+    input logic        grid_busy,
+    input logic        grid_we,
+    input logic        cut_upd,
+    input logic        cut_in_restart
 );
 
   localparam int GQ_DEPTH = 32;
@@ -64,6 +71,15 @@ module cj_axg_sva (
   a_wq_order :
   assert property (w1_push |-> w0_push);
 
+  // GRID KEEPER
+  // A resume frame starts at X 0, which the keeper's block product relies on
+  a_grid_resume_x0 :
+  assert property (ld_restart && ld_resync |-> ld_x == 8'd0);
+  a_grid_write_held :
+  assert property (grid_we |-> cut_in_restart && !cut_upd);
+  a_grid_busy_held :
+  assert property (grid_busy |-> cut_in_restart);
+
   // TABLE READ DATA
   a_tbl_zero :
   assert property (!$past(reg_tbl_re, 3) |-> axg_tbl_rdata == 32'd0);
@@ -93,5 +109,12 @@ bind cj_axc_gather cj_axg_sva u_axg_sva (
     .g_lost        (axg_g_lost),
     .w0_push       (axg_w0_push),
     .w1_push       (axg_w1_push),
-    .wq_count      (axg_wq_count)
+    .wq_count      (axg_wq_count),
+    .ld_restart    (axg_ld_restart),
+    .ld_resync     (axg_gq_head[105]),
+    .ld_x          (axg_gq_head[82:75]),
+    .grid_busy     (axg_grid_busy),
+    .grid_we       (axg_grid_we),
+    .cut_upd       (u_cut.axg_upd),
+    .cut_in_restart(u_cut.axg_in_restart)
 );
