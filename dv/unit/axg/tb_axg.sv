@@ -4,6 +4,7 @@ module tb_axg;
 
   localparam int NC = 32;
   localparam int CPB = 150;  // core cycles per basic frame, rounded
+  localparam int POS_MOD = 157286400;  // 4096 * 150 * 256 positions
 
   // ADDRESSES, word offsets in the link window
   localparam int A_AXC = 'h800 / 4;
@@ -113,7 +114,7 @@ module tb_axg;
   int errors = 0;
   int checked = 0;
   int words = 0;
-  int seg_k = 0;
+  int origin = 0;  // X 0 of the activation hyperframe
   int last_bank = -1;
 
   // BEAT STREAM
@@ -237,14 +238,17 @@ module tb_axg;
 
   bit force_restart = 0;
 
+  // Grid and blocks count from the activation hyperframe by position, also
+  // across a resynchronization, which only discards the open packets
   task automatic model_bf(input byte unsigned iq[], input int pos, input int b);
+    int seg_k;
     if (b != last_bank || force_restart) begin
-      // A resynchronization discards the open packets, a bank change sends them short
       for (int c = 0; c < NC; c++) if (copen[c]) emit(c, force_restart);
+      if (b != last_bank) origin = pos;
       force_restart = 0;
-      seg_k = 0;
       last_bank = b;
     end
+    seg_k = pmod(pos - origin, POS_MOD);
     for (int c = 0; c < NC; c++) begin
       cont_t ct = cfg[b].c[c];
       int nbf = cfg[b].nbf;
@@ -271,14 +275,13 @@ module tb_axg;
       end
       if (pmod(seg_k + 1 - ct.phase, nbf) == 0) emit(c);
     end
-    seg_k++;
   endtask
 
   // Generates basic frames from position pos0 into the byte stream and the model
   task automatic gen_bfs(input int pos0, input int count, input int bank_from,
                          input int switch_pos);
     for (int k = 0; k < count; k++) begin
-      int pos = pos0 + k;
+      int pos = (pos0 + k) % POS_MOD;
       int b = (pos >= switch_pos) ? bank_from ^ 1 : bank_from;
       int cwb = cfg[b].cwb;
       byte unsigned iq[] = new[15 * cwb];
@@ -399,7 +402,7 @@ module tb_axg;
       copen[c] = 0;
     end
     stream.delete();
-    seg_k     = 0;
+    origin    = 0;
     last_bank = -1;
   endtask
 
@@ -458,6 +461,34 @@ module tb_axg;
         cfg[b].c[c].nst   = nc * 3 + 5;
       end
     end
+  endtask
+
+  // Loses the framer between two runs of basic frames
+  task automatic resync_pulse();
+    repeat (200) @(negedge clk);
+    resync = 1;
+    @(negedge clk);
+    resync = 0;
+    force_restart = 1;
+  endtask
+
+  // Two resynchronizations, the second landing a hyperframe later than the
+  // first run's end, over 25 containers of 37 bits
+  task automatic resync_grid(input int nbf, input int pos0, input string name);
+    clear_model();
+    do_reset();
+    full_area(0, 8, 8, nbf, 37);
+    for (int c = 25; c < NC; c++) cfg[0].c[c].en = 0;
+    program_bank(0);
+    gen_bfs(pos0, 300, 0, 1 << 30);
+    drive(8, 40);
+    resync_pulse();
+    gen_bfs((pos0 + 5 * 256) % POS_MOD, 400, 0, 1 << 30);
+    drive(8, 40);
+    resync_pulse();
+    gen_bfs((pos0 + 9 * 256 + 256 * 150 * 3) % POS_MOD, 300, 0, 1 << 30);
+    drive(8, 40);
+    finish_test(name);
   endtask
 
   initial begin
@@ -564,6 +595,37 @@ module tb_axg;
     gen_bfs(0, 4200, 0, 1 << 30);
     drive(8, 16);
     finish_test("T=16 B=64 method 1 blocks above 256");
+
+    // Grid of the activation hyperframe kept across resynchronizations
+    resync_grid(28, 0, "T=64 B=64 resync at Nbf=28");
+    resync_grid(32, 0, "T=64 B=64 resync at Nbf=32");
+    resync_grid(28, POS_MOD - 3 * 256, "T=64 B=64 resync across the position wrap");
+
+    // Method 1 blocks of 2^9 to 2^15 basic frames across a resynchronization
+    clear_model();
+    do_reset();
+    full_area(0, 2, 8, 28, 0);
+    for (int c = 0; c < NC; c++) cfg[0].c[c].en = 0;
+    begin
+      int nc[7] = '{15, 16, 12, 24, 1, 20, 3};
+      int klog2[7] = '{9, 9, 10, 12, 12, 15, 15};
+      int nst[7] = '{7, 40, 100, 13, 4095, 5, 4000};
+      int phase[7] = '{0, 5, 0, 3, 27, 1, 0};
+      int first = 0;
+      for (int c = 0; c < 7; c++) begin
+        cfg[0].c[2*c+1] = plain(first, nc[c], phase[c]);
+        cfg[0].c[2*c+1].klog2 = klog2[c];
+        cfg[0].c[2*c+1].nst = nst[c];
+        first += nc[c];
+      end
+    end
+    program_bank(0);
+    gen_bfs(0, 700, 0, 1 << 30);
+    drive(8, 16);
+    resync_pulse();
+    gen_bfs(5 * 256, 3100, 0, 1 << 30);
+    drive(8, 16);
+    finish_test("T=16 B=64 method 1 blocks across a resync");
 
     // T=160, B=64 again, with each frame's beats back to back
     clear_model();
