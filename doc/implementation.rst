@@ -1852,3 +1852,9 @@ Not run
   only in the layout summary, and the unit timing above is WC setup.
 * Simulation of the netlist of a whole unit other than ``cj_hdlc_egr``
   (see Netlist simulation) and of the top level, which Icarus cannot compile.
+* Timing of the gather with its grid keeper (``cj_axg_grid``). The
+  figures of ``cj_axc_gather`` above are from the RTL before the keeper was
+  added. The keeper's paths are short (a 7 by 12 bit product and a 29-bit
+  add in separate stages, and four chained 9-bit conditional subtracts),
+  but they have not been through synthesis, because the machine had about
+  5 GB free while the top-level benches were built.

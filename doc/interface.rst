@@ -407,10 +407,37 @@ boundaries. We do not start the count again at each hyperframe, because the
 far end takes the container as one block of ``2^k`` basic frames and would
 read stuffing in place of samples.
 
-After a resynchronization the block count starts again at the hyperframe
-where the tracker takes data again. The gather counts blocks over the basic
-frames it takes, not from their position, and the far end sees the loss as
-a sequence gap in any case.
+A resynchronization moves neither the grid nor the blocks. Basic frame
+``n`` of the count from the origin is the one whose packet boundary and block
+place are used, a boundary falling where ``(n - phase) mod N_bf`` is 0 and
+a method 1 block starting where ``n mod 2^k`` is 0. While the link runs,
+``n`` goes up by one per basic frame taken. The first basic frame after a
+resynchronization gets
+
+``n = n_last + ((p - p_last) mod 157286400)``
+
+where ``p`` is its position and ``p_last`` and ``n_last`` belong to the last
+basic frame taken before the resynchronization. A position here is
+``256 * hyperframe + X``, with the linear hyperframe that the tracker gives
+the beat, and 157,286,400 is the range of positions. Its packets start at the
+first boundary at or after it, and method 1 stuffing follows its place in the
+block. Only a bank change or a reset of the block sets a new origin. Note
+these consequences:
+
+- A BFN correction (TRK_BFN_ERR) changes later positions but not ``n``, so
+  the grid does not move with it.
+- The first hyperframe after a resynchronization is labelled with the BFN
+  counted before the loss, so a loss across a BFN increment is counted with
+  that BFN, and the grid then lies off the positions that the corrected BFN
+  gives, by ``38400 * j mod N_bf`` basic frames for j missed increments.
+- When ``N_bf`` divides 256 and every ``k`` is 8 or less, the result is the
+  same as starting again at the hyperframe where the tracker takes data.
+
+As an example, take N_bf = 28 and an origin at position 0. The last basic
+frame before a resynchronization is at position 299 (n = 299), and the
+tracker takes data again at position 1280 (X=0 of hyperframe 5). Then
+n = 1280, which is 20 modulo 28, so a container of phase 0 opens its first
+packet 8 basic frames later, at X=8.
 
 VSD and Ctrl_AxC flows
 ~~~~~~~~~~~~~~~~~~~~~~

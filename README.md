@@ -479,7 +479,7 @@ file used by several units counts as `shared`.
 | target measurements | with the MAC model at the 25 Gb/s line rate, throughput and playout delay are met at N_bf 28 and 48, and latency is missed in every load test that measures it: worst 219 cycles at N_bf 28 and 237 and 238 cycles in the long loads at GUARD 200, and 449 cycles in `load_full_long` at the lowest GUARD its port gap check accepts (see Measured results) |
 | MAC model rate | the MAC model paces both directions at 25 Gb/s with 20 bytes of preamble and gap per frame; `regs_rx_overflow` alone runs it at the beat rate (36.8 Gb/s). `load_burst` still adds its own receive pacing behind the 40 us hold, which gives the same rate |
 | random configurations | the draw of `load_rand` spans every container slot, up to 16 samples per container, method 1 blocks up to 2^15 basic frames and one to four links per port, and every draw passes the commit rules as the model computes them; all 65 seeds of `make test` and `make test-long` pass, but on three trees (see Measured results); `load_rand` never fails a port |
-| method 1 blocks above 256 basic frames | blocks of 2^9 to 2^15 basic frames run across hyperframes from the origin (interface chapter); `load_m1_blocks` passes nine block ends at k 9 and one at k 12, `unit_axg` block ends at k 9, 10 and 12, and `load_m1_k13` and `load_m1_k15` of `make test-long` one block end each at k 13 and k 15; after a resynchronization the block count starts again at the hyperframe where the tracker resumes; the wider stuffing distance (29 bits) keeps +153.8 ps with the gather timed alone |
+| method 1 blocks above 256 basic frames | blocks of 2^9 to 2^15 basic frames run across hyperframes from the origin (interface chapter); `load_m1_blocks` passes nine block ends at k 9 and one at k 12, `unit_axg` block ends at k 9, 10 and 12, and `load_m1_k13` and `load_m1_k15` of `make test-long` one block end each at k 13 and k 15; the wider stuffing distance (29 bits) keeps +153.8 ps with the gather timed alone |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times and played IQ as zeros; `load_b40_draw` rebuilds that link with the rest of the load drawn as in `load_rand` and does not reproduce it (BLD_UNDERRUN 0, 646 egress basic frames compared without error on that link), and since the method 1 fix it passes |
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero |
