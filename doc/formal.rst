@@ -36,7 +36,7 @@ Proofs
      - unbounded (k = 4)
      - 240 s
      - pass
-     - 71 s
+     - 11 s
    * - ``pkt_page_own``
      - ``cj_pkt_page``
      - 16 pages, 3 flows
@@ -44,7 +44,7 @@ Proofs
      - unbounded (k = 2)
      - 240 s
      - pass
-     - 42 s
+     - 6 s
    * - ``pkt_page_walk``
      - ``cj_pkt_page``
      - 16 pages, 3 flows
@@ -52,7 +52,7 @@ Proofs
      - unbounded (k = 4)
      - 240 s
      - pass
-     - 32 s
+     - 4 s
    * - ``prs_rxq``
      - ``cj_prs_rxq``
      - 16 words, 2 descriptors
@@ -60,7 +60,7 @@ Proofs
      - 32 cycles
      - 900 s
      - pass
-     - 559 s
+     - 124 s
    * - ``sch_queue``
      - ``cj_sch_queue``
      - 6 flows, 16 pages
@@ -68,7 +68,7 @@ Proofs
      - 20 cycles
      - 600 s
      - pass
-     - 425 s
+     - 68 s
    * - ``pob_window_set``
      - ``cj_pob_wr``
      - 2 flows, D 3 or 4
@@ -76,7 +76,7 @@ Proofs
      - 26 cycles
      - 900 s
      - pass
-     - 244 s
+     - 54 s
    * - ``pob_window_once``
      - ``cj_pob_wr``, ``cj_pob_rd``
      - 2 flows, D 3 or 4
@@ -84,14 +84,12 @@ Proofs
      - unbounded
      - 900 s
      - pass
-     - 381 s
+     - 36 s
 
-The figures are those of one ``make formal FORMAL_JOBS=5`` on commit
-``1580ada``, while other jobs kept the load average between 25 and 28 on
-the 8 cores. The whole target took 559 s, set by ``prs_rxq``. It has not
-been timed on a quiet machine. A separate run of ``pob_window_once`` at a
-load near 20 closed in 107 s. After the wrapper was reformatted (``e3b3665``,
-whitespace only) both playout tasks passed again, in 217 s and 213 s.
+The figures are those of one ``make formal FORMAL_JOBS=2`` on commit
+``df759be``, while other jobs kept the five-minute load average near 22
+on the 8 cores. The whole target took about 4 minutes, set by
+``prs_rxq``. It has not been timed on a quiet machine.
 
 Properties
 ----------
@@ -313,13 +311,25 @@ closes one output much faster than three at once. The results differ:
 
 - ``a_play_once`` is proved unbounded by abc pdr (``pob_window_once``).
 - ``a_play_fresh`` did not close. The ``fresh`` task ran out of its 900 s
-  under abc pdr, and so did a copy that kept every position below 32. It
-  is not in ``make formal``, and only its twin checks it.
+  under abc pdr, and so did a copy that kept every position below 32. A
+  run at the smallest size the wrapper allows (one flow, D = 3, so N_bf is
+  1) reached its 170 s limit with pdr at frame 11 and nothing proved. It is
+  not in ``make formal``, and only its twin checks it.
 - ``a_set_window`` did not close under abc pdr in 900 s either, with the
   full reader or with the reader's published position cut to free values
   (the ``set`` task keeps the cut). ``make formal`` runs it as a bounded
   check with abc bmc3 at 26 cycles. In a trial run bmc3 reached 26 cycles
   in about two minutes and spent over three more on the 27th.
+
+A bounded run of ``a_play_fresh`` does not fit either. The first play of
+the tracked entry comes at cycle 27 at the earliest, and a stale play needs
+a lap on top. A bmc3 run of the ``fresh`` property to 32 cycles passed the
+first 26 cycles in 2 s of solver time and was still on cycle 27 when it
+reached its 420 s limit. An unbounded proof needs invariants that tie the
+entry's lap and position to the reader's ``f``, slot and lap, and every
+packet in the writer to its snapshot. Those rest on the window rule, which
+is proved only to 26 cycles, and they are not written. The property
+therefore stays out of ``make formal`` until they are.
 
 The bound of ``pob_window_set`` does not cover a lap. The ``reach`` task
 (not in ``make formal``, expected to fail) finds the first set of the
