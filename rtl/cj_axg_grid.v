@@ -35,7 +35,7 @@ module cj_axg_grid #(
   localparam AXC_W = $clog2(AXC_N);
   localparam PAIRS = AXC_N / 2;
   localparam PAIR_LAST = PAIRS - 1;
-  localparam HORNER_STEPS = 7;  // four distance bits per step
+  localparam HORNER_STEPS = 14;  // two distance bits per step
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_DIST = 3'd1;
@@ -58,13 +58,13 @@ module cj_axg_grid #(
   wire          axg_start = axg_restart && axg_resume && (axg_state == ST_IDLE);
 
   // DISTANCE AND ITS RESIDUE
-  // The residue of the label distance modulo N_bf is taken four bits per
+  // The residue of the label distance modulo N_bf is taken two bits per
   // cycle, MSB first, each bit a doubling and one conditional subtract, so no
   // divider is needed and the result is exact for every N_bf.
   reg  [BW-1:0] axg_dist_pos;  // low bits of the distance, for the block count
   reg  [  27:0] axg_shift;
   reg  [   7:0] axg_acc;
-  reg  [   2:0] axg_step;
+  reg  [   3:0] axg_step;
   reg  [  27:0] axg_res_pos;
   reg  [   7:0] axg_g;  // grid residue of the resume frame
   reg  [BW-1:0] axg_b;  // block count of the resume frame
@@ -85,8 +85,6 @@ module cj_axg_grid #(
 
   wire [7:0] axg_h1 = axg_dbl(axg_acc, axg_shift[27], axg_nbf);
   wire [7:0] axg_h2 = axg_dbl(axg_h1, axg_shift[26], axg_nbf);
-  wire [7:0] axg_h3 = axg_dbl(axg_h2, axg_shift[25], axg_nbf);
-  wire [7:0] axg_h4 = axg_dbl(axg_h3, axg_shift[24], axg_nbf);
   wire [8:0] axg_sum = {1'b0, axg_acc} + {1'b0, axg_res};
   wire [7:0] axg_sum_mod = (axg_sum >= axg_nbf) ? axg_sum[7:0] - axg_nbf[7:0] : axg_sum[7:0];
 
@@ -109,7 +107,7 @@ module cj_axg_grid #(
       axg_dist_pos <= {BW{1'b0}};
       axg_shift    <= 28'd0;
       axg_acc      <= 8'd0;
-      axg_step     <= 3'd0;
+      axg_step     <= 4'd0;
       axg_g        <= 8'd0;
       axg_b        <= {BW{1'b0}};
       axg_pair     <= 4'd0;
@@ -139,13 +137,13 @@ module cj_axg_grid #(
           axg_dist_pos <= axg_diff_mod[BW-1:0];
           axg_shift    <= axg_diff_mod;
           axg_acc      <= 8'd0;
-          axg_step     <= 3'd0;
+          axg_step     <= 4'd0;
         end
 
         ST_MOD: begin
-          axg_acc   <= axg_h4;
-          axg_shift <= {axg_shift[23:0], 4'd0};
-          axg_step  <= axg_step + 3'd1;
+          axg_acc   <= axg_h2;
+          axg_shift <= {axg_shift[25:0], 2'd0};
+          axg_step  <= axg_step + 4'd1;
           if (axg_step == HORNER_STEPS - 1) begin
             axg_state <= ST_SUM;
           end
