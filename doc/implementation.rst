@@ -1376,6 +1376,13 @@ on every port, so a port path in these runs may not exist inside the block.
      - +227.7
      - 0
      - 0
+   * - ``cj_axc_gather``
+     - ``e7fc112``
+     - 151,785
+     - 20,108
+     - +87.5
+     - 0
+     - 0
    * - ``cj_sch``
      - ``e33c0dc``
      - 389,615
@@ -1432,6 +1439,12 @@ The changes are these.
   target). On the current RTL the gather alone met timing before the change
   too, so the -167 ps of ``9d5cc16`` did not return. The worst paths now
   end in the group queue ``u_gq``.
+- Gather grid keeper (``e7fc112``). The keeper that carries the packet
+  grid across a resynchronization first took four distance bits per cycle,
+  four chained conditional subtracts, and missed by 151.9 ps on 8
+  endpoints into ``u_grid`` ``axg_acc``. It now takes two bits per cycle.
+  The worst paths run from the word queue count through the group queue
+  pop into ``u_gq`` and the keeper's frame registers (+87.5 ps).
 - Guard (``e33c0dc``). Each port keeps its own copy of every link's due,
   masked with the next values of the link-port and shed registers, so the
   copy equals the masked due in every cycle and the guard's view is no
@@ -1852,9 +1865,3 @@ Not run
   only in the layout summary, and the unit timing above is WC setup.
 * Simulation of the netlist of a whole unit other than ``cj_hdlc_egr``
   (see Netlist simulation) and of the top level, which Icarus cannot compile.
-* Timing of the gather with its grid keeper (``cj_axg_grid``). The
-  figures of ``cj_axc_gather`` above are from the RTL before the keeper was
-  added. The keeper's paths are short (a 7 by 12 bit product and a 29-bit
-  add in separate stages, and four chained 9-bit conditional subtracts),
-  but they have not been through synthesis, because the machine had about
-  5 GB free while the top-level benches were built.
