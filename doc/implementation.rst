@@ -536,6 +536,14 @@ Packetizer lookup, gather cut and guard
   stage (``a_look_*``), and ``unit_pkt`` has a phase with two capped flows
   written back to back while their pages return. Synthesis of ``cj_pkt``
   alone peaks at 6.6 GB.
+- Gather grid keeper. The keeper that carries the packet grid across a
+  resynchronization reduces the frame distance modulo N_bf two bits per
+  cycle. At four bits per cycle, four chained conditional subtracts, it
+  missed by 151.9 ps into ``axg_acc``. With two bits the gather alone meets
+  timing at +87.5 ps after buffering (``make -C syn timing-cj_axc_gather
+  TIMING_UNITS=cj_axc_gather SYNTH_UNITS=cj_axc_gather``, 151,785 cells,
+  20,108 um2). The worst paths run from the word queue count through the
+  group queue pop into ``u_gq`` and the keeper's frame registers.
 - Gather cut. The four-way and eight-way minimums of the next-close search
   are balanced trees of two-way minimums, and the keep count has one
   subtractor per stuffing source, so the distance compare drives only the
