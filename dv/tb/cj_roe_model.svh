@@ -23,6 +23,8 @@
   int     exp_ooo[4][36];
   int     rx_all_pkts[4][36];   // classified arrivals, T=1 included
   longint mdl_first_pos[4][36];
+  longint mdl_watch_from[4] = '{-1, -1, -1, -1};   // position from which the first AxC packet of each flow is kept
+  longint mdl_watch_first[4][32];
 
   function automatic void model_reset(int l);
     for (int f = 0; f < 36; f++) begin
@@ -219,6 +221,7 @@
       end
     end
     mdl_pos_next[l][f] = (p + nbf) % POS_MOD;
+    if (mdl_watch_from[l] >= 0 && p >= mdl_watch_from[l] && mdl_watch_first[l][f] < 0) mdl_watch_first[l][f] = p;
     if (mdl_first_pos[l][f] < 0) mdl_first_pos[l][f] = p;
 
     // Payload bits

@@ -53,6 +53,10 @@
   longint ld_lat_fill_margin[2];      // worst margin against the fill time plus 200
   int     ld_lat_pkts[2];
   int     ld_lat_missed[2];
+  bit [3:0] ld_lat_fail_links = 4'hF;  // links whose misses fail the run at once
+  longint ld_lat_link_worst[4];
+  int     ld_lat_link_pkts[4];
+  int     ld_lat_link_missed[4];
   longint ld_tx_payload[4];           // AxC payload bytes of the measured span
   longint ld_tx_axc[4];
   longint ld_rate_from = -1;
@@ -132,9 +136,12 @@
     if (ld_lat_pkts[p] == 1 || longint'(nbf) * bf_period_milli / 1000 + LD_LAT_TARGET - latency < ld_lat_fill_margin[p]) begin
       ld_lat_fill_margin[p] = longint'(nbf) * bf_period_milli / 1000 + LD_LAT_TARGET - latency;
     end
+    ld_lat_link_pkts[l]++;
+    if (latency > ld_lat_link_worst[l]) ld_lat_link_worst[l] = latency;
     if (latency > target) begin
       ld_lat_missed[p]++;
-      if (ld_lat_missed[p] <= 5) begin
+      ld_lat_link_missed[l]++;
+      if (ld_lat_fail_links[l] && ld_lat_missed[p] <= 5) begin
         fail($sformatf("port %0d link %0d flow %0d packet at HFN %0d X %0d: latency %0d cycles, target %0d", p, l, f,
                        hfn, x, latency, target));
       end

@@ -924,6 +924,11 @@
   localparam int SH_DRAIN_HF = 6;
 
   function automatic void rv_craft_scm(int l, longint seq, byte unsigned body[$], int nbits, output byte unsigned d[$]);
+    rv_craft_seg(l, seq, 1'b1, 1'b1, body, nbits, d);
+  endfunction
+
+  function automatic void rv_craft_seg(int l, longint seq, bit first, bit last, byte unsigned body[$], int nbits,
+                                       output byte unsigned d[$]);
     int pad = (25 + body.size() < 60) ? 60 - 25 - body.size() : 0;
     d.delete();
     push_mac(d, cfg[l].lmac);
@@ -931,13 +936,13 @@
     d.push_back(8'(cfg[l].etype >> 8));
     d.push_back(8'(cfg[l].etype));
     d.push_back(8'h00);
-    d.push_back({2'b01, 6'(cfg[l].flow_id[34])});   // E set
+    d.push_back({1'b0, last, 6'(cfg[l].flow_id[34])});
     d.push_back({1'b0, 7'(seq >> 24)});
     d.push_back(8'(seq >> 16));
     d.push_back(8'(seq >> 8));
     d.push_back(8'(seq));
     d.push_back(8'h00);
-    d.push_back(8'h01);                              // F set
+    d.push_back({7'h00, first});
     d.push_back({1'b0, 3'(nbits % 8), 4'h0});        // valid bits of the last byte
     d.push_back(8'(pad));
     d.push_back(8'h10);
@@ -1323,6 +1328,285 @@
     expect_link_counter(1, LEV_FCI_FRAMES, 2 * DR57_LONG, "FCI_FRAMES");
   endtask
 
+  // SLOW C&M HOLD ACROSS LINKS AND PORTS
+  // Each link's head is set by one complete frame, and sixteen first
+  // segments of P_cm bytes whose second segments never come are then held
+  // on odd numbers after it. A segment 61 or more numbers past the head must
+  // wait at the input while incomplete frames are dropped. The loop-back
+  // holds every RoE frame for DR64_HOLD cycles and releases them at 25 Gb/s
+  // just behind those segments, so the receive buffer fills at the line rate
+  // while they are judged.
+  localparam int DR64_HEADS = 16;
+  localparam int DR64_FIRST_SEQ = 7000;
+  localparam int DR64_ROUNDS = 4;
+  localparam int DR64_REORDER = 6000;
+  localparam int DR64_SETTLE = 3000;
+  localparam int DR64_HOLD = 1000;      // within the 16 basic frames of slack in the playout delay
+
+  // One-segment frame that the far framer must play
+  function automatic void rv_frame_in(int l, int p, longint seq, longint due);
+    byte unsigned body[$];
+    byte unsigned d[$];
+    int nbits = $urandom_range(9, 16);
+    for (int k = 0; k < (nbits + 7) / 8; k++) body.push_back(8'($urandom));
+    if (nbits % 8 != 0) body[body.size()-1] &= 8'(8'hFF << (8 - nbits % 8));
+    scm_sent[l].push_back(body);
+    scm_sent_bits[l].push_back(nbits);
+    rv_craft_seg(l, seq, 1'b1, 1'b1, body, nbits, d);
+    rx_inject(p, d, RX_GOOD, due);
+  endfunction
+
+  // First segment of a frame whose next segment never arrives
+  function automatic void rv_first_in(int l, int p, longint seq, longint due);
+    byte unsigned body[$];
+    byte unsigned d[$];
+    for (int k = 0; k < cfg[l].pcm; k++) body.push_back(8'($urandom));
+    rv_craft_seg(l, seq, 1'b1, 1'b0, body, 8 * cfg[l].pcm, d);
+    rx_inject(p, d, RX_GOOD, due);
+  endfunction
+
+  // Full load, with the far framers of the injected links sending no slow C&M
+  task automatic dr64_start(bit [3:0] injected);
+    setup_full("");
+    if (errors > 0) return;
+    ld_lat_on = 0;
+    for (int l = 0; l < ld_links; l++) print_link(l);
+    ld_jitter_roe_only = 1;
+    global_setup();
+    if (ld_first_refusal() >= 0) begin
+      fail($sformatf("the model refuses link %0d", ld_first_refusal()));
+      return;
+    end
+    for (int l = 0; l < ld_links; l++) configure_link(l, ld_bfn[l], ld_hfn[l]);
+    for (int l = 0; l < ld_links; l++) start_framer(l, ld_bfn[l], ld_hfn[l]);
+    run_hyperframes(0, 1);
+    for (int l = 0; l < ld_links; l++) begin
+      scm_enable[l] = !injected[l];
+      for (int i = 0; i < ld_fcm_frames[l]; i++) fcm_send(l, 48'h02_BB_00_00_00_01, cfg[l].fsa, $urandom_range(60, ld_fcm_max));
+    end
+    run_hyperframes(0, 1);
+  endtask
+
+  // Segments due just ahead of the released loop-back burst
+  function automatic longint dr64_hold();
+    ld_hold_from = longint'(cycle);
+    ld_hold_until = ld_hold_from + DR64_HOLD;
+    ld_hold_on = 1;
+    return ld_hold_until - 40;
+  endfunction
+
+  task automatic dr64_check_link(int l, int frames, int dropped);
+    int matched = check_scm(l);
+    check_link(l, ld_min_compared);
+    check_load_flow_all(l);
+    $display("link %0d: %0d of %0d complete frames at the far framer", l, matched, frames);
+    if (matched != frames) fail($sformatf("link %0d: %0d of %0d complete frames reached the far framer", l, matched, frames));
+    expect_link_counter(l, LEV_HDO_REASM, dropped, "HDO_REASM");
+    expect_link_counter(l, LEV_HDO_FRAMES, frames, "HDO_FRAMES");
+    expect_link_counter(l, LEV_HDO_DUP, 0, "HDO_DUP");
+    expect_link_counter(l, LEV_HDI_FRAMES, 0, "HDI_FRAMES");
+    expect_link_counter(l, LEV_FCI_FRAMES, ld_fcm_frames[l], "FCI_FRAMES");
+    expect_link_counter(l, LEV_FCO_FRAMES, ld_fcm_frames[l], "FCO_FRAMES");
+    if (fco_frames[l] != ld_fcm_frames[l]) fail($sformatf("link %0d: %0d fast C&M frames of %0d reached the far framer", l,
+                                                          fco_frames[l], ld_fcm_frames[l]));
+  endtask
+
+  // Link 0 at P_cm 64. In every round the two segments past the window,
+  // base + 61 and base + 62, arrive on both ports in the same cycle. In
+  // either order the first one judged drops 15 frames and both are then
+  // held, and the reorder wait drops the last incomplete frame. That is 16
+  // counts and 3 frames per round whatever the order.
+  task automatic test_dr64_both_ports();
+    longint base = DR64_FIRST_SEQ;
+    dr64_start(4'b0001);
+    if (errors > 0) return;
+    wr(R_REORDER, 32'(DR64_REORDER));
+    for (int r = 0; r < DR64_ROUNDS; r++) begin
+      rv_frame_in(0, r % 2, base, longint'(cycle) + 20);
+      repeat (400) @(posedge clk);
+
+      for (int i = 0; i < DR64_HEADS; i++) rv_first_in(0, i % 2, base + 1 + 2 * i, longint'(cycle) + 20 + i / 2);
+      repeat (800) @(posedge clk);
+
+      // Listed in sequence order, which is the order at the far framer
+      begin
+        longint due = dr64_hold();
+        rv_frame_in(0, 1, base + 2 * DR64_HEADS + 29, due);
+        rv_frame_in(0, 0, base + 2 * DR64_HEADS + 30, due);
+      end
+      repeat (DR64_REORDER + DR64_SETTLE) @(posedge clk);
+      base += 2 * DR64_HEADS + 31;
+    end
+    run_hyperframes(0, 1);
+    for (int l = 0; l < ld_links; l++) scm_enable[l] = 0;
+    run_hyperframes(0, 1);
+    freeze_far_end();
+
+    for (int l = 1; l < ld_links; l++) check_load_link(l, ld_min_compared, ld_fcm_frames[l]);
+    dr64_check_link(0, 3 * DR64_ROUNDS, DR64_HEADS * DR64_ROUNDS);
+    check_load_ports();
+    expect_egress_running(4'hF);
+  endtask
+
+  // Every link at P_cm 64 holds its sixteen incomplete frames, and one
+  // segment of each link, 62 numbers past its head, then arrives on port 0
+  // back to back. Each drops all sixteen frames and starts a new head.
+  task automatic test_dr64_four_links();
+    longint base[4];
+    dr64_start(4'hF);
+    if (errors > 0) return;
+    for (int l = 0; l < ld_links; l++) begin
+      base[l] = DR64_FIRST_SEQ + 1000 * l;
+      rv_frame_in(l, 0, base[l], longint'(cycle) + 20 + l);
+    end
+    repeat (400) @(posedge clk);
+
+    for (int i = 0; i < DR64_HEADS; i++) begin
+      for (int l = 0; l < ld_links; l++) rv_first_in(l, (i + l) % 2, base[l] + 1 + 2 * i, longint'(cycle) + 20 + 2 * i);
+    end
+    repeat (DR64_SETTLE) @(posedge clk);
+
+    begin
+      longint due = dr64_hold();
+      for (int l = 0; l < ld_links; l++) rv_frame_in(l, 0, base[l] + 2 * DR64_HEADS + 31, due);
+    end
+    run_hyperframes(0, 2);
+    freeze_far_end();
+
+    for (int l = 0; l < ld_links; l++) dr64_check_link(l, 2, DR64_HEADS);
+    check_load_ports();
+    expect_egress_running(4'hF);
+  endtask
+
+  // RESYNCHRONIZATION UNDER FULL LOAD
+  // Framer 0 jumps 37 basic frames on in mid basic frame, and the tracker
+  // takes data again at X=0 of the next hyperframe. The jump is placed where
+  // that hyperframe lies 12 or 16 basic frames off the grid at N_bf 28, so a
+  // grid started again there puts link 0's packets on top of link 1's.
+  // Link 0 carries AxC only, because a lost control word would garble its
+  // control flows. Its window is widened by the jump, since the egress keeps
+  // its timeline and the source then runs 37 basic frames further ahead.
+  localparam int RG_JUMP = 37;
+  localparam int RG_JUMP_X = 100;
+  localparam int RG_JUMP_OFFSET = 24;
+
+  // Loss span of container f: from the packet open at the jump to the first
+  // boundary at or after the resume, both on the grid of the origin
+  function automatic void rg_span(int f, longint origin, longint jump_from, longint resume, output longint open_from,
+                                  output longint first);
+    int nbf = cfg[0].nbf;
+    int phase = cfg[0].axc_phase[f];
+    longint last_taken = jump_from - 1;
+    longint offset = ((last_taken - origin - phase) % nbf + nbf) % nbf;
+    open_from = (offset == nbf - 1) ? last_taken + 1 : last_taken - offset;
+    first = resume + ((origin + phase - resume) % nbf + nbf) % nbf;
+  endfunction
+
+  task automatic test_resync_grid_load();
+    longint origin;
+    longint jump_from;
+    longint resume;
+    longint k;
+    longint open_from[32];
+    longint first[32];
+    int nbf;
+    int missed_before;
+    int pkts_before;
+    setup_full("");
+    if (errors > 0) return;
+    for (int x = 0; x < 256; x++) if (cfg[0].map_cls[x] inside {CLS_SCM, CLS_FCM, CLS_VSD, CLS_CTRL}) cfg[0].map_cls[x] = CLS_NONE;
+    for (int f = 32; f < 36; f++) cfg[0].flow_en[f] = 0;
+    ld_fcm_frames[0] = 0;
+    cfg[0].win += RG_JUMP;
+    ld_lat_fail_links = 4'h0;
+    nbf = cfg[0].nbf;
+    for (int l = 0; l < ld_links; l++) print_link(l);
+    ld_jitter_roe_only = 1;
+    global_setup();
+    if (ld_first_refusal() >= 0) begin
+      fail($sformatf("the model refuses link %0d", ld_first_refusal()));
+      return;
+    end
+    for (int l = 0; l < ld_links; l++) configure_link(l, ld_bfn[l], ld_hfn[l]);
+    for (int l = 0; l < ld_links; l++) start_framer(l, ld_bfn[l], ld_hfn[l]);
+    run_hyperframes(0, 1);
+    for (int l = 0; l < ld_links; l++) begin
+      scm_enable[l] = cfg[l].flow_en[34];
+      for (int i = 0; i < ld_fcm_frames[l]; i++) fcm_send(l, 48'h02_BB_00_00_00_01, cfg[l].fsa, $urandom_range(60, ld_fcm_max));
+    end
+    run_hyperframes(0, 1);
+
+    // Jump where the resumed hyperframe is off the grid and no BFN step is missed
+    origin = grid_origin[0];
+    forever begin
+      while (fr_pos[0] % 256 != RG_JUMP_X || fr_off[0] != RG_JUMP_OFFSET) @(posedge clk);
+      k = fr_pos[0] / 256 + 1 - origin / 256;
+      if (k % 7 inside {3, 4} && fr_pos[0] / 256 % 150 < 148) break;
+      @(posedge clk);
+    end
+    jump_from = fr_pos[0];
+    resume = (jump_from / 256 + 1) * 256;
+
+    // Each container plays zeros from its open packet to its first boundary after the resume
+    for (int f = 0; f < 32; f++) begin
+      rg_span(f, origin, jump_from, resume, open_from[f], first[f]);
+      for (longint p = open_from[f]; p < first[f]; p++) ld_lost_pos[0][f][p] = 1;
+      mdl_watch_first[0][f] = -1;
+    end
+    ld_any_lost = 1;
+    mdl_watch_from[0] = resume;
+    allow_gaps_link[0] = 1;
+    missed_before = ld_lat_link_missed[1];
+    pkts_before = ld_lat_link_pkts[1];
+    fr_pos[0] = jump_from + RG_JUMP;
+    fr_off[0] = 0;
+    $display("framer 0 jumps from HFN %0d X %0d to X %0d, tracker resumes %0d hyperframes after the origin", jump_from / 256 % 150,
+             jump_from % 256, jump_from % 256 + RG_JUMP, k);
+    run_hyperframes(0, 2);
+    for (int l = 0; l < ld_links; l++) scm_enable[l] = 0;
+    run_hyperframes(0, 1);
+    freeze_far_end();
+
+    for (int l = 1; l < ld_links; l++) check_load_link(l, ld_min_compared, ld_fcm_frames[l]);
+    check_load_ports();
+    expect_egress_running(4'hF);
+
+    // Link 0: first packet at the first boundary of the activation grid
+    for (int f = 0; f < 32; f++) begin
+      if (!cfg[0].axc_en[f]) continue;
+      if (mdl_watch_first[0][f] != first[f]) begin
+        fail($sformatf("link 0 flow %0d: first packet after the resynchronization at HFN %0d X %0d, expected X %0d", f,
+                       mdl_watch_first[0][f] / 256 % 150, mdl_watch_first[0][f] % 256, first[f] % 256));
+      end
+      expect_flow_counter(0, f, FEV_LOST, cfg[0].axc_phase[f] + int'(first[f] - open_from[f]), "LOST");
+      expect_flow_counter(0, f, FEV_LATE, 0, "LATE");
+      expect_flow_counter(0, f, FEV_EARLY, 0, "EARLY");
+      expect_flow_counter(0, f, FEV_DUP, 0, "DUP");
+      expect_flow_counter(0, f, FEV_ALIGN, 0, "ALIGN");
+      expect_flow_counter(0, f, FEV_SEQ_GAP, exp_gap[0][f], "SEQ_GAP");
+      expect_flow_counter(0, f, FEV_OOO, exp_ooo[0][f], "OOO");
+    end
+
+    // Link 0: egress compared throughout, with zeros in the loss span
+    $display("link 0: %0d egress basic frames compared, delay %0d..%0d cycles", eg_compared[0], delay_min[0], delay_max[0]);
+    if (eg_compared[0] < ld_min_compared) fail($sformatf("link 0: only %0d egress basic frames compared", eg_compared[0]));
+    expect_link_counter(0, LEV_TRK_RESYNC, 1, "TRK_RESYNC");
+    expect_link_counter(0, LEV_BLD_UNDERRUN, 0, "BLD_UNDERRUN");
+
+    // Link 1 shares port 0 with link 0
+    for (int l = 0; l < ld_links; l++) begin
+      $display("link %0d: %0d AxC packets measured, worst latency %0d cycles, %0d above %0d", l, ld_lat_link_pkts[l],
+               ld_lat_link_worst[l], ld_lat_link_missed[l], LD_LAT_TARGET);
+    end
+    $display("link 1: %0d of %0d packets above %0d before the jump, %0d of %0d after", missed_before, pkts_before,
+             LD_LAT_TARGET, ld_lat_link_missed[1] - missed_before, ld_lat_link_pkts[1] - pkts_before);
+    if (ld_lat_link_pkts[1] == pkts_before) fail("link 1: no AxC packet measured after the jump");
+    if (ld_lat_link_missed[1] != missed_before) begin
+      fail($sformatf("link 1: %0d AxC packets above %0d cycles after the jump", ld_lat_link_missed[1] - missed_before,
+                     LD_LAT_TARGET));
+    end
+  endtask
+
   task automatic run_test_review(string name, output bit found);
     found = 1;
     case (name)
@@ -1345,6 +1629,9 @@
       "dr49_late_commit": test_dr49_late_commit();
       "dr56_shed_drain": test_dr56_shed_drain();
       "dr57_one_condition": test_dr57_one_condition();
+      "dr64_both_ports": test_dr64_both_ports();
+      "dr64_four_links": test_dr64_four_links();
+      "resync_grid_load": test_resync_grid_load();
       default: found = 0;
     endcase
   endtask
