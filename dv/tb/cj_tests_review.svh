@@ -1488,14 +1488,16 @@
   endtask
 
   // RESYNCHRONIZATION UNDER FULL LOAD
-  // Framer 0 jumps 37 basic frames on in mid basic frame, and the tracker
-  // takes data again at X=0 of the next hyperframe. The jump is placed where
-  // that hyperframe lies 12 or 16 basic frames off the grid at N_bf 28, so a
-  // grid started again there puts link 0's packets on top of link 1's.
+  // Framer 0 jumps two packet periods on in mid basic frame, and the tracker
+  // takes data again at X=0 of the next hyperframe, placed 12 or 16 basic
+  // frames off the grid at N_bf 28. A grid started again there puts link 0's
+  // packets on top of link 1's. A jump that is not a whole number of periods
+  // would move link 0's closes in time against link 1's on any grid, and
+  // link 1 would then miss its latency whatever the rule.
   // Link 0 carries AxC only, because a lost control word would garble its
-  // control flows. Its window is widened by the jump, since the egress keeps
-  // its timeline and the source then runs 37 basic frames further ahead.
-  localparam int RG_JUMP = 37;
+  // control flows, and its window is widened by the jump because the egress
+  // keeps its timeline while the source runs further ahead.
+  localparam int RG_JUMP = 56;
   localparam int RG_JUMP_X = 100;
   localparam int RG_JUMP_OFFSET = 24;
 
