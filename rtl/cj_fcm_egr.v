@@ -68,8 +68,6 @@ module cj_fcm_egr #(
     end
   end
 
-  wire [15:0] fe_rate = bld_bank ? fe_rate_b1 : fe_rate_b0;
-  wire [15:0] fe_burst = bld_bank ? fe_burst_b1 : fe_burst_b0;
 
   // INPUT AND WRITE
   reg fe_ready;
@@ -90,13 +88,28 @@ module cj_fcm_egr #(
 
   reg [15:0] pol_tokens;
   reg [15:0] pol_frac;
-  wire [16:0] pol_frac_sum = {1'b0, pol_frac} + {1'b0, fe_rate};
-  wire [  15:0] pol_fill = (pol_tokens >= fe_burst) ? fe_burst : pol_tokens + {15'd0, pol_frac_sum[16]};
+
+  // BUCKET FILL PER BANK
+  // The fill is formed for both banks and the builder bank picks one at the
+  // end, because bld_bank can come straight from the register port and the
+  // rate add and burst compare behind its select missed 575 MHz.
+  wire [16:0] pol_frac_sum_b0 = {1'b0, pol_frac} + {1'b0, fe_rate_b0};
+  wire [16:0] pol_frac_sum_b1 = {1'b0, pol_frac} + {1'b0, fe_rate_b1};
+  wire [15:0] pol_fill_b0 = (pol_tokens >= fe_burst_b0) ? fe_burst_b0 :
+      pol_tokens + {15'd0, pol_frac_sum_b0[16]};
+  wire [15:0] pol_fill_b1 = (pol_tokens >= fe_burst_b1) ? fe_burst_b1 :
+      pol_tokens + {15'd0, pol_frac_sum_b1[16]};
+  wire pol_burst_ok_b0 = (fe_burst_b0 >= {5'd0, fe_total[10:0]});
+  wire pol_burst_ok_b1 = (fe_burst_b1 >= {5'd0, fe_total[10:0]});
+  wire [15:0] pol_frac_next = bld_bank ? pol_frac_sum_b1[15:0] : pol_frac_sum_b0[15:0];
+  wire [15:0] pol_fill = bld_bank ? pol_fill_b1 : pol_fill_b0;
+  wire pol_burst_ok = bld_bank ? pol_burst_ok_b1 : pol_burst_ok_b0;
+
   wire fe_end = fe_take && prs_fc_last;
   wire fe_short = (fe_total[10:0] < MIN_BYTES);
   // The burst is compared as well because the bucket is only capped to a
   // lowered burst in the cycle after the builder changes bank.
-  wire fe_tokens_ok = (pol_tokens >= {5'd0, fe_total[10:0]}) && (fe_burst >= {5'd0, fe_total[10:0]});
+  wire fe_tokens_ok = (pol_tokens >= {5'd0, fe_total[10:0]}) && pol_burst_ok;
   wire dq_full;
   wire fe_admit = fe_end && fe_fits && !fe_short && fe_tokens_ok && !dq_full;
   wire fe_drop_crc = fe_end && fe_short;
@@ -115,7 +128,7 @@ module cj_fcm_egr #(
       fe_used    <= {(AW + 1) {1'b0}};
     end else begin
       fe_ready <= 1'b1;
-      pol_frac <= pol_frac_sum[15:0];
+      pol_frac <= pol_frac_next;
       pol_tokens <= pol_fill - (fe_admit ? {5'd0, fe_total[10:0]} : 16'd0);
       fe_used    <= fe_used + (fe_admit ? {1'b0, fe_widx + 8'd1} : {(AW + 1) {1'b0}})
           - {{AW{1'b0}}, rd_issue};
