@@ -69,24 +69,42 @@ module cj_bld #(
   // CONFIGURATION
   wire [1023:0] cfg_act;
   wire [   7:0] cfg_lag_pend;
-  wire [   4:0] cfg_cwb_b0;
-  wire [   4:0] cfg_cwb_b1;
-  wire [   2:0] cfg_beat_b0;
-  wire [   2:0] cfg_beat_b1;
-  wire [   7:0] cfg_lag_b0;
-  wire [   7:0] cfg_lag_b1;
   wire [ 159:0] cfg_sync_b0;
   wire [ 159:0] cfg_sync_b1;
 
-  assign cfg_act      = reg_act_bank ? reg_lcfg_b1 : reg_lcfg_b0;
-  assign cfg_cwb_b0   = reg_lcfg_b0[CJ_LC_CWB_LSB+:5];
-  assign cfg_cwb_b1   = reg_lcfg_b1[CJ_LC_CWB_LSB+:5];
-  assign cfg_beat_b0  = reg_lcfg_b0[CJ_LC_BEAT_M1_LSB+:3];
-  assign cfg_beat_b1  = reg_lcfg_b1[CJ_LC_BEAT_M1_LSB+:3];
-  assign cfg_lag_b0   = reg_lcfg_b0[CJ_LC_LAG_LSB+:8];
-  assign cfg_lag_b1   = reg_lcfg_b1[CJ_LC_LAG_LSB+:8];
-  assign cfg_sync_b0  = reg_lcfg_b0[CJ_LC_SYNC_LSB+:160];
-  assign cfg_sync_b1  = reg_lcfg_b1[CJ_LC_SYNC_LSB+:160];
+  assign cfg_act     = reg_act_bank ? reg_lcfg_b1 : reg_lcfg_b0;
+  assign cfg_sync_b0 = reg_lcfg_b0[CJ_LC_SYNC_LSB+:160];
+  assign cfg_sync_b1 = reg_lcfg_b1[CJ_LC_SYNC_LSB+:160];
+
+  // Geometry and lag of both banks are copied into flops to keep the
+  // register ports out of the beat, prefetch and assembly arithmetic. Each
+  // user still selects its bank in its own cycle, so only a scalar write,
+  // which goes to the pending bank, arrives one cycle later.
+  reg [4:0] cfg_cwb_b0;
+  reg [4:0] cfg_cwb_b1;
+  reg [2:0] cfg_beat_b0;
+  reg [2:0] cfg_beat_b1;
+  reg [7:0] cfg_lag_b0;
+  reg [7:0] cfg_lag_b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_cwb_b0  <= 5'd0;
+      cfg_cwb_b1  <= 5'd0;
+      cfg_beat_b0 <= 3'd0;
+      cfg_beat_b1 <= 3'd0;
+      cfg_lag_b0  <= 8'd0;
+      cfg_lag_b1  <= 8'd0;
+    end else begin
+      cfg_cwb_b0  <= reg_lcfg_b0[CJ_LC_CWB_LSB+:5];
+      cfg_cwb_b1  <= reg_lcfg_b1[CJ_LC_CWB_LSB+:5];
+      cfg_beat_b0 <= reg_lcfg_b0[CJ_LC_BEAT_M1_LSB+:3];
+      cfg_beat_b1 <= reg_lcfg_b1[CJ_LC_BEAT_M1_LSB+:3];
+      cfg_lag_b0  <= reg_lcfg_b0[CJ_LC_LAG_LSB+:8];
+      cfg_lag_b1  <= reg_lcfg_b1[CJ_LC_LAG_LSB+:8];
+    end
+  end
+
   assign cfg_lag_pend = reg_act_bank ? cfg_lag_b0 : cfg_lag_b1;
 
   // Control flows switch L hyperframes after the AxC part, with the lag of the new bank

@@ -61,6 +61,12 @@ module cj_bld_tl (
   assign tl_local_window = (tl_count <= LEAD_CYCLES);
 
   // TIMED START, ToD compares in two stages
+  // The start fields are registered first to keep the register ports and
+  // the bank select out of the compares and the label product. The state
+  // machine reads them no earlier than one cycle after the enable.
+  reg [63:0] start_tod_q;
+  reg [11:0] start_bfn_q;
+  reg [ 7:0] start_hfn_q;
   reg        tod_hi_gt;
   reg        tod_hi_eq;
   reg        tod_lo_ge;
@@ -77,6 +83,9 @@ module cj_bld_tl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      start_tod_q  <= 64'd0;
+      start_bfn_q  <= 12'd0;
+      start_hfn_q  <= 8'd0;
       tod_hi_gt    <= 1'b0;
       tod_hi_eq    <= 1'b0;
       tod_lo_ge    <= 1'b0;
@@ -91,16 +100,19 @@ module cj_bld_tl (
       lead_lo_ge   <= 1'b0;
       tod_ge_lead  <= 1'b0;
     end else begin
-      tod_hi_gt    <= (tod[63:32] > tl_start_tod[63:32]);
-      tod_hi_eq    <= (tod[63:32] == tl_start_tod[63:32]);
-      tod_lo_ge    <= (tod[31:0] >= tl_start_tod[31:0]);
+      start_tod_q  <= tl_start_tod;
+      start_bfn_q  <= tl_start_bfn;
+      start_hfn_q  <= tl_start_hfn;
+      tod_hi_gt    <= (tod[63:32] > start_tod_q[63:32]);
+      tod_hi_eq    <= (tod[63:32] == start_tod_q[63:32]);
+      tod_lo_ge    <= (tod[31:0] >= start_tod_q[31:0]);
       tod_ge_start <= tod_hi_gt || (tod_hi_eq && tod_lo_ge);
 
       // Start time less the prefetch lead, borrowing a second when needed
-      lead_ns_diff <= {1'b0, tl_start_tod[31:0]} - {1'b0, LEAD_NS};
-      lead_s_dec   <= tl_start_tod[63:32] - 32'd1;
-      lead_s       <= tl_start_tod[63:32];
-      lead_s_zero  <= (tl_start_tod[63:32] == 32'd0);
+      lead_ns_diff <= {1'b0, start_tod_q[31:0]} - {1'b0, LEAD_NS};
+      lead_s_dec   <= start_tod_q[63:32] - 32'd1;
+      lead_s       <= start_tod_q[63:32];
+      lead_s_zero  <= (start_tod_q[63:32] == 32'd0);
       if (!lead_ns_diff[32]) begin
         lead_tod <= {lead_s, lead_ns_diff[31:0]};
       end else if (lead_s_zero) begin
@@ -179,13 +191,13 @@ module cj_bld_tl (
             // BFN * 150 = BFN * 128 + BFN * 16 + BFN * 4 + BFN * 2
             tl_step <= tl_step + 4'd1;
             if (tl_step == 4'd0) begin
-              tl_rem <= {1'b0, tl_start_bfn, 7'd0} + {4'd0, tl_start_bfn, 4'd0};
-              tl_hf_q <= {6'd0, tl_start_bfn, 2'd0} + {7'd0, tl_start_bfn, 1'd0} +
-                         {12'd0, tl_start_hfn};
+              tl_rem <= {1'b0, start_bfn_q, 7'd0} + {4'd0, start_bfn_q, 4'd0};
+              tl_hf_q <= {6'd0, start_bfn_q, 2'd0} + {7'd0, start_bfn_q, 1'd0} +
+                         {12'd0, start_hfn_q};
             end else begin
               tl_hf_q   <= tl_hf_q + tl_rem;
-              tl_rem    <= {12'd0, tl_start_hfn};
-              tl_quot   <= tl_start_bfn;
+              tl_rem    <= {12'd0, start_hfn_q};
+              tl_quot   <= start_bfn_q;
               tl_state  <= ST_SETTLE;
               tl_step   <= SETTLE_CYCLES;
               tl_load_q <= 1'b1;
