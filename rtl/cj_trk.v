@@ -14,8 +14,11 @@ module cj_trk #(
     input  wire [   7:0] fi_bf,
     input  wire [   8:0] fi_offset,
     input  wire [  63:0] tod,
+    // Only the enable, word width and T of the link words are used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [1023:0] reg_lcfg_b0,
     input  wire [1023:0] reg_lcfg_b1,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire          reg_act_bank,
     input  wire          reg_cmt_busy,
     input  wire [  19:0] reg_cmt_hf,
@@ -60,23 +63,49 @@ module cj_trk #(
   localparam RX_SETTLE = 3'd6;  // cycles for a received BFN to reach the bank decision
 
   // BANK IN FORCE
-  reg           trk_bank_q;
+  reg       trk_bank_q;
 
-  // Only the enable, word width and T of the link words are used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [1023:0] trk_lcfg = trk_bank_q ? reg_lcfg_b1 : reg_lcfg_b0;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire          trk_en = trk_lcfg[CJ_LC_ING_EN];
-  wire [   3:0] trk_nbytes = {1'b0, trk_lcfg[CJ_LC_BEAT_M1_LSB+:3]} + 4'd1;
-  wire [   4:0] trk_cwb = trk_lcfg[CJ_LC_CWB_LSB+:5];
-  wire [   8:0] trk_bflen = {trk_cwb, 4'd0};
+  // LINK WORD COPIES
+  // Both banks are copied into flops so that the lane split and the
+  // hyperframe start begin at flops rather than at the register ports. The
+  // bank in force still selects its copy in its own cycle, so only a scalar
+  // write, which goes to the pending bank, arrives one cycle later.
+  reg       trk_en_b0;
+  reg       trk_en_b1;
+  reg [2:0] trk_beat_b0;
+  reg [2:0] trk_beat_b1;
+  reg [4:0] trk_cwb_b0;
+  reg [4:0] trk_cwb_b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_en_b0   <= 1'b0;
+      trk_en_b1   <= 1'b0;
+      trk_beat_b0 <= 3'd0;
+      trk_beat_b1 <= 3'd0;
+      trk_cwb_b0  <= 5'd0;
+      trk_cwb_b1  <= 5'd0;
+    end else begin
+      trk_en_b0   <= reg_lcfg_b0[CJ_LC_ING_EN];
+      trk_en_b1   <= reg_lcfg_b1[CJ_LC_ING_EN];
+      trk_beat_b0 <= reg_lcfg_b0[CJ_LC_BEAT_M1_LSB+:3];
+      trk_beat_b1 <= reg_lcfg_b1[CJ_LC_BEAT_M1_LSB+:3];
+      trk_cwb_b0  <= reg_lcfg_b0[CJ_LC_CWB_LSB+:5];
+      trk_cwb_b1  <= reg_lcfg_b1[CJ_LC_CWB_LSB+:5];
+    end
+  end
+
+  wire        trk_en = trk_bank_q ? trk_en_b1 : trk_en_b0;
+  wire [ 3:0] trk_nbytes = {1'b0, (trk_bank_q ? trk_beat_b1 : trk_beat_b0)} + 4'd1;
+  wire [ 4:0] trk_cwb = trk_bank_q ? trk_cwb_b1 : trk_cwb_b0;
+  wire [ 8:0] trk_bflen = {trk_cwb, 4'd0};
 
   // STAGE 1: FRAMER BEAT
-  reg           trk_valid_s1;
-  reg  [  63:0] trk_data_s1;
-  reg  [   7:0] trk_hfn_s1;
-  reg  [   7:0] trk_x_s1;
-  reg  [   8:0] trk_off_s1;
+  reg         trk_valid_s1;
+  reg  [63:0] trk_data_s1;
+  reg  [ 7:0] trk_hfn_s1;
+  reg  [ 7:0] trk_x_s1;
+  reg  [ 8:0] trk_off_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
