@@ -1,52 +1,61 @@
 // Assertions of the egress frame builder.
 
 module cj_bld_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        tl_active,
-    input logic        tl_run,
-    input logic [ 2:0] cfg_beat_b0,
-    input logic [ 2:0] cfg_beat_b1,
-    input logic [ 4:0] cfg_cwb_b0,
-    input logic [ 4:0] cfg_cwb_b1,
-    input logic        fo_ready,
-    input logic        fo_valid,
-    input logic [63:0] fo_data,
-    input logic [ 7:0] fo_hfn,
-    input logic [ 7:0] fo_bf,
-    input logic [ 8:0] fo_offset,
-    input logic        bld_bank,
-    input logic        bld_sc_valid,
-    input logic        axs_sc_ready,
-    input logic [27:0] bld_sc_pos,
-    input logic        bld_sc_bank,
-    input logic        bld_cr_valid,
-    input logic        pob_cr_ready,
-    input logic        bld_cr_ctrl,
-    input logic [27:0] bld_cr_pos,
-    input logic [12:0] bld_cr_boff,
-    input logic [ 4:0] bld_cr_nbytes,
-    input logic        bld_cr_bank,
-    input logic        pob_cr_valid,
-    input logic        axs_iq_valid,
-    input logic        bld_iq_ready,
-    input logic        axs_iq_last,
-    input logic        pf_alloc,
-    input logic [ 3:0] pf_alloc_tag,
-    input logic [ 3:0] pf_slot_free,
-    input logic        pf_job_valid,
-    input logic        asm_done,
-    input logic [ 3:0] sc_outstanding,
-    input logic [11:0] lead,
-    input logic        job_full,
-    input logic        cr_full,
-    input logic        beat_full,
-    input logic        beat_empty,
-    input logic        beat_push,
-    input logic        asm_iq_take,
-    input logic        asm_iq_last_word,
-    input logic [ 2:0] asm_pk_count
+    input logic          clk,
+    input logic          rst_n,
+    input logic          tl_active,
+    input logic          tl_run,
+    input logic [   2:0] cfg_beat_b0,
+    input logic [   2:0] cfg_beat_b1,
+    input logic [   4:0] cfg_cwb_b0,
+    input logic [   4:0] cfg_cwb_b1,
+    input logic          fo_ready,
+    input logic          fo_valid,
+    input logic [  63:0] fo_data,
+    input logic [   7:0] fo_hfn,
+    input logic [   7:0] fo_bf,
+    input logic [   8:0] fo_offset,
+    input logic          bld_bank,
+    input logic          bld_sc_valid,
+    input logic          axs_sc_ready,
+    input logic [  27:0] bld_sc_pos,
+    input logic          bld_sc_bank,
+    input logic          bld_cr_valid,
+    input logic          pob_cr_ready,
+    input logic          bld_cr_ctrl,
+    input logic [  27:0] bld_cr_pos,
+    input logic [  12:0] bld_cr_boff,
+    input logic [   4:0] bld_cr_nbytes,
+    input logic          bld_cr_bank,
+    input logic          pob_cr_valid,
+    input logic          axs_iq_valid,
+    input logic          bld_iq_ready,
+    input logic          axs_iq_last,
+    input logic          pf_alloc,
+    input logic [   3:0] pf_alloc_tag,
+    input logic [   3:0] pf_slot_free,
+    input logic          pf_job_valid,
+    input logic          asm_done,
+    input logic [   3:0] sc_outstanding,
+    input logic [  11:0] lead,
+    input logic          job_full,
+    input logic          cr_full,
+    input logic          beat_full,
+    input logic          beat_empty,
+    input logic          beat_push,
+    input logic          asm_iq_take,
+    input logic          asm_iq_last_word,
+    input logic [   2:0] asm_pk_count,
+    input logic          gen_started,
+    input logic          gen_bank,
+    input logic [1023:0] lcfg_b0,
+    input logic [1023:0] lcfg_b1
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cj_defs.vh"
+  `include "cj_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   // HANDSHAKES
   property p_hold_sc;
@@ -119,6 +128,17 @@ module cj_bld_sva (
   assert property (@(posedge clk) disable iff (!rst_n) asm_done |-> asm_pk_count == 3'd0);
   a_iq_count :
   assert property (@(posedge clk) disable iff (!rst_n) asm_iq_take |-> axs_iq_last == asm_iq_last_word);
+
+  // The running generator never reads a copy older than its field
+  logic [1023:0] gen_lcfg;
+  logic [   7:0] gen_copy;
+
+  assign gen_lcfg = gen_bank ? lcfg_b1 : lcfg_b0;
+  assign gen_copy = gen_bank ? {cfg_cwb_b1, cfg_beat_b1} : {cfg_cwb_b0, cfg_beat_b0};
+
+  a_gen_cfg_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gen_started |-> gen_copy == {gen_lcfg[CJ_LC_CWB_LSB+:5], gen_lcfg[CJ_LC_BEAT_M1_LSB+:3]});
 
   // BEATS
   logic [ 3:0] chk_bytes;
@@ -202,5 +222,9 @@ bind cj_bld cj_bld_sva u_cj_bld_sva (
     .beat_push       (u_gen.g1_valid),
     .asm_iq_take     (u_asm.a_iq_take),
     .asm_iq_last_word(u_asm.a_iq_last_word),
-    .asm_pk_count    (u_asm.pk_count)
+    .asm_pk_count    (u_asm.pk_count),
+    .gen_started     (u_gen.g_started),
+    .gen_bank        (u_gen.g_bank),
+    .lcfg_b0         (reg_lcfg_b0),
+    .lcfg_b1         (reg_lcfg_b1)
 );

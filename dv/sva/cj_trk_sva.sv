@@ -1,25 +1,35 @@
 // Assertions of the ingress position tracker
 
 module cj_trk_sva (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        reg_cmt_busy,
-    input logic        trk_cw_valid,
-    input logic [ 7:0] trk_cw_mask,
-    input logic [ 4:0] trk_cw_y,
-    input logic [19:0] trk_cw_hf,
-    input logic        trk_iq_valid,
-    input logic [ 7:0] trk_iq_mask,
-    input logic        trk_iq_sof,
-    input logic [ 2:0] trk_iq_sof_lane,
-    input logic [27:0] trk_iq_pos,
-    input logic        trk_resync,
-    input logic        trk_hf_start,
-    input logic [19:0] trk_ing_hf,
-    input logic        trk_bank,
-    input logic [ 3:0] trk_ev,
-    input logic        locked
+    input logic          clk,
+    input logic          rst_n,
+    input logic          reg_cmt_busy,
+    input logic          trk_cw_valid,
+    input logic [   7:0] trk_cw_mask,
+    input logic [   4:0] trk_cw_y,
+    input logic [  19:0] trk_cw_hf,
+    input logic          trk_iq_valid,
+    input logic [   7:0] trk_iq_mask,
+    input logic          trk_iq_sof,
+    input logic [   2:0] trk_iq_sof_lane,
+    input logic [  27:0] trk_iq_pos,
+    input logic          trk_resync,
+    input logic          trk_hf_start,
+    input logic [  19:0] trk_ing_hf,
+    input logic          trk_bank,
+    input logic [   3:0] trk_ev,
+    input logic          locked,
+    input logic          bank_q,
+    input logic [   8:0] copy_b0,
+    input logic [   8:0] copy_b1,
+    input logic [1023:0] lcfg_b0,
+    input logic [1023:0] lcfg_b1
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cj_defs.vh"
+  `include "cj_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam logic [19:0] HF_MOD = 20'd614400;
 
@@ -61,6 +71,18 @@ module cj_trk_sva (
   a_bank_once :
   assert property (reg_cmt_busy && $changed(trk_bank) |=> $stable(trk_bank) || !reg_cmt_busy);
 
+  // The copy of the bank in force is never older than its field
+  logic [1023:0] lcfg_used;
+  logic [   8:0] field_used;
+
+  assign lcfg_used = bank_q ? lcfg_b1 : lcfg_b0;
+  assign field_used = {
+    lcfg_used[CJ_LC_ING_EN], lcfg_used[CJ_LC_BEAT_M1_LSB+:3], lcfg_used[CJ_LC_CWB_LSB+:5]
+  };
+
+  a_cfg_copy :
+  assert property ((bank_q ? copy_b1 : copy_b0) == field_used);
+
 endmodule
 
 bind cj_trk cj_trk_sva u_trk_sva (
@@ -81,5 +103,10 @@ bind cj_trk cj_trk_sva u_trk_sva (
     .trk_ing_hf     (trk_ing_hf),
     .trk_bank       (trk_bank),
     .trk_ev         (trk_ev),
-    .locked         (trk_locked)
+    .locked         (trk_locked),
+    .bank_q         (trk_bank_q),
+    .copy_b0        ({trk_en_b0, trk_beat_b0, trk_cwb_b0}),
+    .copy_b1        ({trk_en_b1, trk_beat_b1, trk_cwb_b1}),
+    .lcfg_b0        (reg_lcfg_b0),
+    .lcfg_b1        (reg_lcfg_b1)
 );
