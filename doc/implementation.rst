@@ -1460,6 +1460,143 @@ The changes are these.
 per port above 200) before and after each change, with identical logs and
 captures for the guard and gather changes.
 
+Link on ``817c768``
+~~~~~~~~~~~~~~~~~~~
+
+We ran ``make -C syn timing-cj_link NUM_CORES=2`` on a clone of the tree
+whose last RTL commit is ``817c768``, on the shared machine. Synthesis took
+19 minutes at a peak of 5.8 GB, and buffering and timing took 4 minutes.
+The netlist has 16 ``fakeram7_2048x39``, 56 ``fakeregfile_128x64`` and 4
+``fakeregfile_64x64``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Area (um2)
+     - Worst setup slack at 1739 ps
+     - TNS (ps)
+     - Failing endpoints
+   * - yosys, before buffering
+     - 469,756
+     - 133,362.4
+     - -2,608.4 ps
+     - -2,432,417.7
+     - 5,678
+   * - after ``repair_design``
+     - 522,273
+     - 139,920.3
+     - -40.2 ps
+     - -158.7
+     - 8
+
+Before buffering the worst paths are fanouts of registered table addresses
+(``u_pkt.u_ftab`` ``tbl_addr_q`` into the flow table macro, -2,608.4 ps)
+and of the slow C&M ring write address, which buffering removes. After
+buffering no slew, capacitance or fanout violation is left, and every port
+has both port delays. The eight failing endpoints all start at a port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Worst slack (ps)
+     - Endpoints
+     - Start
+     - End
+     - Cause
+   * - -40.2
+     - 3
+     - port ``reg_act_bank``
+     - ``u_bld.u_tl`` ``lead_s_dec``, ``lead_s_zero``
+     - input delay and 26 cells, the active-bank select of the start ToD
+       ahead of the lead subtract
+   * - -32.9
+     - 1
+     - port ``prs_cm_seq``
+     - ``u_hdlc_egr`` ``sg_above``
+     - input delay and 30 cells, a carry chain of the sequence window
+       compare
+   * - -22.9
+     - 4
+     - port ``reg_act_bank``
+     - ``u_fcm_egr`` ``pol_tokens``
+     - input delay and 29 cells, the builder bank select ahead of the
+       policer rate add and burst compare
+
+Inside the block ``reg_act_bank`` leaves a flop of ``cj_reg_commit`` and
+``prs_cm_seq`` a flop of ``cj_prs``, but ``cj_link`` alone gives every
+port 30 % of the period. Three changes take the register ports out of these
+paths and out of the tracker:
+
+- The timeline registers the start ToD, BFN and HFN of the active bank
+  before its ToD compares, its lead subtract and its label product. The
+  state machine reads them at least one cycle after it sees the enable,
+  and the timed start is armed ten cycles after the enable, when the five
+  stages of the lead compare have settled. Only a commit that changes the
+  start time while the timeline is armed is seen one cycle later.
+- The builder copies T, B and L of both banks into flops for the
+  generator, prefetch and assembly, and the tracker copies the ingress
+  enable, B and T of both banks. Each user still selects its bank in its
+  own cycle, so only a scalar write, which goes to the pending bank,
+  arrives one cycle later. ``a_cfg_copy`` in the tracker checker and
+  ``a_gen_cfg_copy`` in the builder checker compare the copy in use with
+  its field.
+- The fast C&M egress policer forms the bucket fill, the fraction and the
+  burst check for both banks and lets the builder bank select them last.
+  The result is the same in every cycle.
+
+The ``prs_cm_seq`` path of ``cj_hdlc_egr`` has not been changed.
+Registering the sequence number with its segment at the input of
+``cj_hdlc_egr``, before the window compare, would remove it.
+
+We timed the three changed units alone with ``make -C syn timing-<unit>
+TIMING_UNITS=<unit> SYNTH_UNITS=<unit> NUM_CORES=3`` on the RTL of
+``8ac2c4c``. Each carries the port budget on every port, as ``cj_link`` does
+for ``reg_act_bank``, ``reg_lcfg_b0`` and ``reg_lcfg_b1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit alone
+     - RTL
+     - Cells after buffering
+     - Area (um2)
+     - WC setup WNS (ps)
+     - Failing endpoints
+   * - ``cj_bld``
+     - ``8ac2c4c``
+     - 62,441
+     - 9,076.1
+     - +373.0
+     - 0
+   * - ``cj_trk``
+     - ``8ac2c4c``
+     - 4,148
+     - 604.5
+     - +575.4
+     - 0
+   * - ``cj_fcm_egr``
+     - ``8ac2c4c``
+     - 6,272
+     - 1,389.2
+     - +176.3
+     - 0
+
+The worst path of ``cj_bld`` now runs from port ``reg_act_bank`` into the
+prefetch label ``n_bfn`` of ``u_pf`` (24 cells), and no ``u_tl`` path is
+among its ten worst, which keep +474.8 ps or more. The worst path of
+``cj_fcm_egr`` runs from port ``prs_fc_count`` into ``pol_tokens`` (24
+cells), and that of ``cj_trk`` from port ``reg_cmt_hf`` into the commit
+label difference (14 cells). ``cj_link`` as a whole has not been timed with
+these changes.
+
+On ``f404633``, which adds the two checker properties, ``make lint`` and
+``make elab`` are clean, and ``unit_fcm_egr_burst``, ``loopback``,
+``loopback_ts``, ``hf_inside``, ``timed_start``, ``wide_sweep1``,
+``cfg_change_axc``, ``fcm_police``, ``egress_restart`` and
+``dr47_policer_burst_change`` pass. The rest of ``make test`` was not run.
+
 Layout
 ------
 
@@ -1700,6 +1837,17 @@ minutes, at 4.3 GB, while the other builds on the machine held the rest of
 its 24 GB. It was not started again, because it had needed 6.2 GB and about
 two hours before.
 
+On ``817c768`` ``make -C syn synth-cj_prs`` and ``synth-cj_reg`` ran with
+``NUM_CORES=3`` on the same clone as the ``cj_link`` run above (10 and 40
+minutes at peaks of 0.54 and 0.73 GB on the loaded machine). Before
+buffering ``cj_prs`` has 95,201 cells and 16,824.9 um2 (94,985 and 16,819.9
+on ``cdb70ec``), and ``cj_reg`` 134,161 cells and 24,238.9 um2 (130,922 and
+22,733.1). Each fails on the same fanout as before, ``cj_prs`` by 139.4 ps
+on 72 endpoints and ``cj_reg`` by 83,762.4 ps on 1,024 (``pclk`` +6,505.3
+ps). The ``cj_sch`` synthesis of that RTL was stopped to
+keep memory free on the shared machine, so the block has not been assembled
+on ``817c768``.
+
 Netlist simulation
 ------------------
 
@@ -1848,6 +1996,8 @@ Not run
   of ``cj_prs`` alone on ``a4aaff2`` stopped at I/O placement at
   ``CORE_UTILIZATION`` 40 (9,863 pins need a die perimeter of 947 um, PPL-0024)
   and was not finished at 28.
+* A layout at reduced size. It would count only after the unit's own tests
+  pass at that size, and no unit testbench runs at a reduced size.
 * BC corner and hold timing of the unit netlists. Both corners are read
   only in the layout summary, and the unit timing above is WC setup.
 * Simulation of the netlist of a whole unit other than ``cj_hdlc_egr``

@@ -315,59 +315,41 @@ one to two and a half minutes.
 Synthesis on ASAP7 at the WC corner, unit by unit. Each pair of figures is
 the yosys netlist before buffering (`make -C syn synth-<unit>`) and the same
 netlist after OpenROAD's `repair_design` with a fanout limit of 16 and no
-wires (`make -C syn timing-<unit>`). Both ran on the RTL of commit `4fbfdc4`,
-except `cj_link`, whose first synthesis ran on the RTL of `ef353a6` and whose figures after buffering come from `ad8a755`.
-Of the units, `cj_prs` has been measured again on the merged RTL of
-`d67a9c7`, after the table-bus change on `5379be4` and with the receive CRC as constant XOR rows on `bc8d84b`, `cj_reg` on the RTL of
-`30e6f44`, before its commit units took their scalar fields from flops, and
-`cj_sch` on the RTL of `30e6f44`, before the configured-size port gap check.
-Area includes the macros. With `repair_timing` added (`TIMING_REPAIR=1`),
-`cj_reg` comes to -22 ps on 9 endpoints, and `cj_sch`, repaired on its worst
-path only, to -321 ps on 1,068 endpoints. The failing paths and their causes
-are listed in `doc/implementation.rst`.
+wires (`make -C syn timing-<unit>`). Area includes the macros. `cj_link` is
+built once and stands for each of the four links. The RTL column gives the
+last commit that changed `rtl/`, and `817c768` is the RTL of this tree
+before the builder, tracker and fast C&M egress timing changes.
 
-| Unit | Cells | Area (um2) | Macros | Worst setup slack at 1739 ps | Failing endpoints |
-|---|---|---|---|---|---|
-| `cj_link` (four in the block) | 652,172 / not run | 152,601 / not run | 16 `fakeram7_2048x39`, 36 `fakeregfile_128x64`, 4 `fakeregfile_64x64` | -9,711 ps / not run | 34,193 / not run |
-| `cj_link` on `ad8a755` | 443,391 / 491,776 | 126,953 / 132,955 | 16 `fakeram7_2048x39`, 44 `fakeregfile_128x64`, 4 `fakeregfile_64x64` | -2,712 / -293 ps | 12,471 / 8,832 |
-| `cj_sch` | 222,878 / 246,884 | 30,157 / 33,299 | 2 `fakeregfile_128x64` | -2,641 / -537 ps | 1,120 / 5,007 |
-| `cj_sch` on `30e6f44` | 319,141 / 352,659 | 43,239 / 47,540 | 2 `fakeregfile_128x64` | -4,475 / -943 ps | 33,653 / 28,116 |
-| `cj_sch` on `753f354` | 345,004 / 379,841 | 46,826 / 51,403 | 2 `fakeregfile_128x64` | -5,371 / -714 ps | 7,458 / 5,566 |
-| `cj_sch` on `0e2e362` | 354,096 / 390,012 | 48,348 / 53,028 | 2 `fakeregfile_128x64` | -5,580 / -114 ps | 6,577 / 45 |
-| `cj_prs` | 58,273 / 64,230 | 11,628 / 12,328 | 12 `fakeregfile_128x64` | +99 / +2 ps | 0 / 0 |
-| `cj_prs` on `d67a9c7` | 59,001 / 65,018 | 11,715 / 12,422 | 12 `fakeregfile_128x64` | +63 / -64 ps | 0 / 22 |
-| `cj_prs` on `5379be4` | 58,791 / 64,911 | 11,691 / 12,400 | 12 `fakeregfile_128x64` | -101 / -85 ps | 72 / 34 |
-| `cj_prs` on `bc8d84b` | 94,985 / 104,564 | 16,820 / 17,977 | 12 `fakeregfile_128x64` | -139 / +361 ps | 72 / 0 |
-| `cj_reg` | 212,583 / 244,028 | 32,395 / 36,173 | 16 `fakeregfile_128x64` | -85,275 / -168 ps | 1,031 / 48 |
-| `cj_reg` on `30e6f44` | 130,534 / 153,858 | 22,619 / 25,319 | 20 `fakeregfile_128x64` | -85,285 / -98 ps | 1,024 / 37 |
-| `cj_sch` on `cdb70ec` | 353,823 / not run | 48,337 / not run | 2 `fakeregfile_128x64` | -5,553 ps / not run | 6,616 / not run |
-| `cj_prs` on `cdb70ec` | 94,985 / not run | 16,820 / not run | 12 `fakeregfile_128x64` | -139 ps / not run | 72 / not run |
-| `cj_reg` on `cdb70ec` | 130,922 / not run | 22,733 / not run | 20 `fakeregfile_128x64` | -83,739 ps / not run | 1,024 / not run |
-| `cj_hdlc_egr` alone on `cdb70ec` | 22,753 / not run | 7,375 / not run | 16 `fakeregfile_128x64` | -1,389 ps / not run | 272 / not run |
-| `cj_sch` on `e33c0dc` | 353,715 / 389,615 | 48,372 / 53,033 | 2 `fakeregfile_128x64` | -5,528 / -7.9 ps | 6,577 / 1 |
-| `cj_sch` on `71fff2c` | 354,788 / 390,674 | not read / 53,216 | 2 `fakeregfile_128x64` | -5,515 / +22.4 ps | 6,577 / 0 |
-| `cj_pkt` alone on `7abe12f` | 113,575 / 125,162 | 44,460 / 45,934 | in `cj_link` | -2,723 / -125.6 ps | 11,815 / 6,581 |
-| `cj_pkt` alone on `0cd1edc` | 114,446 / 126,292 | 44,553 / 46,042 | in `cj_link` | -2,680 / +221.9 ps | 4,565 / 0 |
-| `cj_axc_gather` alone on `7abe12f` | not read / 134,939 | not read / 18,407 | in `cj_link` | -479 / +63.3 ps | 79 / 0 |
-| `cj_axc_gather` alone on `349eaf6` | not read / 134,676 | not read / 18,398 | in `cj_link` | -479 / +227.7 ps | 79 / 0 |
-| `cj_hdlc_egr` alone on `cc37283` | 24,967 / 28,984 | 7,646 / 8,158 | 16 `fakeregfile_128x64` | -1,371 / -108.2 ps | 272 / 502 |
-| `cj_hdlc_egr` alone on `3164699` | 25,572 / 29,558 | 7,678 / 8,197 | 16 `fakeregfile_128x64` | -1,422 / -100.7 ps | 530 / 3 |
+| Unit | RTL | Cells | Area (um2) | WC setup slack at 1739 ps | Failing endpoints | Make target |
+|---|---|---|---|---|---|---|
+| `cj_link` | `817c768` | 469,756 / 522,273 | 133,362 / 139,920 | -2,608 / -40.2 ps | 5,678 / 8 | `timing-cj_link` |
+| `cj_bld` alone | `8ac2c4c` | 57,000 / 62,441 | 8,373 / 9,076 | +413.0 / +373.0 ps | 0 / 0 | `timing-cj_bld` |
+| `cj_trk` alone | `8ac2c4c` | 3,742 / 4,148 | 551 / 605 | +574.8 / +575.4 ps | 0 / 0 | `timing-cj_trk` |
+| `cj_fcm_egr` alone | `8ac2c4c` | 5,665 / 6,272 | 1,316 / 1,389 | +277.6 / +176.3 ps | 0 / 0 | `timing-cj_fcm_egr` |
+| `cj_sch` | `71fff2c` | 354,788 / 390,674 | not read / 53,216 | -5,515 / +22.4 ps | 6,577 / 0 | `timing-cj_sch` |
+| `cj_prs` | `817c768` | 95,201 / not run | 16,825 / not run | -139.4 ps / not run | 72 / not run | `synth-cj_prs` |
+| `cj_reg` | `817c768` | 134,161 / not run | 24,239 / not run | -83,762 ps (`pclk` +6,505 ps) / not run | 1,024 / not run | `synth-cj_reg` |
 
-The rows on `e33c0dc`, `71fff2c`, `0cd1edc`, `349eaf6`, `3164699` and the
-unit rows of `7abe12f` and `cc37283` (the same RTL as main before these
-changes) come from `make -C syn timing-<unit> TIMING_UNITS=<unit>
-SYNTH_UNITS=<unit> NUM_CORES=1` on the shared machine; a unit alone carries
-the port budget on every port (`doc/implementation.rst`, Packetizer lookup,
-gather cut and guard). The three `cj_hdlc_egr` endpoints that fail alone
-start at its input port `prs_cm_seq`, and its layout repairs that path.
-The rows on `cdb70ec` come from `make -C syn synth-<unit>` with
-`NUM_CORES=1` on the shared machine, and `make -C syn synth-top-hier`
-assembled the first three under the top level (see `doc/implementation.rst`,
-Hierarchical block netlist). The `cj_link` synthesis of that run was killed
-by the out-of-memory killer after 19 minutes at 4.3 GB, so the block has no
-`cj_link` netlist yet. A `make -C syn timing-cj_link` on `cc37283` was
-started again and stopped after 30 minutes, at 3.9 GB, to free memory for
-the unit runs above.
+The whole block has not been assembled from netlists of one RTL commit
+(`make -C syn synth-top-hier`), so no block figure exists. The scheduler RTL
+has not changed since `71fff2c`, where it was last timed. A unit alone
+(`make -C syn timing-<unit> TIMING_UNITS=<unit> SYNTH_UNITS=<unit>`)
+carries the port budget on every port.
+
+Before buffering every unit fails on fanouts of one register into many flop
+enables or macro pins (a registered table address in `cj_link` and
+`cj_sch`, `init_done` into the flow counter RAM in `cj_reg` and the flow
+lookup stage in `cj_prs`), and every timing run after buffering has removed
+them. The eight endpoints of `cj_link` that fail after buffering on `817c768` all
+start at a port with 30 % of the period spent: `reg_act_bank` into the
+builder timeline (-40.2 ps) and the fast C&M egress policer (-22.9 ps), and
+`prs_cm_seq` into the slow C&M transmitter (-32.9 ps). On `8ac2c4c` the
+builder timeline registers its start fields, the builder and tracker copy
+their configuration fields into flops, and the policer selects its bank
+last, and the three units meet timing alone. `cj_link` as a whole has not
+been timed with these changes, and the `prs_cm_seq` path is unchanged. The
+failing paths, their causes and the earlier runs are in
+`doc/implementation.rst`.
 
 Layouts at full size (`make -C syn pnr-<unit>` with `NUM_CORES=2`, read by
 `make -C syn layout-summary-<unit>`), every one with every signal net routed,
@@ -486,7 +468,7 @@ file used by several units counts as `shared`.
 | design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit |
 | coverage target | missed as a CI stage after two attempts: coverage stays outside CI, because an instrumented group bench builds in two to five times the time of a plain one and the instrumented suite needs several hours on this machine; over the 74 tests of `dv/tests.txt` that had data when the whole-suite run was read (all unit, load and basic tests and 5 of the fault tests), every unit is above 90 % of lines and branches and 60 of 86 cover points are hit (see Coverage); the whole-suite run stopped before its report, after about three and a half hours |
 | `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and so is the playout proof that a slot set is played at most once (2 flows, a window of 3 or 4 slots). The receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles, and the playout window check at 26 cycles, which only reaches the first set of the tracked slot and no play. The playout proof that a play is never stale did not close in 900 s and is not in the target, so only its twin in the playout checker checks it. The scheduler queue's order and no-loss twins are bound in every top-level bench and held in every test of the last full `make test`. All seven proofs passed in the last `.ci/run`. CI runs `make formal` (`doc/formal.rst`). |
-| timing and area | missed after two attempts on the last units, with these best figures (WC setup after buffering, `make -C syn timing-<unit>`): `cj_sch` meets timing on `71fff2c` (+22.4 ps, no failing endpoint); `cj_prs` meets on `bc8d84b` (+361 ps) and `cj_reg` on `ad8a755` (+381 ps), neither timed again since the later commit and slow C&M changes; `cj_link` as a whole misses by 293 ps on `ad8a755` and has not been timed with its later changes, because its synthesis needs 8 to 9 GB and two hours and was stopped for memory on the shared machine; the link pieces changed since meet timing alone (`cj_pkt` +221.9 ps on `0cd1edc`, `cj_axc_gather` +227.7 ps on `349eaf6`, and on `9d5cc16` `cj_fcm_egr` +267 ps, `cj_fcm_ing` +47 ps, `cj_hdlc_ing` +126 ps and `cj_prs_rxq` +359 ps, of which `cj_fcm_egr` and `cj_hdlc_ing` changed since and pass their layouts below) except `cj_hdlc_egr` (-100.7 ps on 3 endpoints from its input port `prs_cm_seq`, a path its layout repairs), and the builder configuration paths and the tracker `reg_act_bank` paths of `ad8a755` are unchanged; the block is synthesized hierarchically (`make -C syn synth-top-hier`) and has had `cj_sch`, `cj_prs` and `cj_reg` but no `cj_link` netlist of the current RTL, so no whole-block figure exists; four layouts at full size pass their summary at WC and BC with every net routed and no DRC violation (`cj_hdlc_egr` on the RTL of `b738eac` at +9.4 ps, `cj_fcm_egr`, `cj_hdlc_ing` and `cj_fcm_ing` on `cbe635b` at +65.5, +171.2 and +61.6 ps), and `cj_prs_rxq` of `PNR_UNITS` has not finished a layout; no layout at reduced size has run; the netlist simulation covers the `cj_hdlc_egr` netlist, and no top-level test has run on a netlist, because Icarus cannot compile the top-level bench and the block has no complete netlist |
+| timing and area | missed (WC setup after buffering, `make -C syn timing-<unit>`): `cj_link` misses by 40.2 ps on `817c768` with 8 failing endpoints, all from ports (`reg_act_bank` into the builder timeline and the fast C&M egress policer, `prs_cm_seq` into the slow C&M transmitter); the builder, tracker and policer paths are changed on `8ac2c4c`, where `cj_bld`, `cj_trk` and `cj_fcm_egr` meet timing alone (+373.0, +575.4 and +176.3 ps), but `cj_link` as a whole has not been timed with them, and the `prs_cm_seq` path of `cj_hdlc_egr` is unchanged; `cj_sch` meets timing on `71fff2c` (+22.4 ps), and `cj_prs` and `cj_reg` were last timed after buffering on `bc8d84b` (+361 ps) and `ad8a755` (+381 ps); the block has not been assembled from netlists of one RTL commit (`make -C syn synth-top-hier`), so no whole-block figure exists; four layouts at full size pass their summary at WC and BC with every net routed and no DRC violation (`cj_hdlc_egr` on the RTL of `b738eac` at +9.4 ps, `cj_fcm_egr`, `cj_hdlc_ing` and `cj_fcm_ing` on `cbe635b` at +65.5, +171.2 and +61.6 ps), and `cj_prs_rxq` of `PNR_UNITS` has not finished a layout; no layout at reduced size has run, because no unit bench runs at a reduced size; the netlist simulation covers the `cj_hdlc_egr` netlist, and no top-level test has run on a netlist, because Icarus cannot compile the top-level bench and the block has no complete netlist |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | the window has 32 numbers and `floor((16384 - L)/P_cm)` places, so more than 31 segments in 40 us, or a run of short frames at large `P_cm` behind a late segment, still drops the frame in progress (interface chapter, reassembly ring; design review finding 27) |
