@@ -1592,10 +1592,12 @@ label difference (14 cells). ``cj_link`` as a whole has not been timed with
 these changes.
 
 On ``f404633``, which adds the two checker properties, ``make lint`` and
-``make elab`` are clean, and ``unit_fcm_egr_burst``, ``loopback``,
-``loopback_ts``, ``hf_inside``, ``timed_start``, ``wide_sweep1``,
-``cfg_change_axc``, ``fcm_police``, ``egress_restart`` and
-``dr47_policer_burst_change`` pass. The rest of ``make test`` was not run.
+``make elab`` are clean, and these 20 tests pass: ``unit_fcm_egr_burst``,
+``loopback``, ``loopback_ts``, ``hf_inside``, ``bfn_wrap``, ``timed_start``,
+``wide``, ``wide_sweep1``, ``wide_sweep2``, ``reset_core``, ``cmt_refuse``,
+``vsd_ctrl``, ``fcm_roundtrip``, ``cfg_change_axc``, ``cfg_change_stuff``,
+``cfg_change_map``, ``fcm_police``, ``egress_restart``,
+``dr46_fcm_over_burst`` and ``dr47_policer_burst_change``. The rest of ``make test`` was not run.
 
 Layout
 ------
