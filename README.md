@@ -363,7 +363,13 @@ Cells include taps and fill, area the macros.
 | `cj_hdlc_ing` | `cbe635b` | 25,089 | 3,949.3 | +171.2 / +798.6 ps | +69.9 / +16.7 ps | 65 min |
 | `cj_fcm_ing` | `cbe635b` | 28,409 | 5,111.4 | +61.6 / +719.7 ps | +53.6 / +6.7 ps | 53 min |
 
-`cj_prs_rxq`, the last entry of `PNR_UNITS`, has not finished a layout. The `b738eac` layout predates the fix of the ring write
+`cj_prs_rxq`, the last entry of `PNR_UNITS`, was laid out at full size on the
+RTL of `817c768` in 99 minutes with `NUM_CORES=3`. Every one of its 15,526
+signal nets is routed, the router reports no DRC violation and all 433 ports
+have both port delays, but `make -C syn layout-summary-cj_prs_rxq` fails on
+hold at BC (-7.6 ps, TNS -83.8 ps). Its setup WNS is +137.9 ps at WC and
++484.9 ps at BC, its hold WNS +75.9 ps at WC, and it has 42,149 cells and
+7,022.3 um2 with 4 `fakeregfile_128x64`. The `b738eac` layout predates the fix of the ring write
 lane index (`doc/implementation.rst`, Netlist simulation).
 
 `make -C syn netlist-sim` passes on the `cj_hdlc_egr` yosys netlist of
@@ -468,7 +474,7 @@ file used by several units counts as `shared`.
 | design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit |
 | coverage target | missed as a CI stage after two attempts: coverage stays outside CI, because an instrumented group bench builds in two to five times the time of a plain one and the instrumented suite needs several hours on this machine; over the 74 tests of `dv/tests.txt` that had data when the whole-suite run was read (all unit, load and basic tests and 5 of the fault tests), every unit is above 90 % of lines and branches and 60 of 86 cover points are hit (see Coverage); the whole-suite run stopped before its report, after about three and a half hours |
 | `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and so is the playout proof that a slot set is played at most once (2 flows, a window of 3 or 4 slots). The receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles, and the playout window check at 26 cycles, which only reaches the first set of the tracked slot and no play. The playout proof that a play is never stale did not close in 900 s and is not in the target, so only its twin in the playout checker checks it. The scheduler queue's order and no-loss twins are bound in every top-level bench and held in every test of the last full `make test`. All seven proofs passed in the last `.ci/run`. CI runs `make formal` (`doc/formal.rst`). |
-| timing and area | missed (WC setup after buffering, `make -C syn timing-<unit>`): `cj_link` misses by 40.2 ps on `817c768` with 8 failing endpoints, all from ports (`reg_act_bank` into the builder timeline and the fast C&M egress policer, `prs_cm_seq` into the slow C&M transmitter); the builder, tracker and policer paths are changed on `8ac2c4c`, where `cj_bld`, `cj_trk` and `cj_fcm_egr` meet timing alone (+373.0, +575.4 and +176.3 ps), but `cj_link` as a whole has not been timed with them, and the `prs_cm_seq` path of `cj_hdlc_egr` is unchanged; `cj_sch` meets timing on `71fff2c` (+22.4 ps), and `cj_prs` and `cj_reg` were last timed after buffering on `bc8d84b` (+361 ps) and `ad8a755` (+381 ps); the block has not been assembled from netlists of one RTL commit (`make -C syn synth-top-hier`), so no whole-block figure exists; four layouts at full size pass their summary at WC and BC with every net routed and no DRC violation (`cj_hdlc_egr` on the RTL of `b738eac` at +9.4 ps, `cj_fcm_egr`, `cj_hdlc_ing` and `cj_fcm_ing` on `cbe635b` at +65.5, +171.2 and +61.6 ps), and `cj_prs_rxq` of `PNR_UNITS` has not finished a layout; no layout at reduced size has run, because no unit bench runs at a reduced size; the netlist simulation covers the `cj_hdlc_egr` netlist, and no top-level test has run on a netlist, because Icarus cannot compile the top-level bench and the block has no complete netlist |
+| timing and area | missed (WC setup after buffering, `make -C syn timing-<unit>`): `cj_link` misses by 40.2 ps on `817c768` with 8 failing endpoints, all from ports (`reg_act_bank` into the builder timeline and the fast C&M egress policer, `prs_cm_seq` into the slow C&M transmitter); the builder, tracker and policer paths are changed on `8ac2c4c`, where `cj_bld`, `cj_trk` and `cj_fcm_egr` meet timing alone (+373.0, +575.4 and +176.3 ps), but `cj_link` as a whole has not been timed with them, and the `prs_cm_seq` path of `cj_hdlc_egr` is unchanged; `cj_sch` meets timing on `71fff2c` (+22.4 ps), and `cj_prs` and `cj_reg` were last timed after buffering on `bc8d84b` (+361 ps) and `ad8a755` (+381 ps); the block has not been assembled from netlists of one RTL commit (`make -C syn synth-top-hier`), so no whole-block figure exists; four layouts at full size pass their summary at WC and BC with every net routed and no DRC violation (`cj_hdlc_egr` on the RTL of `b738eac` at +9.4 ps, `cj_fcm_egr`, `cj_hdlc_ing` and `cj_fcm_ing` on `cbe635b` at +65.5, +171.2 and +61.6 ps), and the `cj_prs_rxq` layout on `817c768` fails its summary on hold at BC (-7.6 ps, TNS -83.8 ps) with every net routed and no DRC violation; no layout at reduced size has run, because no unit bench runs at a reduced size; the netlist simulation covers the `cj_hdlc_egr` netlist, and no top-level test has run on a netlist, because Icarus cannot compile the top-level bench and the block has no complete netlist |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | the window has 32 numbers and `floor((16384 - L)/P_cm)` places, so more than 31 segments in 40 us, or a run of short frames at large `P_cm` behind a late segment, still drops the frame in progress (interface chapter, reassembly ring; design review finding 27) |
