@@ -441,12 +441,17 @@ Failing paths after buffering
 register and end module. The paths of the block that sit closest to the
 period, and what would take each apart, are:
 
-- the input stage of the slow C&M transmitter, from the input port
-  ``prs_cm_seq`` into ``sg_d``, which the layout repairs;
-- the configuration paths into the builder timeline (``u_bld`` ``u_tl``)
-  and the ``reg_act_bank`` paths through the tracker in ``cj_link``, which
-  copies of the scalar fields in flops, as in the fast C&M and HDLC units,
-  would remove;
+- the input paths of ``cj_link`` from ``reg_act_bank`` into the builder
+  timeline and the fast C&M egress policer, and from ``prs_cm_seq`` into
+  the slow C&M transmitter, each an input delay of 30 % of the period and
+  26 to 30 cells. The timeline now registers the start ToD, BFN and HFN of
+  the active bank before its compares, the builder and tracker copy T, B,
+  L and the ingress enable of both banks into flops (``a_cfg_copy`` and
+  ``a_gen_cfg_copy`` compare each copy with its field), the policer forms
+  its fill for both banks and selects the bank last, and the transmitter
+  registers the sequence number at the first word of a segment. Only a
+  commit that changes the start time while the timeline is armed, or a
+  scalar write to the pending bank, is seen one cycle later;
 - the format stage of each scheduler engine (``a_first_s1`` into
   ``crc_s2``);
 - the packetizer writer stage into the link RAMs of ``u_page``;
