@@ -94,6 +94,7 @@
 
   // LOOPBACK
   task automatic test_loopback(bit timestamps);
+    /*verilator no_inline_task*/
     int matched;
     cfg[0].default_map();
     wide_scm_map(0);
@@ -118,6 +119,7 @@
 
   // SLOW C&M FRAME OVER THREE SEGMENTS
   task automatic test_scm_split3(string variant);
+    /*verilator no_inline_task*/
     int first_seq = 100;
     int matched;
     bit lose = variant == "loss";
@@ -163,6 +165,7 @@
 
   // HYPERFRAME START INSIDE A PACKET
   task automatic test_hf_inside();
+    /*verilator no_inline_task*/
     bf_period_milli = 40000;
     cfg[0].default_map();
     cfg[0].nbf = 24;
@@ -180,6 +183,7 @@
 
   // BFN WRAP
   task automatic test_bfn_wrap();
+    /*verilator no_inline_task*/
     bf_period_milli = 40000;
     cfg[0].default_map();
     cfg[0].delay = delay_cycles(32);
@@ -197,6 +201,7 @@
 
   // SEQUENCE WRAP
   task automatic test_seq_wrap();
+    /*verilator no_inline_task*/
     bf_period_milli = 40000;
     cfg[0].default_map();
     cfg[0].delay = delay_cycles(32);
@@ -245,6 +250,7 @@
   endtask
 
   task automatic test_reset_core();
+    /*verilator no_inline_task*/
     bit [31:0] data;
     bit err;
     bit done;
@@ -299,6 +305,7 @@
   endtask
 
   task automatic test_reset_apb();
+    /*verilator no_inline_task*/
     bit [31:0] data;
     bit err;
     bit done;
@@ -351,6 +358,7 @@
 
   // FAST C&M ROUND TRIP
   task automatic test_fcm_roundtrip();
+    /*verilator no_inline_task*/
     int sizes[] = '{14, 15, 46, 59, 60, 61, 64, 100, 333, 1000, 1513, 1514};
     bf_period_milli = 40000;
     cfg[0].default_map();
@@ -380,6 +388,7 @@
 
   // VSD AND CTRL_AXC
   task automatic test_vsd_ctrl();
+    /*verilator no_inline_task*/
     bf_period_milli = 40000;
     cfg[0].default_map();
     for (int ns = 16; ns < 32; ns++) begin
@@ -415,6 +424,7 @@
 
   // WIDE WORDS AND BEAT SWEEP
   task automatic test_wide();
+    /*verilator no_inline_task*/
     cfg[0].cwb = 20;
     cfg[0].beat_bytes = 8;
     cfg[0].default_map();
@@ -430,6 +440,7 @@
   endtask
 
   task automatic test_wide_sweep(int half);
+    /*verilator no_inline_task*/
     bf_period_milli = 40000;
     for (int l = 0; l < 4; l++) begin
       cfg[l].cwb = 2;
@@ -456,6 +467,7 @@
 
   // REORDERING WITHIN 40 US
   task automatic test_reorder(int nbf);
+    /*verilator no_inline_task*/
     cfg[0].default_map();
     cfg[0].nbf = nbf;
     cfg[0].win = 400;
@@ -476,6 +488,7 @@
 
   // PORT FAILURE
   task automatic test_port_fail(int mode);
+    /*verilator no_inline_task*/
     bit [31:0] value;
     int frames_after;
     bf_period_milli = 40000;
@@ -530,6 +543,7 @@
 
   // TIMED START
   task automatic test_timed_start();
+    /*verilator no_inline_task*/
     longint start_cycle;
     longint unsigned start_ps;
     int label_hf = 5;
@@ -604,6 +618,7 @@
 
   // Slow C&M body over 32 segments, then the same bank with the limit met
   task automatic test_cmt_refuse();
+    /*verilator no_inline_task*/
     cfg[0].default_map();
     axc_flow(0, 0, 32, 0, 0, 0, 5);
     scm_flow(0, 0);
@@ -621,6 +636,7 @@
 
   // Slow C&M map above the line rate, then at it
   task automatic test_cmt_refuse_scm_rate();
+    /*verilator no_inline_task*/
     cfg[0].default_map();
     axc_flow(0, 0, 32, 0, 0, 0, 5);
     scm_flow(0, 0);
@@ -666,6 +682,7 @@
   endtask
 
   task automatic test_tbl_readback();
+    /*verilator no_inline_task*/
     bit [31:0] scalar_mask[32] = '{
         'h3F, 'h1F07, 'h03FF_00FF, 'hFF, 'hFFFF_07FF, 'h003F_FFFF, '1, 'hFFFF, '1, 'hFFFF, '1, 'hFFFF,
         '1, 'hFFFF, '1, '1, '1, 'h00FF_0FFF, '1, '1, '1, '1, '1, '1, '1, 'hFFF, '1, '1, '1, '1, '1, '1};
@@ -707,6 +724,7 @@
   endtask
 
   task automatic test_apb_b2b();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     bit err;
     @(posedge pclk);
@@ -728,7 +746,9 @@
     penable <= 1'b0;
   endtask
 
-  task automatic run_test(string name);
+  task automatic run_test(string name, output bit found);
+    /*verilator no_inline_task*/
+    found = 1;
     case (name)
       "loopback": test_loopback(0);
       "loopback_ts": test_loopback(1);
@@ -756,8 +776,6 @@
       "cmt_refuse_scm_rate": test_cmt_refuse_scm_rate();
       "tbl_readback": test_tbl_readback();
       "apb_b2b": test_apb_b2b();
-      default: begin
-        fail($sformatf("unknown test %s in the basic bench", name));
-      end
+      default: found = 0;
     endcase
   endtask

@@ -116,6 +116,7 @@
 
   // CONTAINER TABLE CHANGE ON ONE LINK
   task automatic test_cfg_change(string kind);
+    /*verilator no_inline_task*/
     link_cfg next;
     bit [31:0] status;
     bit [31:0] value;
@@ -254,6 +255,7 @@
   // PORT FAILURE UNDER LOAD
   // variant: 0 plain, 1 port 1 under backpressure, 2 link 1 shed, 3 failure inside a fast C&M frame
   task automatic test_port_fail_load(int mode, int variant);
+    /*verilator no_inline_task*/
     bit [31:0] value;
     int frames_after;
     int fcm_sizes[] = '{64, 1000, 300, 1514, 80, 700};
@@ -345,6 +347,7 @@
 
   // PORT FAILURE INSIDE A FAST C&M FRAME, ONE LINK
   task automatic test_port_fail_fcm();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     int sizes[] = '{1000, 64, 1514, 300, 61, 800};
     bf_period_milli = 40000;
@@ -395,6 +398,7 @@
 
   // ETHERNET ERRORS AT THE PARSER
   task automatic test_eth_err(bit malformed);
+    /*verilator no_inline_task*/
     rx_err_t kinds[$];
     bit [31:0] value;
     int total = 0;
@@ -445,6 +449,7 @@
   // Flow 0 carries one basic frame per packet, so sequence n is position 256 + n.
   // Packets are pulled away from their natural arrival in steps of 10 cycles.
   task automatic test_window(string kind);
+    /*verilator no_inline_task*/
     int first = 600;
     int count = 120;
     int step = 10;
@@ -538,6 +543,7 @@
 
   // VSD AND CTRL_AXC ABOVE 1500 BYTES PER HYPERFRAME
   task automatic test_vsd_big();
+    /*verilator no_inline_task*/
     bit [31:0] lost_vsd;
     bit [31:0] lost_ctrl;
     bf_period_milli = 40000;
@@ -596,6 +602,7 @@
   // frame as well. Each drop counts once and loses at least the frame at the
   // head, and late segments count as repeats.
   task automatic test_scm_fast();
+    /*verilator no_inline_task*/
     int sizes[] = '{64, 1500, 200, 999, 65, 1200, 128, 1499, 777, 64};
     int matched;
     int missing = 0;
@@ -652,6 +659,7 @@
 
   // SLOW C&M FRAMES OF 32 AND 33 SEGMENTS
   task automatic test_scm_segments(int segments);
+    /*verilator no_inline_task*/
     bit [31:0] status;
     bf_period_milli = 40000;
     cfg[0].default_map();
@@ -694,6 +702,7 @@
 
   // CORE RESET WITH THE TAIL OF A SLOW C&M FRAME IN FLIGHT
   task automatic test_scm_reset_tail();
+    /*verilator no_inline_task*/
     eth_frame_t tail[$];
     int tail_port[$];
     bf_period_milli = 40000;
@@ -769,6 +778,7 @@
 
   // FAST C&M POLICING BOTH WAYS
   task automatic test_fcm_police();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     bit [31:0] police_in;
     bit [31:0] police_out;
@@ -832,6 +842,7 @@
 
   // FRAMER POSITION JUMP
   task automatic test_resync();
+    /*verilator no_inline_task*/
     longint jump_from;
     longint jump_to;
     bit [31:0] lost;
@@ -885,6 +896,7 @@
 
   // RESETS WITH FOUR LINKS RUNNING
   task automatic test_reset_core_load();
+    /*verilator no_inline_task*/
     bit [31:0] data;
     bit err;
     int rise = -1;
@@ -955,6 +967,7 @@
 
   // APB reset while a commit of link 0 is being validated
   task automatic test_reset_apb_load();
+    /*verilator no_inline_task*/
     bit [31:0] status;
     bit [31:0] value;
     int h;
@@ -1010,6 +1023,7 @@
   endtask
 
   task automatic run_test_fault(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
 
     // Every test here starts from reset with both banks zero

@@ -806,6 +806,7 @@
   endfunction
 
   task automatic test_load_refuse();
+    /*verilator no_inline_task*/
     int seed = 1;
     int refused[4];
     int reasons[12];
@@ -1323,6 +1324,7 @@
   // Full-load commits with long control frames at three GUARD values, each
   // against the refusal the model predicts; no traffic runs
   task automatic test_load_gap();
+    /*verilator no_inline_task*/
     int guards[3] = '{200, 230, 255};
     link_cfg others[$];
     bit accepted[4];
@@ -1363,6 +1365,7 @@
 
   // Every traffic test runs through this one sequence
   task automatic load_test(string kind);
+    /*verilator no_inline_task*/
     longint span;
     longint live_bf[4];
     bit [3:0] running = 0;
@@ -1448,6 +1451,7 @@
   // basic frame and over several. The run passes nine block ends at k 9 and
   // one at k 12, and no hyperframe end that is not a block end may be stuffed.
   task automatic test_load_m1_blocks();
+    /*verilator no_inline_task*/
     int nc[8] = '{15, 16, 24, 12, 20, 8, 30, 16};
     int klog2[8] = '{9, 9, 12, 12, 15, 15, 9, 8};
     int nst[8] = '{7, 40, 13, 100, 5, 31, 30, 3};
@@ -1477,6 +1481,7 @@
   // of its 2^k blocks, so that block spans the BFN step. The stuffing of the
   // shorter and longer blocks beside it must fall only on their own ends.
   task automatic test_load_m1_end(int k);
+    /*verilator no_inline_task*/
     int nc[8] = '{15, 16, 24, 12, 20, 8, 30, 16};
     int klog2_13[8] = '{13, 13, 13, 13, 12, 14, 13, 15};
     int klog2_15[8] = '{15, 15, 15, 15, 14, 13, 15, 12};
@@ -1525,6 +1530,7 @@
   endtask
 
   task automatic run_test_load(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "load_rand": load_test("rand");

@@ -2,6 +2,7 @@
   // Twenty-byte VSD and Ctrl_AxC words on runs of consecutive basic frames, so
   // every control answer is three words long and several are due at once
   task automatic test_mut_ctrl_wide();
+    /*verilator no_inline_task*/
     cfg[0].cwb = 20;
     cfg[0].beat_bytes = 8;
     cfg[0].default_map();
@@ -37,6 +38,7 @@
   endtask
 
   task automatic run_test_mut(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "mut_ctrl_wide": test_mut_ctrl_wide();

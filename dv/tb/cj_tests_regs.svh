@@ -195,6 +195,7 @@
 
   // APB PROTOCOL, RESET VALUES, ACCESS RULES AND RESETS
   task automatic test_regs_apb();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     bit err;
     int waits;
@@ -530,6 +531,7 @@
   endtask
 
   task automatic test_regs_irq();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     bit [31:0] expected;
     byte unsigned d[$];
@@ -890,6 +892,7 @@
 
   // FLOW COUNTERS UNDER LOSS, REPEATS, REORDERING AND FORGED HEADERS
   task automatic test_regs_cnt_flow();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     bit [31:0] again;
     bf_period_milli = 40000;
@@ -955,6 +958,7 @@
 
   // LINK AND PORT EVENT COUNTERS
   task automatic test_regs_cnt_link();
+    /*verilator no_inline_task*/
     byte unsigned d[$];
     bit [31:0] value;
     int drops;
@@ -1087,6 +1091,7 @@
   localparam int TRK_HFN_ERRORS_PER_FLIP = 1;
 
   task automatic test_regs_cnt_events();
+    /*verilator no_inline_task*/
     byte unsigned d[$];
     longint hf;
     bf_period_milli = 40000;
@@ -1154,6 +1159,7 @@
 
   // SHEDDING ON A PORT FAILURE
   task automatic test_regs_shed();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     longint closed[2];
     bf_period_milli = 40000;
@@ -1227,6 +1233,7 @@
   endtask
 
   task automatic test_regs_tx_held();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     bit [47:0] da = 48'h02_BB_00_00_00_01;
     bf_period_milli = 40000;
@@ -1304,6 +1311,7 @@
   endtask
 
   task automatic test_regs_pkt_cap();
+    /*verilator no_inline_task*/
     longint closed;
     bit [31:0] value;
     bf_period_milli = 40000;
@@ -1337,6 +1345,7 @@
   endtask
 
   task automatic test_regs_pkt_nopage();
+    /*verilator no_inline_task*/
     longint first;
     longint last;
     longint asked;
@@ -1411,6 +1420,7 @@
   endtask
 
   task automatic test_regs_fco_overflow();
+    /*verilator no_inline_task*/
     int kept = 0;
     int dropped = 0;
     bit [31:0] value;
@@ -1468,6 +1478,7 @@
 
   // A pause stops the pulls for that many cycles from shortly before the clearing ends
   task automatic test_regs_bld_underrun(int pause = 0);
+    /*verilator no_inline_task*/
     longint clear_end;
     longint start_at;
     longint pause_at;
@@ -1559,6 +1570,7 @@
   endfunction
 
   task automatic test_regs_rx_overflow();
+    /*verilator no_inline_task*/
     byte unsigned d[$];
     int per_port = 20;
     int payload;
@@ -1735,6 +1747,7 @@
   endtask
 
   task automatic test_regs_commit();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     bit [31:0] status;
     bit [1023:0] v;
@@ -1893,6 +1906,7 @@
 
   // SHORT RUN: COUNTED REFUSAL, CRC ERROR AND A COMMIT ACROSS THE BFN WRAP
   task automatic test_regs_commit_wrap();
+    /*verilator no_inline_task*/
     bit [31:0] status;
     bit [31:0] ing_hf;
     bit [1023:0] v;
@@ -1978,6 +1992,7 @@
   endtask
 
   task automatic test_regs_commit_lag();
+    /*verilator no_inline_task*/
     bit [31:0] ing_hf;
     bf_period_milli = 40000;
     fast_link(0);
@@ -2004,6 +2019,7 @@
 
   // TABLE WORDS THROUGH THE TABLE BUS WHILE ALL LINKS RUN
   task automatic test_regs_tables();
+    /*verilator no_inline_task*/
     int table_base[] = '{L_MAP, L_AXC, L_MASK, L_FLOW, L_RXMAP};
     int table_words[] = '{256, 128, 256, 288, 64};
     bf_period_milli = 40000;
@@ -2077,6 +2093,7 @@
   endtask
 
   task automatic run_test_regs(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "regs_apb": test_regs_apb();

@@ -30,6 +30,7 @@
   // Egress is stopped while packets keep arriving, then started again. The reader must not take
   // what was written for its old timeline, so every control byte is either its own source or zero.
   task automatic test_egress_restart();
+    /*verilator no_inline_task*/
     link_cfg next;
     bit [31:0] value;
     longint first_label;
@@ -116,6 +117,7 @@
   endtask
 
   task automatic run_test_restart(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "egress_restart": test_egress_restart();

@@ -51,6 +51,7 @@
   // Eight containers of 150 bits at one phase are padded packets, so the run
   // is charged 11 beats each. A 1529-byte VSD segment is the longest frame.
   task automatic test_dr41_port_time();
+    /*verilator no_inline_task*/
     link_cfg none[$];
     bit [31:0] status;
     real port_time;
@@ -143,6 +144,7 @@
   endfunction
 
   task automatic test_dr43_vsd_surplus();
+    /*verilator no_inline_task*/
     int expect_len = 29 + 640;
     rv_vsd_link(0, 640, 1, 0);
     rv_vsd_link(1, 640, 0, 640);
@@ -197,6 +199,7 @@
   // tokens, so the 400-byte frame right behind it finds a full bucket; the
   // second 400-byte frame then finds about 100.
   task automatic test_dr46_fcm_over_burst();
+    /*verilator no_inline_task*/
     int sizes[4] = '{600, 400, 400, 600};
     bit admit[4] = '{0, 1, 0, 0};
     int passed = 0;
@@ -239,6 +242,7 @@
   // (900 to 946 bytes) and small (100 to 146 bytes) frames flow. Every length
   // is used once, so each frame is known on the wire.
   task automatic test_dr47_policer_burst_change();
+    /*verilator no_inline_task*/
     link_cfg next;
     bit [31:0] value;
     bit [31:0] status;
@@ -312,6 +316,7 @@
   localparam int DR27_FRAMES = DR27_PLACES + 2;
 
   task automatic test_dr27_third_frame();
+    /*verilator no_inline_task*/
     int first_seq = 200;
     int matched;
     bf_period_milli = 40000;
@@ -358,6 +363,7 @@
   localparam int DR59_ERRORS_PER_FLIP = 2;
 
   task automatic test_dr59_bfn_flip_step();
+    /*verilator no_inline_task*/
     int start_bfn[4] = '{0, 0, 4095, 255};
     bf_period_milli = 40000;
     for (int l = 2; l < 4; l++) begin
@@ -394,6 +400,7 @@
   localparam int DR50_FRAMES = 3;   // per port
 
   task automatic test_dr50_shared_pair();
+    /*verilator no_inline_task*/
     byte unsigned d[$];
     byte unsigned plain[$];
     int fco_outcomes[3] = '{LEV_FCO_FRAMES, LEV_FCO_POLICE, LEV_FCO_OVERFLOW};
@@ -458,6 +465,7 @@
   // tready is held low, so no page returns. Two 252-byte frames take one
   // page each and 127 of 253 bytes two each, which fills the 256 pages.
   task automatic test_dr51_fcm_pages();
+    /*verilator no_inline_task*/
     bit [47:0] sa = 48'h02_CC_00_00_00_01;    // no link's fast C&M address, counted unknown on return
     int sizes[$];
     int one_page = 0;
@@ -514,6 +522,7 @@
   localparam int DR52_FCM_FRAMES = 3;
 
   task automatic test_dr52_link_cnt_index();
+    /*verilator no_inline_task*/
     int expected[DR52_LINK_COUNTERS];
     bit [31:0] value;
     bit err;
@@ -586,6 +595,7 @@
   end
 
   task automatic test_dr55_fco_head();
+    /*verilator no_inline_task*/
     byte unsigned d[$];
     bit kept[DR55_STEPS];
     longint margin[DR55_STEPS];
@@ -699,6 +709,7 @@
   localparam int DR33_DECISION = 40;   // cycles in which a decided packet can still lose a position
 
   task automatic test_dr33_writer_reader();
+    /*verilator no_inline_task*/
     longint margin[$];
     bit zero[$];
     int order[$];
@@ -790,6 +801,7 @@
   localparam int DR53_HOLD = 30000;
 
   task automatic test_dr53_late_old_bank();
+    /*verilator no_inline_task*/
     link_cfg next;
     bit [31:0] value;
     int h;
@@ -850,6 +862,7 @@
   localparam int DR56_EXTRA = 4;       // packet periods with tready low after the pool is used up
 
   task automatic test_dr56_page_return();
+    /*verilator no_inline_task*/
     longint low = 0;
     int dropped = 0;
     bit [31:0] sent;
@@ -909,6 +922,7 @@
   localparam int DR58_PAUSE = 200;
 
   task automatic test_dr58_underrun_queued();
+    /*verilator no_inline_task*/
     test_regs_bld_underrun(DR58_PAUSE);
   endtask
 
@@ -946,6 +960,7 @@
   endfunction
 
   task automatic test_scm_hold_load();
+    /*verilator no_inline_task*/
     int matched;
     bit [31:0] value;
     setup_full("");
@@ -1033,6 +1048,7 @@
   endtask
 
   task automatic test_dr48_wait_bank();
+    /*verilator no_inline_task*/
     link_cfg next;
     bit [31:0] value;
     int h;
@@ -1106,6 +1122,7 @@
   localparam int DR49_EARLY = 4;
 
   task automatic test_dr49_late_commit();
+    /*verilator no_inline_task*/
     link_cfg next;
     link_cfg active;
     bit [31:0] value;
@@ -1180,6 +1197,7 @@
   localparam int DR56_SHED_EXTRA = 3;   // packet periods with the pool used up before the failure
 
   task automatic test_dr56_shed_drain();
+    /*verilator no_inline_task*/
     longint closed;
     longint on_wire = 0;
     bit [31:0] early_drops;
@@ -1273,6 +1291,7 @@
   localparam int DR57_LONG = 4;
 
   task automatic test_dr57_one_condition();
+    /*verilator no_inline_task*/
     bit [47:0] da = 48'h02_BB_00_00_00_01;
     longint closed;
     bf_period_milli = 40000;
@@ -1324,6 +1343,7 @@
   endtask
 
   task automatic run_test_review(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "dr27_third_frame": test_dr27_third_frame();

@@ -441,39 +441,20 @@ module tb_top;
   `include "cj_tests_mut.svh"
   `include "cj_tests.svh"
 
-  // TEST GROUP
-  // Every task call is inlined into the test sequence, so a bench that
-  // dispatched all groups would compile into one function too large to
-  // optimise. Each top-level bench is built with one group define and calls
-  // only that group's dispatcher, and the other groups' tests are dropped as
-  // dead code.
-  task automatic run_group(string name);
-    bit found = 1;
-`ifdef CJ_TB_GROUP_BASIC
-    run_test(name);
-`elsif CJ_TB_GROUP_LOAD
-    run_test_load(name, found);
-`elsif CJ_TB_GROUP_FAULT
-    run_test_fault(name, found);
-`elsif CJ_TB_GROUP_REGS
-    after_fault_dispatch();
-    run_test_regs(name, found);
-`elsif CJ_TB_GROUP_REVIEW
-    after_fault_dispatch();
-    run_test_review(name, found);
+  // TEST DISPATCH
+  // Every test task is kept out of line (no_inline_task), so each test
+  // compiles into its own function and one bench holds all of them. The fault
+  // dispatcher waits for the flow counter sweep before it looks at the name,
+  // so the regs, review and restart tests start after that sweep.
+  task automatic run_named(string name);
+    bit found;
+    run_test(name, found);
+    if (!found) run_test_load(name, found);
+    if (!found) run_test_fault(name, found);
+    if (!found) run_test_regs(name, found);
+    if (!found) run_test_review(name, found);
     if (!found) run_test_restart(name, found);
-`else
-    fail("bench built without a CJ_TB_GROUP_ define");
-    found = 0;
-`endif
-    if (!found) fail($sformatf("unknown test %s in this bench", name));
-  endtask
-
-  // These groups were dispatched after the fault group, which waits for the
-  // flow counter sweep before looking at the name, so their tests start from
-  // the same cycle as they did in the single bench.
-  task automatic after_fault_dispatch();
-    wait_sweep(0);
+    if (!found) fail($sformatf("unknown test %s", name));
   endtask
 
   initial begin
@@ -485,7 +466,7 @@ module tb_top;
     reset_all();
     pcap_open(0);
     pcap_open(1);
-    run_group(test_name);
+    run_named(test_name);
     $fclose(pcap_fd[0]);
     $fclose(pcap_fd[1]);
     $display("model: %0d frames checked", mdl_frames);
