@@ -18,13 +18,13 @@ MUTANT_TESTS ?=
 # Mutant copies at once; empty means one less than the cores, two at least
 MUTANT_JOBS ?=
 
-# Group bench builds of mutant copies at once
+# Top-level bench builds of mutant copies at once
 MUTANT_BUILDS ?= 3
 
 # Proofs that run at once
 FORMAL_JOBS ?= 2
 
-# Coverage runs these tests; empty means all of dv/tests.txt
+# Coverage report over these tests; empty means all of dv/tests.txt
 COVERAGE_TESTS ?=
 
 .PHONY: all lint lint-verilator lint-slang lint-docs elab ram-macros test test-long coverage mutants model formal synth timing pnr clean
@@ -40,11 +40,10 @@ lint-slang:
 	slang -f $(RTL_F) --top $(TOP) -Wextra -Werror --error-limit=50
 
 # C header and testbench constants against the register chapter, top-level
-# ports against the interface chapter, and the coverage report's own tests
+# ports against the interface chapter
 lint-docs:
 	$(PYTHON) dv/scripts/check_regs_header.py --root $(CJ_ROOT)
 	$(PYTHON) dv/scripts/check_top_ports.py --root $(CJ_ROOT)
-	$(PYTHON) dv/scripts/test_coverage_report.py
 
 elab:
 	mkdir -p $(BUILD)
@@ -54,21 +53,20 @@ ram-macros:
 	mkdir -p $(BUILD)
 	yosys -q -l $(BUILD)/ram_sp_macros.log -s syn/ram_sp_macros.ys
 
-# An instrumented build costs two to three times a plain one, so make test
-# stays plain and make coverage builds its own copy (only the design and the
-# cover points are instrumented, dv/coverage.vlt)
+# The benches are always built with coverage, so one run of make test leaves
+# the data that make coverage merges and checks
 test:
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --timeout 2400
+	$(PYTHON) dv/run_tests.py --coverage --build $(BUILD) --jobs $(JOBS) --timeout 2400
 
 test-long:
-	$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --timeout 5400 --list dv/tests_long.txt
+	$(PYTHON) dv/run_tests.py --coverage --build $(BUILD) --jobs $(JOBS) --timeout 5400 --list dv/tests_long.txt
 
 coverage:
-	$(PYTHON) dv/run_tests.py --coverage --build $(BUILD)/coverage --jobs $(JOBS) --timeout 5400 $(COVERAGE_TESTS)
+	$(PYTHON) dv/scripts/coverage_report.py --build $(BUILD) $(COVERAGE_TESTS)
 
 # Copies are built like make test, so the compiler cache serves them
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --tests "$(MUTANT_TESTS)" --builds $(MUTANT_BUILDS) $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
+	$(PYTHON) dv/mutants/run_mutants.py --coverage --build $(BUILD)/mutants --tests "$(MUTANT_TESTS)" --builds $(MUTANT_BUILDS) $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 model:
 	mkdir -p $(BUILD)/model

@@ -38,8 +38,8 @@ def locate(lines, number, old):
     return None
 
 
-# A group bench build takes 2 to 3 GB, so fewer of them than runs go at once.
-# Unit benches are small and are limited only by the pool.
+# A top-level bench build takes 2 to 3 GB, so fewer of them than runs go at
+# once. Unit benches are small and are limited only by the pool.
 GROUP_SLOTS = threading.Semaphore(3)
 
 
@@ -86,7 +86,7 @@ def check_row(row, build, coverage):
     # compiler cache holds every object the mutant leaves unchanged
     env = dict(os.environ, CJ_BUILD_JOBS=os.environ.get("CJ_BUILD_JOBS", "2"))
     runner = [sys.executable, os.path.join(work, "dv", "run_tests.py"), "--build", os.path.join(work, "build"),
-              "--jobs", "1", "--timeout", "2400"] + (["--coverage-data"] if coverage else [])
+              "--jobs", "1", "--timeout", "2400"] + (["--coverage"] if coverage else [])
     slots = GROUP_SLOTS if bench_of(test).startswith("tb_top") else contextlib.nullcontext()
     with slots:
         built = subprocess.run(runner + ["--build-only", test], cwd=work, capture_output=True, text=True, env=env)
@@ -109,9 +109,9 @@ def main():
     parser.add_argument("--tests", default="", help="comma list of tests whose mutants run")
     # Two copies at least, so that a test run on two cores does not leave
     # the other core idle
-    parser.add_argument("--jobs", type=int, default=max(2, (os.cpu_count() or 2) - 1))
+    parser.add_argument("--jobs", type=int, default=max(2, len(os.sched_getaffinity(0)) - 1))
     parser.add_argument("--builds", type=int, default=3,
-                        help="group bench builds at once")
+                        help="top-level bench builds at once")
     parser.add_argument("--coverage", action="store_true",
                         help="build the copies with line and user coverage")
     parser.add_argument("ids", nargs="*")
@@ -124,7 +124,7 @@ def main():
     rows = [row for row in read_rows(TABLE) if not opts.ids or row[0] in opts.ids]
     # Waived rows are decided already; running one may only end by the wall clock
     chosen = [row for row in rows if (enabled is None or row[5] in enabled) and row[0] not in waived]
-    # Group bench rows first, so that the unit rows fill the tail
+    # Top-level rows first, so that the unit rows fill the tail
     chosen.sort(key=lambda row: not (bench_of(row[5]) or "").startswith("tb_top"))
     with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
         verdicts = dict(zip((row[0] for row in chosen),
