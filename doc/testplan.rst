@@ -266,89 +266,112 @@ Its cover point is kept so that a change to that rule shows, and it is
 waived in ``dv/coverage_waivers.txt`` with a line ``cover:c_lev_fco_crc``
 and the reason. A waived point at zero does not fail the target.
 
-Results
--------
+Requirement cases in CI
+-----------------------
 
-``make coverage`` measures the cover points together with line and branch
-coverage. The first run over the whole suite was started on the RTL of
-``cc37283`` and had not finished when these figures were taken. At that point
-74 of the 130 tests of ``dv/tests.txt`` had left data: every unit-bench test,
-every test of ``tb_top_load`` and ``tb_top_basic``, and five of
-``tb_top_fault``. ``tb_top_regs``, ``tb_top_review``, ``tb_top_restart`` (whose two tests now run in ``tb_top_review``) and
-the other tests of ``tb_top_fault`` had not run. Of the 74, the three load
-tests of ``dv/known_issues.txt`` failed as listed there and the rest passed.
-The figures below come from ``dv/run_tests.py --merge-only`` over those 74
-data files. More tests can only add to a count, so every unit figure is a
-lower bound of the whole-suite figure.
+CI runs every test of ``dv/tests.txt``. Each feature and corner case of the
+requirements is reached by at least one of them, as listed below. A case
+that appears only in ``make test-long`` is not counted here.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Lines
-     - Branches
-     - Cover points hit
-   * - ``trk``
-     - 195 of 199 (98.0 %)
-     - 73 of 74 (98.6 %)
-     - none in the unit
-   * - ``cwd``
-     - 110 of 113 (97.3 %)
-     - 38 of 38 (100 %)
-     - none in the unit
-   * - ``hdlc``
-     - 810 of 812 (99.8 %)
-     - 300 of 312 (96.2 %)
-     - 2 of 3
-   * - ``fcm``
-     - 242 of 242 (100 %)
-     - 121 of 122 (99.2 %)
-     - none in the unit
-   * - ``axc``
-     - 673 of 674 (99.9 %)
-     - 243 of 248 (98.0 %)
-     - 3 of 3
-   * - ``pkt``
-     - 517 of 522 (99.0 %)
-     - 268 of 275 (97.5 %)
-     - 11 of 12
-   * - ``sch``
-     - 1,249 of 1,266 (98.7 %)
-     - 419 of 429 (97.7 %)
-     - none in the unit
-   * - ``prs``
-     - 682 of 691 (98.7 %)
-     - 225 of 230 (97.8 %)
-     - none in the unit
-   * - ``pob``
-     - 865 of 886 (97.6 %)
-     - 325 of 332 (97.9 %)
-     - none in the unit
-   * - ``bld``
-     - 475 of 482 (98.5 %)
-     - 193 of 204 (94.6 %)
-     - none in the unit
-   * - ``reg``
-     - 718 of 737 (97.4 %)
-     - 255 of 271 (94.1 %)
-     - 20 of 44, ``c_lev_fco_crc`` waived
-   * - ``top``
-     - 10 of 10 (100 %)
-     - 4 of 4 (100 %)
-     - 24 of 24
-   * - ``shared``
-     - 69 of 69 (100 %)
-     - 22 of 22 (100 %)
-     - none in the unit
+   * - Requirement case
+     - CI test
+   * - Slow C&M carried as RoE control packets with flags and FCS stripped,
+       the last partial byte shifted and padded, and both regenerated at the
+       receiver
+     - ``scm_split3``, ``unit_hdlc``
+   * - VSD and Ctrl_AxC words in their own packets
+     - ``vsd_ctrl``
+   * - Fast C&M as an Ethernet frame with its FCS added and checked, and the
+       policed rate in both directions
+     - ``fcm_roundtrip``, ``fcm_police``
+   * - Control payloads up to 1,500 bytes reassembled at the receiver
+     - ``vsd_big``, ``scm_seg32``, ``scm_seg33``
+   * - S bit at each new hyperframe, sync word and HFN resynthesized, BFN
+       advanced every 150 hyperframes
+     - ``loopback``, ``bfn_wrap``
+   * - AxC containers packed under methods 1 and 3, stuffing sent as zero
+     - ``cfg_change_stuff``, ``load_m1_blocks``, ``unit_axg``
+   * - Word width from 8 to 64 bits
+     - ``wide_sweep1``, ``wide_sweep2``
+   * - 1 to 32 containers per link, I and Q widths, payload size, mapping
+       method and playout delay drawn per link
+     - ``load_rand_s1``, ``load_b40``, ``load_segments``, ``wide``
+   * - Four links at 10 Gb/s with no drop and no underrun (throughput)
+     - ``load_jitter``, ``load_full``
+   * - Playout delay constant under 40 us of delay variation and reordering
+     - ``load_jitter``, ``load_burst``, ``reorder_nbf1``
+   * - Ingress-to-wire latency
+     - ``load_full`` (a listed known issue)
+   * - Backpressure, loss and duplication from the MAC model
+     - ``load_jitter``, ``port_fail_load_bp``, ``window_dup``
+   * - Sequence numbers with every loss and duplicate counted
+     - ``scm_split3_loss``, ``scm_split3_dup``, ``window_late``,
+       ``window_early``
+   * - HDLC frame ending off a byte boundary split across three packets
+     - ``scm_split3``, ``scm_split3_dup``, ``scm_split3_loss``,
+       ``scm_split3_reorder``
+   * - Hyperframe start inside a packet
+     - ``hf_inside``
+   * - BFN preloaded near its wrap
+     - ``bfn_wrap``
+   * - 31-bit sequence number wrap
+     - ``seq_wrap``
+   * - One link's container table changed while the other three run at
+       full load
+     - ``cfg_change_axc``
+   * - A port failing mid-frame
+     - ``port_fail_stall``, ``port_fail_load_mid``
+   * - Each reset alone in mid-traffic, with an access in the first cycle
+       after it
+     - ``reset_core``, ``reset_apb``, ``reset_core_load``,
+       ``reset_apb_load``, ``unit_apb``
+   * - Shadowed configuration applied at a hyperframe boundary
+     - ``regs_commit``, ``cmt_refuse``, ``load_refuse_s1``
+   * - Statistics and interrupts
+     - the ``regs_`` tests of ``dv/tests.txt``
+
+Tests outside CI
+----------------
+
+``make test-long`` runs ``dv/tests_long.txt`` on the same bench before every
+release. It holds the long loads, the extra seeds of ``load_rand`` and
+``load_refuse``, and the sweeps that repeat a case CI already reaches. A test
+is in exactly one of the two lists. These tests were moved out of CI to keep
+it within its time budget:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Why CI still reaches its case
+   * - ``load_rand_s2``, ``load_rand_s3``
+     - further seeds of ``load_rand``, whose draw ``load_rand_s1`` runs
+   * - ``load_b40_draw``
+     - a single earlier draw of ``load_rand`` around a link of five-byte
+       beats at T 8, which ``load_b40`` runs alone and ``load_rand_s1``
+       draws among random links
+   * - ``load_full_cross``
+     - the load of ``load_full``, which CI runs, with each link's packets
+       sent to both ports, which ``load_cross`` reaches at a shorter load
+   * - ``reorder_nbf2``
+     - the reordering case of ``reorder_nbf1`` at N_bf 2
+   * - ``port_fail_load_last``
+     - a failure on a held last beat, which ``port_fail_last`` reaches on
+       one link, under the load of ``port_fail_load_mid``
+   * - ``load_gap_nbf23``
+     - the port gap check of ``load_gap`` at another N_bf
+
+Results
+-------
+
+``make coverage`` in CI measures the cover points together with line and
+branch coverage over every test of ``dv/tests.txt``, run once on the
+instrumented ``tb_top`` and unit benches of ``make test``. Its figures for
+this tree are to be measured.
 
 Cover points are counted for the unit whose module the checker is bound
 into. The counter events are sampled in ``cj_reg_cnt`` and ``cj_reg_fcnt``,
-so they belong to ``reg``. Every unit is above 90 % in lines and branches on
-this subset. 60 of the 86 cover points were hit, ``c_lev_fco_crc`` is
-waived, and 25 had a count of zero. Those 25 are the points whose expected
-test had not run yet: the counter events of the error, policing, drop and
-overflow tests (``regs_cnt_link``, ``fcm_police``, ``regs_pkt_cap``,
-``regs_pkt_nopage``, ``regs_shed``, ``regs_rx_overflow``, ``regs_tx_held``,
-``regs_fco_overflow``, ``regs_cnt_flow``, ``eth_err``, ``resync``,
-``window_early``), and the aborted slow C&M frames of ``regs_cnt_link``. The
-target is met only when the whole run reports every cover point hit.
+so they belong to ``reg``.
