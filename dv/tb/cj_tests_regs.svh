@@ -452,6 +452,7 @@
     bit [31:0] value;
     bit err;
     int waits;
+    bit cut = 0;
 
     // APB reset alone keeps the core registers; first access right after it
     $display("APB: APB reset");
@@ -490,9 +491,15 @@
         presetn <= 1'b0;
         psel <= 1'b0;
         penable <= 1'b0;
+        cut = 1;
       end
     join_any
     disable fork;
+
+    // With this task out of line, Verilator 5.052 did not apply the reset
+    // from the branch, which ends before disable fork, so it is asserted again
+    // here in the same time step.
+    if (cut) presetn <= 1'b0;
     psel <= 1'b0;
     penable <= 1'b0;
     repeat (3) @(posedge pclk);
