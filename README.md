@@ -35,7 +35,7 @@ programmed delay out of a 64 KB playout buffer per link.
 | `dv/tb/` | top-level testbench, reference model and tests |
 | `dv/unit/` | unit benches of the gather, HDLC engine, packetizer, fast C&M ingress and egress, receive buffer, CRC rows, playout buffer, port gap check, APB bridge and link and port counters |
 | `dv/sva/` | bound assertion checkers, one per unit |
-| `dv/scripts/` | pcap check with a scapy RoE layer, and the document checks of `make lint` |
+| `dv/scripts/` | pcap check with a scapy RoE layer, the document checks of `make lint` and the coverage report |
 | `dv/mutants/` | mutant table and its scripts |
 | `doc/` | architecture, interface specification, registers, playout buffer, design review, formal and implementation notes |
 | `sw/` | C register header |
@@ -43,114 +43,118 @@ programmed delay out of a 64 KB playout buffer per link.
 
 ## Use
 
-The test command is `make lint elab test`. CI runs `.ci/run`, which installs
-what it needs, runs `make lint elab` in the background while `make test`
-runs, then `make formal FORMAL_JOBS=5` and `make mutants`. Every stage stops
-CI with a failure when it fails, and prints its wall time and the user and
-system time of its processes.
+The test command is `make lint elab test coverage`. CI runs `.ci/run`, which
+installs what it needs, runs `make lint elab` in the background while
+`make test` runs, then `make coverage`, `make formal` and `make mutants`.
+Every stage stops CI with a failure when it fails, and prints its wall time
+and the user and system time of its processes.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Wextra` on the whole top level, warnings are errors, then `lint-docs`: the C register header and the testbench register constants against `doc/registers.rst`, the top-level ports against `doc/interface.rst`, and the tests of the coverage report |
+| `make lint` | Verilator `-Wall` and slang `-Wextra` on the whole top level, warnings are errors, then `lint-docs`: the C register header and the testbench register constants against `doc/registers.rst`, and the top-level ports against `doc/interface.rst` |
 | `make elab` | Yosys reads the design and checks for latches, loops, undriven and multiply driven nets |
 | `make ram-macros` | Yosys elaborates the one-port RAM wrapper with macros at the sizes the design uses and checks the macro counts (outside CI) |
-| `make test` | builds the benches of `dv/benches.txt` that the tests of `dv/tests.txt` name and runs those tests |
-| `make test-long` | runs the longer seeds and the payload sweep of `dv/tests_long.txt` on the same benches (outside CI) |
+| `make test` | builds the benches of `dv/benches.txt` with coverage, runs the tests of `dv/tests.txt` and keeps one coverage data file per test |
+| `make coverage` | merges the data files of the last `make test` and checks the coverage target (see Coverage) |
+| `make test-long` | runs the tests of `dv/tests_long.txt` on the same benches before every release (outside CI) |
 | `make mutants` | applies each row of the mutant table to a copy of the RTL, builds the bench of the row's test and runs that test |
-| `make coverage` | builds its own copy of the benches with the design and the cover points instrumented, runs the tests of `dv/tests.txt` and checks the coverage target (see Coverage; outside CI) |
 | `make model` | Murphi models of the playout buffer (outside CI, needs the Debian package `rumur`) |
-| `make formal` | SymbiYosys proofs at reduced sizes, `FORMAL_JOBS` at a time (two unless given; CI runs five) |
+| `make formal` | SymbiYosys proofs at reduced sizes, `FORMAL_JOBS` at a time (two unless given; CI runs one per core, five at most) |
 | `make synth`, `make timing`, `make pnr` | synthesis, WC timing after buffering, and layout on ASAP7 (outside CI) |
 | `make -C syn layout-summary-<unit>` | reads a finished layout and fails on a missing report or figure, an unrouted net, a router DRC violation, negative setup or hold slack at WC or BC, or a port without both port delays (outside CI) |
 | `make -C syn synth-top-hier` | block netlist from the unit netlists under a synthesized top-level shell, timed at WC (outside CI) |
 | `make -C syn netlist-sim` | Icarus run of the slow C&M transmitter bench on the RTL and on the synthesized `cj_hdlc_egr` netlist (outside CI) |
 
-The top-level testbench `dv/tb/tb_top.sv` is built once per test group, and
-each test names its bench in `dv/tests.txt` or `dv/tests_long.txt`:
+### Benches
 
-| Bench | Tests of |
-|---|---|
-| `tb_top_basic` | `cj_tests.svh` |
-| `tb_top_load` | `cj_tests_load.svh` |
-| `tb_top_fault` | `cj_tests_fault.svh` |
-| `tb_top_regs` | `cj_tests_regs.svh` |
-| `tb_top_review` | `cj_tests_review.svh`, `cj_tests_restart.svh` and `cj_tests_mut.svh` |
+Every top-level test runs on one bench, `tb_top`, built from
+`dv/tb/tb_top.sv`. The design, the bound checkers, the BFMs and the
+reference model are compiled once for all of them. Each test task carries
+the Verilator metacomment `/*verilator no_inline_task*/`, so it compiles
+into a C++ function of its own instead of being inlined into the test
+sequence. `run_named` in `tb_top.sv` hands the `+TEST` name to the
+dispatchers of `cj_tests.svh`, `cj_tests_load.svh`, `cj_tests_fault.svh`,
+`cj_tests_regs.svh`, `cj_tests_review.svh` and `cj_tests_restart.svh` in
+turn, and a name that none of them knows fails the test. A new test is a
+task with the metacomment, a line in its file's dispatcher and a line in
+`dv/tests.txt` or `dv/tests_long.txt`.
 
-Verilator inlines every task call into the test sequence, so one bench of
-all tests compiled into a single function of 46 MB of C++. A group bench is
-built with its `CJ_TB_GROUP_` define, dispatches only that group's tests and
-keeps the module name `tb_top`, the BFMs, the model, the checkers and the
-watchdog. The review dispatcher hands a name it does not know to the
-restart dispatcher, so both sets of tests start after the same counter
-sweep. A new test is added to its group's dispatcher and names that
-group's bench. A test that names `tb_top` fails as an unknown bench, and a
-group bench fails a test name it does not know.
+Test tasks read and write the bench's own variables, which Verilator
+reports as `IMPURE` for a task that is not inlined. The warning is turned
+off for `tb_top` in `dv/benches.txt`. The testbench drives the design only
+from clocked processes and procedural statements, and has no continuous
+assignment that Verilator would have to order behind such a task.
 
-The benches are built with the model at `-O1`, except the file that holds
-the test sequence of a group, which is built at `-O0` because it is one
-large function, and the code that runs once (constructors, initial code and
-the registration of the coverage points), also at `-O0`. Verilator joins no
-generated files into groups (`--output-groups 0`) and runs without its DFG
-pass (`-fno-dfg`). `CJ_VERILATOR_FLAGS="-CFLAGS -O0"` in the environment
-builds everything at `-O0`, which is quicker to build and slower to run.
-`dv/run_tests.py` builds half as many benches at once as `--jobs`, with
-`CJ_BUILD_JOBS` compiler jobs each (the cores shared out unless given).
-Benches build in the order of their tests' total time in
-`dv/test_seconds.txt`, and a free runner takes the longest test of the
-benches built so far. Those times come from a `.ci/run` and only order the
-work. A test missing from the file counts as the mean of its bench.
+We compared the two ways of building on the basic tests alone before
+building every test into one bench. Each build ran with one compiler job
+(`CJ_BUILD_JOBS=1`) pinned to a core of its own, without the compiler cache,
+on the shared machine. Processor time is the user and system time of the
+build and its children.
+
+| Build | Wall time | Processor time | Peak memory | Largest generated file |
+|---|---|---|---|---|
+| basic tests, every test task inlined | 327 s | 250 s | 1.04 GB | 5.3 MB (`Vtb_top_tb_top__0.cpp`, the test sequence) |
+| basic tests, test tasks out of line | 322 s | 245 s | 0.52 GB | 3.0 MB (a model file) |
+| `tb_top`, every test, out of line | 737 s | 549 s | 0.89 GB | 4.2 MB |
+| `tb_top` with coverage, two compiler jobs | 459 s | 619 s | 1.81 GB | 7.8 MB (coverage point registration) |
+
+The two ways build the basic tests in the same time, and out of line needs
+half the memory and no file built at `-O0` for its size alone, so we kept
+it. One `tb_top` costs about as much processor time as two of the five
+group benches it replaces. Coverage adds about an eighth to the build and a
+third to the run time of a test (`loopback` took 49 s of processor time with
+coverage and 37 s without).
+
+The model is built at `-O1`, and the code that runs once (constructors,
+initial code and the registration of the coverage points) at `-O0`.
+Verilator joins no generated files into groups (`--output-groups 0`) and
+runs without its DFG pass (`-fno-dfg`). `CJ_VERILATOR_FLAGS="-CFLAGS -O0"`
+in the environment builds everything at `-O0`, which is quicker to build and
+slower to run. `dv/run_tests.py` builds half as many benches at once as
+`--jobs`, with `CJ_BUILD_JOBS` compiler jobs each (the cores it may use
+shared out unless given). `tb_top` builds first, and a free runner takes the
+longest test of the benches built so far, by the times of
+`dv/test_seconds.txt`. Those times only order the work, and a test missing
+from the file counts as one minute.
 
 Benches are built through `ccache` when it is installed, with the cache in
 `BUILD/ccache` (`CJ_CCACHE_DIR`). Verilator is given the sources by paths
 relative to the project root, so a copy of the tree generates the same C++.
-The cache does not carry one group bench over to another, because every
-generated file includes the precompiled header with the testbench class,
-which differs between groups. A mutant copy is built like `make test`.
-Because every generated file is its own object and the DFG pass is off, a
-mutant that changes an expression changes a few files and not the model
-header, and the cache serves every other object. With the DFG pass its
-numbered temporaries shift, the header changes and every file is compiled
-again. `make mutants` runs one copy less than the cores, two at least, and
-`MUTANT_BUILDS` (three) group bench builds at once.
+A mutant copy is built like `make test`, with coverage. Because every
+generated file is its own object and the DFG pass is off, a mutant that
+changes an expression changes a few files and not the model header, and the
+cache serves every other object. `make mutants` runs one copy less than the
+cores, two at least, and `MUTANT_BUILDS` (three) bench builds at once.
 
 ### CI time
 
-CI should take about 30 minutes on an eight-core machine and must stay under
-120 minutes on a two-core one. `.ci/run` prints the wall and processor time
-of each stage (`== stage done in N s`, `== stage cpu:`). The figures below
-come from `.ci/run` on a clean clone of commit `0ad6c2f` (this tree's tests;
-the later commits change documents, the long-test list, the capture names of runs that share a test name, the netlist bench,
-the coverage report code, and the gather's next-close search at reduced
-sizes only; a yosys equivalence check of `cj_axg_cut` at full size against the rehearsed RTL proved all 4,336 points, run by hand) with an empty HOME,
-on the eight-core,
-24 GB machine (`nproc` 8), with all cores. A layout and a coverage run
-shared the machine for the whole run.
+CI should take about 30 minutes on an eight-core machine and must finish
+well inside 120 minutes on a two-core one, for which we aim at 90. `.ci/run`
+prints the wall and processor time of each stage (`== stage done in N s`,
+`== stage cpu:`) and its total (`== ci done in N s`).
 
-| Stage | Wall time | Processor time | Result |
-|---|---|---|---|
-| installs | 10 s | | |
-| `make lint elab`, beside `make test` | 88 s | 79 s | clean |
-| `make test` | 1,302 s | 8,539 s | 127 passed, the 3 listed tests failed as listed |
-| `make formal FORMAL_JOBS=5` | 63 s | 162 s | 7 of 7 proofs passed |
-| `make mutants` | 358 s | 1,833 s | 27 killed, M24 equivalent (listed), M18 and M20 waived |
-| whole `.ci/run` | 28.9 min | 175.7 min | passed |
+| Stage | Two cores | Eight cores |
+|---|---|---|
+| installs | to be measured | to be measured |
+| `make lint elab`, beside `make test` | to be measured | to be measured |
+| `make test` | to be measured | to be measured |
+| `make coverage` | to be measured | to be measured |
+| `make formal` | to be measured | to be measured |
+| `make mutants` | to be measured | to be measured |
+| whole `.ci/run` | to be measured | to be measured |
 
-The five group benches built in 308 to 699 s, and `make mutants` took 358 s
-against 1,189 s in the run before, because a mutant copy now recompiles only
-the few objects its change reaches. CI on two cores has not been measured.
-With both cores kept busy, which the job counts give there, the processor
-time of this run comes to about 88 minutes.
-
-Coverage is not in CI (see Coverage). Outside CI are also `make test-long`,
-`make ram-macros`, `make model`, `make synth`, `make timing` and `make pnr`.
+Outside CI are `make test-long`, `make ram-macros`, `make model`,
+`make synth`, `make timing` and `make pnr`.
 
 ## Features
 
 All eleven units are in place in their final microarchitecture, and every
-link instance carries both directions. The table lists what the tests check;
-the result of each test in the last full run of `make test` is given under
-Measured results, and every test that fails is named in
-`dv/known_issues.txt` with its reason.
+link instance carries both directions. The table lists what the tests check.
+Most of them run in `make test` and CI. The extra seeds, long loads and
+sweeps of `dv/tests_long.txt` run in `make test-long`, and the test plan
+names the CI test that reaches the case of each of them (`doc/testplan.rst`,
+Tests outside CI). Every test that fails is named in `dv/known_issues.txt`
+with its reason.
 
 | Feature | Test |
 |---|---|
@@ -222,10 +226,10 @@ below were taken with the paced model. The worst latencies taken earlier
 with the model at the beat rate (36.8 Gb/s) were 145 to 181 cycles, except
 279 in `load_full_long`, so the misses below appear with the slower port.
 
-In the last full run of `make test`, in the `.ci/run` of CI time, 127 of the
-130 tests of `dv/tests.txt` passed. The other three are the latency misses
-of `dv/known_issues.txt` (`load_full`, `load_full_cross`, `load_full_long`).
-Every per-flow counter of the full-load tests matches the model.
+The results of `make test` on the one-bench build of this tree are to be
+measured. The latency misses of `load_full` and `load_full_long` in
+`dv/tests.txt`, and of `load_full_cross` in `dv/tests_long.txt`, are listed
+in `dv/known_issues.txt`.
 
 The random seeds of `make test-long` have passed, but not on one tree. Seeds
 1 to 33, 36 and 38 to 46 passed on `tb_top_load` built from commit
@@ -265,12 +269,12 @@ block end, 180 s and 451 s of processor time).
 |---|---|---|---|
 | Throughput | no drop and no underrun on any link over four hyperframes, 9.10 to 9.33 Gb/s of AxC payload per link | N_bf 28 (263-byte payloads), slow C&M as the only control flow, 40 us of delay variation | `load_jitter`, `make test` |
 | Throughput with every control flow | no drop and no underrun, 8.867 to 9.199 Gb/s of AxC payload per link, flow counters as the model expects | N_bf 48 (450-byte payloads), slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes, GUARD 200 | `load_full_nbf48_g200`, `make test-long` |
-| Throughput with every control flow at N_bf 28 | 9.09 to 9.33 Gb/s of AxC payload per link over 149,334 cycles, flow counters as the model expects | N_bf 28, slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes with a policer burst of 512, GUARD 85 | `load_full`, `load_full_cross`, `make test` |
+| Throughput with every control flow at N_bf 28 | 9.09 to 9.33 Gb/s of AxC payload per link over 149,334 cycles, flow counters as the model expects | N_bf 28, slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes with a policer burst of 512, GUARD 85 | `load_full`, `make test`, and `load_full_cross`, `make test-long` |
 | Playout delay | every egress sample at its label, delay 29,058 cycles against 29,049 programmed on every link, variation 1 cycle | N_bf 28, 40 us of variation with 0.8 % loss and 0.8 % duplication | `load_jitter`, `make test` |
 | Playout after a 40 us hold | 572 egress basic frames compared per link, delay 29,058 cycles against 29,049 programmed, variation 1 cycle, RX_OVERFLOW 0 and flow counters as the model expects | one 10 Gb/s link per port at N_bf 28, every RoE frame held for 40 us and then released, as are all later frames, at the line rate | `load_burst`, `make test` |
-| Playout delay with every control flow at N_bf 28 | 978 egress basic frames compared per link, delay 6,597 cycles against 6,588 programmed, variation 1 cycle | N_bf 28 with every control flow as above | `load_full`, `load_full_cross`, `make test` |
+| Playout delay with every control flow at N_bf 28 | 978 egress basic frames compared per link, delay 6,597 cycles against 6,588 programmed, variation 1 cycle | N_bf 28 with every control flow as above | `load_full`, `make test`, and `load_full_cross`, `make test-long` |
 | Latency | missed, worst 237 cycles, 162 of 1,306 packets per port above 200 | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48_g200`, `make test-long` |
-| Latency at N_bf 28 | missed, worst 219 cycles, 11 of 2,277 packets above 200 on each port | N_bf 28 with every control flow as above, containers over 13 basic frames in reverse order, GUARD 85 | `load_full`, `load_full_cross`, `make test` |
+| Latency at N_bf 28 | missed, worst 219 cycles, 11 of 2,277 packets above 200 on each port | N_bf 28 with every control flow as above, containers over 13 basic frames in reverse order, GUARD 85 | `load_full`, `make test`, and `load_full_cross`, `make test-long` |
 | Latency with long control frames | missed, worst 238 cycles, 12 of 1,984 packets per port above 200, 9.153 to 9.163 Gb/s of AxC payload per link | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, GUARD 200 | `load_full_long_nbf32_g200`, `make test-long` |
 | Latency with long control frames at N_bf 28 | not measured, link 1 refused with PORT_GAP (free 366.3 cycles, gaps need 497.4) | N_bf 28, frames as in the row above, containers over 13 basic frames, GUARD 85 | `load_full_long`, `make test` |
 
@@ -395,26 +399,33 @@ test has run on a netlist, because the block has no complete netlist.
 
 ## Coverage
 
-`make coverage` builds its own copy of every bench in `BUILD/coverage` with
-Verilator line and user coverage (`--coverage-line --coverage-user`), runs
-the tests and keeps one data file per test. Only the design and the cover
-point checkers (`dv/sva/cj_cover_*.sv`) are instrumented. `dv/coverage.vlt`
-turns coverage off for the testbench, the unit benches, the assertion
-checkers and the Verilator standard package. The data files are merged with
-`verilator_coverage` into `BUILD/coverage/summary.txt`, and the target is
-checked. The summary gives lines and branches per file and per unit of
-`rtl/`, then every cover point of the test plan (`doc/testplan.rst`) with its
-count and the number of tests that hit it, and `cover_tests.txt` next to it
-names those tests. `COVERAGE_TESTS` limits the report to the named tests.
-`dv/run_tests.py --coverage` builds, runs and reports in one call, for
-example on a few unit benches.
+`make test` builds every bench with Verilator line and user coverage
+(`--coverage-line --coverage-user`) and keeps one data file per test in
+`BUILD/coverage`, next to the verdicts of the run. Only the design and the
+cover point checkers (`dv/sva/cj_cover_*.sv`) are instrumented.
+`dv/coverage.vlt` turns coverage off for the testbench, the unit benches,
+the assertion checkers and the Verilator standard package. `make coverage`
+merges the data files of the tests of `dv/tests.txt` with
+`verilator_coverage` and checks the target. It writes
+`BUILD/coverage/summary.txt`, which gives lines and branches per file and per
+unit of `rtl/` and then every cover point of the test plan
+(`doc/testplan.rst`) with its count and the number of tests that hit it, and
+`cover_tests.txt`, which names those tests. `COVERAGE_TESTS` limits the
+report to the named tests.
 
-The target is 90% of lines and branches in every unit after the exclusions
+We run the tests on the instrumented bench rather than on a plain one and a
+second, instrumented build, because on two cores one build of `tb_top` is a
+large share of the CI time (see CI time). One run of the CI test set then
+gives both the test results and the coverage, and the coverage figures are
+those of every test of `dv/tests.txt`. The tests of `make test-long` add no
+coverage to the report.
+
+The target is 90 % of lines and branches in every unit after the exclusions
 of `dv/coverage_waivers.txt`, and a count above zero for every cover point
 that is not waived there. Each exclusion has its reason on its line. The
 target fails when:
 
-- a unit is below 90% and is not listed as a known shortfall,
+- a unit is below 90 % and is not listed as a known shortfall,
 - a unit has no figure, because an `rtl/` file of it has no data or it has no line or branch points,
 - a cover point is never hit, or a cover point named in the test plan has no data,
 - a test of the list timed out, crashed or left no data file.
@@ -430,46 +441,11 @@ passes while it holds both figures and fails when it falls below either.
 
 Branches are the `if`, `else`, `case` and conditional-operator points that
 Verilator writes. Points of one kind on one line are merged, so the branch
-figures are per line and kind, not per instance.
+figures are per line and kind, not per instance. The report groups every
+`rtl/` file under the unit that reaches it through instances and includes,
+and a file used by several units counts as `shared`.
 
-Coverage is not in CI. An instrumented group bench took two to five times
-as long to build as a plain one on the shared machine (`tb_top_load` 867 s,
-`tb_top_basic` 2,996 s and `tb_top_fault` 1,842 s at a load average of 25
-to 30, against 308 to 699 s for the plain benches of the last `.ci/run`),
-and the whole instrumented suite needs several hours, which would take CI
-far past its half hour.
-
-`make coverage JOBS=3` was started over the whole suite on the RTL of
-`cc37283` and stopped before its end, after the instrumented `tb_top_fault`
-build and a few of its tests, so the whole suite has no report. `dv/run_tests.py
---merge-only` over the data of the 74 tests that had run by then (all 27
-unit-bench tests, the 16 load tests, the 26 basic tests and 5 of the 24
-fault tests; `unit_fcm_ing` added later from its own run) gives these
-figures. A test can only add hits, so every figure is a lower bound of the
-whole-suite figure.
-
-| Unit | Lines | Branches | Cover points hit |
-|---|---|---|---|
-| trk | 98.0 % (195/199) | 98.6 % (73/74) | none in the unit |
-| cwd | 97.3 % (110/113) | 100 % (38/38) | none in the unit |
-| hdlc | 99.8 % (810/812) | 96.2 % (300/312) | 2 of 3 |
-| fcm | 100 % (242/242) | 99.2 % (121/122) | none in the unit |
-| axc | 99.9 % (673/674) | 98.0 % (243/248) | 3 of 3 |
-| pkt | 99.0 % (517/522) | 97.5 % (268/275) | 11 of 12 |
-| sch | 98.7 % (1249/1266) | 97.7 % (419/429) | none in the unit |
-| prs | 98.7 % (682/691) | 97.8 % (225/230) | none in the unit |
-| pob | 97.6 % (865/886) | 97.9 % (325/332) | none in the unit |
-| bld | 98.5 % (475/482) | 94.6 % (193/204) | none in the unit |
-| reg | 97.4 % (718/737) | 94.1 % (255/271) | 20 of 44, `c_lev_fco_crc` waived |
-| top | 100 % (10/10) | 100 % (4/4) | 24 of 24 |
-| shared | 100 % (69/69) | 100 % (22/22) | none in the unit |
-
-Of the 86 cover points 60 were hit, one is waived and 25 were still at zero,
-each with its expected test among the regs and fault tests that had not run
-(`doc/testplan.rst`, Results). Every unit is above the 90 % target on this
-subset, so no unit is listed as a shortfall. The report groups every `rtl/`
-file under the unit that reaches it through instances and includes, and a
-file used by several units counts as `shared`.
+The figures of the coverage stage of CI are to be measured on this tree.
 
 ## Known issues
 
@@ -484,7 +460,7 @@ file used by several units counts as `shared`.
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times and played IQ as zeros; `load_b40_draw` rebuilds that link with the rest of the load drawn as in `load_rand` and does not reproduce it (BLD_UNDERRUN 0, 646 egress basic frames compared without error on that link), and since the method 1 fix it passes |
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero |
 | design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit |
-| coverage target | missed as a CI stage after two attempts: coverage stays outside CI, because an instrumented group bench builds in two to five times the time of a plain one and the instrumented suite needs several hours on this machine; over the 74 tests of `dv/tests.txt` that had data when the whole-suite run was read (all unit, load and basic tests and 5 of the fault tests), every unit is above 90 % of lines and branches and 60 of 86 cover points are hit (see Coverage); the whole-suite run stopped before its report, after about three and a half hours |
+| coverage target | the coverage stage of CI has not yet completed on this tree, so no unit or cover point figure is given (see Coverage) |
 | `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and so is the playout proof that a slot set is played at most once (2 flows, a window of 3 or 4 slots). The receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles, and the playout window check at 26 cycles, which only reaches the first set of the tracked slot and no play. The playout proof that a play is never stale did not close in 900 s and is not in the target, so only its twin in the playout checker checks it. The scheduler queue's order and no-loss twins are bound in every top-level bench and held in every test of the last full `make test`. All seven proofs passed in the last `.ci/run`. CI runs `make formal` (`doc/formal.rst`). |
 | timing and area | missed after two attempts on the last units, with these best figures (WC setup after buffering, `make -C syn timing-<unit>`): `cj_sch` meets timing on `71fff2c` (+22.4 ps, no failing endpoint); `cj_prs` meets on `bc8d84b` (+361 ps) and `cj_reg` on `ad8a755` (+381 ps), neither timed again since the later commit and slow C&M changes; `cj_link` as a whole misses by 293 ps on `ad8a755` and has not been timed with its later changes, because its synthesis needs 8 to 9 GB and two hours and was stopped for memory on the shared machine; the link pieces changed since meet timing alone (`cj_pkt` +221.9 ps on `0cd1edc`, `cj_axc_gather` +227.7 ps on `349eaf6`, and on `9d5cc16` `cj_fcm_egr` +267 ps, `cj_fcm_ing` +47 ps, `cj_hdlc_ing` +126 ps and `cj_prs_rxq` +359 ps, of which `cj_fcm_egr` and `cj_hdlc_ing` changed since and pass their layouts below) except `cj_hdlc_egr` (-100.7 ps on 3 endpoints from its input port `prs_cm_seq`, a path its layout repairs), and the builder configuration paths and the tracker `reg_act_bank` paths of `ad8a755` are unchanged; the block is synthesized hierarchically (`make -C syn synth-top-hier`) and has had `cj_sch`, `cj_prs` and `cj_reg` but no `cj_link` netlist of the current RTL, so no whole-block figure exists; four layouts at full size pass their summary at WC and BC with every net routed and no DRC violation (`cj_hdlc_egr` on the RTL of `b738eac` at +9.4 ps, `cj_fcm_egr`, `cj_hdlc_ing` and `cj_fcm_ing` on `cbe635b` at +65.5, +171.2 and +61.6 ps), and `cj_prs_rxq` of `PNR_UNITS` has not finished a layout; no layout at reduced size has run; the netlist simulation covers the `cj_hdlc_egr` netlist, and no top-level test has run on a netlist, because Icarus cannot compile the top-level bench and the block has no complete netlist |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
@@ -498,5 +474,4 @@ file used by several units counts as `shared`.
 | size parameters | the playout buffer, the receive FIFO, the HDLC engine and the scheduler queue have size parameters, and so do the gather and scatter (container count `AXC_N`) and the packetizer (page count `PAGES`), all at full size by default; the reduced sizes of the last three have only been elaborated (slang at 8 containers and 32 pages), never simulated; the builder (frame slots `SLOT_W`) and the register unit (links `LINKS`) have them too, and their reduced sizes have only been linted (`doc/implementation.rst`) |
 | port gap check placement | the check's run length ignores the 48-cycle close-to-port depth D and the point in the basic frame where a container closes, so with the register chapter's example placement in forward order the last AxC frames of one link ended about 6 cycles before the other link's first close, and VSD and Ctrl_AxC frames seemed to leave only at their maximum wait (inferred from frame spacing in `load_full`, not from TX_HELD); `load_full` places its containers in reverse order to avoid it |
 | close-to-port depth | with nothing ahead of it on the port an AxC packet's first beat came 49 to 51 cycles after its closing ingress beat in `load_full`, against the 48 cycles of the interface chapter; not analysed |
-| bench build time | every group bench compiles the design and the checkers again, because each generated file includes the precompiled header with the group's testbench class and the compiler cache cannot share them between groups |
 | surviving mutants | in the last full `make mutants` (the `.ci/run` of CI time) 27 rows were killed, 12 of them on unit benches; M24 survives and is shown equivalent by eqy at reduced size (`dv/mutants/survivors.tsv` gives the run), and M18 and M20 are waived with reasons in `dv/mutants/waived.tsv` |
