@@ -80,10 +80,12 @@ task with the metacomment, a line in its file's dispatcher and a line in
 `dv/tests.txt` or `dv/tests_long.txt`.
 
 Test tasks read and write the bench's own variables, which Verilator
-reports as `IMPURE` for a task that is not inlined. The warning is turned
-off for `tb_top` in `dv/benches.txt`. The testbench drives the design only
-from clocked processes and procedural statements, and has no continuous
-assignment that Verilator would have to order behind such a task.
+reports as `IMPURE` for a task that is not inlined, because it does not
+order other logic behind such a variable. The warning is turned off for
+`tb_top` in `dv/benches.txt`. The bench has no continuous assignment from a
+variable that a test task writes. A nonblocking assignment made in a fork
+branch that ends before `disable fork` was lost once (see Known issues),
+so a test should make such an assignment again after `disable fork`.
 
 We compared the two ways of building on the basic tests alone before
 building every test into one bench. Each build ran with one compiler job
