@@ -462,7 +462,7 @@ The figures of the coverage stage of CI are to be measured on this tree.
 | random draw at B 40 and T 8 | one earlier random draw (one link of B 40, T 8, eleven containers at phase 36, N_bf 50) underran at the builder 2,585 times and played IQ as zeros; `load_b40_draw` rebuilds that link with the rest of the load drawn as in `load_rand` and does not reproduce it (BLD_UNDERRUN 0, 646 egress basic frames compared without error on that link), and since the method 1 fix it passes |
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero |
 | design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit |
-| out-of-line test tasks | Verilator does not order other logic behind a variable that an out-of-line task writes (`IMPURE`, turned off for `tb_top`). In `regs_apb` a reset driven from a fork branch that ended before `disable fork` was not applied, and the test now asserts it again after `disable fork`. No other test has been compared between the inlined and the out-of-line builds |
+| out-of-line test tasks | Verilator does not order other logic behind a variable that an out-of-line task writes (`IMPURE`, turned off for `tb_top`). In `regs_apb` a reset driven from a fork branch that ended before `disable fork` was not applied, and the test now asserts it again after `disable fork`. `scm_hold_load` passes on the inlined review group bench and fails on `tb_top`, where link 2 loses one of its four fast C&M frames, and is listed in `dv/known_issues.txt` until the cause is found. No other test has been compared between the two builds |
 | coverage target | the coverage stage of CI has not yet completed on this tree, so no unit or cover point figure is given (see Coverage) |
 | `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and so is the playout proof that a slot set is played at most once (2 flows, a window of 3 or 4 slots). The receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles, and the playout window check at 26 cycles, which only reaches the first set of the tracked slot and no play. The playout proof that a play is never stale did not close in 900 s and is not in the target, so only its twin in the playout checker checks it. The scheduler queue's order and no-loss twins are bound in every top-level bench and held in every test of the last full `make test`. All seven proofs passed in the last `.ci/run`. CI runs `make formal` (`doc/formal.rst`). |
 | timing and area | missed after two attempts on the last units, with these best figures (WC setup after buffering, `make -C syn timing-<unit>`): `cj_sch` meets timing on `71fff2c` (+22.4 ps, no failing endpoint); `cj_prs` meets on `bc8d84b` (+361 ps) and `cj_reg` on `ad8a755` (+381 ps), neither timed again since the later commit and slow C&M changes; `cj_link` as a whole misses by 293 ps on `ad8a755` and has not been timed with its later changes, because its synthesis needs 8 to 9 GB and two hours and was stopped for memory on the shared machine; the link pieces changed since meet timing alone (`cj_pkt` +221.9 ps on `0cd1edc`, `cj_axc_gather` +227.7 ps on `349eaf6`, and on `9d5cc16` `cj_fcm_egr` +267 ps, `cj_fcm_ing` +47 ps, `cj_hdlc_ing` +126 ps and `cj_prs_rxq` +359 ps, of which `cj_fcm_egr` and `cj_hdlc_ing` changed since and pass their layouts below) except `cj_hdlc_egr` (-100.7 ps on 3 endpoints from its input port `prs_cm_seq`, a path its layout repairs), and the builder configuration paths and the tracker `reg_act_bank` paths of `ad8a755` are unchanged; the block is synthesized hierarchically (`make -C syn synth-top-hier`) and has had `cj_sch`, `cj_prs` and `cj_reg` but no `cj_link` netlist of the current RTL, so no whole-block figure exists; four layouts at full size pass their summary at WC and BC with every net routed and no DRC violation (`cj_hdlc_egr` on the RTL of `b738eac` at +9.4 ps, `cj_fcm_egr`, `cj_hdlc_ing` and `cj_fcm_ing` on `cbe635b` at +65.5, +171.2 and +61.6 ps), and `cj_prs_rxq` of `PNR_UNITS` has not finished a layout; no layout at reduced size has run; the netlist simulation covers the `cj_hdlc_egr` netlist, and no top-level test has run on a netlist, because Icarus cannot compile the top-level bench and the block has no complete netlist |
