@@ -369,8 +369,14 @@ Results
 
 ``make coverage`` in CI measures the cover points together with line and
 branch coverage over every test of ``dv/tests.txt``, run once on the
-instrumented ``tb_top`` and unit benches of ``make test``. Its figures for
-this tree are to be measured.
+instrumented ``tb_top`` and unit benches of ``make test``. In its two-core
+run on commit ``c2e8e9d`` every unit was above 90 % in lines and branches
+(the lowest were ``reg`` at 98.4 % of lines and ``hdlc`` at 96.5 % of
+branches, README, Coverage). 83 of the 86 cover points were hit and
+``c_lev_fco_crc`` is waived. ``c_tx_scm_abort`` and ``c_rx_scm_abort``
+stayed at zero although ``regs_cnt_link`` passed, so the target is not met
+until a test of ``dv/tests.txt`` sends and receives an aborted slow C&M
+frame.
 
 Cover points are counted for the unit whose module the checker is bound
 into. The counter events are sampled in ``cj_reg_cnt`` and ``cj_reg_fcnt``,

@@ -135,15 +135,22 @@ well inside 120 minutes on a two-core one, for which we aim at 90. `.ci/run`
 prints the wall and processor time of each stage (`== stage done in N s`,
 `== stage cpu:`) and its total (`== ci done in N s`).
 
-| Stage | Two cores | Eight cores |
-|---|---|---|
-| installs | to be measured | to be measured |
-| `make lint elab`, beside `make test` | to be measured | to be measured |
-| `make test` | to be measured | to be measured |
-| `make coverage` | to be measured | to be measured |
-| `make formal` | to be measured | to be measured |
-| `make mutants` | to be measured | to be measured |
-| whole `.ci/run` | to be measured | to be measured |
+| Stage | Wall time, two cores | Processor time | Result |
+|---|---|---|---|
+| installs | 13 s | | `ccache` installed by apt |
+| `make lint elab`, beside `make test` | 73 s | 60 s | clean |
+| `make test` | 2,180 s | 4,323 s | 120 passed, `load_full` and `load_full_long` failed as listed, `scm_hold_load` failed |
+| `make coverage` | 8 s | 8 s | every unit above 90 %, two cover points at zero (see Coverage) |
+| `make formal` | not run | | |
+| `make mutants` | not run | | |
+| whole `.ci/run` | 36.7 min | 72.4 min | failed at `make test` and `make coverage` |
+
+These figures come from one `.ci/run` of commit `c2e8e9d` on a clean clone
+with an empty HOME, pinned to two cores (`nproc` 2) of the shared machine,
+while other work ran on the other six. `tb_top` with coverage built in
+362 s there. Because `make test` and `make coverage` failed, CI stopped
+before `make formal` and `make mutants`, so the two-core total does not yet
+include them. The eight-core time has not been measured on this tree.
 
 Outside CI are `make test-long`, `make ram-macros`, `make model`,
 `make synth`, `make timing` and `make pnr`.
@@ -228,8 +235,8 @@ below were taken with the paced model. The worst latencies taken earlier
 with the model at the beat rate (36.8 Gb/s) were 145 to 181 cycles, except
 279 in `load_full_long`, so the misses below appear with the slower port.
 
-The results of `make test` on the one-bench build of this tree are to be
-measured. The latency misses of `load_full` and `load_full_long` in
+In the two-core `.ci/run` of CI time, 120 of the 123 tests of `dv/tests.txt`
+passed. `scm_hold_load` failed on the one-bench build (see Known issues). The latency misses of `load_full` and `load_full_long` in
 `dv/tests.txt`, and of `load_full_cross` in `dv/tests_long.txt`, are listed
 in `dv/known_issues.txt`.
 
@@ -447,7 +454,32 @@ figures are per line and kind, not per instance. The report groups every
 `rtl/` file under the unit that reaches it through instances and includes,
 and a file used by several units counts as `shared`.
 
-The figures of the coverage stage of CI are to be measured on this tree.
+The figures below come from `make coverage` in the two-core `.ci/run` of
+commit `c2e8e9d` (see CI time), over the 123 tests of `dv/tests.txt`. The
+three failing tests (`load_full`, `load_full_long`, `scm_hold_load`) are
+counted.
+
+| Unit | Lines | Branches |
+|---|---|---|
+| trk | 99.0 % (197/199) | 98.6 % (73/74) |
+| cwd | 100 % (113/113) | 100 % (38/38) |
+| hdlc | 99.8 % (807/809) | 96.5 % (301/312) |
+| fcm | 100 % (242/242) | 99.2 % (121/122) |
+| axc | 99.6 % (686/689) | 99.2 % (240/242) |
+| pkt | 100 % (543/543) | 99.3 % (296/298) |
+| sch | 98.7 % (1256/1272) | 98.6 % (429/435) |
+| prs | 99.9 % (690/691) | 99.1 % (228/230) |
+| pob | 98.5 % (873/886) | 97.9 % (325/332) |
+| bld | 99.4 % (479/482) | 97.5 % (199/204) |
+| reg | 98.4 % (725/737) | 96.7 % (262/271) |
+| top | 100 % (10/10) | 100 % (4/4) |
+| shared | 100 % (69/69) | 100 % (22/22) |
+
+Of the 86 cover points 83 were hit and `c_lev_fco_crc` is waived. The
+aborted slow C&M frames, `c_tx_scm_abort` and `c_rx_scm_abort`, stayed at
+zero although their expected test `regs_cnt_link` passed, so the coverage
+target is missed (see Known issues). The count and the tests of every point
+are in `BUILD/coverage/summary.txt` and `cover_tests.txt`.
 
 ## Known issues
 
@@ -463,7 +495,7 @@ The figures of the coverage stage of CI are to be measured on this tree.
 | unchecked registers | FCO_CRC cannot be produced from the ports (interface chapter, buffer limits and drops), so it is only checked at zero |
 | design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit |
 | out-of-line test tasks | Verilator does not order other logic behind a variable that an out-of-line task writes (`IMPURE`, turned off for `tb_top`). In `regs_apb` a reset driven from a fork branch that ended before `disable fork` was not applied, and the test now asserts it again after `disable fork`. `scm_hold_load` passes on the inlined review group bench and fails on `tb_top`, where link 2 loses one of its four fast C&M frames, and is listed in `dv/known_issues.txt` until the cause is found. No other test has been compared between the two builds |
-| coverage target | the coverage stage of CI has not yet completed on this tree, so no unit or cover point figure is given (see Coverage) |
+| coverage target | every unit is above 90 % of lines and branches, but `c_tx_scm_abort` and `c_rx_scm_abort` stay at zero over the CI tests, although `regs_cnt_link`, their expected test, passes, so `make coverage` fails; it has not been checked whether the inlined build of `regs_cnt_link` hit them |
 | `make formal` | Every proof runs at a reduced size. The page allocator proofs (free count, ownership, release walk) are unbounded at 16 pages and 3 flows, and so is the playout proof that a slot set is played at most once (2 flows, a window of 3 or 4 slots). The receive FIFO and scheduler queue proofs are bounded at 32 and 20 cycles, and the playout window check at 26 cycles, which only reaches the first set of the tracked slot and no play. The playout proof that a play is never stale did not close in 900 s and is not in the target, so only its twin in the playout checker checks it. The scheduler queue's order and no-loss twins are bound in every top-level bench and held in every test of the last full `make test`. All seven proofs passed in the last `.ci/run`. CI runs `make formal` (`doc/formal.rst`). |
 | timing and area | missed after two attempts on the last units, with these best figures (WC setup after buffering, `make -C syn timing-<unit>`): `cj_sch` meets timing on `71fff2c` (+22.4 ps, no failing endpoint); `cj_prs` meets on `bc8d84b` (+361 ps) and `cj_reg` on `ad8a755` (+381 ps), neither timed again since the later commit and slow C&M changes; `cj_link` as a whole misses by 293 ps on `ad8a755` and has not been timed with its later changes, because its synthesis needs 8 to 9 GB and two hours and was stopped for memory on the shared machine; the link pieces changed since meet timing alone (`cj_pkt` +221.9 ps on `0cd1edc`, `cj_axc_gather` +227.7 ps on `349eaf6`, and on `9d5cc16` `cj_fcm_egr` +267 ps, `cj_fcm_ing` +47 ps, `cj_hdlc_ing` +126 ps and `cj_prs_rxq` +359 ps, of which `cj_fcm_egr` and `cj_hdlc_ing` changed since and pass their layouts below) except `cj_hdlc_egr` (-100.7 ps on 3 endpoints from its input port `prs_cm_seq`, a path its layout repairs), and the builder configuration paths and the tracker `reg_act_bank` paths of `ad8a755` are unchanged; the block is synthesized hierarchically (`make -C syn synth-top-hier`) and has had `cj_sch`, `cj_prs` and `cj_reg` but no `cj_link` netlist of the current RTL, so no whole-block figure exists; four layouts at full size pass their summary at WC and BC with every net routed and no DRC violation (`cj_hdlc_egr` on the RTL of `b738eac` at +9.4 ps, `cj_fcm_egr`, `cj_hdlc_ing` and `cj_fcm_ing` on `cbe635b` at +65.5, +171.2 and +61.6 ps), and `cj_prs_rxq` of `PNR_UNITS` has not finished a layout; no layout at reduced size has run; the netlist simulation covers the `cj_hdlc_egr` netlist, and no top-level test has run on a netlist, because Icarus cannot compile the top-level bench and the block has no complete netlist |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle; other arrays of 4,096 bits or less stay flops |
