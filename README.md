@@ -141,7 +141,7 @@ prints the wall and processor time of each stage (`== stage done in N s`,
 | `make lint elab`, beside `make test` | 73 s | 60 s | clean |
 | `make test` | 2,180 s | 4,323 s | 120 passed, `load_full` and `load_full_long` failed as listed, `scm_hold_load` failed |
 | `make coverage` | 8 s | 8 s | every unit above 90 %, two cover points at zero (see Coverage) |
-| `make formal` | not run | | |
+| `make formal` | 53 s, run by hand after the stop | 95 s | 7 of 7 proofs passed (`FORMAL_JOBS=2`) |
 | `make mutants` | not run | | |
 | whole `.ci/run` | 36.7 min | 72.4 min | failed at `make test` and `make coverage` |
 
@@ -149,8 +149,9 @@ These figures come from one `.ci/run` of commit `c2e8e9d` on a clean clone
 with an empty HOME, pinned to two cores (`nproc` 2) of the shared machine,
 while other work ran on the other six. `tb_top` with coverage built in
 362 s there. Because `make test` and `make coverage` failed, CI stopped
-before `make formal` and `make mutants`, so the two-core total does not yet
-include them. The eight-core time has not been measured on this tree.
+before `make formal` and `make mutants`, so the two-core total does not
+include them. `make formal` was then run by hand in the same clone on the
+same two cores. `make mutants` has not been timed on two cores. The eight-core time has not been measured on this tree.
 
 Outside CI are `make test-long`, `make ram-macros`, `make model`,
 `make synth`, `make timing` and `make pnr`.
