@@ -266,16 +266,6 @@ Its cover point is kept so that a change to that rule shows, and it is
 waived in ``dv/coverage_waivers.txt`` with a line ``cover:c_lev_fco_crc``
 and the reason. A waived point at zero does not fail the target.
 
-Benches and builds
-------------------
-
-The top-level testbench ``dv/tb/tb_top.sv`` is built once per test group.
-Verilator inlines every task call into the test sequence, so one bench of all
-tests would compile into a single function of about 46 MB of C++. A group
-bench is built with its ``CJ_TB_GROUP_`` define, dispatches only that
-group's tests and keeps the module name ``tb_top``, the BFMs, the model, the
-checkers and the watchdog.
-
 Latency
 -------
 
@@ -341,83 +331,6 @@ The figures below were measured on the RTL of this tree.
 
 .. list-table::
    :header-rows: 1
-
-   * - Bench
-     - Tests of
-   * - ``tb_top_basic``
-     - ``cj_tests.svh``
-   * - ``tb_top_load``
-     - ``cj_tests_load.svh``
-   * - ``tb_top_fault``
-     - ``cj_tests_fault.svh``
-   * - ``tb_top_regs``
-     - ``cj_tests_regs.svh``
-   * - ``tb_top_review``
-     - ``cj_tests_review.svh``, ``cj_tests_restart.svh`` and ``cj_tests_mut.svh``
-
-The review dispatcher hands a name it does not know to the restart
-dispatcher, so both sets of tests start after the same counter sweep. A new
-test is added to its group's dispatcher and names that group's bench. A test
-that names ``tb_top`` fails as an unknown bench, and a group bench fails a
-test name it does not know.
-
-The model is built at ``-O1``. The file that holds the test sequence of a
-group is built at ``-O0`` because it is one large function, and so is the
-code that runs once (constructors, initial code and the registration of the
-coverage points). Verilator joins no generated files into groups
-(``--output-groups 0``) and runs without its DFG pass (``-fno-dfg``).
-``CJ_VERILATOR_FLAGS="-CFLAGS -O0"`` builds everything at ``-O0``, which is
-quicker to build and slower to run. ``dv/run_tests.py`` builds half as many
-benches at once as ``--jobs``, with ``CJ_BUILD_JOBS`` compiler jobs each.
-Benches build in the order of their tests' total time in
-``dv/test_seconds.txt``, and a free runner takes the longest test of the
-benches built so far. Those times only order the work, and a test missing
-from the file counts as the mean of its bench.
-
-Benches are built through ``ccache`` when it is installed, with the cache in
-``BUILD/ccache`` (``CJ_CCACHE_DIR``). Sources are given by paths relative to
-the project root, so a copy of the tree generates the same C++. The cache
-does not carry one group bench over to another, because every generated
-file includes the precompiled header with the group's testbench class. A
-mutant copy is built like ``make test``. Because every generated file is its
-own object and the DFG pass is off, a mutant that changes an expression
-changes a few files and not the model header, and the cache serves every
-other object.
-
-The MAC model runs both directions at the 25 Gb/s line rate. Its transmit
-side keeps a credit in bits, gains 25e9/575e6 bits per core cycle and holds
-``tx_tready`` low while the credit is short, charging every frame 20 bytes
-of preamble and gap. Its receive side starts a looped frame only when the
-previous frame and its gap would have left a 25 Gb/s line, and then sends
-the frame at one beat per cycle. Backpressure, delay variation, reordering,
-loss, duplication and port failures act on top of the pacing. A test can ask
-for a port at the beat rate (36.8 Gb/s) with ``+MAC_BEAT_RATE``, which only
-``regs_rx_overflow`` does, because its bounds need both ports delivering back
-to back.
-
-``make coverage`` builds its own copy of every bench in ``BUILD/coverage``
-with ``--coverage-line --coverage-user``. Only the design and the cover point
-checkers (``dv/sva/cj_cover_*.sv``) are instrumented, as ``dv/coverage.vlt``
-sets. The data files are merged into ``BUILD/coverage/summary.txt``, which
-gives lines and branches per file and per unit, then every cover point with
-its count and the number of tests that hit it (``cover_tests.txt`` names
-them). Branches are the ``if``, ``else``, ``case`` and conditional-operator
-points that Verilator writes, merged per line and kind. The target fails
-when:
-
-- a unit is below 90 % and is not listed as a known shortfall;
-- a unit has no figure, because an ``rtl/`` file of it has no data or it has
-  no line or branch points;
-- a cover point is never hit, or a cover point named in this plan has no
-  data;
-- a test of the list timed out, crashed or left no data file.
-
-A unit below target is listed in ``dv/known_issues.txt`` with a line of the
-form ``coverage:pob lines 89.2% branches 83.3% reason``, and passes while it
-holds both figures. The unit names are those of the summary (``trk``,
-``cwd``, ``hdlc``, ``fcm``, ``axc``, ``pkt``, ``sch``, ``prs``, ``pob``,
-``bld``, ``reg``, ``top``, ``shared``). A file used by several units counts
-as ``shared``.
 
    * - Test
      - GUARD
@@ -527,89 +440,164 @@ tests of ``dv/tests_long.txt`` (seeds 4 to 65 of ``load_rand``,
 ``load_full_nbf48_g200``, ``load_m1_k13`` and ``load_m1_k15``) carry the
 same check and were not run with it.
 
-Results
--------
+Benches and builds
+------------------
 
-``make coverage`` measures the cover points together with line and branch
-coverage. The first run over the whole suite was started on the RTL of
-``cc37283`` and had not finished when these figures were taken. At that point
-74 of the 130 tests of ``dv/tests.txt`` had left data: every unit-bench test,
-every test of ``tb_top_load`` and ``tb_top_basic``, and five of
-``tb_top_fault``. ``tb_top_regs``, ``tb_top_review``, ``tb_top_restart`` (whose two tests now run in ``tb_top_review``) and
-the other tests of ``tb_top_fault`` had not run. Of the 74, the three load
-tests of ``dv/known_issues.txt`` failed as listed there and the rest passed.
-The figures below come from ``dv/run_tests.py --merge-only`` over those 74
-data files. More tests can only add to a count, so every unit figure is a
-lower bound of the whole-suite figure.
+Benches are built through ``ccache`` when it is installed, with the cache in
+``BUILD/ccache`` (``CJ_CCACHE_DIR``). Sources are given by paths relative to
+the project root, so a copy of the tree generates the same C++. A
+mutant copy is built like ``make test``. Because every generated file is its
+own object and the DFG pass is off, a mutant that changes an expression
+changes a few files and not the model header, and the cache serves every
+other object.
+
+The MAC model runs both directions at the 25 Gb/s line rate. Its transmit
+side keeps a credit in bits, gains 25e9/575e6 bits per core cycle and holds
+``tx_tready`` low while the credit is short, charging every frame 20 bytes
+of preamble and gap. Its receive side starts a looped frame only when the
+previous frame and its gap would have left a 25 Gb/s line, and then sends
+the frame at one beat per cycle. Backpressure, delay variation, reordering,
+loss, duplication and port failures act on top of the pacing. A test can ask
+for a port at the beat rate (36.8 Gb/s) with ``+MAC_BEAT_RATE``, which only
+``regs_rx_overflow`` does, because its bounds need both ports delivering back
+to back.
+
+``make coverage`` builds its own copy of every bench in ``BUILD/coverage``
+with ``--coverage-line --coverage-user``. Only the design and the cover point
+checkers (``dv/sva/cj_cover_*.sv``) are instrumented, as ``dv/coverage.vlt``
+sets. The data files are merged into ``BUILD/coverage/summary.txt``, which
+gives lines and branches per file and per unit, then every cover point with
+its count and the number of tests that hit it (``cover_tests.txt`` names
+them). Branches are the ``if``, ``else``, ``case`` and conditional-operator
+points that Verilator writes, merged per line and kind. The target fails
+when:
+
+- a unit is below 90 % and is not listed as a known shortfall;
+- a unit has no figure, because an ``rtl/`` file of it has no data or it has
+  no line or branch points;
+- a cover point is never hit, or a cover point named in this plan has no
+  data;
+- a test of the list timed out, crashed or left no data file.
+
+A unit below target is listed in ``dv/known_issues.txt`` with a line of the
+form ``coverage:pob lines 89.2% branches 83.3% reason``, and passes while it
+holds both figures. The unit names are those of the summary (``trk``,
+``cwd``, ``hdlc``, ``fcm``, ``axc``, ``pkt``, ``sch``, ``prs``, ``pob``,
+``bld``, ``reg``, ``top``, ``shared``). A file used by several units counts
+as ``shared``.
+
+Requirement cases in CI
+-----------------------
+
+CI runs every test of ``dv/tests.txt``. Each feature and corner case of the
+requirements is reached by at least one of them, as listed below. A case
+that appears only in ``make test-long`` is not counted here.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Lines
-     - Branches
-     - Cover points hit
-   * - ``trk``
-     - 195 of 199 (98.0 %)
-     - 73 of 74 (98.6 %)
-     - none in the unit
-   * - ``cwd``
-     - 110 of 113 (97.3 %)
-     - 38 of 38 (100 %)
-     - none in the unit
-   * - ``hdlc``
-     - 810 of 812 (99.8 %)
-     - 300 of 312 (96.2 %)
-     - 2 of 3
-   * - ``fcm``
-     - 242 of 242 (100 %)
-     - 121 of 122 (99.2 %)
-     - none in the unit
-   * - ``axc``
-     - 673 of 674 (99.9 %)
-     - 243 of 248 (98.0 %)
-     - 3 of 3
-   * - ``pkt``
-     - 517 of 522 (99.0 %)
-     - 268 of 275 (97.5 %)
-     - 11 of 12
-   * - ``sch``
-     - 1,249 of 1,266 (98.7 %)
-     - 419 of 429 (97.7 %)
-     - none in the unit
-   * - ``prs``
-     - 682 of 691 (98.7 %)
-     - 225 of 230 (97.8 %)
-     - none in the unit
-   * - ``pob``
-     - 865 of 886 (97.6 %)
-     - 325 of 332 (97.9 %)
-     - none in the unit
-   * - ``bld``
-     - 475 of 482 (98.5 %)
-     - 193 of 204 (94.6 %)
-     - none in the unit
-   * - ``reg``
-     - 718 of 737 (97.4 %)
-     - 255 of 271 (94.1 %)
-     - 20 of 44, ``c_lev_fco_crc`` waived
-   * - ``top``
-     - 10 of 10 (100 %)
-     - 4 of 4 (100 %)
-     - 24 of 24
-   * - ``shared``
-     - 69 of 69 (100 %)
-     - 22 of 22 (100 %)
-     - none in the unit
+   * - Requirement case
+     - CI test
+   * - Slow C&M carried as RoE control packets with flags and FCS stripped,
+       the last partial byte shifted and padded, and both regenerated at the
+       receiver
+     - ``scm_split3``, ``unit_hdlc``
+   * - VSD and Ctrl_AxC words in their own packets
+     - ``vsd_ctrl``
+   * - Fast C&M as an Ethernet frame with its FCS added and checked, and the
+       policed rate in both directions
+     - ``fcm_roundtrip``, ``fcm_police``
+   * - Control payloads up to 1,500 bytes reassembled at the receiver
+     - ``vsd_big``, ``scm_seg32``, ``scm_seg33``
+   * - S bit at each new hyperframe, sync word and HFN resynthesized, BFN
+       advanced every 150 hyperframes
+     - ``loopback``, ``bfn_wrap``
+   * - AxC containers packed under methods 1 and 3, stuffing sent as zero
+     - ``cfg_change_stuff``, ``load_m1_blocks``, ``unit_axg``
+   * - Word width from 8 to 64 bits
+     - ``wide_sweep1``, ``wide_sweep2``
+   * - 1 to 32 containers per link, I and Q widths, payload size, mapping
+       method and playout delay drawn per link
+     - ``load_rand_s1``, ``load_b40``, ``load_segments``, ``wide``
+   * - Four links at 10 Gb/s with no drop and no underrun (throughput)
+     - ``load_jitter``, ``load_full``
+   * - Playout delay constant under 40 us of delay variation and reordering
+     - ``load_jitter``, ``load_burst``, ``reorder_nbf1``
+   * - Ingress-to-wire latency
+     - ``load_full`` (a listed known issue)
+   * - Backpressure, loss and duplication from the MAC model
+     - ``load_jitter``, ``port_fail_load_bp``, ``window_dup``
+   * - Sequence numbers with every loss and duplicate counted
+     - ``scm_split3_loss``, ``scm_split3_dup``, ``window_late``,
+       ``window_early``
+   * - HDLC frame ending off a byte boundary split across three packets
+     - ``scm_split3``, ``scm_split3_dup``, ``scm_split3_loss``,
+       ``scm_split3_reorder``
+   * - Hyperframe start inside a packet
+     - ``hf_inside``
+   * - BFN preloaded near its wrap
+     - ``bfn_wrap``
+   * - 31-bit sequence number wrap
+     - ``seq_wrap``
+   * - One link's container table changed while the other three run at
+       full load
+     - ``cfg_change_axc``
+   * - A port failing mid-frame
+     - ``port_fail_stall``, ``port_fail_load_mid``
+   * - Each reset alone in mid-traffic, with an access in the first cycle
+       after it
+     - ``reset_core``, ``reset_apb``, ``reset_core_load``,
+       ``reset_apb_load``, ``unit_apb``
+   * - Shadowed configuration applied at a hyperframe boundary
+     - ``regs_commit``, ``cmt_refuse``, ``load_refuse_s1``
+   * - Statistics and interrupts
+     - the ``regs_`` tests of ``dv/tests.txt``
+
+Tests outside CI
+----------------
+
+``make test-long`` runs ``dv/tests_long.txt`` on the same bench before every
+release. It holds the long loads, the extra seeds of ``load_rand`` and
+``load_refuse``, and the sweeps that repeat a case CI already reaches. A test
+is in exactly one of the two lists. These tests were moved out of CI to keep
+it within its time budget:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Why CI still reaches its case
+   * - ``load_rand_s2``, ``load_rand_s3``
+     - further seeds of ``load_rand``, whose draw ``load_rand_s1`` runs
+   * - ``load_b40_draw``
+     - a single earlier draw of ``load_rand`` around a link of five-byte
+       beats at T 8, which ``load_b40`` runs alone and ``load_rand_s1``
+       draws among random links
+   * - ``load_full_cross``
+     - the load of ``load_full``, which CI runs, with each link's packets
+       sent to both ports, which ``load_cross`` reaches at a shorter load
+   * - ``reorder_nbf2``
+     - the reordering case of ``reorder_nbf1`` at N_bf 2
+   * - ``port_fail_load_last``
+     - a failure on a held last beat, which ``port_fail_last`` reaches on
+       one link, under the load of ``port_fail_load_mid``
+   * - ``load_gap_nbf23``
+     - the port gap check of ``load_gap`` at another N_bf
+
+Results
+-------
+
+``make coverage`` in CI measures the cover points together with line and
+branch coverage over every test of ``dv/tests.txt``, run once on the
+instrumented ``tb_top`` and unit benches of ``make test``. In its two-core
+run on commit ``c2e8e9d`` every unit was above 90 % in lines and branches
+(the lowest were ``reg`` at 98.4 % of lines and ``hdlc`` at 96.5 % of
+branches, README, Coverage). 83 of the 86 cover points were hit and
+``c_lev_fco_crc`` is waived. ``c_tx_scm_abort`` and ``c_rx_scm_abort``
+stayed at zero although ``regs_cnt_link`` passed, so the target is not met
+until a test of ``dv/tests.txt`` sends and receives an aborted slow C&M
+frame.
 
 Cover points are counted for the unit whose module the checker is bound
 into. The counter events are sampled in ``cj_reg_cnt`` and ``cj_reg_fcnt``,
-so they belong to ``reg``. Every unit is above 90 % in lines and branches on
-this subset. 60 of the 86 cover points were hit, ``c_lev_fco_crc`` is
-waived, and 25 had a count of zero. Those 25 are the points whose expected
-test had not run yet: the counter events of the error, policing, drop and
-overflow tests (``regs_cnt_link``, ``fcm_police``, ``regs_pkt_cap``,
-``regs_pkt_nopage``, ``regs_shed``, ``regs_rx_overflow``, ``regs_tx_held``,
-``regs_fco_overflow``, ``regs_cnt_flow``, ``eth_err``, ``resync``,
-``window_early``), and the aborted slow C&M frames of ``regs_cnt_link``. The
-target is met only when the whole run reports every cover point hit.
+so they belong to ``reg``.

@@ -156,6 +156,7 @@
 
   // APB PROTOCOL, RESET VALUES, ACCESS RULES AND RESETS
   task automatic test_regs_apb();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     bit err;
     int waits;
@@ -412,6 +413,7 @@
     bit [31:0] value;
     bit err;
     int waits;
+    bit cut = 0;
 
     // APB reset alone keeps the core registers; first access right after it
     $display("APB: APB reset");
@@ -450,9 +452,15 @@
         presetn <= 1'b0;
         psel <= 1'b0;
         penable <= 1'b0;
+        cut = 1;
       end
     join_any
     disable fork;
+
+    // With this task out of line, Verilator 5.052 did not apply the reset
+    // from the branch, which ends before disable fork, so it is asserted again
+    // here in the same time step.
+    if (cut) presetn <= 1'b0;
     psel <= 1'b0;
     penable <= 1'b0;
     repeat (3) @(posedge pclk);
@@ -491,6 +499,7 @@
   endtask
 
   task automatic test_regs_irq();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     bit [31:0] expected;
     byte unsigned d[$];
@@ -851,6 +860,7 @@
 
   // FLOW COUNTERS UNDER LOSS, REPEATS, REORDERING AND FORGED HEADERS
   task automatic test_regs_cnt_flow();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     bit [31:0] again;
     bf_period_milli = 40000;
@@ -916,6 +926,7 @@
 
   // LINK AND PORT EVENT COUNTERS
   task automatic test_regs_cnt_link();
+    /*verilator no_inline_task*/
     byte unsigned d[$];
     bit [31:0] value;
     int drops;
@@ -1048,6 +1059,7 @@
   localparam int TRK_HFN_ERRORS_PER_FLIP = 1;
 
   task automatic test_regs_cnt_events();
+    /*verilator no_inline_task*/
     byte unsigned d[$];
     longint hf;
     bf_period_milli = 40000;
@@ -1115,6 +1127,7 @@
 
   // SHEDDING ON A PORT FAILURE
   task automatic test_regs_shed();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     longint closed[2];
     bf_period_milli = 40000;
@@ -1188,6 +1201,7 @@
   endtask
 
   task automatic test_regs_tx_held();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     bit [47:0] da = 48'h02_BB_00_00_00_01;
     bf_period_milli = 40000;
@@ -1265,6 +1279,7 @@
   endtask
 
   task automatic test_regs_pkt_cap();
+    /*verilator no_inline_task*/
     longint closed;
     bit [31:0] value;
     bf_period_milli = 40000;
@@ -1298,6 +1313,7 @@
   endtask
 
   task automatic test_regs_pkt_nopage();
+    /*verilator no_inline_task*/
     longint first;
     longint last;
     longint asked;
@@ -1372,6 +1388,7 @@
   endtask
 
   task automatic test_regs_fco_overflow();
+    /*verilator no_inline_task*/
     int kept = 0;
     int dropped = 0;
     bit [31:0] value;
@@ -1429,6 +1446,7 @@
 
   // A pause stops the pulls for that many cycles from shortly before the clearing ends
   task automatic test_regs_bld_underrun(int pause = 0);
+    /*verilator no_inline_task*/
     longint clear_end;
     longint start_at;
     longint pause_at;
@@ -1520,6 +1538,7 @@
   endfunction
 
   task automatic test_regs_rx_overflow();
+    /*verilator no_inline_task*/
     byte unsigned d[$];
     int per_port = 20;
     int payload;
@@ -1696,6 +1715,7 @@
   endtask
 
   task automatic test_regs_commit();
+    /*verilator no_inline_task*/
     bit [31:0] value;
     bit [31:0] status;
     bit [1023:0] v;
@@ -1854,6 +1874,7 @@
 
   // SHORT RUN: COUNTED REFUSAL, CRC ERROR AND A COMMIT ACROSS THE BFN WRAP
   task automatic test_regs_commit_wrap();
+    /*verilator no_inline_task*/
     bit [31:0] status;
     bit [31:0] ing_hf;
     bit [1023:0] v;
@@ -1939,6 +1960,7 @@
   endtask
 
   task automatic test_regs_commit_lag();
+    /*verilator no_inline_task*/
     bit [31:0] ing_hf;
     bf_period_milli = 40000;
     fast_link(0);
@@ -1965,6 +1987,7 @@
 
   // TABLE WORDS THROUGH THE TABLE BUS WHILE ALL LINKS RUN
   task automatic test_regs_tables();
+    /*verilator no_inline_task*/
     int table_base[] = '{L_MAP, L_AXC, L_MASK, L_FLOW, L_RXMAP};
     int table_words[] = '{256, 128, 256, 288, 64};
     bf_period_milli = 40000;
@@ -2038,6 +2061,7 @@
   endtask
 
   task automatic run_test_regs(string name, output bit found);
+    /*verilator no_inline_task*/
     found = 1;
     case (name)
       "regs_apb": test_regs_apb();
