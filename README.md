@@ -137,9 +137,9 @@ the suite and is named in `dv/known_issues.txt` with its reason.
 | Port gap check at the GUARD boundary with padded packets and a 1529-byte frame, VSD packets of V bytes under a larger map | `dr41_port_time`, `dr43_vsd_surplus` |
 | VSD and Ctrl_AxC round trip with the hyperframe lag, and over 1500 bytes per hyperframe | `vsd_ctrl`, `vsd_big` |
 | All four links at word widths from 8 to 64 bits | `wide`, `wide_sweep1`, `wide_sweep2` |
-| 40 us of reordering at N_bf 1 and 2, late and early packets at the window edges | `reorder_nbf1`, `reorder_nbf2`, `window_late`, `window_early` |
+| 40 us of reordering at N_bf 1 (N_bf 2 in `make test-long`), late and early packets at the window edges | `reorder_nbf1`, `window_late`, `window_early` |
 | Port failure by `link_up`, by a `tready` stall and on a held last beat, a failure inside a fast C&M frame on one link and under load | `port_fail_link`, `port_fail_stall`, `port_fail_last`, `port_fail_load_fcm`, `port_fail_fcm` |
-| Port failure under load on four links at the first beat, mid-frame, on a held last beat, with backpressure on the backup port and with a shed link | `port_fail_load_first`, `port_fail_load_mid`, `port_fail_load_last`, `port_fail_load_bp`, `port_fail_load_shed` |
+| Port failure under load on four links at the first beat, mid-frame, with backpressure on the backup port and with a shed link (on a held last beat in `make test-long`) | `port_fail_load_first`, `port_fail_load_mid`, `port_fail_load_bp`, `port_fail_load_shed` |
 | Container table, control map and method 1 and 3 stuffing changed by a commit while the other links run | `cfg_change_axc`, `cfg_change_map`, `cfg_change_stuff` |
 | Method 1 blocks of 2^9, 2^12 and 2^15 basic frames with N_st inside one basic frame and over several, with and without a phase, over 20 hyperframes (nine block ends at k 9, one at k 12), payload and egress bit-exact; block ends at k 13 and k 15 after 32 and 128 hyperframes, the first block across the BFN step, in `make test-long` | `load_m1_blocks`, `load_m1_k13`, `load_m1_k15` |
 | Ethernet errors at the parsers (FCS, `tuser`, unknown EtherType, DA, flow_id, version, pkt_type), each dropped and counted with the next frame unharmed | `eth_err` |
@@ -148,7 +148,7 @@ the suite and is named in `dv/known_issues.txt` with its reason.
 | Statistics and interrupts through APB: flow, link and port counters driven by their events, commit at the activation label with its refusal reasons and with a control lag across the BFN wrap, table readback, TX shedding, guard band holds after a failover (TX_HELD), TX buffer drops by page cap and by an exhausted pool, fast C&M FIFO overflow toward the framer, builder underrun while the playout buffer clears. FCO_CRC has no test because the ports cannot produce it | `regs_cnt_flow`, `regs_cnt_link`, `regs_shed`, `regs_tx_held`, `regs_pkt_cap`, `regs_pkt_nopage`, `regs_fco_overflow`, `regs_bld_underrun`, `regs_commit`, `regs_commit_wrap`, `regs_commit_lag`, `regs_tables`, `cmt_refuse`, `tbl_readback`, `apb_b2b` |
 | Receive buffer overflow with both ports sending one link's packets back to back, counted within the model's bounds | `regs_rx_overflow` |
 | Interrupts: each cause raised, masked and cleared, `irq` within the bounds of the register chapter, an event in the cycle of its W1C clear kept, counter reads meeting increments | `regs_irq`, `regs_commit_wrap` |
-| Random per-link configurations on four links and both ports (word width, rate up to the whole IQ area, 1 to 32 containers in any slot with up to 16 samples, method 1 blocks up to 2^15 and fractional containers, method 3, N_bf, phases, T=0 and T=1, control map, delay, one to four links per port, fast C&M policer burst), no builder underrun, commit refusals predicted by the model in the documented order, port gap refusals and the lowest accepted GUARD, both ports delivering one link's packets, a link of five-byte beats at T=8 alone and among random links, VSD and Ctrl_AxC in segments. Seeds 4 to 65 of `load_rand` are in `make test-long` | `load_rand_s1`, `load_rand_s2`, `load_rand_s3`, `load_refuse_s1`, `load_gap`, `load_gap_nbf23`, `load_cross`, `load_b40`, `load_b40_draw`, `load_segments` |
+| Random per-link configurations on four links and both ports (word width, rate up to the whole IQ area, 1 to 32 containers in any slot with up to 16 samples, method 1 blocks up to 2^15 and fractional containers, method 3, N_bf, phases, T=0 and T=1, control map, delay, one to four links per port, fast C&M policer burst), no builder underrun, commit refusals predicted by the model in the documented order, port gap refusals and the lowest accepted GUARD, both ports delivering one link's packets, a link of five-byte beats at T=8 alone and among random links, VSD and Ctrl_AxC in segments. Seeds 2 to 65 of `load_rand`, `load_gap_nbf23` and `load_b40_draw` are in `make test-long` | `load_rand_s1`, `load_refuse_s1`, `load_gap`, `load_cross`, `load_b40`, `load_segments` |
 | Counters of tracker byte errors and of each kind of bad RoE header | `regs_cnt_events` |
 | APB bridge at three clock ratios with back-to-back transfers, wait states and resets of either domain in mid-transfer | `unit_apb`, `unit_apb_slow_core`, `unit_apb_fast_pclk` |
 | Pipelined playout writer at line rate with the reader running, back-to-back duplicates, reset in mid-packet | `unit_pob`, `unit_pob_rate64`, `unit_pob_rate256`, `unit_pob_rate1500`, `unit_pob_slots`, `unit_pob_reset` |
@@ -166,6 +166,10 @@ the suite and is named in `dv/known_issues.txt` with its reason.
 | Merged LOST counts at their worst case: one flow missing 41 times per basic frame of 80 cycles, the writer queue full of late packets, the counter unit taking one event in 11 cycles, every miss counted | `unit_pob_lost_worst` |
 | Slow C&M reassembly at the third-frame limit of the window with P_cm 1400 | `dr27_third_frame` |
 | Egress stopped and restarted by commits with Ctrl_AxC segments dropped across the restart, no stale control slot played | `egress_restart` |
+| AxC packets of the links of a port served in close order: four links with ties and backpressure, a full order queue of 256 entries, failover mid-frame with three links queued, shed and restore, a core reset mid-frame, and the close-to-port time of a lone packet | `unit_sch_order`, `unit_sch_order_failover`, `unit_sch_order_shed`, `unit_sch_order_reset`, `unit_sch_order_lone` |
+| Slow C&M input queues per link and port: fill to loss, the data area limit, one link's segments on both ports in one cycle, both ports at line rate, reset mid-traffic; cut and lost segments counted at reassembly; one link's segments on both ports and four links at P_cm 64 forcing drops under full load, with RX_OVERFLOW 0 | `unit_prs_cmq`, `hdlc_cut`, `dr64_both_ports`, `dr64_four_links` |
+| Packet grid and method 1 blocks kept across a resynchronization, at N_bf 28, 32 and across the position wrap, and one link resynchronized under full load with egress bit-exact after the loss | `unit_axg`, `resync_grid_load` |
+| Latency with the containers of a port staggered, with short and with 1518-byte control frames, and the placement example of the interface chapter | `load_full_stagger`, `load_full_long`, `load_example_n10` |
 | Link and port counters: byte counters past the 32-bit wrap, and the LINK_ERR, PORT_ERR and FAILOVER summaries, raised by error events and not by frame, byte, TX_HELD or CMT_REFUSED counts | `unit_reg_cnt_wrap` |
 
 ## Measured results
