@@ -712,7 +712,10 @@ the slow C&M input queues (rows 75 to 80).
        room is queued as a cut header, discarded by reassembly and counted
        once per frame.
      - ``cj_prs_hold_sva`` in every top-level test, ``unit_prs_cmq``,
-       ``hdlc_cut``, ``scm_hold_load``
+       ``hdlc_cut``, ``scm_hold_load``, and ``dr64_both_ports`` and
+       ``dr64_four_links`` under full load (both also pass on the RTL
+       before the fix, so they guard the bound but did not show the
+       overflow)
    * - 65
      - A segment judged with a complete head and a full queue while the line
        side frees a queue entry in the same window of up to 256 cycles can
@@ -917,3 +920,37 @@ to 80.
      - The cut header carries the payload length, and a cut segment of a
        wrong length is handled as a segment of that length.
      - ``hdlc_cut`` (a cut segment shorter than P_cm without E)
+
+Grid after a resynchronization
+------------------------------
+
+This fault was found in the specification against the RTL, not by a review
+of a change. The fix follows the interface chapter, so it changes no
+architecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 81
+     - After a resynchronization the gather started its packet grid again
+       at the hyperframe where the tracker resumed, while the interface
+       chapter counts it from the activation hyperframe. At N_bf 28 a
+       resume 768 basic frames after the origin put every packet of the
+       link 12 basic frames off the grid, its closes moved against the
+       other link of its port, and that link had 666 of 871 AxC packets
+       above 200 cycles (worst 2,405).
+     - high
+     - The gather keeps the grid and the method 1 block count of the
+       activation hyperframe across a resynchronization. A grid keeper
+       reduces the frame distance from the last position modulo N_bf two
+       bits per cycle while the restart is held.
+     - ``unit_axg`` (resynchronizations at N_bf 28 and 32, across the
+       position wrap and with method 1 blocks) and ``resync_grid_load``,
+       whose grid and bit-exact checks pass while the other link keeps the
+       latency misses of ``load_full``
