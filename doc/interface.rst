@@ -1005,9 +1005,14 @@ rule is on the wire waits at most S cycles for it, so its first beat leaves
 within ``A`` cycles of that ingress beat. AxC packets that fall due together
 also wait for each other. In close order a packet waits only for the packets
 of its port that were stamped before it, on its own link and on the others.
-Software sets A to 200 less the longest such wait on the port, which keeps the ingress-to-wire
-target of 200 cycles beyond the packet fill time. MAC backpressure is not
-part of the budget.
+Software sets A to 200 less the longest such wait W on the port and less
+one beat interval of the framer (the close estimate below), rounded down,
+which keeps the ingress-to-wire target of 200 cycles beyond the packet fill
+time. W is counted from the close of each packet, the ingress beat that
+carries the last byte of its container in its last basic frame, and not
+from the phase alone, because containers of one phase close at different
+beats. The register chapter gives the placement rule and a worked example.
+MAC backpressure is not part of the budget.
 
 Close estimate. The scheduler knows when a link's next AxC packet closes only
 through the count ``k`` of basic frames until that close, which the gather
@@ -1054,8 +1059,11 @@ is 1497.4 cycles. With phases 0 and 2 on each link, each run is charged
 585.2 cycles and the free time is 327.0 cycles. The longest non-AxC frame
 (here a 1529-byte VSD segment, 285.7 cycles) with A = 200 and S = 152 needs
 gaps of 133.7 cycles, and two of them fit, so the commit is accepted. If the framers are
-aligned and the second link uses phases 4 and 6, no AxC packet waits for
-another and A = 200 meets the target. If they are not aligned, a packet can
+aligned and the second link uses phases 4 and 6, container 0 of link 1
+closes 229.4 cycles after container 1 of link 0, whose packet takes 285.7
+cycles of port time, so a packet can wait 53.6 cycles for another and A must
+be 142 or less. With A = 200 this placement misses the target
+(``load_example_n10``). If they are not aligned, a packet can
 wait up to one run (585.2 cycles) behind the other link, and the target
 cannot be met with packets this long.
 

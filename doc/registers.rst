@@ -707,7 +707,39 @@ group) against a period of 4192.67 cycles, so F is 366.27 cycles and k is 2.
 In the first row six flows exceed S (VSD, Ctrl_AxC and fast C&M of both
 links), so every enabled non-AxC flow needs a maximum wait of at least
 25,156.03 cycles. With 1518-byte fast C&M frames (a burst of 1518 or more)
-this load is refused at any GUARD the latency target allows.
+this placement is refused at any GUARD the latency target allows.
+
+The example counts each packet's wait by phase. Counted from the close
+beats, as the interface chapter requires, the reverse order of the
+consecutive phases makes the third packet of a group wait up to 154.4
+cycles, so this placement misses the latency target at any GUARD
+(``load_full``, 219 cycles at GUARD 85). It is kept as the worked case of the
+check's arithmetic.
+
+Placement rule
+~~~~~~~~~~~~~~
+
+Software places the containers of a port so that successive AxC closes of
+the port are at least one packet's port time apart, and sets GUARD from the
+close beats:
+
+- with 32 containers and N_bf phases, container ``P*i mod 32`` goes on phase
+  ``floor(P*i/32)``, P being an odd step near ``32/N_bf * 13/28`` (13 at
+  N_bf 28), so the containers of one phase lie far apart in the basic frame;
+- the second link of the port starts half a packet period later;
+- GUARD is ``floor(200 - W - t_beat)``, W being the longest wait of a packet
+  behind the packets of its port that close before it and t_beat one beat
+  interval of the framer.
+
+Worked example. The load of the example above with this placement at N_bf
+28 (P = 13). The containers of one phase are 122 bytes apart in the basic
+frame, successive closes of a port are about 57.4 cycles apart, W is 2.6
+cycles and t_beat 3.74 cycles, so GUARD is 193 and S is 145. Each run is
+still charged 1913.20 cycles and F is 366.27 cycles. With 1,529-byte VSD
+segments and 1,518-byte fast C&M frames G is 285.70 - 145 = 140.70, and two
+gaps need 281.40 cycles, so the commit is accepted. ``load_full_long`` runs
+this case and ``load_full_stagger`` the same placement with the short
+control frames of the first row.
 
 GUARD, PORT_RATE and BF_CYCLES are read by the check but are not checked
 when they are written. Software changes them only while every link with the
