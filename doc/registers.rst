@@ -724,8 +724,8 @@ the port are at least one packet's port time apart, and sets GUARD from the
 close beats:
 
 - with 32 containers and N_bf phases, container ``P*i mod 32`` goes on phase
-  ``floor(P*i/32)``, P being an odd step near ``32/N_bf * 13/28`` (13 at
-  N_bf 28), so the containers of one phase lie far apart in the basic frame;
+  ``floor(P*i/32)``, P being an odd step that spreads the containers of one
+  phase over the basic frame (13 at N_bf 28);
 - the second link of the port starts half a packet period later;
 - GUARD is ``floor(200 - W - t_beat)``, W being the longest wait of a packet
   behind the packets of its port that close before it and t_beat one beat
