@@ -10,6 +10,8 @@
   int     scm_directed_bits[4][$];
   int     scm_directed_kind[4][$];
   bit     scm_got[4][int];    // source frames seen again at the far framer
+  frame_t scm_faulty[4][$];   // faulty directed frames, which may be partly sent
+  int     scm_faulty_at[4][$];  // good frames queued before each of them
 
   // Faulty frames are not expected at the far end; an aborted frame ends after half its bits
   localparam int SCM_GOOD = 0;
@@ -72,6 +74,9 @@
         if (kind == SCM_GOOD) begin
           scm_sent[l].push_back(body);
           scm_sent_bits[l].push_back(nbits);
+        end else begin
+          scm_faulty[l].push_back(body);
+          scm_faulty_at[l].push_back(scm_sent[l].size());
         end
       end else if (scm_enable[l] && scm_random[l] && scm_gap[l] == 0) begin
         byte unsigned body[$];

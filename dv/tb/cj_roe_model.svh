@@ -10,6 +10,8 @@
   int     scm_idx[4];
   int     scm_off[4];
   bit     scm_sync_lost[4];
+  bit     scm_in_faulty[4];    // segments belong to a faulty directed frame
+  frame_t scm_faulty_body[4];
   int     fcm_tx_idx[4];
   int     fcm_tx_skipped[4];   // expected fast C&M frames that never reached the wire
   int     fcm_tx_seen[4];
@@ -148,6 +150,7 @@
           // Slow C&M picks up again at the next frame that starts after the gap
           if (f == 34) begin
             scm_sync_lost[l] = 1;
+            scm_in_faulty[l] = 0;
             scm_off[l] = 0;
           end
         end else fail($sformatf("link %0d flow %0d sequence %0d, expected %0d", l, f, seq_ts, expected));
@@ -323,6 +326,45 @@
     int pcm = cfg[l].pcm;
     if (ext[31:17] != 0 || ext[11:6] != 0) fail($sformatf("link %0d slow C&M extended header 0x%08x", l, ext));
     if (!e_bit && ext[15:12] != 0) fail($sformatf("link %0d slow C&M abort or last bits without E", l));
+
+    // FAULTY FRAMES SENT IN PART
+    // A frame that fails on the line after its first segment went out must
+    // end with E and abort, and the good frame after it keeps its index.
+    if (!scm_sync_lost[l] && !scm_in_faulty[l] && scm_off[l] == 0 && ext[16] && !ext[15]) begin
+      while (scm_faulty_at[l].size() > 0 && scm_faulty_at[l][0] < scm_idx[l]) begin
+        void'(scm_faulty[l].pop_front());
+        void'(scm_faulty_at[l].pop_front());
+      end
+      for (int i = 0; i < scm_faulty[l].size() && scm_faulty_at[l][i] == scm_idx[l]; i++) begin
+        if (scm_faulty[l][i].size() > pcm && payload.size() == pcm && bytes_equal(payload, scm_faulty[l][i], 0)) begin
+          scm_faulty_body[l] = scm_faulty[l][i];
+          for (int k = 0; k <= i; k++) begin
+            void'(scm_faulty[l].pop_front());
+            void'(scm_faulty_at[l].pop_front());
+          end
+          scm_in_faulty[l] = 1;
+          break;
+        end
+      end
+    end
+    if (scm_in_faulty[l]) begin
+      if (ext[15]) begin
+        $display("link %0d: faulty slow C&M frame aborted after %0d bytes", l, scm_off[l]);
+        scm_in_faulty[l] = 0;
+        scm_off[l] = 0;
+        return;
+      end
+      if (payload.size() != pcm || !bytes_equal(payload, scm_faulty_body[l], scm_off[l]))
+        fail($sformatf("link %0d faulty slow C&M frame segment at byte %0d differs", l, scm_off[l]));
+      scm_off[l] += payload.size();
+      if (e_bit) begin
+        fail($sformatf("link %0d faulty slow C&M frame ends without abort", l));
+        scm_in_faulty[l] = 0;
+        scm_off[l] = 0;
+      end
+      return;
+    end
+
     if (ext[15]) begin
       $display("link %0d: slow C&M frame %0d aborted", l, scm_idx[l]);
       scm_idx[l]++;

@@ -937,7 +937,7 @@
     wide_scm_map(0);
     scm_flow(0, 0);
     scm_random[0] = 0;
-    cfg[0].scm_max = 40;
+    cfg[0].scm_max = 128;
     cfg[0].flow_en[35] = 1;
     cfg[0].flow_id[35] = 35;
     cfg[0].fcm_rate = 0;
@@ -971,8 +971,12 @@
     scm_send_faulty(0, 20 * 8, SCM_BAD_FCS);
     scm_send(0, 35 * 8 + 5);
     scm_send_faulty(0, 30 * 8, SCM_ABORT);
+
+    // These two fail after their first segment was sent, so each ends with E
+    // and abort, and the far end drops both as complete aborted frames.
+    scm_send_faulty(0, 200 * 8, SCM_ABORT);
     scm_send_faulty(0, 0, SCM_LONG);
-    scm_send_faulty(0, 50 * 8, SCM_LONG);
+    scm_send_faulty(0, 150 * 8, SCM_LONG);
     scm_send(0, 25 * 8);
     for (int i = 0; i < 3; i++) begin
       fcm_send(0, 48'h02_BB_00_00_00_01, cfg[0].fsa, 100);
@@ -1012,10 +1016,10 @@
     // Slow C&M
     expect_link_counter(0, LEV_HDI_FRAMES, 3, "HDI_FRAMES");
     expect_link_counter(0, LEV_HDI_CRC, 2, "HDI_CRC");
-    expect_link_counter(0, LEV_HDI_ABORT, 1, "HDI_ABORT");
+    expect_link_counter(0, LEV_HDI_ABORT, 2, "HDI_ABORT");
     expect_link_counter(0, LEV_HDI_LONG, 1, "HDI_LONG");
     expect_link_counter(0, LEV_HDO_FRAMES, 3, "HDO_FRAMES");
-    expect_link_counter(0, LEV_HDO_REASM, 0, "HDO_REASM");
+    expect_link_counter(0, LEV_HDO_REASM, 2, "HDO_REASM");
     expect_flow_counter(0, 34, FEV_TX_PKTS, mdl_pkts[0][34], "slow C&M TX_PKTS");
 
     // Fast C&M
