@@ -594,9 +594,17 @@ run on commit ``c2e8e9d`` every unit was above 90 % in lines and branches
 (the lowest were ``reg`` at 98.4 % of lines and ``hdlc`` at 96.5 % of
 branches, README, Coverage). 83 of the 86 cover points were hit and
 ``c_lev_fco_crc`` is waived. ``c_tx_scm_abort`` and ``c_rx_scm_abort``
-stayed at zero although ``regs_cnt_link`` passed, so the target is not met
-until a test of ``dv/tests.txt`` sends and receives an aborted slow C&M
-frame.
+stayed at zero in that run, because the aborted frame of ``regs_cnt_link``
+ended inside its first segment and was dropped whole at the ingress.
+
+``regs_cnt_link`` now also aborts a frame after 100 bytes, past its first
+64-byte segment, and sends a 150-byte frame past a programmed maximum of 128
+bytes. Both leave
+as a segment with ``E`` and ``abort``, and the far end drops both, so the test
+expects HDI_ABORT 2, HDI_LONG 1 and HDO_REASM 2. On the current tree
+``make coverage COVERAGE_TESTS=regs_cnt_link`` counts 2 for each of the two
+points. The full CI run has not been repeated since, so the target over all
+of ``dv/tests.txt`` is not yet confirmed.
 
 Cover points are counted for the unit whose module the checker is bound
 into. The counter events are sampled in ``cj_reg_cnt`` and ``cj_reg_fcnt``,
