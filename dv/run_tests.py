@@ -208,7 +208,11 @@ def main():
         weight[test[1]] = weight.get(test[1], 0) + seconds[test[0]]
     benches.sort(key=lambda b: -weight.get(b[0], 0))
     builders = max(1, opts.jobs // 2)
-    build_jobs = os.environ.get("CJ_BUILD_JOBS", str(max(1, len(os.sched_getaffinity(0)) // builders)))
+    cores = len(os.sched_getaffinity(0))
+    build_jobs = os.environ.get("CJ_BUILD_JOBS", str(max(1, cores // builders)))
+    # The heaviest bench gets every core, because every top-level test waits
+    # for it while the unit benches are small
+    first_jobs = os.environ.get("CJ_BUILD_JOBS", str(cores))
 
     # READY QUEUE
     # A free runner takes the longest test of the benches built so far, so
@@ -241,7 +245,8 @@ def main():
             if os.path.exists(os.path.join(opts.build, bench, bench)):
                 start(bench)
     with concurrent.futures.ThreadPoolExecutor(builders) as pool:
-        pending = [pool.submit(build, b, opts.build, opts.coverage, build_jobs) for b in benches]
+        pending = [pool.submit(build, b, opts.build, opts.coverage, first_jobs if i == 0 else build_jobs)
+                   for i, b in enumerate(benches)]
         for done in concurrent.futures.as_completed(pending):
             name, code, log, secs = done.result()
             print(f"build {name}: {'ok' if code == 0 else 'FAILED'} ({secs:.0f} s)", flush=True)
