@@ -1210,6 +1210,20 @@ With ``fco_ready`` held low and enough tokens, for instance:
 - 1518-byte frames (190 words): one is kept, the second finds 70 free words
   and counts FCO_OVERFLOW.
 
+Frames do not reach this policer with the spacing that the far end's
+FCM_POL_ING policer gave them. The far end's scheduler can hold a fast C&M
+frame up to its maximum wait while the frames behind it queue, and then send
+them back to back, and the network adds its own delay variation. To pass
+every frame that the far end admitted, FCM_POL_EGR needs a rate at least
+that of the far end's FCM_POL_ING and a burst of at least ``B + r*V`` bytes,
+and the bucket must have filled since the core reset. B and r are the far
+end's FCM_POL_ING burst and rate in bytes per cycle, and V is the largest
+difference in core cycles between the delays of two frames of the link from
+the far end's policer to this one. With a smaller burst, frames released
+together after a hold can count FCO_POLICE although the far end admitted
+them. At a rate near one byte per cycle, a maximum wait of 40,000 cycles
+alone needs a burst above 40,000 bytes.
+
 The bridge checks the CRC-32 of every frame at the output stage and counts
 FCO_CRC, with ``fco_error`` on the last byte, when it is wrong. It also drops
 and counts a frame shorter than 5 bytes. Neither can be reached from the
