@@ -1027,6 +1027,12 @@
       // Fast C&M frames stay within 504 bytes here. The port gap check charges
       // the policer burst, so it is lowered from 65535 to 512
       if (!long_frames) cfg[l].fcm_burst = 512;
+
+      // The egress policer keeps the full burst, because frames held at the
+      // port can reach the far end back to back and a 512-byte bucket would
+      // then drop one of them by the rule
+      cfg[l].fcm_burst_egr = 'hFFFF;
+
       // Under 40 us of variation slow C&M is the only non-AxC flow, so that the port gap check accepts N_bf 28
       if (jitter) begin
         for (int f = 32; f < 36; f++) if (f != 34) cfg[l].flow_en[f] = 0;
