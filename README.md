@@ -86,7 +86,7 @@ processor time of each stage. Every stage fails CI when it fails.
 | `make coverage` | merges the data files of the last `make test` and checks the coverage target (see Coverage) |
 | `make test-long` | the longer loads, extra random seeds and sweeps of `dv/tests_long.txt`, run before a release (outside CI) |
 | `make mutants` | applies each row of the mutant table to a copy of the RTL and runs the row's test |
-| `make formal` | SymbiYosys proofs at reduced sizes, `FORMAL_JOBS` at a time (CI runs one per core, five at most) |
+| `make formal` | every proof runs at a reduced size, and some are bounded (`doc/formal.rst` gives the sizes and depths); the playout proof that a play is never stale does not close (abc pdr timed out at 170 s at the smallest size) and is checked only by its twin in the playout checker; the order queue of the scheduler has no proof, only its checker |
 | `make model` | Murphi models of the playout buffer (outside CI, needs the Debian package `rumur`) |
 | `make ram-macros` | elaborates the one-port RAM wrapper with macros and checks the macro counts (outside CI) |
 | `make synth`, `make timing`, `make pnr` | synthesis, WC timing after buffering and layout on ASAP7, unit by unit (outside CI, needs `FLOW_HOME`) |
@@ -113,7 +113,7 @@ well inside 120 minutes on a two-core one.
 | `make lint elab`, beside `make test` | to be measured on the release tree | | |
 | `make test` | to be measured on the release tree | | |
 | `make coverage` | to be measured on the release tree | | |
-| `make formal` | to be measured on the release tree | | |
+| `make formal` | every proof runs at a reduced size, and some are bounded (`doc/formal.rst` gives the sizes and depths); the playout proof that a play is never stale does not close (abc pdr timed out at 170 s at the smallest size) and is checked only by its twin in the playout checker; the order queue of the scheduler has no proof, only its checker |
 | `make mutants` | to be measured on the release tree | | |
 | whole `.ci/run` | to be measured on the release tree | | |
 
@@ -174,28 +174,25 @@ the suite and is named in `dv/known_issues.txt` with its reason.
 
 ## Measured results
 
-The three targets are measured by the load tests at four links of T=160 and
-B=64 with 32 containers of 75 bits each, two links per port, with the MAC
-model paced at the 25 Gb/s line rate. Latency is counted from the ingress
-beat that completes a packet's last basic frame to its first beat on the
-port.
+The targets are measured by the load tests at four links of T=160 and B=64
+with 32 containers of 75 bits each, two links per port, with the MAC model
+paced at the 25 Gb/s line rate. Latency is counted from the ingress beat
+that completes a packet's last basic frame to its first beat on the port,
+against 200 cycles. Every figure below comes from the final `make test` of
+this tree (CI time below).
 
 | Target | Figure | Configuration | Test and make target |
 |---|---|---|---|
-| Throughput: no drop and no underrun over four hyperframes | to be measured on the release tree | N_bf 28 (263-byte payloads), slow C&M as the only control flow, 40 us of delay variation | `load_jitter`, `make test` |
-| Throughput with every control flow | to be measured on the release tree | N_bf 48 (450-byte payloads), slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes, GUARD 200 | `load_full_nbf48_g200`, `make test-long` |
-| Throughput with every control flow at N_bf 28 | to be measured on the release tree | N_bf 28, control flows as above with a policer burst of 512, GUARD 85 | `load_full`, `load_full_cross`, `make test` |
-| Playout delay: zero word variation at the programmed delay | to be measured on the release tree | N_bf 28, 40 us of variation with 0.8 % loss and 0.8 % duplication | `load_jitter`, `make test` |
-| Playout after a 40 us hold | to be measured on the release tree | one 10 Gb/s link per port at N_bf 28, every RoE frame held for 40 us and then released at the line rate | `load_burst`, `make test` |
-| Playout delay with every control flow at N_bf 28 | to be measured on the release tree | N_bf 28 with every control flow as above | `load_full`, `load_full_cross`, `make test` |
-| Latency: fill time plus 200 cycles | to be measured on the release tree | N_bf 48 with every control flow, GUARD 200 | `load_full_nbf48_g200`, `make test-long` |
-| Latency at N_bf 28 | to be measured on the release tree | N_bf 28 with every control flow, containers over 13 basic frames in reverse order, GUARD 85 | `load_full`, `load_full_cross`, `make test` |
-| Latency with long control frames | to be measured on the release tree | N_bf 32, 1500-byte VSD segments and 1518-byte fast C&M frames, staggered containers, GUARD 195 and 200 | `load_full_long_nbf32`, `load_full_long_nbf32_g200`, `make test-long` |
-| Latency with long control frames at N_bf 28 | to be measured on the release tree | N_bf 28, frames as in the row above, container 13*i mod 32 on phase floor(13*i/32), GUARD 193 from the close times | `load_full_long`, `make test` |
-| Latency at N_bf 28 with staggered containers | to be measured on the release tree | as `load_full` with the containers of `load_full_long`, GUARD 193 | `load_full_stagger`, `make test` |
-| Latency of the interface chapter's placement example | to be measured on the release tree | two links on port 0, two 1,200-bit containers each at N_bf 10, 1,529-byte VSD segments, GUARD 200 | `load_example_n10`, `make test` |
-| Playout writer period, 64 / 256 / 1500-byte packets | to be measured on the release tree | unit bench, packets queued at once, reader running | `unit_pob_rate64`, `unit_pob_rate256`, `unit_pob_rate1500`, `make test` |
-| Tests of `dv/tests.txt` passing | to be measured on the release tree | whole suite | `make test` |
+| Throughput: no drop and no underrun over four hyperframes | met, 9.101 to 9.328 Gb/s of AxC payload per link over 149,334 cycles | N_bf 28 (263-byte payloads), slow C&M as the only control flow, 40 us of delay variation | `load_jitter`, `make test` |
+| Throughput with every control flow at N_bf 28 | met, 9.085 to 9.328 Gb/s of AxC payload per link, flow counters as the model expects | N_bf 28, slow C&M, VSD and Ctrl_AxC of 640 bytes per hyperframe, fast C&M frames up to 500 bytes | `load_full`, `load_full_stagger`, `make test` |
+| Playout delay: zero word variation at the programmed delay | met, every egress sample at its label, delay 29,058 cycles against 29,049 programmed on every link, variation 1 cycle | N_bf 28, 40 us of variation with 0.8 % loss and 0.8 % duplication | `load_jitter`, `make test` |
+| Playout after a 40 us hold | met, 572 egress basic frames compared per link, variation 1 cycle, RX_OVERFLOW 0 | one 10 Gb/s link per port at N_bf 28, every RoE frame held for 40 us and then released at the line rate | `load_burst`, `make test` |
+| Latency with the placement rule, every control flow | met, worst 185 cycles, no packet of 2,277 per port above 200 | N_bf 28, containers placed by the register chapter's rule, GUARD 193 | `load_full_stagger`, `make test` |
+| Latency with the placement rule and long control frames | met, worst 185 and 177 cycles, no packet of 2,277 per port above 200 | N_bf 28, 1,529-byte VSD segments and 1,518-byte fast C&M frames, GUARD 193 | `load_full_long`, `make test` |
+| Latency with the consecutive phases of the register chapter's example | missed, worst 219 cycles, 11 of 2,277 packets per port above 200 | N_bf 28, every control flow, GUARD 85 | `load_full`, `make test` |
+| Latency of the interface chapter's placement example | missed, worst 389 cycles, 41 of 406 packets above 200 | two links on port 0, two 1,200-bit containers each at N_bf 10, 1,529-byte VSD segments, GUARD 200 | `load_example_n10`, `make test` |
+| Latency, other loads | met, worst 47 to 163 cycles | `load_jitter`, `load_burst`, `load_cross`, `load_segments`, `load_m1_blocks` | `make test` |
+| Playout writer period, 64 / 256 / 1500-byte packets | 16.9 / 40.4 / 198.9 cycles against port intervals of 20.6 / 55.9 / 284.8 | unit bench, packets queued at once, reader running | `unit_pob_rate64`, `unit_pob_rate256`, `unit_pob_rate1500`, `make test` |
 
 Synthesis and layout run on ASAP7 at the WC corner, unit by unit, because the
 whole block does not fit a 24 GB machine in one synthesis run. Area includes
@@ -226,15 +223,14 @@ the test plan that is not waived there. `make coverage` writes
 | Item | Reason |
 |---|---|
 | failing tests | the tests of `dv/tests.txt` and `dv/tests_long.txt` that fail are listed one by one in `dv/known_issues.txt` |
-| latency target | with the MAC model at the 25 Gb/s line rate the second and third packets that close in one basic frame queue behind each other at the port, so the load tests that measure latency miss the target and are listed in `dv/known_issues.txt` |
+| latency target | met with the register chapter's placement rule (`load_full_stagger`, `load_full_long`); missed with the consecutive phases of its older example (`load_full`, `load_full_cross`, `resync_grid_load`, 219 cycles) and with the interface chapter's N_bf 10 example (`load_example_n10`, 389 cycles), whose cause is not analysed; `load_full_nbf48_g200` of `make test-long` missed at 237 cycles on the RTL before the close-order scheduler and was not run on this tree; the random seeds check a looser bound than 200 cycles, because their framers are not aligned |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
-| port gap placement | the check's run length ignores the 48-cycle close-to-port depth and where in the basic frame a container closes, so `load_full` places its containers in reverse order |
-| long control frames | with 1518-byte fast C&M frames the port gap check refuses the documented loads at any GUARD the latency target allows (register chapter) |
+| port gap placement | the check's run length ignores the 48-cycle close-to-port depth and where in the basic frame a container closes, so it accepts placements that miss the latency target (`load_full`) |
 | unchecked registers | FCO_CRC cannot be produced from the ports, so it is only checked at zero |
 | design review rows without a test | findings 36 and 44 of `doc/design_review.rst` are software rules and are not tested, and finding 2 has no test beyond the playout limit |
-| coverage | not in CI, because an instrumented group bench builds in two to five times the time of a plain one and the instrumented suite needs several hours |
-| `make formal` | every proof runs at a reduced size, and some are bounded (`doc/formal.rst` gives the sizes and depths); the playout proof that a play is never stale does not close and is checked only by its twin in the playout checker |
-| timing and layout | the block is synthesized unit by unit and hierarchically, never whole; no top-level test runs on a netlist, because Icarus cannot compile the top-level bench |
+| slow C&M abort test | `regs_cnt_link` sends an aborted frame long enough to leave in segments, which reaches the abort cover points, and no longer one that is dropped whole for its length |
+| `make formal` | every proof runs at a reduced size, and some are bounded (`doc/formal.rst` gives the sizes and depths); the playout proof that a play is never stale does not close (abc pdr timed out at 170 s at the smallest size) and is checked only by its twin in the playout checker; the order queue of the scheduler has no proof, only its checker |
+| timing and layout | see Synthesis and layout above; the block is synthesized unit by unit and assembled hierarchically, never whole; no top-level test runs on a netlist, because Icarus cannot compile the top-level bench and no block netlist at reduced size exists |
 | flop arrays | the scalar banks in `cj_reg`, the packetizer's sequence starts, the gather's container table and the builder's map copy stay in flops because many entries are read in one cycle |
 | playout writer rate | a packet of more than about 200 slots (N_c below about 10 bits at 256-byte payloads) cannot keep up with a port, because the writer sets at most four slots per cycle |
 | slow C&M reassembly | the window has 32 numbers and `floor((16384 - L)/P_cm)` places, so more than 31 segments in 40 us, or a run of short frames at large `P_cm` behind a late segment, drops the frame in progress (design review finding 27) |
@@ -243,6 +239,12 @@ the test plan that is not waived there. `make coverage` writes
 | slow C&M first-segment bit | a far end that does not set the first-segment bit of the extended header gets no slow C&M frame through |
 | late commit | the LABEL check does not look at the playout window, so software must commit more than `ceil(D/256) + 1` hyperframes before h (design review finding 49) |
 | egress pull | a framer that pulls faster than the link rate gets counted underruns, not a faster stream |
-| size parameters | only the full size is simulated; reduced sizes have been elaborated or linted only |
+| size parameters | only the full size is simulated; reduced sizes have been elaborated or linted only, and the gather's grid keeper assumes at least 4 containers |
 | close-to-port depth | an AxC packet's first beat can come up to 51 cycles after its closing ingress beat with nothing ahead of it, against the 48 cycles of the interface chapter; not analysed |
+| close order and AxC tokens | AxC packets no longer use their token buckets, which are still refilled by the bucket walk but never read; the register chapter's FLOW rate words apply to the control flows only |
+| parser size | the slow C&M input queues keep their eight 64-entry segment queues in flops, so `cj_prs` is about three times its earlier cell count (309,806 cells) |
+| slow C&M after a P_cm change | P_cm may only change while egress is disabled (design review row 79), a software rule with no test |
+| one link's AxC on both ports | one link's 1500-byte AxC packets arriving back to back on both ports can fill the receive buffers through the playout output (design review row 77), not fixed |
+| far-end fast C&M policer | the egress burst must cover frames that the far end holds and the network bunches (interface chapter, fast C&M toward the framer); with a smaller burst frames are dropped and counted as FCO_POLICE |
+| out-of-line test tasks | with the test tasks out of line, a nonblocking assignment made in a fork branch that ends before `disable fork` was lost once (`regs_apb`), so tests make such an assignment again after `disable fork` |
 | surviving mutants | M24 is shown equivalent by eqy at reduced size (`dv/mutants/survivors.tsv`), and M18 and M20 are waived with reasons in `dv/mutants/waived.tsv` |
