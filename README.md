@@ -195,17 +195,45 @@ this tree (CI time below).
 | Playout writer period, 64 / 256 / 1500-byte packets | 16.9 / 40.4 / 198.9 cycles against port intervals of 20.6 / 55.9 / 284.8 | unit bench, packets queued at once, reader running | `unit_pob_rate64`, `unit_pob_rate256`, `unit_pob_rate1500`, `make test` |
 
 Synthesis and layout run on ASAP7 at the WC corner, unit by unit, because the
-whole block does not fit a 24 GB machine in one synthesis run. Area includes
-the macros.
+whole block does not fit a 24 GB machine in one synthesis run. Each figure
+is after OpenROAD's `repair_design` with a fanout limit of 16 and no wires.
+Area includes the macros. RTL `522783b` is the RTL of this tree. A unit
+built alone carries a 30 % input budget on every port, so its port paths may
+not exist inside the block.
 
-| Unit | Cells | Area (um2) | Worst setup slack at 1739 ps | Make target |
+| Unit | RTL | Cells | Area (um2) | WC setup slack at 1739 ps | Failing endpoints | Make target |
+|---|---|---|---|---|---|---|
+| `cj_link` (four in the block) | `522783b` | LINK_CELLS | LINK_AREA | LINK_WNS | LINK_FAIL | `make -C syn timing-cj_link` |
+| `cj_sch` | `522783b` | 391,967 | 54,561 | -15.1 ps | 4 | `make -C syn timing-cj_sch` |
+| `cj_prs` | `1c8bc98` | 309,806 | 54,818 | +442.1 ps | 0 | `make -C syn timing-cj_prs` |
+| `cj_reg` | `ad8a755` | not read | not read | +381 ps | 0 | `make -C syn timing-cj_reg` |
+| `cj_hdlc_egr` alone | `1c8bc98` | not read | not read | +30.2 ps | 0 | `make -C syn timing-cj_hdlc_egr TIMING_UNITS=cj_hdlc_egr SYNTH_UNITS=cj_hdlc_egr` |
+| `cj_axc_gather` alone | `e7fc112` | 151,785 | 20,108 | +87.5 ps | 0 | `make -C syn timing-cj_axc_gather TIMING_UNITS=cj_axc_gather SYNTH_UNITS=cj_axc_gather` |
+| `cj_bld`, `cj_trk`, `cj_fcm_egr` alone | `8ac2c4c` | 62,441, 4,148, 6,272 | 9,076, 605, 1,389 | +373.0, +575.4, +176.3 ps | 0 | `make -C syn timing-<unit> TIMING_UNITS=<unit> SYNTH_UNITS=<unit>` |
+
+The four failing endpoints of `cj_sch` are the format stage of each port
+engine (`a_first_s1` into `crc_s2`, 36 levels), which the scheduler change of
+this tree does not touch and which kept +133 ps on earlier RTL. `cj_prs` was
+timed on its input queue change and `cj_reg` on older RTL, and neither has
+changed since in a way that was timed again. The block has not been
+assembled from netlists of one RTL commit (`make -C syn synth-top-hier`), so
+there is no whole-block figure.
+
+Layouts at full size (`make -C syn pnr-<unit>`, read by `make -C syn
+layout-summary-<unit>`) with every signal net routed and no router DRC
+violation:
+
+| Unit | RTL | WC setup / BC setup | WC hold / BC hold | Summary |
 |---|---|---|---|---|
-| `cj_link` (four in the block) | to be measured on the release tree | | | `make -C syn timing-cj_link` |
-| `cj_sch` | to be measured on the release tree | | | `make -C syn timing-cj_sch` |
-| `cj_prs` | to be measured on the release tree | | | `make -C syn timing-cj_prs` |
-| `cj_reg` | to be measured on the release tree | | | `make -C syn timing-cj_reg` |
-| layouts of `PNR_UNITS` (`cj_hdlc_egr`, `cj_prs_rxq`, `cj_hdlc_ing`, `cj_fcm_ing`, `cj_fcm_egr`), setup and hold at WC and BC | to be measured on the release tree | | | `make pnr`, `make -C syn layout-summary-<unit>` |
-| `cj_hdlc_egr` netlist simulation | to be measured on the release tree | | | `make -C syn netlist-sim` |
+| `cj_hdlc_egr` | `b738eac` | +9.4 / +367.6 ps | +57.3 / +20.7 ps | passes |
+| `cj_fcm_egr` | `cbe635b` | +65.5 / +648.1 ps | +38.6 / +13.9 ps | passes |
+| `cj_hdlc_ing` | `cbe635b` | +171.2 / +798.6 ps | +69.9 / +16.7 ps | passes |
+| `cj_fcm_ing` | `cbe635b` | +61.6 / +719.7 ps | +53.6 / +6.7 ps | passes |
+| `cj_prs_rxq` | `817c768` | +137.9 / +484.9 ps | +75.9 / -7.6 ps | fails on BC hold (TNS -83.8 ps) |
+
+Each layout ran on the RTL named, which is older than this tree for every
+unit. `make -C syn netlist-sim` passed on the `cj_hdlc_egr` netlist of
+`3164699` and was not run on this tree.
 
 ## Coverage
 
