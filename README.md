@@ -205,9 +205,9 @@ not exist inside the block.
 |---|---|---|---|---|---|---|
 | `cj_link` (four in the block) | `522783b` | LINK_CELLS | LINK_AREA | LINK_WNS | LINK_FAIL | `make -C syn timing-cj_link` |
 | `cj_sch` | `522783b` | 391,967 | 54,561 | -15.1 ps | 4 | `make -C syn timing-cj_sch` |
-| `cj_prs` | `1c8bc98` | 309,806 | 54,818 | +442.1 ps | 0 | `make -C syn timing-cj_prs` |
+| `cj_prs` | `04e37da` | 309,806 | 54,818 | +442.1 ps | 0 | `make -C syn timing-cj_prs` |
 | `cj_reg` | `ad8a755` | not read | not read | +381 ps | 0 | `make -C syn timing-cj_reg` |
-| `cj_hdlc_egr` alone | `1c8bc98` | not read | not read | +30.2 ps | 0 | `make -C syn timing-cj_hdlc_egr TIMING_UNITS=cj_hdlc_egr SYNTH_UNITS=cj_hdlc_egr` |
+| `cj_hdlc_egr` alone | `04e37da` | not read | not read | +30.2 ps | 0 | `make -C syn timing-cj_hdlc_egr TIMING_UNITS=cj_hdlc_egr SYNTH_UNITS=cj_hdlc_egr` |
 | `cj_axc_gather` alone | `e7fc112` | 151,785 | 20,108 | +87.5 ps | 0 | `make -C syn timing-cj_axc_gather TIMING_UNITS=cj_axc_gather SYNTH_UNITS=cj_axc_gather` |
 | `cj_bld`, `cj_trk`, `cj_fcm_egr` alone | `8ac2c4c` | 62,441, 4,148, 6,272 | 9,076, 605, 1,389 | +373.0, +575.4, +176.3 ps | 0 | `make -C syn timing-<unit> TIMING_UNITS=<unit> SYNTH_UNITS=<unit>` |
 
