@@ -443,6 +443,14 @@ same check and were not run with it.
 Benches and builds
 ------------------
 
+Every top-level test runs on ``tb_top``, whose test tasks are compiled out
+of line (``/*verilator no_inline_task*/``), so the design and its checkers are
+compiled once. ``make test`` builds every bench with line and user coverage
+and keeps one data file per test for ``make coverage``. ``dv/run_tests.py``
+builds ``tb_top`` with every core while the unit benches build beside it,
+half as many at once as ``--jobs``, and a free runner takes the longest test
+of the benches built so far, by the times of ``dv/test_seconds.txt``.
+
 Benches are built through ``ccache`` when it is installed, with the cache in
 ``BUILD/ccache`` (``CJ_CCACHE_DIR``). Sources are given by paths relative to
 the project root, so a copy of the tree generates the same C++. A
