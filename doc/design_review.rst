@@ -951,6 +951,7 @@ architecture.
        reduces the frame distance from the last position modulo N_bf two
        bits per cycle while the restart is held.
      - ``unit_axg`` (resynchronizations at N_bf 28 and 32, across the
-       position wrap and with method 1 blocks) and ``resync_grid_load``,
-       whose grid and bit-exact checks pass while the other link keeps the
-       latency misses of ``load_full``
+       position wrap and with method 1 blocks) and ``resync_grid_load``
+       (full load with the placement rule of the register chapter, a jump
+       of two packet periods on link 0, no AxC packet of the four links
+       above 200 cycles)

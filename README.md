@@ -168,7 +168,7 @@ the suite and is named in `dv/known_issues.txt` with its reason.
 | Egress stopped and restarted by commits with Ctrl_AxC segments dropped across the restart, no stale control slot played | `egress_restart` |
 | AxC packets of the links of a port served in close order: four links with ties and backpressure, a full order queue of 256 entries, failover mid-frame with three links queued, shed and restore, a core reset mid-frame, and the close-to-port time of a lone packet | `unit_sch_order`, `unit_sch_order_failover`, `unit_sch_order_shed`, `unit_sch_order_reset`, `unit_sch_order_lone` |
 | Slow C&M input queues per link and port: fill to loss, the data area limit, one link's segments on both ports in one cycle, both ports at line rate, reset mid-traffic; cut and lost segments counted at reassembly; one link's segments on both ports and four links at P_cm 64 forcing drops under full load, with RX_OVERFLOW 0 | `unit_prs_cmq`, `hdlc_cut`, `dr64_both_ports`, `dr64_four_links` |
-| Packet grid and method 1 blocks kept across a resynchronization, at N_bf 28, 32 and across the position wrap, and one link resynchronized under full load with egress bit-exact after the loss | `unit_axg`, `resync_grid_load` |
+| Packet grid and method 1 blocks kept across a resynchronization, at N_bf 28, 32 and across the position wrap, and one link resynchronized under full load with the placement rule, its packets on the grid of the activation hyperframe, egress bit-exact after the loss and every AxC packet of the four links within 200 cycles (worst 185) | `unit_axg`, `resync_grid_load` |
 | Latency with the containers of a port staggered, with short and with 1518-byte control frames, and the placement example of the interface chapter | `load_full_stagger`, `load_full_long`, `load_example_n10` |
 | Link and port counters: byte counters past the 32-bit wrap, and the LINK_ERR, PORT_ERR and FAILOVER summaries, raised by error events and not by frame, byte, TX_HELD or CMT_REFUSED counts | `unit_reg_cnt_wrap` |
 
@@ -251,7 +251,7 @@ the test plan that is not waived there. `make coverage` writes
 | Item | Reason |
 |---|---|
 | failing tests | the tests of `dv/tests.txt` and `dv/tests_long.txt` that fail are listed one by one in `dv/known_issues.txt` |
-| latency target | met with the register chapter's placement rule (`load_full_stagger`, `load_full_long`); missed with the consecutive phases of its older example (`load_full`, `load_full_cross`, `resync_grid_load`, 219 cycles) and with the interface chapter's N_bf 10 example (`load_example_n10`, 389 cycles), whose cause is not analysed; `load_full_nbf48_g200` of `make test-long` missed at 237 cycles on the RTL before the close-order scheduler and was not run on this tree; the random seeds check a looser bound than 200 cycles, because their framers are not aligned |
+| latency target | met with the register chapter's placement rule (`load_full_stagger`, `load_full_long`); missed with the consecutive phases of its older example (`load_full`, `load_full_cross`, 219 cycles) and with the interface chapter's N_bf 10 example (`load_example_n10`, 389 cycles), whose cause is not analysed; `load_full_nbf48_g200` of `make test-long` missed at 237 cycles on the RTL before the close-order scheduler and was not run on this tree; the random seeds check a looser bound than 200 cycles, because their framers are not aligned |
 | port gap check | it cannot see a commit of another link in progress, so software commits links that share a port one at a time |
 | port gap placement | the check's run length ignores the 48-cycle close-to-port depth and where in the basic frame a container closes, so it accepts placements that miss the latency target (`load_full`) |
 | unchecked registers | FCO_CRC cannot be produced from the ports, so it is only checked at zero |
