@@ -327,7 +327,7 @@ These tests carry traffic and measure no latency:
 - ``load_full_nbf48``, whose commit is refused with PORT_GAP as the model
   predicts.
 
-The figures below were measured on the RTL of this tree.
+The figures below come from the last ``make test`` of this tree.
 
 .. list-table::
    :header-rows: 1
@@ -348,32 +348,20 @@ The figures below were measured on the RTL of this tree.
      - 193
      - 2.6
      - 200
-     - 297
-     - 6 of 2,277 above on each port
+     - 185
+     - passed
    * - ``load_full_long``
      - 193
      - 2.6
      - 200
-     - 291
-     - 30 of 2,277 above on each port
-   * - ``load_full_long_nbf32``
-     - 195
-     - 1.2
-     - 200
-     - 174
-     - passed
-   * - ``load_full_long_nbf32_g200``
-     - 200
-     - 1.2
-     - 200
-     - 174
+     - 185 and 177
      - passed
    * - ``load_example_n10``
      - 200
      - 53.6
      - 200
-     - 621
-     - 35 of 406 above
+     - 389
+     - 41 of 406 above
    * - ``load_jitter``
      - 31
      - 118.7
@@ -414,31 +402,11 @@ The figures below were measured on the RTL of this tree.
      - 200
      - 3,248.7 and 3,802.1
      - 3,581 and 4,123
-     - 1,268 and 1,484
-     - passed
-   * - ``load_rand_s2``
-     - 200
-     - 1,385.1 and 386.3
-     - 1,705 and 719
-     - 641 and 301
-     - passed
-   * - ``load_rand_s3`` (every link on port 1)
-     - 200
-     - 9,006.5
-     - 9,210
-     - 3,096
-     - passed
-   * - ``load_b40_draw``
-     - 200
-     - 768.5 and 2,054.3
-     - 1,101 and 2,387
-     - 240 and 923
+     - 955 and 1,426
      - passed
 
-Where two figures are given, they are those of port 0 and port 1. The other
-tests of ``dv/tests_long.txt`` (seeds 4 to 65 of ``load_rand``,
-``load_full_nbf48_g200``, ``load_m1_k13`` and ``load_m1_k15``) carry the
-same check and were not run with it.
+Where two figures are given, they are those of port 0 and port 1. The tests
+of ``dv/tests_long.txt`` carry the same check and were not run on this tree.
 
 Benches and builds
 ------------------
