@@ -34,7 +34,7 @@ of the block.
 | `rtl/` | Verilog-2005 RTL, one module per file, file list `cj_roe_top.f` |
 | `rtl/include/` | `cj_defs.vh` constants, register table `cj_regs.tsv` and the register map `cj_regmap.vh` generated from it |
 | `dv/tb/` | top-level testbench, reference model, tests and the generated register constants `cj_tb_regs.svh` |
-| `dv/unit/` | unit benches of the gather, HDLC engine, packetizer, fast C&M ingress and egress, receive buffer, CRC rows, playout buffer, port gap check, APB bridge and link and port counters |
+| `dv/unit/` | unit benches of the gather, HDLC engine, packetizer, fast C&M ingress and egress, receive buffer, slow C&M input queues, CRC rows, playout buffer, port gap check, scheduler order queue, APB bridge and link and port counters |
 | `dv/sva/` | bound assertion checkers, one per unit |
 | `dv/scripts/` | pcap check with a scapy RoE layer, register generator and the document checks of `make lint` |
 | `dv/mutants/` | mutant table and its scripts |
