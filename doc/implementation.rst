@@ -452,6 +452,11 @@ period, and what would take each apart, are:
   registers the sequence number at the first word of a segment. Only a
   commit that changes the start time while the timeline is armed, or a
   scalar write to the pending bank, is seen one cycle later;
+- on this tree's RTL ``cj_link`` misses by 1.0 ps after buffering on 70
+  endpoints (539,507 cells, 141,709 um2), all from the input port
+  ``prs_cm_count`` into the segment length and abort registers of the slow
+  C&M transmitter head (``el_bytes``, ``el_lbits``, ``el_abort``), 30 cells
+  behind a 30 % input delay;
 - the format stage of each scheduler engine (``a_first_s1`` into
   ``crc_s2``);
 - the packetizer writer stage into the link RAMs of ``u_page``;

@@ -203,7 +203,7 @@ not exist inside the block.
 
 | Unit | RTL | Cells | Area (um2) | WC setup slack at 1739 ps | Failing endpoints | Make target |
 |---|---|---|---|---|---|---|
-| `cj_link` (four in the block) | `522783b` | LINK_CELLS | LINK_AREA | LINK_WNS | LINK_FAIL | `make -C syn timing-cj_link` |
+| `cj_link` (four in the block) | `522783b` | 539,507 | 141,709 | -1.0 ps | 70 | `make -C syn timing-cj_link` |
 | `cj_sch` | `522783b` | 391,967 | 54,561 | -15.1 ps | 4 | `make -C syn timing-cj_sch` |
 | `cj_prs` | `04e37da` | 309,806 | 54,818 | +442.1 ps | 0 | `make -C syn timing-cj_prs` |
 | `cj_reg` | `ad8a755` | not read | not read | +381 ps | 0 | `make -C syn timing-cj_reg` |
@@ -211,7 +211,12 @@ not exist inside the block.
 | `cj_axc_gather` alone | `e7fc112` | 151,785 | 20,108 | +87.5 ps | 0 | `make -C syn timing-cj_axc_gather TIMING_UNITS=cj_axc_gather SYNTH_UNITS=cj_axc_gather` |
 | `cj_bld`, `cj_trk`, `cj_fcm_egr` alone | `8ac2c4c` | 62,441, 4,148, 6,272 | 9,076, 605, 1,389 | +373.0, +575.4, +176.3 ps | 0 | `make -C syn timing-<unit> TIMING_UNITS=<unit> SYNTH_UNITS=<unit>` |
 
-The four failing endpoints of `cj_sch` are the format stage of each port
+The 70 failing endpoints of `cj_link` all start at its input port
+`prs_cm_count` (30 % of the period as input delay, then 30 cells) and end in
+the segment length and abort registers of the slow C&M transmitter head. Inside
+the block that port is driven from a flop of the parser's input queue output,
+so the path carries less than the budget of the unit run, but the unit has
+not been timed inside the block. The four failing endpoints of `cj_sch` are the format stage of each port
 engine (`a_first_s1` into `crc_s2`, 36 levels), which the scheduler change of
 this tree does not touch and which kept +133 ps on earlier RTL. `cj_prs` was
 timed on its input queue change and `cj_reg` on older RTL, and neither has
