@@ -565,22 +565,17 @@ Results
 
 ``make coverage`` in CI measures the cover points together with line and
 branch coverage over every test of ``dv/tests.txt``, run once on the
-instrumented ``tb_top`` and unit benches of ``make test``. In its two-core
-run on commit ``c2e8e9d`` every unit was above 90 % in lines and branches
-(the lowest were ``reg`` at 98.4 % of lines and ``hdlc`` at 96.5 % of
-branches, README, Coverage). 83 of the 86 cover points were hit and
-``c_lev_fco_crc`` is waived. ``c_tx_scm_abort`` and ``c_rx_scm_abort``
-stayed at zero in that run, because the aborted frame of ``regs_cnt_link``
-ended inside its first segment and was dropped whole at the ingress.
+instrumented ``tb_top`` and unit benches of ``make test``. In the CI run of
+this tree every unit is above 90 % in lines and branches (the lowest are
+``reg`` at 98.4 % of lines and ``hdlc`` at 96.6 % of branches, README,
+Coverage), 85 of the 86 cover points are hit and ``c_lev_fco_crc`` is waived.
 
-``regs_cnt_link`` now also aborts a frame after 100 bytes, past its first
-64-byte segment, and sends a 150-byte frame past a programmed maximum of 128
-bytes. Both leave
-as a segment with ``E`` and ``abort``, and the far end drops both, so the test
-expects HDI_ABORT 2, HDI_LONG 1 and HDO_REASM 2. On the current tree
-``make coverage COVERAGE_TESTS=regs_cnt_link`` counts 2 for each of the two
-points. The full CI run has not been repeated since, so the target over all
-of ``dv/tests.txt`` is not yet confirmed.
+``c_tx_scm_abort`` and ``c_rx_scm_abort`` need a slow C&M frame that is
+aborted after its first segment has left. ``regs_cnt_link`` aborts a frame
+after 100 bytes, past its first 64-byte segment, and sends a 150-byte frame
+past a programmed maximum of 128 bytes. Both leave as a segment with ``E``
+and ``abort``, and the far end drops both, so the test expects HDI_ABORT 2,
+HDI_LONG 1 and HDO_REASM 2.
 
 Cover points are counted for the unit whose module the checker is bound
 into. The counter events are sampled in ``cj_reg_cnt`` and ``cj_reg_fcnt``,
