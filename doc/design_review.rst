@@ -785,10 +785,12 @@ change fixes.
      - high
      - AxC packets leave each port in close order from a per-link order
        queue.
-     - ``unit_sch_order``. ``load_full`` and ``load_full_cross`` still miss
-       with the same figures as before (worst 219 cycles, 11 of 2277
-       packets per port), so their misses have another cause. The GUARD
-       200 loads of ``make test-long`` were not run
+     - ``unit_sch_order``, and ``load_full_stagger`` and ``load_full_long``
+       with the placement rule of the register chapter (worst 185 cycles).
+       ``load_full`` keeps the consecutive phases of the older example and
+       still misses at 219 cycles, because counted from the close beats its
+       third packet of a group waits 154.4 cycles. The GUARD 200 loads of
+       ``make test-long`` were not run
    * - 70
      - Head stamps compared pairwise modulo 65,536 form a cycle when three
        heads on one port lie 19,000 cycles apart (after a 40,000-cycle

@@ -106,16 +106,31 @@ options, the compiler cache and which requirement case each CI test reaches.
 ### CI time
 
 CI should take about 30 minutes on an eight-core machine and must finish
-well inside 120 minutes on a two-core one.
+well inside 120 minutes on a two-core one. `.ci/run` prints the wall and
+processor time of each stage and its total. Both runs below started from a
+clean clone with an empty HOME on the shared machine. The six-core run is
+of this tree's RTL and tests except the arguments of `resync_grid_load`,
+which runs with the placement rule since (the test itself passed on this
+tree in 168 s). The two-core run, pinned with `taskset -c 0,1` so that
+`nproc` gives 2, is of the tree before the fixes of `regs_cnt_link`,
+`scm_hold_load` and the test runner's build jobs, so its `make coverage`
+failed on the two slow C&M abort points and CI stopped there. `make formal`
+and `make mutants` were then timed in the same clone on the same two cores.
 
-| Stage | Wall time, eight cores | Wall time, two cores | Result |
-|---|---|---|---|
-| `make lint elab`, beside `make test` | to be measured on the release tree | | |
-| `make test` | to be measured on the release tree | | |
-| `make coverage` | to be measured on the release tree | | |
-| `make formal` | every proof runs at a reduced size, and some are bounded (`doc/formal.rst` gives the sizes and depths); the playout proof that a play is never stale does not close (abc pdr timed out at 170 s at the smallest size) and is checked only by its twin in the playout checker; the order queue of the scheduler has no proof, only its checker |
-| `make mutants` | to be measured on the release tree | | |
-| whole `.ci/run` | to be measured on the release tree | | |
+| Stage | Six cores: wall | Six cores: processor | Two cores: wall | Two cores: processor |
+|---|---|---|---|---|
+| `make lint elab`, beside `make test` | 54 s | 49 s | 59 s | |
+| `make test` | 947 s | 4,964 s | 2,808 s | 5,560 s |
+| `make coverage` | 6 s | 6 s | 5 s | |
+| `make formal` | 25 s | 67 s | 38 s | 69 s |
+| `make mutants` | 285 s | 1,365 s | MUT2_WALL | MUT2_CPU |
+| whole `.ci/run` | 21.1 min, passed | 107 min | TOTAL2 | |
+
+In the six-core run 132 tests passed and `load_full`, `load_example_n10`
+and `resync_grid_load` failed as listed in `dv/known_issues.txt`, all seven
+proofs passed, and of the 30 mutants 27 were killed, M24 survived as shown
+equivalent and M18 and M20 are waived (`dv/mutants/`). The six cores are
+those of the eight-core machine left free by the two-core run.
 
 ## Features
 
