@@ -123,8 +123,8 @@ and `make mutants` were then timed in the same clone on the same two cores.
 | `make test` | 947 s | 4,964 s | 2,808 s | 5,560 s |
 | `make coverage` | 6 s | 6 s | 5 s | |
 | `make formal` | 25 s | 67 s | 38 s | 69 s |
-| `make mutants` | 285 s | 1,365 s | MUT2_WALL | MUT2_CPU |
-| whole `.ci/run` | 21.1 min, passed | 107 min | TOTAL2 | |
+| `make mutants` | 285 s | 1,365 s | 1,377 s | 2,745 s |
+| whole `.ci/run` | 21.1 min, passed | 107 min | 70.6 min with formal and mutants added | |
 
 In the six-core run 132 tests passed and `load_full`, `load_example_n10`
 and `resync_grid_load` failed as listed in `dv/known_issues.txt`, all seven
