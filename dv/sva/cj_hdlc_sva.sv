@@ -109,7 +109,8 @@ module cj_hdlc_tx_sva (
     input logic [ 1:0] g_phase,
     input logic [ 4:0] g_idx,
     input logic        bld_cm_take,
-    input logic        fl_go
+    input logic        fl_go,
+    input logic [ 5:0] ls_pend
 );
 
   // Before the first frame an empty line queue reads as idle flags, which is
@@ -194,6 +195,10 @@ module cj_hdlc_tx_sva (
   a_line_underrun :
   assert property (@(posedge clk) disable iff (!rst_n) lq_started && bld_cm_take |-> lq_cnt != 6'd0);
 
+  // Losses of both input queues wait in a 6-bit count for a free event cycle
+  a_lost_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ls_pend <= 6'd61);
+
   a_gen_index :
   assert property (@(posedge clk) disable iff (!rst_n) (g_phase == 2'd2) ? (g_idx <= 5'd16)
       : (g_idx <= 5'd7));
@@ -257,5 +262,6 @@ bind cj_hdlc_egr cj_hdlc_tx_sva u_hdlc_tx_sva (
     .g_phase     (u_line.g_phase),
     .g_idx       (u_line.g_idx),
     .bld_cm_take (bld_cm_take),
-    .fl_go       (fl_go)
+    .fl_go       (fl_go),
+    .ls_pend     (ls_pend)
 );
