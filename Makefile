@@ -27,17 +27,23 @@ FORMAL_JOBS ?= 2
 # Coverage report over these tests; empty means all of dv/tests.txt
 COVERAGE_TESTS ?=
 
-.PHONY: all lint lint-verilator lint-slang lint-docs regs elab ram-macros test test-long coverage mutants model formal synth timing pnr clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-docs regs elab ram-macros test test-long coverage mutants model formal synth timing pnr clean
 
 all: lint elab test
 
-lint: lint-verilator lint-slang lint-docs
+lint: lint-verilator lint-slang lint-format lint-docs
 
 lint-verilator:
 	verilator --lint-only -Wall -f $(RTL_F) --top-module $(TOP)
 
 lint-slang:
 	slang -f $(RTL_F) --top $(TOP) -Wextra -Werror --error-limit=50
+
+# Every RTL source in Verible's default format
+lint-format:
+	@status=0; for file in $(filter-out rtl/include/cj_regmap.vh,$(wildcard rtl/*.v rtl/include/*.vh)); do \
+	  verible-verilog-format --verify $$file > /dev/null || { echo "not in Verible format: $$file"; status=1; }; \
+	done; exit $$status
 
 # Generated register files against their table, the table against the
 # register chapter, and top-level ports against the interface chapter

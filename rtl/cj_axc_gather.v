@@ -50,19 +50,19 @@ module cj_axc_gather #(
   // LINK CONFIGURATION
   // Only T and N_bf of the link words are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [      1023:0] axg_lcfg_b0 = reg_lcfg_b0;
-  wire [      1023:0] axg_lcfg_b1 = reg_lcfg_b1;
+  wire [1023:0] axg_lcfg_b0 = reg_lcfg_b0;
+  wire [1023:0] axg_lcfg_b1 = reg_lcfg_b1;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [         4:0] axg_cwb_b0 = axg_lcfg_b0[CJ_LC_CWB_LSB+:5];
-  wire [         4:0] axg_cwb_b1 = axg_lcfg_b1[CJ_LC_CWB_LSB+:5];
+  wire [   4:0] axg_cwb_b0 = axg_lcfg_b0[CJ_LC_CWB_LSB+:5];
+  wire [   4:0] axg_cwb_b1 = axg_lcfg_b1[CJ_LC_CWB_LSB+:5];
 
   // Both banks are copied into flops, because the IQ byte count reached the
   // group queue in the same cycle as the port and missed 575 MHz. Each beat
   // still selects its bank in its own cycle.
-  reg  [         8:0] axg_iqb_b0;
-  reg  [         8:0] axg_iqb_b1;
-  reg  [         7:0] axg_nbf_m1_b0;
-  reg  [         7:0] axg_nbf_m1_b1;
+  reg  [   8:0] axg_iqb_b0;
+  reg  [   8:0] axg_iqb_b1;
+  reg  [   7:0] axg_nbf_m1_b0;
+  reg  [   7:0] axg_nbf_m1_b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -500,12 +500,12 @@ module cj_axg_cut #(
   // The search is built for 32 containers, and places above AXC_N stay
   // closed at a reduced size.
   localparam LEFT_N = 32;
-  reg  [8:0] axg_left                                  [0:LEFT_N-1];
-  reg  [8:0] axg_min4                                  [  0:7];
-  reg  [8:0] axg_min4_s1                               [  0:7];
-  reg  [8:0] axg_min_pair                              [  0:3];
-  reg  [8:0] axg_min_all;
-  reg  [8:0] axg_next_q;
+  reg [8:0] axg_left    [0:LEFT_N-1];
+  reg [8:0] axg_min4    [       0:7];
+  reg [8:0] axg_min4_s1 [       0:7];
+  reg [8:0] axg_min_pair[       0:3];
+  reg [8:0] axg_min_all;
+  reg [8:0] axg_next_q;
 
   function [8:0] axg_min2;
     input [8:0] a;

@@ -3,41 +3,41 @@
 module cj_bld_gen #(
     parameter SLOT_W = 2  // frame slot index bits, 1 to 3
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        tl_active,
-    input  wire        tl_load,
-    input  wire [19:0] tl_hf,
-    input  wire [ 7:0] tl_hfn,
-    input  wire        tl_go,
-    input  wire        tl_run,
-    input  wire        reg_act_bank,
-    input  wire        reg_cmt_busy,
-    input  wire [19:0] reg_cmt_hf,
-    input  wire [ 4:0] cfg_cwb_b0,
-    input  wire [ 4:0] cfg_cwb_b1,
-    input  wire [ 2:0] cfg_beat_b0,
-    input  wire [ 2:0] cfg_beat_b1,
-    input  wire [(1<<SLOT_W)-1:0] slot_ready,
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     tl_active,
+    input  wire                     tl_load,
+    input  wire [             19:0] tl_hf,
+    input  wire [              7:0] tl_hfn,
+    input  wire                     tl_go,
+    input  wire                     tl_run,
+    input  wire                     reg_act_bank,
+    input  wire                     reg_cmt_busy,
+    input  wire [             19:0] reg_cmt_hf,
+    input  wire [              4:0] cfg_cwb_b0,
+    input  wire [              4:0] cfg_cwb_b1,
+    input  wire [              2:0] cfg_beat_b0,
+    input  wire [              2:0] cfg_beat_b1,
+    input  wire [  (1<<SLOT_W)-1:0] slot_ready,
     input  wire [4*(1<<SLOT_W)-1:0] slot_tags,
-    output wire        gen_ren,
-    output wire [SLOT_W+4:0] gen_raddr_even,
-    output wire [SLOT_W+4:0] gen_raddr_odd,
-    input  wire [63:0] gen_rdata_even,
-    input  wire [63:0] gen_rdata_odd,
-    output wire        gen_release,
-    output wire [ 3:0] gen_release_tag,
-    output wire        gen_off_nz,
-    input  wire        fo_ready,
-    output wire        fo_valid,
-    output wire [63:0] fo_data,
-    output wire [ 7:0] fo_hfn,
-    output wire [ 7:0] fo_bf,
-    output wire [ 8:0] fo_offset,
-    output wire [19:0] bld_egr_hf,
-    output wire        bld_bank,
-    output wire        gen_ev_underrun,
-    output wire        gen_ev_hf
+    output wire                     gen_ren,
+    output wire [       SLOT_W+4:0] gen_raddr_even,
+    output wire [       SLOT_W+4:0] gen_raddr_odd,
+    input  wire [             63:0] gen_rdata_even,
+    input  wire [             63:0] gen_rdata_odd,
+    output wire                     gen_release,
+    output wire [              3:0] gen_release_tag,
+    output wire                     gen_off_nz,
+    input  wire                     fo_ready,
+    output wire                     fo_valid,
+    output wire [             63:0] fo_data,
+    output wire [              7:0] fo_hfn,
+    output wire [              7:0] fo_bf,
+    output wire [              8:0] fo_offset,
+    output wire [             19:0] bld_egr_hf,
+    output wire                     bld_bank,
+    output wire                     gen_ev_underrun,
+    output wire                     gen_ev_hf
 );
 
   // Shared constant headers, of which this unit uses a few
@@ -72,19 +72,19 @@ module cj_bld_gen #(
   endfunction
 
   // GENERATOR POSITION
-  reg [19:0] g_hf;
-  reg [19:0] g_hf_next;
-  reg [ 7:0] g_hfn;
-  reg [ 7:0] g_x;
-  reg [ 8:0] g_off;
-  reg [ 3:0] g_tag;
-  reg        g_bank;
-  reg        g_started;
-  reg [20:0] g_bank_diff;
-  reg        g_bank_calc;
+  reg  [19:0] g_hf;
+  reg  [19:0] g_hf_next;
+  reg  [ 7:0] g_hfn;
+  reg  [ 7:0] g_x;
+  reg  [ 8:0] g_off;
+  reg  [ 3:0] g_tag;
+  reg         g_bank;
+  reg         g_started;
+  reg  [20:0] g_bank_diff;
+  reg         g_bank_calc;
 
   // The bank of the coming hyperframe is computed ahead and taken at the wrap
-  wire g_bank_after = hf_after(g_bank_diff);
+  wire        g_bank_after = hf_after(g_bank_diff);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,24 +97,24 @@ module cj_bld_gen #(
   end
 
   // BEAT GEOMETRY
-  wire [3:0] g_beat_bytes;
-  wire [4:0] g_cwb;
-  wire [9:0] g_frame_bytes;
-  wire [5:0] g_last_word;
-  wire [5:0] g_word;
-  wire [2:0] g_shift;
-  wire       g_spill;
-  wire       g_straddle;
-  wire [3:0] g_tag_next;
+  wire [       3:0] g_beat_bytes;
+  wire [       4:0] g_cwb;
+  wire [       9:0] g_frame_bytes;
+  wire [       5:0] g_last_word;
+  wire [       5:0] g_word;
+  wire [       2:0] g_shift;
+  wire              g_spill;
+  wire              g_straddle;
+  wire [       3:0] g_tag_next;
   wire [SLOT_W-1:0] g_slot;
   wire [SLOT_W-1:0] g_slot_next;
-  wire       g_ready_cur;
-  wire       g_ready_next;
-  wire       g_ready;
-  wire [9:0] g_off_sum;
-  wire       g_frame_end;
-  wire [4:0] g_pair;
-  wire [4:0] g_pair_next;
+  wire              g_ready_cur;
+  wire              g_ready_next;
+  wire              g_ready;
+  wire [       9:0] g_off_sum;
+  wire              g_frame_end;
+  wire [       4:0] g_pair;
+  wire [       4:0] g_pair_next;
 
   assign g_beat_bytes = {1'b0, (g_bank ? cfg_beat_b1 : cfg_beat_b0)} + 4'd1;
   assign g_cwb = cwb_clamp(g_bank ? cfg_cwb_b1 : cfg_cwb_b0);

@@ -4,49 +4,49 @@ module cj_bld_pf #(
     parameter LINK   = 0,
     parameter SLOT_W = 2   // frame slot index bits, 1 to 3
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        reg_tbl_we,
-    input  wire [ 1:0] reg_tbl_link,
-    input  wire [11:0] reg_tbl_addr,
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   reg_tbl_we,
+    input  wire [            1:0] reg_tbl_link,
+    input  wire [           11:0] reg_tbl_addr,
     /* verilator lint_off UNUSEDSIGNAL */
     // A map entry uses the low 14 bits of the table word
-    input  wire [31:0] reg_tbl_wdata,
+    input  wire [           31:0] reg_tbl_wdata,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire        reg_tbl_bank,
-    input  wire        reg_act_bank,
-    input  wire        reg_cmt_busy,
-    input  wire [19:0] reg_cmt_hf,
-    input  wire [19:0] pf_switch_hf,
-    input  wire [ 4:0] cfg_cwb_b0,
-    input  wire [ 4:0] cfg_cwb_b1,
-    input  wire [ 7:0] cfg_lag_b0,
-    input  wire [ 7:0] cfg_lag_b1,
-    input  wire        tl_active,
-    input  wire        tl_load,
-    input  wire [19:0] tl_hf,
-    input  wire [ 7:0] tl_hfn,
-    input  wire [11:0] tl_bfn,
-    input  wire        tl_window,
-    input  wire        pf_late,
+    input  wire                   reg_tbl_bank,
+    input  wire                   reg_act_bank,
+    input  wire                   reg_cmt_busy,
+    input  wire [           19:0] reg_cmt_hf,
+    input  wire [           19:0] pf_switch_hf,
+    input  wire [            4:0] cfg_cwb_b0,
+    input  wire [            4:0] cfg_cwb_b1,
+    input  wire [            7:0] cfg_lag_b0,
+    input  wire [            7:0] cfg_lag_b1,
+    input  wire                   tl_active,
+    input  wire                   tl_load,
+    input  wire [           19:0] tl_hf,
+    input  wire [            7:0] tl_hfn,
+    input  wire [           11:0] tl_bfn,
+    input  wire                   tl_window,
+    input  wire                   pf_late,
     input  wire [(1<<SLOT_W)-1:0] pf_slot_free,
-    input  wire        pf_cr_credit,
-    output wire        bld_sc_valid,
-    input  wire        axs_sc_ready,
-    output wire [27:0] bld_sc_pos,
-    output wire        bld_sc_bank,
-    output wire        bld_cr_valid,
-    input  wire        pob_cr_ready,
-    output wire        bld_cr_ctrl,
-    output wire [27:0] bld_cr_pos,
-    output wire [12:0] bld_cr_boff,
-    output wire [ 4:0] bld_cr_nbytes,
-    output wire        bld_cr_bank,
-    output wire        pf_job_valid,
-    output wire [39:0] pf_job,
-    output wire        pf_alloc,
-    output wire [ 3:0] pf_alloc_tag,
-    output wire        pf_adv
+    input  wire                   pf_cr_credit,
+    output wire                   bld_sc_valid,
+    input  wire                   axs_sc_ready,
+    output wire [           27:0] bld_sc_pos,
+    output wire                   bld_sc_bank,
+    output wire                   bld_cr_valid,
+    input  wire                   pob_cr_ready,
+    output wire                   bld_cr_ctrl,
+    output wire [           27:0] bld_cr_pos,
+    output wire [           12:0] bld_cr_boff,
+    output wire [            4:0] bld_cr_nbytes,
+    output wire                   bld_cr_bank,
+    output wire                   pf_job_valid,
+    output wire [           39:0] pf_job,
+    output wire                   pf_alloc,
+    output wire [            3:0] pf_alloc_tag,
+    output wire                   pf_adv
 );
 
   // Shared constant headers, of which this unit uses a few
@@ -224,8 +224,8 @@ module cj_bld_pf #(
 
   assign m_lag = m_bank_ctl ? cfg_lag_b1 : cfg_lag_b0;
 
-  wire        bk_after_axc = hf_after(bk_diff_axc);
-  wire        bk_after_ctl = hf_after(bk_diff_ctl);
+  wire bk_after_axc = hf_after(bk_diff_axc);
+  wire bk_after_ctl = hf_after(bk_diff_ctl);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

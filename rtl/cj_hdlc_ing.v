@@ -45,12 +45,12 @@ module cj_hdlc_ing #(
   // Both banks are copied into flops, because the fields reach the FIFO
   // count through the deframer and missed 575 MHz behind the port budget. The
   // bank of each byte still selects its copy in the same cycle.
-  reg                     hdi_msb_b0;
-  reg                     hdi_msb_b1;
-  reg  [            10:0] hdi_pcm_b0;
-  reg  [            10:0] hdi_pcm_b1;
-  reg  [            15:0] hdi_max_b0;
-  reg  [            15:0] hdi_max_b1;
+  reg        hdi_msb_b0;
+  reg        hdi_msb_b1;
+  reg [10:0] hdi_pcm_b0;
+  reg [10:0] hdi_pcm_b1;
+  reg [15:0] hdi_max_b0;
+  reg [15:0] hdi_max_b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

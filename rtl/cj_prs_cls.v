@@ -506,15 +506,15 @@ module cj_prs_cls (
   // STAGE 11 AND 12: payload length of AxC packets
   localparam OW = 6 + 28 + 8 + 31 + 1 + 1 + 1 + 3 + 11 + 1 + 1;
 
-  reg           valid_s10;
-  reg  [   1:0] action_s10;
-  reg           unknown_s10;
-  reg           bad_hdr_s10;
-  reg           len_chk_s10;
-  reg  [   1:0] link_s10;
-  reg           bank_s10;
-  reg  [   7:0] nbf_m1_s10;
-  reg  [OW-1:0] out_s10;
+  reg          valid_s10;
+  reg [   1:0] action_s10;
+  reg          unknown_s10;
+  reg          bad_hdr_s10;
+  reg          len_chk_s10;
+  reg [   1:0] link_s10;
+  reg          bank_s10;
+  reg [   7:0] nbf_m1_s10;
+  reg [OW-1:0] out_s10;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -534,8 +534,8 @@ module cj_prs_cls (
 
   always @(posedge clk) begin
     if (valid_s9) begin
-      link_s10   <= link_s9;
-      bank_s10   <= bank_s9;
+      link_s10 <= link_s9;
+      bank_s10 <= bank_s9;
       nbf_m1_s10 <= nbf_m1_c;
       out_s10 <= {
         map_flow,
@@ -616,11 +616,11 @@ module cj_prs_cls (
   );
 
   // STAGE 13: verdict
-  reg        valid_q;
-  reg [ 1:0] action_q;
-  reg        unknown_q;
-  reg        bad_hdr_q;
-  reg [ 1:0] link_q;
+  reg          valid_q;
+  reg [   1:0] action_q;
+  reg          unknown_q;
+  reg          bad_hdr_q;
+  reg [   1:0] link_q;
   reg [OW-1:0] out_q;
 
   always @(posedge clk or negedge rst_n) begin

@@ -75,16 +75,16 @@ module cj_prs_rxq #(
   endfunction
 
   // INPUT STAGE
-  reg         in_valid_s1;
-  reg  [63:0] in_data_s1;
-  reg  [ 3:0] in_count_s1;
-  reg         in_last_s1;
-  reg         in_err_s1;
-  reg         in_sof_s1;
-  reg         in_frame_q;  // a frame is open on the bus
+  reg in_valid_s1;
+  reg [63:0] in_data_s1;
+  reg [3:0] in_count_s1;
+  reg in_last_s1;
+  reg in_err_s1;
+  reg in_sof_s1;
+  reg in_frame_q;  // a frame is open on the bus
 
-  wire        in_take = rx_tvalid && rxq_ready_q;
-  wire [ 3:0] in_count = keep_count(rx_tkeep);
+  wire in_take = rx_tvalid && rxq_ready_q;
+  wire [3:0] in_count = keep_count(rx_tkeep);
 
   // A beat before tlast must be full, and the last one nonzero and
   // contiguous from lane 0. Otherwise the stored word count would not match
@@ -125,24 +125,24 @@ module cj_prs_rxq #(
   // the missing lanes (CRC32_RES). The update is then two XOR trees of constant
   // rows with no byte-count select, because the byte-serial form through
   // cj_crc32_d64 missed 575 MHz.
-  reg  [31:0] crc_q;
-  wire [31:0] crc_state = in_sof_s1 ? CRC32_INIT_STEP : crc_step(crc_q);
-  wire [31:0] crc_next = crc_state ^ crc_load(crc_lanes(in_data_s1, in_count_s1));
+  reg  [     31:0] crc_q;
+  wire [     31:0] crc_state = in_sof_s1 ? CRC32_INIT_STEP : crc_step(crc_q);
+  wire [     31:0] crc_next = crc_state ^ crc_load(crc_lanes(in_data_s1, in_count_s1));
 
   // WRITE STAGE
-  reg             wr_valid_s2;
-  reg [     63:0] wr_data_s2;
-  reg [      3:0] wr_count_s2;
-  reg             wr_last_s2;
-  reg             wr_err_s2;
-  reg             wr_sof_s2;
-  reg [     31:0] wr_res_s2;  // register value of a good frame
-  reg [PTR_W-1:0] wr_cur;  // next word to write
-  reg [PTR_W-1:0] wr_ptr;  // end of the last committed frame
-  reg [     11:0] wr_len;  // bytes of the open frame before this beat
-  reg             wr_err_acc;
-  reg             wr_ovf_acc;
-  reg [PTR_W-1:0] rd_ptr;
+  reg              wr_valid_s2;
+  reg  [     63:0] wr_data_s2;
+  reg  [      3:0] wr_count_s2;
+  reg              wr_last_s2;
+  reg              wr_err_s2;
+  reg              wr_sof_s2;
+  reg  [     31:0] wr_res_s2;  // register value of a good frame
+  reg  [PTR_W-1:0] wr_cur;  // next word to write
+  reg  [PTR_W-1:0] wr_ptr;  // end of the last committed frame
+  reg  [     11:0] wr_len;  // bytes of the open frame before this beat
+  reg              wr_err_acc;
+  reg              wr_ovf_acc;
+  reg  [PTR_W-1:0] rd_ptr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

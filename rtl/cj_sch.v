@@ -115,7 +115,7 @@ module cj_sch (
 
   // GUARD SLACK
   // The allowed AxC wait less the close-to-port depth of an idle scheduler.
-  reg  [       7:0] guard_slack;
+  reg [7:0] guard_slack;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,8 +128,8 @@ module cj_sch (
   end
 
   // ACTIVE LINK CONFIGURATION
-  wire [       3:0] port_pri;
-  wire [       3:0] port_bak;
+  wire [3:0] port_pri;
+  wire [3:0] port_bak;
   generate
     for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_lcfg
       assign port_pri[gl] = trk_bank_q[gl] ? reg_lcfg_b1[CJ_LCFG_W*gl+CJ_LC_PORT_PRI] :
@@ -178,8 +178,8 @@ module cj_sch (
     end
   endgenerate
 
-  wire [ 3:0] shed_next;
-  wire [ 3:0] drain_port_next;
+  wire [3:0] shed_next;
+  wire [3:0] drain_port_next;
 
   generate
     for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_shed
@@ -215,7 +215,7 @@ module cj_sch (
 
   // The take sees the block a cycle late, against the port the link will
   // have then. A frame taken in the cycle before is covered by the blackout.
-  reg  [3:0] link_block_q;
+  reg [3:0] link_block_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -422,8 +422,8 @@ module cj_sch (
   // CLOSE STAMPS
   // A descriptor waits alone in the input register of its queue, so one
   // stamp per link is enough until it is enqueued.
-  reg  [STAMP_W-1:0] stamp_now;
-  reg  [STAMP_W-1:0] close_stamp_q [0:CJ_LINKS-1];
+  reg [STAMP_W-1:0] stamp_now;
+  reg [STAMP_W-1:0] close_stamp_q[0:CJ_LINKS-1];
 
   always @(posedge clk or negedge rst_n) begin : b_stamp
     integer l;
@@ -477,10 +477,10 @@ module cj_sch (
   endgenerate
 
   // GUARD BAND
-  wire [15:0] hold;
-  wire [15:0] held_flag;
-  wire [15:0] q_ctl_nonempty;
-  wire [ 3:0] axc_queued;
+  wire [ 15:0] hold;
+  wire [ 15:0] held_flag;
+  wire [ 15:0] q_ctl_nonempty;
+  wire [  3:0] axc_queued;
   wire [511:0] wait_table;
 
   generate
@@ -540,7 +540,7 @@ module cj_sch (
 
   // READY BITMAPS
   reg  [           3:0] blackout_busy;
-  reg  [BLACKOUT_W-1:0] blackout                                         [0:CJ_LINKS-1];
+  reg  [BLACKOUT_W-1:0] blackout                                                [0:CJ_LINKS-1];
   reg  [           3:0] axc_valid_s1;
   reg  [           3:0] axc_ok_s1;
   reg  [           3:0] axc_busy_s1;
@@ -554,10 +554,10 @@ module cj_sch (
   wire [           3:0] link_ok = ~shed_q & ~link_block & ~blackout_busy;
   wire [           3:0] take_link_ok = ~shed_q & ~link_block_q & ~blackout_busy;
 
-  wire [ 15:0] ctl_rel_next;
-  wire [ 15:0] ctl_tok_next;
-  wire [ 15:0] ctl_idle_next;
-  wire [  5:0] axc_first_next;
+  wire [          15:0] ctl_rel_next;
+  wire [          15:0] ctl_tok_next;
+  wire [          15:0] ctl_idle_next;
+  wire [           5:0] axc_first_next;
 
   generate
     for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_ready_map
@@ -670,13 +670,13 @@ module cj_sch (
   // because that drain may empty the chosen flow. A shed link takes no frame,
   // so a choice stays valid for the next cycle. The registered block is
   // checked again because it covers the block of the next cycle.
-  reg        drain_found;
-  reg  [1:0] drain_find_link;
-  reg  [5:0] drain_find_flow;
-  reg        drain_pick;
-  reg  [1:0] drain_link;
-  reg  [5:0] drain_flow;
-  wire       drain_port = drain_port_q[drain_link];
+  reg drain_found;
+  reg [1:0] drain_find_link;
+  reg [5:0] drain_find_flow;
+  reg drain_pick;
+  reg [1:0] drain_link;
+  reg [5:0] drain_flow;
+  wire drain_port = drain_port_q[drain_link];
   // A requeue into a link that is shed while both ports are down can change
   // the order head between the choice and the drop, so an AxC drop checks
   // that its flow is still the head.

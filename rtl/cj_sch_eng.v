@@ -489,11 +489,11 @@ module cj_sch_eng (
   end
 
   assign rq_valid = rq_valid_q;
-  assign rq_link  = rq_link_q;
-  assign rq_flow  = rq_flow_q;
-  assign rq_page  = rq_page_q;
-  assign rq_len   = rq_len_q;
-  assign rq_fcs   = rq_fcs_q;
+  assign rq_link = rq_link_q;
+  assign rq_flow = rq_flow_q;
+  assign rq_page = rq_page_q;
+  assign rq_len = rq_len_q;
+  assign rq_fcs = rq_fcs_q;
   assign rq_stamp = rq_stamp_q;
 
   assign held_links = ({4{front_valid}} & (4'b0001 << front_link)) |

@@ -102,40 +102,40 @@ module cj_sch_gap (
   genvar gk;
 
   // TABLE DECODE
-  wire       axc_we = tbl_we && (tbl_addr[11:7] == CJ_L_AXC[13:9]);
-  wire       axc_w0 = axc_we && (tbl_addr[1:0] == 2'd0);
-  wire       axc_w1 = axc_we && (tbl_addr[1:0] == 2'd1);
+  wire axc_we = tbl_we && (tbl_addr[11:7] == CJ_L_AXC[13:9]);
+  wire axc_w0 = axc_we && (tbl_addr[1:0] == 2'd0);
+  wire axc_w1 = axc_we && (tbl_addr[1:0] == 2'd1);
   wire [CONT_W-1:0] axc_cont = tbl_addr[6:2];
   wire       ctl_table = tbl_we && (tbl_addr[11:9] == CJ_L_FLOW[13:11]) &&
       (tbl_addr[8:5] == FLOW_CTL_FIRST[5:2]);
-  wire       ctl_we = ctl_table && (tbl_addr[2:0] == 3'd0);
-  wire       size_we = ctl_table && !tbl_addr[4] && (tbl_addr[2:0] == FLOW_WORD_SIZE);
-  wire       bytes_we = ctl_table && !tbl_addr[4] && (tbl_addr[2:0] == FLOW_WORD_BYTES);
+  wire ctl_we = ctl_table && (tbl_addr[2:0] == 3'd0);
+  wire size_we = ctl_table && !tbl_addr[4] && (tbl_addr[2:0] == FLOW_WORD_SIZE);
+  wire bytes_we = ctl_table && !tbl_addr[4] && (tbl_addr[2:0] == FLOW_WORD_BYTES);
   wire [1:0] ctl_flow = tbl_addr[4:3];
 
   // LINK AND BANK RESULTS, index {link, bank}
-  reg  [CJ_LINKS*2-1:0] res_any;
-  reg  [CJ_LINKS*2-1:0] res_bad_phase;
-  reg  [           7:0] res_start     [0:CJ_LINKS*2-1];
-  reg  [    TIME_W-1:0] res_end       [0:CJ_LINKS*2-1];
-  reg  [    TIME_W-1:0] res_start_abs [0:CJ_LINKS*2-1];
-  reg  [    TIME_W-1:0] res_len       [0:CJ_LINKS*2-1];
+  reg [CJ_LINKS*2-1:0] res_any;
+  reg [CJ_LINKS*2-1:0] res_bad_phase;
+  reg [7:0] res_start[0:CJ_LINKS*2-1];
+  reg [TIME_W-1:0] res_end[0:CJ_LINKS*2-1];
+  reg [TIME_W-1:0] res_start_abs[0:CJ_LINKS*2-1];
+  reg [TIME_W-1:0] res_len[0:CJ_LINKS*2-1];
 
   // SCALARS PER LINK AND BANK
-  reg  [CJ_LINKS*2-1:0] cfg_ing;
-  reg  [CJ_LINKS*2-1:0] cfg_port;
-  reg  [           8:0] cfg_nbf       [0:CJ_LINKS*2-1];
-  reg  [          15:0] cfg_rate      [0:CJ_LINKS*2-1];
-  reg  [          10:0] cfg_pcm       [0:CJ_LINKS*2-1];
-  reg  [          15:0] cfg_burst     [0:CJ_LINKS*2-1];  // fast C&M ingress burst
-  reg  [           3:0] cfg_ctl_en    [0:CJ_LINKS*2-1];
-  reg  [    TIME_W-1:0] cfg_period    [0:CJ_LINKS*2-1];
-  reg  [    TIME_W-1:0] cfg_cmax      [0:CJ_LINKS*2-1];
-  reg  [           8:0] cfg_small_nc  [0:CJ_LINKS*2-1];
-  reg  [           3:0] cfg_long_flow [0:CJ_LINKS*2-1];  // port time above S, per control flow
+  reg [CJ_LINKS*2-1:0] cfg_ing;
+  reg [CJ_LINKS*2-1:0] cfg_port;
+  reg [8:0] cfg_nbf[0:CJ_LINKS*2-1];
+  reg [15:0] cfg_rate[0:CJ_LINKS*2-1];
+  reg [10:0] cfg_pcm[0:CJ_LINKS*2-1];
+  reg [15:0] cfg_burst[0:CJ_LINKS*2-1];  // fast C&M ingress burst
+  reg [3:0] cfg_ctl_en[0:CJ_LINKS*2-1];
+  reg [TIME_W-1:0] cfg_period[0:CJ_LINKS*2-1];
+  reg [TIME_W-1:0] cfg_cmax[0:CJ_LINKS*2-1];
+  reg [8:0] cfg_small_nc[0:CJ_LINKS*2-1];
+  reg [3:0] cfg_long_flow[0:CJ_LINKS*2-1];  // port time above S, per control flow
 
   // FLOW SCAN for the per-flow slack compare, one control flow per cycle
-  reg  [           1:0] flow_scan;
+  reg [1:0] flow_scan;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,15 +185,15 @@ module cj_sch_gap (
         reg [FRAME_W-1:0] ctl_frame[0:1];
 
         for (gk = 0; gk < 2; gk = gk + 1) begin : g_ctl
-          reg  [         7:0] khf;
-          reg  [        10:0] seg;
-          reg  [        12:0] vbytes;
-          reg  [        20:0] product;
-          reg                 split;
-          reg  [        10:0] seg_payload;
+          reg [7:0] khf;
+          reg [10:0] seg;
+          reg [12:0] vbytes;
+          reg [20:0] product;
+          reg split;
+          reg [10:0] seg_payload;
           wire [        10:0] whole_payload = (product > {8'd0, CTRL_PAYLOAD_MAX}) ?
               CTRL_PAYLOAD_MAX[10:0] : product[10:0];
-          wire [        10:0] payload = split ? seg_payload : whole_payload;
+          wire [10:0] payload = split ? seg_payload : whole_payload;
           wire [FRAME_W-1:0] frame = {1'b0, payload} + CTRL_HEADER_FCS;
 
           always @(posedge clk or negedge rst_n) begin
@@ -237,7 +237,7 @@ module cj_sch_gap (
         wire [FRAME_W-1:0] own_long = (scm_frame > fcm_frame) ? scm_frame : fcm_frame;
         // Only the beat count of the rounded-up length is used.
         /* verilator lint_off UNUSEDSIGNAL */
-        wire [FRAME_W:0] long_round = {1'b0, long_bytes} + 13'd27;
+        wire [  FRAME_W:0] long_round = {1'b0, long_bytes} + 13'd27;
         /* verilator lint_on UNUSEDSIGNAL */
 
         always @(posedge clk) begin
@@ -275,7 +275,7 @@ module cj_sch_gap (
         reg  [ TIME_W-1:0] scan_time;
         reg  [        1:0] scan_flow_s3;
         /* verilator lint_off UNUSEDSIGNAL */
-        wire [FRAME_W:0] scan_round = {1'b0, scan_frame} + 13'd27;
+        wire [  FRAME_W:0] scan_round = {1'b0, scan_frame} + 13'd27;
         /* verilator lint_on UNUSEDSIGNAL */
 
         always @(posedge clk) begin
@@ -313,9 +313,9 @@ module cj_sch_gap (
 
       // Container copies stay in flops because every pass step compares one
       // container against all others of its bank.
-      reg  [CONT*2-1:0] cont_en;
-      reg  [  NC_W-1:0] cont_nc    [0:CONT*2-1];  // {bank, container}
-      reg  [       7:0] cont_phase [0:CONT*2-1];
+      reg [CONT*2-1:0] cont_en;
+      reg [  NC_W-1:0] cont_nc   [0:CONT*2-1];  // {bank, container}
+      reg [       7:0] cont_phase[0:CONT*2-1];
 
       for (gk = 0; gk < CONT * 2; gk = gk + 1) begin : g_cont
         wire hit = (tbl_link == LINK_ID) && ({tbl_bank, axc_cont} == gk);
@@ -338,12 +338,12 @@ module cj_sch_gap (
       end
 
       // PASS CONTROL
-      reg              bank_q;
-      reg              pass_bank;
-      reg [CONT_W-1:0] pass_index;
-      reg [STAGES-1:0] stage_valid;
-      wire write_here = (axc_we || ctl_we) && (tbl_link == LINK_ID);
-      wire restart = write_here || (trk_bank[gl] != bank_q);
+      reg               bank_q;
+      reg               pass_bank;
+      reg  [CONT_W-1:0] pass_index;
+      reg  [STAGES-1:0] stage_valid;
+      wire              write_here = (axc_we || ctl_we) && (tbl_link == LINK_ID);
+      wire              restart = write_here || (trk_bank[gl] != bank_q);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -358,7 +358,7 @@ module cj_sch_gap (
             pass_index  <= {CONT_W{1'b0}};
             stage_valid <= {STAGES{1'b0}};
           end else begin
-            pass_index  <= pass_index + 1'b1;
+            pass_index <= pass_index + 1'b1;
             if (pass_index == LAST_CONT) begin
               pass_bank <= !pass_bank;
             end
@@ -368,11 +368,11 @@ module cj_sch_gap (
       end
 
       // STAGE 1, the container under test
-      reg              bank_s1;
-      reg              first_s1;
-      reg              last_s1;
-      reg              en_s1;
-      reg [       7:0] phase_s1;
+      reg       bank_s1;
+      reg       first_s1;
+      reg       last_s1;
+      reg       en_s1;
+      reg [7:0] phase_s1;
 
       always @(posedge clk) begin
         bank_s1  <= pass_bank;
@@ -383,15 +383,15 @@ module cj_sch_gap (
       end
 
       // STAGE 2, containers at or after it
-      reg              bank_s2;
-      reg              first_s2;
-      reg              last_s2;
-      reg              en_s2;
-      reg [       7:0] phase_s2;
-      reg [  CONT-1:0] later_s2;
-      reg [  CONT-1:0] padded_s2;
-      reg [  NC_W-1:0] nc_s2      [0:CONT-1];
-      wire [8:0] small_nc_s1 = cfg_small_nc[2*gl+bank_s1];
+      reg             bank_s2;
+      reg             first_s2;
+      reg             last_s2;
+      reg             en_s2;
+      reg  [     7:0] phase_s2;
+      reg  [CONT-1:0] later_s2;
+      reg  [CONT-1:0] padded_s2;
+      reg  [NC_W-1:0] nc_s2                                    [0:CONT-1];
+      wire [     8:0] small_nc_s1 = cfg_small_nc[2*gl+bank_s1];
 
       for (gk = 0; gk < CONT; gk = gk + 1) begin : g_later
         localparam [CONT_W-1:0] SLOT = gk;
@@ -413,14 +413,14 @@ module cj_sch_gap (
       end
 
       // STAGE 3, sums in groups of four
-      reg              bank_s3;
-      reg              first_s3;
-      reg              last_s3;
-      reg              en_s3;
-      reg [       7:0] phase_s3;
-      reg [      13:0] part_nc    [0:7];
-      reg [       2:0] part_count [0:7];
-      reg [       2:0] part_small [0:7];
+      reg        bank_s3;
+      reg        first_s3;
+      reg        last_s3;
+      reg        en_s3;
+      reg [ 7:0] phase_s3;
+      reg [13:0] part_nc   [0:7];
+      reg [ 2:0] part_count[0:7];
+      reg [ 2:0] part_small[0:7];
 
       for (gk = 0; gk < 8; gk = gk + 1) begin : g_part
         always @(posedge clk) begin
@@ -452,10 +452,10 @@ module cj_sch_gap (
       reg [      5:0] small_s4;
 
       always @(posedge clk) begin
-        bank_s4  <= bank_s3;
+        bank_s4 <= bank_s3;
         first_s4 <= first_s3;
-        last_s4  <= last_s3;
-        en_s4    <= en_s3;
+        last_s4 <= last_s3;
+        en_s4 <= en_s3;
         phase_s4 <= phase_s3;
         nc_s4 <= {3'd0, part_nc[0]} + {3'd0, part_nc[1]} + {3'd0, part_nc[2]} +
             {3'd0, part_nc[3]} + {3'd0, part_nc[4]} + {3'd0, part_nc[5]} +
@@ -471,15 +471,15 @@ module cj_sch_gap (
       // STAGE 5, bits and overhead beats
       // A packet of more than 280 bits is charged 7 beats of overhead and a
       // padded one 11.
-      wire [          8:0] nbf_s4 = cfg_nbf[2*gl+bank_s4];
-      reg                  bank_s5;
-      reg                  first_s5;
-      reg                  last_s5;
-      reg                  en_s5;
-      reg                  bad_phase_s5;
-      reg [           7:0] phase_s5;
-      reg [     SUM_W+8:0] bits_s5;
-      reg [           9:0] overhead_s5;
+      wire [      8:0] nbf_s4 = cfg_nbf[2*gl+bank_s4];
+      reg              bank_s5;
+      reg              first_s5;
+      reg              last_s5;
+      reg              en_s5;
+      reg              bad_phase_s5;
+      reg  [      7:0] phase_s5;
+      reg  [SUM_W+8:0] bits_s5;
+      reg  [      9:0] overhead_s5;
 
       always @(posedge clk) begin
         bank_s5      <= bank_s4;
@@ -499,25 +499,25 @@ module cj_sch_gap (
       /* verilator lint_on UNUSEDSIGNAL */
       wire [SUM_W+3:0] beats_wide = {1'b0, bits_wide[SUM_W+8:6]} +
           {{(SUM_W - 6) {1'b0}}, overhead_s5};
-      reg              bank_s6;
-      reg              first_s6;
-      reg              last_s6;
-      reg              en_s6;
-      reg              bad_phase_s6;
-      reg [       7:0] phase_s6;
+      reg bank_s6;
+      reg first_s6;
+      reg last_s6;
+      reg en_s6;
+      reg bad_phase_s6;
+      reg [7:0] phase_s6;
       reg [BEATS_W-1:0] beats_s6;
-      reg [      15:0] rate_s6;
+      reg [15:0] rate_s6;
 
       always @(posedge clk) begin
-        bank_s6      <= bank_s5;
-        first_s6     <= first_s5;
-        last_s6      <= last_s5;
-        en_s6        <= en_s5;
+        bank_s6 <= bank_s5;
+        first_s6 <= first_s5;
+        last_s6 <= last_s5;
+        en_s6 <= en_s5;
         bad_phase_s6 <= bad_phase_s5;
-        phase_s6     <= phase_s5;
+        phase_s6 <= phase_s5;
         beats_s6     <= (beats_wide > {{(SUM_W + 4 - BEATS_W) {1'b0}}, BEATS_MAX}) ? BEATS_MAX :
             beats_wide[BEATS_W-1:0];
-        rate_s6      <= cfg_rate[2*gl+bank_s5];
+        rate_s6 <= cfg_rate[2*gl+bank_s5];
       end
 
       // STAGE 7, time in 8.8 cycles
@@ -542,14 +542,14 @@ module cj_sch_gap (
       end
 
       // STAGE 8, end of the container's packets
-      wire [TIME_W:0] end_s7 = {1'b0, work_s7} + {9'd0, offset_s7};
-      reg              bank_s8;
-      reg              first_s8;
-      reg              last_s8;
-      reg              en_s8;
-      reg              bad_phase_s8;
-      reg [       7:0] phase_s8;
-      reg [TIME_W-1:0] end_s8;
+      wire [  TIME_W:0] end_s7 = {1'b0, work_s7} + {9'd0, offset_s7};
+      reg               bank_s8;
+      reg               first_s8;
+      reg               last_s8;
+      reg               en_s8;
+      reg               bad_phase_s8;
+      reg  [       7:0] phase_s8;
+      reg  [TIME_W-1:0] end_s8;
 
       always @(posedge clk) begin
         bank_s8      <= bank_s7;
@@ -562,12 +562,12 @@ module cj_sch_gap (
       end
 
       // RUN START AND END OVER THE PASS
-      reg              acc_any;
-      reg              acc_bad_phase;
-      reg [       7:0] acc_start;
+      reg acc_any;
+      reg acc_bad_phase;
+      reg [7:0] acc_start;
       reg [TIME_W-1:0] acc_end;
-      wire             take_any = first_s8 ? en_s8 : (acc_any || en_s8);
-      wire             take_bad = first_s8 ? bad_phase_s8 : (acc_bad_phase || bad_phase_s8);
+      wire take_any = first_s8 ? en_s8 : (acc_any || en_s8);
+      wire take_bad = first_s8 ? bad_phase_s8 : (acc_bad_phase || bad_phase_s8);
       wire [       7:0] take_start = (en_s8 && (first_s8 || phase_s8 < acc_start)) ? phase_s8 :
           (first_s8 ? 8'hFF : acc_start);
       wire [TIME_W-1:0] take_end = (en_s8 && (first_s8 || end_s8 > acc_end)) ? end_s8 :
@@ -615,7 +615,7 @@ module cj_sch_gap (
   // PORT CHECK PER LINK
   // One link is checked per cycle: its pending bank against the ingress
   // banks of the other links with the same primary port.
-  reg  [1:0] check_link;
+  reg [1:0] check_link;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -654,19 +654,19 @@ module cj_sch_gap (
   reg [       3:0] member_c1;
   reg [       3:0] bad_phase_c1;
   reg [       3:0] overrun_c1;
-  reg [       8:0] nbf_c1       [0:CJ_LINKS-1];
-  reg [TIME_W-1:0] len_c1       [0:CJ_LINKS-1];
-  reg [TIME_W-1:0] period_c1    [0:CJ_LINKS-1];
-  reg [TIME_W-1:0] wait_c1      [0:CJ_LINKS-1];
-  reg [TIME_W-1:0] cmax_c1      [0:CJ_LINKS-1];
-  reg [       2:0] long_c1      [0:CJ_LINKS-1];  // control flows whose frames exceed S
+  reg [       8:0] nbf_c1        [0:CJ_LINKS-1];
+  reg [TIME_W-1:0] len_c1        [0:CJ_LINKS-1];
+  reg [TIME_W-1:0] period_c1     [0:CJ_LINKS-1];
+  reg [TIME_W-1:0] wait_c1       [0:CJ_LINKS-1];
+  reg [TIME_W-1:0] cmax_c1       [0:CJ_LINKS-1];
+  reg [       2:0] long_c1       [0:CJ_LINKS-1];  // control flows whose frames exceed S
 
   generate
     for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_c1
       localparam INDEX0 = 2 * gl;
-      wire        bank = bank_c0[gl];
-      wire [ 3:0] ctl_en = cfg_ctl_en[INDEX0+bank];
-      wire [ 3:0] long_flow = cfg_long_flow[INDEX0+bank];
+      wire bank = bank_c0[gl];
+      wire [3:0] ctl_en = cfg_ctl_en[INDEX0+bank];
+      wire [3:0] long_flow = cfg_long_flow[INDEX0+bank];
       wire [15:0] wait0 = wait_table[WAIT_TBL_W*(WAIT_BANK*bank+CTL_N*gl+0)+:WAIT_TBL_W];
       wire [15:0] wait1 = wait_table[WAIT_TBL_W*(WAIT_BANK*bank+CTL_N*gl+1)+:WAIT_TBL_W];
       wire [15:0] wait2 = wait_table[WAIT_TBL_W*(WAIT_BANK*bank+CTL_N*gl+2)+:WAIT_TBL_W];
@@ -684,8 +684,8 @@ module cj_sch_gap (
           bad_phase_c1[gl] <= 1'b0;
           overrun_c1[gl]   <= 1'b0;
         end else begin
-          has_c1[gl]       <= member_c0[gl] && res_any[INDEX0+bank];
-          member_c1[gl]    <= member_c0[gl];
+          has_c1[gl] <= member_c0[gl] && res_any[INDEX0+bank];
+          member_c1[gl] <= member_c0[gl];
           bad_phase_c1[gl] <= member_c0[gl] && res_bad_phase[INDEX0+bank];
           overrun_c1[gl]   <= member_c0[gl] && res_any[INDEX0+bank] &&
               (res_len[INDEX0+bank] > cfg_period[INDEX0+bank]);
@@ -693,11 +693,11 @@ module cj_sch_gap (
       end
 
       always @(posedge clk) begin
-        nbf_c1[gl]    <= cfg_nbf[INDEX0+bank];
-        len_c1[gl]    <= res_len[INDEX0+bank];
+        nbf_c1[gl] <= cfg_nbf[INDEX0+bank];
+        len_c1[gl] <= res_len[INDEX0+bank];
         period_c1[gl] <= cfg_period[INDEX0+bank];
-        wait_c1[gl]   <= {8'd0, wait_min, 8'd0};
-        cmax_c1[gl]   <= member_c0[gl] ? cfg_cmax[INDEX0+bank] : {TIME_W{1'b0}};
+        wait_c1[gl] <= {8'd0, wait_min, 8'd0};
+        cmax_c1[gl] <= member_c0[gl] ? cfg_cmax[INDEX0+bank] : {TIME_W{1'b0}};
         long_c1[gl]   <= member_c0[gl] ? ({2'd0, long_flow[0]} + {2'd0, long_flow[1]} +
             {2'd0, long_flow[2]} + {2'd0, long_flow[3]}) : 3'd0;
       end
@@ -705,16 +705,16 @@ module cj_sch_gap (
   endgenerate
 
   // STAGE C2, pairs of links
-  reg               any_c2;
-  reg               bad_c2;
-  reg  [       2:0] runs_c2;
-  reg               mixed_c2;
-  reg  [TIME_W-1:0] period_c2    [0:1];
-  reg  [TIME_W:0]   len_c2       [0:1];
-  reg  [TIME_W-1:0] wait_c2      [0:1];
-  reg  [TIME_W-1:0] cmax_c2      [0:1];
-  reg  [       3:0] long_c2      [0:1];
-  reg               mixed;
+  reg              any_c2;
+  reg              bad_c2;
+  reg [       2:0] runs_c2;
+  reg              mixed_c2;
+  reg [TIME_W-1:0] period_c2[0:1];
+  reg [  TIME_W:0] len_c2   [0:1];
+  reg [TIME_W-1:0] wait_c2  [0:1];
+  reg [TIME_W-1:0] cmax_c2  [0:1];
+  reg [       3:0] long_c2  [0:1];
+  reg              mixed;
 
   always @(*) begin : b_mixed
     integer m;
@@ -757,28 +757,30 @@ module cj_sch_gap (
     end else begin
       check_link_c0 <= check_link;
       check_link_c1 <= check_link_c0;
-      any_c2        <= |has_c1;
-      bad_c2        <= |bad_phase_c1 || |overrun_c1;
-      runs_c2       <= {2'd0, has_c1[0]} + {2'd0, has_c1[1]} + {2'd0, has_c1[2]} +
-          {2'd0, has_c1[3]};
-      mixed_c2      <= mixed;
+      any_c2 <= |has_c1;
+      bad_c2 <= |bad_phase_c1 || |overrun_c1;
+      runs_c2 <= {2'd0, has_c1[0]} + {2'd0, has_c1[1]} + {2'd0, has_c1[2]} + {2'd0, has_c1[3]};
+      mixed_c2 <= mixed;
     end
   end
 
   // STAGE C3, shortest period, total run length and the longest frame
   wire [TIME_W-1:0] cmax_port = (cmax_c2[1] > cmax_c2[0]) ? cmax_c2[1] : cmax_c2[0];
-  wire signed [FREE_W-1:0] gap_need = $signed({2'b00, cmax_port}) -
-      $signed({{(FREE_W - 16) {1'b0}}, guard_slack, 8'd0});
+  wire signed [FREE_W-1:0] gap_need = $signed(
+      {2'b00, cmax_port}
+  ) - $signed(
+      {{(FREE_W - 16) {1'b0}}, guard_slack, 8'd0}
+  );
   wire [4:0] long_port = {1'b0, long_c2[0]} + {1'b0, long_c2[1]};
-  reg  [       1:0] check_link_c2;
-  reg               any_c3;
-  reg               bad_c3;
-  reg  [       3:0] gaps_c3;
-  reg  [TIME_W-1:0] period_c3;
-  reg  [TIME_W+1:0] len_c3;
-  reg  [TIME_W-1:0] wait_c3;
-  reg  [FREE_W-1:0] gap_c3;
-  reg  [       4:0] periods_c3;
+  reg [1:0] check_link_c2;
+  reg any_c3;
+  reg bad_c3;
+  reg [3:0] gaps_c3;
+  reg [TIME_W-1:0] period_c3;
+  reg [TIME_W+1:0] len_c3;
+  reg [TIME_W-1:0] wait_c3;
+  reg [FREE_W-1:0] gap_c3;
+  reg [4:0] periods_c3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -805,14 +807,14 @@ module cj_sch_gap (
   end
 
   // STAGE C4, free time, gaps needed and the wait needed
-  reg  [       1:0] check_link_c3;
-  reg  [       1:0] check_link_c4;
-  reg               any_c4;
-  reg               bad_c4;
-  reg  [FREE_W-1:0] free_c4;
-  reg  [FREE_W+3:0] need_c4;
-  reg  [TIME_W-1:0] wait_c4;
-  reg  [TIME_W+4:0] wait_need_c4;
+  reg [       1:0] check_link_c3;
+  reg [       1:0] check_link_c4;
+  reg              any_c4;
+  reg              bad_c4;
+  reg [FREE_W-1:0] free_c4;
+  reg [FREE_W+3:0] need_c4;
+  reg [TIME_W-1:0] wait_c4;
+  reg [TIME_W+4:0] wait_need_c4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -839,7 +841,7 @@ module cj_sch_gap (
   // STAGE C5, verdict
   wire free_short = free_c4[FREE_W-1] || ({4'd0, free_c4} < need_c4);
   wire verdict_bad = any_c4 && (bad_c4 || free_short || ({5'd0, wait_c4} < wait_need_c4));
-  reg  [3:0] bad_q;
+  reg [3:0] bad_q;
 
   generate
     for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_bad

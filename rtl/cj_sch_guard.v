@@ -12,7 +12,7 @@ module cj_sch_guard (
     input wire [15:0] tbl_wait,
 
     // LINK AND PORT STATE
-    input wire [ 3:0] trk_bank_next,  // the ingress bank of the next cycle
+    input wire [ 3:0] trk_bank_next,   // the ingress bank of the next cycle
     input wire [ 3:0] link_port,
     input wire [ 3:0] shed,
     input wire [ 3:0] link_port_next,
@@ -57,9 +57,9 @@ module cj_sch_guard (
   genvar gc;
 
   // MAXIMUM WAIT TABLE
-  reg  [WAIT_W-1:0] wait_cfg[0:2*CJ_LINKS*CTL_N-1];  // {bank, link, control flow}
+  reg [WAIT_W-1:0] wait_cfg[0:2*CJ_LINKS*CTL_N-1];  // {bank, link, control flow}
   wire [WAIT_W-1:0] wait_cfg_next[0:2*CJ_LINKS*CTL_N-1];
-  wire [       4:0] wait_index = {tbl_bank, tbl_link, tbl_flow};
+  wire [4:0] wait_index = {tbl_bank, tbl_link, tbl_flow};
 
   generate
     for (gc = 0; gc < 2 * CJ_LINKS * CTL_N; gc = gc + 1) begin : g_wait_cfg
@@ -80,23 +80,23 @@ module cj_sch_guard (
   // The count of basic frames to the next close only tells which basic
   // frame the close falls in. Counting the cycles since the count changed
   // places it inside that basic frame.
-  reg  [              8:0] close_g0      [0:CJ_LINKS-1];
-  reg  [      SINCE_W-1:0] since_g0      [0:CJ_LINKS-1];
-  reg  [ CLOSE_HOLD_W-1:0] close_hold_g0 [0:CJ_LINKS-1];
-  reg  [        DUE_W-1:0] close_at_g1   [0:CJ_LINKS-1];
-  reg  [      SINCE_W+7:0] elapsed_g1    [0:CJ_LINKS-1];
-  reg  [     CJ_LINKS-1:0] none_g1;
-  reg  [     CJ_LINKS-1:0] now_g1;
+  reg [8:0] close_g0[0:CJ_LINKS-1];
+  reg [SINCE_W-1:0] since_g0[0:CJ_LINKS-1];
+  reg [CLOSE_HOLD_W-1:0] close_hold_g0[0:CJ_LINKS-1];
+  reg [DUE_W-1:0] close_at_g1[0:CJ_LINKS-1];
+  reg [SINCE_W+7:0] elapsed_g1[0:CJ_LINKS-1];
+  reg [CJ_LINKS-1:0] none_g1;
+  reg [CJ_LINKS-1:0] now_g1;
   // Read only by the bound checker, the ports use their own copies.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [        DUE_W-1:0] due_g2        [0:CJ_LINKS-1];
+  reg [DUE_W-1:0] due_g2[0:CJ_LINKS-1];
   /* verilator lint_on UNUSEDSIGNAL */
-  reg  [        DUE_W-1:0] port_due_g2   [0:CJ_PORTS*CJ_LINKS-1];  // {port, link}
-  reg  [        DUE_W-1:0] slack_g3      [0:CJ_PORTS-1];
-  reg  [     CJ_PORTS-1:0] axc_port_g3;
+  reg [DUE_W-1:0] port_due_g2[0:CJ_PORTS*CJ_LINKS-1];  // {port, link}
+  reg [DUE_W-1:0] slack_g3[0:CJ_PORTS-1];
+  reg [CJ_PORTS-1:0] axc_port_g3;
 
-  wire [      SINCE_W+7:0] bf_wide = {{SINCE_W - 8{1'b0}}, bf_cycles};
-  wire [        DUE_W-1:0] slack_wide = {{DUE_W - 16{1'b0}}, guard_slack, 8'd0};
+  wire [SINCE_W+7:0] bf_wide = {{SINCE_W - 8{1'b0}}, bf_cycles};
+  wire [DUE_W-1:0] slack_wide = {{DUE_W - 16{1'b0}}, guard_slack, 8'd0};
 
   generate
     for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_close
@@ -200,7 +200,7 @@ module cj_sch_guard (
       wire [DUE_W-1:0] slack_min = (min23 < min01) ? min23 : min01;
 
       // Saturate on the carry
-      wire [DUE_W:0] slack_sum = {1'b0, slack_min} + {1'b0, slack_wide};
+      wire [  DUE_W:0] slack_sum = {1'b0, slack_min} + {1'b0, slack_wide};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -215,13 +215,13 @@ module cj_sch_guard (
   endgenerate
 
   // HOLD AND MAXIMUM WAIT
-  reg [      RATE_W-1:0] rate_g0  [      0:CJ_LINKS-1];
-  reg [             7:0] beats_g0 [0:CJ_LINKS*CTL_N-1];
-  reg [       FIN_W-1:0] fin_g1   [0:CJ_LINKS*CTL_N-1];
-  reg [       FIN_W-1:0] fin_g2   [0:CJ_LINKS*CTL_N-1];
-  reg [ CJ_LINKS*CTL_N-1:0] hold_g3;
+  reg  [        RATE_W-1:0] rate_g0      [      0:CJ_LINKS-1];
+  reg  [               7:0] beats_g0     [0:CJ_LINKS*CTL_N-1];
+  reg  [         FIN_W-1:0] fin_g1       [0:CJ_LINKS*CTL_N-1];
+  reg  [         FIN_W-1:0] fin_g2       [0:CJ_LINKS*CTL_N-1];
+  reg  [CJ_LINKS*CTL_N-1:0] hold_g3;
 
-  reg [      CJ_LINKS-1:0] link_port_g0;
+  reg  [      CJ_LINKS-1:0] link_port_g0;
   // Read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CJ_LINKS*CTL_N-1:0] settle_flag;
@@ -246,19 +246,19 @@ module cj_sch_guard (
         localparam ACTIVE0 = INDEX;
         localparam ACTIVE1 = CJ_LINKS * CTL_N + INDEX;
 
-        reg  [  WAIT_W-1:0] wait_cnt;
-        reg  [  WAIT_W-1:0] wait_cnt_next;
-        reg                 waited_next;
-        reg                 waited_q;
-        reg                 nonempty_g0;
-        reg  [         2:0] settle_q;
+        reg [WAIT_W-1:0] wait_cnt;
+        reg [WAIT_W-1:0] wait_cnt_next;
+        reg waited_next;
+        reg waited_q;
+        reg nonempty_g0;
+        reg [2:0] settle_q;
         // The port time counts 20 bytes of preamble and gap, and only the
         // beat count of the rounded-up length is used.
         /* verilator lint_off UNUSEDSIGNAL */
         wire [CJ_LEN_W-1:0] wire_len = ctl_len[44*gl+11*gc+:11] +
             {8'd0, ctl_fcs[INDEX], 2'b00} + 11'd27;
         /* verilator lint_on UNUSEDSIGNAL */
-        wire [         7:0] wire_beats = wire_len[CJ_LEN_W-1:3];
+        wire [7:0] wire_beats = wire_len[CJ_LEN_W-1:3];
         // The wait compare is made a cycle early on the next count, bank and
         // table word, so the hold leaves a flop straight into the take.
         wire [  WAIT_W-1:0] wait_max_next = trk_bank_next[gl] ? wait_cfg_next[ACTIVE1] :
@@ -271,16 +271,15 @@ module cj_sch_guard (
         // Heads that follow a take or a requeue are covered by the blackout.
         wire                settle_start = (ctl_nonempty[INDEX] && !nonempty_g0) ||
             (link_port[gl] != link_port_g0[gl]);
-        wire                settle = settle_start || (settle_q != 3'd0);
-        wire                holding = hold_g3[INDEX] || settle;
+        wire settle = settle_start || (settle_q != 3'd0);
+        wire holding = hold_g3[INDEX] || settle;
 
         // The compare is made for each of the three next counts, so the head
         // change from the queue only selects a result.
-        wire [  WAIT_W-1:0] wait_cnt_step = (wait_cnt != {WAIT_W{1'b1}}) ? wait_cnt + 1'b1 :
-            wait_cnt;
-        wire                waited_clear = (wait_max_next == {WAIT_W{1'b0}});
-        wire                waited_step = (wait_cnt_step >= wait_max_next);
-        wire                waited_keep = (wait_cnt >= wait_max_next);
+        wire [WAIT_W-1:0] wait_cnt_step = (wait_cnt != {WAIT_W{1'b1}}) ? wait_cnt + 1'b1 : wait_cnt;
+        wire waited_clear = (wait_max_next == {WAIT_W{1'b0}});
+        wire waited_step = (wait_cnt_step >= wait_max_next);
+        wire waited_keep = (wait_cnt >= wait_max_next);
 
         always @(*) begin
           if (ctl_change[INDEX] || !ctl_nonempty[INDEX]) begin
@@ -309,8 +308,8 @@ module cj_sch_guard (
             nonempty_g0    <= 1'b0;
             settle_q       <= 3'd0;
           end else begin
-            nonempty_g0    <= ctl_nonempty[INDEX];
-            settle_q       <= {settle_q[1:0], settle_start};
+            nonempty_g0 <= ctl_nonempty[INDEX];
+            settle_q <= {settle_q[1:0], settle_start};
             hold_g3[INDEX] <= axc_port_g3[link_port[gl]] ||
                 ({1'b0, fin_g2[INDEX]} > slack_g3[link_port[gl]]);
             wait_cnt <= wait_cnt_next;

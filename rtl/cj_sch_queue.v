@@ -45,12 +45,12 @@ module cj_sch_queue #(
     input wire signed [      17:0] refill_room,
 
     // QUEUE STATE, the last four flows are the control flows
-    output wire [      FLOWS-1:0] nonempty,
-    output wire [      FLOWS-1:0] tokens,
-    output wire [  4*LEN_W-1:0] ctl_len,
-    output wire [          3:0] ctl_fcs,
-    output wire [          3:0] ctl_head_change,
-    output wire                 charge_busy,
+    output wire [  FLOWS-1:0] nonempty,
+    output wire [  FLOWS-1:0] tokens,
+    output wire [4*LEN_W-1:0] ctl_len,
+    output wire [        3:0] ctl_fcs,
+    output wire [        3:0] ctl_head_change,
+    output wire               charge_busy,
 
     // OPERATIONS DONE, for the order queue
     output wire              enq_done,
@@ -73,8 +73,8 @@ module cj_sch_queue #(
   // HEAD REGISTER FILES
   // Heads stay in flops because a take reads one head while a requeue reads
   // another, and the guard reads the four control heads in every cycle.
-  reg  [PAGE_W-1:0] head     [0:FLOWS-1];
-  reg  [ LEN_W-1:0] head_len [0:FLOWS-1];
+  reg  [PAGE_W-1:0] head                                                                [0:FLOWS-1];
+  reg  [ LEN_W-1:0] head_len                                                            [0:FLOWS-1];
   reg  [ FLOWS-1:0] head_fcs;
   reg  [ FLOWS-1:0] valid;
   reg  [ FLOWS-1:0] single;  // exactly one descriptor queued
@@ -111,8 +111,8 @@ module cj_sch_queue #(
   assign desc_ready = alive && !in_valid;
 
   // BUCKET CLEAR AFTER RESET
-  reg               clearing;
-  reg  [FLOW_W-1:0] clear_flow;
+  reg              clearing;
+  reg [FLOW_W-1:0] clear_flow;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,11 +300,11 @@ module cj_sch_queue #(
   // read port first, and charges wait in a small FIFO for a free cycle, so a
   // bucket can go below zero by the few frames taken while its charges wait.
   // The refill saturates at the depth.
-  wire              charge_empty;
-  wire              charge_full;
-  wire [CHARGE_AW:0] charge_count;
+  wire                charge_empty;
+  wire                charge_full;
+  wire [ CHARGE_AW:0] charge_count;
   wire [CHARGE_W-1:0] charge_head;
-  wire              charge_pop = !charge_empty && !refill_valid && !clearing;
+  wire                charge_pop = !charge_empty && !refill_valid && !clearing;
 
   cj_fifo #(
       .DW(CHARGE_W),
@@ -322,23 +322,25 @@ module cj_sch_queue #(
       .count(charge_count)
   );
 
-  reg                       bk_refill_q;
-  reg                       bk_charge_q;
-  reg  [        FLOW_W-1:0] bk_flow_q;
-  reg  [              15:0] bk_rate_q;
-  reg  [              15:0] bk_burst_q;
-  reg signed [        17:0] bk_room_q;
-  reg  [         LEN_W-1:0] bk_len_q;
-  reg                       bk_wr_q;
-  reg  [        FLOW_W-1:0] bk_wr_flow_q;
+  reg bk_refill_q;
+  reg bk_charge_q;
+  reg [FLOW_W-1:0] bk_flow_q;
+  reg [15:0] bk_rate_q;
+  reg [15:0] bk_burst_q;
+  reg signed [17:0] bk_room_q;
+  reg [LEN_W-1:0] bk_len_q;
+  reg bk_wr_q;
+  reg [FLOW_W-1:0] bk_wr_flow_q;
   reg signed [BUCKET_W-1:0] bk_wr_data_q;
-  wire [      BUCKET_W-1:0] bucket_rdata;
+  wire [BUCKET_W-1:0] bucket_rdata;
 
-  wire              bk_read = (refill_valid || charge_pop) && !clearing;
+  wire bk_read = (refill_valid || charge_pop) && !clearing;
   wire [FLOW_W-1:0] bk_raddr = refill_valid ? refill_flow : charge_head[CHARGE_W-1:LEN_W];
 
   wire signed [BUCKET_W-1:0] bk_old = (bk_wr_q && bk_wr_flow_q == bk_flow_q) ? bk_wr_data_q :
-      $signed(bucket_rdata);
+      $signed(
+      bucket_rdata
+  );
   wire signed [BUCKET_W-1:0] refill_new = (bk_old > bk_room_q) ? $signed(
       {2'b00, bk_burst_q}
   ) : bk_old + $signed(
