@@ -340,16 +340,23 @@ module cj_hdlc_egr #(
   wire cl_follow = rs_tail && !sg_fseg && sg_follow;
 
   // Per-word bound against P_cm
+  // The room left in the segment comes from registers alone, so the word
+  // count from the input port meets only a 4-bit compare before the end
+  // list and ring write enables. It gives the same result as comparing
+  // sg_bytes + in_count with P_cm.
   wire [3:0] in_count = (prs_cm_count > 4'd8) ? 4'd8 : prs_cm_count;
   wire [WOFF_W-1:0] in_end_woff = sg_woff + {{(WOFF_W - 4) {1'b0}}, in_count};
-  wire [11:0] in_bytes = {1'b0, sg_bytes} + {8'd0, in_count};
-  wire in_fits = (in_bytes <= {1'b0, pcm_q});
+  wire [10:0] in_bytes = sg_bytes + {7'd0, in_count};
+  wire [11:0] in_room = {1'b0, pcm_q} - {1'b0, sg_bytes};  // negative past P_cm
+  wire in_room_wide = !in_room[11] && (in_room[10:4] != 7'd0);
+  wire in_fits = in_room_wide || (!in_room[11] && (in_room[3:0] >= in_count));
+  wire in_full = (in_room == {8'd0, in_count});
   wire in_word = in_take && (in_state == IN_STREAM);
   wire in_wr = in_word && sg_acc && !sg_cut && !sg_ovf && in_fits;
   wire in_seg_end = in_word && prs_cm_last;
-  wire in_seg_ok = !sg_cut && !sg_ovf && in_fits && (sg_end || (in_bytes == {1'b0, pcm_q}));
+  wire in_seg_ok = !sg_cut && !sg_ovf && in_fits && (sg_end || in_full);
   assign end_we = in_seg_end && sg_acc && in_seg_ok && sg_end;
-  assign end_bytes = in_bytes[10:0];
+  assign end_bytes = in_bytes;
 
   wire [30:0] pp_dmax_d = sg_seq - rs_dmax;
   // Only the sign is used
@@ -481,7 +488,7 @@ module cj_hdlc_egr #(
         IN_STREAM: begin
           if (in_word) begin
             sg_woff  <= in_end_woff;
-            sg_bytes <= in_bytes[10:0];
+            sg_bytes <= in_bytes;
             sg_ovf   <= sg_ovf || !in_fits;
           end
           if (in_seg_end) begin
