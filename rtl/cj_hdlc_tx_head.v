@@ -121,7 +121,18 @@ module cj_hdlc_tx_head #(
   wire hf_empty_drop = !hf_to_end && !hf_k_any;
   wire [SEGS-1:0] hf_keep_end = ~({SEGS{1'b1}} >> ({1'b1, {SEG_AW{1'b0}}} - hf_shift_end));
   wire [SEGS-1:0] hf_keep_drop = ~({SEGS{1'b1}} >> ({1'b1, {SEG_AW{1'b0}}} - hf_shift_drop));
-  wire [USED_W-1:0] hf_span_drop = {{(USED_W - IDX_W) {1'b0}}, hf_shift_drop} * pcm_u;
+
+  // Window starts after a move
+  // Every place index is multiplied on its own and the choice is made on the
+  // sums, so the compare and increment of the drop shift and the second add
+  // stay off the multiplier paths. (n + 1) * P_cm is taken as n * P_cm + P_cm.
+  wire [USED_W-1:0] hf_k_off = {{(USED_W - SEG_AW) {1'b0}}, hf_k_idx} * pcm_u;
+  wire [USED_W-1:0] hf_top_off = {{(USED_W - SEG_AW) {1'b0}}, hf_top_idx} * pcm_u;
+  wire [USED_W-1:0] hf_base_pcm = rs_base + pcm_u;
+  wire [USED_W-1:0] hf_base_bytes = rs_base + {{(USED_W - 11) {1'b0}}, hf_last_bytes};
+  wire [USED_W-1:0] hf_base_end = hf_base_pcm + hf_e_off;
+  wire [USED_W-1:0] hf_base_drop = hf_to_end ? hf_base_end : hf_k_any ? (rs_base + hf_k_off) :
+      (hf_base_pcm + hf_top_off);
 
   // DISCARDED NUMBER AGAINST THE HEAD
   // A frame spans at most 32 numbers, so a drop that empties the window
@@ -177,9 +188,9 @@ module cj_hdlc_tx_head #(
     dc_shift_end <= hf_shift_end;
     dc_shift_drop <= hf_shift_drop;
     dc_len <= hf_len;
-    dc_adv <= rs_base + hf_len;
-    dc_base_end <= rs_base + hf_e_off + pcm_u;
-    dc_base_drop <= rs_base + hf_span_drop;
+    dc_adv <= hf_base_bytes + hf_e_off;
+    dc_base_end <= hf_base_end;
+    dc_base_drop <= hf_base_drop;
     dc_slack <= pcm_q - hf_last_bytes;
     dc_lbits <= el_lbits[hf_e_abs];
   end
