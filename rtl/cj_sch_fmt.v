@@ -38,10 +38,39 @@ module cj_sch_fmt (
     input  wire        tx_tready
 );
 
+  // Shared constant file, only the CRC shift is used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "cj_crc32_rows.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   localparam LEN_W = 11;
   localparam [LEN_W-1:0] BEAT_BYTES = 11'd8;
   localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam [7:0] CLOSE_KEEP = 8'h01;
+  localparam CRC_COLS = 96;  // register bits, then data bits
+
+  // Row i holds the register and data bits that feed bit i after n bytes
+  function [32*CRC_COLS-1:0] crc_rows;
+    input integer bytes;
+    integer row;
+    integer col;
+    reg [31:0] column;
+    begin
+      crc_rows = {32 * CRC_COLS{1'b0}};
+      for (col = 0; col < CRC_COLS; col = col + 1) begin
+        if (col < 32) begin
+          column = crc_shift(32'd1 << col, 8 * bytes);
+        end else if ((col - 32) / 8 < bytes) begin
+          column = crc_shift(32'd1 << ((col - 32) % 8), 8 * (bytes - (col - 32) / 8));
+        end else begin
+          column = 32'd0;
+        end
+        for (row = 0; row < 32; row = row + 1) begin
+          crc_rows[CRC_COLS*row+col] = column[row];
+        end
+      end
+    end
+  endfunction
 
   function automatic [7:0] lane_mask;
     input [3:0] count;
@@ -173,14 +202,29 @@ module cj_sch_fmt (
   end
 
   // CRC AND STAGE B
-  wire [31:0] crc_next;
+  // The step is one XOR tree per bit and byte count, because the byte chain
+  // of cj_crc32_d64 missed 575 MHz here. The start of a frame only picks the
+  // constant register term at the end, which keeps a_first_s1 off the trees.
+  wire [9*32-1:0] crc_reg_terms;
+  wire [9*32-1:0] crc_init_terms;
+  wire [9*32-1:0] crc_data_terms;
 
-  cj_crc32_d64 u_crc (
-      .crc_in (a_first_s1 ? CRC_INIT : crc_s2),
-      .data   (a_data_s1),
-      .count  (a_count_s1),
-      .crc_out(crc_next)
-  );
+  genvar crc_bytes;
+  genvar crc_bit;
+  generate
+    for (crc_bytes = 0; crc_bytes <= 8; crc_bytes = crc_bytes + 1) begin : g_crc
+      localparam [32*CRC_COLS-1:0] ROWS = crc_rows(crc_bytes);
+      for (crc_bit = 0; crc_bit < 32; crc_bit = crc_bit + 1) begin : g_bit
+        localparam [CRC_COLS-1:0] ROW = ROWS[CRC_COLS*crc_bit+:CRC_COLS];
+        assign crc_reg_terms[32*crc_bytes+crc_bit]  = ^(crc_s2 & ROW[31:0]);
+        assign crc_init_terms[32*crc_bytes+crc_bit] = ^(CRC_INIT & ROW[31:0]);
+        assign crc_data_terms[32*crc_bytes+crc_bit] = ^(a_data_s1 & ROW[CRC_COLS-1:32]);
+      end
+    end
+  endgenerate
+
+  wire [31:0] crc_reg_term = a_first_s1 ? crc_init_terms[32*a_count_s1+:32] : crc_reg_terms[32*a_count_s1+:32];
+  wire [31:0] crc_next = crc_reg_term ^ crc_data_terms[32*a_count_s1+:32];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
