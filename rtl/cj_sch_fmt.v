@@ -38,14 +38,13 @@ module cj_sch_fmt (
     input  wire        tx_tready
 );
 
-  // Shared constant file, only the CRC shift is used here
+  // Shared constant file, only the CRC shift and start value are used here
   /* verilator lint_off UNUSEDPARAM */
   `include "cj_crc32_rows.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam LEN_W = 11;
   localparam [LEN_W-1:0] BEAT_BYTES = 11'd8;
-  localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam [7:0] CLOSE_KEEP = 8'h01;
   localparam CRC_COLS = 96;  // register bits, then data bits
 
@@ -217,7 +216,7 @@ module cj_sch_fmt (
       for (crc_bit = 0; crc_bit < 32; crc_bit = crc_bit + 1) begin : g_bit
         localparam [CRC_COLS-1:0] ROW = ROWS[CRC_COLS*crc_bit+:CRC_COLS];
         assign crc_reg_terms[32*crc_bytes+crc_bit]  = ^(crc_s2 & ROW[31:0]);
-        assign crc_init_terms[32*crc_bytes+crc_bit] = ^(CRC_INIT & ROW[31:0]);
+        assign crc_init_terms[32*crc_bytes+crc_bit] = ^(CRC32_INIT & ROW[31:0]);
         assign crc_data_terms[32*crc_bytes+crc_bit] = ^(a_data_s1 & ROW[CRC_COLS-1:32]);
       end
     end
@@ -229,7 +228,7 @@ module cj_sch_fmt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_valid_s2 <= 1'b0;
-      crc_s2     <= CRC_INIT;
+      crc_s2     <= CRC32_INIT;
     end else if (flush) begin
       b_valid_s2 <= 1'b0;
     end else if (b_en) begin
