@@ -260,9 +260,12 @@ module cj_sch_guard (
         /* verilator lint_on UNUSEDSIGNAL */
         wire [7:0] wire_beats = wire_len[CJ_LEN_W-1:3];
         // The wait compare is made a cycle early on the next count, bank and
-        // table word, so the hold leaves a flop straight into the take.
-        wire [  WAIT_W-1:0] wait_max_next = trk_bank_next[gl] ? wait_cfg_next[ACTIVE1] :
-            wait_cfg_next[ACTIVE0];
+        // table word, so the hold leaves a flop straight into the take. Both
+        // banks are compared, and the bank from the input port only selects
+        // a result.
+        wire [WAIT_W-1:0] wait_max0 = wait_cfg_next[ACTIVE0];
+        wire [WAIT_W-1:0] wait_max1 = wait_cfg_next[ACTIVE1];
+        wire bank_next = trk_bank_next[gl];
 
         // A frame that reaches the head of an empty flow, or whose link has
         // just moved to another port, is held for the four cycles that its
@@ -277,9 +280,9 @@ module cj_sch_guard (
         // The compare is made for each of the three next counts, so the head
         // change from the queue only selects a result.
         wire [WAIT_W-1:0] wait_cnt_step = (wait_cnt != {WAIT_W{1'b1}}) ? wait_cnt + 1'b1 : wait_cnt;
-        wire waited_clear = (wait_max_next == {WAIT_W{1'b0}});
-        wire waited_step = (wait_cnt_step >= wait_max_next);
-        wire waited_keep = (wait_cnt >= wait_max_next);
+        wire waited_clear = bank_next ? (wait_max1 == {WAIT_W{1'b0}}) : (wait_max0 == {WAIT_W{1'b0}});
+        wire waited_step = bank_next ? (wait_cnt_step >= wait_max1) : (wait_cnt_step >= wait_max0);
+        wire waited_keep = bank_next ? (wait_cnt >= wait_max1) : (wait_cnt >= wait_max0);
 
         always @(*) begin
           if (ctl_change[INDEX] || !ctl_nonempty[INDEX]) begin
