@@ -62,11 +62,13 @@ module cj_sch_queue #(
   localparam BUCKET_W = 18;
   localparam INFO_W = LEN_W + 1;
   localparam CTL_N = 4;
+  localparam CTL_AW = 2;  // one bucket per control flow
   localparam CTL_FIRST = FLOWS - CTL_N;
+  localparam [FLOW_W-1:0] CTL_BASE = CTL_FIRST;
+  localparam [CTL_AW-1:0] LAST_BUCKET = {CTL_AW{1'b1}};
   localparam CHARGE_AW = 3;
   localparam CHARGE_W = FLOW_W + LEN_W;
   localparam [CHARGE_AW:0] CHARGE_LIMIT = 4'd6;
-  localparam [FLOW_W-1:0] LAST_FLOW = FLOWS - 1;
 
   genvar g;
 
@@ -112,17 +114,17 @@ module cj_sch_queue #(
 
   // BUCKET CLEAR AFTER RESET
   reg              clearing;
-  reg [FLOW_W-1:0] clear_flow;
+  reg [CTL_AW-1:0] clear_bucket;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clearing   <= 1'b1;
-      clear_flow <= {FLOW_W{1'b0}};
-      alive      <= 1'b0;
+      clearing     <= 1'b1;
+      clear_bucket <= {CTL_AW{1'b0}};
+      alive        <= 1'b0;
     end else begin
       if (clearing) begin
-        clear_flow <= clear_flow + 1'b1;
-        if (clear_flow == LAST_FLOW) begin
+        clear_bucket <= clear_bucket + 1'b1;
+        if (clear_bucket == LAST_BUCKET) begin
           clearing <= 1'b0;
         end
       end
@@ -296,15 +298,24 @@ module cj_sch_queue #(
   assign dq_fcs  = head_fcs[dq_flow];
 
   // TOKEN BUCKETS
-  // A bucket is read in one cycle and written in the next. Refills take the
-  // read port first, and charges wait in a small FIFO for a free cycle, so a
-  // bucket can go below zero by the few frames taken while its charges wait.
-  // The refill saturates at the depth.
+  // Only the control flows have a bucket, because AxC is served in close
+  // order. Refills of AxC flows from the sweep are ignored. A bucket is read
+  // in one cycle and written in the next. Refills take the read port first,
+  // and charges wait in a small FIFO for a free cycle, so a bucket can go
+  // below zero by the few frames taken while its charges wait. The refill
+  // saturates at the depth.
+  wire                refill_ctl = refill_valid && (refill_flow >= CTL_BASE);
   wire                charge_empty;
   wire                charge_full;
   wire [ CHARGE_AW:0] charge_count;
   wire [CHARGE_W-1:0] charge_head;
-  wire                charge_pop = !charge_empty && !refill_valid && !clearing;
+  wire                charge_pop = !charge_empty && !refill_ctl && !clearing;
+
+  // Only the low bits of the offsets name a bucket
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  FLOW_W-1:0] refill_offset = refill_flow - CTL_BASE;
+  wire [  FLOW_W-1:0] charge_offset = charge_head[CHARGE_W-1:LEN_W] - CTL_BASE;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   cj_fifo #(
       .DW(CHARGE_W),
@@ -324,20 +335,20 @@ module cj_sch_queue #(
 
   reg bk_refill_q;
   reg bk_charge_q;
-  reg [FLOW_W-1:0] bk_flow_q;
+  reg [CTL_AW-1:0] bk_bucket_q;
   reg [15:0] bk_rate_q;
   reg [15:0] bk_burst_q;
   reg signed [17:0] bk_room_q;
   reg [LEN_W-1:0] bk_len_q;
   reg bk_wr_q;
-  reg [FLOW_W-1:0] bk_wr_flow_q;
+  reg [CTL_AW-1:0] bk_wr_bucket_q;
   reg signed [BUCKET_W-1:0] bk_wr_data_q;
   wire [BUCKET_W-1:0] bucket_rdata;
 
-  wire bk_read = (refill_valid || charge_pop) && !clearing;
-  wire [FLOW_W-1:0] bk_raddr = refill_valid ? refill_flow : charge_head[CHARGE_W-1:LEN_W];
+  wire bk_read = (refill_ctl || charge_pop) && !clearing;
+  wire [CTL_AW-1:0] bk_raddr = refill_ctl ? refill_offset[CTL_AW-1:0] : charge_offset[CTL_AW-1:0];
 
-  wire signed [BUCKET_W-1:0] bk_old = (bk_wr_q && bk_wr_flow_q == bk_flow_q) ? bk_wr_data_q :
+  wire signed [BUCKET_W-1:0] bk_old = (bk_wr_q && bk_wr_bucket_q == bk_bucket_q) ? bk_wr_data_q :
       $signed(
       bucket_rdata
   );
@@ -349,13 +360,13 @@ module cj_sch_queue #(
   wire signed [BUCKET_W-1:0] charge_new = bk_old - $signed({{(BUCKET_W - LEN_W) {1'b0}}, bk_len_q});
 
   wire bk_wen = clearing || bk_refill_q || bk_charge_q;
-  wire [FLOW_W-1:0] bk_waddr = clearing ? clear_flow : bk_flow_q;
+  wire [CTL_AW-1:0] bk_waddr = clearing ? clear_bucket : bk_bucket_q;
   wire signed [BUCKET_W-1:0] bk_wdata = clearing ? {BUCKET_W{1'b0}} :
       (bk_refill_q ? refill_new : charge_new);
 
   cj_ram_dp #(
       .DW(BUCKET_W),
-      .AW(FLOW_W)
+      .AW(CTL_AW)
   ) u_bucket_ram (
       .clk  (clk),
       .wen  (bk_wen),
@@ -368,33 +379,35 @@ module cj_sch_queue #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bk_refill_q  <= 1'b0;
-      bk_charge_q  <= 1'b0;
-      bk_flow_q    <= {FLOW_W{1'b0}};
-      bk_rate_q    <= 16'd0;
-      bk_burst_q   <= 16'd0;
-      bk_room_q    <= 18'sd0;
-      bk_len_q     <= {LEN_W{1'b0}};
-      bk_wr_q      <= 1'b0;
-      bk_wr_flow_q <= {FLOW_W{1'b0}};
-      bk_wr_data_q <= {BUCKET_W{1'b0}};
+      bk_refill_q    <= 1'b0;
+      bk_charge_q    <= 1'b0;
+      bk_bucket_q    <= {CTL_AW{1'b0}};
+      bk_rate_q      <= 16'd0;
+      bk_burst_q     <= 16'd0;
+      bk_room_q      <= 18'sd0;
+      bk_len_q       <= {LEN_W{1'b0}};
+      bk_wr_q        <= 1'b0;
+      bk_wr_bucket_q <= {CTL_AW{1'b0}};
+      bk_wr_data_q   <= {BUCKET_W{1'b0}};
     end else begin
-      bk_refill_q  <= refill_valid && !clearing;
-      bk_charge_q  <= charge_pop && !refill_valid;
-      bk_flow_q    <= bk_raddr;
-      bk_rate_q    <= refill_rate;
-      bk_burst_q   <= refill_burst;
-      bk_room_q    <= refill_room;
-      bk_len_q     <= charge_head[LEN_W-1:0];
-      bk_wr_q      <= bk_wen;
-      bk_wr_flow_q <= bk_waddr;
-      bk_wr_data_q <= bk_wdata;
+      bk_refill_q    <= refill_ctl && !clearing;
+      bk_charge_q    <= charge_pop;
+      bk_bucket_q    <= bk_raddr;
+      bk_rate_q      <= refill_rate;
+      bk_burst_q     <= refill_burst;
+      bk_room_q      <= refill_room;
+      bk_len_q       <= charge_head[LEN_W-1:0];
+      bk_wr_q        <= bk_wen;
+      bk_wr_bucket_q <= bk_waddr;
+      bk_wr_data_q   <= bk_wdata;
     end
   end
 
   // TOKEN FLAGS
+  assign tokens[CTL_FIRST-1:0] = {CTL_FIRST{1'b0}};
+
   generate
-    for (g = 0; g < FLOWS; g = g + 1) begin : g_tok
+    for (g = 0; g < CTL_N; g = g + 1) begin : g_tok
       reg token_q;
 
       always @(posedge clk or negedge rst_n) begin
@@ -405,7 +418,7 @@ module cj_sch_queue #(
         end
       end
 
-      assign tokens[g] = token_q;
+      assign tokens[CTL_FIRST+g] = token_q;
     end
   endgenerate
 

@@ -253,6 +253,7 @@ module cj_sch_queue_sva (
     input logic [35:0] valid,
     input logic [35:0] single,
     input logic        charge_valid,
+    input logic [ 5:0] charge_flow,
     input logic        charge_full,
     input logic        desc_valid,
     input logic        desc_ready,
@@ -326,6 +327,9 @@ module cj_sch_queue_sva (
   assert property (@(posedge clk) disable iff (!rst_n) (single & ~valid) == 36'd0);
   a_charge_kept :
   assert property (@(posedge clk) disable iff (!rst_n) charge_valid |-> !charge_full);
+  // Only the control flows own a bucket
+  a_charge_control :
+  assert property (@(posedge clk) disable iff (!rst_n) charge_valid |-> charge_flow >= 6'(FLOWS - 4));
   a_bucket_one_write :
   assert property (@(posedge clk) disable iff (!rst_n) !(bk_refill_q && bk_charge_q) &&
     !(clearing && (bk_refill_q || bk_charge_q)));
@@ -478,6 +482,7 @@ bind cj_sch_queue cj_sch_queue_sva u_cj_sch_queue_sva (
     .valid       (valid),
     .single      (single),
     .charge_valid(charge_valid),
+    .charge_flow (charge_flow),
     .charge_full (charge_full),
     .desc_valid  (desc_valid),
     .desc_ready  (desc_ready),
