@@ -1,11 +1,6 @@
 // Fast C&M bridge toward the framer: policer, frame FIFO, FCS check and strip
 
-module cj_fcm_egr #(
-    // Kept for a uniform instance list, not used inside
-    /* verilator lint_off UNUSEDPARAM */
-    parameter LINK = 0
-    /* verilator lint_on UNUSEDPARAM */
-) (
+module cj_fcm_egr (
     input  wire          clk,
     input  wire          rst_n,
     // Only the egress policer fields are used

@@ -1,11 +1,6 @@
 // Fast C&M bridge toward Ethernet: pad, FCS append, policer and frame FIFO
 
-module cj_fcm_ing #(
-    // Kept for a uniform instance list, not used inside
-    /* verilator lint_off UNUSEDPARAM */
-    parameter LINK = 0
-    /* verilator lint_on UNUSEDPARAM */
-) (
+module cj_fcm_ing (
     input  wire          clk,
     input  wire          rst_n,
     // Only the ingress policer fields are used

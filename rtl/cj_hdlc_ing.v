@@ -1,11 +1,6 @@
 // Slow C&M receiver that turns HDLC frames into packet segments
 
-module cj_hdlc_ing #(
-    // Kept for a uniform instance list, not used inside
-    /* verilator lint_off UNUSEDPARAM */
-    parameter LINK = 0
-    /* verilator lint_on UNUSEDPARAM */
-) (
+module cj_hdlc_ing (
     input  wire          clk,
     input  wire          rst_n,
     // Only the bit order, segment size and frame limit are used

@@ -92,7 +92,6 @@ module cj_link #(
     input  wire        prs_pb_valid,
     output wire        pob_pb_ready,
     input  wire [63:0] prs_pb_data,
-    input  wire [ 3:0] prs_pb_count,
     input  wire        prs_pb_first,
     input  wire        prs_pb_last,
     input  wire [ 5:0] prs_pb_flow,
@@ -289,9 +288,7 @@ module cj_link #(
 
   // MAPPER DIRECTION
 
-  cj_trk #(
-      .LINK(LINK)
-  ) u_trk (
+  cj_trk u_trk (
       .clk            (clk),
       .rst_n          (rst_n),
       .fi_valid       (fi_valid),
@@ -373,9 +370,7 @@ module cj_link #(
       .cwd_cb_bank  (cwd_cb_bank)
   );
 
-  cj_hdlc_ing #(
-      .LINK(LINK)
-  ) u_hdlc_ing (
+  cj_hdlc_ing u_hdlc_ing (
       .clk          (clk),
       .rst_n        (rst_n),
       .reg_lcfg_b0  (reg_lcfg_b0),
@@ -399,9 +394,7 @@ module cj_link #(
       .hdi_ev       (hdi_ev)
   );
 
-  cj_fcm_ing #(
-      .LINK(LINK)
-  ) u_fcm_ing (
+  cj_fcm_ing u_fcm_ing (
       .clk          (clk),
       .rst_n        (rst_n),
       .reg_lcfg_b0  (reg_lcfg_b0),
@@ -546,7 +539,6 @@ module cj_link #(
       .prs_pb_valid     (prs_pb_valid),
       .pob_pb_ready     (pob_pb_ready),
       .prs_pb_data      (prs_pb_data),
-      .prs_pb_count     (prs_pb_count),
       .prs_pb_first     (prs_pb_first),
       .prs_pb_last      (prs_pb_last),
       .prs_pb_flow      (prs_pb_flow),
@@ -642,9 +634,7 @@ module cj_link #(
       .hdo_ev          (hdo_ev)
   );
 
-  cj_fcm_egr #(
-      .LINK(LINK)
-  ) u_fcm_egr (
+  cj_fcm_egr u_fcm_egr (
       .clk         (clk),
       .rst_n       (rst_n),
       .reg_lcfg_b0 (reg_lcfg_b0),

@@ -21,10 +21,6 @@ module cj_pob #(
     input  wire          prs_pb_valid,
     output wire          pob_pb_ready,
     input  wire [  63:0] prs_pb_data,
-    // Slot lengths come from the configuration, so the byte count of a beat is not used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [   3:0] prs_pb_count,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire          prs_pb_first,
     input  wire          prs_pb_last,
     input  wire [   5:0] prs_pb_flow,

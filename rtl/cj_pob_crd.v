@@ -140,9 +140,6 @@ module cj_pob_crd (
   wire [31:0] q_head;
   wire [QW:0] q_cnt;
   wire q_empty;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire q_full;  // cannot rise, see the job queue
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // EVENT REGISTER
   reg ev_valid_q;
@@ -461,7 +458,9 @@ module cj_pob_crd (
       .pop  (crd_job_pop),
       .dout (q_head),
       .empty(q_empty),
-      .full (q_full),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .count(q_cnt)
   );
 

@@ -84,9 +84,6 @@ module cj_pob_rd (
   wire [31:0] q_head;
   wire [QW:0] q_cnt;
   wire        q_empty;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire        q_full;  // cannot rise, see the job queue
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire        ra0_same;
   wire        ra0_next;
@@ -218,7 +215,9 @@ module cj_pob_rd (
       .pop  (rd_job_pop),
       .dout (q_head),
       .empty(q_empty),
-      .full (q_full),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .count(q_cnt)
   );
 

@@ -487,21 +487,17 @@ module cj_pob_wr_run (
 
   // RAM PORTS PER BANK
   // Queue writes go ahead of the edge read on a bank
-  wire [12:0] bk_addr0 = (wq_c0 && !wq_addr[wq_rp][0]) ? wq_addr[wq_rp] :
-                         (wq_c1 && !wq_addr[wq_rp1][0]) ? wq_addr[wq_rp1] : ed_addr;
-  wire [12:0] bk_addr1 = (wq_c0 && wq_addr[wq_rp][0]) ? wq_addr[wq_rp] :
-                         (wq_c1 && wq_addr[wq_rp1][0]) ? wq_addr[wq_rp1] : ed_addr;
+  wire [11:0] bk_row0 = (wq_c0 && !wq_addr[wq_rp][0]) ? wq_addr[wq_rp][12:1] :
+                        (wq_c1 && !wq_addr[wq_rp1][0]) ? wq_addr[wq_rp1][12:1] : ed_addr[12:1];
+  wire [11:0] bk_row1 = (wq_c0 && wq_addr[wq_rp][0]) ? wq_addr[wq_rp][12:1] :
+                        (wq_c1 && wq_addr[wq_rp1][0]) ? wq_addr[wq_rp1][12:1] : ed_addr[12:1];
   wire [63:0] bk_data0 = (wq_c0 && !wq_addr[wq_rp][0]) ? wq_data[wq_rp] : wq_data[wq_rp1];
   wire [63:0] bk_data1 = (wq_c0 && wq_addr[wq_rp][0]) ? wq_data[wq_rp] : wq_data[wq_rp1];
 
   assign wr_bank_req[0] = wq_req[0] || (ed_req && !ed_addr[0]);
   assign wr_bank_req[1] = wq_req[1] || (ed_req && ed_addr[0]);
   assign wr_bank_we = wq_req;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire bk_lsb0 = bk_addr0[0];
-  wire bk_lsb1 = bk_addr1[0];
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign wr_bank_addr = {bk_addr1[12:1], bk_addr0[12:1]};
+  assign wr_bank_addr = {bk_row1, bk_row0};
   assign wr_bank_wdata = {bk_data1, bk_data0};
 
   // CLOSE

@@ -146,7 +146,6 @@ module cj_roe_top (
   wire [   3:0] prs_pb_valid;
   wire [   3:0] pob_pb_ready;
   wire [ 255:0] prs_pb_data;
-  wire [  15:0] prs_pb_count;
   wire [   3:0] prs_pb_first;
   wire [   3:0] prs_pb_last;
   wire [  23:0] prs_pb_flow;
@@ -266,7 +265,6 @@ module cj_roe_top (
           .prs_pb_valid     (prs_pb_valid[l]),
           .pob_pb_ready     (pob_pb_ready[l]),
           .prs_pb_data      (prs_pb_data[64*l+:64]),
-          .prs_pb_count     (prs_pb_count[4*l+:4]),
           .prs_pb_first     (prs_pb_first[l]),
           .prs_pb_last      (prs_pb_last[l]),
           .prs_pb_flow      (prs_pb_flow[6*l+:6]),
@@ -322,7 +320,11 @@ module cj_roe_top (
       .prs_pb_valid     (prs_pb_valid),
       .pob_pb_ready     (pob_pb_ready),
       .prs_pb_data      (prs_pb_data),
-      .prs_pb_count     (prs_pb_count),
+      // The playout buffer takes slot lengths from its configuration, so only the
+      // parser checker reads the beat byte count
+      /* verilator lint_off PINCONNECTEMPTY */
+      .prs_pb_count     (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .prs_pb_first     (prs_pb_first),
       .prs_pb_last      (prs_pb_last),
       .prs_pb_flow      (prs_pb_flow),

@@ -6,8 +6,7 @@ module cj_rst_sync (
     output wire rst_n_out
 );
 
-  // The pipe is cleared asynchronously and shifts ones in on the clock, as
-  // every reset synchronizer does
+  // Waived because the pipe is cleared asynchronously and shifts on the clock by design
   /* verilator lint_off SYNCASYNCNET */
   reg [1:0] rst_pipe;
   /* verilator lint_on SYNCASYNCNET */

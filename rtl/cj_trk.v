@@ -1,11 +1,6 @@
 // Ingress position tracker: checks the framer sideband, labels beats and splits them
 
-module cj_trk #(
-    // LINK only names the instance
-    /* verilator lint_off UNUSEDPARAM */
-    parameter LINK = 0
-    /* verilator lint_on UNUSEDPARAM */
-) (
+module cj_trk (
     input  wire          clk,
     input  wire          rst_n,
     input  wire          fi_valid,

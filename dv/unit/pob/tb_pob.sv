@@ -105,7 +105,6 @@ module tb_pob;
       .prs_pb_valid     (pb_valid),
       .pob_pb_ready     (pb_ready),
       .prs_pb_data      (pb_bus[111:48]),
-      .prs_pb_count     (pb_bus[47:44]),
       .prs_pb_first     (pb_bus[43]),
       .prs_pb_last      (pb_bus[42]),
       .prs_pb_flow      (pb_bus[41:36]),
