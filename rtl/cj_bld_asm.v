@@ -40,6 +40,7 @@ module cj_bld_asm #(
   /* verilator lint_off UNUSEDPARAM */
   `include "cj_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "cj_bld_funcs.vh"
 
   localparam [1:0] A_IDLE = 2'd0;
   localparam [1:0] A_CW = 2'd1;
@@ -47,13 +48,6 @@ module cj_bld_asm #(
   localparam [1:0] A_IQ = 2'd3;
   localparam CR_W = 65;
   localparam [2:0] CR_LIMIT = 3'd2;  // two answers of three words fit the queue
-
-  function [4:0] cwb_clamp;
-    input [4:0] cwb;
-    begin
-      cwb_clamp = (cwb == 5'd0) ? 5'd1 : (cwb > CJ_CWB_MAX[4:0]) ? CJ_CWB_MAX[4:0] : cwb;
-    end
-  endfunction
 
   function [63:0] lane_mask;
     input [3:0] nbytes;

@@ -44,25 +44,11 @@ module cj_bld_gen #(
   /* verilator lint_off UNUSEDPARAM */
   `include "cj_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "cj_bld_funcs.vh"
 
   localparam BEAT_W = 64 + 8 + 8 + 9 + 20 + 1 + 1 + 1;
   localparam BEAT_AW = 2;
   localparam [3:0] BEAT_DEPTH = 4'd4;
-
-  function hf_after;
-    input [20:0] diff;
-    begin
-      hf_after = diff[20] ?
-          ($signed(diff) < -$signed({1'b0, CJ_HF_HALF})) : (diff[19:0] < CJ_HF_HALF);
-    end
-  endfunction
-
-  function [4:0] cwb_clamp;
-    input [4:0] cwb;
-    begin
-      cwb_clamp = (cwb == 5'd0) ? 5'd1 : (cwb > CJ_CWB_MAX[4:0]) ? CJ_CWB_MAX[4:0] : cwb;
-    end
-  endfunction
 
   function [19:0] hf_inc;
     input [19:0] hf;

@@ -54,25 +54,11 @@ module cj_bld_pf #(
   `include "cj_defs.vh"
   `include "cj_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "cj_bld_funcs.vh"
 
   localparam [13:0] MAP_WORD_BASE = CJ_L_MAP >> 2;
   localparam [2:0] WAIT_FRAME = 3'd1;
   localparam [2:0] WAIT_HF = 3'd4;
-
-  function hf_after;
-    input [20:0] diff;
-    begin
-      hf_after = diff[20] ?
-          ($signed(diff) < -$signed({1'b0, CJ_HF_HALF})) : (diff[19:0] < CJ_HF_HALF);
-    end
-  endfunction
-
-  function [4:0] cwb_clamp;
-    input [4:0] cwb;
-    begin
-      cwb_clamp = (cwb == 5'd0) ? 5'd1 : (cwb > CJ_CWB_MAX[4:0]) ? CJ_CWB_MAX[4:0] : cwb;
-    end
-  endfunction
 
   // TABLE BUS INPUT STAGE
   wire                map_we;
