@@ -65,6 +65,7 @@ ${CJ_ROOT}/rtl/cj_sch_order.v
 ${CJ_ROOT}/rtl/cj_sch_pick.v
 ${CJ_ROOT}/rtl/cj_sch_guard.v
 ${CJ_ROOT}/rtl/cj_sch_gap.v
+${CJ_ROOT}/rtl/cj_sch_gap_run.v
 ${CJ_ROOT}/rtl/cj_sch_fmt.v
 ${CJ_ROOT}/rtl/cj_sch_eng.v
 ${CJ_ROOT}/rtl/cj_sch.v

@@ -34,25 +34,18 @@ module cj_sch_gap (
   `include "cj_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CONT = 32;
   localparam CONT_W = 5;
-  localparam NC_W = 12;
-  localparam SUM_W = 17;  // 32 containers of up to 4095 bits
-  localparam BEATS_W = 16;
   localparam TIME_W = 32;  // cycles in 8.8 fixed point
   localparam FREE_W = 34;
   localparam WAIT_TBL_W = 16;
   localparam CTL_N = 4;
   localparam WAIT_BANK = CJ_LINKS * CTL_N;  // wait table index is {bank, link, control flow}
-  localparam [CONT_W-1:0] LAST_CONT = 5'd31;
-  localparam STAGES = 8;
-  localparam [BEATS_W-1:0] BEATS_MAX = {BEATS_W{1'b1}};
-  localparam [TIME_W:0] TIME_MAX = {1'b0, {TIME_W{1'b1}}};
   localparam [5:0] FLOW_CTL_FIRST = 6'd32;
   localparam FRAME_W = 12;  // frame bytes with FCS, up to 29 + 2047
   localparam [FRAME_W-1:0] CTRL_HEADER_FCS = 12'd29;  // RoE control header, subtype and FCS
   localparam [FRAME_W-1:0] FRAME_MIN = 12'd64;
   localparam [FRAME_W-1:0] FCM_LONGEST = 12'd1518;
+  localparam [FRAME_W:0] WIRE_ROUND = 13'd27;  // 20 bytes of preamble and gap, plus 7 to round up to a beat
   localparam [12:0] CTRL_PAYLOAD_MAX = 13'd1500;
   localparam [2:0] FLOW_WORD_SIZE = 3'd5;
   localparam [2:0] FLOW_WORD_BYTES = 3'd6;
@@ -114,12 +107,9 @@ module cj_sch_gap (
   wire [1:0] ctl_flow = tbl_addr[4:3];
 
   // LINK AND BANK RESULTS, index {link, bank}
-  reg [CJ_LINKS*2-1:0] res_any;
-  reg [CJ_LINKS*2-1:0] res_bad_phase;
-  reg [7:0] res_start[0:CJ_LINKS*2-1];
-  reg [TIME_W-1:0] res_end[0:CJ_LINKS*2-1];
-  reg [TIME_W-1:0] res_start_abs[0:CJ_LINKS*2-1];
-  reg [TIME_W-1:0] res_len[0:CJ_LINKS*2-1];
+  wire [CJ_LINKS*2-1:0] res_any;
+  wire [CJ_LINKS*2-1:0] res_bad_phase;
+  wire [CJ_LINKS*2*TIME_W-1:0] res_len;
 
   // SCALARS PER LINK AND BANK
   reg [CJ_LINKS*2-1:0] cfg_ing;
@@ -237,7 +227,7 @@ module cj_sch_gap (
         wire [FRAME_W-1:0] own_long = (scm_frame > fcm_frame) ? scm_frame : fcm_frame;
         // Only the beat count of the rounded-up length is used.
         /* verilator lint_off UNUSEDSIGNAL */
-        wire [  FRAME_W:0] long_round = {1'b0, long_bytes} + 13'd27;
+        wire [  FRAME_W:0] long_round = {1'b0, long_bytes} + WIRE_ROUND;
         /* verilator lint_on UNUSEDSIGNAL */
 
         always @(posedge clk) begin
@@ -275,7 +265,7 @@ module cj_sch_gap (
         reg  [ TIME_W-1:0] scan_time;
         reg  [        1:0] scan_flow_s3;
         /* verilator lint_off UNUSEDSIGNAL */
-        wire [  FRAME_W:0] scan_round = {1'b0, scan_frame} + 13'd27;
+        wire [  FRAME_W:0] scan_round = {1'b0, scan_frame} + WIRE_ROUND;
         /* verilator lint_on UNUSEDSIGNAL */
 
         always @(posedge clk) begin
@@ -304,311 +294,33 @@ module cj_sch_gap (
   endgenerate
 
   // RUN OF EACH LINK AND BANK
-  // Every link walks its containers one per cycle, alternating between its
-  // two banks, and restarts on the written bank after a table write or on the
-  // pending bank after a bank change.
   generate
     for (gl = 0; gl < CJ_LINKS; gl = gl + 1) begin : g_run
-      localparam [1:0] LINK_ID = gl;
-
-      // Container copies stay in flops because every pass step compares one
-      // container against all others of its bank.
-      reg [CONT*2-1:0] cont_en;
-      reg [  NC_W-1:0] cont_nc   [0:CONT*2-1];  // {bank, container}
-      reg [       7:0] cont_phase[0:CONT*2-1];
-
-      for (gk = 0; gk < CONT * 2; gk = gk + 1) begin : g_cont
-        wire hit = (tbl_link == LINK_ID) && ({tbl_bank, axc_cont} == gk);
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            cont_en[gk]    <= 1'b0;
-            cont_nc[gk]    <= {NC_W{1'b0}};
-            cont_phase[gk] <= 8'd0;
-          end else begin
-            if (axc_w0 && hit) begin
-              cont_en[gk] <= tbl_wdata[CJ_AX_EN];
-            end
-            if (axc_w1 && hit) begin
-              cont_nc[gk]    <= tbl_wdata[CJ_AX_NC_LSB+:NC_W];
-              cont_phase[gk] <= tbl_wdata[CJ_AX_PHASE_LSB+:8];
-            end
-          end
-        end
-      end
-
-      // PASS CONTROL
-      reg               bank_q;
-      reg               pass_bank;
-      reg  [CONT_W-1:0] pass_index;
-      reg  [STAGES-1:0] stage_valid;
-      wire              write_here = (axc_we || ctl_we) && (tbl_link == LINK_ID);
-      wire              restart = write_here || (trk_bank[gl] != bank_q);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          bank_q      <= 1'b0;
-          pass_bank   <= 1'b1;
-          pass_index  <= {CONT_W{1'b0}};
-          stage_valid <= {STAGES{1'b0}};
-        end else begin
-          bank_q <= trk_bank[gl];
-          if (restart) begin
-            pass_bank   <= write_here ? tbl_bank : !trk_bank[gl];
-            pass_index  <= {CONT_W{1'b0}};
-            stage_valid <= {STAGES{1'b0}};
-          end else begin
-            pass_index <= pass_index + 1'b1;
-            if (pass_index == LAST_CONT) begin
-              pass_bank <= !pass_bank;
-            end
-            stage_valid <= {stage_valid[STAGES-2:0], 1'b1};
-          end
-        end
-      end
-
-      // STAGE 1, the container under test
-      reg       bank_s1;
-      reg       first_s1;
-      reg       last_s1;
-      reg       en_s1;
-      reg [7:0] phase_s1;
-
-      always @(posedge clk) begin
-        bank_s1  <= pass_bank;
-        first_s1 <= (pass_index == {CONT_W{1'b0}});
-        last_s1  <= (pass_index == LAST_CONT);
-        en_s1    <= cont_en[{pass_bank, pass_index}];
-        phase_s1 <= cont_phase[{pass_bank, pass_index}];
-      end
-
-      // STAGE 2, containers at or after it
-      reg             bank_s2;
-      reg             first_s2;
-      reg             last_s2;
-      reg             en_s2;
-      reg  [     7:0] phase_s2;
-      reg  [CONT-1:0] later_s2;
-      reg  [CONT-1:0] padded_s2;
-      reg  [NC_W-1:0] nc_s2                                    [0:CONT-1];
-      wire [     8:0] small_nc_s1 = cfg_small_nc[2*gl+bank_s1];
-
-      for (gk = 0; gk < CONT; gk = gk + 1) begin : g_later
-        localparam [CONT_W-1:0] SLOT = gk;
-        wire later = cont_en[{bank_s1, SLOT}] && (cont_phase[{bank_s1, SLOT}] >= phase_s1);
-
-        always @(posedge clk) begin
-          later_s2[gk]  <= later;
-          padded_s2[gk] <= later && (cont_nc[{bank_s1, SLOT}] <= {3'd0, small_nc_s1});
-          nc_s2[gk]     <= later ? cont_nc[{bank_s1, SLOT}] : {NC_W{1'b0}};
-        end
-      end
-
-      always @(posedge clk) begin
-        bank_s2  <= bank_s1;
-        first_s2 <= first_s1;
-        last_s2  <= last_s1;
-        en_s2    <= en_s1;
-        phase_s2 <= phase_s1;
-      end
-
-      // STAGE 3, sums in groups of four
-      reg        bank_s3;
-      reg        first_s3;
-      reg        last_s3;
-      reg        en_s3;
-      reg [ 7:0] phase_s3;
-      reg [13:0] part_nc   [0:7];
-      reg [ 2:0] part_count[0:7];
-      reg [ 2:0] part_small[0:7];
-
-      for (gk = 0; gk < 8; gk = gk + 1) begin : g_part
-        always @(posedge clk) begin
-          part_nc[gk] <= {2'd0, nc_s2[4*gk]} + {2'd0, nc_s2[4*gk+1]} +
-              {2'd0, nc_s2[4*gk+2]} + {2'd0, nc_s2[4*gk+3]};
-          part_count[gk] <= {2'd0, later_s2[4*gk]} + {2'd0, later_s2[4*gk+1]} +
-              {2'd0, later_s2[4*gk+2]} + {2'd0, later_s2[4*gk+3]};
-          part_small[gk] <= {2'd0, padded_s2[4*gk]} + {2'd0, padded_s2[4*gk+1]} +
-              {2'd0, padded_s2[4*gk+2]} + {2'd0, padded_s2[4*gk+3]};
-        end
-      end
-
-      always @(posedge clk) begin
-        bank_s3  <= bank_s2;
-        first_s3 <= first_s2;
-        last_s3  <= last_s2;
-        en_s3    <= en_s2;
-        phase_s3 <= phase_s2;
-      end
-
-      // STAGE 4, totals
-      reg             bank_s4;
-      reg             first_s4;
-      reg             last_s4;
-      reg             en_s4;
-      reg [      7:0] phase_s4;
-      reg [SUM_W-1:0] nc_s4;
-      reg [      5:0] count_s4;
-      reg [      5:0] small_s4;
-
-      always @(posedge clk) begin
-        bank_s4 <= bank_s3;
-        first_s4 <= first_s3;
-        last_s4 <= last_s3;
-        en_s4 <= en_s3;
-        phase_s4 <= phase_s3;
-        nc_s4 <= {3'd0, part_nc[0]} + {3'd0, part_nc[1]} + {3'd0, part_nc[2]} +
-            {3'd0, part_nc[3]} + {3'd0, part_nc[4]} + {3'd0, part_nc[5]} +
-            {3'd0, part_nc[6]} + {3'd0, part_nc[7]};
-        count_s4 <= {3'd0, part_count[0]} + {3'd0, part_count[1]} + {3'd0, part_count[2]} +
-            {3'd0, part_count[3]} + {3'd0, part_count[4]} + {3'd0, part_count[5]} +
-            {3'd0, part_count[6]} + {3'd0, part_count[7]};
-        small_s4 <= {3'd0, part_small[0]} + {3'd0, part_small[1]} + {3'd0, part_small[2]} +
-            {3'd0, part_small[3]} + {3'd0, part_small[4]} + {3'd0, part_small[5]} +
-            {3'd0, part_small[6]} + {3'd0, part_small[7]};
-      end
-
-      // STAGE 5, bits and overhead beats
-      // A packet of more than 280 bits is charged 7 beats of overhead and a
-      // padded one 11.
-      wire [      8:0] nbf_s4 = cfg_nbf[2*gl+bank_s4];
-      reg              bank_s5;
-      reg              first_s5;
-      reg              last_s5;
-      reg              en_s5;
-      reg              bad_phase_s5;
-      reg  [      7:0] phase_s5;
-      reg  [SUM_W+8:0] bits_s5;
-      reg  [      9:0] overhead_s5;
-
-      always @(posedge clk) begin
-        bank_s5      <= bank_s4;
-        first_s5     <= first_s4;
-        last_s5      <= last_s4;
-        en_s5        <= en_s4;
-        bad_phase_s5 <= en_s4 && ({1'b0, phase_s4} >= nbf_s4);
-        phase_s5     <= phase_s4;
-        bits_s5      <= nbf_s4 * nc_s4;
-        overhead_s5  <= ({4'd0, count_s4} * 10'd7) + ({4'd0, small_s4} * 10'd4);
-      end
-
-      // STAGE 6, beats charged to the containers at or after it
-      // The bit count is divided by 64 bits per beat, rounding down.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [SUM_W+8:0] bits_wide = bits_s5;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [SUM_W+3:0] beats_wide = {1'b0, bits_wide[SUM_W+8:6]} +
-          {{(SUM_W - 6) {1'b0}}, overhead_s5};
-      reg bank_s6;
-      reg first_s6;
-      reg last_s6;
-      reg en_s6;
-      reg bad_phase_s6;
-      reg [7:0] phase_s6;
-      reg [BEATS_W-1:0] beats_s6;
-      reg [15:0] rate_s6;
-
-      always @(posedge clk) begin
-        bank_s6 <= bank_s5;
-        first_s6 <= first_s5;
-        last_s6 <= last_s5;
-        en_s6 <= en_s5;
-        bad_phase_s6 <= bad_phase_s5;
-        phase_s6 <= phase_s5;
-        beats_s6     <= (beats_wide > {{(SUM_W + 4 - BEATS_W) {1'b0}}, BEATS_MAX}) ? BEATS_MAX :
-            beats_wide[BEATS_W-1:0];
-        rate_s6 <= cfg_rate[2*gl+bank_s5];
-      end
-
-      // STAGE 7, time in 8.8 cycles
-      reg              bank_s7;
-      reg              first_s7;
-      reg              last_s7;
-      reg              en_s7;
-      reg              bad_phase_s7;
-      reg [       7:0] phase_s7;
-      reg [TIME_W-1:0] work_s7;
-      reg [      23:0] offset_s7;
-
-      always @(posedge clk) begin
-        bank_s7      <= bank_s6;
-        first_s7     <= first_s6;
-        last_s7      <= last_s6;
-        en_s7        <= en_s6;
-        bad_phase_s7 <= bad_phase_s6;
-        phase_s7     <= phase_s6;
-        work_s7      <= beats_s6 * rate_s6;
-        offset_s7    <= phase_s6 * bf_cycles;
-      end
-
-      // STAGE 8, end of the container's packets
-      wire [  TIME_W:0] end_s7 = {1'b0, work_s7} + {9'd0, offset_s7};
-      reg               bank_s8;
-      reg               first_s8;
-      reg               last_s8;
-      reg               en_s8;
-      reg               bad_phase_s8;
-      reg  [       7:0] phase_s8;
-      reg  [TIME_W-1:0] end_s8;
-
-      always @(posedge clk) begin
-        bank_s8      <= bank_s7;
-        first_s8     <= first_s7;
-        last_s8      <= last_s7;
-        en_s8        <= en_s7;
-        bad_phase_s8 <= bad_phase_s7;
-        phase_s8     <= phase_s7;
-        end_s8       <= (end_s7 > TIME_MAX) ? {TIME_W{1'b1}} : end_s7[TIME_W-1:0];
-      end
-
-      // RUN START AND END OVER THE PASS
-      reg acc_any;
-      reg acc_bad_phase;
-      reg [7:0] acc_start;
-      reg [TIME_W-1:0] acc_end;
-      wire take_any = first_s8 ? en_s8 : (acc_any || en_s8);
-      wire take_bad = first_s8 ? bad_phase_s8 : (acc_bad_phase || bad_phase_s8);
-      wire [       7:0] take_start = (en_s8 && (first_s8 || phase_s8 < acc_start)) ? phase_s8 :
-          (first_s8 ? 8'hFF : acc_start);
-      wire [TIME_W-1:0] take_end = (en_s8 && (first_s8 || end_s8 > acc_end)) ? end_s8 :
-          (first_s8 ? {TIME_W{1'b0}} : acc_end);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          acc_any       <= 1'b0;
-          acc_bad_phase <= 1'b0;
-          acc_start     <= 8'hFF;
-          acc_end       <= {TIME_W{1'b0}};
-        end else begin
-          acc_any       <= take_any;
-          acc_bad_phase <= take_bad;
-          acc_start     <= take_start;
-          acc_end       <= take_end;
-        end
-      end
-
-      // The last container of a pass closes the result of its bank.
-      for (gb = 0; gb < 2; gb = gb + 1) begin : g_result
-        localparam INDEX = 2 * gl + gb;
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            res_any[INDEX]       <= 1'b0;
-            res_bad_phase[INDEX] <= 1'b0;
-            res_start[INDEX]     <= 8'd0;
-            res_end[INDEX]       <= {TIME_W{1'b0}};
-          end else if (stage_valid[STAGES-1] && !restart && last_s8 && bank_s8 == gb) begin
-            res_any[INDEX]       <= take_any;
-            res_bad_phase[INDEX] <= take_bad;
-            res_start[INDEX]     <= take_start;
-            res_end[INDEX]       <= take_end;
-          end
-        end
-
-        always @(posedge clk) begin
-          res_start_abs[INDEX] <= {16'd0, res_start[INDEX]} * {16'd0, bf_cycles};
-          res_len[INDEX]       <= res_end[INDEX] - res_start_abs[INDEX];
-        end
-      end
+      cj_sch_gap_run #(
+          .LINK(gl)
+      ) u_run (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .tbl_link     (tbl_link),
+          .tbl_bank     (tbl_bank),
+          .tbl_wdata    (tbl_wdata),
+          .axc_we       (axc_we),
+          .axc_w0       (axc_w0),
+          .axc_w1       (axc_w1),
+          .axc_cont     (axc_cont),
+          .ctl_we       (ctl_we),
+          .trk_bank     (trk_bank[gl]),
+          .nbf_b0       (cfg_nbf[2*gl]),
+          .nbf_b1       (cfg_nbf[2*gl+1]),
+          .rate_b0      (cfg_rate[2*gl]),
+          .rate_b1      (cfg_rate[2*gl+1]),
+          .small_nc_b0  (cfg_small_nc[2*gl]),
+          .small_nc_b1  (cfg_small_nc[2*gl+1]),
+          .bf_cycles    (bf_cycles),
+          .run_any      (res_any[2*gl+:2]),
+          .run_bad_phase(res_bad_phase[2*gl+:2]),
+          .run_len      (res_len[2*TIME_W*gl+:2*TIME_W])
+      );
     end
   endgenerate
 
@@ -688,13 +400,13 @@ module cj_sch_gap (
           member_c1[gl] <= member_c0[gl];
           bad_phase_c1[gl] <= member_c0[gl] && res_bad_phase[INDEX0+bank];
           overrun_c1[gl]   <= member_c0[gl] && res_any[INDEX0+bank] &&
-              (res_len[INDEX0+bank] > cfg_period[INDEX0+bank]);
+              (res_len[TIME_W*(INDEX0+bank)+:TIME_W] > cfg_period[INDEX0+bank]);
         end
       end
 
       always @(posedge clk) begin
         nbf_c1[gl] <= cfg_nbf[INDEX0+bank];
-        len_c1[gl] <= res_len[INDEX0+bank];
+        len_c1[gl] <= res_len[TIME_W*(INDEX0+bank)+:TIME_W];
         period_c1[gl] <= cfg_period[INDEX0+bank];
         wait_c1[gl] <= {8'd0, wait_min, 8'd0};
         cmax_c1[gl] <= member_c0[gl] ? cfg_cmax[INDEX0+bank] : {TIME_W{1'b0}};
