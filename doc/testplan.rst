@@ -418,6 +418,9 @@ and keeps one data file per test for ``make coverage``. ``dv/run_tests.py``
 builds ``tb_top`` with every core while the unit benches build beside it,
 half as many at once as ``--jobs``, and a free runner takes the longest test
 of the benches built so far, by the times of ``dv/test_seconds.txt``.
+With the tasks out of line, a nonblocking assignment made in a fork branch
+that ends before ``disable fork`` can be lost, so a test makes such an
+assignment again after ``disable fork``.
 
 Benches are built through ``ccache`` when it is installed, with the cache in
 ``BUILD/ccache`` (``CJ_CCACHE_DIR``). Sources are given by paths relative to
@@ -500,7 +503,8 @@ that appears only in ``make test-long`` is not counted here.
    * - Playout delay constant under 40 us of delay variation and reordering
      - ``load_jitter``, ``load_burst``, ``reorder_nbf1``
    * - Ingress-to-wire latency
-     - ``load_full`` (a listed known issue)
+     - ``load_full_stagger``, ``load_full_long``, and ``load_full`` (a listed
+       known issue)
    * - Backpressure, loss and duplication from the MAC model
      - ``load_jitter``, ``port_fail_load_bp``, ``window_dup``
    * - Sequence numbers with every loss and duplicate counted
@@ -528,6 +532,212 @@ that appears only in ``make test-long`` is not counted here.
      - ``regs_commit``, ``cmt_refuse``, ``load_refuse_s1``
    * - Statistics and interrupts
      - the ``regs_`` tests of ``dv/tests.txt``
+
+Feature tests
+-------------
+
+Every unit is in place and every link instance carries both directions. The
+table lists the tests of ``dv/tests.txt`` that check each feature, beyond
+the requirement cases above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests
+   * - AxC round trip, one and two containers, T=0 and T=1, bit-exact egress
+       at a constant delay, pcap and FCS check
+     - ``loopback``, ``loopback_ts``, ``hf_inside``, ``seq_wrap``,
+       ``bfn_wrap``
+   * - Slow C&M frame ending off a byte boundary over three packets, with a
+       repeated, lost or reordered middle segment; frames of exactly 32 and
+       33 segments
+     - ``scm_split3``, ``scm_split3_dup``, ``scm_split3_loss``,
+       ``scm_split3_reorder``, ``scm_seg32``, ``scm_seg33``
+   * - Fast C&M round trip with CRC-32 appended, checked and stripped, and
+       policing both ways
+     - ``fcm_roundtrip``, ``fcm_police``
+   * - Fast C&M ingress policer: a frame longer than the burst dropped whole
+       without taking tokens, and a burst lowered by a commit while frames
+       flow
+     - ``dr46_fcm_over_burst``, ``dr47_policer_burst_change``
+   * - Guard band: a held frame's maximum wait taken from the ingress bank
+       between h and the bank flip, and TX_HELD for frames held by the close
+       estimate alone with no AxC descriptor queued
+     - ``dr48_wait_bank``, ``dr57_one_condition``
+   * - A commit accepted after packets of h arrived in the new container
+       length, against the software rule
+     - ``dr49_late_commit``
+   * - Drain of a link shed with the TX buffer pool empty and frames queued
+     - ``dr56_shed_drain``
+   * - A burst of short slow C&M frames from the far end into one control
+       word per hyperframe while four links run the full load
+     - ``scm_hold_load``
+   * - Fast C&M egress policer: a frame judged in the cycle a lowered burst
+       takes effect
+     - ``unit_fcm_egr_burst``
+   * - Port gap check at the GUARD boundary with padded packets and a
+       1529-byte frame, VSD packets of V bytes under a larger map
+     - ``dr41_port_time``, ``dr43_vsd_surplus``
+   * - VSD and Ctrl_AxC round trip with the hyperframe lag, and over 1500
+       bytes per hyperframe
+     - ``vsd_ctrl``, ``vsd_big``
+   * - All four links at word widths from 8 to 64 bits
+     - ``wide``, ``wide_sweep1``, ``wide_sweep2``
+   * - 40 us of reordering at N_bf 1 (N_bf 2 in ``make test-long``), late and
+       early packets at the window edges
+     - ``reorder_nbf1``, ``window_late``, ``window_early``
+   * - Port failure by ``link_up``, by a ``tready`` stall and on a held last
+       beat, a failure inside a fast C&M frame on one link and under load
+     - ``port_fail_link``, ``port_fail_stall``, ``port_fail_last``,
+       ``port_fail_load_fcm``, ``port_fail_fcm``
+   * - Port failure under load on four links at the first beat, mid-frame,
+       with backpressure on the backup port and with a shed link (on a held
+       last beat in ``make test-long``)
+     - ``port_fail_load_first``, ``port_fail_load_mid``,
+       ``port_fail_load_bp``, ``port_fail_load_shed``
+   * - Container table, control map and method 1 and 3 stuffing changed by a
+       commit while the other links run
+     - ``cfg_change_axc``, ``cfg_change_map``, ``cfg_change_stuff``
+   * - Method 1 blocks of 2^9, 2^12 and 2^15 basic frames with N_st inside
+       one basic frame and over several, with and without a phase, over 20
+       hyperframes (nine block ends at k 9, one at k 12), payload and egress
+       bit-exact; block ends at k 13 and k 15 after 32 and 128 hyperframes,
+       the first block across the BFN step, in ``make test-long``
+     - ``load_m1_blocks``, ``load_m1_k13``, ``load_m1_k15``
+   * - Ethernet errors at the parsers (FCS, ``tuser``, unknown EtherType, DA,
+       flow_id, version, pkt_type), each dropped and counted with the next
+       frame unharmed
+     - ``eth_err``
+   * - Malformed frames at the parsers (runt, ``tkeep`` faults, an AxC
+       payload 8 bytes short with a good FCS), each dropped and counted with
+       the next frame unharmed
+     - ``eth_err_malformed``
+   * - Each reset alone under traffic on four links
+     - ``reset_core``, ``reset_apb``, ``reset_core_load``, ``reset_apb_load``
+   * - Statistics and interrupts through APB: flow, link and port counters
+       driven by their events, commit at the activation label with its
+       refusal reasons and with a control lag across the BFN wrap, table
+       readback, TX shedding, guard band holds after a failover (TX_HELD), TX
+       buffer drops by page cap and by an exhausted pool, fast C&M FIFO
+       overflow toward the framer, builder underrun while the playout buffer
+       clears. FCO_CRC has no test because the ports cannot produce it
+     - ``regs_cnt_flow``, ``regs_cnt_link``, ``regs_shed``, ``regs_tx_held``,
+       ``regs_pkt_cap``, ``regs_pkt_nopage``, ``regs_fco_overflow``,
+       ``regs_bld_underrun``, ``regs_commit``, ``regs_commit_wrap``,
+       ``regs_commit_lag``, ``regs_tables``, ``cmt_refuse``,
+       ``tbl_readback``, ``apb_b2b``
+   * - Receive buffer overflow with both ports sending one link's packets
+       back to back, counted within the model's bounds
+     - ``regs_rx_overflow``
+   * - Interrupts: each cause raised, masked and cleared, ``irq`` within the
+       bounds of the register chapter, an event in the cycle of its W1C clear
+       kept, counter reads meeting increments
+     - ``regs_irq``, ``regs_commit_wrap``
+   * - Random per-link configurations on four links and both ports (word
+       width, rate up to the whole IQ area, 1 to 32 containers in any slot
+       with up to 16 samples, method 1 blocks up to 2^15 and fractional
+       containers, method 3, N_bf, phases, T=0 and T=1, control map, delay,
+       one to four links per port, fast C&M policer burst), no builder
+       underrun, commit refusals predicted by the model in the documented
+       order, port gap refusals and the lowest accepted GUARD, both ports
+       delivering one link's packets, a link of five-byte beats at T=8 alone
+       and among random links, VSD and Ctrl_AxC in segments. Seeds 2 to 65 of
+       ``load_rand``, ``load_gap_nbf23`` and ``load_b40_draw`` are in
+       ``make test-long``
+     - ``load_rand_s1``, ``load_refuse_s1``, ``load_gap``, ``load_cross``,
+       ``load_b40``, ``load_segments``
+   * - Counters of tracker byte errors and of each kind of bad RoE header
+     - ``regs_cnt_events``
+   * - APB bridge at three clock ratios with back-to-back transfers, wait
+       states and resets of either domain in mid-transfer
+     - ``unit_apb``, ``unit_apb_slow_core``, ``unit_apb_fast_pclk``
+   * - Pipelined playout writer at line rate with the reader running,
+       back-to-back duplicates, reset in mid-packet
+     - ``unit_pob``, ``unit_pob_rate64``, ``unit_pob_rate256``,
+       ``unit_pob_rate1500``, ``unit_pob_slots``, ``unit_pob_reset``
+   * - Port gap check of the guard band against its own model
+     - ``unit_sch_gap``
+   * - Gather bit-exact at T=160/B=64 with 32 containers of 75 bits and
+       N_bf=27, T=128/B=16, method 1 and 3 stuffing, method 1 blocks of 2^9
+       to 2^15 basic frames over 4,200 basic frames (block ends at k 9, 10
+       and 12, N_st up to 4,095)
+     - ``unit_axg``
+   * - HDLC receive and transmit against a bit-serial model; slow C&M
+       reassembly of whole runs from the first segment, reset in mid-frame, a
+       third frame overtaking the first, idle jumps and restarts of the
+       sequence number, a stopped line with 32 frames queued and the input
+       never held, one segment 23000 cycles late at 0.17 and 0.09 bytes per
+       cycle
+     - ``unit_hdlc``
+   * - Slow C&M discards counted once per lost frame: a stopped line with
+       every later frame discarded, segments overtaking after a reset, a lost
+       E next to a lost F, a frame with a discarded last segment dropped at
+       once, frames racing a full line queue, and an egress stop with frames
+       queued, on the line and in the window
+     - ``hdlc_discard_stopped``, ``hdlc_reasm_once``, ``hdlc_discard_head``,
+       ``hdlc_queue_race``, ``hdlc_egress_stop``
+   * - Receive buffer drop rules (FCS, ``tuser``, ``tkeep`` faults, runts,
+       oversize), each followed by a good frame
+     - ``unit_rxq``
+   * - Parser payload length check against ceil(N_bf x N_c / 8) on every
+       link, bank and container, one check per cycle
+     - ``unit_prs_len``
+   * - CRC-32 of eight-byte words by constant XOR rows against the
+       byte-serial ``cj_crc32_d64``, and good and corrupted frames judged by
+       the residue of their last-word byte count
+     - ``unit_crc32_rows``
+   * - Packetizer frames, page accounting, caps, drops, shed, 31-bit sequence
+       wrap, two capped flows written back to back while their pages return
+       and a cap is rewritten
+     - ``unit_pkt``
+   * - Fast C&M ingress alone: CRC-32 and padding against the bench's own
+       CRC, frame, error and policing events
+     - ``unit_fcm_ing``
+   * - Flow counter event intake: every source served in turn when it is the
+       only one with events, merged playout counts added whole
+     - ``unit_reg_fcnt_rr``
+   * - Playout reader with every request of 32 flows lost while the counter
+       unit takes one event in 9 cycles
+     - ``unit_pob_events``
+   * - Merged LOST counts at their worst case: one flow missing 41 times per
+       basic frame of 80 cycles, the writer queue full of late packets, the
+       counter unit taking one event in 11 cycles, every miss counted
+     - ``unit_pob_lost_worst``
+   * - Slow C&M reassembly at the third-frame limit of the window with P_cm
+       1400
+     - ``dr27_third_frame``
+   * - Egress stopped and restarted by commits with Ctrl_AxC segments dropped
+       across the restart, no stale control slot played
+     - ``egress_restart``
+   * - AxC packets of the links of a port served in close order: four links
+       with ties and backpressure, a full order queue of 256 entries,
+       failover mid-frame with three links queued, shed and restore, a core
+       reset mid-frame, and the close-to-port time of a lone packet
+     - ``unit_sch_order``, ``unit_sch_order_failover``,
+       ``unit_sch_order_shed``, ``unit_sch_order_reset``,
+       ``unit_sch_order_lone``
+   * - Slow C&M input queues per link and port: fill to loss, the data area
+       limit, one link's segments on both ports in one cycle, both ports at
+       line rate, reset mid-traffic; cut and lost segments counted at
+       reassembly; one link's segments on both ports and four links at P_cm
+       64 forcing drops under full load, with RX_OVERFLOW 0
+     - ``unit_prs_cmq``, ``hdlc_cut``, ``dr64_both_ports``,
+       ``dr64_four_links``
+   * - Packet grid and method 1 blocks kept across a resynchronization, at
+       N_bf 28, 32 and across the position wrap, and one link resynchronized
+       under full load with the placement rule, its packets on the grid of
+       the activation hyperframe, egress bit-exact after the loss and every
+       AxC packet of the four links within 200 cycles (worst 185)
+     - ``unit_axg``, ``resync_grid_load``
+   * - Latency with the containers of a port staggered, with short and with
+       1518-byte control frames, and the placement example of the interface
+       chapter
+     - ``load_full_stagger``, ``load_full_long``, ``load_example_n10``
+   * - Link and port counters: byte counters past the 32-bit wrap, and the
+       LINK_ERR, PORT_ERR and FAILOVER summaries, raised by error events and
+       not by frame, byte, TX_HELD or CMT_REFUSED counts
+     - ``unit_reg_cnt_wrap``
 
 Tests outside CI
 ----------------
@@ -566,9 +776,55 @@ Results
 ``make coverage`` in CI measures the cover points together with line and
 branch coverage over every test of ``dv/tests.txt``, run once on the
 instrumented ``tb_top`` and unit benches of ``make test``. In the CI run of
-this tree every unit is above 90 % in lines and branches (the lowest are
-``reg`` at 98.4 % of lines and ``hdlc`` at 96.6 % of branches, README,
-Coverage), 85 of the 86 cover points are hit and ``c_lev_fco_crc`` is waived.
+this tree every unit is above 90 % in lines and branches, 85 of the 86 cover
+points are hit and ``c_lev_fco_crc`` is waived. The tests of
+``make test-long`` are not counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``trk``
+     - 99.1 % (213/215)
+     - 98.7 % (77/78)
+   * - ``cwd``
+     - 100.0 % (113/113)
+     - 100.0 % (38/38)
+   * - ``hdlc``
+     - 99.8 % (830/832)
+     - 96.6 % (311/322)
+   * - ``fcm``
+     - 100.0 % (246/246)
+     - 99.2 % (125/126)
+   * - ``axc``
+     - 99.6 % (807/810)
+     - 99.3 % (275/277)
+   * - ``pkt``
+     - 100.0 % (543/543)
+     - 99.3 % (296/298)
+   * - ``sch``
+     - 98.6 % (1387/1406)
+     - 98.7 % (467/473)
+   * - ``prs``
+     - 99.9 % (751/752)
+     - 99.2 % (262/264)
+   * - ``pob``
+     - 98.5 % (871/884)
+     - 97.9 % (323/330)
+   * - ``bld``
+     - 99.4 % (500/503)
+     - 97.6 % (201/206)
+   * - ``reg``
+     - 98.4 % (725/737)
+     - 96.7 % (262/271)
+   * - ``top``
+     - 100.0 % (10/10)
+     - 100.0 % (4/4)
+   * - ``shared``
+     - 100.0 % (69/69)
+     - 100.0 % (22/22)
 
 ``c_tx_scm_abort`` and ``c_rx_scm_abort`` need a slow C&M frame that is
 aborted after its first segment has left. ``regs_cnt_link`` aborts a frame
