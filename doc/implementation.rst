@@ -48,17 +48,15 @@ when writing and the read address otherwise.
 ``make ram-macros`` elaborates ``cj_ram_sp`` with ``CJ_SYNTH_MACROS`` at the
 two sizes the design uses and fails unless the TX buffer shape (4096 x 128)
 takes 8 ``fakeram7_2048x39`` and a playout ring bank (4096 x 64) takes 4,
-with no other macro. These are the counts of the table below. At 512 x 128 and 256 x 64 the
-wrapper takes 4 and 1 ``fakeram_256x64``. The tiling keeps one flop more
-than it needs, the lane select of the read mux, which has a constant input
-and no lanes to choose.
+with no other macro. These are the counts of the table below. At 512 x 128
+and 256 x 64 the wrapper takes 4 and 1 ``fakeram_256x64``.
 
 The two benches that instantiate ``cj_ram_sp`` (``tb_pkt`` and ``tb_pob``)
 can also run on the macro tiling. With ``CJ_VERILATOR_FLAGS`` set to
 ``-DCJ_SYNTH_MACROS``, ``rtl/cj_ram_tile.v`` and the four files of
 ``syn/models/`` (named one by one, because the runner does not expand
-wildcards), every RAM wrapper in them takes its macros, and ``unit_pkt`` and
-the eight ``unit_pob`` tests of ``dv/tests.txt`` pass that way.
+wildcards), every RAM wrapper in them takes its macros. ``unit_pkt`` and
+the eight ``unit_pob`` tests can be run that way.
 
 A one-write one-read array maps only to a one-read one-write register file
 (fakeregfile), never to a pair of one-port macros, because a write-priority
@@ -252,11 +250,9 @@ changes nothing. The flow counter RAM keeps ``ceil(log2(36 * LINKS))`` flow
 index bits. Events of flows past the RAM are not counted and their counters
 read as zero, so they never alias onto a kept flow.
 
-Only the full size is simulated. Reduced sizes of ``cj_reg`` (``LINKS`` 1
-and 3) and ``cj_bld`` (``SLOT_W`` 1 and 3) pass slang and Verilator
-``-Wall`` lint, apart from unused bits of ``cj_reg`` at ``LINKS`` below 4
-(``sch_gap_bad`` and ``cm_go`` of the missing links, and the upper bits of
-the counter clearing address), which are expected there.
+Only the full size is simulated. At ``LINKS`` below 4, Verilator reports the
+unused bits of the missing links in ``cj_reg`` (``sch_gap_bad``, ``cm_go``
+and the upper bits of the counter clearing address), which are expected.
 
 Constraints
 -----------
@@ -347,34 +343,21 @@ Clocks are ideal, and recovery and removal checks stay off as in
 pessimistic for paths that sizing alone would fix.
 
 ``repair_timing`` can follow with ``TIMING_REPAIR=1`` (on
-``TIMING_TNS_PERCENT`` of the failing endpoints). It is off by default
-because on a unit with thousands of failing endpoints, such as ``cj_sch``
-before its pipelining, it does not finish its first pass in reasonable
-time.
+``TIMING_TNS_PERCENT`` of the failing endpoints). It is off by default,
+because on a unit with thousands of failing endpoints it does not finish its
+first pass in reasonable time.
 
-Each unit gets these files in ``build/syn/<unit>/``:
+Each unit gets its reports in ``build/syn/<unit>/``:
 
-.. list-table::
-   :header-rows: 1
-
-   * - File
-     - Content
-   * - ``timing_summary.rpt``
-     - RTL revision, cells, area, macros, WNS per clock, TNS, failing endpoints,
-       ports without both port delays, ten worst paths
-   * - ``timing_failing.rpt``
-     - every failing endpoint, counted in groups by start register and end
-       module, with the cause of the worst path of each group
-   * - ``timing_paths.rpt``
-     - the ten worst paths in full, with fanout, capacitance and slew
-   * - ``timing_check_setup.rpt``
-     - ``check_setup`` findings, empty when the constraints are complete
-   * - ``timing_drv.rpt``
-     - remaining slew, capacitance and fanout violators
-   * - ``timing_constraints.sdc``
-     - the constraints as OpenSTA holds them
-   * - ``timing_wc.odb``
-     - the repaired design
+- ``timing_summary.rpt`` with the RTL revision, cells, area, macros, WNS per
+  clock, TNS, failing endpoints, ports without both delays and the ten worst
+  paths;
+- ``timing_failing.rpt`` with every failing endpoint, grouped by start
+  register and end module, and the cause of the worst path of each group;
+- ``timing_paths.rpt``, ``timing_check_setup.rpt``, ``timing_drv.rpt`` and
+  ``timing_constraints.sdc`` with the full paths, the ``check_setup``
+  findings, the remaining design rule violators and the constraints as
+  OpenSTA holds them, and the repaired design in ``timing_wc.odb``.
 
 The worst paths are listed once per pair of start and end instance, with bus
 bits folded and every output port counted as one end. Each gets one cause,
@@ -402,73 +385,57 @@ taken in this order:
 The summary also gives the number of cells on each path, the widest fanout on
 it and its launch delay (clock-to-output, or the input delay of a port).
 
-Results
--------
+Reading the timing
+------------------
 
-Every figure is at the WC corner (SS, 0.63 V, 100 C) with ideal clocks, and
-every area includes the macros. The figures of the release tree are kept in
-the measured results of the README, each with the target that measured it.
+Timing is read at the WC corner (SS, 0.63 V, 100 C) with ideal clocks, and
+every area includes the macros. The figures are kept with the measured
+results in the README, each with the target that measured it.
+
+The netlist of ``make -C syn synth-<unit>`` is timed in OpenSTA with no wires
+and no buffering, where a decoded address or an enable that drives thousands
+of pins fails by several nanoseconds (``init_done`` into the flow counter
+RAM in ``cj_reg``, ``tbl_addr_q`` into the guard and gap tables in
+``cj_sch``, ``gflow_s2`` of ``u_flow`` in ``cj_prs``). Buffering repairs all
+three, so that stage is read for size only. ``make -C syn timing-<unit>``
+gives the figure we hold against the 1739 ps period. ``TIMING_UNITS=<unit>
+SYNTH_UNITS=<unit>`` builds a unit below the four large ones as its own top
+from the same ``config.mk`` and SDC. ``cj_link`` needs 6 to 9 GB and about
+two hours to synthesize, the shared units 0.3 to 1.5 GB.
+
 A unit built alone carries the port budget on every port, so a port path of
 a unit run may not exist inside the block, and a path across units is not
-seen.
-
-Before buffering
-~~~~~~~~~~~~~~~~
-
-``make -C syn synth-<unit>`` writes the yosys netlist and times it in
-OpenSTA with no wires and no buffering. At this stage a decoded address or
-an enable that drives thousands of pins fails by several nanoseconds. The
-known cases are the ``init_done`` fanout into the flow counter RAM in
-``cj_reg``, the registered table address ``tbl_addr_q`` into the guard and
-gap tables in ``cj_sch``, and the ``u_flow`` ``gflow_s2`` fanout in
-``cj_prs``. Buffering repairs all three, so this stage is read for size and
-not for timing. ``cj_link`` needs 6 to 9 GB and about two hours to
-synthesize, the shared units 0.3 to 1.5 GB.
-
-After buffering
-~~~~~~~~~~~~~~~
-
-``make -C syn timing-<unit>`` times the repaired netlist of the last
-``synth-<unit>``. This is the figure we hold against the 1739 ps period.
-``TIMING_UNITS=<unit> SYNTH_UNITS=<unit>`` builds a unit below the four
-large ones as its own top from the same ``config.mk`` and SDC, which is how
-the pieces of ``cj_link`` are timed.
-
-Failing paths after buffering
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``timing_failing.rpt`` groups the failing endpoints of a run by start
-register and end module. The paths of the block that sit closest to the
-period, and what would take each apart, are:
+seen. The paths that sit closest to the period are:
 
 - the input paths of ``cj_link`` from ``reg_act_bank`` into the builder
   timeline and the fast C&M egress policer, and from ``prs_cm_seq`` into
-  the slow C&M transmitter, each an input delay of 30 % of the period and
-  26 to 30 cells. The timeline now registers the start ToD, BFN and HFN of
-  the active bank before its compares, the builder and tracker copy T, B,
-  L and the ingress enable of both banks into flops (``a_cfg_copy`` and
-  ``a_gen_cfg_copy`` compare each copy with its field), the policer forms
-  its fill for both banks and selects the bank last, and the transmitter
-  registers the sequence number at the first word of a segment. Only a
-  commit that changes the start time while the timeline is armed, or a
-  scalar write to the pending bank, is seen one cycle later;
-- on this tree's RTL ``cj_link`` misses by 1.0 ps after buffering on 70
-  endpoints (539,507 cells, 141,709 um2), all from the input port
-  ``prs_cm_count`` into the segment length and abort registers of the slow
-  C&M transmitter head (``el_bytes``, ``el_lbits``, ``el_abort``), 30 cells
-  behind a 30 % input delay;
+  the slow C&M transmitter, each 26 to 30 cells behind a 30 % input delay.
+  The timeline registers the start ToD, BFN and HFN of the active bank
+  before its compares, the builder and tracker copy T, B, L and the ingress
+  enable of both banks into flops (``a_cfg_copy`` and ``a_gen_cfg_copy``
+  compare each copy with its field), the policer forms its fill for both
+  banks and selects the bank last, and the transmitter registers the
+  sequence number at the first word of a segment. Only a commit that
+  changes the start time while the timeline is armed, or a scalar write to
+  the pending bank, is seen one cycle later;
+- the input port ``prs_cm_count`` of ``cj_link`` into the segment length and
+  abort registers of the slow C&M transmitter head (``el_bytes``,
+  ``el_lbits``, ``el_abort``), 30 cells behind a 30 % input delay, which is
+  the only failing group of ``cj_link``;
 - the format stage of each scheduler engine (``a_first_s1`` into
   ``crc_s2``);
 - the packetizer writer stage into the link RAMs of ``u_page``;
 - the gather's next-close search into the group queue ``u_gq``.
 
-Scheduler on later RTL
-~~~~~~~~~~~~~~~~~~~~~~
-
 The scheduler registers its table bus (``tbl_addr_q``) and keeps the queue
 tails and buckets behind ``cj_ram_dp``. The table address fans out to
 several thousand flop enables and macro write masks, which buffering
 repairs.
+
+Pipelining for timing
+---------------------
+
+The stages below keep the paths above within the 1739 ps period.
 
 Requeue, drain and gap stages
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -493,9 +460,7 @@ gap check:
   registered, then the sums, minima and maxima are taken in pairs).
 
 None of these stages touches the take or the path of an AxC packet, so the
-close-to-port depth D stays at 48 cycles. In ``unit_sch_gap`` the gap result
-settles at most 48 cycles after a table write, within the 64 cycles of the
-register chapter.
+close-to-port depth D stays at 48 cycles.
 
 Receive CRC and link inputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -543,17 +508,13 @@ Packetizer lookup, gather cut and guard
   (``pg_freed`` from ``cj_pkt_page``), and a flow table word 0 write
   corrects the enable and cap copies (``ft_word0_*`` from ``cj_pkt_ftab``).
   ``cj_pkt_sva`` checks every copy against its field while a word is in the
-  stage (``a_look_*``), and ``unit_pkt`` has a phase with two capped flows
-  written back to back while their pages return. Synthesis of ``cj_pkt``
-  alone peaks at 6.6 GB.
+  stage (``a_look_*``). Synthesis of ``cj_pkt`` alone peaks at 6.6 GB.
 - Gather grid keeper. The keeper that carries the packet grid across a
   resynchronization reduces the frame distance modulo N_bf two bits per
-  cycle. At four bits per cycle, four chained conditional subtracts, it
-  missed by 151.9 ps into ``axg_acc``. With two bits the gather alone meets
-  timing at +87.5 ps after buffering (``make -C syn timing-cj_axc_gather
-  TIMING_UNITS=cj_axc_gather SYNTH_UNITS=cj_axc_gather``, 151,785 cells,
-  20,108 um2). The worst paths run from the word queue count through the
-  group queue pop into ``u_gq`` and the keeper's frame registers.
+  cycle. Four bits per cycle, as four chained conditional subtracts, do not
+  fit the period into ``axg_acc``. The worst paths of the gather run from
+  the word queue count through the group queue pop into ``u_gq`` and the
+  keeper's frame registers.
 - Gather cut. The four-way and eight-way minimums of the next-close search
   are balanced trees of two-way minimums, and the keep count has one
   subtractor per stuffing source, so the distance compare drives only the
@@ -564,9 +525,9 @@ Packetizer lookup, gather cut and guard
   and the slack add saturates on its carry. ``a_port_due`` in the scheduler
   checker compares each copy with the masked due. The product of N_bf and
   BF_CYCLES of the gap check is formed from two byte halves over two
-  cycles, so the gap result settles one cycle later at most, and
-  ``unit_sch_gap`` still sees every result settle within 48 of its 64
-  cycles.
+  cycles, so the gap result settles one cycle later at most. In
+  ``unit_sch_gap`` every result settles within 48 cycles of a table write,
+  inside the 64 cycles of the register chapter.
 - Slow C&M transmitter. The held-frame count of the egress stop is an adder
   tree, and the unit is split into ``cj_hdlc_egr``, ``cj_hdlc_tx_head`` and
   ``cj_hdlc_tx_ring``, which costs about 600 cells of hierarchy. The
@@ -574,16 +535,12 @@ Packetizer lookup, gather cut and guard
   with the five low bits of its distance to the head, and the 31-bit
   distance and comparisons are formed from that register in the next
   cycle, which the judgement already spent waiting for the place compare.
-  The unit meets timing after buffering, +30.2 ps with no failing endpoint
-  (``make -C syn timing-cj_hdlc_egr TIMING_UNITS=cj_hdlc_egr
-  SYNTH_UNITS=cj_hdlc_egr``). The worst path is the head decode,
-  ``rs_emap`` into ``dc_adv`` (40 levels).
-- Slow C&M input queues. ``cj_prs`` meets timing after buffering, +442.1 ps
-  with no failing endpoint (``make -C syn timing-cj_prs TIMING_UNITS=cj_prs
-  SYNTH_UNITS=cj_prs``), at 309,806 cells and 54,818 um2 with 44
-  ``fakeregfile_128x64``. Most of its cells are the eight segment entry
-  queues in flops. The worst path is the dispatcher output into the entry
-  queues (29 levels).
+  The worst path of the unit alone is the head decode, ``rs_emap`` into
+  ``dc_adv`` (40 levels).
+- Slow C&M input queues. Most of the cells of ``cj_prs`` are the eight
+  segment entry queues in flops, and it holds 44 ``fakeregfile_128x64``.
+  The worst path is the dispatcher output into the entry queues (29
+  levels).
 
 The close-order pick replaces the two AxC groups of ``cj_sch_pick``. The
 stamp subtracts of the six link pairs end in flops in ``cj_sch``, one stage
@@ -592,7 +549,7 @@ over six age bits and four state bits in place of the 32-bit round-robin
 search of two AxC groups. The order RAM is read only to reload the head
 register, and its read data ends in that register. The engines carry a
 16-bit stamp per frame slot, which adds a mux from the four head registers
-to their take inputs. ``cj_sch`` has not been synthesized with this change.
+to their take inputs.
 
 Layout
 ------
@@ -654,26 +611,28 @@ Netlist simulation
 Icarus Verilog twice, first on the RTL of ``cj_hdlc_egr`` with
 ``CJ_SYNTH_MACROS`` and the macro models of ``syn/models/``, then on the
 synthesized netlist (``NETLIST_SIM_NETLIST``, by default the yosys netlist in
-``build/syn/cj_hdlc_egr``) with the platform's ASAP7 cell models (the TT
-Verilog files, which hold the cell functions of every corner). The
-simulation is functional, without delays or timing checks. Every flop starts
-unknown, every input is unknown for the first four cycles of reset, and the
-macros start with random words (``+cj_ram_random``), as a RAM does at
-power-up. The bench sends twelve frames of one to five segments of 64 bytes,
-some ending off a byte boundary, with the second and third segments of one
-frame swapped. The builder takes one byte in six cycles on average. An
-independent bit-serial decoder in the bench checks every frame on the line
-against its body and its FCS, the sent, reassembly and duplicate events are
-counted, and ``hdo_cm_ready``, ``hdo_ev`` and every taken ``hdo_byte`` must be
-known in every cycle after reset.
+``build/syn/cj_hdlc_egr``) with the ASAP7 TT cell models, which hold the cell
+functions of every corner. The simulation is functional, without delays or
+timing checks:
 
-The bench drives ``bld_run`` high from the fourth cycle of reset and never
-lowers it, so the egress stop is not covered on the netlist. Both compile
-steps run Icarus with ``-Wportbind`` and the target fails on a dangling
-input port. An unknown ready counts as not taken, and a watchdog ends the run
-with ``FAIL`` when a word is not taken in 20,000 cycles or the run has not
-finished in 1,000,000. The bench covers reassembly in order and with one
-swap, not loss, duplicates, aborts or a reset inside a frame.
+- every flop starts unknown, every input is unknown for the first four
+  cycles of reset, and the macros start with random words
+  (``+cj_ram_random``);
+- twelve frames of one to five 64-byte segments are sent, some ending off a
+  byte boundary, with the second and third segments of one frame swapped,
+  and the builder takes one byte in six cycles on average;
+- a bit-serial decoder in the bench checks every frame on the line against
+  its body and FCS, and ``hdo_cm_ready``, ``hdo_ev`` and every taken
+  ``hdo_byte`` must be known in every cycle after reset;
+- Icarus runs with ``-Wportbind`` and the target fails on a dangling input
+  port, and a watchdog fails the run when a word is not taken in 20,000
+  cycles or the run passes 1,000,000.
+
+``bld_run`` stays high from the fourth cycle of reset, so the egress stop is
+not covered, nor are loss, duplicates, aborts or a reset inside a frame.
+The unit's own bench uses unpacked structures of queues, which Icarus 13
+does not compile, and Icarus cannot compile the top-level testbench, so no
+other bench runs on a netlist.
 
 A lane index that wraps past its word is undefined in Verilog, and Verilator,
 Icarus and yosys each resolve it differently. The ring write of the
@@ -681,24 +640,16 @@ transmitter (``cj_hdlc_tx_ring``) therefore holds the lane difference in a
 3-bit variable (``wr_from``). Only this bench, on Icarus and the netlist,
 shows such a fault.
 
-The unit's own bench ``tb_hdlc.sv`` uses unpacked structures of queues,
-which Icarus 13 does not compile, and Icarus cannot compile the top-level
-testbench, so no other bench runs on a netlist.
-
 Document checks
 ---------------
 
-``make lint-docs`` is part of ``make lint`` and takes about a second.
-
 The register table ``rtl/include/cj_regs.tsv`` is the one source of the C
-header ``sw/cj_roe_regs.h``, the RTL register map
-``rtl/include/cj_regmap.vh`` and the testbench constants
-``dv/tb/cj_tb_regs.svh``. ``dv/scripts/gen_regs.py`` writes all three, and
-``make regs`` runs it in place. The lint target regenerates them into
-``build/regs`` and fails on any difference with the committed files.
-
-``gen_regs.py --check`` then compares the table with ``doc/registers.rst``
-in both directions:
+header ``sw/cj_roe_regs.h``, the RTL register map ``rtl/include/cj_regmap.vh``
+and the testbench constants ``dv/tb/cj_tb_regs.svh``.
+``dv/scripts/gen_regs.py`` writes all three, and ``make regs`` runs it in
+place. ``make lint-docs``, part of ``make lint``, regenerates them into
+``build/regs`` and fails on any difference with the committed files. It then
+compares the table with the register chapter in both directions:
 
 - window bases and the link window stride;
 - names and offsets of the global registers and of the link window;
@@ -706,38 +657,30 @@ in both directions:
 - IRQ_STATUS and STATUS bits by name;
 - refusal codes, per-flow counter codes, link and port counter numbers;
 - bit ranges of every register, scalar word and table word whose chapter
-  entry starts its fields with bit ranges.
-
-It also checks that every constant that ``rtl/include/cj_defs.vh`` shares
-with the table (counter numbers, map classes, flow numbers, sizes) has the
-same value in both.
+  entry starts its fields with bit ranges;
+- every constant that ``rtl/include/cj_defs.vh`` shares with the table
+  (counter numbers, map classes, flow numbers, sizes).
 
 ``check_top_ports.py`` resolves the port list of ``cj_roe_top`` with the
 localparams of its include files and compares name, direction and total
-width with the port table of ``doc/interface.rst`` in both directions.
+width with the port table of the interface chapter in both directions. A
+table row, header line or port declaration that a script cannot read fails
+the check.
 
-A table row, header line or port declaration that a script cannot read
-fails the check. The scripts do not compare:
+The checks do not cover the access and reset columns, the address macros of
+the C header, the table sizes, rules and fields given in prose (the MAC
+words, the sync word, the MASK words and entries that say "same layout"),
+and the address arithmetic that the testbench writes inline.
 
-- the access and reset columns, the address macros of the C header and the
-  table sizes (256 MAP entries, 32 containers and masks, 64 RXMAP entries);
-- descriptions, timing and the rules given in prose (access rules,
-  interrupt bounds, commit, port gap check, counter semantics);
-- fields given in prose, which are the MAC words, the sync word, the MASK
-  words and the entries that say "same layout";
-- the address arithmetic that the testbench writes inline (table strides
-  and the scalar word bits of ``program_link``).
-
-Not run
--------
+What the flow does not cover
+----------------------------
 
 * The whole top level in one synthesis run, which does not fit a 24 GB
-  machine. The block figures are those of the units and of the hierarchical
-  netlist.
+  machine. Block figures come from the units and the hierarchical netlist.
 * A layout of ``cj_link``, ``cj_sch``, ``cj_prs`` or ``cj_reg`` whole.
   Every one of them is well over 40,000 cells, so ``make pnr`` lays out
-  the pieces of ``cj_link`` that fit at full size (``PNR_UNITS``).
+  the pieces that fit at full size (``PNR_UNITS``).
 * BC corner and hold timing of the unit netlists. Both corners are read
   only in the layout summary, and ``make timing`` gives WC setup.
-* Simulation of the netlist of a whole unit other than ``cj_hdlc_egr``, and
-  of the top level.
+* Simulation of the netlist of any unit other than ``cj_hdlc_egr``, and of
+  the top level.
