@@ -24,9 +24,9 @@ known-issues list names every one that fails.
      - high
      - Programmed phase per container, class order with tokens, guard band
        for non-AxC frames up to their maximum wait.
-     - ``load_full``, ``load_full_cross`` and ``load_full_long`` measure the
-       word latency of every AxC packet at four links of 10 Gb/s, and
-       ``load_full_nbf48`` in ``make test-long``
+     - ``load_full``, ``load_full_cross``, ``load_full_stagger`` and
+       ``load_full_long`` measure the word latency of every AxC packet at
+       four links of 10 Gb/s, and ``load_full_nbf48`` in ``make test-long``
    * - 2
      - 32 AxC at 10 Gb/s with 1500-byte payloads need 314 basic frames of
        ring, about 200 fit in 64 KB.
@@ -50,7 +50,7 @@ known-issues list names every one that fails.
        the pages.
      - ``port_fail_link``, ``port_fail_stall``, ``port_fail_load_first``,
        ``port_fail_load_mid``, ``port_fail_load_fcm``, free-list assertion
-       in ``cj_pkt_sva``
+       in ``cj_pkt_sva``, ``pkt_page_own`` (``make formal``)
    * - 5
      - Four links on one port after a failover starved control flows and
        exhausted the TX buffer.
@@ -203,7 +203,8 @@ written while its review was under way and was changed afterwards.
        Reassembly sends only runs from F to E, so no drop leaves a partial
        frame behind.
      - ``unit_hdlc`` frames of 32 and 33 segments at ``P_cm`` = 64,
-       ``scm_seg32``, ``scm_seg33``
+       ``scm_seg32``, ``scm_seg33``, and ``cmt_refuse`` for the refused
+       commit
 
    * - 22
      - After a receive-side reset, or with egress started while the far end
@@ -294,7 +295,9 @@ written while its review was under way and was changed afterwards.
      - low
      - The interface chapter states that F is specific to this block and
        what a peer without it sees. No mode bit is added.
-     - None needed
+     - ``unit_hdlc`` and ``hdlc_reasm_once`` check that segments without F
+       are discarded and counted while reassembly waits for a first
+       segment
 
    * - 30
      - Pipelined writer: 32 containers of N_c 16 with N_bf 128 close together
@@ -343,7 +346,9 @@ written while its review was under way and was changed afterwards.
      - low
      - The bound is stated as two runs with their close against 2D, with
        the smallest window D = 3.
-     - None, arithmetic in the playout chapter
+     - Arithmetic in the playout chapter. ``pob_window_set`` and
+       ``pob_window_once`` (``make formal``) run at the smallest windows,
+       D 3 and 4
 
    * - 35
      - The check compared phases of different links as if their grids
@@ -749,8 +754,8 @@ the slow C&M input queues (rows 75 to 80).
      - A commit with egress enabled is refused with SCM_RATE (13) when the
        map carries more than BF_CYCLES/4 slow C&M bytes per hyperframe. The
        ring sizing is restated in places at 0.25 bytes per cycle.
-     - ``cmt_refuse``. The commit-rule model of the load tests has the
-       rule, and the load tests were not run after it
+     - ``cmt_refuse_scm_rate`` (a map above the line rate refused, one at
+       the rate accepted), and the commit-rule model of every load test
    * - 68
      - A frame whose last segment was discarded for a full queue makes the
        head wait the whole reorder time for it, which keeps the line queue
@@ -893,7 +898,8 @@ to 80.
        interface chapter no longer claims the margin for the other outputs
        and the two-port case of one link stays a limit of the playout
        buffer.
-     - None
+     - ``regs_rx_overflow`` (one link's packets back to back on both ports
+       at the beat rate, drops counted within the model's bounds)
    * - 78
      - A segment lost at the queue counted at once for every segment, also
        for a repeat, and both queues of a link could lose a segment in one
@@ -957,3 +963,62 @@ architecture.
        (full load with the placement rule of the register chapter, a jump
        of two packet periods on link 0, no AxC packet of the four links
        above 200 cycles)
+
+Review of the landed design
+---------------------------
+
+The landed RTL, its chapters and its test results were read twice against
+the requirements. Rows 82 to 84 come from the first reading. The faults of
+the second reading are rows 69, 64 and 81 above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 82
+     - The gather closes each container after its last piece in the
+       packet's last basic frame, while the placement, the port gap check
+       and the guard's close estimate work by basic frame. With the
+       consecutive phases of the register chapter's example, neighbouring
+       containers of one phase close a few cycles apart and the third of a
+       group waits up to 154.4 cycles, so GUARD falls to 85 and long frames
+       find no gap. The worst latency is 219 cycles with short control
+       frames, and the load with 1,518-byte frames is refused at N_bf 28.
+     - high
+     - Partly fixed. The placement rule of the register chapter spreads the
+       containers of a phase over the basic frame, so successive closes of
+       a port are about one packet's port time apart, and GUARD is set from
+       the close beats. The port gap check and the close estimate still
+       work by basic frame, so the check also accepts placements that miss
+       the target. This is a known limit.
+     - ``load_full_stagger`` and ``load_full_long`` meet 200 cycles with
+       the placement rule. ``load_full`` and ``load_full_cross`` keep the
+       consecutive phases and are listed known issues
+   * - 83
+     - A slow C&M segment that waits for its reassembly line holds the port
+       parser's output, so AxC frames of every link on that port back up in
+       the receive buffer and are dropped once it is full.
+     - high
+     - Each link has a slow C&M input queue per port behind the parser,
+       which takes every slow C&M word in the cycle it is shown. A segment
+       that finds no room is cut, discarded at reassembly and counted
+       (rows 64 and 75 to 80).
+     - ``scm_hold_load`` (one link's line outrun by a far-end burst while
+       four links run the full load), ``cj_prs_hold_sva`` in every
+       top-level test, ``unit_prs_cmq``
+   * - 84
+     - At a 450 Mb/s HDLC line with 40 us of delay variation the ring fills
+       with frames waiting for the line, the window runs short of places,
+       and half of the good frames are dropped.
+     - high
+     - The ring holds 16 KB, sized in places for 0.25 bytes per cycle with
+       40 us of variation, and a commit with egress enabled is refused with
+       SCM_RATE when the map carries more than that (rows 27 and 67).
+     - ``cmt_refuse_scm_rate`` for the refusal, ``scm_fast`` for counted
+       drops above the accepted rate. No test runs the highest accepted
+       rate with 40 us of variation
