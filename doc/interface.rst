@@ -1,10 +1,10 @@
 Interface specification
 =======================
 
-This chapter is what an integrator and a testbench see of ``cj_roe_top``:
-its ports and their timing, the frames it sends and accepts, the rules that
-decide what reaches each framer, and the registers. The internal design is in
-``architecture.rst``.
+``cj_roe_top`` connects four CPRI framers, two Ethernet MACs, an APB master
+and a time-of-day source. This chapter gives what an integrator and a
+testbench see at those ports, and the architecture chapter gives the design
+behind them.
 
 Clocks and resets
 -----------------
@@ -56,7 +56,8 @@ Ports
 Link ``L`` (0 to 3) uses slice ``L`` of every link vector, for instance
 ``fi_data[64L+63:64L]``. Port ``P`` (0 or 1) uses slice ``P`` of every port
 vector. The slice column says whether a port is a link vector, a port vector
-or a single port, and the width is that of one slice.
+or a single port, and the width is that of one slice. The meaning ends with
+the clock that the port is timed on.
 
 .. list-table::
    :header-rows: 1
@@ -75,87 +76,91 @@ or a single port, and the width is that of one slice.
      - in
      - none
      - 1
-     - core reset, active low
+     - core reset, active low, asserted asynchronously and released on
+       ``clk``
    * - ``fi_valid``
      - in
      - link
      - 1
-     - framer ingress beat valid, push only
+     - framer ingress beat valid, push only (``clk``)
    * - ``fi_data``
      - in
      - link
      - 64
      - beat bytes, byte ``j`` at ``[8j+7:8j]``, B/8 bytes valid from lane 0
+       (``clk``)
    * - ``fi_hfn``
      - in
      - link
      - 8
-     - HFN (Z) of the beat's first byte, 0 to 149
+     - HFN (Z) of the beat's first byte, 0 to 149 (``clk``)
    * - ``fi_bf``
      - in
      - link
      - 8
-     - basic frame number (X) of the beat's first byte
+     - basic frame number (X) of the beat's first byte (``clk``)
    * - ``fi_offset``
      - in
      - link
      - 9
-     - byte offset of the beat's first byte in its basic frame
+     - byte offset of the beat's first byte in its basic frame (``clk``)
    * - ``fo_ready``
      - in
      - link
      - 1
-     - framer egress pull
+     - framer egress pull (``clk``)
    * - ``fo_valid``, ``fo_data``, ``fo_hfn``, ``fo_bf``, ``fo_offset``
      - out
      - link
      - 1, 64, 8, 8, 9
-     - framer egress beat and its position
+     - framer egress beat and its position (``clk``)
    * - ``fci_valid``, ``fci_data``, ``fci_last``, ``fci_error``
      - in
      - link
      - 1, 8, 1, 1
-     - fast C&M frame bytes from the framer, push only
+     - fast C&M frame bytes from the framer, push only (``clk``)
    * - ``fco_valid``, ``fco_data``, ``fco_last``, ``fco_error``
      - out
      - link
      - 1, 8, 1, 1
-     - fast C&M frame bytes to the framer
+     - fast C&M frame bytes to the framer (``clk``)
    * - ``fco_ready``
      - in
      - link
      - 1
-     - framer takes the fast C&M byte
+     - framer takes the fast C&M byte (``clk``)
    * - ``tx_tdata``, ``tx_tkeep``, ``tx_tlast``, ``tx_tuser``, ``tx_tvalid``
      - out
      - port
      - 64, 8, 1, 1, 1
      - AXI4-Stream toward the MAC, ``tx_tuser`` marks an aborted frame
+       (``clk``)
    * - ``tx_tready``
      - in
      - port
      - 1
-     - MAC accepts the beat
+     - MAC accepts the beat (``clk``)
    * - ``rx_tdata``, ``rx_tkeep``, ``rx_tlast``, ``rx_tuser``, ``rx_tvalid``
      - in
      - port
      - 64, 8, 1, 1, 1
      - AXI4-Stream from the MAC, ``rx_tuser`` marks a MAC-detected error
+       (``clk``)
    * - ``rx_tready``
      - out
      - port
      - 1
-     - high except in core reset
+     - high except in core reset (``clk``)
    * - ``eth_link_up``
      - in
      - port
      - 1
-     - port link status from the MAC
+     - port link status from the MAC (``clk``)
    * - ``tod``
      - in
      - none
      - 64
-     - time of day, ``{seconds[31:0], nanoseconds[31:0]}``
+     - time of day, ``{seconds[31:0], nanoseconds[31:0]}`` (``clk``)
    * - ``pclk``
      - in
      - none
@@ -165,22 +170,23 @@ or a single port, and the width is that of one slice.
      - in
      - none
      - 1
-     - APB reset, active low
+     - APB reset, active low, asserted asynchronously and released on
+       ``pclk``
    * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``, ``pprot``
      - in
      - none
      - 1, 1, 1, 18, 32, 4, 3
-     - APB4 slave request
+     - APB4 slave request (``pclk``)
    * - ``pready``, ``prdata``, ``pslverr``
      - out
      - none
      - 1, 32, 1
-     - APB4 slave response
+     - APB4 slave response (``pclk``)
    * - ``irq``
      - out
      - none
      - 1
-     - level interrupt, synchronous to ``clk``
+     - level interrupt (``clk``)
 
 Framer streams
 --------------
