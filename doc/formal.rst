@@ -36,7 +36,7 @@ Proofs
      - unbounded (k = 4)
      - 240 s
      - pass
-     - 11 s
+     - 4 s
    * - ``pkt_page_own``
      - ``cj_pkt_page``
      - 16 pages, 3 flows
@@ -44,7 +44,7 @@ Proofs
      - unbounded (k = 2)
      - 240 s
      - pass
-     - 6 s
+     - 3 s
    * - ``pkt_page_walk``
      - ``cj_pkt_page``
      - 16 pages, 3 flows
@@ -52,7 +52,7 @@ Proofs
      - unbounded (k = 4)
      - 240 s
      - pass
-     - 4 s
+     - 2 s
    * - ``prs_rxq``
      - ``cj_prs_rxq``
      - 16 words, 2 descriptors
@@ -60,7 +60,7 @@ Proofs
      - 32 cycles
      - 900 s
      - pass
-     - 124 s
+     - 36 s
    * - ``sch_queue``
      - ``cj_sch_queue``
      - 6 flows, 16 pages
@@ -68,7 +68,7 @@ Proofs
      - 20 cycles
      - 600 s
      - pass
-     - 68 s
+     - 23 s
    * - ``pob_window_set``
      - ``cj_pob_wr``
      - 2 flows, D 3 or 4
@@ -76,7 +76,7 @@ Proofs
      - 26 cycles
      - 900 s
      - pass
-     - 54 s
+     - 22 s
    * - ``pob_window_once``
      - ``cj_pob_wr``, ``cj_pob_rd``
      - 2 flows, D 3 or 4
@@ -84,12 +84,10 @@ Proofs
      - unbounded
      - 900 s
      - pass
-     - 36 s
+     - 22 s
 
-The figures are those of one ``make formal FORMAL_JOBS=2`` on commit
-``df759be``, while other jobs kept the five-minute load average near 22
-on the 8 cores. The whole target took about 4 minutes, set by
-``prs_rxq``. It has not been timed on a quiet machine.
+The runtimes are those of one ``make formal FORMAL_JOBS=2`` on commit
+``4f89591``, which took 59 s in all.
 
 Properties
 ----------

@@ -56,7 +56,7 @@ hyperframe boundary.
 Ports, frames and registers are specified in the interface chapter. The
 test plan lists the test that reaches each feature and corner case.
 
-## Layout
+## Repository
 
 | Path | Content |
 |---|---|
@@ -145,16 +145,22 @@ reason in `dv/known_issues.txt`.
 | Latency with long control frames | met, worst 185 and 177 cycles | as above with 1,529-byte VSD segments and 1,518-byte fast C&M frames | `load_full_long`, `make test` |
 | Latency with the consecutive phases of the register chapter's example | missed, worst 219 cycles, 11 of 2,277 packets per port above 200 | N_bf 28, every control flow, GUARD 85 | `load_full`, `make test` |
 | Latency of the interface chapter's placement example | missed, worst 389 cycles, 41 of 406 packets above 200 | two links on port 0, two 1,200-bit containers each at N_bf 10, 1,529-byte VSD segments, GUARD 200 | `load_example_n10`, `make test` |
-| Latency, other loads | met, worst 47 to 163 cycles | jitter, burst, cross-port, segment and method 1 loads | `make test` |
+| Latency, other loads | met, worst 47 to 163 cycles | loads with delay variation, a 40 us hold, both ports per link, control segments and method 1 blocks | `load_jitter`, `load_burst`, `load_cross`, `load_segments`, `load_m1_blocks`, `make test` |
 | Playout writer period at 64, 256 and 1,500-byte packets | 16.9, 40.4 and 198.9 cycles against port intervals of 20.6, 55.9 and 284.8 | unit bench, packets queued at once, reader running | `unit_pob_rate*`, `make test` |
 | Coverage: 90 % of lines and branches, every cover point | met, lowest unit 98.4 % of lines (reg) and 96.6 % of branches (hdlc), 85 of 86 cover points hit, `c_lev_fco_crc` waived | every test of `dv/tests.txt` | `make coverage` |
 | Formal proofs | 7 of 7 pass, the play-fresh property of the playout window is not in the target | reduced sizes and depths of the formal chapter | `make formal` |
 | Mutants: 30 rows, at most two waived | 27 killed, M24 shown equivalent by eqy, M18 and M20 waived | mutant table of `dv/mutants/` | `make mutants` |
 | Protocol models under five minutes | pass, 5,358 and 45,594 states under 1 s, pipeline model 672,694 states under 5 min | sizes of the playout chapter | `make model` |
-| Synthesis at 575 MHz | see Synthesis and timing, `cj_link` and `cj_sch` miss WC setup | unit by unit, WC corner | `make synth`, `make timing` |
-| Layout | see Layout, four of five pieces pass | five pieces at full size | `make pnr`, `make -C syn layout-summary-<unit>` |
-| Netlist simulation from X | passed on the `cj_hdlc_egr` netlist of `3164699` | slow C&M transmitter bench | `make -C syn netlist-sim` |
-| CI time: lint, test and elab in ten minutes, all six stages in half an hour | 21.1 min on six cores, of which `make test` 947 s | clean clone, empty HOME | `.ci/run` |
+| Lint and elaboration without warnings, latches, loops or bad nets | pass | whole top level | `make lint`, `make elab` |
+
+### Sign-off
+
+| Target | Figure | Configuration | Measured by |
+|---|---|---|---|
+| Synthesis and timing at 575 MHz with no negative slack | missed, `cj_link` -1.0 ps on 70 endpoints and `cj_sch` -15.1 ps on 4, other units met (Synthesis and timing below) | unit by unit, WC corner, after buffering | `make synth`, `make timing` |
+| Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | four of five pieces pass, `cj_prs_rxq` fails BC hold at -7.6 ps (Layouts below) | five pieces at full size | `make pnr`, `make -C syn layout-summary-<unit>` |
+| Netlist simulation from X, control outputs known after reset | passed on the `cj_hdlc_egr` netlist of `3164699` | slow C&M transmitter bench | `make -C syn netlist-sim` |
+| CI time: lint, test and elab in ten minutes, all six stages in half an hour | 21.1 min on six cores, of which `make test` 947 s (stages below) | clean clone, empty HOME | `.ci/run` |
 
 ### Synthesis and timing
 
@@ -184,7 +190,7 @@ levels). The hierarchical block netlist (`make -C syn synth-top-hier`) has
 not been assembled from netlists of one RTL commit, so there is no
 whole-block figure.
 
-### Layout
+### Layouts
 
 `make pnr` lays out the pieces below at full size, because `cj_link`,
 `cj_sch`, `cj_prs` and `cj_reg` are each well over 40,000 cells. Every signal
