@@ -361,8 +361,8 @@ requeue returns the newest taken entry with its stamp, and that a port never
 takes an AxC packet while another link it carries has held an older head
 since the pick.
 
-The token buckets of the AxC flows are still refilled but no longer
-charged or read. Shed drains take the AxC head of the link when it is
+The token buckets of the AxC flows are refilled but neither charged nor
+read, because AxC packets leave in close order. Shed drains take the AxC head of the link when it is
 valid and otherwise the lowest control flow with a queued frame. A core
 reset clears the pointers with the flow queues. No other reset reaches the
 scheduler.
@@ -370,34 +370,32 @@ scheduler.
 Guard band
 ----------
 
-The guard band keeps long non-AxC frames out of the way of AxC packets. The
-first design held such a frame until a stretch as long as the whole frame
-had no AxC close. With two 10 Gb/s links on a 25 Gb/s port at 256-byte
-payloads the AxC packets take 131 of the 149.7 cycles of a basic frame, so a
-283-cycle stretch for a 1518-byte frame never opened. Every long frame was
-then forced out by its maximum wait, and an AxC packet that fell due just
-after it waited up to 283 cycles against a budget of 200.
+The guard band keeps long non-AxC frames out of the way of AxC packets. An
+AxC packet may wait up to S cycles behind a non-AxC frame, so the frame may
+start up to S cycles before the next close. Waiting for a stretch as long as
+the whole frame does not work: with two 10 Gb/s links on a 25 Gb/s port at
+256-byte payloads the AxC packets take 131 of the 149.7 cycles of a basic
+frame, so a 283-cycle stretch for a 1518-byte frame never opens, and every
+long frame would leave at its maximum wait.
 
-We now guard on AxC slack instead. An AxC packet may wait up to S cycles
-behind a non-AxC frame, so the frame may start up to S cycles before the next
-close instead of a whole frame time before it. Software places the packets
-so that each port keeps gaps of at least the longest frame less S, and the
-commit check refuses placements that may not. The check assumes the worst
-relative position of the runs of different links, because their packet grids
-follow their own activation labels and framers.
+Software places the packets so that each port keeps gaps of at least the
+longest frame less S, and the commit check refuses placements that may not.
+The check assumes the worst relative position of the runs of different
+links, because their packet grids follow their own activation labels and
+framers.
 
-The check first charged every VSD and Ctrl_AxC flow at 1529 bytes and every
-fast C&M flow at 1518 bytes, whatever their configuration. Two 10 Gb/s links
-of 32 containers on a port at N_bf 28 leave about 63 cycles of free time per
-packet period, and two gaps for a 1529-byte frame need 267 at GUARD 200, so
-that load was refused even with short control frames. The check now charges
-each enabled flow with the longest frame that its own fields allow. VSD and
-Ctrl_AxC frames follow from K_hf, V and the segment size, and fast C&M
-frames from the ingress policer burst, because a frame longer than the
-burst never gets the tokens it needs. At the same time the per-packet charge
-came down from 11 beats to 7 for packets above 280 bits, and the maximum
-wait of the control flows now grows with the number of flows whose frames
-do not fit the slack.
+The check charges each enabled flow with the longest frame that its own
+fields allow. VSD and Ctrl_AxC frames follow from K_hf, V and the segment
+size, and fast C&M frames from the ingress policer burst, because a frame
+longer than the burst never gets the tokens it needs. A packet above 280
+bits is charged 7 beats of overhead and a padded one 11. Charging every
+VSD and Ctrl_AxC flow at 1529 bytes and every fast C&M flow at 1518 would
+refuse two 10 Gb/s links of 32
+containers on a port at N_bf 28 even with short control frames, because they
+leave about 63 cycles of free time per packet period against the 267 that
+two gaps for a 1529-byte frame need at GUARD 200. The maximum wait of the
+control flows grows with the number of flows whose frames do not fit the
+slack.
 
 What the scheduler keeps for this:
 

@@ -261,9 +261,9 @@ once and the reader running (``unit_pob_rate256``, ``unit_pob_rate1500``,
      - 55.9 cycles
      - 49.8 cycles
 
-The one-packet-at-a-time writer took about 61 cycles at 256 bytes. After a
-40 us hold of a 10 Gb/s link the burst arrives at port rate (one packet
-every 55.9 cycles), and the writer now stays ahead of it. In ``unit_pob``
+A writer that took one packet at a time would need about 61 cycles at 256
+bytes. After a 40 us hold of a 10 Gb/s link the burst arrives at port rate
+(one packet every 55.9 cycles), and the pipelined writer stays ahead of it. In ``unit_pob``
 at most two packets (608 bytes) wait at the port during that burst.
 
 The ring RAM has room for this. At 10 Gb/s a link needs at most about 0.68
