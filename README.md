@@ -97,7 +97,7 @@ alone, and only the full size is simulated.
 
 ## Running
 
-CI runs `.ci/run`, which installs scapy into a virtual environment, runs
+CI runs `.ci/run`, which installs what the checks need, runs
 `make lint elab` beside `make test`, then `make coverage`, `make formal` and
 `make mutants`, and prints the wall and processor time of each stage. A stage
 that fails fails CI. Build output goes to `BUILD` (default `build/`), and
@@ -226,9 +226,10 @@ time.
   miss the target (`load_full`, `load_full_cross`, `load_example_n10`, and
   `load_full_nbf48_g200` of `make test-long`).
 - The random load seeds check a looser latency bound than 200 cycles,
-  because their framers are not aligned. A lone AxC packet can reach the
-  port 51 cycles after its closing beat, against the 48 cycles of the
-  interface chapter, which has not been analysed.
+  because their framers are not aligned.
+- A lone AxC packet can reach the port up to 51 cycles after its closing
+  beat, against the 48 cycles of the interface chapter. The cause has not
+  been analysed.
 - Under close order the AxC token buckets are refilled but never read, so
   the FLOW rate words apply to the control flows only.
 - The port gap check cannot see a commit of another link, so software
@@ -241,7 +242,8 @@ time.
   slots cannot keep up with a port, because the writer sets at most four
   slots per cycle.
 - One link's 1,500-byte AxC packets arriving back to back on both ports can
-  fill the receive buffers.
+  fill the receive buffers, and frames of every link on those ports are then
+  dropped as RX_OVERFLOW.
 - Slow C&M reassembly has 32 numbers and `floor((16384 - L)/P_cm)` places,
   so more than 31 segments in 40 us, or a run of short frames at a large
   `P_cm` behind a late segment, drops the frame in progress. `P_cm` changes
