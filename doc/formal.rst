@@ -281,8 +281,8 @@ FIFO order, the requeue at the head and the data of ``a_first_data``.
 ``a_queue_no_loss`` checks that a flow's ``nonempty`` flag equals the model
 holding a descriptor, so no descriptor is lost and no flow shows one it
 does not hold. The descriptor in the input register is not yet queued in
-either. Both are bound in ``tb_top`` on every link and have not yet run in
-a ``tb_top`` test.
+either. Both are bound in ``tb_top`` on every link, so every top-level
+test runs them, and in ``tb_sch_order``.
 
 Playout window
 --------------
