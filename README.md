@@ -117,7 +117,7 @@ that fails fails CI. Build output goes to `BUILD` (default `build/`), and
 | `make timing` | WC setup timing of the unit netlists after buffering (outside CI) | as `make synth` |
 | `make pnr` | the stock flow to a routed layout for every unit of `PNR_UNITS` (outside CI) | as `make synth` |
 | `make -C syn layout-summary-<unit>` | reads a finished layout and fails on a missing figure, an unrouted net, a router DRC violation, negative setup or hold slack at WC or BC, or a port without both delays | as `make synth` |
-| `make -C syn netlist-sim` | Icarus run of the slow C&M transmitter bench on the RTL and on the `cj_hdlc_egr` netlist | iverilog, a netlist from `make synth` |
+| `make -C syn netlist-sim` | Icarus run of the slow C&M transmitter bench on the RTL and on the `cj_hdlc_egr` netlist | iverilog, the ASAP7 cell models in `FLOW_HOME`, the `cj_hdlc_egr` netlist of `make -C syn synth-cj_hdlc_egr SYNTH_UNITS=cj_hdlc_egr` |
 
 `make regs` rewrites the register header, the RTL register map and the
 testbench constants from the register table, and `make ram-macros` checks
