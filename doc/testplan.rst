@@ -537,8 +537,8 @@ Feature tests
 -------------
 
 Every unit is in place and every link instance carries both directions. The
-table lists the tests of ``dv/tests.txt`` that check each feature, beyond
-the requirement cases above.
+table lists the tests that check each feature, beyond the requirement cases
+above. The feature text says where a test belongs to ``make test-long``.
 
 .. list-table::
    :header-rows: 1
