@@ -467,7 +467,8 @@ Protocol models
 ---------------
 
 Two Murphi models sit in ``model/``, and ``make model`` runs them with a
-limit of five minutes each.
+limit of five minutes each. The times below are of one run with two
+verifier threads (``RUMUR="rumur --threads 2"``).
 
 ``pob_msgs.m`` covers the messages of one flow with positions modulo 16, a
 window of 3, packets of 2 basic frames (and 1 in a second run), two packets in
@@ -509,7 +510,7 @@ after ``f - 1`` and the next one.
      - under 1 s
    * - ``pob_pipe`` (P 12, two threads)
      - 672,694
-     - 128 s to 250 s, by machine load
+     - 48 s
 
 Left out: several flows, the control flows, the validity banks and the
 old-bank cut in the pipeline model, restarts of the window in both models,

@@ -148,9 +148,9 @@ reason in `dv/known_issues.txt`.
 | Latency, other loads | met, worst 47 to 163 cycles | loads with delay variation, a 40 us hold, both ports per link, control segments and method 1 blocks | `load_jitter`, `load_burst`, `load_cross`, `load_segments`, `load_m1_blocks`, `make test` |
 | Playout writer period at 64, 256 and 1,500-byte packets | 16.9, 40.4 and 198.9 cycles against port intervals of 20.6, 55.9 and 284.8 | unit bench, packets queued at once, reader running | `unit_pob_rate*`, `make test` |
 | Coverage: 90 % of lines and branches, every cover point | met, lowest unit 98.4 % of lines (reg) and 96.6 % of branches (hdlc), 85 of 86 cover points hit, `c_lev_fco_crc` waived | every test of `dv/tests.txt` | `make coverage` |
-| Formal proofs | 7 of 7 pass, the play-fresh property of the playout window is not in the target | reduced sizes and depths of the formal chapter | `make formal` |
+| Formal proofs | 7 of 7 pass in 59 s with two jobs, the play-fresh property of the playout window is not in the target | reduced sizes and depths of the formal chapter | `make formal` |
 | Mutants: 30 rows, at most two waived | 27 killed, M24 shown equivalent by eqy, M18 and M20 waived | mutant table of `dv/mutants/` | `make mutants` |
-| Protocol models under five minutes | pass, 5,358 and 45,594 states under 1 s, pipeline model 672,694 states under 5 min | sizes of the playout chapter | `make model` |
+| Protocol models under five minutes | pass, message model 5,358 and 45,594 states under 1 s, pipeline model 672,694 states in 48 s | sizes of the playout chapter, two verifier threads | `make model` |
 | Lint and elaboration without warnings, latches, loops or bad nets | pass | whole top level | `make lint`, `make elab` |
 
 ### Sign-off
