@@ -569,8 +569,8 @@ summary and fails. A layout that misses a requirement gets its summary with
 the reasons on its last line, and the target fails. The supply ports
 ``VDD`` and ``VSS`` of the power grid are left out of the port check.
 
-Pin placement fits at ``CORE_UTILIZATION`` 40 for the pieces of
-``cj_link``. ``cj_prs`` alone does not, because its 9,863 pins need a die
+Pin placement fits at ``CORE_UTILIZATION`` 40 for every unit of
+``PNR_UNITS``. ``cj_prs`` whole does not, because its 9,863 pins need a die
 perimeter of 947 um. A layout of ``cj_hdlc_egr`` takes about four hours on
 two cores, most of it in detailed routing at a peak of about 10 GB, and the
 other pieces one to one and a half hours.
