@@ -261,9 +261,9 @@ once and the reader running (``unit_pob_rate256``, ``unit_pob_rate1500``,
      - 55.9 cycles
      - 49.8 cycles
 
-The one-packet-at-a-time writer took about 61 cycles at 256 bytes. After a
-40 us hold of a 10 Gb/s link the burst arrives at port rate (one packet
-every 55.9 cycles), and the writer now stays ahead of it. In ``unit_pob``
+A writer that took one packet at a time would need about 61 cycles at 256
+bytes. After a 40 us hold of a 10 Gb/s link the burst arrives at port rate
+(one packet every 55.9 cycles), and the pipelined writer stays ahead of it. In ``unit_pob``
 at most two packets (608 bytes) wait at the port during that burst.
 
 The ring RAM has room for this. At 10 Gb/s a link needs at most about 0.68
@@ -467,7 +467,8 @@ Protocol models
 ---------------
 
 Two Murphi models sit in ``model/``, and ``make model`` runs them with a
-limit of five minutes each.
+limit of five minutes each. The times below are of one run with two
+verifier threads (``RUMUR="rumur --threads 2"``).
 
 ``pob_msgs.m`` covers the messages of one flow with positions modulo 16, a
 window of 3, packets of 2 basic frames (and 1 in a second run), two packets in
@@ -509,7 +510,7 @@ after ``f - 1`` and the next one.
      - under 1 s
    * - ``pob_pipe`` (P 12, two threads)
      - 672,694
-     - 128 s to 250 s, by machine load
+     - 48 s
 
 Left out: several flows, the control flows, the validity banks and the
 old-bank cut in the pipeline model, restarts of the window in both models,
