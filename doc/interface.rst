@@ -1059,13 +1059,26 @@ is 1497.4 cycles. With phases 0 and 2 on each link, each run is charged
 585.2 cycles and the free time is 327.0 cycles. The longest non-AxC frame
 (here a 1529-byte VSD segment, 285.7 cycles) with A = 200 and S = 152 needs
 gaps of 133.7 cycles, and two of them fit, so the commit is accepted. If the framers are
-aligned and the second link uses phases 4 and 6, container 0 of link 1
-closes 229.4 cycles after container 1 of link 0, whose packet takes 285.7
-cycles of port time, so a packet can wait 53.6 cycles for another and A must
-be 142 or less. With A = 200 this placement misses the target
-(``load_example_n10``). If they are not aligned, a packet can
-wait up to one run (585.2 cycles) behind the other link, and the target
-cannot be met with packets this long.
+aligned and the second link uses phases 4 and 6, the beat that closes
+container 0 of link 1 comes 232.1 cycles after the one that closes container
+1 of link 0, whose packet takes 285.7 cycles of port time. A packet can
+therefore wait 53.6 cycles for another, and the GUARD rule of the register
+chapter gives A = 142. At A = 200 a packet can leave up to 257.3 cycles
+after its close, so this placement breaks the GUARD rule and misses the
+target (``load_example_n10``).
+
+At A = 142 the slack S is 94 cycles, and the VSD segment needs gaps of
+191.7 cycles. Two of them do not fit into the free time of 327.0 cycles,
+and no placement of these containers leaves more than 351.7 cycles (both
+packets of a link on one phase), so the second link is refused with
+PORT_GAP (``load_example_n10_rule``). With non-AxC frames of at most 1372
+bytes the two gaps fit at A = 142. ``load_example_n10_short`` runs this
+placement at A = 142 with 1229-byte VSD segments and 1218-byte fast C&M
+frames.
+
+If the framers are not aligned, a packet can wait up to one run (585.2
+cycles) behind the other link, and the target cannot be met with packets
+this long.
 
 A non-AxC frame that does not fit into any gap is forced out by its maximum
 wait, and AxC packets behind it can then miss the latency target. This

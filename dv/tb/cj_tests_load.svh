@@ -63,6 +63,7 @@
   real    ld_lat_wait[2];             // longest AxC wait W behind other AxC packets
   bit     ld_unaligned;               // framers not aligned, so runs of different links can meet
   bit     ld_guard_rule;              // GUARD set by the software rule
+  bit     ld_expect_refusal;          // the port gap check refuses the load, which passes
   longint ld_rate_from = -1;
   longint ld_rate_to = -1;
   bit     ld_trace;                   // log every frame on the ports
@@ -1426,9 +1427,16 @@
 
   // The placement example of the interface chapter: two links on port 0,
   // each with two 1200-bit containers at N_bf 10, on phases 0 and 2 and on
-  // phases 4 and 6, with 1529-byte VSD segments and GUARD 200. The chapter
-  // accepts it and states that no AxC packet waits for another.
-  function automatic void setup_example();
+  // phases 4 and 6, with 1529-byte VSD segments and 1514-byte fast C&M
+  // frames. The chapter example sets GUARD 200.
+  // With the GUARD rule (variant "rule") W is 53.6 cycles and one beat 3.74,
+  // so GUARD is 142 and S 94. Gaps of 285.7 - 94 = 191.7 cycles are then
+  // needed twice, against a free time of 327.0, and no placement leaves more
+  // than 1497.4 - 2 * 572.9 = 351.7, so link 1 is refused with PORT_GAP.
+  // Variant "short" keeps GUARD 142 and cuts VSD segments to 1200 bytes and
+  // fast C&M frames to 1218 bytes with a burst of 1218, so C_max is 231.2
+  // and two gaps need 274.4 of the 327.0 cycles.
+  function automatic void setup_example(string variant);
     for (int l = 0; l < 2; l++) begin
       link_cfg c = cfg[l];
       full_link(l, 10, 30, 46, 26);
@@ -1441,15 +1449,22 @@
       axc_flow(l, 0, 1200, 0, 4 * l, 0, 0);
       axc_flow(l, 1, 1200, 1200, 4 * l + 2, 1, 1);
       ld_fcm_frames[l] = 2;
+      if (variant == "short") begin
+        c.seg_bytes[32] = 1200;
+        c.fcm_burst = 1218;
+      end
     end
-    ld_fcm_bytes = 1514;
+    ld_fcm_bytes = (variant == "short") ? 1214 : 1514;
     ld_links = 2;
     ld_min_compared = 512;
     ld_phase_hf = '{1, 3, 1, 0};
     ld_figures = 1;
     ld_all_flow_counters = 1;
-    mdl_guard = 200;
-    ld_guard_rule = 1;
+    ld_expect_refusal = variant == "rule";
+    if (variant == "") begin
+      mdl_guard = 200;
+      ld_guard_rule = 1;
+    end else ld_guard_by_rule(1);
   endfunction
 
   function automatic void print_figures(longint span);
@@ -1498,6 +1513,16 @@
     end
   endfunction
 
+  // Frames the guard let go at their maximum wait, for the latency analysis
+  task automatic print_tx_held();
+    for (int p = 0; p < 2; p++) begin
+      bit [31:0] value;
+      if (ld_lat_pkts[p] == 0) continue;
+      port_counter(p, PEV_TX_HELD, value);
+      $display("port %0d: TX_HELD %0d", p, value);
+    end
+  endtask
+
   task automatic ld_check_refusal(int refused_link);
     link_cfg others[$];
     bit [31:0] status;
@@ -1509,7 +1534,11 @@
       if (expect_code != 0 ? (!status[2] || status[7:4] != expect_code) : status[2]) begin
         fail($sformatf("link %0d: STATUS 0x%03x, the model predicts reason %0d", l, status, expect_code));
       end
-      if (expect_code != 0) begin
+      if (expect_code != 0 && ld_expect_refusal) begin
+        $display("link %0d: refused with reason %0d at GUARD %0d as expected (port gap margin %0.1f cycles, free %0.1f, gaps need %0.1f)",
+                 l, expect_code, mdl_guard, margin, gap_free, gap_need);
+        if (expect_code != 11) fail($sformatf("link %0d: reason %0d, expected PORT_GAP", l, expect_code));
+      end else if (expect_code != 0) begin
         fail($sformatf("link %0d: refused with reason %0d at GUARD %0d as the model predicts (port gap margin %0.1f cycles, free %0.1f, gaps need %0.1f), so no figure is measured",
                        l, expect_code, mdl_guard, margin, gap_free, gap_need));
       end
@@ -1570,7 +1599,9 @@
       "burst": setup_burst();
       "segments": setup_segments();
       "cross_short": setup_cross();
-      "example": setup_example();
+      "example": setup_example("");
+      "example_rule": setup_example("rule");
+      "example_short": setup_example("short");
       "b40": setup_b40();
       "b40_draw": begin
         ld_b40_draw = 1;
@@ -1592,6 +1623,10 @@
       int refused_link = ld_first_refusal();
       if (refused_link >= 0) begin
         ld_check_refusal(refused_link);
+        return;
+      end
+      if (ld_expect_refusal) begin
+        fail("every commit accepted, the port gap check predicts a refusal");
         return;
       end
     end
@@ -1638,6 +1673,7 @@
 
     if (ld_figures) print_figures(span);
     print_latency();
+    if (ld_lat_on) print_tx_held();
     for (int l = 0; l < ld_links; l++) begin
       check_load_link(l, ld_min_compared, ld_fcm_frames[l]);
       running[l] = 1;
@@ -1760,6 +1796,8 @@
       "load_m1_k13": test_load_m1_end(13);
       "load_m1_k15": test_load_m1_end(15);
       "load_example_n10": load_test("example");
+      "load_example_n10_rule": load_test("example_rule");
+      "load_example_n10_short": load_test("example_short");
       default: found = 0;
     endcase
   endtask
