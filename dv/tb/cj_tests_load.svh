@@ -279,6 +279,7 @@
   int ld_scm_frames[4];
   bit ld_short_port[2];               // the port carries slow C&M as its only non-AxC flow
   int ld_draws_refused;
+  bit ld_place_rule;                  // every port follows the placement rule and GUARD the rule
   localparam real LD_GAP_MARGIN = 8.0;  // cycles kept from the port gap boundary in a draw
 
   // Latency allowance of a packet before the playout reader needs it: the
@@ -401,6 +402,7 @@
     int slots[32];
     bit fill;
     bit short_frames;
+    bit shared;
     c.beat_bytes = $urandom_range(1, 8);
     c.cwb = $urandom_range(1, imin(20, 149 * c.beat_bytes / 16));
     if (ld_b40_draw && l == 0) begin
@@ -499,9 +501,22 @@
       default: c.nbf = $urandom_range(1, cap);
     endcase
     // Half the time the second link of a port takes the N_bf of the first, which halves the gaps the check asks for
-    for (int j = 0; j < l; j++) begin
-      if (cfg[j].port_pri == c.port_pri && $urandom_range(0, 1)) c.nbf = imin(cap, cfg[j].nbf);
+    if (!ld_place_rule) begin
+      for (int j = 0; j < l; j++) begin
+        if (cfg[j].port_pri == c.port_pri && $urandom_range(0, 1)) c.nbf = imin(cap, cfg[j].nbf);
+      end
     end
+
+    // The placement rule keeps the runs of a port apart only on one packet
+    // grid, so every link of a port takes the N_bf of the first
+    for (int j = 0; j < l && ld_place_rule && !shared; j++) begin
+      if (cfg[j].port_pri == c.port_pri) begin
+        if (cfg[j].nbf > cap) return -1;
+        c.nbf = cfg[j].nbf;
+        shared = 1;
+      end
+    end
+    if (shared && ld_wire_bytes(l) > ld_wire_budget(c.port_pri)) return -1;
     while (c.nbf < cap && ld_wire_bytes(l) > ld_wire_budget(c.port_pri)) c.nbf++;
     if (ld_b40_draw && l == 0) c.nbf = 50;
     transit = ld_transit_bf(jitter);
@@ -513,7 +528,7 @@
         if (c.flow_en[f]) ctrl_bytes += (c.ring_hf[f] * c.vbytes[f] + 7) / 8 * 8;
       end
       ring_max = imin(1024, (65536 - ctrl_bytes - 8 * count) * 8 / sum_nc);
-      if (ring_max >= c.nbf + transit + 8 || c.nbf == 1) break;
+      if (ring_max >= c.nbf + transit + 8 || c.nbf == 1 || shared) break;
       c.nbf = imax(1, c.nbf / 2);
     end
     if (ring_max < c.nbf + transit + 8) return -1;
@@ -526,13 +541,17 @@
       c.delay = 17939;
     end
     // Phases within a random stretch of the period, from one phase for all to any phase
-    case ($urandom_range(0, 2))
-      0: spread = 0;
-      1: spread = $urandom_range(0, (c.nbf - 1) / 4);
-      default: spread = $urandom_range(0, c.nbf - 1);
-    endcase
-    base = $urandom_range(0, c.nbf - 1 - spread);
-    for (int a = 0; a < 32; a++) if (c.axc_en[a]) c.axc_phase[a] = base + $urandom_range(0, spread);
+    if (ld_place_rule) begin
+      if (!ld_place_link(l)) return -1;
+    end else begin
+      case ($urandom_range(0, 2))
+        0: spread = 0;
+        1: spread = $urandom_range(0, (c.nbf - 1) / 4);
+        default: spread = $urandom_range(0, c.nbf - 1);
+      endcase
+      base = $urandom_range(0, c.nbf - 1 - spread);
+      for (int a = 0; a < 32; a++) if (c.axc_en[a]) c.axc_phase[a] = base + $urandom_range(0, spread);
+    end
     if (ld_b40_draw && l == 0) for (int a = 0; a < 11; a++) c.axc_phase[a] = 36;
 
     // Distinct flow_ids on the wire
@@ -550,16 +569,122 @@
     return sum_nc;
   endfunction
 
-  // Redraws link l until the model accepts its commit after the links in others
+  // PLACEMENT RULE
+  // A close at t with port time length keeps clear of every close placed on
+  // the port, around the packet period, by the port time of the earlier
+  // packet and two beats. A beat that straddles two basic frames moves a
+  // close by up to one beat against its offset in the basic frame, in
+  // either direction, so two beats keep W at zero.
+  function automatic bit ld_close_clear(real t, real length, real beat, real period, real close_at[$], real busy[$]);
+    foreach (close_at[i]) begin
+      real d = t - close_at[i];
+      while (d < 0) d += period;
+      while (d >= period) d -= period;
+      if (d < busy[i] + 2 * beat || period - d < length + 2 * beat) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Phases of link l, earliest close first, from its share of the packet
+  // period onwards. The links of a port drawn before it are already placed.
+  function automatic bit ld_place_link(int l);
+    link_cfg c = cfg[l];
+    int p = c.port_pri;
+    real bf = gap_bf_cycles();
+    real period = c.nbf * bf;
+    real beat = bf * c.beat_bytes / (16 * c.cwb);
+    real close_at[$];
+    real busy[$];
+    bit placed[32];
+    int index = 0;
+    int from;
+    int left = 0;
+
+    // Closes of the links already on the port
+    for (int j = 0; j < l; j++) begin
+      if (cfg[j].port_pri != p) continue;
+      index++;
+      beat = (bf * cfg[j].beat_bytes / (16 * cfg[j].cwb) > beat) ? bf * cfg[j].beat_bytes / (16 * cfg[j].cwb) : beat;
+      for (int a = 0; a < 32; a++) begin
+        if (!cfg[j].axc_en[a]) continue;
+        close_at.push_back(cfg[j].axc_phase[a] * bf + ld_close_offset(j, a));
+        busy.push_back(ld_axc_time(j, a, p));
+      end
+    end
+    from = index * c.nbf / ld_links_on(p);
+
+    // Earliest clear close among the containers left
+    for (int a = 0; a < 32; a++) left += c.axc_en[a];
+    while (left > 0) begin
+      int pick = -1;
+      int pick_phase = 0;
+      real pick_at = 0;
+      for (int a = 0; a < 32; a++) begin
+        if (!c.axc_en[a] || placed[a]) continue;
+        for (int phase = from; phase < c.nbf; phase++) begin
+          real t = phase * bf + ld_close_offset(l, a);
+          if (pick >= 0 && t >= pick_at) break;
+          if (ld_close_clear(t, ld_axc_time(l, a, p), beat, period, close_at, busy)) begin
+            pick = a;
+            pick_phase = phase;
+            pick_at = t;
+            break;
+          end
+        end
+      end
+      if (pick < 0) return 0;
+      c.axc_phase[pick] = pick_phase;
+      placed[pick] = 1;
+      close_at.push_back(pick_at);
+      busy.push_back(ld_axc_time(l, pick, p));
+      from = pick_phase;
+      left--;
+    end
+    return 1;
+  endfunction
+
+  // GUARD by the rule for the first links links
+  function automatic int ld_rule_guard(int links);
+    int saved = ld_links;
+    real worst = 0;
+    ld_links = links;
+    for (int p = 0; p < 2; p++) begin
+      real wait_beat = ld_close_wait(p, -1) + ld_beat_cycles(p);
+      if (wait_beat > worst) worst = wait_beat;
+    end
+    ld_links = saved;
+    return imax(0, LD_LAT_TARGET - $rtoi($ceil(worst)));
+  endfunction
+
+  // Commits of links 0 to last in order, each against the ones before it
+  function automatic bit ld_commits_pass(int last);
+    link_cfg others[$];
+    for (int j = 0; j <= last; j++) begin
+      if (commit_reason(cfg[j], 0, 0, 0, 0, 0, 0, others) != 0) return 0;
+      if (cfg[j].ing_en && port_gap_margin(cfg[j], others) < LD_GAP_MARGIN) return 0;
+      others.push_back(cfg[j]);
+    end
+    return 1;
+  endfunction
+
+  // Redraws link l until the model accepts its commit after the links in
+  // others. Under the placement rule GUARD follows the links drawn so far,
+  // and a lower GUARD can refuse an earlier link, so every link is checked.
   function automatic bit rand_link_legal(int l, link_cfg others[$]);
+    int guard = mdl_guard;
     for (int attempt = 0; attempt < 400; attempt++) begin
       cfg[l] = new(l);
+      mdl_guard = guard;
       if (rand_link(l, 0) >= 0) begin
         cfg[l].alloc_rings();
-        if (commit_reason(cfg[l], 0, 0, 0, 0, 0, 0, others) == 0 && (!cfg[l].ing_en || port_gap_margin(cfg[l], others) >= LD_GAP_MARGIN)) return 1;
+        if (ld_place_rule) begin
+          mdl_guard = ld_rule_guard(l + 1);
+          if (ld_commits_pass(l)) return 1;
+        end else if (commit_reason(cfg[l], 0, 0, 0, 0, 0, 0, others) == 0 && (!cfg[l].ing_en || port_gap_margin(cfg[l], others) >= LD_GAP_MARGIN)) return 1;
       end
       ld_draws_refused++;
     end
+    mdl_guard = guard;
     return 0;
   endfunction
 
@@ -1278,6 +1403,7 @@
     process::self().srandom(seed);
     $display("seed %0d", seed);
     ld_check_underrun = 1;
+    ld_place_rule = !ld_b40_draw;
     foreach (ld_short_port[p]) ld_short_port[p] = $urandom_range(0, 3) == 0;
     ld_draw_ports($urandom_range(0, 1));
     // Links are committed in order, so each draw must pass the check with the
@@ -1295,6 +1421,7 @@
             return;
           end
           ld_draw_ports(restart < 5 && $urandom_range(0, 1));
+          mdl_guard = LD_LAT_TARGET;
           l = -1;
         end
       end
@@ -1305,6 +1432,7 @@
         return;
       end
       ld_draw_ports(restart < 5 && $urandom_range(0, 1));
+      mdl_guard = LD_LAT_TARGET;
     end
     for (int l = 0; l < 4; l++) begin
       longest = imax(longest, cfg[l].delay);
@@ -1317,7 +1445,12 @@
              ld_draws_refused, restart, ld_short_port[0], ld_short_port[1], ld_links_on(0), ld_links_on(1));
     ld_links = 4;
     ld_min_compared = 256;
-    ld_unaligned = 1;
+
+    // The framers start in one cycle, so their packet grids are aligned. The
+    // earlier single draw around the B 40 link keeps its own phases.
+    ld_unaligned = !ld_place_rule;
+    ld_guard_rule = ld_place_rule;
+    if (ld_place_rule) $display("GUARD %0d by the software rule", mdl_guard);
     // The egress plays at least L hyperframes after the delay, so that the
     // first L, which have no control source, are all counted lost
     ld_phase_hf = '{1, 2 + longest / (bf_period_milli * HF_BF / 1000), 1 + lag, 0};
