@@ -1727,6 +1727,7 @@
     longint span;
     longint live_bf[4];
     bit [3:0] running = 0;
+    int fcm_words;
     case (kind)
       "rand": setup_rand();
       "burst": setup_burst();
@@ -1780,9 +1781,19 @@
       while (ingress_bf_count[l] < live_bf[l]) @(posedge clk);
       scm_enable[l] = cfg[l].flow_en[34];
       if (kind == "rand" || kind == "b40_draw") ld_queue_scm(l, 2);
+
+      // The guard can hold a fast C&M frame while the next ones queue behind
+      // it, and the port then sends them back to back. Random frames of a
+      // link are therefore sized to fit the 256 words of the FIFO toward the
+      // framer together, so that none counts FCO_OVERFLOW.
+      fcm_words = 256;
       for (int i = 0; i < ld_fcm_frames[l]; i++) begin
-        fcm_send(l, 48'h02_BB_00_00_00_01, cfg[l].fsa,
-                 (ld_fcm_bytes > 0) ? ld_fcm_bytes : $urandom_range(60, imin(ld_fcm_max, cfg[l].fcm_burst - 4)));
+        int most = imin(ld_fcm_max, cfg[l].fcm_burst - 4);
+        int size;
+        if (kind == "rand") most = imin(most, (fcm_words - 8 * (ld_fcm_frames[l] - 1 - i)) * 8 - 4);
+        size = (ld_fcm_bytes > 0) ? ld_fcm_bytes : $urandom_range(60, most);
+        fcm_words -= (imax(size, 60) + 4 + 7) / 8;
+        fcm_send(l, 48'h02_BB_00_00_00_01, cfg[l].fsa, size);
       end
     end
     if (ld_impair) begin
