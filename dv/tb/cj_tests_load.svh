@@ -63,6 +63,7 @@
   real    ld_lat_wait[2];             // longest AxC wait W behind other AxC packets
   bit     ld_unaligned;               // framers not aligned, so runs of different links can meet
   bit     ld_guard_rule;              // GUARD set by the software rule
+  bit     ld_expect_refusal;          // the port gap check refuses the load, which passes
   longint ld_rate_from = -1;
   longint ld_rate_to = -1;
   bit     ld_trace;                   // log every frame on the ports
@@ -278,6 +279,7 @@
   int ld_scm_frames[4];
   bit ld_short_port[2];               // the port carries slow C&M as its only non-AxC flow
   int ld_draws_refused;
+  bit ld_place_rule;                  // every port follows the placement rule and GUARD the rule
   localparam real LD_GAP_MARGIN = 8.0;  // cycles kept from the port gap boundary in a draw
 
   // Latency allowance of a packet before the playout reader needs it: the
@@ -400,6 +402,7 @@
     int slots[32];
     bit fill;
     bit short_frames;
+    bit shared;
     c.beat_bytes = $urandom_range(1, 8);
     c.cwb = $urandom_range(1, imin(20, 149 * c.beat_bytes / 16));
     if (ld_b40_draw && l == 0) begin
@@ -498,9 +501,22 @@
       default: c.nbf = $urandom_range(1, cap);
     endcase
     // Half the time the second link of a port takes the N_bf of the first, which halves the gaps the check asks for
-    for (int j = 0; j < l; j++) begin
-      if (cfg[j].port_pri == c.port_pri && $urandom_range(0, 1)) c.nbf = imin(cap, cfg[j].nbf);
+    if (!ld_place_rule) begin
+      for (int j = 0; j < l; j++) begin
+        if (cfg[j].port_pri == c.port_pri && $urandom_range(0, 1)) c.nbf = imin(cap, cfg[j].nbf);
+      end
     end
+
+    // The placement rule keeps the runs of a port apart only on one packet
+    // grid, so every link of a port takes the N_bf of the first
+    for (int j = 0; j < l && ld_place_rule && !shared; j++) begin
+      if (cfg[j].port_pri == c.port_pri) begin
+        if (cfg[j].nbf > cap) return -1;
+        c.nbf = cfg[j].nbf;
+        shared = 1;
+      end
+    end
+    if (shared && ld_wire_bytes(l) > ld_wire_budget(c.port_pri)) return -1;
     while (c.nbf < cap && ld_wire_bytes(l) > ld_wire_budget(c.port_pri)) c.nbf++;
     if (ld_b40_draw && l == 0) c.nbf = 50;
     transit = ld_transit_bf(jitter);
@@ -512,7 +528,7 @@
         if (c.flow_en[f]) ctrl_bytes += (c.ring_hf[f] * c.vbytes[f] + 7) / 8 * 8;
       end
       ring_max = imin(1024, (65536 - ctrl_bytes - 8 * count) * 8 / sum_nc);
-      if (ring_max >= c.nbf + transit + 8 || c.nbf == 1) break;
+      if (ring_max >= c.nbf + transit + 8 || c.nbf == 1 || shared) break;
       c.nbf = imax(1, c.nbf / 2);
     end
     if (ring_max < c.nbf + transit + 8) return -1;
@@ -525,13 +541,17 @@
       c.delay = 17939;
     end
     // Phases within a random stretch of the period, from one phase for all to any phase
-    case ($urandom_range(0, 2))
-      0: spread = 0;
-      1: spread = $urandom_range(0, (c.nbf - 1) / 4);
-      default: spread = $urandom_range(0, c.nbf - 1);
-    endcase
-    base = $urandom_range(0, c.nbf - 1 - spread);
-    for (int a = 0; a < 32; a++) if (c.axc_en[a]) c.axc_phase[a] = base + $urandom_range(0, spread);
+    if (ld_place_rule) begin
+      if (!ld_place_link(l)) return -1;
+    end else begin
+      case ($urandom_range(0, 2))
+        0: spread = 0;
+        1: spread = $urandom_range(0, (c.nbf - 1) / 4);
+        default: spread = $urandom_range(0, c.nbf - 1);
+      endcase
+      base = $urandom_range(0, c.nbf - 1 - spread);
+      for (int a = 0; a < 32; a++) if (c.axc_en[a]) c.axc_phase[a] = base + $urandom_range(0, spread);
+    end
     if (ld_b40_draw && l == 0) for (int a = 0; a < 11; a++) c.axc_phase[a] = 36;
 
     // Distinct flow_ids on the wire
@@ -549,16 +569,122 @@
     return sum_nc;
   endfunction
 
-  // Redraws link l until the model accepts its commit after the links in others
+  // PLACEMENT RULE
+  // A close at t with port time length keeps clear of every close placed on
+  // the port, around the packet period, by the port time of the earlier
+  // packet and two beats. A beat that straddles two basic frames moves a
+  // close by up to one beat against its offset in the basic frame, in
+  // either direction, so two beats keep W at zero.
+  function automatic bit ld_close_clear(real t, real length, real beat, real period, real close_at[$], real busy[$]);
+    foreach (close_at[i]) begin
+      real d = t - close_at[i];
+      while (d < 0) d += period;
+      while (d >= period) d -= period;
+      if (d < busy[i] + 2 * beat || period - d < length + 2 * beat) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Phases of link l, earliest close first, from its share of the packet
+  // period onwards. The links of a port drawn before it are already placed.
+  function automatic bit ld_place_link(int l);
+    link_cfg c = cfg[l];
+    int p = c.port_pri;
+    real bf = gap_bf_cycles();
+    real period = c.nbf * bf;
+    real beat = bf * c.beat_bytes / (16 * c.cwb);
+    real close_at[$];
+    real busy[$];
+    bit placed[32];
+    int index = 0;
+    int from;
+    int left = 0;
+
+    // Closes of the links already on the port
+    for (int j = 0; j < l; j++) begin
+      if (cfg[j].port_pri != p) continue;
+      index++;
+      beat = (bf * cfg[j].beat_bytes / (16 * cfg[j].cwb) > beat) ? bf * cfg[j].beat_bytes / (16 * cfg[j].cwb) : beat;
+      for (int a = 0; a < 32; a++) begin
+        if (!cfg[j].axc_en[a]) continue;
+        close_at.push_back(cfg[j].axc_phase[a] * bf + ld_close_offset(j, a));
+        busy.push_back(ld_axc_time(j, a, p));
+      end
+    end
+    from = index * c.nbf / ld_links_on(p);
+
+    // Earliest clear close among the containers left
+    for (int a = 0; a < 32; a++) left += c.axc_en[a];
+    while (left > 0) begin
+      int pick = -1;
+      int pick_phase = 0;
+      real pick_at = 0;
+      for (int a = 0; a < 32; a++) begin
+        if (!c.axc_en[a] || placed[a]) continue;
+        for (int phase = from; phase < c.nbf; phase++) begin
+          real t = phase * bf + ld_close_offset(l, a);
+          if (pick >= 0 && t >= pick_at) break;
+          if (ld_close_clear(t, ld_axc_time(l, a, p), beat, period, close_at, busy)) begin
+            pick = a;
+            pick_phase = phase;
+            pick_at = t;
+            break;
+          end
+        end
+      end
+      if (pick < 0) return 0;
+      c.axc_phase[pick] = pick_phase;
+      placed[pick] = 1;
+      close_at.push_back(pick_at);
+      busy.push_back(ld_axc_time(l, pick, p));
+      from = pick_phase;
+      left--;
+    end
+    return 1;
+  endfunction
+
+  // GUARD by the rule for the first links links
+  function automatic int ld_rule_guard(int links);
+    int saved = ld_links;
+    real worst = 0;
+    ld_links = links;
+    for (int p = 0; p < 2; p++) begin
+      real wait_beat = ld_close_wait(p, -1) + ld_beat_cycles(p);
+      if (wait_beat > worst) worst = wait_beat;
+    end
+    ld_links = saved;
+    return imax(0, LD_LAT_TARGET - $rtoi($ceil(worst)));
+  endfunction
+
+  // Commits of links 0 to last in order, each against the ones before it
+  function automatic bit ld_commits_pass(int last);
+    link_cfg others[$];
+    for (int j = 0; j <= last; j++) begin
+      if (commit_reason(cfg[j], 0, 0, 0, 0, 0, 0, others) != 0) return 0;
+      if (cfg[j].ing_en && port_gap_margin(cfg[j], others) < LD_GAP_MARGIN) return 0;
+      others.push_back(cfg[j]);
+    end
+    return 1;
+  endfunction
+
+  // Redraws link l until the model accepts its commit after the links in
+  // others. Under the placement rule GUARD follows the links drawn so far,
+  // and a lower GUARD can refuse an earlier link, so every link is checked.
   function automatic bit rand_link_legal(int l, link_cfg others[$]);
+    int guard = mdl_guard;
     for (int attempt = 0; attempt < 400; attempt++) begin
       cfg[l] = new(l);
+      mdl_guard = guard;
       if (rand_link(l, 0) >= 0) begin
         cfg[l].alloc_rings();
-        if (commit_reason(cfg[l], 0, 0, 0, 0, 0, 0, others) == 0 && (!cfg[l].ing_en || port_gap_margin(cfg[l], others) >= LD_GAP_MARGIN)) return 1;
+        if (ld_place_rule) begin
+          mdl_guard = ld_rule_guard(l + 1);
+          if (ld_commits_pass(l)) return 1;
+        end else if (commit_reason(cfg[l], 0, 0, 0, 0, 0, 0, others) == 0 && (!cfg[l].ing_en || port_gap_margin(cfg[l], others) >= LD_GAP_MARGIN)) return 1;
       end
       ld_draws_refused++;
     end
+    mdl_guard = guard;
     return 0;
   endfunction
 
@@ -1277,6 +1403,7 @@
     process::self().srandom(seed);
     $display("seed %0d", seed);
     ld_check_underrun = 1;
+    ld_place_rule = !ld_b40_draw;
     foreach (ld_short_port[p]) ld_short_port[p] = $urandom_range(0, 3) == 0;
     ld_draw_ports($urandom_range(0, 1));
     // Links are committed in order, so each draw must pass the check with the
@@ -1294,6 +1421,7 @@
             return;
           end
           ld_draw_ports(restart < 5 && $urandom_range(0, 1));
+          mdl_guard = LD_LAT_TARGET;
           l = -1;
         end
       end
@@ -1304,6 +1432,7 @@
         return;
       end
       ld_draw_ports(restart < 5 && $urandom_range(0, 1));
+      mdl_guard = LD_LAT_TARGET;
     end
     for (int l = 0; l < 4; l++) begin
       longest = imax(longest, cfg[l].delay);
@@ -1316,7 +1445,12 @@
              ld_draws_refused, restart, ld_short_port[0], ld_short_port[1], ld_links_on(0), ld_links_on(1));
     ld_links = 4;
     ld_min_compared = 256;
-    ld_unaligned = 1;
+
+    // The framers start in one cycle, so their packet grids are aligned. The
+    // earlier single draw around the B 40 link keeps its own phases.
+    ld_unaligned = !ld_place_rule;
+    ld_guard_rule = ld_place_rule;
+    if (ld_place_rule) $display("GUARD %0d by the software rule", mdl_guard);
     // The egress plays at least L hyperframes after the delay, so that the
     // first L, which have no control source, are all counted lost
     ld_phase_hf = '{1, 2 + longest / (bf_period_milli * HF_BF / 1000), 1 + lag, 0};
@@ -1426,9 +1560,16 @@
 
   // The placement example of the interface chapter: two links on port 0,
   // each with two 1200-bit containers at N_bf 10, on phases 0 and 2 and on
-  // phases 4 and 6, with 1529-byte VSD segments and GUARD 200. The chapter
-  // accepts it and states that no AxC packet waits for another.
-  function automatic void setup_example();
+  // phases 4 and 6, with 1529-byte VSD segments and 1514-byte fast C&M
+  // frames. The chapter example sets GUARD 200.
+  // With the GUARD rule (variant "rule") W is 53.6 cycles and one beat 3.74,
+  // so GUARD is 142 and S 94. Gaps of 285.7 - 94 = 191.7 cycles are then
+  // needed twice, against a free time of 327.0, and no placement leaves more
+  // than 1497.4 - 2 * 572.9 = 351.7, so link 1 is refused with PORT_GAP.
+  // Variant "short" keeps GUARD 142 and cuts VSD segments to 1200 bytes and
+  // fast C&M frames to 1218 bytes with a burst of 1218, so C_max is 231.2
+  // and two gaps need 274.4 of the 327.0 cycles.
+  function automatic void setup_example(string variant);
     for (int l = 0; l < 2; l++) begin
       link_cfg c = cfg[l];
       full_link(l, 10, 30, 46, 26);
@@ -1441,15 +1582,22 @@
       axc_flow(l, 0, 1200, 0, 4 * l, 0, 0);
       axc_flow(l, 1, 1200, 1200, 4 * l + 2, 1, 1);
       ld_fcm_frames[l] = 2;
+      if (variant == "short") begin
+        c.seg_bytes[32] = 1200;
+        c.fcm_burst = 1218;
+      end
     end
-    ld_fcm_bytes = 1514;
+    ld_fcm_bytes = (variant == "short") ? 1214 : 1514;
     ld_links = 2;
     ld_min_compared = 512;
     ld_phase_hf = '{1, 3, 1, 0};
     ld_figures = 1;
     ld_all_flow_counters = 1;
-    mdl_guard = 200;
-    ld_guard_rule = 1;
+    ld_expect_refusal = variant == "rule";
+    if (variant == "") begin
+      mdl_guard = 200;
+      ld_guard_rule = 1;
+    end else ld_guard_by_rule(1);
   endfunction
 
   function automatic void print_figures(longint span);
@@ -1498,6 +1646,16 @@
     end
   endfunction
 
+  // Frames the guard let go at their maximum wait, for the latency analysis
+  task automatic print_tx_held();
+    for (int p = 0; p < 2; p++) begin
+      bit [31:0] value;
+      if (ld_lat_pkts[p] == 0) continue;
+      port_counter(p, PEV_TX_HELD, value);
+      $display("port %0d: TX_HELD %0d", p, value);
+    end
+  endtask
+
   task automatic ld_check_refusal(int refused_link);
     link_cfg others[$];
     bit [31:0] status;
@@ -1509,7 +1667,11 @@
       if (expect_code != 0 ? (!status[2] || status[7:4] != expect_code) : status[2]) begin
         fail($sformatf("link %0d: STATUS 0x%03x, the model predicts reason %0d", l, status, expect_code));
       end
-      if (expect_code != 0) begin
+      if (expect_code != 0 && ld_expect_refusal) begin
+        $display("link %0d: refused with reason %0d at GUARD %0d as expected (port gap margin %0.1f cycles, free %0.1f, gaps need %0.1f)",
+                 l, expect_code, mdl_guard, margin, gap_free, gap_need);
+        if (expect_code != 11) fail($sformatf("link %0d: reason %0d, expected PORT_GAP", l, expect_code));
+      end else if (expect_code != 0) begin
         fail($sformatf("link %0d: refused with reason %0d at GUARD %0d as the model predicts (port gap margin %0.1f cycles, free %0.1f, gaps need %0.1f), so no figure is measured",
                        l, expect_code, mdl_guard, margin, gap_free, gap_need));
       end
@@ -1565,12 +1727,15 @@
     longint span;
     longint live_bf[4];
     bit [3:0] running = 0;
+    int fcm_words;
     case (kind)
       "rand": setup_rand();
       "burst": setup_burst();
       "segments": setup_segments();
       "cross_short": setup_cross();
-      "example": setup_example();
+      "example": setup_example("");
+      "example_rule": setup_example("rule");
+      "example_short": setup_example("short");
       "b40": setup_b40();
       "b40_draw": begin
         ld_b40_draw = 1;
@@ -1594,6 +1759,10 @@
         ld_check_refusal(refused_link);
         return;
       end
+      if (ld_expect_refusal) begin
+        fail("every commit accepted, the port gap check predicts a refusal");
+        return;
+      end
     end
     for (int l = 0; l < ld_links; l++) configure_link(l, ld_bfn[l], ld_hfn[l]);
     expect_egress_running(4'h0);
@@ -1612,9 +1781,19 @@
       while (ingress_bf_count[l] < live_bf[l]) @(posedge clk);
       scm_enable[l] = cfg[l].flow_en[34];
       if (kind == "rand" || kind == "b40_draw") ld_queue_scm(l, 2);
+
+      // The guard can hold a fast C&M frame while the next ones queue behind
+      // it, and the port then sends them back to back. Random frames of a
+      // link are therefore sized to fit the 256 words of the FIFO toward the
+      // framer together, so that none counts FCO_OVERFLOW.
+      fcm_words = 256;
       for (int i = 0; i < ld_fcm_frames[l]; i++) begin
-        fcm_send(l, 48'h02_BB_00_00_00_01, cfg[l].fsa,
-                 (ld_fcm_bytes > 0) ? ld_fcm_bytes : $urandom_range(60, imin(ld_fcm_max, cfg[l].fcm_burst - 4)));
+        int most = imin(ld_fcm_max, cfg[l].fcm_burst - 4);
+        int size;
+        if (kind == "rand") most = imin(most, (fcm_words - 8 * (ld_fcm_frames[l] - 1 - i)) * 8 - 4);
+        size = (ld_fcm_bytes > 0) ? ld_fcm_bytes : $urandom_range(60, most);
+        fcm_words -= (imax(size, 60) + 4 + 7) / 8;
+        fcm_send(l, 48'h02_BB_00_00_00_01, cfg[l].fsa, size);
       end
     end
     if (ld_impair) begin
@@ -1638,6 +1817,7 @@
 
     if (ld_figures) print_figures(span);
     print_latency();
+    if (ld_lat_on) print_tx_held();
     for (int l = 0; l < ld_links; l++) begin
       check_load_link(l, ld_min_compared, ld_fcm_frames[l]);
       running[l] = 1;
@@ -1760,6 +1940,8 @@
       "load_m1_k13": test_load_m1_end(13);
       "load_m1_k15": test_load_m1_end(15);
       "load_example_n10": load_test("example");
+      "load_example_n10_rule": load_test("example_rule");
+      "load_example_n10_short": load_test("example_short");
       default: found = 0;
     endcase
   endtask
