@@ -290,12 +290,18 @@ packets of a port in close order over two periods with aligned framers.
 - When the rule gives a GUARD below D, the interface chapter gives no
   200-cycle figure. The bound is then ``D + S + beat + W``, or 200 when that
   is lower.
-- With framers that are not aligned (``load_rand``, ``load_b40_draw``) a
-  packet can also wait behind the runs of the other links. W then adds one
-  period of the AxC packets of every link on the port, and the port time of
-  the longest non-AxC frame stands in for S, because a frame forced out by
-  its maximum wait can take the port. These bounds lie far above 200 cycles,
-  so the random seeds check the bound of the rule and not the target.
+- With framers that are not aligned (``load_b40_draw``) a packet can also
+  wait behind the runs of the other links. W then adds one period of the AxC
+  packets of every link on the port, and the port time of the longest
+  non-AxC frame stands in for S, because a frame forced out by its maximum
+  wait can take the port. That bound lies above 200 cycles, so this draw
+  checks the bound of the rule and not the target.
+
+``load_rand`` draws its placement by the rule with aligned framers. The
+links of a port share one N_bf, link j of m on a port starts j/m of a packet
+period later, each close of a port follows the one before it by at least
+that packet's port time and two beats, and GUARD comes from the close times.
+Every seed checks every AxC packet against 200 cycles.
 
 The software rule takes the longest wait from the phases alone, as the
 register chapter example does, and every container of a phase is counted as
@@ -312,11 +318,17 @@ register chapter example is refused at any GUARD the rule allows.
 ``load_example_n10`` runs the placement example of the interface chapter:
 two links on port 0, each with two 1,200-bit containers at N_bf 10, on
 phases 0 and 2 and on phases 4 and 6, 1,529-byte VSD segments, two
-1,514-byte fast C&M frames per link and GUARD 200. The chapter accepts it
-and states that no AxC packet waits for another, so the bound is 200 cycles.
-Counted from the close times, a container 0 packet of link 1 closes 229.4
-cycles after the container 1 packet of link 0, which takes 285.7 cycles of
-port time, so W is 53.6 cycles.
+1,514-byte fast C&M frames per link and GUARD 200. Counted from the close
+times, a container 0 packet of link 1 closes 232.1 cycles after the
+container 1 packet of link 0, which takes 285.7 cycles of port time, so W is
+53.6 cycles and the GUARD rule gives 142. Two variants follow the rule:
+
+- ``load_example_n10_rule`` sets GUARD 142 with the same frames. S is then
+  94, the VSD segment needs two gaps of 191.7 cycles in 327.0 free, and link
+  1 is refused with PORT_GAP.
+- ``load_example_n10_short`` sets GUARD 142 with 1,229-byte VSD segments and
+  1,218-byte fast C&M frames, which the check accepts, and checks 200
+  cycles.
 
 These tests carry traffic and measure no latency:
 
@@ -344,6 +356,12 @@ The figures below come from the last ``make test`` of this tree.
      - 200
      - 219
      - 11 of 2,277 packets above the bound on each port
+   * - ``load_example_n10_short``
+     - 142
+     - 53.6
+     - 200
+     - 309
+     - 31 of 406 above
    * - ``load_full_stagger``
      - 193
      - 2.6
@@ -399,14 +417,14 @@ The figures below come from the last ``make test`` of this tree.
      - 177
      - passed
    * - ``load_rand_s1``
+     - 171
+     - by the draw
      - 200
-     - 3,248.7 and 3,802.1
-     - 3,581 and 4,123
-     - 955 and 1,426
+     - 82 and 109
      - passed
 
 Where two figures are given, they are those of port 0 and port 1. The tests
-of ``dv/tests_long.txt`` carry the same check and were not run on this tree.
+of ``dv/tests_long.txt`` carry the same check.
 
 Benches and builds
 ------------------
@@ -733,7 +751,8 @@ above. The feature text says where a test belongs to ``make test-long``.
    * - Latency with the containers of a port staggered, with short and with
        1518-byte control frames, and the placement example of the interface
        chapter
-     - ``load_full_stagger``, ``load_full_long``, ``load_example_n10``
+     - ``load_full_stagger``, ``load_full_long``, ``load_example_n10``,
+       ``load_example_n10_short``
    * - Link and port counters: byte counters past the 32-bit wrap, and the
        LINK_ERR, PORT_ERR and FAILOVER summaries, raised by error events and
        not by frame, byte, TX_HELD or CMT_REFUSED counts
@@ -769,6 +788,12 @@ it within its time budget:
        one link, under the load of ``port_fail_load_mid``
    * - ``load_gap_nbf23``
      - the port gap check of ``load_gap`` at another N_bf
+   * - ``load_full_nbf48_stagger``, ``load_full_cross_stagger``
+     - the placement rule of ``load_full_stagger`` at N_bf 48 (GUARD 193,
+       worst 183 cycles), and with every link on both ports (worst 185)
+   * - ``load_example_n10_rule``
+     - the refusal of the interface chapter's example at the GUARD of the
+       rule, a commit that ``load_gap`` reaches at other sizes
 
 Results
 -------
