@@ -1022,3 +1022,15 @@ the second reading are rows 69, 64 and 81 above.
      - ``cmt_refuse_scm_rate`` for the refusal, ``scm_fast`` for counted
        drops above the accepted rate. No test runs the highest accepted
        rate with 40 us of variation
+   * - 85
+     - Two links on an otherwise idle port at N_bf 10, placed and guarded by
+       the rules (GUARD 142, 1,229-byte VSD and 1,218-byte fast C&M frames
+       accepted by the port gap check). A 1,229-byte VSD segment starts 28
+       cycles after the close of an AxC packet of link 1, and that packet's
+       first beat leaves 257 cycles after its close. The guard holds a
+       frame longer than the slack for 64 cycles after every close, so no
+       such frame should start there.
+     - high
+     - Not fixed. The hold after a close does not cover these closes in the
+       RTL, and the cause is not yet found. This is a known limit.
+     - ``load_example_n10_short`` (listed known issue, 309 cycles)

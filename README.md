@@ -220,18 +220,23 @@ time.
 
 ## Known limits
 
-- The latency target is met with the placement rule of the register
-  chapter. The port gap check ignores the close-to-port depth and where in
+- The latency target is met with the placement and GUARD rules of the
+  register chapter on every load that keeps its ports busy through each
+  close. The port gap check ignores the close-to-port depth and where in
   the basic frame a container closes, so it also accepts placements that
   miss the target (`load_full`, `load_full_cross`, `load_example_n10`, and
   `load_full_nbf48_g200` of `make test-long`).
-- The random load seeds check a looser latency bound than 200 cycles,
-  because their framers are not aligned.
+- The guard lets a non-AxC frame longer than the slack start 27 to 52
+  cycles after an AxC close of an idle port, ahead of the packet of that
+  close, so that packet misses 200 cycles even where the placement follows
+  the rules (`load_example_n10_short`, 309 cycles). The interface chapter
+  holds such a frame for 64 cycles after every close. The cause is not yet
+  found in the RTL.
 - A lone AxC packet can reach the port up to 51 cycles after its closing
   beat, against the 48 cycles of the interface chapter. The cause has not
   been analysed.
-- Under close order the AxC token buckets are refilled but never read, so
-  the FLOW rate words apply to the control flows only.
+- The FLOW rate words apply to the control flows only, because AxC packets
+  leave in close order.
 - The port gap check cannot see a commit of another link, so software
   commits links that share a port one at a time. GUARD, PORT_RATE and
   BF_CYCLES change only while every link on the port has ingress disabled.
