@@ -42,7 +42,7 @@ result_dir = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base
 .PHONY: $(addprefix synth-,$(SYNTH_UNITS)) $(addprefix pnr-,$(PNR_UNITS))
 .PHONY: $(addprefix timing-,$(TIMING_UNITS))
 .PHONY: layout-summary $(addprefix layout-summary-,$(PNR_UNITS))
-.PHONY: netlist-sim synth-top-hier
+.PHONY: netlist-sim synth-top-hier timing-top-hier
 
 # SYNTHESIS AND WC TIMING
 synth: $(addprefix synth-,$(SYNTH_UNITS))
@@ -95,6 +95,31 @@ synth-top-hier:
 	sta -no_splash -exit sta_hier.tcl > $(HIER_DIR)/sta_hier.log 2>&1
 	cat $(HIER_DIR)/units.txt $(HIER_DIR)/hier_summary.rpt
 	! grep -q ' missing ' $(HIER_DIR)/units.txt
+
+# BLOCK TIMING AFTER BUFFERING
+# The assembled block netlist of synth-top-hier goes through the buffering
+# of timing-<unit>, with the top level's ports and SDC.
+timing-top-hier:
+	test -f $(HIER_DIR)/cj_roe_top_hier.v
+	cp timing_wc.tcl $(HIER_DIR)/timing_wc.tcl
+	$(call orfs,cj_roe_top_shell) print-WC_LIB_FILES print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS \
+	  print-SET_RC_TCL print-PLACE_SITE print-DONT_USE_CELLS > $(HIER_DIR)/flow_vars.txt
+	CJ_WC_LIBS="$$(sed -n 's/^WC_LIB_FILES: //p' $(HIER_DIR)/flow_vars.txt)" \
+	CJ_LEFS="$$(sed -n 's/^\(TECH_LEF\|SC_LEF\|ADDITIONAL_LEFS\): //p' $(HIER_DIR)/flow_vars.txt)" \
+	CJ_RC_TCL="$$(sed -n 's/^SET_RC_TCL: //p' $(HIER_DIR)/flow_vars.txt)" \
+	CJ_SITE="$$(sed -n 's/^PLACE_SITE: //p' $(HIER_DIR)/flow_vars.txt)" \
+	CJ_DONT_USE="$$(sed -n 's/^DONT_USE_CELLS: //p' $(HIER_DIR)/flow_vars.txt)" \
+	CJ_RTL_REV="$$(sed -n 's/^[a-z_]* rtl //p' $(HIER_DIR)/units.txt | sort -u | tr '\n' ' ')" \
+	CJ_NETLIST=$(HIER_DIR)/cj_roe_top_hier.v \
+	CJ_SDC=$(CURDIR)/constraint.sdc \
+	CJ_REPORT_DIR=$(HIER_DIR) \
+	CJ_MAX_FANOUT=$(TIMING_MAX_FANOUT) \
+	CJ_UTILIZATION=$(TIMING_UTILIZATION) \
+	CJ_REPAIR_TIMING=$(TIMING_REPAIR) \
+	CJ_TNS_PERCENT=$(TIMING_TNS_PERCENT) \
+	DESIGN_NAME=cj_roe_top \
+	openroad -no_splash -exit $(HIER_DIR)/timing_wc.tcl > $(HIER_DIR)/timing_wc.log 2>&1
+	cat $(HIER_DIR)/timing_summary.rpt
 
 # WC TIMING AFTER BUFFERING
 # The netlist from the last synth-<unit> is used as it stands. The last
