@@ -155,22 +155,33 @@ $(addprefix layout-summary-,$(PNR_UNITS)): layout-summary-%:
 	cat $(SUMMARY_DIR)/$*_layout_summary.rpt && exit $$status
 
 # NETLIST SIMULATION
-# The slow C&M transmitter bench runs in Icarus twice: on the RTL with the
-# macro models, and on a synthesized netlist of cj_hdlc_egr with the ASAP7
-# cell models. Every flop starts unknown, and the macros start with random
-# words (+cj_ram_random) as a RAM does at power-up. Each run must print PASS.
-# A floating input fails the build step. The RTL can hide one, because an
-# unknown if condition takes the else branch, while the gates pass it on.
-NETLIST_SIM_NETLIST ?= $(call result_dir,cj_hdlc_egr)/1_2_yosys.v
+# make netlist-sim runs every check below, prints PASS or FAIL for each and
+# fails if one fails. Every flop starts unknown, and the macros start with
+# random words (+cj_ram_random) as a RAM does at power-up.
 NETLIST_SIM_DIR ?= $(SYN_BUILD)/netlist_sim
+NETLIST_SIM_CHECKS ?= hdlc-egr reset-cj_link reset-cj_sch reset-cj_prs reset-cj_reg loopback
 cell_models = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 macro_models = $(sort $(wildcard $(CURDIR)/models/*.v))
+
+netlist-sim:
+	status=0; for check in $(NETLIST_SIM_CHECKS); do \
+	  if $(MAKE) --no-print-directory netlist-sim-$$check; then echo "netlist-sim-$$check: PASS"; \
+	  else echo "netlist-sim-$$check: FAIL"; status=1; fi; \
+	done; exit $$status
+
+# SLOW C&M TRANSMITTER
+# The transmitter bench runs in Icarus twice: on the RTL with the macro
+# models, and on a synthesized netlist of cj_hdlc_egr with the ASAP7 cell
+# models. Each run must print PASS. A floating input fails the build step.
+# The RTL can hide one, because an unknown if condition takes the else
+# branch, while the gates pass it on.
+NETLIST_SIM_NETLIST ?= $(call result_dir,cj_hdlc_egr)/1_2_yosys.v
 hdlc_egr_rtl = $(addprefix $(CJ_ROOT)/rtl/,cj_hdlc_egr.v cj_hdlc_tx_head.v cj_hdlc_tx_ring.v \
 	cj_hdlc_tx_line.v cj_ram_dp.v \
 	cj_ram_dpm.v cj_ram_tile.v cj_crc16_d8.v)
 netlist_bench = $(CJ_ROOT)/dv/unit/hdlc/tb_hdlc_egr_gl.sv
 
-netlist-sim:
+netlist-sim-hdlc-egr:
 	test $(words $(cell_models)) -eq 5 && test $(words $(macro_models)) -eq 4
 	test -f $(NETLIST_SIM_NETLIST)
 	mkdir -p $(NETLIST_SIM_DIR)
@@ -190,6 +201,104 @@ netlist-sim:
 	echo "netlist $(NETLIST_SIM_NETLIST)"
 	tail -n 3 $(NETLIST_SIM_DIR)/netlist.log
 	grep -qx PASS $(NETLIST_SIM_DIR)/netlist.log
+
+# BLOCK CHECKS
+# The block checks take the unit netlists and the top-level shell of the
+# last synth-top-hier in SYN_BUILD. The assembled block (2,716,073 cells)
+# does not fit in the 10 GB that a build may take here (NETLIST_SIM_MEM_KB).
+# Icarus ran out of it after 42 s of compiling the block, and Verilator took
+# 3.6 GB to convert cj_reg alone (134,137 cells). The checks therefore run
+# on mixes made by assemble_sim.py, the shell with some units as netlists
+# and the others as RTL at their default parameters:
+#   netlist-sim-reset-<unit>  each unit netlist in turn, in Icarus
+#   netlist-sim-loopback      the units of NETLIST_SIM_LOOPBACK_UNITS, in Verilator
+# The cj_link netlist is built with LINK 0, so in a mix it stands for link 0
+# alone and links 1 to 3 stay RTL. The RTL links also run at LINK 0, as in
+# the assembled block, so every link takes the table writes of link 0 and a
+# test may use link 0 only. netlist-sim-block-reset and
+# netlist-sim-block-loopback run the same checks on the whole block, for a
+# machine with more memory.
+NETLIST_SIM_MEM_KB ?= 10000000
+NETLIST_SIM_LOOPBACK_UNITS ?= cj_reg
+BLOCK_NETLIST ?= $(HIER_DIR)/cj_roe_top_hier.v
+shell_netlist = $(call result_dir,cj_roe_top_shell)/1_2_yosys.v
+rtl_files = $(subst $${CJ_ROOT},$(CJ_ROOT),$(filter-out +incdir%,$(shell cat $(CJ_ROOT)/rtl/cj_roe_top.f)))
+reset_bench = $(CJ_ROOT)/dv/tb/tb_top_reset_gl.sv
+top_bench = +incdir+$(CJ_ROOT)/dv/tb $(CJ_ROOT)/dv/tb/cj_tb_pkg.sv $(CJ_ROOT)/dv/tb/tb_top.sv
+unit_netlists = $(foreach unit,$(1),--unit $(unit)=$(call result_dir,$(unit))/1_2_yosys.v)
+unit_rtl = $(filter-out $(addprefix $(CJ_ROOT)/rtl/,$(addsuffix .v,cj_roe_top $(filter-out cj_link,$(1)))),$(rtl_files))
+
+.PHONY: netlist-sim-hdlc-egr netlist-sim-loopback netlist-sim-block-reset netlist-sim-block-loopback
+.PHONY: $(addprefix netlist-sim-reset-,$(HIER_UNITS)) netlist-sim-cells
+
+# The timing part of the PDK models (specify blocks and delayed inputs) is
+# left out, because Icarus and Verilator skip it anyway and it costs memory.
+# Verilator gets two-state flops and latches in place of the UDPs.
+netlist-sim-cells:
+	test $(words $(cell_models)) -eq 5 && test $(words $(macro_models)) -eq 4
+	python3 strip_cell_timing.py --out $(NETLIST_SIM_DIR)/cells $(cell_models)
+	python3 strip_cell_timing.py --udps two-state --out $(NETLIST_SIM_DIR)/cells_2state $(cell_models)
+
+# Icarus, idle inputs, both resets held 40 cycles, every control output
+# known in the 600 cycles after
+$(addprefix netlist-sim-reset-,$(HIER_UNITS)): netlist-sim-reset-%: netlist-sim-cells
+	test -f $(shell_netlist) && test -f $(call result_dir,$*)/1_2_yosys.v
+	rm -rf $(NETLIST_SIM_DIR)/reset_$* && mkdir -p $(NETLIST_SIM_DIR)/reset_$*
+	python3 assemble_sim.py --shell $(shell_netlist) --link0-only $(call unit_netlists,$*) \
+	  --out $(NETLIST_SIM_DIR)/reset_$*/top.v
+	$(call reset_run,$(NETLIST_SIM_DIR)/reset_$*,$(NETLIST_SIM_DIR)/reset_$*/top.v $(call unit_rtl,$*))
+
+netlist-sim-block-reset: netlist-sim-cells
+	test -f $(BLOCK_NETLIST)
+	! grep -q ' missing ' $(HIER_DIR)/units.txt
+	rm -rf $(NETLIST_SIM_DIR)/block_reset && mkdir -p $(NETLIST_SIM_DIR)/block_reset
+	$(call reset_run,$(NETLIST_SIM_DIR)/block_reset,$(BLOCK_NETLIST))
+
+define reset_run
+	ulimit -v $(NETLIST_SIM_MEM_KB); /usr/bin/time -f "build %e s, %M KB" \
+	  iverilog -g2012 -Wportbind -DCJ_SYNTH_MACROS -I $(CJ_ROOT)/rtl/include -s tb_top_reset_gl -o $(1)/sim.vvp \
+	  $(NETLIST_SIM_DIR)/cells/*.v $(macro_models) $(2) $(reset_bench) \
+	  > $(1)/build.log 2>&1 || { tail -n 30 $(1)/build.log; exit 1; }
+	! grep dangling $(1)/build.log
+	ulimit -v $(NETLIST_SIM_MEM_KB); /usr/bin/time -f "run %e s, %M KB" \
+	  vvp -n $(1)/sim.vvp +cj_ram_random > $(1)/sim.log 2>&1 || { tail -n 30 $(1)/sim.log; exit 1; }
+	tail -n 1 $(1)/build.log
+	tail -n 6 $(1)/sim.log
+	grep -qx PASS $(1)/sim.log
+endef
+
+# Verilator, the loopback test of tb_top on link 0, with the pcap check of
+# dv/tests.txt. The bound checkers of dv/sva/ read unit internals, so they
+# are left out. The RTL units are built as in make test.
+netlist-sim-loopback: netlist-sim-cells
+	test -f $(shell_netlist)
+	$(foreach unit,$(NETLIST_SIM_LOOPBACK_UNITS),test -f $(call result_dir,$(unit))/1_2_yosys.v;)
+	rm -rf $(NETLIST_SIM_DIR)/loopback && mkdir -p $(NETLIST_SIM_DIR)/loopback
+	python3 assemble_sim.py --shell $(shell_netlist) --link0-only \
+	  $(call unit_netlists,$(NETLIST_SIM_LOOPBACK_UNITS)) --out $(NETLIST_SIM_DIR)/loopback/top.v
+	$(call loopback_run,$(NETLIST_SIM_DIR)/loopback,$(NETLIST_SIM_DIR)/loopback/top.v \
+	  $(call unit_rtl,$(NETLIST_SIM_LOOPBACK_UNITS)))
+
+netlist-sim-block-loopback: netlist-sim-cells
+	test -f $(BLOCK_NETLIST)
+	! grep -q ' missing ' $(HIER_DIR)/units.txt
+	rm -rf $(NETLIST_SIM_DIR)/block_loopback && mkdir -p $(NETLIST_SIM_DIR)/block_loopback
+	$(call loopback_run,$(NETLIST_SIM_DIR)/block_loopback,$(BLOCK_NETLIST))
+
+define loopback_run
+	ulimit -v $(NETLIST_SIM_MEM_KB); /usr/bin/time -f "build %e s, %M KB" \
+	  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE --unroll-count 4 \
+	  -O2 --x-assign unique --x-initial unique -CFLAGS -O1 -j 2 -I$(CJ_ROOT)/rtl/include \
+	  --Mdir $(1)/obj --top-module tb_top -o tb_top \
+	  $(NETLIST_SIM_DIR)/cells_2state/*.v $(macro_models) $(2) $(top_bench) \
+	  > $(1)/build.log 2>&1 || { tail -n 30 $(1)/build.log; exit 1; }
+	$(1)/obj/tb_top +TEST=loopback +PCAP_DIR=$(1) > $(1)/sim.log 2>&1 || { tail -n 30 $(1)/sim.log; exit 1; }
+	$(or $(PYTHON),python3) $(CJ_ROOT)/dv/scripts/roe_pcap_check.py \
+	  $(1)/loopback_port0.pcap $(1)/loopback_port1.pcap >> $(1)/sim.log 2>&1 || { tail -n 30 $(1)/sim.log; exit 1; }
+	tail -n 1 $(1)/build.log
+	tail -n 12 $(1)/sim.log
+	grep -qx PASS $(1)/sim.log
+endef
 
 clean:
 	rm -rf $(SYN_BUILD)

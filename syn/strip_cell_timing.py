@@ -45,10 +45,17 @@ def strip(lines, path, udps):
     inputs go, so the notifier never changes, as in a run without timing.
     """
     in_module = False
+    in_function = False
     in_timing = False
+    in_primitive = False
     cells = 0
     for number, line in enumerate(lines, 1):
         text = line.strip()
+        if udps == "two-state" and text.startswith("primitive "):
+            in_primitive = True
+        if in_primitive:
+            in_primitive = text != "endprimitive"
+            continue
         if text.startswith("module "):
             if in_module:
                 sys.exit(f"strip_cell_timing: {path}:{number}: module inside a module")
@@ -58,7 +65,10 @@ def strip(lines, path, udps):
             if not in_module:
                 sys.exit(f"strip_cell_timing: {path}:{number}: endmodule outside a module")
             in_module = False
+            in_function = False
             in_timing = False
+        elif in_module and text == "// Function":
+            in_function = True
         elif in_module and text == "// Timing":
             in_timing = True
             continue
@@ -69,7 +79,7 @@ def strip(lines, path, udps):
             terminals = [term.strip() for term in match.group(2).split(",")]
             yield from two_state(match.group(1), terminals, path, number)
             continue
-        match = DELAYED_RE.match(line) if in_module else None
+        match = DELAYED_RE.match(line) if in_module and not in_function else None
         yield line
         if match:
             for name in re.split(r"\s*,\s*", match.group(1)):
