@@ -31,6 +31,9 @@ module tb_hdlc_egr_gl;
   reg           prs_cm_end;
   reg           prs_cm_abort;
   reg  [   2:0] prs_cm_last_bits;
+  reg           prs_cm_cut;
+  reg  [   1:0] prs_cm_lost;
+  reg           prs_cm_idle;
   reg           bld_cm_take;
   reg           bld_run;
   wire          hdo_cm_ready;
@@ -57,6 +60,9 @@ module tb_hdlc_egr_gl;
       .prs_cm_end      (prs_cm_end),
       .prs_cm_abort    (prs_cm_abort),
       .prs_cm_last_bits(prs_cm_last_bits),
+      .prs_cm_cut      (prs_cm_cut),
+      .prs_cm_lost     (prs_cm_lost),
+      .prs_cm_idle     (prs_cm_idle),
       .hdo_byte        (hdo_byte),
       .bld_cm_take     (bld_cm_take),
       .bld_run         (bld_run),
@@ -321,6 +327,9 @@ module tb_hdlc_egr_gl;
     prs_cm_end = 1'b0;
     prs_cm_abort = 1'b0;
     prs_cm_last_bits = 3'd0;
+    prs_cm_cut = 1'b0;
+    prs_cm_lost = 2'd0;
+    prs_cm_idle = 1'b1;
     bld_cm_take = 1'b0;
     bld_run = 1'b1;
     repeat (4) @(negedge clk);
