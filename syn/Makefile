@@ -206,20 +206,22 @@ netlist-sim-hdlc-egr:
 # The block checks take the unit netlists and the top-level shell of the
 # last synth-top-hier in SYN_BUILD. The assembled block (2,716,073 cells)
 # does not fit in the 10 GB that a build may take here (NETLIST_SIM_MEM_KB).
-# Icarus ran out of it after 42 s of compiling the block, and Verilator took
-# 3.6 GB to convert cj_reg alone (134,137 cells). The checks therefore run
-# on mixes made by assemble_sim.py, the shell with some units as netlists
-# and the others as RTL at their default parameters:
+# Icarus ran out of it after 42 s of compiling the block, and Verilator
+# needs about 16 KB per cell. The checks therefore run on mixes made by
+# assemble_sim.py, the shell with some units as netlists and the others as
+# RTL at their default parameters:
 #   netlist-sim-reset-<unit>  each unit netlist in turn, in Icarus
 #   netlist-sim-loopback      the units of NETLIST_SIM_LOOPBACK_UNITS, in Verilator
 # The cj_link netlist is built with LINK 0, so in a mix it stands for link 0
 # alone and links 1 to 3 stay RTL. The RTL links also run at LINK 0, as in
 # the assembled block, so every link takes the table writes of link 0 and a
-# test may use link 0 only. netlist-sim-block-reset and
+# test may use link 0 only. The loopback mix holds the cj_prs netlist
+# (285,276 cells), which took 5.9 GB and 46 minutes to build on two cores.
+# Larger mixes were not tried. netlist-sim-block-reset and
 # netlist-sim-block-loopback run the same checks on the whole block, for a
 # machine with more memory.
 NETLIST_SIM_MEM_KB ?= 10000000
-NETLIST_SIM_LOOPBACK_UNITS ?= cj_reg
+NETLIST_SIM_LOOPBACK_UNITS ?= cj_prs
 BLOCK_NETLIST ?= $(HIER_DIR)/cj_roe_top_hier.v
 shell_netlist = $(call result_dir,cj_roe_top_shell)/1_2_yosys.v
 rtl_files = $(subst $${CJ_ROOT},$(CJ_ROOT),$(filter-out +incdir%,$(shell cat $(CJ_ROOT)/rtl/cj_roe_top.f)))
