@@ -12,10 +12,10 @@ UDP_RE = re.compile(r"^\s*(altos_\w+)\s*\(([^)]*)\)\s*;\s*$")
 def two_state(udp, terminals, path, number):
     """Returns the lines that stand for one UDP instance in a two-state model.
 
-    Verilator expands every UDP table in every instance, which for the flops
-    of a netlist of a million cells takes more memory than the machine has.
-    With 0 and 1 only, the tables reduce to these processes, and the checks
-    of an unknown clock (the _err UDPs) have nothing to do.
+    Verilator expands the UDP table of every flop instance, which costs
+    memory and time on a large netlist. With 0 and 1 only, the tables reduce
+    to these processes, and the checks of an unknown clock (the _err UDPs)
+    have nothing to do.
     """
     if udp.endswith("_err"):
         return []
@@ -51,6 +51,7 @@ def strip(lines, path, udps):
     cells = 0
     for number, line in enumerate(lines, 1):
         text = line.strip()
+        # Nothing instantiates the UDPs of a two-state copy
         if udps == "two-state" and text.startswith("primitive "):
             in_primitive = True
         if in_primitive:
