@@ -791,6 +791,10 @@ it within its time budget:
    * - ``load_full_nbf48_stagger``, ``load_full_cross_stagger``
      - the placement rule of ``load_full_stagger`` at N_bf 48 (GUARD 193,
        worst 183 cycles), and with every link on both ports (worst 185)
+   * - ``load_example_n10_short``
+     - the interface chapter's example at the GUARD of the rule with frames
+       the port gap check accepts, a listed known issue whose guard fault
+       ``load_example_n10`` also shows in CI
    * - ``load_example_n10_rule``
      - the refusal of the interface chapter's example at the GUARD of the
        rule, a commit that ``load_gap`` reaches at other sizes

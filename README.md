@@ -145,7 +145,7 @@ reason in `dv/known_issues.txt`.
 | Latency with long control frames | met, worst 185 and 177 cycles | as above with 1,529-byte VSD segments and 1,518-byte fast C&M frames | `load_full_long`, `make test` |
 | Latency with the consecutive phases of the register chapter's example | missed, worst 219 cycles, 11 of 2,277 packets per port above 200 | N_bf 28, every control flow, GUARD 85 | `load_full`, `make test` |
 | Latency of the interface chapter's placement example | missed, worst 389 cycles, 41 of 406 packets above 200 | two links on port 0, two 1,200-bit containers each at N_bf 10, 1,529-byte VSD segments, GUARD 200 | `load_example_n10`, `make test` |
-| Latency of that example at the GUARD of the rule, with frames the port gap check accepts | missed, worst 309 cycles, 31 of 406 packets above 200 | as above, GUARD 142, 1,229-byte VSD segments and 1,218-byte fast C&M frames | `load_example_n10_short`, `make test` |
+| Latency of that example at the GUARD of the rule, with frames the port gap check accepts | missed, worst 309 cycles, 31 of 406 packets above 200 | as above, GUARD 142, 1,229-byte VSD segments and 1,218-byte fast C&M frames | `load_example_n10_short`, `make test-long` |
 | Latency of random loads placed by the rule | met, worst 82 and 109 cycles (seed 1), 53 to 145 over seeds 1 to 12 | random configurations, aligned framers, GUARD from the close times | `load_rand_s1`, `make test`; seeds 2 to 12 of `make test-long` |
 | Latency, other loads | met, worst 47 to 163 cycles | loads with delay variation, a 40 us hold, both ports per link, control segments and method 1 blocks | `load_jitter`, `load_burst`, `load_cross`, `load_segments`, `load_m1_blocks`, `make test` |
 | Playout writer period at 64, 256 and 1,500-byte packets | 16.9, 40.4 and 198.9 cycles against port intervals of 20.6, 55.9 and 284.8 | unit bench, packets queued at once, reader running | `unit_pob_rate*`, `make test` |
