@@ -221,7 +221,7 @@ chain. ``sch_free_valid[e]`` with the first page of a frame
 frees the whole chain once ``pkt_free_ready[e]`` is high.
 
 Parser to playout buffer (``prs_pb_*``). The payload of one AxC, VSD or
-Ctrl_AxC packet without pad, with first, last and count. ``prs_pb_flow`` is
+Ctrl_AxC packet without pad, with first and last. ``prs_pb_flow`` is
 the local flow, ``prs_pb_pos`` the position of its first basic frame (AxC)
 or first hyperframe (control flows, X = 0) and ``prs_pb_seg`` the segment
 index inside the hyperframe. ``pob_rd_pos`` is the reader's furthest fetched
@@ -361,8 +361,8 @@ requeue returns the newest taken entry with its stamp, and that a port never
 takes an AxC packet while another link it carries has held an older head
 since the pick.
 
-The token buckets of the AxC flows are refilled but neither charged nor
-read, because AxC packets leave in close order. Shed drains take the AxC head of the link when it is
+Only the four control flows of a link have token buckets, because AxC
+packets leave in close order. Shed drains take the AxC head of the link when it is
 valid and otherwise the lowest control flow with a queued frame. A core
 reset clears the pointers with the flow queues. No other reset reaches the
 scheduler.

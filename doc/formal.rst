@@ -244,7 +244,7 @@ The ``assume`` rules stand for the neighbouring units.
   nor the engine holds it, dequeues only from a non-empty flow while
   ``dq_ready`` is high, and requeues only the last dequeued descriptor.
   Token buckets are tied off. The bucket clear after reset takes the first
-  7 cycles, so the bound leaves 13 cycles of queue traffic.
+  5 cycles, so the bound leaves 15 cycles of queue traffic.
 - The playout window proof runs ``cj_pob_wr`` (with its stream and close
   stages) and ``cj_pob_rd`` without the rest of ``cj_pob``. The wrapper
   carries the port rules of the validity banks as ``cj_pob`` has them (the

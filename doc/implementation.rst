@@ -630,9 +630,28 @@ timing checks:
 
 ``bld_run`` stays high from the fourth cycle of reset, so the egress stop is
 not covered, nor are loss, duplicates, aborts or a reset inside a frame.
-The unit's own bench uses unpacked structures of queues, which Icarus 13
-does not compile, and Icarus cannot compile the top-level testbench, so no
-other bench runs on a netlist.
+The block checks take one unit netlist at a time, because the whole block
+netlist does not build in 10 GB in Icarus and would need about 45 GB in
+Verilator (about 16 KB per cell). ``syn/assemble_sim.py`` puts the chosen
+unit netlists under the top-level shell and leaves the other units as RTL.
+The ``cj_link`` netlist is built with LINK 0, so it stands for link 0 only
+and links 1 to 3 stay RTL.
+
+- ``netlist-sim-reset-<unit>`` runs ``dv/tb/tb_top_reset_gl.sv`` in Icarus
+  with the TT cell models and their UDPs, timing removed by
+  ``syn/strip_cell_timing.py``. Every flop starts unknown, both resets are
+  held for 40 cycles with idle inputs, and for 600 cycles after they end
+  ``fo_valid``, ``fco_valid``, ``tx_tvalid``, ``rx_tready``, ``irq``,
+  ``pready`` and ``pslverr`` must be known, and the data of a stream
+  whenever its valid is high.
+- ``netlist-sim-loopback`` builds ``tb_top`` in Verilator with the units of
+  ``NETLIST_SIM_LOOPBACK_UNITS`` (``cj_prs`` by default) as netlists and
+  runs ``loopback`` with its pcap check. The three UDPs of the cells are
+  replaced by two-state processes, so this run sees no unknowns. The build
+  takes about 45 minutes.
+
+An unknown that crosses into an RTL neighbour can be hidden in these mixes,
+because an unknown ``if`` condition in RTL takes the else branch.
 
 A lane index that wraps past its word is undefined in Verilog, and Verilator,
 Icarus and yosys each resolve it differently. The ring write of the

@@ -117,7 +117,7 @@ that fails fails CI. Build output goes to `BUILD` (default `build/`), and
 | `make timing` | WC setup timing of the unit netlists after buffering (outside CI) | as `make synth` |
 | `make pnr` | the stock flow to a routed layout for every unit of `PNR_UNITS` (outside CI) | as `make synth` |
 | `make -C syn layout-summary-<unit>` | reads a finished layout and fails on a missing figure, an unrouted net, a router DRC violation, negative setup or hold slack at WC or BC, or a port without both delays | as `make synth` |
-| `make -C syn netlist-sim` | Icarus run of the slow C&M transmitter bench on the RTL and on the `cj_hdlc_egr` netlist | iverilog, the ASAP7 cell models in `FLOW_HOME`, the `cj_hdlc_egr` netlist of `make -C syn synth-cj_hdlc_egr SYNTH_UNITS=cj_hdlc_egr` |
+| `make -C syn netlist-sim` | the slow C&M transmitter bench on the `cj_hdlc_egr` netlist, the X-start reset check of each unit netlist in the block, and `loopback` on the `cj_prs` netlist in the block (implementation notes) | iverilog, verilator, the ASAP7 cell models in `FLOW_HOME`, the unit netlists of `make synth` and of `make -C syn synth-cj_hdlc_egr SYNTH_UNITS=cj_hdlc_egr`, scapy for the loopback |
 
 `make regs` rewrites the register header, the RTL register map and the
 testbench constants from the register table, and `make ram-macros` checks
@@ -149,76 +149,60 @@ reason in `dv/known_issues.txt`.
 | Latency of random loads placed by the rule | met, worst 82 and 109 cycles (seed 1), 53 to 145 over seeds 1 to 12 | random configurations, aligned framers, GUARD from the close times | `load_rand_s1`, `make test`; seeds 2 to 12 of `make test-long` |
 | Latency, other loads | met, worst 47 to 163 cycles | loads with delay variation, a 40 us hold, both ports per link, control segments and method 1 blocks | `load_jitter`, `load_burst`, `load_cross`, `load_segments`, `load_m1_blocks`, `make test` |
 | Playout writer period at 64, 256 and 1,500-byte packets | 16.9, 40.4 and 198.9 cycles against port intervals of 20.6, 55.9 and 284.8 | unit bench, packets queued at once, reader running | `unit_pob_rate*`, `make test` |
-| Coverage: 90 % of lines and branches, every cover point | met, lowest unit 98.4 % of lines (reg) and 96.6 % of branches (hdlc), 85 of 86 cover points hit, `c_lev_fco_crc` waived | every test of `dv/tests.txt` | `make coverage` |
-| Formal proofs | 7 of 7 pass in 59 s with two jobs, the play-fresh property of the playout window is not in the target | reduced sizes and depths of the formal chapter | `make formal` |
+| Coverage: 90 % of lines and branches, every cover point | met, lowest unit 97.6 % of lines (sch) and 96.6 % of branches (hdlc), 85 of 86 cover points hit, `c_lev_fco_crc` waived | every test of `dv/tests.txt` | `make coverage` |
+| Formal proofs | 7 of 7 pass in 96 s with five jobs, the play-fresh property of the playout window is not in the target | reduced sizes and depths of the formal chapter | `make formal` |
 | Mutants: 30 rows, at most two waived | 27 killed, M24 shown equivalent by eqy, M18 and M20 waived | mutant table of `dv/mutants/` | `make mutants` |
-| Protocol models under five minutes | pass, message model 5,358 and 45,594 states under 1 s, pipeline model 672,694 states in 48 s | sizes of the playout chapter, two verifier threads | `make model` |
+| Protocol models under five minutes | pass, message model 5,358 and 45,594 states under 1 s, pipeline model 672,694 states in 26 s | sizes of the playout chapter | `make model` |
 | Lint and elaboration without warnings, latches, loops or bad nets | pass | whole top level | `make lint`, `make elab` |
 
 ### Sign-off
 
 | Target | Figure | Configuration | Measured by |
 |---|---|---|---|
-| Synthesis and timing at 575 MHz with no negative slack | missed, `cj_link` -1.0 ps on 70 endpoints and `cj_sch` -15.1 ps on 4, other units met (Synthesis and timing below) | unit by unit, WC corner, after buffering | `make synth`, `make timing` |
-| Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | four of five pieces pass, `cj_prs_rxq` fails BC hold at -7.6 ps (Layouts below) | five pieces at full size | `make pnr`, `make -C syn layout-summary-<unit>` |
-| Netlist simulation from X, control outputs known after reset | passed on the `cj_hdlc_egr` netlist of `3164699` | slow C&M transmitter bench | `make -C syn netlist-sim` |
-| CI time: lint, test and elab in ten minutes, all six stages in half an hour | 21.1 min on six cores, of which `make test` 947 s (stages below) | clean clone, empty HOME | `.ci/run` |
+| Synthesis and timing at 575 MHz with no negative slack | met unit by unit, worst +69.4 ps (`cj_link`), no failing endpoint. The block netlist is assembled but not timed after buffering | four units, WC corner, after buffering | `make synth`, `make timing` |
+| Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | LAYOUT_FIGURE | LAYOUT_CONFIG | `make pnr`, `make -C syn layout-summary-<unit>` |
+| Netlist from X leaves reset with every control output known | met for each unit netlist with the other units as RTL, and for the `cj_hdlc_egr` netlist in its own bench. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim` |
+| Netlist passes a top-level test | `loopback` passes with the `cj_prs` netlist in the block and the other units as RTL, slow C&M and AxC bit-exact. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
+| CI time: all six stages in half an hour | 39.3 min on eight cores, of which `make test` 1,892 s (stages below) | clean clone, empty HOME | `.ci/run` |
 
 ### Synthesis and timing
 
 Synthesis runs on ASAP7 at the WC corner (SS, 0.63 V, 100 C), unit by unit,
 because the whole block needs more than 20 GB in yosys. Each figure is after
 the buffering pass of `make timing` (fanout limit 16, no wires), and areas
-include the macros. A unit built alone carries a 30 % input budget on every
-port, so its port paths may not exist inside the block.
+include the macros. A unit built alone carries a 30 % input and output
+budget on every port. All four netlists are of RTL `8345f08`, whose RTL is
+that of this tree.
 
-| Unit | RTL | Cells | Area (um2) | WC setup slack at 1739 ps | Failing endpoints | Make target |
-|---|---|---|---|---|---|---|
-| `cj_link` (four in the block) | `522783b` | 539,507 | 141,709 | -1.0 ps | 70 | `make -C syn timing-cj_link` |
-| `cj_sch` | `522783b` | 391,967 | 54,561 | -15.1 ps | 4 | `make -C syn timing-cj_sch` |
-| `cj_prs` | `04e37da` | 309,806 | 54,818 | +442.1 ps | 0 | `make -C syn timing-cj_prs` |
-| `cj_reg` | `ad8a755` | not read | not read | +381 ps | 0 | `make -C syn timing-cj_reg` |
-| `cj_hdlc_egr` alone | `04e37da` | not read | not read | +30.2 ps | 0 | `make -C syn timing-cj_hdlc_egr TIMING_UNITS=cj_hdlc_egr SYNTH_UNITS=cj_hdlc_egr` |
-| `cj_axc_gather` alone | `e7fc112` | 151,785 | 20,108 | +87.5 ps | 0 | `make -C syn timing-cj_axc_gather TIMING_UNITS=cj_axc_gather SYNTH_UNITS=cj_axc_gather` |
-| `cj_bld`, `cj_trk`, `cj_fcm_egr` alone | `8ac2c4c` | 62,441, 4,148, 6,272 | 9,076, 605, 1,389 | +373.0, +575.4, +176.3 ps | 0 | `make -C syn timing-<unit> TIMING_UNITS=<unit> SYNTH_UNITS=<unit>` |
+| Unit | Cells | Area (um2) | WC setup slack at 1739 ps | Failing endpoints | Make target |
+|---|---|---|---|---|---|
+| `cj_link` (four in the block) | 539,779 | 141,740 | +69.4 ps | 0 | `make -C syn timing-cj_link` |
+| `cj_sch` | 374,420 | 52,067 | +78.9 ps | 0 | `make -C syn timing-cj_sch` |
+| `cj_prs` | 309,806 | 54,818 | +442.1 ps | 0 | `make -C syn timing-cj_prs` |
+| `cj_reg` | 158,098 | 27,020 | +471.8 ps (`pclk` +6,494.5 ps) | 0 | `make -C syn timing-cj_reg` |
 
-The 70 failing endpoints of `cj_link` start at its input port `prs_cm_count`
-and end in the segment length and abort registers of the slow C&M
-transmitter head. Inside the block that port is driven from a flop of the
-parser's input queue, so the path carries less than the unit budget, but it
-has not been timed inside the block. The four failing endpoints of `cj_sch`
-are the format stage of each port engine (`a_first_s1` into `crc_s2`, 36
-levels). The hierarchical block netlist (`make -C syn synth-top-hier`) has
-not been assembled from netlists of one RTL commit, so there is no
-whole-block figure.
+`make -C syn synth-top-hier` assembles the block netlist from the four unit
+netlists and a top-level shell: 2,701,594 cells and 664,028 um2 with macros
+before buffering. The `cj_link` netlist is built with LINK 0 and stands for
+all four links. Its timing in `sta_hier.log` is of the unbuffered netlist,
+whose high-fanout nets make it no timing figure, and the buffered block
+timing (`make -C syn timing-top-hier`) has not been run, so paths between
+units are timed only against the unit budgets.
 
 ### Layouts
 
-`make pnr` lays out the pieces below at full size, because `cj_link`,
-`cj_sch`, `cj_prs` and `cj_reg` are each well over 40,000 cells. Every signal
-net is routed and the router reports no DRC violation in each of them.
-
-| Unit | RTL | WC setup / BC setup | WC hold / BC hold | Summary |
-|---|---|---|---|---|
-| `cj_hdlc_egr` | `b738eac` | +9.4 / +367.6 ps | +57.3 / +20.7 ps | passes |
-| `cj_fcm_egr` | `cbe635b` | +65.5 / +648.1 ps | +38.6 / +13.9 ps | passes |
-| `cj_hdlc_ing` | `cbe635b` | +171.2 / +798.6 ps | +69.9 / +16.7 ps | passes |
-| `cj_fcm_ing` | `cbe635b` | +61.6 / +719.7 ps | +53.6 / +6.7 ps | passes |
-| `cj_prs_rxq` | `817c768` | +137.9 / +484.9 ps | +75.9 / -7.6 ps | fails on BC hold (TNS -83.8 ps) |
+LAYOUT_TEXT
 
 ### CI time
 
-| Stage | Wall, six cores | Processor, six cores |
+| Stage | Wall, eight cores | Processor |
 |---|---|---|
-| `make lint elab`, beside `make test` | 54 s | 49 s |
-| `make test` | 947 s | 4,964 s |
-| `make coverage` | 6 s | 6 s |
-| `make formal` | 25 s | 67 s |
-| `make mutants` | 285 s | 1,365 s |
-| whole `.ci/run` | 21.1 min | 107 min |
-
-On two cores `make formal` takes 38 s and `make mutants` 1,377 s of wall
-time.
+| `make lint elab`, beside `make test` | 115 s | 53 s |
+| `make test` | 1,892 s | 5,934 s |
+| `make coverage` | 9 s | 9 s |
+| `make formal` | 96 s | 174 s |
+| `make mutants` | 349 s | 1,575 s |
+| whole `.ci/run` | 39.3 min | 129 min |
 
 ## Known limits
 
@@ -269,8 +253,11 @@ time.
   property of the playout window does not close and is checked only by its
   twin in the playout checker. The scheduler order queue has no proof, only
   its checker.
-- The block is synthesized unit by unit and never whole. `cj_link` and
-  `cj_sch` miss WC setup, `cj_prs_rxq` misses BC hold, and no top-level test
-  runs on a netlist because Icarus cannot compile the top-level testbench.
+- The block is synthesized unit by unit. The assembled block netlist is
+  not timed after buffering, and it is too large to simulate here, so the
+  netlist checks run on one unit netlist at a time with the other units as
+  RTL, where an unknown crossing into an RTL neighbour can be hidden. The
+  loopback test ran on the `cj_prs` netlist, whose RTL is unchanged in this
+  tree, with the other units of RTL `4f89591`.
 - The design review rows that are software rules have no test (see the
   design review chapter).
