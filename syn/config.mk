@@ -44,3 +44,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# TIMING REPAIR
+# Hold is repaired to 20 ps above zero, because a repair to zero left the
+# routed cj_prs_rxq 7.6 ps short at BC.
+export HOLD_SLACK_MARGIN ?= 20
