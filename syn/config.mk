@@ -49,3 +49,5 @@ export MACRO_PLACE_HALO = 2 2
 # Hold is repaired to 20 ps above zero, because a repair to zero left the
 # routed cj_prs_rxq 7.6 ps short at BC.
 export HOLD_SLACK_MARGIN ?= 20
+export PRE_CTS_TCL = $(CJ_ROOT)/syn/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(CJ_ROOT)/syn/hold_buffers.tcl
