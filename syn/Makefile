@@ -16,7 +16,11 @@ TIMING_UNITS ?= cj_prs cj_sch cj_reg cj_link
 #   cj_axc_gather_8_TOP = cj_axc_gather
 #   cj_axc_gather_8_PARAMS = AXC_N 8
 # A reduced size counts only after the unit's own tests pass at that size.
-PNR_UNITS ?= cj_hdlc_egr cj_prs_rxq cj_hdlc_ing cj_fcm_ing cj_fcm_egr
+# A unit whose ports do not fit around its die at the utilization of
+# config.mk gets a lower one in <name>_UTILIZATION.
+PNR_UNITS ?= cj_hdlc_egr cj_prs_rxq cj_hdlc_ing cj_fcm_ing cj_fcm_egr cj_trk cj_cwd
+
+cj_trk_UTILIZATION = 12
 
 # Buffered timing settings. repair_timing is off by default because it had
 # not finished its first pass on cj_sch after ten minutes.
@@ -34,7 +38,8 @@ endif
 orfs = env TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(SYN_BUILD)/$(1) \
 	CJ_ROOT=$(CJ_ROOT) CJ_TOP=$(or $($(1)_TOP),$(1)) CJ_NICKNAME=$(1) \
-	CJ_PARAMS="$($(1)_PARAMS)" CJ_BLACKBOXES="$($(1)_BLACKBOXES)" NUM_CORES=$(NUM_CORES)
+	CJ_PARAMS="$($(1)_PARAMS)" CJ_BLACKBOXES="$($(1)_BLACKBOXES)" NUM_CORES=$(NUM_CORES) \
+	$(if $($(1)_UTILIZATION),CORE_UTILIZATION=$($(1)_UTILIZATION))
 
 result_dir = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base
 
