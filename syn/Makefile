@@ -65,7 +65,7 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	CJ_NETLIST=$(call result_dir,$*)/1_2_yosys.v \
 	CJ_SDC=$(CURDIR)/constraint.sdc \
 	CJ_REPORT_DIR=$(SYN_BUILD)/$* \
-	DESIGN_NAME=$* \
+	DESIGN_NAME=$(or $($*_TOP),$*) \
 	sta -no_splash -exit sta_wc.tcl > $(SYN_BUILD)/$*/sta_wc.log 2>&1
 
 # HIERARCHICAL BLOCK NETLIST
@@ -153,7 +153,7 @@ $(addprefix timing-,$(TIMING_UNITS)): timing-%:
 	CJ_UTILIZATION=$(TIMING_UTILIZATION) \
 	CJ_REPAIR_TIMING=$(TIMING_REPAIR) \
 	CJ_TNS_PERCENT=$(TIMING_TNS_PERCENT) \
-	DESIGN_NAME=$* \
+	DESIGN_NAME=$(or $($*_TOP),$*) \
 	openroad -no_splash -exit $(SYN_BUILD)/$*/timing_wc.tcl > $(SYN_BUILD)/$*/timing_wc.log 2>&1
 	cat $(SYN_BUILD)/$*/timing_summary.rpt
 
