@@ -160,7 +160,7 @@ reason in `dv/known_issues.txt`.
 | Target | Figure | Configuration | Measured by |
 |---|---|---|---|
 | Synthesis and timing at 575 MHz with no negative slack | met unit by unit, worst +69.4 ps (`cj_link`), no failing endpoint. The block netlist is assembled but not timed after buffering | four units, WC corner, after buffering | `make synth`, `make timing` |
-| Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | LAYOUT_FIGURE | LAYOUT_CONFIG | `make pnr`, `make -C syn layout-summary-<unit>` |
+| Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met for seven units at full size. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`, `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` (apart from `cj_prs_rxq`) and `cj_reg` have no layout (Layouts below) | full size, one `config.mk` and SDC | `make pnr`, `make -C syn layout-summary-<unit>` |
 | Netlist from X leaves reset with every control output known | met for each unit netlist with the other units as RTL, and for the `cj_hdlc_egr` netlist in its own bench. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim` |
 | Netlist passes a top-level test | `loopback` passes with the `cj_prs` netlist in the block and the other units as RTL, slow C&M and AxC bit-exact. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
 | CI time: all six stages in half an hour | 39.3 min on eight cores, of which `make test` 1,892 s (stages below) | clean clone, empty HOME | `.ci/run` |
@@ -191,7 +191,27 @@ units are timed only against the unit budgets.
 
 ### Layouts
 
-LAYOUT_TEXT
+`make pnr` lays out the units below at full size from one `config.mk` and
+SDC. Hold is repaired with a 20 ps margin, and the hold buffer cap of the
+resizer is lifted (`syn/hold_buffers.tcl`), because a unit laid out alone
+gets hold chains on every registered input against the ideal-clock input
+delay. Every signal net is routed with no router DRC violation, every port
+has both delays, and the summary of each passes. All are of the RTL of this
+tree (`cj_cwd` and `cj_prs_rxq` ran on `4f89591`, and their files are
+unchanged since).
+
+| Unit | Cells (synthesis / laid out) | Area (um2) | WC setup / BC setup | WC hold / BC hold |
+|---|---|---|---|---|
+| `cj_trk` | 3,742 / 23,781 | 4,571 | +399.8 / +902.1 ps | +52.3 / +21.8 ps |
+| `cj_cwd` | 5,799 / 18,537 | 3,076 | +193.6 / +713.5 ps | +65.9 / +13.3 ps |
+| `cj_fcm_egr` | 5,665 / 17,683 | 2,937 | +70.6 / +651.2 ps | +71.5 / +26.6 ps |
+| `cj_hdlc_ing` | 8,820 / 25,322 | 3,949 | +145.1 / +777.1 ps | +71.3 / +16.3 ps |
+| `cj_fcm_ing` | 8,878 / 28,672 | 5,111 | +62.6 / +693.1 ps | +71.6 / +24.3 ps |
+| `cj_hdlc_egr` | 26,432 / 84,617 | 16,684 | +3.8 / +350.6 ps | +74.8 / +21.3 ps |
+| `cj_prs_rxq` | 42,149 / 42,343 | 7,022 | +134.0 / +473.8 ps | +75.9 / +8.5 ps |
+
+No unit has been laid out at a reduced size, because the unit benches fix
+the full size, so no test would run at the reduced one.
 
 ### CI time
 
@@ -259,5 +279,8 @@ LAYOUT_TEXT
   RTL, where an unknown crossing into an RTL neighbour can be hidden. The
   loopback test ran on the `cj_prs` netlist, whose RTL is unchanged in this
   tree, with the other units of RTL `4f89591`.
+- Seven units are laid out. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`,
+  `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` and `cj_reg` have no layout, and
+  `cj_hdlc_egr` meets WC setup after routing by only +3.8 ps.
 - The design review rows that are software rules have no test (see the
   design review chapter).
