@@ -21,6 +21,14 @@ The block is built with the stock OpenROAD flow on ASAP7. One core clock
      - OpenROAD buffering pass and WC timing on the synthesized netlist
    * - ``syn/layout_summary.tcl``
      - summary of a finished layout, with WC and BC timing of the routed design
+   * - ``syn/hold_buffers.tcl``
+     - lifts the resizer's hold buffer cap before clock tree and global route
+   * - ``syn/assemble_hier.py``, ``syn/assemble_sim.py``
+     - block netlist from the unit netlists, and mixes of netlists and RTL
+       for netlist simulation
+   * - ``syn/strip_cell_timing.py``
+     - copy of the ASAP7 cell models without timing, and with two-state
+       UDPs for Verilator
    * - ``syn/Makefile``
      - ``synth``, ``timing`` and ``pnr`` targets
    * - ``syn/models/``
@@ -568,6 +576,15 @@ OpenSTA holds them. A missing report, report section or metric writes no
 summary and fails. A layout that misses a requirement gets its summary with
 the reasons on its last line, and the target fails. The supply ports
 ``VDD`` and ``VSS`` of the power grid are left out of the port check.
+
+Hold is repaired with a 20 ps margin (``HOLD_SLACK_MARGIN``), because a
+repair that reached zero at WC left fast-corner paths a few picoseconds
+short after routing. A unit laid out alone sees its inputs 40 ps after an
+ideal clock while its flops sit behind about 200 ps of clock tree at WC, so
+every registered input needs a hold chain, and a small unit with wide inputs
+passes the resizer's default cap of 20 % new buffers. ``hold_buffers.tcl``
+lifts that cap. A unit whose pins do not fit around the die at 40 %
+utilization gets its own ``<name>_UTILIZATION`` (``cj_trk`` 12 %).
 
 Pin placement fits at ``CORE_UTILIZATION`` 40 for every unit of
 ``PNR_UNITS``. ``cj_prs`` whole does not, because its 9,863 pins need a die
