@@ -159,7 +159,7 @@ reason in `dv/known_issues.txt`.
 
 | Target | Figure | Configuration | Measured by |
 |---|---|---|---|
-| Synthesis and timing at 575 MHz with no negative slack | met unit by unit, worst +69.4 ps (`cj_link`), no failing endpoint. The block netlist is assembled but not timed after buffering | four units, WC corner, after buffering | `make synth`, `make timing` |
+| Synthesis and timing at 575 MHz with no negative slack | missed for the block, -95.3 ps on 11 endpoints between units (below). Met unit by unit, worst +69.4 ps (`cj_link`) | WC corner, after buffering | `make synth`, `make timing`, `make -C syn timing-top-hier` |
 | Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met for seven units at full size. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`, `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` (apart from `cj_prs_rxq`) and `cj_reg` have no layout (Layouts below) | full size, one `config.mk` and SDC | `make pnr`, `make -C syn layout-summary-<unit>` |
 | Netlist from X leaves reset with every control output known | met for each unit netlist with the other units as RTL, and for the `cj_hdlc_egr` netlist in its own bench. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim` |
 | Netlist passes a top-level test | `loopback` passes with the `cj_prs` netlist in the block and the other units as RTL, slow C&M and AxC bit-exact. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
@@ -184,10 +184,12 @@ that of this tree.
 `make -C syn synth-top-hier` assembles the block netlist from the four unit
 netlists and a top-level shell: 2,701,594 cells and 664,028 um2 with macros
 before buffering. The `cj_link` netlist is built with LINK 0 and stands for
-all four links. Its timing in `sta_hier.log` is of the unbuffered netlist,
-whose high-fanout nets make it no timing figure, and the buffered block
-timing (`make -C syn timing-top-hier`) has not been run, so paths between
-units are timed only against the unit budgets.
+all four links. After the same buffering (`make -C syn timing-top-hier`) the
+block has 2,998,629 cells and 700,465 um2, and its WC setup slack is
+-95.3 ps (TNS -653.7 ps) on 11 endpoints. Every failing path runs from the
+parser's dispatcher (`u_prs/g_port[*].u_disp/of_rd`) through the fast C&M
+count into `fe_used` of `cj_fcm_egr` in a link, 40 to 42 levels, a path that
+each unit alone times against its port budget only.
 
 ### Layouts
 
@@ -273,8 +275,10 @@ the full size, so no test would run at the reduced one.
   property of the playout window does not close and is checked only by its
   twin in the playout checker. The scheduler order queue has no proof, only
   its checker.
+- The block misses WC setup by 95.3 ps on the path from the parser's
+  dispatcher to the fast C&M FIFO count of each link (`timing-top-hier`).
 - The block is synthesized unit by unit. The assembled block netlist is
-  not timed after buffering, and it is too large to simulate here, so the
+  too large to simulate here, so the
   netlist checks run on one unit netlist at a time with the other units as
   RTL, where an unknown crossing into an RTL neighbour can be hidden. The
   loopback test ran on the `cj_prs` netlist, whose RTL is unchanged in this
