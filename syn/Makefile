@@ -101,31 +101,6 @@ synth-top-hier:
 	cat $(HIER_DIR)/units.txt $(HIER_DIR)/hier_summary.rpt
 	! grep -q ' missing ' $(HIER_DIR)/units.txt
 
-# BLOCK TIMING AFTER BUFFERING
-# The assembled block netlist of synth-top-hier goes through the buffering
-# of timing-<unit>, with the top level's ports and SDC.
-timing-top-hier:
-	test -f $(HIER_DIR)/cj_roe_top_hier.v
-	cp timing_wc.tcl $(HIER_DIR)/timing_wc.tcl
-	$(call orfs,cj_roe_top_shell) print-WC_LIB_FILES print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS \
-	  print-SET_RC_TCL print-PLACE_SITE print-DONT_USE_CELLS > $(HIER_DIR)/flow_vars.txt
-	CJ_WC_LIBS="$$(sed -n 's/^WC_LIB_FILES: //p' $(HIER_DIR)/flow_vars.txt)" \
-	CJ_LEFS="$$(sed -n 's/^\(TECH_LEF\|SC_LEF\|ADDITIONAL_LEFS\): //p' $(HIER_DIR)/flow_vars.txt)" \
-	CJ_RC_TCL="$$(sed -n 's/^SET_RC_TCL: //p' $(HIER_DIR)/flow_vars.txt)" \
-	CJ_SITE="$$(sed -n 's/^PLACE_SITE: //p' $(HIER_DIR)/flow_vars.txt)" \
-	CJ_DONT_USE="$$(sed -n 's/^DONT_USE_CELLS: //p' $(HIER_DIR)/flow_vars.txt)" \
-	CJ_RTL_REV="$$(sed -n 's/^[a-z_]* rtl //p' $(HIER_DIR)/units.txt | sort -u | tr '\n' ' ')" \
-	CJ_NETLIST=$(HIER_DIR)/cj_roe_top_hier.v \
-	CJ_SDC=$(CURDIR)/constraint.sdc \
-	CJ_REPORT_DIR=$(HIER_DIR) \
-	CJ_MAX_FANOUT=$(TIMING_MAX_FANOUT) \
-	CJ_UTILIZATION=$(TIMING_UTILIZATION) \
-	CJ_REPAIR_TIMING=$(TIMING_REPAIR) \
-	CJ_TNS_PERCENT=$(TIMING_TNS_PERCENT) \
-	DESIGN_NAME=cj_roe_top \
-	openroad -no_splash -exit $(HIER_DIR)/timing_wc.tcl > $(HIER_DIR)/timing_wc.log 2>&1
-	cat $(HIER_DIR)/timing_summary.rpt
-
 # WC TIMING AFTER BUFFERING
 # The netlist from the last synth-<unit> is used as it stands. The last
 # commit that changed rtl/ when that synthesis started is copied into the
@@ -137,25 +112,38 @@ timing: $(addprefix timing-,$(TIMING_UNITS))
 
 $(addprefix timing-,$(TIMING_UNITS)): timing-%:
 	test -f $(call result_dir,$*)/1_2_yosys.v || $(MAKE) synth-$*
-	cp timing_wc.tcl $(SYN_BUILD)/$*/timing_wc.tcl
-	$(call orfs,$*) print-WC_LIB_FILES print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS \
-	  print-SET_RC_TCL print-PLACE_SITE print-DONT_USE_CELLS > $(SYN_BUILD)/$*/flow_vars.txt
-	CJ_WC_LIBS="$$(sed -n 's/^WC_LIB_FILES: //p' $(SYN_BUILD)/$*/flow_vars.txt)" \
-	CJ_LEFS="$$(sed -n 's/^\(TECH_LEF\|SC_LEF\|ADDITIONAL_LEFS\): //p' $(SYN_BUILD)/$*/flow_vars.txt)" \
-	CJ_RC_TCL="$$(sed -n 's/^SET_RC_TCL: //p' $(SYN_BUILD)/$*/flow_vars.txt)" \
-	CJ_SITE="$$(sed -n 's/^PLACE_SITE: //p' $(SYN_BUILD)/$*/flow_vars.txt)" \
-	CJ_DONT_USE="$$(sed -n 's/^DONT_USE_CELLS: //p' $(SYN_BUILD)/$*/flow_vars.txt)" \
-	CJ_RTL_REV="$$(cat $(SYN_BUILD)/$*/rtl_rev.txt 2>/dev/null || echo unknown)" \
-	CJ_NETLIST=$(call result_dir,$*)/1_2_yosys.v \
+	$(call timing_run,$*,$(SYN_BUILD)/$*,$(call result_dir,$*)/1_2_yosys.v,$(or $($*_TOP),$*),\
+	  $$(cat $(SYN_BUILD)/$*/rtl_rev.txt 2>/dev/null || echo unknown))
+
+# The assembled block netlist of synth-top-hier, with the top level's ports
+timing-top-hier:
+	test -f $(HIER_DIR)/cj_roe_top_hier.v
+	$(call timing_run,cj_roe_top_shell,$(HIER_DIR),$(HIER_DIR)/cj_roe_top_hier.v,cj_roe_top,\
+	  $$(sed -n 's/^[a-z_]* rtl //p' $(HIER_DIR)/units.txt | sort -u | tr '\n' ' '))
+
+# Buffering and WC timing of netlist $(3) with top $(4), flow settings of
+# layout name $(1), reports in $(2) and RTL revision $(5)
+define timing_run
+	cp timing_wc.tcl $(2)/timing_wc.tcl
+	$(call orfs,$(1)) print-WC_LIB_FILES print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS \
+	  print-SET_RC_TCL print-PLACE_SITE print-DONT_USE_CELLS > $(2)/flow_vars.txt
+	CJ_WC_LIBS="$$(sed -n 's/^WC_LIB_FILES: //p' $(2)/flow_vars.txt)" \
+	CJ_LEFS="$$(sed -n 's/^\(TECH_LEF\|SC_LEF\|ADDITIONAL_LEFS\): //p' $(2)/flow_vars.txt)" \
+	CJ_RC_TCL="$$(sed -n 's/^SET_RC_TCL: //p' $(2)/flow_vars.txt)" \
+	CJ_SITE="$$(sed -n 's/^PLACE_SITE: //p' $(2)/flow_vars.txt)" \
+	CJ_DONT_USE="$$(sed -n 's/^DONT_USE_CELLS: //p' $(2)/flow_vars.txt)" \
+	CJ_RTL_REV="$(strip $(5))" \
+	CJ_NETLIST=$(3) \
 	CJ_SDC=$(CURDIR)/constraint.sdc \
-	CJ_REPORT_DIR=$(SYN_BUILD)/$* \
+	CJ_REPORT_DIR=$(2) \
 	CJ_MAX_FANOUT=$(TIMING_MAX_FANOUT) \
 	CJ_UTILIZATION=$(TIMING_UTILIZATION) \
 	CJ_REPAIR_TIMING=$(TIMING_REPAIR) \
 	CJ_TNS_PERCENT=$(TIMING_TNS_PERCENT) \
-	DESIGN_NAME=$(or $($*_TOP),$*) \
-	openroad -no_splash -exit $(SYN_BUILD)/$*/timing_wc.tcl > $(SYN_BUILD)/$*/timing_wc.log 2>&1
-	cat $(SYN_BUILD)/$*/timing_summary.rpt
+	DESIGN_NAME=$(4) \
+	openroad -no_splash -exit $(2)/timing_wc.tcl > $(2)/timing_wc.log 2>&1
+	cat $(2)/timing_summary.rpt
+endef
 
 # PLACE AND ROUTE, UNIT BY UNIT
 pnr: $(addprefix pnr-,$(PNR_UNITS))
