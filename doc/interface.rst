@@ -203,14 +203,17 @@ Ingress beats are pushed with ``fi_valid``, at most one per cycle. The link
 needs ``16*T/B`` beats per basic frame, which must not exceed 149, and a
 commit above that is refused. A beat whose sideband is not the expected next
 position is counted as a resynchronization, and the tracker waits for a beat
-with offset 0 and X 0 before it takes data again. Bytes of a partial basic
-frame at that point are dropped. An AxC packet that is open at a
+with offset 0 and X 0 before it takes data again. The wait starts after the
+beat that breaks the sequence, also when that beat has offset 0 and X 0, so
+data resumes at the next X 0. Bytes of a partial basic frame at that point
+are dropped. An AxC packet that is open at a
 resynchronization is discarded and never sent, but its sequence number is
 used, so the far end sees the loss as a gap.
 
 The tracker labels beats from the sideband and counts BFN. It takes the BFN
-from the control bytes mapped as BFN low and high, and the link goes live at
-the first hyperframe start after both have been seen. Before that, IQ bytes,
+from the control bytes mapped as BFN low and high. The tracker takes data
+from the first beat with offset 0 and X 0, and the link goes live at the next
+hyperframe start after it has taken both BFN bytes. Before that, IQ bytes,
 slow C&M, VSD and Ctrl_AxC bytes are not used and no ingress hyperframe start
 is signalled, so no packet and no egress start carries a counted BFN.
 
@@ -256,7 +259,8 @@ shown is held until the MAC takes it, and then one closing beat is sent with
 ``tx_tlast`` and ``tx_tuser`` high, ``tx_tkeep`` 8'h01 and zero data. The MAC
 must discard a frame that ends with ``tx_tuser`` high. If the held beat
 already ends the frame, the frame counts as sent and no closing beat
-follows. A failed port sends nothing else until software restores it.
+follows. A failed port sends nothing else until software restores it. The
+links whose primary port it is then move back to it.
 
 A port fails when ``eth_link_up`` is low, when ``tx_tready`` stays low for
 the programmed stall limit inside a frame, or when software disables it.
@@ -329,7 +333,7 @@ byte on the wire.
    * - 14
      - ``ver`` (bits 7:6, zero) and ``pkt_type`` (bits 5:0): 0x00 for control, the link's AxC data type for AxC
    * - 15
-     - ``S`` (bit 7), ``E`` (bit 6), ``flow_id`` (bits 5:0)
+     - ``S`` (bit 7), ``E`` (bit 6, zero on AxC, VSD and Ctrl_AxC packets), ``flow_id`` (bits 5:0)
    * - 16 to 19
      - ``T`` (bit 31), then a 31-bit sequence number (T=0) or timestamp (T=1)
    * - 20 to 23
@@ -382,11 +386,14 @@ because its size is fixed. The payload length is the frame length less the
 header, the FCS and the pad.
 
 The sequence number counts the flow's packets from a programmed first value
-and wraps at 2^31. It advances for every packet the flow closes, including
-one dropped inside the block, so the far end sees the loss. The timestamp is
-the linear position of the packet's first basic frame (AxC) or first
-hyperframe (VSD and Ctrl_AxC). T is chosen per flow. Slow C&M always uses
-sequence numbers and a commit with T=1 on it is refused.
+and wraps at 2^31. The first value is loaded when the flow becomes enabled in
+the bank in force, so a flow enabled in both banks keeps counting across a
+commit. The number advances for every packet the flow closes, including one
+dropped inside the block, so the far end sees the loss. The timestamp is the
+linear position ``p`` of the packet's first basic frame (AxC), or
+``(BFN*150 + HFN)*256`` of its first hyperframe (VSD and Ctrl_AxC). T is
+chosen per flow. Slow C&M always uses sequence numbers and a commit with T=1
+on it is refused.
 
 AxC flows
 ~~~~~~~~~
@@ -398,6 +405,12 @@ frames counted from X=0 of the hyperframe where the link's configuration
 became active, shifted by the container's phase. Basic frames of that
 hyperframe before the first boundary are not carried. ``S`` is set when the
 packet contains a basic frame with X=0.
+
+A packet closes at the beat that carries its container's last byte in its
+last basic frame, before that basic frame ends. While beats keep coming, a
+lone packet leaves 46 to 61 cycles after that beat. A packet whose last
+basic frame the framer leaves unfinished can stay held until the framer
+sends more beats.
 
 Stuffing bits are sent as zero and played back as received:
 
@@ -480,8 +493,9 @@ and checks that the register over body and FCS ends at 0xF0B8.
 Body bits ``b0, b1, ...`` fill payload bytes eight at a time, ``b(8k)`` going
 to bit 0 of byte ``k`` in LSB-first order and to bit 7 in MSB-first order. A
 last byte with ``n`` valid bits is shifted left by ``8-n`` and padded with
-zeros, and ``n`` goes into the extended header (0 meaning 8). A frame is
-split into segments of ``P_cm`` bytes (64 to 1500). The first segment has
+zeros. In MSB-first order the ``n`` bits are already at bits 7 to ``8-n``
+and only the zeros are added. ``n`` goes into the extended header (0 meaning
+8). A frame is split into segments of ``P_cm`` bytes (64 to 1500). The first segment has
 ``F`` set and the last segment has ``E`` set, so a frame of one segment
 carries both. A frame that fails its CRC, is aborted on the line or exceeds
 the programmed maximum ends with ``E`` and ``abort`` set if part of it has
@@ -569,12 +583,14 @@ below it is therefore not a repeat. It belongs to a frame overtaken by a
 later one, and is discarded and counted like a segment discarded while
 reassembly waits for a first segment.
 
-HDO_REASM counts every lost frame once, at the first event that loses it:
+HDO_REASM counts a lost frame at the first event that loses it, once except
+in the cases listed at the end of this section:
 
 - every segment discarded, while reassembly waits for a first segment, for
   a full line queue or below the first head, unless it has no ``F`` and its number is the one
   after the last number dropped or discarded, with only repeats in between.
-  Such a segment continues a frame already counted;
+  Such a segment continues a frame already counted. The last number is the
+  most recent one dropped or discarded, not the highest;
 - every drop of the frame at the head, including a complete frame dropped
   for ``abort`` or an empty body, unless a segment of that frame was
   discarded before, or the head holds a segment without ``F`` whose number
@@ -588,16 +604,22 @@ drop that empties the window, within 32 numbers of the head. Reassembly
 keeps every number discarded while the window holds segments, up to 64
 ahead of the head, and the highest discarded number until the head passes
 it. Nothing else counts as HDO_REASM. A frame whose segments
-arrive in order therefore counts once however many of them are discarded,
-and so does a frame whose segments overtake one another, for instance 500
-``F``, 501 and 502 ``E`` arriving as 501, 500, 502 after a core reset. A
-segment that is not stored is counted only through the drop of its frame.
+arrive in order therefore counts once however many of them are discarded.
+So does the frame 500 ``F``, 501, 502 ``E`` arriving as 501, 500, 502 after
+a core reset. A segment that is not stored is counted only through the drop
+of its frame.
 
-Two cases still miscount. Reassembly cannot count a frame none of whose
-segments it saw, so a gap in the sequence numbers that the next segment
-jumps over (32 or more numbers ahead of an empty window) is not counted.
-When the ``E`` of one frame and the ``F`` of the next are both lost, the
-segments held on either side form one run, and the two frames count once.
+Three cases miscount:
+
+- Reassembly cannot count a frame none of whose segments it saw, so a gap in
+  the sequence numbers that the next segment jumps over (32 or more numbers
+  ahead of an empty window) is not counted.
+- When the ``E`` of one frame and the ``F`` of the next are both lost, the
+  segments held on either side form one run, and the two frames count once.
+- Segments discarded out of order while reassembly waits for a first segment
+  count once for each break in their run. When the ``F`` segment 2812 of a
+  frame is lost and 2814, 2813, 2815, 2816 and 2817 (``E``) arrive in that
+  order, the frame counts three times.
 
 A far end that restarts its sequence numbers within 1024 below the head loses
 up to 1024 segments, counted as HDO_DUP, before its numbers pass the head
@@ -894,7 +916,8 @@ Each link runs one egress label count. It starts in one of two modes:
 
 - Local: at the first ingress hyperframe start after egress is enabled, with
   label h, the builder waits the programmed number of core cycles and then
-  shows label h, X 0, offset 0, as its first beat.
+  shows label h, X 0, offset 0, as its first beat. After a commit that
+  enables egress at h, that start is the ingress hyperframe start of h + 1.
 - Timed: the builder shows the programmed label (BFN, HFN, X 0) as its first
   beat at the first pull where ``tod`` is at or after the programmed start
   time.
@@ -905,8 +928,10 @@ label e carries the source data of label e. The sync word, HFN and BFN bytes
 are synthesized from the label and the programmed sync word. VSD and
 Ctrl_AxC of hyperframe e are those of source hyperframe ``e - L``, L being
 the link's control lag, because their packets fill over whole hyperframes.
-Fast C&M and unmapped control bytes are zero. Software restarts the timeline
-by disabling and enabling egress.
+Fast C&M and unmapped control bytes are zero, and so are IQ bits outside
+every enabled container. Software restarts the timeline by disabling and
+enabling egress. When a commit disables egress at h, up to four beats of
+label h that were already queued can still be shown.
 
 Scheduler
 ---------

@@ -451,6 +451,11 @@ pending bank. A read returns the pending bank as well.
      - 0
      - [5:0] local flow; [8] valid
 
+A MAP entry covers bytes first Y to last Y of its control word. The tracker
+reads the HFN, BFN low and BFN high bytes at first Y, and the builder writes
+each of those values into every byte from first Y to last Y. Bits 7:4 of BFN
+high are zero at egress.
+
 Flows 0 to 31 are the AxC flows of containers 0 to 31, then VSD (32),
 Ctrl_AxC (33), slow C&M (34) and fast C&M (35).
 
@@ -799,11 +804,13 @@ it, after the header, RXMAP and length checks have passed.
      - Counts
    * - 0
      - TX_PKTS
-     - RoE packets of the flow sent by the packetizer
+     - RoE packets of the flow that the packetizer hands to the scheduler,
+       also when the frame is later dropped from the queue of a shed link
    * - 1
      - TX_DROP
-     - packets of the flow dropped for lack of a TX buffer page (interface
-       chapter, buffer limits and drops)
+     - packets of the flow dropped at the packetizer, counted at the link as
+       PKT_NOPAGE, PKT_CAP or PKT_SHED (interface chapter, buffer limits and
+       drops)
    * - 2
      - RX_PKTS
      - received RoE packets of the flow, T=0 and T=1
@@ -844,7 +851,8 @@ the interface chapter.
      - Counts
    * - 0
      - TRK_RESYNC
-     - ingress beats whose sideband is not the expected next position
+     - ingress beats whose sideband is not the expected next position, not
+       counting beats that arrive while the tracker waits for offset 0 and X 0
    * - 1
      - TRK_HFN_ERR
      - received HFN bytes that differ from the HFN of their hyperframe

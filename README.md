@@ -240,9 +240,11 @@ the full size, so no test would run at the reduced one.
   the rules (`load_example_n10_short`, 309 cycles). The interface chapter
   holds such a frame for 64 cycles after every close. The cause is not yet
   found in the RTL.
-- A lone AxC packet can reach the port up to 51 cycles after its closing
-  beat, against the 48 cycles of the interface chapter. The cause has not
-  been analysed.
+- A lone AxC packet can reach the port up to 51 cycles after the ingress
+  beat that completes its last basic frame, against the D of 48 cycles of
+  the interface chapter. Counted from its close, the earlier beat that
+  carries the container's last byte, it took up to 61 cycles. The cause has
+  not been analysed.
 - The FLOW rate words apply to the control flows only, because AxC packets
   leave in close order.
 - The port gap check cannot see a commit of another link, so software
