@@ -483,6 +483,25 @@ holds both figures. The unit names are those of the summary (``trk``,
 ``bld``, ``reg``, ``top``, ``shared``). A file used by several units counts
 as ``shared``.
 
+A test that fails can stay in the suite as a line of the same file, which
+gives the test, the error kinds it may report and the reason. ``tb_top``
+prints every error with its kind (``ERROR [latency] @cycle: ...``) and ends
+the log with the count of each kind, so errors past the print limit are
+counted too. The kinds are:
+
+- ``latency``, an AxC packet later than its latency bound;
+- ``port_gap``, a commit refused with PORT_GAP as the model predicts;
+- ``both_ports``, a load sent to both ports in which a link never arrives on
+  both at once;
+- ``check``, every other check.
+
+``dv/run_tests.py`` counts the failure of a listed test as expected only
+when the simulator ended normally, the post-check (if any) passed, at least
+one error was reported and every error is of a listed kind. A crash, a
+time-out, the cycle watchdog, a failed assertion or ``$fatal`` fails CI as in
+an unlisted test. A listed test that passes is reported with a note and does
+not fail CI.
+
 Requirement cases in CI
 -----------------------
 

@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import heapq
 import os
+import re
 import shlex
 import shutil
 import subprocess
@@ -54,13 +55,58 @@ def read_seconds(path):
     return seconds
 
 
+# The error kinds of fail() in tb_top
+ERROR_KINDS = ("check", "latency", "port_gap", "both_ports")
+
+
 def read_known(path):
+    """Listed tests, each with the error kinds it may fail with and its reason."""
     known = {}
     if os.path.exists(path):
         for entry in read_list(path):
-            if not entry[0].startswith("coverage:"):
-                known[entry[0]] = " ".join(entry[1:])
+            if entry[0].startswith("coverage:"):
+                continue
+            kinds = entry[1].split(",") if len(entry) > 2 else []
+            if not kinds or any(kind not in ERROR_KINDS for kind in kinds):
+                raise SystemExit(f"{path}: expected a test name, its error kinds ({', '.join(ERROR_KINDS)}) "
+                                 f"joined by commas, and a reason: {' '.join(entry)}")
+            known[entry[0]] = (set(kinds), " ".join(entry[2:]))
     return known
+
+
+TAGGED_ERROR = re.compile(r"ERROR \[(\w+)\] @\d+: ")
+ERRORS_BY_KIND = re.compile(r"errors by kind:((?: \w+ \d+)+)$")
+
+
+def unlisted_failure(log, code, post_ok, kinds):
+    """Why a listed test's failure is not the one its line names, or None if it is."""
+    if code != 0:
+        return f"the run ended with exit {code}"
+    if post_ok is False:
+        return "its post-check failed"
+    with open(log) as handle:
+        lines = [line.strip() for line in handle.read().splitlines()]
+    for line in lines:
+        # Verilator prints a failed assertion and $fatal this way
+        if "%Error" in line or "%Fatal" in line or "Assertion failed" in line:
+            return f"the simulator reported {line}"
+        if "cycle watchdog expired" in line:
+            return "the cycle watchdog expired"
+    counts = [match for match in map(ERRORS_BY_KIND.match, lines) if match]
+    if len(counts) != 1 or "FAIL" not in lines:
+        return "the testbench did not report its errors by kind"
+    fields = counts[0].group(1).split()
+    reported = {kind for kind, count in zip(fields[::2], fields[1::2]) if int(count) > 0}
+    if not reported:
+        return "it reported no error"
+    if reported - kinds:
+        return "it reported errors of kind " + ", ".join(sorted(reported - kinds))
+    for line in lines:
+        if line.startswith("ERROR"):
+            match = TAGGED_ERROR.match(line)
+            if not match or match.group(1) not in kinds:
+                return f"it reported {line}"
+    return None
 
 
 COVERAGE = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
@@ -116,6 +162,7 @@ def run(test, build_dir, timeout, coverage=False):
     os.makedirs(os.path.dirname(log), exist_ok=True)
     args = [a.replace("${BUILD}", build_dir) for a in args]
     post = []
+    post_ok = None
     if "--post" in args:
         split = args.index("--post")
         args, post = args[:split], args[split + 1:]
@@ -140,8 +187,10 @@ def run(test, build_dir, timeout, coverage=False):
     lines = [l for l in text.splitlines() if l.strip()]
     verdict = "PASS" if (code == 0 and any(l.strip() == "PASS" for l in lines)
                          and not any(l.strip() == "FAIL" for l in lines)) else "FAIL"
-    if post and code != "timeout" and not post_check(post, log, timeout):
-        verdict = "FAIL"
+    if post and code != "timeout":
+        post_ok = post_check(post, log, timeout)
+        if not post_ok:
+            verdict = "FAIL"
     # Data of a run that crashed or timed out is not used
     if coverage and (not isinstance(code, int) or code < 0) and os.path.exists(
             coverage_file(build_dir, name)):
@@ -150,7 +199,7 @@ def run(test, build_dir, timeout, coverage=False):
         with open(log, "a") as handle:
             handle.write("coverage data missing\n")
         verdict, code = "FAIL", "no coverage"
-    return name, verdict, code, log, time.time() - start
+    return name, verdict, code, log, post_ok, time.time() - start
 
 
 def write_verdicts(build_dir, verdicts):
@@ -267,15 +316,23 @@ def main():
         for test, job in zip(tests, jobs):
             if job is None:
                 code = "unknown bench" if test[0] in unknown else "not built"
-                name, verdict, log, secs = test[0], "FAIL", "-", 0.0
+                name, verdict, log, post_ok, secs = test[0], "FAIL", "-", None, 0.0
             else:
-                name, verdict, code, log, secs = job.result()
+                name, verdict, code, log, post_ok, secs = job.result()
             note = ""
             if verdict == "PASS":
                 passed += 1
+                if name in known:
+                    note = " listed in dv/known_issues.txt, so its line may be out of date"
             elif name in known:
-                expected += 1
-                note = f" known issue: {known[name]}"
+                kinds, reason = known[name]
+                why = "it did not run" if log == "-" else unlisted_failure(log, code, post_ok, kinds)
+                if why is None:
+                    expected += 1
+                    note = f" known issue ({','.join(sorted(kinds))}): {reason}"
+                else:
+                    failed += 1
+                    note = f" listed for {','.join(sorted(kinds))} errors only, but {why}"
             else:
                 failed += 1
             print(f"{verdict} {name} ({secs:.0f} s, exit {code}){note}", flush=True)

@@ -148,7 +148,7 @@
       ld_lat_link_missed[l]++;
       if (ld_lat_fail_links[l] && ld_lat_missed[p] <= 5) begin
         fail($sformatf("port %0d link %0d flow %0d packet at HFN %0d X %0d: latency %0d cycles, target %0d", p, l, f,
-                       hfn, x, latency, target));
+                       hfn, x, latency, target), ERR_LATENCY);
       end
     end
   endfunction
@@ -1614,7 +1614,7 @@
     if (ld_cross) begin
       for (int l = 0; l < ld_links; l++) begin
         $display("link %0d: %0d cycles with both ports delivering its packets", l, ld_both_cycles[l]);
-        if (ld_both_cycles[l] == 0) fail($sformatf("link %0d never arrived on both ports at once", l));
+        if (ld_both_cycles[l] == 0) fail($sformatf("link %0d never arrived on both ports at once", l), ERR_BOTH_PORTS);
       end
     end
     for (int l = 0; l < ld_links; l++) begin
@@ -1673,7 +1673,7 @@
         if (expect_code != 11) fail($sformatf("link %0d: reason %0d, expected PORT_GAP", l, expect_code));
       end else if (expect_code != 0) begin
         fail($sformatf("link %0d: refused with reason %0d at GUARD %0d as the model predicts (port gap margin %0.1f cycles, free %0.1f, gaps need %0.1f), so no figure is measured",
-                       l, expect_code, mdl_guard, margin, gap_free, gap_need));
+                       l, expect_code, mdl_guard, margin, gap_free, gap_need), (expect_code == REF_PORT_GAP) ? ERR_PORT_GAP : ERR_CHECK);
       end
       others.push_back(cfg[l]);
     end

@@ -1633,7 +1633,7 @@
     if (ld_lat_link_pkts[1] == pkts_before) fail("link 1: no AxC packet measured after the jump");
     if (ld_lat_link_missed[1] != missed_before) begin
       fail($sformatf("link 1: %0d AxC packets above %0d cycles after the jump", ld_lat_link_missed[1] - missed_before,
-                     LD_LAT_TARGET));
+                     LD_LAT_TARGET), ERR_LATENCY);
     end
   endtask
 

@@ -119,13 +119,36 @@ module tb_top;
   );
 
   // CHECK BOOKKEEPING
+  // Every error has a kind, and dv/known_issues.txt names the kinds a listed
+  // test may fail with. The counts per kind at the end of the log include the
+  // errors past the print limit.
+  typedef enum int {
+    ERR_CHECK,       // every check without a kind of its own
+    ERR_LATENCY,     // an AxC packet later than its latency bound
+    ERR_PORT_GAP,    // a commit refused with PORT_GAP as the model predicts
+    ERR_BOTH_PORTS   // a load on both ports where a link never arrived on both at once
+  } error_kind_e;
+  localparam int ERROR_KINDS = 4;
+  localparam string ERROR_KIND_NAME[ERROR_KINDS] = '{"check", "latency", "port_gap", "both_ports"};
+
   int errors = 0;
+  int errors_of_kind[ERROR_KINDS];
   int error_print_limit = 20;   // +ERROR_LIMIT=n
   string test_name;
 
-  function automatic void fail(string msg);
+  function automatic void fail(string msg, error_kind_e kind = ERR_CHECK);
     errors++;
-    if (errors <= error_print_limit) $display("ERROR @%0d: %s", cycle, msg);
+    errors_of_kind[kind]++;
+    if (errors <= error_print_limit) $display("ERROR [%s] @%0d: %s", ERROR_KIND_NAME[kind], cycle, msg);
+  endfunction
+
+  function automatic void report_errors();
+    string counts = "";
+    for (int k = 0; k < ERROR_KINDS; k++) counts = {counts, $sformatf(" %s %0d", ERROR_KIND_NAME[k], errors_of_kind[k])};
+    $display("%s: %0d errors", test_name, errors);
+    $display("errors by kind:%s", counts);
+    if (errors == 0) $display("PASS");
+    else $display("FAIL");
   endfunction
 
   // TIME OF DAY
@@ -426,9 +449,10 @@ module tb_top;
   longint watchdog_cycles = 800_000;  // the longest test ends near 250,000 cycles
   always @(posedge clk) begin
     if (cycle > watchdog_cycles) begin
-      $display("ERROR: cycle watchdog expired at %0d", cycle);
-      $display("%s: %0d errors", test_name, errors + 1);
-      $display("FAIL");
+      errors++;
+      errors_of_kind[ERR_CHECK]++;
+      $display("ERROR [%s] @%0d: cycle watchdog expired", ERROR_KIND_NAME[ERR_CHECK], cycle);
+      report_errors();
       $finish;
     end
   end
@@ -470,9 +494,7 @@ module tb_top;
     $fclose(pcap_fd[0]);
     $fclose(pcap_fd[1]);
     $display("model: %0d frames checked", mdl_frames);
-    $display("%s: %0d errors", test_name, errors);
-    if (errors == 0) $display("PASS");
-    else $display("FAIL");
+    report_errors();
     $finish;
   end
 

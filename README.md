@@ -132,8 +132,11 @@ list.
 The load tests run four links at T=160 and B=64 with 32 containers of 75
 bits, two links per port, with the MAC model paced at 25 Gb/s. Latency is
 counted from the ingress beat that completes a packet's last basic frame to
-the packet's first beat at the port. Tests that fail are listed with their
-reason in `dv/known_issues.txt`.
+the packet's first beat at the port. Tests that fail are listed in
+`dv/known_issues.txt` with their reason and the kinds of error they may
+report (a missed latency bound, for example). Any other error, a crash, a
+time-out, the cycle watchdog, an assertion or a failed post-check still fails
+such a test in CI.
 
 | Target | Figure | Configuration | Measured by |
 |---|---|---|---|
