@@ -125,9 +125,10 @@ timing-top-hier:
 # layout name $(1), reports in $(2) and RTL revision $(5)
 define timing_run
 	cp timing_wc.tcl $(2)/timing_wc.tcl
-	$(call orfs,$(1)) print-WC_LIB_FILES print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS \
+	$(call orfs,$(1)) print-WC_LIB_FILES print-BC_LIB_FILES print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS \
 	  print-SET_RC_TCL print-PLACE_SITE print-DONT_USE_CELLS > $(2)/flow_vars.txt
 	CJ_WC_LIBS="$$(sed -n 's/^WC_LIB_FILES: //p' $(2)/flow_vars.txt)" \
+	CJ_BC_LIBS="$$(sed -n 's/^BC_LIB_FILES: //p' $(2)/flow_vars.txt)" \
 	CJ_LEFS="$$(sed -n 's/^\(TECH_LEF\|SC_LEF\|ADDITIONAL_LEFS\): //p' $(2)/flow_vars.txt)" \
 	CJ_RC_TCL="$$(sed -n 's/^SET_RC_TCL: //p' $(2)/flow_vars.txt)" \
 	CJ_SITE="$$(sed -n 's/^PLACE_SITE: //p' $(2)/flow_vars.txt)" \

@@ -65,6 +65,7 @@ if {$drc > 0} {
 # propagated clocks and the extracted parasitics.
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
+set sta_recovery_removal_checks_enabled 1
 if {[env_var_exists_and_non_empty RCX_RULES]} {
   read_spef [need_file $results/6_final.spef]
 } else {
@@ -171,6 +172,20 @@ foreach corner {WC BC} {
     }
     lappend corner_lines [format "%-5s %-26s %10.1f ps" $check "WNS $corner" $wns]
     lappend corner_lines [format "%-5s %-26s %10.1f ps" $check "TNS $corner" $tns]
+  }
+
+  # The release of reset at the flops, a part of the figures above, on its own
+  foreach {check flag} {recovery max removal min} {
+    set path [find_timing_paths -path_delay $flag -path_group asynchronous -group_path_count 1 -corner $corner]
+    if {![llength $path]} {
+      puts stderr "layout_summary: no $check path at $corner"
+      exit 1
+    }
+    set wns [get_property [lindex $path 0] slack]
+    if {$wns < 0} {
+      lappend negative_slack "$check $corner"
+    }
+    lappend corner_lines [format "%-8s %-23s %10.1f ps" $check "WNS $corner" $wns]
   }
 }
 

@@ -6,7 +6,7 @@ read_verilog $::env(CJ_NETLIST)
 link_design cj_roe_top
 read_sdc $::env(CJ_SDC)
 
-# As in sta_wc.tcl, recovery and removal wait for the placed design.
+# As in sta_wc.tcl, recovery and removal are read after buffering
 set sta_recovery_removal_checks_enabled 0
 
 set report_dir $::env(CJ_REPORT_DIR)

@@ -6,8 +6,8 @@ read_verilog $::env(CJ_NETLIST)
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(CJ_SDC)
 
-# Reset nets stay unbuffered until placement, so recovery and removal
-# checks are left to the placed design and only data pins are timed here.
+# The reset nets of this netlist are not buffered yet, so recovery and
+# removal are read after buffering (timing_wc.tcl) and on each layout.
 set sta_recovery_removal_checks_enabled 0
 
 set report_dir $::env(CJ_REPORT_DIR)

@@ -1,6 +1,11 @@
 # LIBRARIES AND NETLIST
+# Setup and recovery are read at WC, hold and removal at WC and BC.
+define_corners WC BC
 foreach lib $::env(CJ_WC_LIBS) {
-  read_liberty $lib
+  read_liberty -corner WC $lib
+}
+foreach lib $::env(CJ_BC_LIBS) {
+  read_liberty -corner BC $lib
 }
 foreach lef $::env(CJ_LEFS) {
   read_lef $lef
@@ -10,9 +15,9 @@ link_design $::env(DESIGN_NAME)
 read_sdc $::env(CJ_SDC)
 source $::env(CJ_RC_TCL)
 
-# Recovery and removal are left to the placed design, as in sta_wc.tcl, so
-# the figures here compare with the unbuffered ones.
-set sta_recovery_removal_checks_enabled 0
+# The reset nets are buffered here like any other, so the release of reset
+# at every flop is timed with recovery and removal checks.
+set sta_recovery_removal_checks_enabled 1
 
 set report_dir $::env(CJ_REPORT_DIR)
 set max_fanout $::env(CJ_MAX_FANOUT)
@@ -165,17 +170,43 @@ if {![llength $macro_list]} {
   set macro_list none
 }
 puts $summary "macros                [join $macro_list {, }]"
+# find_timing_paths returns its paths group by group, and the asynchronous
+# group comes first, so lists are sorted by slack before use.
+proc by_slack {paths} {
+  set keyed {}
+  foreach path $paths {
+    lappend keyed [list [get_property $path slack] $path]
+  }
+  set sorted {}
+  foreach item [lsort -real -index 0 $keyed] {
+    lappend sorted [lindex $item 1]
+  }
+  return $sorted
+}
+
 foreach clock {clk pclk} {
   if {[llength [get_clocks -quiet $clock]]} {
-    set path [find_timing_paths -path_delay max -group_path_count 1 -to [get_clocks $clock]]
+    set path [by_slack [find_timing_paths -path_delay max -group_path_count 1 -to [get_clocks $clock] -corner WC]]
     if {[llength $path]} {
       puts $summary [format "WNS %-17s %.1f ps" $clock [get_property [lindex $path 0] slack]]
     }
   }
 }
-puts $summary [format "WNS                   %.1f ps" [worst_slack -max]]
-puts $summary [format "TNS                   %.1f ps" [total_negative_slack -max]]
+puts $summary [format "WNS                   %.1f ps" [worst_slack -corner WC -max]]
+puts $summary [format "TNS                   %.1f ps" [total_negative_slack -corner WC -max]]
 puts $summary "failing endpoints     [sta::endpoint_violation_count max]"
+
+# Recovery and removal are the asynchronous path group. A design with reset
+# flops must have both, so a missing group is an error.
+foreach {label flag corner} {"recovery WC" max WC "removal WC" min WC "removal BC" min BC} {
+  set path [find_timing_paths -path_delay $flag -path_group asynchronous -group_path_count 1 -corner $corner]
+  if {![llength $path]} {
+    puts stderr "timing_wc: no $label path"
+    exit 1
+  }
+  puts $summary [format "WNS %-17s %.1f ps" $label [get_property [lindex $path 0] slack]]
+}
+puts $summary [format "WNS %-17s %.1f ps" "hold BC" [worst_slack -corner BC -min]]
 puts $summary "ports without min/max [llength $ports_missing] [lrange $ports_missing 0 9]"
 puts $summary ""
 
@@ -184,7 +215,7 @@ puts $summary ""
 # output bus is listed once.
 puts $summary [format "%10s  %-20s %6s %7s %8s  %s" "slack" "cause" "levels" "fanout" "launch" "start -> end"]
 set seen [dict create]
-foreach path [find_timing_paths -path_delay max -group_path_count 20000 -slack_max 1e9] {
+foreach path [by_slack [find_timing_paths -path_delay max -group_path_count 20000 -slack_max 1e9]] {
   set start [point_owner [get_property $path startpoint]]
   set end [point_owner [get_property $path endpoint]]
   set key "[fold_bits $start] [fold_bits [regsub {^port .*} $end port]]"
@@ -205,7 +236,7 @@ close $summary
 # cause, so that every failing endpoint is counted in some line.
 set groups [dict create]
 set group_order {}
-foreach path [find_timing_paths -path_delay max -group_path_count 1000000 -slack_max 0] {
+foreach path [by_slack [find_timing_paths -path_delay max -group_path_count 1000000 -slack_max 0]] {
   set start [point_owner [get_property $path startpoint]]
   set end [point_owner [get_property $path endpoint]]
   if {![string match "port *" $end]} {
