@@ -177,13 +177,29 @@ module cj_axg_cfg #(
   assign axg_cfg_en = axg_en;
   assign axg_cfg_m3 = axg_m3;
 
+  // MASK CLEARING SWEEP
+  // Zeroes both mask banks after reset. The register unit refuses table
+  // accesses for longer than the sweep, and the cutter is held through the
+  // busy flag until it ends, so no mask is read before it is cleared.
+  reg  [9:0] axg_clr_cnt;
+  wire       axg_clr_busy = !axg_clr_cnt[9];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axg_clr_cnt <= 10'd0;
+    end else if (axg_clr_busy) begin
+      axg_clr_cnt <= axg_clr_cnt + 10'd1;
+    end
+  end
+
   // STUFFING MASKS
   // A table read takes the RAM read port, and the cutter holds its lookup
   // for that cycle.
-  wire       axg_mask_tbl_re = tbl_re_q && axg_mask_hit;
-  wire       axg_mask_we = tbl_we_q && axg_mask_hit;
-  wire [8:0] axg_mask_waddr = {tbl_bank_q, tbl_addr_q[7:0]};
-  wire [8:0] axg_mask_ra = axg_mask_tbl_re ? {tbl_bank_q, tbl_addr_q[7:0]} : axg_mask_raddr;
+  wire        axg_mask_tbl_re = tbl_re_q && axg_mask_hit;
+  wire        axg_mask_we = axg_clr_busy || (tbl_we_q && axg_mask_hit);
+  wire [ 8:0] axg_mask_waddr = axg_clr_busy ? axg_clr_cnt[8:0] : {tbl_bank_q, tbl_addr_q[7:0]};
+  wire [31:0] axg_mask_wdata = axg_clr_busy ? 32'd0 : tbl_wdata_q;
+  wire [ 8:0] axg_mask_ra = axg_mask_tbl_re ? {tbl_bank_q, tbl_addr_q[7:0]} : axg_mask_raddr;
 
   cj_ram_dp #(
       .DW(32),
@@ -192,13 +208,13 @@ module cj_axg_cfg #(
       .clk  (clk),
       .wen  (axg_mask_we),
       .waddr(axg_mask_waddr),
-      .wdata(tbl_wdata_q),
+      .wdata(axg_mask_wdata),
       .ren  (axg_mask_tbl_re || axg_mask_re),
       .raddr(axg_mask_ra),
       .rdata(axg_mask_rdata)
   );
 
-  assign axg_mask_busy = axg_mask_tbl_re;
+  assign axg_mask_busy = axg_mask_tbl_re || axg_clr_busy;
 
   // READBACK
   wire [AXC_W:0] axg_rentry = {tbl_bank_q, tbl_addr_q[AXC_W+1:2]};

@@ -93,6 +93,24 @@ module cj_bld_pf #(
       .tbl_bank_q   (map_wbank)
   );
 
+  // MAP CLEARING SWEEP
+  // Both banks are zeroed together after reset. The register unit refuses
+  // table writes for longer than the sweep, and no lookup is issued until it
+  // ends, so the copy is never seen before it is cleared.
+  reg  [8:0] clr_cnt;
+  wire       clr_busy = !clr_cnt[8];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clr_cnt <= 9'd0;
+    end else if (clr_busy) begin
+      clr_cnt <= clr_cnt + 9'd1;
+    end
+  end
+
+  wire [         7:0] map_ram_waddr = clr_busy ? clr_cnt[7:0] : map_waddr;
+  wire [CJ_MAP_W-1:0] map_ram_wdata = clr_busy ? {CJ_MAP_W{1'b0}} : map_wdata;
+
   // SUBCHANNEL MAP COPY
   // One RAM per bank, because a commit in progress reads both banks at once
   wire [CJ_MAP_W-1:0] map_rdata_b0;
@@ -105,9 +123,9 @@ module cj_bld_pf #(
       .AW(8)
   ) u_map_b0 (
       .clk  (clk),
-      .wen  (map_we && !map_wbank),
-      .waddr(map_waddr),
-      .wdata(map_wdata),
+      .wen  (clr_busy || (map_we && !map_wbank)),
+      .waddr(map_ram_waddr),
+      .wdata(map_ram_wdata),
       .ren  (m_load),
       .raddr(n_x),
       .rdata(map_rdata_b0)
@@ -118,9 +136,9 @@ module cj_bld_pf #(
       .AW(8)
   ) u_map_b1 (
       .clk  (clk),
-      .wen  (map_we && map_wbank),
-      .waddr(map_waddr),
-      .wdata(map_wdata),
+      .wen  (clr_busy || (map_we && map_wbank)),
+      .waddr(map_ram_waddr),
+      .wdata(map_ram_wdata),
       .ren  (m_load),
       .raddr(n_x),
       .rdata(map_rdata_b1)
@@ -144,7 +162,7 @@ module cj_bld_pf #(
   wire        m_ready;
   wire        m_done;
 
-  assign m_load = tl_active && tl_window && (!m_valid || m_done);
+  assign m_load = tl_active && tl_window && !clr_busy && (!m_valid || m_done);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -84,6 +84,7 @@ module cj_pob #(
   reg [15:0] tb_ring[0:63];  // {bank, flow}
   reg [11:0] tb_nc[0:63];
   reg [63:0] tb_en;
+  integer tb_i;
 
   // TABLE BUS INPUT STAGE
   wire tbl_we_q;
@@ -121,17 +122,20 @@ module cj_pob #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tb_en <= 64'd0;
-    end else if (tbl_axc_hit && tbl_axc[1:0] == 2'd0) begin
-      tb_en[{tbl_bank_q, tbl_axc[6:2]}] <= tbl_wdata_q[CJ_AX_EN];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (tbl_axc_hit && tbl_axc[1:0] == 2'd1) begin
-      tb_nc[{tbl_bank_q, tbl_axc[6:2]}] <= tbl_wdata_q[CJ_AX_NC_LSB+:12];
-    end
-    if (tbl_flow_hit) begin
-      tb_ring[{tbl_bank_q, tbl_flow[7:3]}] <= tbl_wdata_q[CJ_FL_RING_LSB+:16];
+      for (tb_i = 0; tb_i < 64; tb_i = tb_i + 1) begin
+        tb_nc[tb_i]   <= 12'd0;
+        tb_ring[tb_i] <= 16'd0;
+      end
+    end else begin
+      if (tbl_axc_hit && tbl_axc[1:0] == 2'd0) begin
+        tb_en[{tbl_bank_q, tbl_axc[6:2]}] <= tbl_wdata_q[CJ_AX_EN];
+      end
+      if (tbl_axc_hit && tbl_axc[1:0] == 2'd1) begin
+        tb_nc[{tbl_bank_q, tbl_axc[6:2]}] <= tbl_wdata_q[CJ_AX_NC_LSB+:12];
+      end
+      if (tbl_flow_hit) begin
+        tb_ring[{tbl_bank_q, tbl_flow[7:3]}] <= tbl_wdata_q[CJ_FL_RING_LSB+:16];
+      end
     end
   end
 

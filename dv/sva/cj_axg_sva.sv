@@ -30,7 +30,11 @@ module cj_axg_sva (
     input logic        grid_busy,
     input logic        grid_we,
     input logic        cut_upd,
-    input logic        cut_in_restart
+    input logic        cut_in_restart,
+    input logic        mask_clr_busy,
+    input logic        mask_tbl_we,
+    input logic        mask_tbl_re,
+    input logic        mask_cut_re
 );
 
   localparam int GQ_DEPTH = 32;
@@ -84,6 +88,13 @@ module cj_axg_sva (
   a_tbl_zero :
   assert property (!$past(reg_tbl_re, 3) |-> axg_tbl_rdata == 32'd0);
 
+  // MASK CLEARING SWEEP
+  // No table access meets the sweep, and the cutter reads no mask during it
+  a_mask_clr_write :
+  assert property (mask_clr_busy |-> !mask_tbl_we);
+  a_mask_clr_read :
+  assert property (mask_clr_busy |-> !mask_tbl_re && !mask_cut_re);
+
 endmodule
 
 bind cj_axc_gather cj_axg_sva u_axg_sva (
@@ -116,5 +127,9 @@ bind cj_axc_gather cj_axg_sva u_axg_sva (
     .grid_busy     (axg_grid_busy),
     .grid_we       (axg_grid_we),
     .cut_upd       (u_cut.axg_upd),
-    .cut_in_restart(u_cut.axg_in_restart)
+    .cut_in_restart(u_cut.axg_in_restart),
+    .mask_clr_busy (u_cfg.axg_clr_busy),
+    .mask_tbl_we   (u_cfg.tbl_we_q && u_cfg.axg_mask_hit),
+    .mask_tbl_re   (u_cfg.axg_mask_tbl_re),
+    .mask_cut_re   (axg_mask_re)
 );

@@ -49,7 +49,10 @@ module cj_bld_sva (
     input logic          gen_started,
     input logic          gen_bank,
     input logic [1023:0] lcfg_b0,
-    input logic [1023:0] lcfg_b1
+    input logic [1023:0] lcfg_b1,
+    input logic          map_clr_busy,
+    input logic          map_we,
+    input logic          map_load
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -175,6 +178,14 @@ module cj_bld_sva (
   a_next_label :
   assert property (p_next_label);
 
+  // MAP CLEARING SWEEP
+  // A table write during the sweep would be lost, and a lookup would see an
+  // entry not yet cleared
+  a_map_clr_write :
+  assert property (@(posedge clk) disable iff (!rst_n) map_clr_busy |-> !map_we);
+  a_map_clr_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) map_clr_busy |-> !map_load);
+
 endmodule
 
 bind cj_bld cj_bld_sva u_cj_bld_sva (
@@ -226,5 +237,8 @@ bind cj_bld cj_bld_sva u_cj_bld_sva (
     .gen_started     (u_gen.g_started),
     .gen_bank        (u_gen.g_bank),
     .lcfg_b0         (reg_lcfg_b0),
-    .lcfg_b1         (reg_lcfg_b1)
+    .lcfg_b1         (reg_lcfg_b1),
+    .map_clr_busy    (u_pf.clr_busy),
+    .map_we          (u_pf.map_we),
+    .map_load        (u_pf.m_load)
 );

@@ -190,10 +190,14 @@ module tb_axg;
     return r;
   endfunction
 
-  task automatic program_bank(input int b);
+  task automatic program_bank(input int b, input bit masks = 1);
     for (int c = 0; c < NC; c++) begin
       for (int w = 0; w < 4; w++) tbl_write(A_AXC + 4 * c + w, word_of(cfg[b].c[c], w), b[0]);
-      for (int w = 0; w < 8; w++) tbl_write(A_MASK + 8 * c + w, cfg[b].c[c].mask[32*w+:32], b[0]);
+      if (masks) begin
+        for (int w = 0; w < 8; w++) begin
+          tbl_write(A_MASK + 8 * c + w, cfg[b].c[c].mask[32*w+:32], b[0]);
+        end
+      end
     end
     if (b == 0) begin
       lcfg_b0[44:40] = cfg[b].cwb[4:0];
@@ -385,8 +389,8 @@ module tb_axg;
   int gq_peak = 0;
   int wq_peak = 0;
   always @(posedge clk) begin
-    if (int'(dut.axg_gq_count) > gq_peak) gq_peak = int'(dut.axg_gq_count);
-    if (int'(dut.axg_wq_count) > wq_peak) wq_peak = int'(dut.axg_wq_count);
+    if (rst_n && int'(dut.axg_gq_count) > gq_peak) gq_peak = int'(dut.axg_gq_count);
+    if (rst_n && int'(dut.axg_wq_count) > wq_peak) wq_peak = int'(dut.axg_wq_count);
   end
 
   // Backpressure is only applied in the test that asks for it
@@ -406,11 +410,13 @@ module tb_axg;
     last_bank = -1;
   endtask
 
+  // The register unit refuses table accesses for 4096 cycles after a core
+  // reset, and the bench waits as long
   task automatic do_reset();
     rst_n = 0;
     repeat (4) @(negedge clk);
     rst_n = 1;
-    repeat (2) @(negedge clk);
+    repeat (4096) @(negedge clk);
   endtask
 
   function automatic cont_t plain(input int first, input int nc, input int phase);
@@ -491,8 +497,44 @@ module tb_axg;
     finish_test(name);
   endtask
 
+  // Tables left at their reset value: every mask word reads zero, and method
+  // 3 containers whose masks were never written carry no stuffing
+  task automatic reset_tables(input string name);
+    clear_model();
+    do_reset();
+    for (int b = 0; b < 2; b++) begin
+      for (int w = 0; w < 256; w++) tbl_check(A_MASK + w, 32'd0, b[0]);
+    end
+    full_area(0, 8, 8, 6, 37);
+    for (int c = 0; c < NC; c++) begin
+      cfg[0].c[c].en = (c < 25);
+      cfg[0].c[c].m3 = 1;
+      cfg[0].c[c].klog2 = 0;
+      cfg[0].c[c].nst = 0;
+      cfg[0].c[c].sample = 9;
+      cfg[0].c[c].mask = '0;
+    end
+    program_bank(0, 0);
+    gen_bfs(0, 300, 0, 1 << 30);
+    drive(8, 40);
+    finish_test(name);
+  endtask
+
   initial begin
+    string mode;
     process::self().srandom(7);
+
+    // Power-up content first, then masks written before a core reset
+    if ($value$plusargs("MODE=%s", mode) && mode == "reset") begin
+      reset_tables("masks at power-up");
+      for (int b = 0; b < 2; b++) begin
+        for (int w = 0; w < 256; w++) tbl_write(A_MASK + w, $urandom, b[0]);
+      end
+      reset_tables("masks written before a core reset");
+      if (errors == 0 && checked > 0) $display("PASS");
+      else $display("FAIL");
+      $finish;
+    end
 
     // T=160, B=64, 32 containers of 75 bits, N_bf=27
     clear_model();

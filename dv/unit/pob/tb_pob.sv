@@ -167,15 +167,22 @@ module tb_pob;
     tbl_we <= 1'b0;
   endtask
 
+  // With sparse set, words whose value is zero are left at their reset value
+  bit sparse = 1'b0;
+
+  task automatic cfg_write(input int word, input logic [31:0] value);
+    if (value != 32'd0 || !sparse) tbl_write(word, value);
+  endtask
+
   task automatic configure();
     int base;
     base = 0;
     for (int c = 0; c < NFLOW; c++) begin
       ring[c] = enabled[c] ? base : 0;
       if (enabled[c]) base += ((win * nc[c] + 63) / 64) * 8;
-      tbl_write((CJ_L_AXC >> 2) + 4 * c, {31'd0, enabled[c]});
-      tbl_write((CJ_L_AXC >> 2) + 4 * c + 1, nc[c]);
-      tbl_write((CJ_L_FLOW >> 2) + 8 * c + 4, ring[c]);
+      cfg_write((CJ_L_AXC >> 2) + 4 * c, {31'd0, enabled[c]});
+      cfg_write((CJ_L_AXC >> 2) + 4 * c + 1, nc[c]);
+      cfg_write((CJ_L_FLOW >> 2) + 8 * c + 4, ring[c]);
     end
     if (base > 65536) begin
       $display("ERROR rings need %0d bytes", base);
@@ -386,8 +393,10 @@ module tb_pob;
   int hits = 0;
   int misses = 0;
 
+  // Outputs are only taken after reset, because they are random before it
+  // when the bench starts from random power-up state
   always @(posedge clk) begin
-    if (out_valid) begin
+    if (rst_n && out_valid) begin
       automatic int c = req_flow_q[0];
       automatic int e = req_pos_q[0];
       automatic bit want_hit = accepted.exists(key(c, e));
@@ -427,7 +436,7 @@ module tb_pob;
         ans_word++;
       end
     end
-    if (fev_valid && fev_ready) got_ev[fev_code] += int'(fev_amount);
+    if (rst_n && fev_valid && fev_ready) got_ev[fev_code] += int'(fev_amount);
   end
 
   // TRAFFIC
@@ -842,6 +851,10 @@ module tb_pob;
     rst_n = 1'b1;
     if (mode == "rate") run_rate(bytes);
     else if (mode == "slots") run_slots();
+    else if (mode == "sparse") begin
+      sparse = 1'b1;
+      run_slots();
+    end
     else if (mode == "reset") run_reset();
     else if (mode == "events") run_events();
     else if (mode == "lost_worst") run_lost_worst();
