@@ -399,6 +399,11 @@ became active, shifted by the container's phase. Basic frames of that
 hyperframe before the first boundary are not carried. ``S`` is set when the
 packet contains a basic frame with X=0.
 
+An AxC packet that is open at a bank change is discarded and never sent, but
+its sequence number is used. The far end counts the gap and fills the missing
+basic frames with zeros, counted as lost, so no packet holds fewer than
+``N_bf`` basic frames. No transmit counter counts the discarded packet.
+
 Stuffing bits are sent as zero and played back as received:
 
 - Method 1: over a block of ``2^k`` basic frames counted from the same

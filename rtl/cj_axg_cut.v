@@ -61,7 +61,6 @@ module cj_axg_cut #(
   localparam G_BANK = 74;
   localparam G_POS_LSB = 75;
   localparam G_RESTART = 103;
-  localparam G_RESYNC = 105;
 
   // HEAD INTERSECTION
   wire            axg_h_bank = axg_q_head[G_BANK];
@@ -93,7 +92,6 @@ module cj_axg_cut #(
   reg         axg_bank_g;
   reg [ 27:0] axg_pos_g;
   reg         axg_restart_g;
-  reg         axg_resync_g;
   reg [N-1:0] axg_hit_g;
 
   // per-flow grid and stuffing state
@@ -102,10 +100,8 @@ module cj_axg_cut #(
 
   reg         axg_valid_s1;
   reg         axg_flush_s1;
-  reg         axg_drop_s1;  // flush after a resynchronization
   reg         axg_valid_s2;
   reg         axg_flush_s2;
-  reg         axg_drop_s2;
   reg         axg_valid_z;
 
   // lowest hit and lowest open flow
@@ -127,6 +123,9 @@ module cj_axg_cut #(
 
   // Restart waits until no cut piece is ahead in S1 or S2, because S2 owns
   // the open bits, and until the grid keeper has written every container.
+  // Every packet still open at a restart is flushed as a drop, at a bank
+  // change as after a resynchronization, because it holds fewer than N_bf
+  // basic frames.
   wire axg_can_issue = axg_room && !axg_mask_busy;
   wire axg_drain = (axg_valid_s1 && !axg_flush_s1) || (axg_valid_s2 && !axg_flush_s2);
   wire axg_in_restart = axg_valid_g && axg_restart_g;
@@ -159,7 +158,6 @@ module cj_axg_cut #(
       axg_bank_g    <= 1'b0;
       axg_pos_g     <= 28'd0;
       axg_restart_g <= 1'b0;
-      axg_resync_g  <= 1'b0;
       axg_hit_g     <= {N{1'b0}};
     end else if (axg_g_load) begin
       axg_valid_g   <= 1'b1;
@@ -168,7 +166,6 @@ module cj_axg_cut #(
       axg_bank_g    <= axg_h_bank;
       axg_pos_g     <= axg_q_head[G_POS_LSB+:28];
       axg_restart_g <= axg_q_head[G_RESTART];
-      axg_resync_g  <= axg_q_head[G_RESYNC];
       axg_hit_g     <= axg_h_hit;
     end else begin
       if (axg_g_done) begin
@@ -201,7 +198,6 @@ module cj_axg_cut #(
     if (!rst_n) begin
       axg_valid_s1 <= 1'b0;
       axg_flush_s1 <= 1'b0;
-      axg_drop_s1  <= 1'b0;
       axg_c_s1     <= 5'd0;
       axg_nb_s1    <= 4'd0;
       axg_idx_s1   <= 6'd0;
@@ -210,7 +206,6 @@ module cj_axg_cut #(
     end else begin
       axg_valid_s1 <= axg_do_piece || axg_do_flush;
       axg_flush_s1 <= axg_do_flush;
-      axg_drop_s1  <= axg_do_flush && axg_resync_g;
       axg_c_s1     <= axg_do_flush ? axg_fpick : axg_pick;
       axg_nb_s1    <= axg_nb_g;
       axg_idx_s1   <= axg_idx_g;
@@ -263,7 +258,6 @@ module cj_axg_cut #(
     if (!rst_n) begin
       axg_valid_s2  <= 1'b0;
       axg_flush_s2  <= 1'b0;
-      axg_drop_s2   <= 1'b0;
       axg_c_s2      <= 5'd0;
       axg_pfirst_s2 <= 1'b0;
       axg_plast_s2  <= 1'b0;
@@ -272,7 +266,6 @@ module cj_axg_cut #(
     end else begin
       axg_valid_s2  <= axg_valid_s1;
       axg_flush_s2  <= axg_flush_s1;
-      axg_drop_s2   <= axg_drop_s1;
       axg_c_s2      <= axg_c_s1;
       axg_pfirst_s2 <= axg_pfirst_s1;
       axg_plast_s2  <= axg_plast_s1;
@@ -395,7 +388,6 @@ module cj_axg_cut #(
 
   // STAGE Z: SHIFT AND ZERO
   reg        axg_flush_z;
-  reg        axg_drop_z;
   reg [ 4:0] axg_c_z;
   reg [63:0] axg_data_z;
   reg [ 5:0] axg_sh_z;
@@ -410,7 +402,6 @@ module cj_axg_cut #(
     if (!rst_n) begin
       axg_valid_z <= 1'b0;
       axg_flush_z <= 1'b0;
-      axg_drop_z  <= 1'b0;
       axg_c_z     <= 5'd0;
       axg_n_z     <= 7'd0;
       axg_first_z <= 1'b0;
@@ -420,7 +411,6 @@ module cj_axg_cut #(
     end else begin
       axg_valid_z <= axg_valid_s2 && (axg_flush_s2 || axg_carry_s2);
       axg_flush_z <= axg_flush_s2;
-      axg_drop_z  <= axg_drop_s2;
       axg_c_z     <= axg_c_s2;
       axg_n_z     <= axg_flush_s2 ? 7'd0 : axg_n_s2;
       axg_first_z <= !axg_flush_s2 && axg_pfirst_s2 && axg_bnd;
@@ -469,7 +459,7 @@ module cj_axg_cut #(
       axg_n_o     <= axg_n_z;
       axg_first_o <= axg_first_z;
       axg_last_o  <= axg_last_z;
-      axg_drop_o  <= axg_drop_z;
+      axg_drop_o  <= axg_flush_z;
       axg_pos_o   <= axg_pos_z;
       axg_bank_o  <= axg_bank_z;
     end

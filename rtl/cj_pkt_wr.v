@@ -274,7 +274,8 @@ module cj_pkt_wr (
 
   // Every closed packet advances the sequence, dropped ones too, except a
   // discarded slow C&M segment. An AxC packet cut short by a resynchronization
-  // is discarded but still takes its number, so the far end sees the loss.
+  // or a bank change is discarded but still takes its number, so the far end
+  // sees the loss.
   wire wr_seq_step = wr_close && (!op_discard || wr_axc) && !wr_fcm;
 
   // NEXT FLOW STATE

@@ -243,11 +243,12 @@ module tb_axg;
   bit force_restart = 0;
 
   // Grid and blocks count from the activation hyperframe by position, also
-  // across a resynchronization, which only discards the open packets
+  // across a resynchronization, which only discards the open packets. A bank
+  // change discards the open packets as well.
   task automatic model_bf(input byte unsigned iq[], input int pos, input int b);
     int seg_k;
     if (b != last_bank || force_restart) begin
-      for (int c = 0; c < NC; c++) if (copen[c]) emit(c, force_restart);
+      for (int c = 0; c < NC; c++) if (copen[c]) emit(c, 1);
       if (b != last_bank) origin = pos;
       force_restart = 0;
       last_bank = b;
