@@ -147,6 +147,19 @@ table) and ``cj_prs`` (received flow map). ``cj_bld``, ``cj_axc_scatter``,
 data. A table write never collides with a lookup, because lookups read the
 active bank and writes go to the other.
 
+Inside a link, every table copy reads as zero after a core reset, as if each
+word had been written with zero:
+
+- Copies in flops take the reset.
+- The subchannel map RAMs of ``cj_cwd`` and ``cj_bld_pf`` and the mask RAM of
+  ``cj_axg_cfg`` are swept to zero through their write port, in 512 cycles at
+  most. No table access can land in that time, because ``cj_reg`` refuses
+  APB accesses for its 4096-cycle clear. ``cj_cwd`` reads an entry as zero
+  during its sweep, while ``cj_bld_pf`` issues no lookup and the cutter reads
+  no mask until theirs ends.
+- The readback RAM of ``cj_pkt_ftab`` is not cleared. A word never written
+  since reset is marked in flops and reads as zero.
+
 Unit interfaces
 ---------------
 

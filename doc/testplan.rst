@@ -681,6 +681,12 @@ above. The feature text says where a test belongs to ``make test-long``.
        to 2^15 basic frames over 4,200 basic frames (block ends at k 9, 10
        and 12, N_st up to 4,095)
      - ``unit_axg``
+   * - Gather packets open at a bank change flushed as drops
+     - ``unit_axg``
+   * - Table copies at zero after a core reset, from random power-up state:
+       every stuffing mask word reads zero and masks never written add no
+       stuffing, and playout ring bases and widths never written are zero
+     - ``unit_axg_reset``, ``unit_pob_sparse``
    * - HDLC receive and transmit against a bit-serial model; slow C&M
        reassembly of whole runs from the first segment, reset in mid-frame, a
        third frame overtaking the first, idle jumps and restarts of the
