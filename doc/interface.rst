@@ -412,6 +412,11 @@ lone packet leaves 46 to 61 cycles after that beat. A packet whose last
 basic frame the framer leaves unfinished can stay held until the framer
 sends more beats.
 
+An AxC packet that is open at a bank change is discarded and never sent, but
+its sequence number is used. The far end counts the gap and fills the missing
+basic frames with zeros, counted as lost, so no packet holds fewer than
+``N_bf`` basic frames. No transmit counter counts the discarded packet.
+
 Stuffing bits are sent as zero and played back as received:
 
 - Method 1: over a block of ``2^k`` basic frames counted from the same
