@@ -274,7 +274,8 @@ well. TX_ABORT counts only frames ended by a closing beat. Such a frame stays
 queued and is counted again when it is sent whole (TX_FRAMES) or dropped with
 its shed link (PKT_SHED), so TX_ABORT counts attempts and not packets. Every
 closed packet ends in exactly one of TX_FRAMES, PKT_NOPAGE, PKT_CAP and
-PKT_SHED.
+PKT_SHED. An AxC packet discarded at a resynchronization or a bank change is
+never closed and counts in none of them.
 
 RX accepts a beat in every cycle outside core reset. A frame is stored whole
 before it is looked at, and a frame that breaks one of these rules is dropped
@@ -1350,6 +1351,15 @@ and is dropped, and its positions are played as zeros and counted as lost.
 A packet of a container whose length did not change is placed by the active
 bank, and which of its samples are then played is not specified. The
 hardware does not refuse such a commit, which is a known issue.
+
+A commit sets a new origin for the packet grid and the method 1 blocks at h,
+also for containers it does not change. Their packets open at h are
+discarded (AxC flows), so a live commit loses up to ``N_bf - 1`` basic frames
+of every enabled container, counted at the far end as a gap and as lost
+positions. A method 1 block of more than 256 basic frames counts from h as
+well, so software chooses h a whole number of blocks after the previous
+origin, or the block stuffing moves against the source's blocks. The
+hardware does not check this.
 
 Requests that meet
 ------------------
