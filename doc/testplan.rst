@@ -701,6 +701,9 @@ above. The feature text says where a test belongs to ``make test-long``.
    * - Parser payload length check against ceil(N_bf x N_c / 8) on every
        link, bank and container, one check per cycle
      - ``unit_prs_len``
+   * - Parser N_c copy from random power-up contents: checks during the
+       clearing sweep and checks of a bank never written see N_c zero
+     - ``unit_prs_len_power_up``
    * - CRC-32 of eight-byte words by constant XOR rows against the
        byte-serial ``cj_crc32_d64``, and good and corrupted frames judged by
        the residue of their last-word byte count

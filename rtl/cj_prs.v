@@ -117,6 +117,24 @@ module cj_prs (
     end
   endgenerate
 
+  // TABLE CLEARING SWEEP
+  // Zeroes the received flow map and N_c copies after reset. APB accesses are
+  // refused for 4096 cycles after a core reset, so no table write arrives
+  // during the 512 cycles of the sweep.
+  localparam CLR_AW = 9;
+
+  reg  [  CLR_AW:0] clr_cnt;
+  wire              prs_clr_busy = !clr_cnt[CLR_AW];
+  wire [CLR_AW-1:0] prs_clr_addr = clr_cnt[CLR_AW-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clr_cnt <= {(CLR_AW + 1) {1'b0}};
+    end else if (prs_clr_busy) begin
+      clr_cnt <= clr_cnt + 1'b1;
+    end
+  end
+
   // READER POSITION REFERENCE
   wire [111:0] rdb_pos;
   wire [111:0] rdb_base;
@@ -242,6 +260,8 @@ module cj_prs (
           .reg_tbl_addr  (reg_tbl_addr),
           .reg_tbl_wdata (reg_tbl_wdata),
           .reg_tbl_bank  (reg_tbl_bank),
+          .prs_clr_busy  (prs_clr_busy),
+          .prs_clr_addr  (prs_clr_addr),
           .cls_valid     (cls_valid),
           .cls_action    (cls_action),
           .cls_link      (cls_link),
@@ -507,9 +527,9 @@ module cj_prs (
       .AW(9)
   ) u_rxmap_rb (
       .clk  (clk),
-      .wen  (rb_we),
-      .waddr({rb_link, rb_bank, rb_addr[5:0]}),
-      .wdata(rb_wdata),
+      .wen  (prs_clr_busy || rb_we),
+      .waddr(prs_clr_busy ? prs_clr_addr : {rb_link, rb_bank, rb_addr[5:0]}),
+      .wdata(prs_clr_busy ? 9'd0 : rb_wdata),
       .ren  (rb_re),
       .raddr({rb_link, rb_bank, rb_addr[5:0]}),
       .rdata(rb_rdata)

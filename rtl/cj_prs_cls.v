@@ -27,6 +27,8 @@ module cj_prs_cls (
     input  wire [ 31:0] reg_tbl_wdata,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire         reg_tbl_bank,
+    input  wire         prs_clr_busy,
+    input  wire [  8:0] prs_clr_addr,
     output wire         cls_valid,
     output wire [  1:0] cls_action,
     output wire [  1:0] cls_link,
@@ -384,12 +386,15 @@ module cj_prs_cls (
   reg [27:0] pos_s9;
   reg align_ts_s9;
   reg bank_s9;
+  reg clr_s9;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s9 <= 1'b0;
+      clr_s9   <= 1'b1;
     end else begin
       valid_s9 <= valid_s8;
+      clr_s9   <= prs_clr_busy;
     end
   end
 
@@ -442,9 +447,9 @@ module cj_prs_cls (
       .AW(9)
   ) u_rxmap (
       .clk  (clk),
-      .wen  (map_we),
-      .waddr(map_waddr),
-      .wdata(map_wdata),
+      .wen  (prs_clr_busy || map_we),
+      .waddr(prs_clr_busy ? prs_clr_addr : map_waddr),
+      .wdata(prs_clr_busy ? 9'd0 : map_wdata),
       .ren  (valid_s8 && roe_s8),
       .raddr({link_s8, bank_c, fid_s8}),
       .rdata(map_rdata)
@@ -465,7 +470,8 @@ module cj_prs_cls (
   wire        abort_s9 = carry_s9[3];
   wire [ 2:0] lbits_s9 = carry_s9[2:0];
 
-  wire        map_valid = map_rdata[CJ_RX_VALID];
+  // An entry read during the sweep counts as not valid
+  wire        map_valid = map_rdata[CJ_RX_VALID] && !clr_s9;
   wire [ 5:0] map_flow = map_rdata[CJ_RX_FLOW_LSB+:6];
   reg         type_ok_c;
   always @(*) begin
@@ -606,6 +612,8 @@ module cj_prs_cls (
       .reg_tbl_addr  (reg_tbl_addr),
       .reg_tbl_wdata (reg_tbl_wdata[11:0]),
       .reg_tbl_bank  (reg_tbl_bank),
+      .prs_clr_busy  (prs_clr_busy),
+      .prs_clr_addr  (prs_clr_addr[7:0]),
       .chk_valid     (len_chk_s10),
       .chk_link      (link_s10),
       .chk_bank      (bank_s10),

@@ -8,6 +8,8 @@ module cj_prs_len (
     input  wire [11:0] reg_tbl_addr,
     input  wire [11:0] reg_tbl_wdata,
     input  wire        reg_tbl_bank,
+    input  wire        prs_clr_busy,
+    input  wire [ 7:0] prs_clr_addr,
     input  wire        chk_valid,
     input  wire [ 1:0] chk_link,
     input  wire        chk_bank,
@@ -68,9 +70,9 @@ module cj_prs_len (
       .AW(8)
   ) u_nc (
       .clk  (clk),
-      .wen  (nc_we),
-      .waddr({nc_link, nc_bank, nc_addr[6:2]}),
-      .wdata(nc_wdata),
+      .wen  (prs_clr_busy || nc_we),
+      .waddr(prs_clr_busy ? prs_clr_addr : {nc_link, nc_bank, nc_addr[6:2]}),
+      .wdata(prs_clr_busy ? 12'd0 : nc_wdata),
       .ren  (chk_valid),
       .raddr({chk_link, chk_bank, chk_axc}),
       .rdata(nc_rdata)
@@ -88,9 +90,11 @@ module cj_prs_len (
     end
   end
 
+  // A check during the sweep must see N_c as zero. N_bf is zeroed in its
+  // place, which keeps the RAM read data straight into the multiplier.
   always @(posedge clk) begin
     if (chk_valid) begin
-      nbf_s1 <= {1'b0, chk_nbf_m1} + 9'd1;
+      nbf_s1 <= prs_clr_busy ? 9'd0 : {1'b0, chk_nbf_m1} + 9'd1;
     end
   end
 

@@ -4,8 +4,10 @@ module cj_prs_sva (
     input logic         clk,
     input logic         rst_n,
     input logic [  1:0] prs_rx_tready,
+    input logic         reg_tbl_we,
     input logic         reg_tbl_re,
     input logic [ 31:0] prs_tbl_rdata,
+    input logic         clr_busy,
     input logic [  3:0] prs_pb_valid,
     input logic [  3:0] pob_pb_ready,
     input logic [255:0] prs_pb_data,
@@ -84,6 +86,10 @@ module cj_prs_sva (
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
       reg_tbl_re, 3
   ) |-> prs_tbl_rdata == 32'd0);
+
+  // TABLE CLEARING, the sweep would overwrite a table word written meanwhile
+  a_tbl_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) clr_busy |-> !reg_tbl_we);
 
   // LINK STREAMS
   genvar l;
@@ -393,8 +399,10 @@ bind cj_prs cj_prs_sva u_cj_prs_sva (
     .clk              (clk),
     .rst_n            (rst_n),
     .prs_rx_tready    (prs_rx_tready),
+    .reg_tbl_we       (reg_tbl_we),
     .reg_tbl_re       (reg_tbl_re),
     .prs_tbl_rdata    (prs_tbl_rdata),
+    .clr_busy         (prs_clr_busy),
     .prs_pb_valid     (prs_pb_valid),
     .pob_pb_ready     (pob_pb_ready),
     .prs_pb_data      (prs_pb_data),
