@@ -258,6 +258,24 @@ module cj_sch (
   wire tbl_rate_we = tbl_flow_hit && (tbl_addr_q[2:0] == TBL_WORD_RATE);
   wire tbl_wait_we = tbl_flow_hit && (tbl_addr_q[2:0] == TBL_WORD_WAIT) && (tbl_flow >= CTL_BASE);
 
+  // RATE TABLE CLEARING
+  // Zeroes the rate copy after reset. APB accesses are refused for 4096
+  // cycles after a core reset, so no table write arrives during the 512
+  // cycles of the clear.
+  localparam RATE_AW = 1 + CJ_LINK_W + CJ_FLOW_W;
+
+  reg  [  RATE_AW:0] clr_cnt;
+  wire               clr_busy = !clr_cnt[RATE_AW];
+  wire [RATE_AW-1:0] clr_addr = clr_cnt[RATE_AW-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clr_cnt <= {(RATE_AW + 1) {1'b0}};
+    end else if (clr_busy) begin
+      clr_cnt <= clr_cnt + 1'b1;
+    end
+  end
+
   // REFILL SWEEP
   // Every 256 cycles the sweep visits each of the 144 flows once and adds its
   // rate, read from the active bank of its link.
@@ -266,6 +284,7 @@ module cj_sch (
   reg [CJ_LINK_W-1:0] sweep_link;
   reg [CJ_FLOW_W-1:0] sweep_flow;
   reg sweep_s1;
+  reg sweep_clr_s1;
   reg [CJ_LINK_W-1:0] sweep_link_s1;
   reg [CJ_FLOW_W-1:0] sweep_flow_s1;
   reg refill_s2;
@@ -278,12 +297,12 @@ module cj_sch (
 
   cj_ram_dp #(
       .DW(32),
-      .AW(1 + CJ_LINK_W + CJ_FLOW_W)
+      .AW(RATE_AW)
   ) u_rate_ram (
       .clk  (clk),
-      .wen  (tbl_rate_we),
-      .waddr({tbl_bank_q, tbl_link_q, tbl_flow}),
-      .wdata(tbl_wdata_q),
+      .wen  (clr_busy || tbl_rate_we),
+      .waddr(clr_busy ? clr_addr : {tbl_bank_q, tbl_link_q, tbl_flow}),
+      .wdata(clr_busy ? 32'd0 : tbl_wdata_q),
       .ren  (sweep_active),
       .raddr({trk_bank_q[sweep_link], sweep_link, sweep_flow}),
       .rdata(rate_rdata)
@@ -299,6 +318,7 @@ module cj_sch (
       sweep_link      <= {CJ_LINK_W{1'b0}};
       sweep_flow      <= {CJ_FLOW_W{1'b0}};
       sweep_s1        <= 1'b0;
+      sweep_clr_s1    <= 1'b1;
       sweep_link_s1   <= {CJ_LINK_W{1'b0}};
       sweep_flow_s1   <= {CJ_FLOW_W{1'b0}};
       refill_s2       <= 1'b0;
@@ -325,9 +345,13 @@ module cj_sch (
         end
       end
       sweep_s1       <= sweep_active;
+      sweep_clr_s1   <= clr_busy;
       sweep_link_s1  <= sweep_link;
       sweep_flow_s1  <= sweep_flow;
-      refill_s2      <= sweep_s1;
+      // A rate word read during the clear is dropped rather than zeroed, so
+      // no gate sits behind the RAM. The buckets are still at zero then,
+      // where a zero rate word would have left them.
+      refill_s2      <= sweep_s1 && !sweep_clr_s1;
       refill_link_s2 <= sweep_link_s1;
       refill_flow_s2 <= sweep_flow_s1;
       if (sweep_s1) begin

@@ -3,6 +3,8 @@
 module cj_sch_sva (
     input logic         clk,
     input logic         rst_n,
+    input logic         reg_tbl_we,
+    input logic         clr_busy,
     input logic [  3:0] pkt_desc_valid,
     input logic [  3:0] sch_desc_ready,
     input logic [ 23:0] pkt_desc_flow,
@@ -61,6 +63,10 @@ module cj_sch_sva (
   assert property (@(posedge clk) !rst_n |-> tx_tvalid == 2'b00);
   a_ready_reset :
   assert property (@(posedge clk) !rst_n |-> sch_desc_ready == 4'd0);
+
+  // RATE TABLE CLEARING, the clear would overwrite a rate word written meanwhile
+  a_tbl_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) clr_busy |-> !reg_tbl_we);
 
   genvar l;
   genvar p;
@@ -422,6 +428,8 @@ endmodule
 bind cj_sch cj_sch_sva u_cj_sch_sva (
     .clk           (clk),
     .rst_n         (rst_n),
+    .reg_tbl_we    (reg_tbl_we),
+    .clr_busy      (clr_busy),
     .pkt_desc_valid(pkt_desc_valid),
     .sch_desc_ready(sch_desc_ready),
     .pkt_desc_flow (pkt_desc_flow),

@@ -11,6 +11,7 @@ module tb_sch_order;
   localparam int CTL_FIRST = 32;
   localparam int TBL_FLOW_BASE = 'h1000 / 4;
   localparam int WATCHDOG = 400000;
+  localparam int REG_CLEAR = 4096;
 
   // REGISTER MAP OFFSETS, from cj_regmap.vh
   localparam int LCFG_W = 1024;
@@ -432,7 +433,8 @@ module tb_sch_order;
     @(negedge clk);
     rst_n = 1'b1;
     in_reset = 1'b0;
-    idle(64);
+    // The register unit takes no table write during its clear after reset
+    idle(REG_CLEAR);
   endtask
 
   // Rounds of descriptors: all links in one cycle, then staggered in reverse
