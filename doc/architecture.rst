@@ -147,6 +147,18 @@ table) and ``cj_prs`` (received flow map). ``cj_bld``, ``cj_axc_scatter``,
 data. A table write never collides with a lookup, because lookups read the
 active bank and writes go to the other.
 
+Every table copy holds zero after a core reset, in both banks, so a word that
+software never writes acts as a word written with zero. Copies in flops take
+the asynchronous reset. A RAM copy is swept with zeros through its write port
+after reset, and a lookup during the sweep behaves as if it read zero. In
+``cj_prs`` one 512-cycle sweep serves the received flow map of both parsers,
+its readback copy and the N_c copies of ``cj_prs_len``. ``cj_sch`` sweeps its
+copy of FLOW word 2 in the same time, and ``cj_cwd`` sweeps its two map
+copies. The commit checks of ``cj_reg`` clear their RAMs with ``init_cnt``.
+Every sweep ends well inside the 4096 cycles in which ``cj_reg`` refuses APB
+accesses, so no table write arrives during a sweep (``a_tbl_clear`` in the
+parser and scheduler checkers).
+
 Unit interfaces
 ---------------
 
