@@ -155,6 +155,10 @@ module tb_prs_len;
     string mode;
     if (!$value$plusargs("MODE=%s", mode)) mode = "all";
     power_up = (mode == "power_up");
+    if (mode != "all" && !power_up) begin
+      $display("unknown mode %s", mode);
+      errors++;
+    end
     expected_checks = CHECKS;
     seed = 1;
     repeat (4) @(posedge clk);
