@@ -147,16 +147,23 @@ table) and ``cj_prs`` (received flow map). ``cj_bld``, ``cj_axc_scatter``,
 data. A table write never collides with a lookup, because lookups read the
 active bank and writes go to the other.
 
-Inside a link, every table copy reads as zero after a core reset, as if each
-word had been written with zero:
+Every table copy holds zero after a core reset, in both banks, so a word that
+software never writes acts as a word written with zero:
 
-- Copies in flops take the reset.
-- The subchannel map RAMs of ``cj_cwd`` and ``cj_bld_pf`` and the mask RAM of
-  ``cj_axg_cfg`` are swept to zero through their write port, in 512 cycles at
-  most. No table access can land in that time, because ``cj_reg`` refuses
-  APB accesses for its 4096-cycle clear. ``cj_cwd`` reads an entry as zero
+- Copies in flops take the asynchronous reset.
+- A RAM copy is swept with zeros through its write port, in 512 cycles at
+  most. The sweep ends well inside the 4096 cycles in which ``cj_reg``
+  refuses APB accesses, so no table write arrives during it (``a_tbl_clear``
+  in the parser and scheduler checkers, and the gather and builder checkers).
+- Inside a link, the subchannel map RAMs of ``cj_cwd`` and ``cj_bld_pf`` and
+  the mask RAM of ``cj_axg_cfg`` are swept. ``cj_cwd`` reads an entry as zero
   during its sweep, while ``cj_bld_pf`` issues no lookup and the cutter reads
   no mask until theirs ends.
+- In ``cj_prs`` one sweep serves the received flow map of both parsers, its
+  readback copy and the N_c copies of ``cj_prs_len``, and a lookup during it
+  reads as zero. ``cj_sch`` sweeps its copy of FLOW word 2 and drops a refill
+  read during the sweep. The commit checks of ``cj_reg`` clear their RAMs
+  with ``init_cnt``.
 - The readback RAM of ``cj_pkt_ftab`` is not cleared. A word never written
   since reset is marked in flops and reads as zero.
 
