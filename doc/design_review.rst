@@ -1034,3 +1034,30 @@ the second reading are rows 69, 64 and 81 above.
      - Not fixed. The hold after a close does not cover these closes in the
        RTL, and the cause is not yet found. This is a known limit.
      - ``load_example_n10_short`` (listed known issue, 309 cycles)
+
+Bank change at a beat and at a resynchronization
+------------------------------------------------
+
+These came from a reading of the bank change rule of the interface chapter
+(AxC flows) against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 86
+     - T/8 = 1, B = 56, N_bf 8, one container ending at the last IQ byte.
+       In 6 of 7 hyperframes one beat ends X 255 of ``h - 1`` and starts
+       ``h``, and it is tagged with the new bank. Read literally, the rule
+       discards the complete packet X 248 to 255, or cuts its last byte
+       with the new bank.
+     - medium
+     - No RTL change. The gather splits the beat at its start-of-frame
+       lane and cuts the lanes below it with the old bank, so the packet is
+       sent whole. The interface chapter now says so.
+     - ``unit_axg_bank`` (every lane offset at B=56, aligned beats at B=64)

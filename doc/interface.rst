@@ -403,6 +403,9 @@ An AxC packet that is open at a bank change is discarded and never sent, but
 its sequence number is used. The far end counts the gap and fills the missing
 basic frames with zeros, counted as lost, so no packet holds fewer than
 ``N_bf`` basic frames. No transmit counter counts the discarded packet.
+When the start of ``h`` falls inside a beat, the IQ lanes of that beat below
+the first IQ byte of X=0 belong to X=255 of ``h - 1`` and are cut with the
+old bank, so a packet that closes at X=255 is sent whole.
 
 Stuffing bits are sent as zero and played back as received:
 

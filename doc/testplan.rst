@@ -683,6 +683,11 @@ above. The feature text says where a test belongs to ``make test-long``.
      - ``unit_axg``
    * - Gather packets open at a bank change flushed as drops
      - ``unit_axg``
+   * - Gather bank change inside a beat: at B=56 and T=8 the hyperframe
+       start falls at each lane in turn, and the packet that closes at X=255
+       is sent whole under the old bank; a bank change where data resumes
+       after a resynchronization starts a new origin there
+     - ``unit_axg_bank``
    * - Table copies at zero after a core reset, from random power-up state:
        every stuffing mask word reads zero and masks never written add no
        stuffing, and playout ring bases and widths never written are zero

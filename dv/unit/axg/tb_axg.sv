@@ -521,6 +521,54 @@ module tb_axg;
     finish_test(name);
   endtask
 
+  // A packet that closes at X 255 before a bank change, over beats that are
+  // aligned to the basic frame (B=64) or straddle it (B=56, where 4096 mod 7
+  // puts the hyperframe start at every lane in turn). Container 0 closes its
+  // packet at X 255 and container 1 is open at each change and discarded.
+  // Bank 1 cuts other bits, so a piece of X 255 cut with it shows up.
+  task automatic bank_edge(input int bbytes, input string name);
+    /*verilator no_inline_task*/
+    clear_model();
+    do_reset();
+    for (int b = 0; b < 2; b++) begin
+      full_area(b, 1, bbytes, 8, 0);
+      for (int c = 0; c < NC; c++) cfg[b].c[c].en = 0;
+    end
+    cfg[0].c[0] = plain(104, 16, 0);
+    cfg[0].c[1] = plain(0, 24, 3);
+    cfg[1].nbf = 5;
+    cfg[1].c[0] = plain(8, 40, 0);
+    cfg[1].c[1] = plain(64, 56, 2);
+    program_bank(0);
+    program_bank(1);
+    for (int h = 0; h < 9; h++) gen_bfs(256 * h, 256, h % 2, 1 << 30);
+    drive(bbytes, 16);
+    finish_test(name);
+  endtask
+
+  // The tracker takes data again at X 0 of hyperframe 5 with the new bank,
+  // after the last basic frame at position 299 under the old one. The new
+  // origin is position 1280, not the count across the loss (20 modulo 28).
+  task automatic resync_bank(input string name);
+    /*verilator no_inline_task*/
+    clear_model();
+    do_reset();
+    full_area(0, 8, 8, 28, 37);
+    full_area(1, 8, 8, 28, 36);
+    for (int c = 25; c < NC; c++) begin
+      cfg[0].c[c].en = 0;
+      cfg[1].c[c].en = 0;
+    end
+    program_bank(0);
+    program_bank(1);
+    gen_bfs(0, 300, 0, 1 << 30);
+    drive(8, 40);
+    resync_pulse();
+    gen_bfs(5 * 256, 400, 1, 1 << 30);
+    drive(8, 40);
+    finish_test(name);
+  endtask
+
   initial begin
     string mode;
     process::self().srandom(7);
@@ -532,6 +580,15 @@ module tb_axg;
         for (int w = 0; w < 256; w++) tbl_write(A_MASK + w, $urandom, b[0]);
       end
       reset_tables("masks written before a core reset");
+      if (errors == 0 && checked > 0) $display("PASS");
+      else $display("FAIL");
+      $finish;
+    end
+
+    if (mode == "bank") begin
+      bank_edge(8, "T=8 B=64 N_bf=8 bank changes on a beat edge");
+      bank_edge(7, "T=8 B=56 N_bf=8 bank changes inside a beat");
+      resync_bank("T=64 B=64 N_bf=28 bank change where data resumes");
       if (errors == 0 && checked > 0) $display("PASS");
       else $display("FAIL");
       $finish;
