@@ -1061,3 +1061,19 @@ These came from a reading of the bank change rule of the interface chapter
        lane and cuts the lanes below it with the old bank, so the packet is
        sent whole. The interface chapter now says so.
      - ``unit_axg_bank`` (every lane offset at B=56, aligned beats at B=64)
+   * - 87
+     - N_bf 28, origin 0, last basic frame before a resynchronization at
+       position 299, data again at X 0 of hyperframe 5, which is ``h``. The
+       tracker made no bank decision at the beat where it took data again,
+       so hyperframe 5 was mapped with the old bank and the count across
+       the loss (packets from X 8), while egress and the far end used the
+       new bank. With the egress already past ``h + L``, the commit
+       completed inside X 0 and the gather took a new origin at X 1, a grid
+       that no rule gives. The same held when ``h`` passed in the wait.
+     - low
+     - The tracker decides the bank at that beat as at every other
+       hyperframe start, so the new bank and its origin start at X 0 of
+       the hyperframe where data resumes. The interface chapter states
+       that a bank change there takes precedence over the count across
+       the loss.
+     - ``unit_trk_bank``, ``unit_axg_bank``

@@ -453,6 +453,15 @@ tracker takes data again at position 1280 (X=0 of hyperframe 5). Then
 n = 1280, which is 20 modulo 28, so a container of phase 0 opens its first
 packet 8 basic frames later, at X=8.
 
+A bank change takes precedence over this count. The tracker makes its bank
+decision at every hyperframe start it takes, including the one where it
+takes data again, so the new bank starts there when that hyperframe is at or
+after ``h``, also when ``h`` passed during the wait. That hyperframe then
+becomes the activation hyperframe, with ``n`` = 0 at its X=0, and the count
+above is not used. In the example, a commit with any h from 2 to 5 gives
+n = 0 at position 1280, and a container of phase 0 opens its first packet at
+X=0 of hyperframe 5.
+
 VSD and Ctrl_AxC flows
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1309,7 +1318,9 @@ Configuration and commit
 
 Per-link configuration and tables have an active and a pending bank.
 Software writes the pending bank and commits with an activation label h.
-The mapper side switches at its hyperframe start with label h. While the
+The mapper side switches at its hyperframe start with label h, or, when the
+tracker is waiting after a resynchronization as h passes, at the hyperframe
+where it takes data again. While the
 commit is under way (BUSY), the parser and playout writer choose the bank per
 packet, by whether its position is before or after h. Before BUSY rises and
 after the commit completes they use the active bank for every packet. The

@@ -688,6 +688,10 @@ above. The feature text says where a test belongs to ``make test-long``.
        is sent whole under the old bank; a bank change where data resumes
        after a resynchronization starts a new origin there
      - ``unit_axg_bank``
+   * - Tracker bank decision at the beat where it takes data again after a
+       resynchronization, with h at that hyperframe, before it (passed in
+       the wait) and after it, at B=56 and B=64
+     - ``unit_trk_bank``
    * - Table copies at zero after a core reset, from random power-up state:
        every stuffing mask word reads zero and masks never written add no
        stuffing, and playout ring bases and widths never written are zero

@@ -323,7 +323,25 @@ module cj_trk (
     end
   end
 
-  wire trk_switch = trk_hfs_adv && reg_cmt_busy && trk_cmt_due_s2 && (trk_bank_q == reg_act_bank);
+  // A lock beat starts a hyperframe as well, but its label comes from the
+  // sideband in the same cycle, so its decision adds the HFN to a registered
+  // BFN*150 - h and compares the signed sum against 0 and -307200.
+  localparam [20:0] TRK_NEG_HALF = 21'd0 - {1'b0, CJ_HF_HALF};
+  reg [20:0] trk_lock_base_q;
+  wire [20:0] trk_lock_diff = trk_lock_base_q + {13'd0, trk_hfn_s1};
+  wire trk_lock_due = trk_lock_diff[20] ? (trk_lock_diff < TRK_NEG_HALF) :
+      (trk_lock_diff[19:0] < CJ_HF_HALF);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_lock_base_q <= 21'd0;
+    end else begin
+      trk_lock_base_q <= {1'b0, trk_bfn150_q} - {1'b0, reg_cmt_hf};
+    end
+  end
+
+  wire trk_due = trk_lock ? trk_lock_due : trk_cmt_due_s2;
+  wire trk_switch = trk_hfs && reg_cmt_busy && trk_due && (trk_bank_q == reg_act_bank);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
