@@ -417,6 +417,9 @@ An AxC packet that is open at a bank change is discarded and never sent, but
 its sequence number is used. The far end counts the gap and fills the missing
 basic frames with zeros, counted as lost, so no packet holds fewer than
 ``N_bf`` basic frames. No transmit counter counts the discarded packet.
+When the start of ``h`` falls inside a beat, the IQ lanes of that beat below
+the first IQ byte of X=0 belong to X=255 of ``h - 1`` and are cut with the
+old bank, so a packet that closes at X=255 is sent whole.
 
 Stuffing bits are sent as zero and played back as received:
 
@@ -463,6 +466,15 @@ frame before a resynchronization is at position 299 (n = 299), and the
 tracker takes data again at position 1280 (X=0 of hyperframe 5). Then
 n = 1280, which is 20 modulo 28, so a container of phase 0 opens its first
 packet 8 basic frames later, at X=8.
+
+A bank change takes precedence over this count. The tracker makes its bank
+decision at every hyperframe start it takes, including the one where it
+takes data again, so the new bank starts there when that hyperframe is at or
+after ``h``, also when ``h`` passed during the wait. That hyperframe then
+becomes the activation hyperframe, with ``n`` = 0 at its X=0, and the count
+above is not used. In the example, a commit with any h from 2 to 5 gives
+n = 0 at position 1280, and a container of phase 0 opens its first packet at
+X=0 of hyperframe 5.
 
 VSD and Ctrl_AxC flows
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1332,7 +1344,9 @@ Configuration and commit
 
 Per-link configuration and tables have an active and a pending bank.
 Software writes the pending bank and commits with an activation label h.
-The mapper side switches at its hyperframe start with label h. While the
+The mapper side switches at its hyperframe start with label h, or, when the
+tracker is waiting after a resynchronization as h passes, at the hyperframe
+where it takes data again. While the
 commit is under way (BUSY), the parser and playout writer choose the bank per
 packet, by whether its position is before or after h. Before BUSY rises and
 after the commit completes they use the active bank for every packet. The
