@@ -1035,11 +1035,14 @@ the second reading are rows 69, 64 and 81 above.
        RTL, and the cause is not yet found. This is a known limit.
      - ``load_example_n10_short`` (listed known issue, 309 cycles)
 
-Bank change at a beat and at a resynchronization
-------------------------------------------------
+Review of the bank change rule and the APB bridge
+-------------------------------------------------
 
-These came from a reading of the bank change rule of the interface chapter
-(AxC flows) against the RTL.
+Two changes were read by a reviewer who had only the requirements and the
+documents: an AxC packet open at a bank change is discarded with its
+sequence number used, and the APB bridge became a four-phase handshake in
+which a reset can only lower a level. Rows 86 and 87 were then checked
+against the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1077,3 +1080,69 @@ These came from a reading of the bank change rule of the interface chapter
        that a bank change there takes precedence over the count across
        the loss.
      - ``unit_trk_bank``, ``unit_axg_bank``
+   * - 88
+     - N_bf 28, every container at phase 0, a commit at ``h`` = 5 that
+       changes only P_cm. X 0 of hyperframe 5 is basic frame 1280, 20
+       modulo 28, so every container has a packet open from X 236 of
+       hyperframe 4. The commit discards it, and the far end counts 20
+       lost positions and one gap on every AxC flow, although no container
+       changed.
+     - high
+     - Not fixed. Every commit sets a new origin, as it did when the short
+       packet was sent and dropped at the far end. Keeping the origin for
+       unchanged containers needs a grid per container across banks in the
+       gather and a bank choice per container at the far end. The interface
+       chapter states the loss, which is counted, and it is a known limit.
+     - ``bank_open_n3_n6``, ``bank_open_n5_n7`` and ``bank_open_n7_n4``
+       check every discard, sequence number and lost position against the
+       model
+   * - 89
+     - Method 1 with ``k`` = 10 (blocks of four hyperframes) from an origin
+       at hyperframe 0, and a commit at ``h`` = 5 that changes nothing of
+       the container. The blocks then count from hyperframe 5, so the gather
+       zeroes sample bits at the end of each moved block and sends the
+       source's stuffing bits, and nothing counts it.
+     - high
+     - Not fixed in hardware. The interface chapter gives the software rule
+       (``h`` a whole number of blocks after the previous origin). The
+       commit is not refused, and this is a known limit.
+     - No test
+   * - 90
+     - A packet discarded at a bank change or a resynchronization uses a
+       sequence number but counts in no transmit counter, so TX_PKTS and
+       TX_DROP fall short of the numbers used. When the commit also
+       disables the container, the far end sees no later packet and no gap.
+     - medium
+     - Not fixed, because a counter is a new register. The interface
+       chapter states that the discard counts in none of the transmit
+       counters. The far end counts the lost positions.
+     - ``bank_open_n3_n6`` (TX counters and far-end gaps against the model)
+   * - 91
+     - pclk 100 MHz. ``rst_n`` falls and the next SETUP phase comes on the
+       next pclk edge. Ready is still seen high, so the APB side raises the
+       request and the access ends with PSLVERR only in its second to
+       fourth cycle, where the register chapter said at once.
+     - low
+     - The register chapter gives the window in which an access during a
+       core reset can still wait.
+     - ``apb_reset_edges``, ``unit_apb_core``
+   * - 92
+     - The APB reset asserts while the engine executes a taken write, and
+       the core reset asserts after it. The interleavings table said the
+       access completes in the core as for an APB reset alone, but the
+       core reset cuts it.
+     - low
+     - The table gives the core reset outcome for an access the engine has
+       taken, and the APB reset outcome otherwise.
+     - ``unit_apb`` (both resets over every point of an access)
+   * - 93
+     - ``rst_n`` asserts within about 100 ps of the edge that raises
+       ``eng_ack``. The clear reaches the engine first, so the answer
+       registers can capture a mix of old and new bits, and ``eng_ack``
+       shows a runt pulse. If ``u_core_sync`` captures the runt, the APB
+       side returns the mixed word without PSLVERR.
+     - low
+     - The APB side takes the answer only when it sees the acknowledge high
+       on two pclk edges in a row. A real acknowledge stays high until the
+       request falls, and a runt is seen at most once.
+     - ``unit_apb_ack_runt``
