@@ -41,7 +41,64 @@
       rx_all_pkts[l][f] = 0;
       mdl_first_pos[l][f] = -1;
     end
+    for (int f = 0; f < 32; f++) begin
+      mdl_open_pos[l][f] = -1;
+      mdl_old_end[l][f] = -1;
+      mdl_discards[l][f] = 0;
+      mdl_bank_lost[l][f] = 0;
+    end
     grid_origin[l] = -1;
+  endfunction
+
+  // AXC PACKETS OPEN AT A BANK CHANGE
+  // The packet of a container that holds basic frames on both sides of the
+  // activation hyperframe h is discarded at the mapper but uses its sequence
+  // number. Its basic frames before h play as zeros, and so do those of h
+  // ahead of the new phase.
+  longint mdl_open_pos[4][32];    // first basic frame of the discarded packet, -1 for none
+  longint mdl_old_end[4][32];     // position after the last packet of the old bank
+  int     mdl_discards[4][32];
+  int     mdl_bank_lost[4][32];   // positions played as zeros at bank changes
+  longint mdl_bank_hf[4] = '{-1, -1, -1, -1};
+
+  function automatic void model_bank_change(int l);
+    longint start = longint'(cfg_switch_hf[l]) * 256;
+    for (int f = 0; f < 32; f++) begin
+      longint rel;
+      int open;
+      mdl_open_pos[l][f] = -1;
+      mdl_old_end[l][f] = -1;
+      if (cfg_new[l].axc_en[f]) mdl_bank_lost[l][f] += cfg_new[l].axc_phase[f];
+      if (!cfg[l].axc_en[f] || grid_origin[l] < 0) continue;
+      rel = (start - grid_origin[l] - cfg[l].axc_phase[f] + 2 * POS_MOD) % POS_MOD;
+      if (rel >= POS_MOD / 2) continue;
+      open = int'(rel % cfg[l].nbf);
+      mdl_old_end[l][f] = (start - open + POS_MOD) % POS_MOD;
+      if (open == 0) continue;
+      mdl_open_pos[l][f] = mdl_old_end[l][f];
+      mdl_discards[l][f]++;
+      mdl_bank_lost[l][f] += open;
+      for (int k = 0; k < open; k++) axc_gone[l][((mdl_open_pos[l][f] + k) % POS_MOD) * 32 + f] = 1;
+      $display("link %0d flow %0d: packet at HFN %0d X %0d open at hyperframe %0d, %0d basic frames before it", l, f,
+               mdl_open_pos[l][f] / 256 % 150, mdl_open_pos[l][f] % 256, cfg_switch_hf[l], open);
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    for (int l = 0; l < 4; l++) begin
+      if (cfg_switch_hf[l] >= 0 && cfg_switch_hf[l] != mdl_bank_hf[l] && cfg_new[l] != null) model_bank_change(l);
+      mdl_bank_hf[l] = cfg_switch_hf[l];
+    end
+  end
+
+  // Sequence numbers the first packet at or after h skips for a discarded packet
+  function automatic int axc_open_skip(int l, int f, bit t_bit, longint ts, bit [31:0] ext);
+    longint p;
+    if (mdl_open_pos[l][f] < 0 || cfg_switch_hf[l] < 0) return 0;
+    p = t_bit ? ts : source_pos(l, ext[31:24], ext[23:16]);
+    if (p < 0 || !switched_at(l, p / 256)) return 0;
+    mdl_open_pos[l][f] = -1;
+    return 1;
   endfunction
 
   function automatic int local_flow(int l, int flow_id);
@@ -101,6 +158,7 @@
     bit [31:0] ext;
     int pad;
     int first;
+    int skip = 0;
     byte unsigned payload[$];
     mdl_frames++;
     if (l < 0) begin
@@ -140,8 +198,10 @@
     end
 
     // Sequence numbers step by one per flow and wrap at 2^31
+    if (f < 32) skip = axc_open_skip(l, f, t_bit, seq_ts, ext);
     if (!t_bit) begin
       longint expected = (mdl_seq_next[l][f] < 0) ? longint'(cfg[l].flow_seq[f]) : mdl_seq_next[l][f];
+      expected = (expected + skip) % (64'd1 << 31);
       if (seq_ts != expected) begin
         mdl_seq_skipped[l][f] += (seq_ts - expected + (64'd1 << 31)) % (64'd1 << 31);
         if (allow_seq_gaps || allow_gaps_link[l]) begin
@@ -201,6 +261,12 @@
       fail($sformatf("link %0d flow %0d packet at HFN %0d X %0d for a disabled container", l, f, hfn, x));
       return;
     end
+    if (p == mdl_open_pos[l][f]) begin
+      fail($sformatf("link %0d flow %0d packet at HFN %0d X %0d open at the bank change was sent with %0d bytes", l, f,
+                     hfn, x, payload.size()));
+      mdl_open_pos[l][f] = -1;
+      return;
+    end
     if (payload.size() != nbytes) begin
       fail($sformatf("link %0d flow %0d payload %0d bytes, expected %0d", l, f, payload.size(), nbytes));
       return;
@@ -209,6 +275,12 @@
     // A flow starts a new grid under a newly committed configuration
     if (cfg_switch_hf[l] >= 0 && mdl_new_side[l][f] != switched_at(l, p / 256)) begin
       mdl_new_side[l][f] = switched_at(l, p / 256);
+      if (mdl_new_side[l][f] && mdl_old_end[l][f] >= 0 && mdl_pos_next[l][f] >= 0 && mdl_pos_next[l][f] != mdl_old_end[l][f] &&
+          !allow_seq_gaps && !allow_gaps_link[l]) begin
+        fail($sformatf("link %0d flow %0d packets of the old bank end at HFN %0d X %0d, expected HFN %0d X %0d", l, f,
+                       mdl_pos_next[l][f] / 256 % 150, mdl_pos_next[l][f] % 256, mdl_old_end[l][f] / 256 % 150,
+                       mdl_old_end[l][f] % 256));
+      end
       mdl_pos_next[l][f] = -1;
     end
 
