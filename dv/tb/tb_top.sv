@@ -463,6 +463,7 @@ module tb_top;
   `include "cj_tests_review.svh"
   `include "cj_tests_restart.svh"
   `include "cj_tests_mut.svh"
+  `include "cj_tests_bank.svh"
   `include "cj_tests.svh"
 
   // TEST DISPATCH
@@ -478,6 +479,7 @@ module tb_top;
     if (!found) run_test_regs(name, found);
     if (!found) run_test_review(name, found);
     if (!found) run_test_restart(name, found);
+    if (!found) run_test_bank(name, found);
     if (!found) fail($sformatf("unknown test %s", name));
   endtask
 
