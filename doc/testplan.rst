@@ -636,11 +636,12 @@ above. The feature text says where a test belongs to ``make test-long``.
    * - Container table, control map and method 1 and 3 stuffing changed by a
        commit while the other links run
      - ``cfg_change_axc``, ``cfg_change_map``, ``cfg_change_stuff``
-   * - AxC packets open at a live commit at N_bf 3 to 7 and random phases,
-       for commits that change only the slow C&M bit order and commits that
-       change N_bf and the phases: every packet on the wire whole, the open
-       one discarded with its sequence number used, its basic frames played
-       as zeros and counted lost, and the gap counted at the far end
+   * - AxC packets open at a live commit at N_bf 3 to 7 and several
+       phases, for commits that change only the slow C&M bit order and
+       commits that change N_bf, the phases and a container's width: every
+       packet on the wire whole, the open one discarded with its sequence
+       number used, its basic frames played as zeros and counted lost, and
+       the gap counted at the far end
      - ``bank_open_n3_n6``, ``bank_open_n5_n7``, ``bank_open_n7_n4``
    * - Method 1 blocks of 2^9, 2^12 and 2^15 basic frames with N_st inside
        one basic frame and over several, with and without a phase, over 20

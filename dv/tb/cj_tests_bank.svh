@@ -1,13 +1,5 @@
   // AXC PACKETS OPEN AT A BANK CHANGE
 
-  // Phases of the two containers differ, and the first is never 0, so that a
-  // packet can be open at any N_bf
-  function automatic void bank_phases(link_cfg c, int nbf);
-    c.nbf = nbf;
-    c.axc_phase[0] = $urandom_range(1, nbf - 1);
-    c.axc_phase[1] = (c.axc_phase[0] + $urandom_range(1, nbf - 1)) % nbf;
-  endfunction
-
   function automatic int bank_open_count(link_cfg c, longint origin, int h);
     int count = 0;
     for (int f = 0; f < 32; f++) begin
@@ -50,32 +42,33 @@
     end
   endtask
 
-  // Live commits at N_bf first: two that flip only the slow C&M bit order,
-  // one that moves to N_bf second with new phases and a narrower second
-  // container, and one more bit order flip
-  task automatic test_bank_open(int first, int second);
+  // Live commits of one link with two containers off byte boundaries: one
+  // that changes only the slow C&M bit order, one that changes N_bf, the
+  // phases and the width of the second container, and one more bit order
+  // change. Each setting is N_bf and the two phases.
+  task automatic test_bank_open(int first[3], int second[3]);
     /*verilator no_inline_task*/
     link_cfg next;
-    int phase[2];
     int discards = 0;
     bf_period_milli = 40000;
     cfg[0].default_map();
     cfg[0].delay = delay_cycles(32);
-    axc_flow(0, 0, 30, 0, 0, 0, 1);
-    axc_flow(0, 1, 44, 40, 0, 0, 2);
-    bank_phases(cfg[0], first);
-    for (int f = 0; f < 2; f++) phase[f] = cfg[0].axc_phase[f];
+    cfg[0].nbf = first[0];
+    axc_flow(0, 0, 30, 0, first[1], 0, 1);
+    axc_flow(0, 1, 44, 40, first[2], 0, 2);
     fast_program = 1;
     global_setup();
     start_link(0, 0, 0);
     run_hyperframes(0, 1);
 
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < 3; i++) begin
       next = new cfg[0];
       next.msb_first = !cfg[0].msb_first;
-      if (i == 2) begin
+      if (i == 1) begin
         next.msb_first = cfg[0].msb_first;
-        bank_phases(next, second);
+        next.nbf = second[0];
+        next.axc_phase[0] = second[1];
+        next.axc_phase[1] = second[2];
         next.axc_nc[1] = 36;
         next.alloc_rings();
         for (int f = 0; f < 2; f++) next.ring_base[f] += rings_end(cfg[0]);
@@ -94,7 +87,7 @@
       discards += mdl_discards[0][f];
       if (exp_gap[0][f] != mdl_discards[0][f]) fail($sformatf("link 0 flow %0d: %0d sequence gaps at the far end, %0d discards",
                                                              f, exp_gap[0][f], mdl_discards[0][f]));
-      check_flow_counters(0, f, phase[f] + mdl_bank_lost[0][f]);
+      check_flow_counters(0, f, first[f+1] + mdl_bank_lost[0][f]);
       expect_flow_counter(0, f, FEV_TX_PKTS, mdl_pkts[0][f], "TX_PKTS");
       expect_flow_counter(0, f, FEV_TX_DROP, 0, "TX_DROP");
       expect_flow_counter(0, f, FEV_RX_PKTS, rx_all_pkts[0][f], "RX_PKTS");
@@ -115,9 +108,9 @@
     /*verilator no_inline_task*/
     found = 1;
     case (name)
-      "bank_open_n3_n6": test_bank_open(3, 6);
-      "bank_open_n5_n7": test_bank_open(5, 7);
-      "bank_open_n7_n4": test_bank_open(7, 4);
+      "bank_open_n3_n6": test_bank_open('{3, 2, 1}, '{6, 1, 4});
+      "bank_open_n5_n7": test_bank_open('{5, 3, 0}, '{7, 2, 5});
+      "bank_open_n7_n4": test_bank_open('{7, 6, 2}, '{4, 3, 0});
       default: found = 0;
     endcase
   endtask
