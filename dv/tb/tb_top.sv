@@ -11,9 +11,22 @@ module tb_top;
 
   logic clk = 1'b0;
   logic pclk = 1'b0;
-  logic rst_n = 1'b0;
-  logic presetn = 1'b0;
+  // Both resets fall at time zero, so that the asynchronous resets act
+  // before the first clock edge when the design starts from random values
+  logic rst_n = 1'b1;
+  logic presetn = 1'b1;
   longint unsigned cycle = 0;
+
+  // A reset net inside the block that powers up low has no falling edge, so
+  // the flops on it take their reset at the first clock edge. From a random
+  // start the checkers are off for the first two APB clock edges of reset.
+  initial begin
+    if ($test$plusargs("verilator+rand+reset")) begin
+      $assertoff;
+      repeat (2) @(posedge pclk);
+      $asserton;
+    end
+  end
 
   always #(CLK_PS / 2) clk = ~clk;
   always #(PCLK_PS / 2) pclk = ~pclk;
