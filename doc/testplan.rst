@@ -659,6 +659,14 @@ above. The feature text says where a test belongs to ``make test-long``.
      - ``eth_err_malformed``
    * - Each reset alone under traffic on four links
      - ``reset_core``, ``reset_apb``, ``reset_core_load``, ``reset_apb_load``
+   * - Core reset from random power-up contents (``+verilator+rand+reset+2``):
+       registers, both banks of every table and the counters read zero, and a
+       table word left at its reset value acts as a written zero (subchannel
+       map entries, a ring base of zero, an unwritten RXMAP, which makes every
+       received frame a bad header, and unwritten method 3 masks)
+     - ``power_tables_s1``, ``power_map_t12_s1``, ``power_map_t20_s1``,
+       ``power_map_scm_s1``, ``power_ring_s1``, ``power_rxmap_s1``,
+       ``power_mask_s1``
    * - Statistics and interrupts through APB: flow, link and port counters
        driven by their events, commit at the activation label with its
        refusal reasons and with a control lag across the BFN wrap, table

@@ -477,6 +477,7 @@ module tb_top;
   `include "cj_tests_restart.svh"
   `include "cj_tests_mut.svh"
   `include "cj_tests_bank.svh"
+  `include "cj_tests_power.svh"
   `include "cj_tests.svh"
 
   // TEST DISPATCH
@@ -488,6 +489,7 @@ module tb_top;
     bit found;
     run_test(name, found);
     if (!found) run_test_load(name, found);
+    if (!found) run_test_power(name, found);
     if (!found) run_test_fault(name, found);
     if (!found) run_test_regs(name, found);
     if (!found) run_test_review(name, found);
