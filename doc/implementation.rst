@@ -262,6 +262,184 @@ Only the full size is simulated. At ``LINKS`` below 4, Verilator reports the
 unused bits of the missing links in ``cj_reg`` (``sch_gap_bad``, ``cm_go``
 and the upper bits of the counter clearing address), which are expected.
 
+APB bridge
+----------
+
+The APB slave ``cj_reg_apb`` runs on ``pclk`` and hands every access to the
+access engine of ``cj_reg`` on ``clk`` over a four-phase request and
+acknowledge. Three levels are synchronized, the request into ``clk`` and the
+acknowledge and the core's ready into ``pclk``. The request payload and the
+answer are not synchronized. They are held stable whenever the other side may
+read them, and the constraints below bound their path delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Driven on
+     - Reaches the other side through
+     - Meaning
+   * - ``apb_req``
+     - ``pclk``
+     - ``u_req_sync``
+     - high from the start of an access until the APB side has its answer
+   * - ``apb_write_q``, ``apb_addr_q``, ``apb_wdata_q``
+     - ``pclk``
+     - direct path, 51 bits
+     - payload, written on the edge that raises ``apb_req``, no reset
+   * - ``eng_ack``
+     - ``clk``
+     - ``u_core_sync``
+     - high from the answer until the engine has seen ``apb_req`` low
+   * - ``eng_rdata``, ``eng_err``
+     - ``clk``
+     - direct path, 33 bits
+     - answer, written on the edge that raises ``eng_ack``, no reset
+   * - ``eng_open`` (``core_ready``)
+     - ``clk``
+     - ``u_core_sync``
+     - the core is out of reset and clearing and has settled since the last
+       APB reset
+   * - ``apb_alive_raw``
+     - ``clk``, cleared by ``presetn``
+     - reset synchronizer ``u_apb_alive``
+     - APB side out of reset, as seen by the core
+
+An access runs in four steps:
+
+1. The APB side takes a transfer in its SETUP phase. It starts the access when
+   it sees ready high and the acknowledge low, and then writes the payload and
+   raises ``apb_req`` on the same edge.
+2. The engine takes a request when it sees ``apb_req`` high while it is armed,
+   which means that it has seen ``apb_req`` low since the last request it took
+   and since its counter clear ended. It copies the payload and executes the
+   access. On the last edge it writes ``eng_rdata`` and ``eng_err`` and raises
+   ``eng_ack``.
+3. The APB side sees the acknowledge high, captures the answer, drives
+   ``pready`` in the next cycle and lowers ``apb_req``.
+4. The engine sees ``apb_req`` low, lowers ``eng_ack`` and is armed again.
+
+Only a rising request starts an access, and only a rising acknowledge answers
+one. A reset on either side can only lower these levels, so it never looks
+like a request or an answer to the other side. The engine never takes the
+same request twice, because it must see the request low between two
+accesses. A transfer that arrives while the acknowledge of the previous access
+is still high waits for it to fall. Back-to-back accesses therefore pay the
+return to zero, about three cycles of each clock.
+
+Core reset
+~~~~~~~~~~
+
+``rst_n`` clears the engine, ``eng_ack``, ``eng_open`` and the counter clear.
+The answer registers ``eng_rdata`` and ``eng_err`` have no reset, so an answer
+that was already given stays intact while its acknowledge crosses to ``pclk``.
+They change only on the edge that raises ``eng_ack``.
+
+An access that is waiting for the core completes on the first of two events
+that the APB side sees. If it sees the acknowledge high, the core answered
+before the reset, the answer registers still hold that answer, and the access
+returns it. If it sees ready low, the access completes with ``PSLVERR`` and
+zero data. If both arrive on the same edge, the answer wins. Either outcome
+is correct, so the order in which the two bits pass ``u_core_sync`` does not
+matter. A request that the reset cut before its answer can never raise the
+acknowledge, because the engine is not armed again until the clear has ended
+and it has seen the request low. The APB side lowers the request as soon as
+it sees ready low, so we assume that ``pclk`` runs during an access and is
+fast enough to see ready low within the 4096-cycle clear (any ``pclk`` above
+about 1/1000 of ``clk``).
+
+Once the APB side has seen ready high after its own reset, an access that
+finds ready low is refused in its first access cycle.
+
+APB reset
+~~~~~~~~~
+
+``presetn`` clears the APB side, including ``apb_req`` and ``u_core_sync``.
+The payload flops have no reset, so a request still crossing to the core
+meets the payload that came with it. The falling request is not an event for
+the engine:
+
+- A request that the engine has taken runs to its end. Its write takes effect,
+  its acknowledge rises and falls once the engine sees the request low, and
+  the answer is dropped.
+- A request that is still in ``u_req_sync`` is taken or lost depending on what
+  the synchronizer captured. Either way it runs once at most, with its own
+  payload.
+
+``u_apb_alive`` is cleared by ``presetn`` and clears ``eng_open``
+asynchronously, so ready is low before the APB side leaves reset whatever the
+clock ratio. ``eng_open`` is set again only when ``apb_alive`` (the second
+synchronizer of ``u_req_sync``) is high, the clear has ended, the engine is
+armed and idle, and ``eng_req`` is low. A request raised before the APB reset
+reaches ``eng_req`` no later than the second ``clk`` edge after the reset
+asserts and is taken on the third at the latest. ``eng_open`` can rise no
+earlier than the fifth edge (two through ``u_apb_alive`` after the release,
+two through ``u_req_sync`` and one for the flop itself). At that point the
+engine is either busy with the old request or will never see it, so the APB
+side cannot start a new access, and change the payload, while the old one is
+still open. One extra edge of delay on either synchronizer leaves a margin of
+at least one edge. This count relies on the APB reset lasting at least one
+``pclk`` period, which ``cj_rst_sync`` guarantees at the top level.
+
+After its reset the APB side holds every access (``pready`` low, nothing
+refused except partial writes) until it has seen ready high, and it starts
+one only when it also sees the acknowledge low. This is the wait of the first
+access after an APB reset in the interface chapter. Ready high and acknowledge
+low seen together can never be stale, because the core raises ready only
+while the acknowledge is low and raises the acknowledge only for a request
+that the APB side raised after it saw ready.
+
+Interleavings
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Point of the access
+     - Outcome
+   * - APB reset
+     - idle, or the acknowledge still returning to zero
+     - nothing runs, the next access waits for ready
+   * - APB reset
+     - request raised, not yet taken
+     - the access runs once or not at all
+   * - APB reset
+     - taken, executing, answered or answer crossing
+     - the access completes in the core, the answer is dropped
+   * - core reset
+     - idle, or the acknowledge still returning to zero
+     - the next access is refused until the clear ends
+   * - core reset
+     - request raised, taken or executing
+     - ``PSLVERR`` with zero data, a cut write may or may not have taken
+       effect
+   * - core reset
+     - answered, acknowledge crossing
+     - own answer, or ``PSLVERR`` with zero data
+   * - both resets
+     - any
+     - as for the APB reset, and the first access waits for the clear
+   * - access
+     - first cycle after an APB reset
+     - waits for ready, then runs with its own data
+   * - access
+     - first cycle after a core reset, or during the clear
+     - refused at once (if ready was seen since the last APB reset)
+
+Path delays
+~~~~~~~~~~~
+
+The payload is written on the ``pclk`` edge that raises the request, and the
+engine copies it no earlier than two ``clk`` edges after the first
+synchronizer flop can capture the request. The answer is written on the
+``clk`` edge that raises the acknowledge, and the APB side captures it no
+earlier than two ``pclk`` edges after the first flop of ``u_core_sync`` can
+capture the acknowledge. Both paths are constrained to one ``clk`` period
+(1739 ps) with ``set_max_delay -datapath_only``, which leaves margin at any
+``pclk`` up to the ``clk`` frequency. Only the inputs of the synchronizers are
+false paths.
+
 Constraints
 -----------
 
@@ -275,7 +453,8 @@ Constraints
    * - ``pclk``
      - 10000 ps, setup uncertainty 100 ps, hold uncertainty 10 ps
    * - ``clk`` and ``pclk``
-     - asynchronous clock groups
+     - false paths into the bridge synchronizers, 1739 ps maximum delay on
+       the bridge payload and answer
    * - input delay
      - maximum 30 % of the period, minimum 40 ps
    * - output delay
@@ -292,10 +471,16 @@ port other than a clock has both a minimum and a maximum delay, and
 against a netlist of the ``cj_roe_top`` ports alone, the SDC gives both
 delays to all 1,283 ports other than ``clk`` and ``pclk``. When a unit is
 built alone, its reset ports come from those pipes and are timed like data
-inputs. The APB side meets
-the core only through the register block's synchronizers, which is why the
-clocks are asynchronous. Recovery and removal checks are left out of the
-synthesis timing because reset nets are not buffered before placement.
+inputs. Recovery and removal checks are left out of the synthesis timing
+because reset nets are not buffered before placement.
+
+The APB side meets the core in ``cj_reg`` only, through the three synchronized
+levels and the payload and answer paths of the bridge. The synchronizer inputs
+are false paths, and the payload and answer paths have a maximum delay of one
+``clk`` period (see `APB bridge`_). The SDC finds these flops by name with
+patterns that match both ``cj_reg`` built alone and ``cj_roe_top``, and it
+stops with an error when a pattern matches nothing in either design. Units
+built without ``pclk`` skip these constraints.
 
 Running
 -------

@@ -1030,28 +1030,13 @@ for 4096 core cycles. While the core is in reset or clearing, every APB access
 completes at once with ``PSLVERR`` and zero read data, and an access that was
 waiting for the core when the core reset asserted completes the same way. The
 one exception is the first access after an APB reset, which waits for the core
-as described under the APB reset in the interface chapter.
+as described under the APB reset in the interface chapter. An access that the
+core had already answered when its reset asserted may also complete with its
+own answer.
 
 The APB reset ``presetn`` resets only the APB side. An access already handed
 to the core finishes inside the core and its answer is discarded, and a
 commit started by it goes on. Configuration, banks, counters and the datapath
 do not notice the APB reset.
 
-The bridge is a toggle handshake with these rules, which hold for any ratio
-of the two clocks:
-
-- the APB side toggles a request bit; the core takes a request when the
-  synchronized bit differs from the parity of the last request it took, and
-  answers by copying that parity to its acknowledge bit;
-- the core sees every APB reset through an asynchronously cleared
-  synchronizer, and while the APB side is in reset it forces both parities to
-  zero, so an answer in flight never toggles the acknowledge;
-- the APB side starts an access only while the core reports itself ready,
-  which it does only after it has seen the end of the APB reset and has
-  forced its parities, so a stale acknowledge still in the synchronizer
-  cannot complete the next access;
-- while the core is not ready the APB side parks its request bit at zero,
-  which matches the core parity after a core reset;
-- after its own reset the APB side holds an access while the core is not
-  ready, and only once it has seen the core ready does a low ready mean core
-  reset or clearing.
+The bridge between the two clocks is described in the implementation notes.
