@@ -668,8 +668,21 @@ above. The feature text says where a test belongs to ``make test-long``.
    * - Counters of tracker byte errors and of each kind of bad RoE header
      - ``regs_cnt_events``
    * - APB bridge at three clock ratios with back-to-back transfers, wait
-       states and resets of either domain in mid-transfer
+       states, and each reset and both together swept over every point of an
+       access, against a model of the core side
      - ``unit_apb``, ``unit_apb_slow_core``, ``unit_apb_fast_pclk``
+   * - APB bridge with one bit of each synchronized pair (acknowledge and
+       ready, request and APB reset) captured one edge after the other, by a
+       bench copy of ``cj_sync`` with an extra flop on the chosen bit
+     - ``unit_apb_ack_late``, ``unit_apb_ready_late``, ``unit_apb_req_late``,
+       ``unit_apb_alive_late``
+   * - APB bridge with the access engine of ``cj_reg``: a read of ID and a
+       read of IRQ_ENABLE cut by a core reset before and after the answer, a
+       COMMIT followed or cut by an APB reset running once at most, plain and
+       with each synchronized bit one edge late
+     - ``unit_apb_core``, ``unit_apb_core_ack_late``,
+       ``unit_apb_core_ready_late``, ``unit_apb_core_req_late``,
+       ``unit_apb_core_alive_late``
    * - Pipelined playout writer at line rate with the reader running,
        back-to-back duplicates, reset in mid-packet
      - ``unit_pob``, ``unit_pob_rate64``, ``unit_pob_rate256``,

@@ -83,6 +83,7 @@ module cj_reg #(
   localparam [2:0] E_READ = 3'd3;
   localparam [2:0] E_WAIT = 3'd4;
   localparam [2:0] E_RESP = 3'd5;
+  localparam [2:0] E_DONE = 3'd6;
 
   localparam [2:0] CNT_RD_WAIT = 3'd2;  // counter read data two cycles after its strobe
   localparam [2:0] TBL_RD_WAIT = CJ_CFG_RD_LAT;
@@ -104,14 +105,14 @@ module cj_reg #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // APB FRONT END
-  wire        apb_req_tog;
+  wire        apb_req;
   wire        apb_req_write;
   wire [17:0] apb_req_addr;
   wire [31:0] apb_req_wdata;
   reg         eng_ack;
-  reg  [31:0] eng_rdata;
-  reg         eng_err;
-  wire        core_ready;
+  reg  [31:0] eng_rdata;  // answer, no reset
+  reg         eng_err;  // answer, no reset
+  reg         eng_open;
 
   cj_reg_apb u_apb (
       .pclk         (pclk),
@@ -125,23 +126,26 @@ module cj_reg #(
       .pready       (pready),
       .prdata       (prdata),
       .pslverr      (pslverr),
-      .apb_req_tog  (apb_req_tog),
+      .apb_req      (apb_req),
       .apb_req_write(apb_req_write),
       .apb_req_addr (apb_req_addr),
       .apb_req_wdata(apb_req_wdata),
-      .core_ack_tog (eng_ack),
-      .core_ready   (core_ready),
+      .core_ack     (eng_ack),
+      .core_ready   (eng_open),
       .core_rdata   (eng_rdata),
       .core_err     (eng_err)
   );
 
   // BRIDGE, CORE SIDE
-  // The APB reset clears the first flop asynchronously, so the core sees every
-  // APB reset however short, and the second synchronizer makes it safe to use.
+  // u_apb_alive is a reset synchronizer of presetn, so the core sees every APB
+  // reset however short. It clears eng_open asynchronously, and its copy
+  // through u_req_sync is safe to use in logic.
   wire apb_alive_raw;
   wire apb_alive;
   wire eng_req;
+  wire eng_open_rst_n;
   reg  init_done;
+  reg  eng_armed;
 
   cj_sync #(
       .WIDTH(1)
@@ -157,11 +161,23 @@ module cj_reg #(
   ) u_req_sync (
       .clk  (clk),
       .rst_n(rst_n),
-      .d    ({apb_alive_raw, apb_req_tog}),
+      .d    ({apb_alive_raw, apb_req}),
       .q    ({apb_alive, eng_req})
   );
 
-  assign core_ready = apb_alive_raw && apb_alive && init_done;
+  // Ready towards the APB side
+  // Set only once the engine is idle and sees the request low, at least two
+  // edges after a request raised before an APB reset can reach eng_req, so
+  // such a request is taken before ready rises or never.
+  assign eng_open_rst_n = rst_n && apb_alive_raw;
+
+  always @(posedge clk or negedge eng_open_rst_n) begin
+    if (!eng_open_rst_n) begin
+      eng_open <= 1'b0;
+    end else if (apb_alive && init_done && eng_armed && !eng_req) begin
+      eng_open <= 1'b1;
+    end
+  end
 
   // CLEARING SWEEP
   reg [INIT_W-1:0] init_cnt;
@@ -180,7 +196,6 @@ module cj_reg #(
 
   // ENGINE REGISTERS
   reg [2:0] eng_state;
-  reg eng_last;
   reg eng_write;
   reg [17:0] eng_addr;
   reg [31:0] eng_wdata;
@@ -188,6 +203,8 @@ module cj_reg #(
   reg eng_bad;
   reg [1:0] eng_link;
   reg [2:0] eng_wait;
+  reg [31:0] eng_result;
+  reg eng_fail;
   reg [31:0] eng_pick;
   reg [31:0] eng_link_pick;
   reg eng_pick_link;
@@ -493,13 +510,14 @@ module cj_reg #(
   end
 
   // ACCESS ENGINE
-  // One access at a time. The answer is returned by toggling eng_ack to the
-  // request parity; an APB reset forces both parities to zero and an answer
-  // still in flight then completes without toggling.
+  // One access at a time. A request is taken on a high eng_req after the
+  // engine has seen it low, so neither a reset nor a request that stays high
+  // can start an access twice. The answer is held high on eng_ack until the
+  // request falls.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eng_state     <= E_IDLE;
-      eng_last      <= 1'b0;
+      eng_armed     <= 1'b0;
       eng_ack       <= 1'b0;
       eng_write     <= 1'b0;
       eng_addr      <= 18'd0;
@@ -508,8 +526,8 @@ module cj_reg #(
       eng_bad       <= 1'b0;
       eng_link      <= 2'd0;
       eng_wait      <= 3'd0;
-      eng_rdata     <= 32'd0;
-      eng_err       <= 1'b0;
+      eng_result    <= 32'd0;
+      eng_fail      <= 1'b0;
       eng_pick      <= 32'd0;
       eng_link_pick <= 32'd0;
       eng_pick_link <= 1'b0;
@@ -531,8 +549,10 @@ module cj_reg #(
 
       case (eng_state)
         E_IDLE: begin
-          if (apb_alive && init_done && (eng_req != eng_last)) begin
-            eng_last  <= eng_req;
+          if (init_done && !eng_req) begin
+            eng_armed <= 1'b1;
+          end else if (init_done && eng_armed) begin
+            eng_armed <= 1'b0;
             eng_write <= apb_req_write;
             eng_addr  <= apb_req_addr;
             eng_wdata <= apb_req_wdata;
@@ -548,8 +568,8 @@ module cj_reg #(
         end
 
         E_EXEC: begin
-          eng_rdata <= 32'd0;
-          eng_err   <= eng_bad;
+          eng_result <= 32'd0;
+          eng_fail   <= eng_bad;
           if (eng_bad) begin
             eng_state <= E_RESP;
           end else begin
@@ -588,7 +608,7 @@ module cj_reg #(
                 end
               end
               default: begin
-                eng_err   <= 1'b1;
+                eng_fail  <= 1'b1;
                 eng_state <= E_RESP;
               end
             endcase
@@ -596,16 +616,16 @@ module cj_reg #(
         end
 
         E_READ: begin
-          eng_rdata <= eng_pick_link ? eng_link_pick : eng_pick;
-          eng_state <= E_RESP;
+          eng_result <= eng_pick_link ? eng_link_pick : eng_pick;
+          eng_state  <= E_RESP;
         end
 
         E_WAIT: begin
           case (eng_kind)
             K_FCNT: begin
               if (fc_rd_valid) begin
-                eng_rdata <= fc_rd_data;
-                eng_state <= E_RESP;
+                eng_result <= fc_rd_data;
+                eng_state  <= E_RESP;
               end
             end
             K_CMT: begin
@@ -615,16 +635,16 @@ module cj_reg #(
             end
             K_CNT: begin
               if (eng_wait == 3'd0) begin
-                eng_rdata <= cnt_rd_data;
-                eng_state <= E_RESP;
+                eng_result <= cnt_rd_data;
+                eng_state  <= E_RESP;
               end else begin
                 eng_wait <= eng_wait - 3'd1;
               end
             end
             default: begin
               if (eng_wait == 3'd0) begin
-                eng_rdata <= tbl_rdata_sel;
-                eng_state <= E_RESP;
+                eng_result <= tbl_rdata_sel;
+                eng_state  <= E_RESP;
               end else begin
                 eng_wait <= eng_wait - 3'd1;
               end
@@ -633,17 +653,30 @@ module cj_reg #(
         end
 
         E_RESP: begin
-          eng_ack   <= eng_last;
-          eng_state <= E_IDLE;
+          eng_ack   <= 1'b1;
+          eng_state <= E_DONE;
+        end
+
+        E_DONE: begin
+          if (!eng_req) begin
+            eng_ack   <= 1'b0;
+            eng_armed <= 1'b1;
+            eng_state <= E_IDLE;
+          end
         end
 
         default: eng_state <= E_IDLE;
       endcase
+    end
+  end
 
-      if (!apb_alive) begin
-        eng_last <= 1'b0;
-        eng_ack  <= 1'b0;
-      end
+  // ANSWER
+  // No reset, so that a core reset cannot change an answer whose acknowledge
+  // is still crossing to pclk. Written on the edge that raises eng_ack.
+  always @(posedge clk) begin
+    if (eng_state == E_RESP) begin
+      eng_rdata <= eng_result;
+      eng_err   <= eng_fail;
     end
   end
 

@@ -39,13 +39,22 @@ module cj_reg_sva (
     input logic          fc_rd_valid,
     input logic [   8:0] fc_grant,
     input logic          apb_alive,
+    input logic          eng_req,
     input logic          eng_ack,
-    input logic          eng_last,
-    input logic [   2:0] eng_state
+    input logic          eng_armed,
+    input logic          eng_open,
+    input logic [   2:0] eng_state,
+    input logic [  31:0] eng_rdata,
+    input logic          eng_err,
+    input logic          apb_req_write,
+    input logic [  17:0] apb_req_addr,
+    input logic [  31:0] apb_req_wdata
 );
 
   localparam logic [2:0] E_IDLE = 3'd0;
+  localparam logic [2:0] E_DEC = 3'd1;
   localparam logic [2:0] E_RESP = 3'd5;
+  localparam logic [2:0] E_DONE = 3'd6;
   localparam logic [19:0] HF_MOD = 20'd614400;
 
   // APB
@@ -59,16 +68,31 @@ module cj_reg_sva (
   assert property (@(posedge pclk) disable iff (!presetn) pready |=> !pready);
 
   // Bridge, core side
-  a_ack_only_on_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
-      eng_ack
-  ) |-> ($past(
-      eng_state
-  ) == E_RESP) || !$past(
-      apb_alive
+  a_take_armed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_state == E_DEC && $past(eng_state) == E_IDLE |-> $past(eng_armed && eng_req && init_done));
+  a_armed_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_armed |-> eng_state == E_IDLE && !eng_ack);
+  a_armed_after_low :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(eng_armed) |-> !$past(eng_req));
+  a_ack_rises_on_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(eng_ack) |-> $past(eng_state) == E_RESP);
+  a_ack_falls_on_release :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(eng_ack) |-> !$past(eng_req));
+  a_ack_held :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_ack |-> eng_state == E_DONE);
+  a_answer_with_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed({eng_rdata, eng_err}) |-> $rose(eng_ack));
+  a_payload_stable_at_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_state == E_IDLE && eng_armed && eng_req && init_done |-> $stable(
+      {apb_req_write, apb_req_addr, apb_req_wdata}
   ));
-  a_ack_matches_request :
-  assert property (@(posedge clk) disable iff (!rst_n) (eng_state == E_IDLE && apb_alive) |-> eng_ack == eng_last);
+  a_open_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(eng_open) |-> $past(apb_alive && init_done && eng_armed && !eng_req));
+  a_open_needs_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_open |-> init_done);
 
   // Flow event handshakes
   genvar l;
@@ -226,9 +250,16 @@ bind cj_reg cj_reg_sva u_cj_reg_sva (
     .fc_rd_valid      (fc_rd_valid),
     .fc_grant         (u_fcnt.fc_grant),
     .apb_alive        (apb_alive),
+    .eng_req          (eng_req),
     .eng_ack          (eng_ack),
-    .eng_last         (eng_last),
-    .eng_state        (eng_state)
+    .eng_armed        (eng_armed),
+    .eng_open         (eng_open),
+    .eng_state        (eng_state),
+    .eng_rdata        (eng_rdata),
+    .eng_err          (eng_err),
+    .apb_req_write    (apb_req_write),
+    .apb_req_addr     (apb_req_addr),
+    .apb_req_wdata    (apb_req_wdata)
 );
 
 // Checker for the APB side of the bridge, bound into cj_reg_apb.
@@ -243,7 +274,6 @@ module cj_reg_apb_sva (
     input logic        apb_wait,
     input logic        apb_done,
     input logic        apb_known,
-    input logic        apb_tog,
     input logic        apb_start,
     input logic        apb_bad_strb,
     input logic        apb_ack_p,
@@ -264,22 +294,26 @@ module cj_reg_apb_sva (
       pslverr && !$past(apb_known) |-> $past(apb_bad_strb));
 
   // Request
-  a_bridge_toggle_on_start :
+  a_bridge_request_on_start :
+  assert property (@(posedge pclk) disable iff (!presetn) $rose(apb_wait) |-> $past(apb_start));
+  a_bridge_start_when_idle :
   assert property (@(posedge pclk) disable iff (!presetn)
-      $changed(apb_tog) |-> $past(apb_start) || (!$past(apb_core_ready_p) && !apb_tog));
-  a_bridge_start_when_ready :
-  assert property (@(posedge pclk) disable iff (!presetn) apb_start |-> apb_core_ready_p && !apb_wait);
-  a_bridge_payload_held :
+      apb_start |-> apb_core_ready_p && !apb_ack_p && !apb_wait);
+  a_bridge_payload_on_start :
   assert property (@(posedge pclk) disable iff (!presetn)
-      apb_wait && $past(apb_wait) |-> $stable({apb_write_q, apb_addr_q, apb_wdata_q}));
+      !$past(apb_start) |-> $stable({apb_write_q, apb_addr_q, apb_wdata_q}));
 
   // Answer
-  a_bridge_answer_parity :
+  a_bridge_request_falls_on_answer :
+  assert property (@(posedge pclk) disable iff (!presetn) $fell(apb_wait) |-> pready);
+  a_bridge_answer_on_ack :
   assert property (@(posedge pclk) disable iff (!presetn)
-      $past(apb_wait) && !apb_wait && !pslverr |-> pready && $past(apb_ack_p == apb_tog));
+      $fell(apb_wait) && !pslverr |-> $past(apb_ack_p));
   a_bridge_answer_in_time :
+  assert property (@(posedge pclk) disable iff (!presetn) apb_wait && apb_ack_p |=> pready);
+  a_bridge_error_on_core_reset :
   assert property (@(posedge pclk) disable iff (!presetn)
-      apb_wait && apb_core_ready_p && apb_ack_p == apb_tog |=> pready);
+      apb_wait && !apb_ack_p && !apb_core_ready_p |=> pready && pslverr);
 
 endmodule
 
@@ -293,7 +327,6 @@ bind cj_reg_apb cj_reg_apb_sva u_cj_reg_apb_sva (
     .apb_wait        (apb_wait),
     .apb_done        (apb_done),
     .apb_known       (apb_known),
-    .apb_tog         (apb_tog),
     .apb_start       (apb_start),
     .apb_bad_strb    (apb_bad_strb),
     .apb_ack_p       (apb_ack_p),

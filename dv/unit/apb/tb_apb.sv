@@ -1,4 +1,4 @@
-// Unit testbench of the APB bridge against a core model of the handshake contract
+// Unit testbench of the APB side of the bridge against a model of its core side
 
 `timescale 1ps / 1ps
 
@@ -6,7 +6,7 @@ module tb_apb;
 
   localparam int WORDS = 16;
   localparam int CLEAR_CYCLES = 300;  // core counter clear, shortened
-  localparam int HANG_LIMIT = 4000;  // pclk cycles errors_at_start an access counts as hung
+  localparam int HANG_LIMIT = 4000;  // pclk cycles after which an access counts as hung
   localparam logic [17:0] ADDR_BAD = 18'h3FF00;  // unlisted, the core answers with an error
 
   // CLOCKS AND RESETS
@@ -23,6 +23,25 @@ module tb_apb;
   initial begin
     void'($value$plusargs("PCLK_PS=%d", pclk_ps));
     void'($value$plusargs("CLK_PS=%d", clk_ps));
+  end
+
+  // One bit of a synchronized pair captured an edge after the other
+  string late_bit = "none";
+
+  initial begin
+    void'($value$plusargs("LATE=%s", late_bit));
+    case (late_bit)
+      "none": ;
+      "ack": dut.u_core_sync.late = 2'b01;
+      "ready": dut.u_core_sync.late = 2'b10;
+      "req": u_req.late = 2'b01;
+      "alive": u_req.late = 2'b10;
+      default: begin
+        $display("unknown LATE=%s", late_bit);
+        $display("FAIL");
+        $finish;
+      end
+    endcase
   end
 
   always #(pclk_ps / 2) pclk = ~pclk;
@@ -50,7 +69,7 @@ module tb_apb;
   wire         pready;
   wire  [31:0] prdata;
   wire         pslverr;
-  wire         req_tog;
+  wire         req;
   wire         req_write;
   wire  [17:0] req_addr;
   wire  [31:0] req_wdata;
@@ -71,26 +90,27 @@ module tb_apb;
       .pready       (pready),
       .prdata       (prdata),
       .pslverr      (pslverr),
-      .apb_req_tog  (req_tog),
+      .apb_req      (req),
       .apb_req_write(req_write),
       .apb_req_addr (req_addr),
       .apb_req_wdata(req_wdata),
-      .core_ack_tog (core_ack),
+      .core_ack     (core_ack),
       .core_ready   (core_ready),
       .core_rdata   (core_rdata),
       .core_err     (core_err)
   );
 
   // CORE MODEL
-  // Built from the bridge rules of the register chapter: the APB reset reaches
-  // the core through an asynchronously cleared synchronizer, the core forces
-  // both parities to zero while it sees the APB side in reset, and it reports
-  // ready only when it is up and has seen the APB side leave reset.
+  // The core side of the bridge as the implementation notes give it, with a
+  // random execution time and an answer that no reset clears
   wire  alive_raw;
   wire  alive;
   wire  req_seen;
+  wire  open_rst_n;
   logic core_up = 1'b0;
   int   clear_count = 0;
+  logic core_armed = 1'b0;
+  logic core_open = 1'b0;
 
   cj_sync #(
       .WIDTH(1)
@@ -106,11 +126,17 @@ module tb_apb;
   ) u_req (
       .clk  (clk),
       .rst_n(core_rst_n),
-      .d    ({alive_raw, req_tog}),
+      .d    ({alive_raw, req}),
       .q    ({alive, req_seen})
   );
 
-  assign core_ready = alive_raw && alive && core_up;
+  assign open_rst_n = core_rst_n && alive_raw;
+  assign core_ready = core_open;
+
+  always @(posedge clk or negedge open_rst_n) begin
+    if (!open_rst_n) core_open <= 1'b0;
+    else if (alive && core_up && core_armed && !req_seen) core_open <= 1'b1;
+  end
 
   typedef struct {
     bit          write;
@@ -119,7 +145,6 @@ module tb_apb;
   } op_t;
 
   logic [31:0] core_mem[WORDS];
-  logic        core_last = 1'b0;
   logic        core_busy = 1'b0;
   op_t         core_op;
   int          core_delay = 0;
@@ -131,11 +156,9 @@ module tb_apb;
     if (!core_rst_n) begin
       core_up     <= 1'b0;
       clear_count <= 0;
-      core_last   <= 1'b0;
+      core_armed  <= 1'b0;
       core_ack    <= 1'b0;
       core_busy   <= 1'b0;
-      core_rdata  <= '0;
-      core_err    <= 1'b0;
       for (int i = 0; i < WORDS; i++) core_mem[i] <= '0;
     end else begin
       if (!core_up) begin
@@ -143,32 +166,34 @@ module tb_apb;
         if (clear_count == CLEAR_CYCLES - 1) core_up <= 1'b1;
       end
 
-      if (!core_busy) begin
-        if (alive && core_up && req_seen != core_last) begin
-          core_last  <= req_seen;
-          core_busy  <= 1'b1;
-          core_op    <= '{req_write, req_addr, req_wdata};
-          core_delay <= $urandom_range(lat_max, lat_min);
-        end
-      end else if (core_delay != 0) begin
-        core_delay <= core_delay - 1;
-      end else begin
-        exec_q.push_back(core_op);
-        if (core_op.addr == ADDR_BAD) begin
-          core_err   <= 1'b1;
-          core_rdata <= '0;
+      if (core_busy) begin
+        if (core_delay != 0) begin
+          core_delay <= core_delay - 1;
         end else begin
-          core_err   <= 1'b0;
-          core_rdata <= core_op.write ? 32'd0 : core_mem[core_op.addr[5:2]];
-          if (core_op.write) core_mem[core_op.addr[5:2]] <= core_op.wdata;
+          exec_q.push_back(core_op);
+          if (core_op.addr == ADDR_BAD) begin
+            core_err   <= 1'b1;
+            core_rdata <= '0;
+          end else begin
+            core_err   <= 1'b0;
+            core_rdata <= core_op.write ? 32'd0 : core_mem[core_op.addr[5:2]];
+            if (core_op.write) core_mem[core_op.addr[5:2]] <= core_op.wdata;
+          end
+          core_ack  <= 1'b1;
+          core_busy <= 1'b0;
         end
-        core_ack  <= core_last;
-        core_busy <= 1'b0;
-      end
-
-      if (!alive) begin
-        core_last <= 1'b0;
-        core_ack  <= 1'b0;
+      end else if (core_ack) begin
+        if (!req_seen) begin
+          core_ack   <= 1'b0;
+          core_armed <= 1'b1;
+        end
+      end else if (core_up && !req_seen) begin
+        core_armed <= 1'b1;
+      end else if (core_up && core_armed) begin
+        core_armed <= 1'b0;
+        core_busy  <= 1'b1;
+        core_op    <= '{req_write, req_addr, req_wdata};
+        core_delay <= $urandom_range(lat_max, lat_min);
       end
     end
   end
@@ -311,7 +336,7 @@ module tb_apb;
 
   task automatic wait_core_up();
     int guard = 0;
-    while (!(core_up && alive) && guard < 100000) begin
+    while (!core_open && guard < 100000) begin
       @(posedge clk);
       guard++;
     end
@@ -349,6 +374,132 @@ module tb_apb;
     cut_pending = 1'b1;
     repeat (low_cycles) @(posedge pclk);
     presetn <= 1'b1;
+  endtask
+
+  // Drive one transfer and let a reset hit it after a given time. Returns
+  // whether the transfer completed before the reset.
+  task automatic xfer_until(input op_t op, input int unsigned cut_ps, output bit completed);
+    time cut_at;
+    completed = 1'b0;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= op.write;
+    paddr   <= op.addr;
+    pwdata  <= op.wdata;
+    pstrb   <= 4'hF;
+    @(posedge pclk);
+    penable <= 1'b1;
+    cut_at = $time + cut_ps;
+    forever begin
+      if ($time + pclk_ps > cut_at) begin
+        if (cut_at > $time) #(cut_at - $time);
+        break;
+      end
+      @(posedge pclk);
+      if (pready) begin
+        completed = 1'b1;
+        last_rdata = prdata;
+        last_err = pslverr;
+        penable <= 1'b0;
+        psel    <= 1'b0;
+        break;
+      end
+    end
+    transfers++;
+  endtask
+
+  // Core reset at every point of an access that follows a write back to back:
+  // before the core takes it, while it runs, after the answer and while the
+  // acknowledge crosses, and once the bridge is idle again. An access either
+  // returns its own answer, which the core really gave, or fails with zero
+  // data.
+  int cut_answered = 0;  // accesses answered although a core reset followed
+  int cut_failed = 0;
+
+  task automatic core_reset_sweep(input bit write, input int steps);
+    for (int step = 0; step < steps; step++) begin
+      op_t op;
+      bit  completed;
+      logic [31:0] expected;
+      access(1'b1, 9, 1'b0, 1'b0, 1'b1);
+      expected = shadow[9];
+      op = '{write, 18'(9 * 4), wdata_next};
+      wdata_next = wdata_next + 32'h0001_0003;
+      xfer_until(op, step * clk_ps + clk_ps / 3, completed);
+      rst_n <= 1'b0;
+      if (!completed) begin
+        last_waits = 0;
+        forever begin
+          @(posedge pclk);
+          if (pready) break;
+          if (++last_waits == HANG_LIMIT) begin
+            fail($sformatf("access hung at a core reset %0d clk cycles in", step));
+            break;
+          end
+        end
+        last_rdata = prdata;
+        last_err = pslverr;
+        penable <= 1'b0;
+        psel    <= 1'b0;
+      end
+      if (last_err) begin
+        cut_failed++;
+        if (last_rdata != 0) fail("failed access at core reset returned data");
+      end else begin
+        cut_answered++;
+        if (exec_q.size() != 1 || !same_op(exec_q[0], op))
+          fail($sformatf("%s reported done at a core reset %0d clk cycles in, but not carried out",
+                         write ? "write" : "read", step));
+        if (!write && last_rdata != expected)
+          fail($sformatf("read at a core reset %0d clk cycles in gave 0x%08x, expected 0x%08x", step,
+                         last_rdata, expected));
+      end
+      exec_q.delete();
+      repeat (3) @(posedge clk);
+      for (int i = 0; i < WORDS; i++) shadow[i] = '0;
+      rst_n <= 1'b1;
+      idle(4);
+      refused_at_once(1'b0, 9, 1'b0);
+      wait_core_up();
+    end
+  endtask
+
+  // APB reset at every point of an access, alone or with a core reset. The
+  // cut access runs once or not at all, and the first access after the reset
+  // returns its own data.
+  task automatic apb_reset_sweep(input bit write, input int steps, input bit with_core);
+    for (int step = 0; step < steps; step++) begin
+      op_t op;
+      bit  completed;
+      op = '{write, 18'(10 * 4), wdata_next};
+      wdata_next = wdata_next + 32'h0001_0003;
+      xfer_until(op, step * clk_ps + clk_ps / 2, completed);
+      presetn <= 1'b0;
+      if (with_core) rst_n <= 1'b0;
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      if (completed) begin
+        check_execs(op, 1'b1);
+        if (last_err) fail("access refused before an APB reset");
+        else if (write) shadow[10] = op.wdata;
+        else if (last_rdata != shadow[10]) fail("read before an APB reset gave wrong data");
+      end else begin
+        cut_op = op;
+        cut_pending = 1'b1;
+      end
+      repeat (1 + step % 3) @(posedge pclk);
+      if (with_core) begin
+        repeat (2) @(posedge clk);
+        for (int i = 0; i < WORDS; i++) shadow[i] = '0;
+        exec_q.delete();
+        cut_pending = 1'b0;
+        rst_n <= 1'b1;
+      end
+      presetn <= 1'b1;
+      access(step[0], 10, 1'b0, 1'b0, 1'b1);
+      access(1'b0, 10, 1'b0, 1'b0, 1'b0);
+      idle(step % 2);
+    end
   endtask
 
   // TESTS
@@ -451,6 +602,39 @@ module tb_apb;
       access(1'b0, 7, 1'b0, 1'b0, 1'b1);
       random_traffic(10, 0);
     end
+    $display("  %s", errors == errors_at_start ? "ok" : "errors");
+
+    // Resets swept over every point of an access
+    $display("core reset swept over a read and a write");
+    errors_at_start = errors;
+    lat_min = 4;
+    lat_max = 4;
+    core_reset_sweep(1'b0, 48);
+    core_reset_sweep(1'b1, 48);
+    lat_min = 0;
+    lat_max = 12;
+    core_reset_sweep(1'b0, 24);
+    $display("  %0d answered, %0d failed", cut_answered, cut_failed);
+    if (cut_answered == 0 || cut_failed == 0) fail("the sweep missed one of the two outcomes");
+    $display("  %s", errors == errors_at_start ? "ok" : "errors");
+
+    $display("APB reset swept over a read and a write");
+    errors_at_start = errors;
+    lat_min = 4;
+    lat_max = 4;
+    apb_reset_sweep(1'b0, 48, 1'b0);
+    apb_reset_sweep(1'b1, 48, 1'b0);
+    lat_min = 0;
+    lat_max = 12;
+    apb_reset_sweep(1'b1, 24, 1'b0);
+    $display("  %s", errors == errors_at_start ? "ok" : "errors");
+
+    $display("both resets swept over an access");
+    errors_at_start = errors;
+    lat_min = 4;
+    lat_max = 4;
+    apb_reset_sweep(1'b0, 24, 1'b1);
+    apb_reset_sweep(1'b1, 24, 1'b1);
     $display("  %s", errors == errors_at_start ? "ok" : "errors");
 
     // The first access after the APB reset with the core idle

@@ -1,0 +1,422 @@
+// Unit testbench of the whole bridge, the APB side and the access engine of cj_reg
+
+`timescale 1ps / 1ps
+
+module tb_apb_core;
+
+  localparam logic [17:0] A_ID = 18'h00000;
+  localparam logic [17:0] A_SCRATCH = 18'h00008;
+  localparam logic [17:0] A_IRQ_ENABLE = 18'h00014;
+  localparam logic [17:0] A_COMMIT = 18'h10080;  // link 0
+  localparam logic [17:0] A_STATUS = 18'h10084;
+  localparam logic [31:0] ID_VALUE = 32'h434A_5245;
+  localparam logic [31:0] CMT_GO = 32'h8000_0000;
+  localparam int STATUS_BUSY = 0;
+  localparam int STATUS_ACT_BANK = 1;
+  localparam int HANG_LIMIT = 20000;  // pclk cycles after which an access counts as hung
+
+  // CLOCKS AND RESETS
+  int unsigned pclk_ps = 10000;
+  int unsigned clk_ps = 1740;
+
+  logic pclk = 1'b0;
+  logic clk = 1'b0;
+  logic presetn = 1'b0;
+  logic rst_n = 1'b0;
+  wire  apb_rst_n;
+  wire  core_rst_n;
+
+  initial begin
+    void'($value$plusargs("PCLK_PS=%d", pclk_ps));
+    void'($value$plusargs("CLK_PS=%d", clk_ps));
+  end
+
+  always #(pclk_ps / 2) pclk = ~pclk;
+  always #(clk_ps / 2) clk = ~clk;
+
+  cj_rst_sync u_apb_rst (
+      .clk      (pclk),
+      .arst_n   (presetn),
+      .rst_n_out(apb_rst_n)
+  );
+
+  cj_rst_sync u_core_rst (
+      .clk      (clk),
+      .arst_n   (rst_n),
+      .rst_n_out(core_rst_n)
+  );
+
+  // One bit of a synchronized pair captured an edge after the other
+  string late_bit = "none";
+
+  initial begin
+    void'($value$plusargs("LATE=%s", late_bit));
+    case (late_bit)
+      "none": ;
+      "ack": dut.u_apb.u_core_sync.late = 2'b01;
+      "ready": dut.u_apb.u_core_sync.late = 2'b10;
+      "req": dut.u_req_sync.late = 2'b01;
+      "alive": dut.u_req_sync.late = 2'b10;
+      default: begin
+        $display("unknown LATE=%s", late_bit);
+        $display("FAIL");
+        $finish;
+      end
+    endcase
+  end
+
+  // DUT
+  logic        psel = 1'b0;
+  logic        penable = 1'b0;
+  logic        pwrite = 1'b0;
+  logic [17:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [ 3:0] pstrb = '0;
+  logic [ 2:0] pprot = '0;
+  wire         pready;
+  wire  [31:0] prdata;
+  wire         pslverr;
+  wire irq;
+  wire [4095:0] reg_lcfg_b0;
+  wire [4095:0] reg_lcfg_b1;
+  wire [3:0] reg_act_bank;
+  wire [3:0] reg_cmt_busy;
+  wire [79:0] reg_cmt_hf;
+  wire [255:0] reg_gcfg;
+  wire reg_tbl_we;
+  wire reg_tbl_re;
+  wire [1:0] reg_tbl_link;
+  wire [11:0] reg_tbl_addr;
+  wire [31:0] reg_tbl_wdata;
+  wire reg_tbl_bank;
+  wire [127:0] lnk_tbl_rdata = '0;
+  wire [31:0] prs_tbl_rdata = '0;
+  wire [255:0] trk_tod_cap = '0;
+  wire [79:0] trk_tod_hf = '0;
+  wire [79:0] trk_ing_hf = '0;
+  wire [3:0] trk_bank = '0;
+  wire [79:0] bld_egr_hf = '0;
+  wire [3:0] bld_bank = '0;
+  wire [3:0] bld_run = '0;
+  wire [1:0] sch_port_failed = '0;
+  wire [3:0] sch_link_port = '0;
+  wire [3:0] sch_gap_bad = '0;
+  wire [95:0] lnk_ev = '0;
+  wire [3:0] pkt_fev_valid = '0;
+  wire [23:0] pkt_fev_flow = '0;
+  wire [15:0] pkt_fev_code = '0;
+  wire [3:0] reg_pkt_fev_ready;
+  wire [3:0] pob_fev_valid = '0;
+  wire [23:0] pob_fev_flow = '0;
+  wire [15:0] pob_fev_code = '0;
+  wire [31:0] pob_fev_amount = '0;
+  wire [3:0] reg_pob_fev_ready;
+  wire prs_fev_valid = '0;
+  wire [7:0] prs_fev_flow = '0;
+  wire [3:0] prs_fev_code = '0;
+  wire reg_prs_fev_ready;
+  wire [23:0] prs_pev = '0;
+  wire [21:0] prs_pev_len = '0;
+  wire [23:0] sch_pev = '0;
+  wire [21:0] sch_pev_len = '0;
+
+  cj_reg dut (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .pclk             (pclk),
+      .presetn          (apb_rst_n),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .paddr            (paddr),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .pready           (pready),
+      .prdata           (prdata),
+      .pslverr          (pslverr),
+      .irq              (irq),
+      .reg_lcfg_b0      (reg_lcfg_b0),
+      .reg_lcfg_b1      (reg_lcfg_b1),
+      .reg_act_bank     (reg_act_bank),
+      .reg_cmt_busy     (reg_cmt_busy),
+      .reg_cmt_hf       (reg_cmt_hf),
+      .reg_gcfg         (reg_gcfg),
+      .reg_tbl_we       (reg_tbl_we),
+      .reg_tbl_re       (reg_tbl_re),
+      .reg_tbl_link     (reg_tbl_link),
+      .reg_tbl_addr     (reg_tbl_addr),
+      .reg_tbl_wdata    (reg_tbl_wdata),
+      .reg_tbl_bank     (reg_tbl_bank),
+      .lnk_tbl_rdata    (lnk_tbl_rdata),
+      .prs_tbl_rdata    (prs_tbl_rdata),
+      .trk_tod_cap      (trk_tod_cap),
+      .trk_tod_hf       (trk_tod_hf),
+      .trk_ing_hf       (trk_ing_hf),
+      .trk_bank         (trk_bank),
+      .bld_egr_hf       (bld_egr_hf),
+      .bld_bank         (bld_bank),
+      .bld_run          (bld_run),
+      .sch_port_failed  (sch_port_failed),
+      .sch_link_port    (sch_link_port),
+      .sch_gap_bad      (sch_gap_bad),
+      .lnk_ev           (lnk_ev),
+      .pkt_fev_valid    (pkt_fev_valid),
+      .pkt_fev_flow     (pkt_fev_flow),
+      .pkt_fev_code     (pkt_fev_code),
+      .reg_pkt_fev_ready(reg_pkt_fev_ready),
+      .pob_fev_valid    (pob_fev_valid),
+      .pob_fev_flow     (pob_fev_flow),
+      .pob_fev_code     (pob_fev_code),
+      .pob_fev_amount   (pob_fev_amount),
+      .reg_pob_fev_ready(reg_pob_fev_ready),
+      .prs_fev_valid    (prs_fev_valid),
+      .prs_fev_flow     (prs_fev_flow),
+      .prs_fev_code     (prs_fev_code),
+      .reg_prs_fev_ready(reg_prs_fev_ready),
+      .prs_pev          (prs_pev),
+      .prs_pev_len      (prs_pev_len),
+      .sch_pev          (sch_pev),
+      .sch_pev_len      (sch_pev_len)
+  );
+
+  // Commits started by the engine on link 0
+  int commits = 0;
+
+  always @(posedge clk) begin
+    if (dut.cm_go[0]) commits++;
+  end
+
+  // APB MASTER
+  int          errors = 0;
+  logic [31:0] last_rdata;
+  bit          last_err;
+  bit          last_done;
+
+  task automatic fail(input string text);
+    errors++;
+    $display("ERROR at %0t ps: %s", $time, text);
+  endtask
+
+  // The master drives on the falling edge of pclk
+  task automatic setup(input bit write, input logic [17:0] addr, input logic [31:0] data);
+    @(negedge pclk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = write ? data : 32'hDEAD_BEEF;
+    pstrb   = write ? 4'hF : 4'h0;
+    @(negedge pclk);
+    penable = 1'b1;
+  endtask
+
+  task automatic finish_xfer(input bit hold);
+    int waits = 0;
+    last_done = 1'b0;
+    while (waits < HANG_LIMIT) begin
+      @(posedge pclk);
+      if (pready) begin
+        last_done = 1'b1;
+        break;
+      end
+      waits++;
+    end
+    if (!last_done) fail($sformatf("access to 0x%05x hung", paddr));
+    last_rdata = prdata;
+    last_err   = pslverr;
+    if (!hold) begin
+      @(negedge pclk);
+      psel    = 1'b0;
+      penable = 1'b0;
+    end
+  endtask
+
+  task automatic xfer(input bit write, input logic [17:0] addr, input logic [31:0] data, input bit hold);
+    setup(write, addr, data);
+    finish_xfer(hold);
+  endtask
+
+  // Repeat an access until the core takes it, through a core clear
+  task automatic xfer_core_up(input bit write, input logic [17:0] addr, input logic [31:0] data);
+    int tries = 0;
+    do begin
+      @(posedge pclk);
+      xfer(write, addr, data, 1'b0);
+      tries++;
+    end while (last_err && tries < 10000);
+    if (last_err) fail("core never came up");
+  endtask
+
+  task automatic core_reset_after(input int cycles);
+    fork
+      begin
+        repeat (cycles) @(posedge clk);
+        rst_n <= 1'b0;
+      end
+    join_none
+  endtask
+
+  // Read of ID with the core reset a given number of core cycles after the
+  // access starts. The read returns the ID or fails with zero data.
+  task automatic read_id_core_reset(input int cycles, inout int answered, inout int failed);
+    setup(1'b0, A_ID, 32'd0);
+    core_reset_after(cycles);
+    finish_xfer(1'b0);
+    wait (!rst_n);
+    if (!last_err && last_rdata != ID_VALUE)
+      fail($sformatf("read of ID with a core reset %0d cycles in gave 0x%08x without error", cycles,
+                     last_rdata));
+    else if (last_err && last_rdata != 0) fail("failed read of ID returned data");
+    if (last_err) failed++;
+    else answered++;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    xfer_core_up(1'b0, A_ID, 32'd0);
+  endtask
+
+  // Write IRQ_ENABLE, then read it back to back with the core reset a given
+  // number of core cycles into the read. An extra read ahead of the write
+  // gives the other order of accesses since the last core reset.
+  task automatic irq_enable_core_reset(input int cycles, input bit extra);
+    if (extra) xfer(1'b0, A_SCRATCH, 32'd0, 1'b1);
+    xfer(1'b1, A_IRQ_ENABLE, 32'h0000_0F0F, 1'b1);
+    if (last_err) fail("IRQ_ENABLE write refused");
+    setup(1'b0, A_IRQ_ENABLE, 32'd0);
+    core_reset_after(cycles);
+    finish_xfer(1'b0);
+    wait (!rst_n);
+    if (!last_err && last_rdata != 32'h0000_0F0F)
+      fail($sformatf("read of IRQ_ENABLE with a core reset %0d cycles in gave 0x%08x without error",
+                     cycles, last_rdata));
+    else if (last_err && last_rdata != 0) fail("failed read of IRQ_ENABLE returned data");
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    xfer_core_up(1'b0, A_ID, 32'd0);
+  endtask
+
+  // Wait until the commit of link 0 is over and return its active bank
+  task automatic act_bank(output bit bank);
+    logic [31:0] status;
+    int tries = 0;
+    do begin
+      xfer(1'b0, A_STATUS, 32'd0, 1'b0);
+      status = last_rdata;
+      tries++;
+    end while ((last_err || status[STATUS_BUSY]) && tries < 1000);
+    if (last_err || status[STATUS_BUSY]) fail("commit of link 0 never ended");
+    bank = status[STATUS_ACT_BANK];
+  endtask
+
+  // COMMIT with GO completes, then an APB reset follows after a given number
+  // of pclk cycles. The commit runs exactly once.
+  task automatic commit_then_apb_reset(input int gap, input int low);
+    bit bank_before;
+    bit bank_after;
+    int commits_before;
+    act_bank(bank_before);
+    commits_before = commits;
+    xfer(1'b1, A_COMMIT, CMT_GO, 1'b0);
+    if (last_err) fail("COMMIT refused");
+    repeat (gap) @(posedge pclk);
+    presetn <= 1'b0;
+    repeat (low) @(posedge pclk);
+    presetn <= 1'b1;
+    act_bank(bank_after);
+    if (commits != commits_before + 1)
+      fail($sformatf("one COMMIT ran %0d times around an APB reset %0d cycles after it",
+                     commits - commits_before, gap));
+    if (bank_after == bank_before) fail("ACT_BANK did not move exactly once");
+  endtask
+
+  // COMMIT with GO cut by an APB reset at a given time. It runs once or not
+  // at all.
+  task automatic commit_cut_by_apb_reset(input int unsigned cut_ps);
+    bit bank_before;
+    bit bank_after;
+    int commits_before;
+    act_bank(bank_before);
+    commits_before = commits;
+    setup(1'b1, A_COMMIT, CMT_GO);
+    #(cut_ps);
+    presetn <= 1'b0;
+    @(negedge pclk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    repeat (2) @(posedge pclk);
+    presetn <= 1'b1;
+    act_bank(bank_after);
+    if (commits - commits_before > 1)
+      fail($sformatf("COMMIT cut by an APB reset ran %0d times", commits - commits_before));
+    if ((bank_after != bank_before) != (commits != commits_before))
+      fail("ACT_BANK does not follow the commits");
+  endtask
+
+  // TESTS
+  task automatic run_all();
+    int answered = 0;
+    int failed = 0;
+    int errors_at_start;
+
+    repeat (4) @(posedge pclk);
+    presetn <= 1'b1;
+    rst_n   <= 1'b1;
+    xfer(1'b0, A_ID, 32'd0, 1'b0);
+    if (last_err || last_rdata != ID_VALUE) fail("first read of ID after power-up");
+
+    $display("read of ID cut by a core reset");
+    errors_at_start = errors;
+    for (int cycles = 0; cycles <= 44; cycles++) read_id_core_reset(cycles, answered, failed);
+    if (answered == 0 || failed == 0) fail("the sweep missed one of the two outcomes");
+    $display("  %0d answered, %0d failed", answered, failed);
+    $display("  %s", errors == errors_at_start ? "ok" : "errors");
+
+    $display("read of IRQ_ENABLE cut by a core reset");
+    errors_at_start = errors;
+    for (int cycles = 0; cycles <= 12; cycles++) begin
+      irq_enable_core_reset(cycles, 1'b0);
+      irq_enable_core_reset(cycles, 1'b1);
+    end
+    $display("  %s", errors == errors_at_start ? "ok" : "errors");
+
+    $display("APB reset after a COMMIT");
+    errors_at_start = errors;
+    for (int gap = 0; gap < 24; gap++) commit_then_apb_reset(gap, 1 + gap % 3);
+    $display("  %s", errors == errors_at_start ? "ok" : "errors");
+
+    $display("COMMIT cut by an APB reset");
+    errors_at_start = errors;
+    for (int step = 0; step < 40; step++) commit_cut_by_apb_reset(step * clk_ps + clk_ps / 3);
+    $display("  %s", errors == errors_at_start ? "ok" : "errors");
+
+    $display("SCRATCH after both resets");
+    errors_at_start = errors;
+    xfer(1'b1, A_SCRATCH, 32'h1234_5678, 1'b1);
+    xfer(1'b0, A_SCRATCH, 32'd0, 1'b0);
+    if (last_err || last_rdata != 32'h1234_5678) fail("SCRATCH readback");
+    presetn <= 1'b0;
+    rst_n   <= 1'b0;
+    repeat (3) @(posedge pclk);
+    presetn <= 1'b1;
+    rst_n   <= 1'b1;
+    xfer(1'b0, A_SCRATCH, 32'd0, 1'b0);
+    if (last_err || last_rdata != 0) fail("first access after both resets did not wait for the core");
+    $display("  %s", errors == errors_at_start ? "ok" : "errors");
+  endtask
+
+  initial begin
+    $display("pclk %0d ps, clk %0d ps, late bit %s", pclk_ps, clk_ps, late_bit);
+    run_all();
+    if (errors == 0) $display("PASS");
+    else $display("FAIL");
+    $finish;
+  end
+
+  initial begin
+    #(64'd4_000_000_000);
+    $display("time limit reached");
+    $display("FAIL");
+    $finish;
+  end
+
+endmodule
