@@ -436,9 +436,9 @@ synchronizer flop can capture the request. The answer is written on the
 ``clk`` edge that raises the acknowledge, and the APB side captures it no
 earlier than two ``pclk`` edges after the first flop of ``u_core_sync`` can
 capture the acknowledge. Both paths are constrained to one ``clk`` period
-(1739 ps) with ``set_max_delay -datapath_only``, which leaves margin at any
-``pclk`` up to the ``clk`` frequency. Only the inputs of the synchronizers are
-false paths.
+(1739 ps) from flop to flop, without clock latency and without a hold check,
+which leaves margin at any ``pclk`` up to the ``clk`` frequency. Only the
+inputs of the synchronizers are false paths.
 
 Constraints
 -----------
@@ -479,8 +479,16 @@ levels and the payload and answer paths of the bridge. The synchronizer inputs
 are false paths, and the payload and answer paths have a maximum delay of one
 ``clk`` period (see `APB bridge`_). The SDC finds these flops by name with
 patterns that match both ``cj_reg`` built alone and ``cj_roe_top``, and it
-stops with an error when a pattern matches nothing in either design. Units
-built without ``pclk`` skip these constraints.
+stops with an error when a pattern matches nothing in either design. OpenSTA
+has no ``-datapath_only``, so ``set_max_delay -ignore_clock_latency`` and a
+``set_false_path -hold`` stand for it. Every other path between the two clocks
+is timed as if the clocks were related, so a new crossing shows up as a
+violation. On the netlist of ``synth-cj_reg`` the SDC finds the 51 payload
+and 33 answer flops (it prints both counts), and the paths into the 51
+``eng_*`` copies and the 33 ``apb_*`` copies are the only ones timed between
+the two clocks. Units built without ``pclk`` skip these
+constraints, and the block netlist leaves them out with a warning while
+``cj_reg`` is still a black box.
 
 Running
 -------
