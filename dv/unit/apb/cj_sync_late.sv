@@ -1,5 +1,4 @@
-// Two-flop synchronizer for the APB benches, in place of rtl/cj_sync.v, whose
-// chosen bits pass one extra flop
+// Bench copy of cj_sync whose chosen bits pass one extra flop
 
 module cj_sync #(
     parameter WIDTH = 1
