@@ -17,9 +17,15 @@ set summary [open $report_dir/wc_summary.rpt w]
 puts $summary "$::env(DESIGN_NAME)"
 foreach clock {clk pclk} {
   if {[llength [get_clocks -quiet $clock]]} {
-    set path [find_timing_paths -path_delay max -group_path_count 1 -to [get_clocks $clock]]
-    if {[llength $path]} {
-      puts $summary [format "  worst setup slack %-5s %10.1f ps" $clock [get_property [lindex $path 0] slack]]
+    # One path comes back per path group, and the APB bridge maximum delays
+    # form a group of their own, so the worst of them is taken
+    set paths [find_timing_paths -path_delay max -group_path_count 1 -to [get_clocks $clock]]
+    if {[llength $paths]} {
+      set slack [get_property [lindex $paths 0] slack]
+      foreach path $paths {
+        set slack [expr {min($slack, [get_property $path slack])}]
+      }
+      puts $summary [format "  worst setup slack %-5s %10.1f ps" $clock $slack]
     }
   }
 }
