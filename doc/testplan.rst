@@ -643,6 +643,12 @@ above. The feature text says where a test belongs to ``make test-long``.
        number used, its basic frames played as zeros and counted lost, and
        the gap counted at the far end
      - ``bank_open_n3_n6``, ``bank_open_n5_n7``, ``bank_open_n7_n4``
+   * - Core reset asserted 1 to 60 core cycles after the SETUP edge of a
+       read of ID, a read of SCRATCH and a write of SCRATCH, with each access
+       answered by its own data or by PSLVERR and zero, and accesses in the
+       first cycles after a core reset, after an APB reset and after both
+     - ``apb_cut_read_id``, ``apb_cut_read_scratch``, ``apb_cut_write``,
+       ``apb_reset_edges``
    * - Method 1 blocks of 2^9, 2^12 and 2^15 basic frames with N_st inside
        one basic frame and over several, with and without a phase, over 20
        hyperframes (nine block ends at k 9, one at k 12), payload and egress

@@ -478,6 +478,7 @@ module tb_top;
   `include "cj_tests_mut.svh"
   `include "cj_tests_bank.svh"
   `include "cj_tests_power.svh"
+  `include "cj_tests_apb_reset.svh"
   `include "cj_tests.svh"
 
   // TEST DISPATCH
@@ -488,6 +489,7 @@ module tb_top;
   task automatic run_named(string name);
     bit found;
     run_test(name, found);
+    if (!found) run_test_apb_reset(name, found);
     if (!found) run_test_load(name, found);
     if (!found) run_test_power(name, found);
     if (!found) run_test_fault(name, found);
