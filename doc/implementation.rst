@@ -18,7 +18,8 @@ The block is built with the stock OpenROAD flow on ASAP7. One core clock
    * - ``syn/sta_wc.tcl``
      - OpenSTA run on the synthesized netlist at the WC corner
    * - ``syn/timing_wc.tcl``
-     - OpenROAD buffering pass and WC timing on the synthesized netlist
+     - OpenROAD buffering pass and WC and BC timing on the synthesized
+       netlist
    * - ``syn/layout_summary.tcl``
      - summary of a finished layout, with WC and BC timing of the routed design
    * - ``syn/hold_buffers.tcl``
@@ -453,8 +454,10 @@ Constraints
    * - ``pclk``
      - 10000 ps, setup uncertainty 100 ps, hold uncertainty 10 ps
    * - ``clk`` and ``pclk``
-     - false paths into the bridge synchronizers, 1739 ps maximum delay on
-       the bridge payload and answer
+     - false paths into the bridge synchronizers and the clear of
+       ``u_apb_alive``, 1739 ps maximum delay without clock latency and
+       without hold check on the bridge payload and answer, every other path
+       timed as between related clocks
    * - input delay
      - maximum 30 % of the period, minimum 40 ps
    * - output delay
@@ -471,24 +474,37 @@ port other than a clock has both a minimum and a maximum delay, and
 against a netlist of the ``cj_roe_top`` ports alone, the SDC gives both
 delays to all 1,283 ports other than ``clk`` and ``pclk``. When a unit is
 built alone, its reset ports come from those pipes and are timed like data
-inputs. Recovery and removal checks are left out of the synthesis timing
-because reset nets are not buffered before placement.
+inputs.
+
+The release of reset at the flops is timed with recovery and removal checks
+wherever the reset nets are buffered:
+
+- ``sta_wc.tcl`` and ``sta_hier.tcl`` time the netlist straight out of
+  yosys, whose reset nets are not buffered yet, and leave the checks off.
+- ``timing_wc.tcl`` turns them on after ``repair_design`` has buffered the
+  reset nets like any other net. It reports recovery at WC and removal at WC
+  and BC, and stops with an error when a design has no recovery or no
+  removal path.
+- ``layout_summary.tcl`` turns them on for the routed design and reports
+  recovery and removal at each corner. Negative slack on either fails the
+  layout, as for setup and hold.
 
 The APB side meets the core in ``cj_reg`` only, through the three synchronized
-levels and the payload and answer paths of the bridge. The synchronizer inputs
-are false paths, and the payload and answer paths have a maximum delay of one
-``clk`` period (see `APB bridge`_). The SDC finds these flops by name with
-patterns that match both ``cj_reg`` built alone and ``cj_roe_top``, and it
-stops with an error when a pattern matches nothing in either design. OpenSTA
-has no ``-datapath_only``, so ``set_max_delay -ignore_clock_latency`` and a
-``set_false_path -hold`` stand for it. Every other path between the two clocks
-is timed as if the clocks were related, so a new crossing shows up as a
-violation. On the netlist of ``synth-cj_reg`` the SDC finds the 51 payload
-and 33 answer flops (it prints both counts), and the paths into the 51
-``eng_*`` copies and the 33 ``apb_*`` copies are the only ones timed between
-the two clocks. Units built without ``pclk`` skip these
-constraints, and the block netlist leaves them out with a warning while
-``cj_reg`` is still a black box.
+levels, the reset synchronizer ``u_apb_alive`` and the payload and answer
+paths of the bridge. The inputs of the synchronizers and the clear of
+``u_apb_alive`` are false paths, and the payload and answer paths have a
+maximum delay of one ``clk`` period (see `APB bridge`_). The SDC finds these
+flops by name with patterns that match both ``cj_reg`` built alone and
+``cj_roe_top``, and it stops with an error when a pattern matches nothing in
+either design. OpenSTA has no ``-datapath_only``, so
+``set_max_delay -ignore_clock_latency`` and a ``set_false_path -hold`` stand
+for it. Every other path between the two clocks is timed as if the clocks
+were related, so a new crossing shows up as a violation. On the netlist of
+``synth-cj_reg`` the SDC finds the 51 payload and 33 answer flops (it prints
+both counts), and the paths into the 51 ``eng_*`` copies and the 33 ``apb_*``
+copies are the only ones timed between the two clocks. Units built without
+``pclk`` skip these constraints, and the block netlist leaves them out with a
+warning while ``cj_reg`` is still a black box.
 
 Running
 -------
@@ -529,18 +545,20 @@ runs ``repair_timing`` with only unbuffering, sizing and swap moves, and
 ``repair_design`` comes only after global placement. ``timing_wc.tcl`` runs
 its own pass in OpenROAD instead:
 
-* The WC libraries, the technology, cell and macro LEFs and the netlist are
-  read with ``constraint.sdc``.
+* The WC and BC libraries as two corners, the technology, cell and macro
+  LEFs and the netlist are read with ``constraint.sdc``.
 * A floorplan is made at 40 % utilization, with the flow's don't-use cells.
 * ``repair_design -pre_placement`` inserts buffers for slew, capacitance and
   a fanout limit of 16.
-* WC setup timing at 1739 ps is read from the repaired netlist.
+* Setup at 1739 ps and recovery are read at WC, removal at WC and BC, and
+  hold at BC, all from the repaired netlist.
 
-Nothing is placed, so wires carry no parasitics and every net is timed on its
-pin loads. No buffer is put right at a port, because the flow does that
-with ``buffer_ports`` only at global placement. The fanout limit stands in for the wire load of a high-fanout net.
-Clocks are ideal, and recovery and removal checks stay off as in
-``sta_wc.tcl``. The figures are therefore optimistic for long wires and
+Nothing is placed, so wires carry no parasitics and every net is timed on
+its pin loads. No buffer is put right at a port, because the flow does that
+with ``buffer_ports`` only at global placement. The fanout limit stands in
+for the wire load of a high-fanout net. Clocks are ideal, so the hold and
+removal figures leave out the clock tree, which only the layout summary
+includes. The figures are therefore optimistic for long wires and
 pessimistic for paths that sizing alone would fix.
 
 ``repair_timing`` can follow with ``TIMING_REPAIR=1`` (on
@@ -550,9 +568,10 @@ first pass in reasonable time.
 
 Each unit gets its reports in ``build/syn/<unit>/``:
 
-- ``timing_summary.rpt`` with the RTL revision, cells, area, macros, WNS per
-  clock, TNS, failing endpoints, ports without both delays and the ten worst
-  paths;
+- ``timing_summary.rpt`` with the RTL revision, cells, area, macros, WC
+  WNS per clock and overall, TNS, failing endpoints, the worst recovery
+  slack at WC, removal slack at WC and BC and hold slack at BC, ports
+  without both delays and the ten worst paths;
 - ``timing_failing.rpt`` with every failing endpoint, grouped by start
   register and end module, and the cause of the worst path of each group;
 - ``timing_paths.rpt``, ``timing_check_setup.rpt``, ``timing_drv.rpt`` and
@@ -589,7 +608,7 @@ it and its launch delay (clock-to-output, or the input delay of a port).
 Reading the timing
 ------------------
 
-Timing is read at the WC corner (SS, 0.63 V, 100 C) with ideal clocks, and
+Setup is read at the WC corner (SS, 0.63 V, 100 C) with ideal clocks, and
 every area includes the macros. The figures are kept with the measured
 results in the README, each with the target that measured it.
 
@@ -760,14 +779,17 @@ Layout
 finished layout (``SYN_BUILD`` may point at a layout built elsewhere, and
 ``SUMMARY_DIR`` takes the summary and its log). The summary gives cells,
 area, macros, setup and hold WNS and TNS at WC and BC of the routed design
-with the extracted parasitics, the flow's own worst slacks, routed nets and
-router DRC violations. A layout passes when every signal net with two or
-more pins has wires in ``6_final.odb``, the router reports no DRC
-violation, no corner has negative setup or hold slack, and every port other
-than a clock has both a minimum and a maximum delay in the constraints as
-OpenSTA holds them. A missing report, report section or metric writes no
-summary and fails. A layout that misses a requirement gets its summary with
-the reasons on its last line, and the target fails. The supply ports
+with the extracted parasitics, the worst recovery and removal slack at each
+corner on their own (the setup and hold figures include them), the flow's
+own worst slacks, routed nets and router DRC violations. A layout passes
+when every signal net with two or more pins has wires in ``6_final.odb``,
+the router reports no DRC violation, no corner has negative setup, hold,
+recovery or removal slack, and every port other than a clock has both a
+minimum and a maximum delay in the constraints as OpenSTA holds them. A
+missing report, report section or metric, or a corner without a recovery or
+removal path, writes no summary and fails. A layout that misses a
+requirement gets its summary with the reasons on its last line, and the
+target fails. The supply ports
 ``VDD`` and ``VSS`` of the power grid are left out of the port check.
 
 Hold is repaired with a 20 ps margin (``HOLD_SLACK_MARGIN``), because a
@@ -909,7 +931,9 @@ What the flow does not cover
 * A layout of ``cj_link``, ``cj_sch``, ``cj_prs`` or ``cj_reg`` whole.
   Every one of them is well over 40,000 cells, so ``make pnr`` lays out
   the pieces that fit at full size (``PNR_UNITS``).
-* BC corner and hold timing of the unit netlists. Both corners are read
-  only in the layout summary, and ``make timing`` gives WC setup.
+* Setup and recovery at BC, hold at WC and the clock tree for the unit
+  netlists. ``make timing`` reads setup and recovery at WC, removal at WC
+  and BC and hold at BC with ideal clocks, and only the layout summary reads
+  every check at both corners.
 * Simulation of the netlist of any unit other than ``cj_hdlc_egr``, and of
   the top level.

@@ -114,9 +114,9 @@ that fails fails CI. Build output goes to `BUILD` (default `build/`), and
 | `make mutants` | applies each row of the mutant table to a copy of the RTL and runs the row's test | as `make test` |
 | `make model` | the Murphi models of the playout buffer, five minutes each (outside CI) | rumur, cc |
 | `make synth` | synthesis on ASAP7 unit by unit, timed in OpenSTA before buffering (outside CI) | OpenROAD-flow-scripts in `FLOW_HOME` |
-| `make timing` | WC setup timing of the unit netlists after buffering (outside CI) | as `make synth` |
+| `make timing` | timing of the unit netlists after buffering: setup and recovery at WC, removal at WC and BC, hold at BC (outside CI) | as `make synth` |
 | `make pnr` | the stock flow to a routed layout for every unit of `PNR_UNITS` (outside CI) | as `make synth` |
-| `make -C syn layout-summary-<unit>` | reads a finished layout and fails on a missing figure, an unrouted net, a router DRC violation, negative setup or hold slack at WC or BC, or a port without both delays | as `make synth` |
+| `make -C syn layout-summary-<unit>` | reads a finished layout and fails on a missing figure, an unrouted net, a router DRC violation, negative setup, hold, recovery or removal slack at WC or BC, or a port without both delays | as `make synth` |
 | `make -C syn netlist-sim` | the slow C&M transmitter bench on the `cj_hdlc_egr` netlist, the X-start reset check of each unit netlist in the block, and `loopback` on the `cj_prs` netlist in the block (implementation notes) | iverilog, verilator, the ASAP7 cell models in `FLOW_HOME`, the unit netlists of `make synth` and of `make -C syn synth-cj_hdlc_egr SYNTH_UNITS=cj_hdlc_egr`, scapy for the loopback |
 
 `make regs` rewrites the register header, the RTL register map and the
@@ -174,8 +174,12 @@ Synthesis runs on ASAP7 at the WC corner (SS, 0.63 V, 100 C), unit by unit,
 because the whole block needs more than 20 GB in yosys. Each figure is after
 the buffering pass of `make timing` (fanout limit 16, no wires), and areas
 include the macros. A unit built alone carries a 30 % input and output
-budget on every port. All four netlists are of RTL `8345f08`, whose RTL is
-that of this tree.
+budget on every port. All four netlists are of RTL `8345f08`, which came
+before the table clearing sweeps, the four-phase APB bridge, the discard at a
+bank change and the tracker's bank decision where it takes data again, so
+the RTL of every unit below has changed since. They were timed with `clk` and
+`pclk` as asynchronous clock groups and without the recovery, removal and BC
+hold figures that `make timing` now reports.
 
 | Unit | Cells | Area (um2) | WC setup slack at 1739 ps | Failing endpoints | Make target |
 |---|---|---|---|---|---|
@@ -201,9 +205,11 @@ SDC. Hold is repaired with a 20 ps margin, and the hold buffer cap of the
 resizer is lifted (`syn/hold_buffers.tcl`), because a unit laid out alone
 gets hold chains on every registered input against the ideal-clock input
 delay. Every signal net is routed with no router DRC violation, every port
-has both delays, and the summary of each passes. All are of the RTL of this
-tree (`cj_cwd` and `cj_prs_rxq` ran on `4f89591`, and their files are
-unchanged since).
+has both delays, and the summary of each passes. All but `cj_trk` are of the
+RTL of this tree (`cj_cwd` and `cj_prs_rxq` ran on `4f89591`, and their files
+are unchanged since). `cj_trk` was laid out before its bank decision where it
+takes data again. The summaries were written before they reported recovery
+and removal on their own.
 
 | Unit | Cells (synthesis / laid out) | Area (um2) | WC setup / BC setup | WC hold / BC hold |
 |---|---|---|---|---|
