@@ -121,11 +121,12 @@ and drops ``reg_cmt_busy`` in the same cycle, once the ingress tracker has
 passed ``h`` and the builder has passed ``h + L``, so no user sees a change.
 
 The bank travels with the data. The tracker chooses the ingress bank at the
-hyperframe start with label ``h`` and tags every output with it; the
-demultiplexer, gather, HDLC receiver and packetizer use the tag. The parser
-and the playout writer choose the bank per packet by its position. The
-builder chooses its bank at egress label ``h`` for AxC and ``h + L`` for VSD
-and Ctrl_AxC, and tags its requests.
+hyperframe start with label ``h``, or at the hyperframe where it takes data
+again when ``h`` passed while it waited after a resynchronization, and tags
+every output with it; the demultiplexer, gather, HDLC receiver and packetizer
+use the tag. The parser and the playout writer choose the bank per packet by
+its position. The builder chooses its bank at egress label ``h`` for AxC and
+``h + L`` for VSD and Ctrl_AxC, and tags its requests.
 
 Table bus. ``reg_tbl_we`` writes ``reg_tbl_wdata`` to word ``reg_tbl_addr``
 (byte offset in the link window divided by four) of link ``reg_tbl_link``, in
@@ -148,24 +149,76 @@ data. A table write never collides with a lookup, because lookups read the
 active bank and writes go to the other.
 
 Every table copy holds zero after a core reset, in both banks, so a word that
-software never writes acts as a word written with zero:
+software never writes acts as a word written with zero. Copies in flops take
+the asynchronous reset. A RAM copy is swept with zeros through its write port
+right after reset, in 256 or 512 cycles, and the commit checks of ``cj_reg``
+write zeros into theirs for the whole 4096-cycle clear in which ``cj_reg``
+refuses APB accesses. No sweep outlasts that clear, so no table write arrives
+during one. The parser and scheduler checkers assert this (``a_tbl_clear``),
+and so do the gather and builder checkers (``a_mask_clr_write``,
+``a_map_clr_write``).
 
-- Copies in flops take the asynchronous reset.
-- A RAM copy is swept with zeros through its write port, in 512 cycles at
-  most. The sweep ends well inside the 4096 cycles in which ``cj_reg``
-  refuses APB accesses, so no table write arrives during it (``a_tbl_clear``
-  in the parser and scheduler checkers, and the gather and builder checkers).
-- Inside a link, the subchannel map RAMs of ``cj_cwd`` and ``cj_bld_pf`` and
-  the mask RAM of ``cj_axg_cfg`` are swept. ``cj_cwd`` reads an entry as zero
-  during its sweep, while ``cj_bld_pf`` issues no lookup and the cutter reads
-  no mask until theirs ends.
-- In ``cj_prs`` one sweep serves the received flow map of both parsers, its
-  readback copy and the N_c copies of ``cj_prs_len``, and a lookup during it
-  reads as zero. ``cj_sch`` sweeps its copy of FLOW word 2 and drops a refill
-  read during the sweep. The commit checks of ``cj_reg`` clear their RAMs
-  with ``init_cnt``.
-- The readback RAM of ``cj_pkt_ftab`` is not cleared. A word never written
-  since reset is marked in flops and reads as zero.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Copy
+     - Storage
+     - After a core reset
+   * - ``cj_cwd``
+     - subchannel map, lookup and readback copies
+     - RAM
+     - swept in 512 cycles, an entry looked up meanwhile reads as class none
+   * - ``cj_bld_pf``
+     - subchannel map, one RAM per bank
+     - RAM
+     - both swept in 256 cycles, no lookup is issued until the sweep ends
+   * - ``cj_axg_cfg``
+     - container table and its derived fields
+     - flops
+     - reset
+   * - ``cj_axg_cfg``
+     - stuffing masks
+     - RAM
+     - swept in 512 cycles, the cutter reads no mask until the sweep ends
+   * - ``cj_axc_scatter``
+     - container enable, first bit and N_c
+     - flops
+     - reset
+   * - ``cj_pkt_ftab``
+     - flow fields of the writer
+     - flops
+     - reset
+   * - ``cj_pkt_ftab``
+     - flow table for readback
+     - RAM
+     - not cleared, a flag per word set by its first write makes a word never
+       written read as zero
+   * - ``cj_pob``, ``cj_pob_ctab``
+     - ring base, N_c and enable of each flow, control flow fields
+     - flops
+     - reset
+   * - ``cj_prs_cls``, ``cj_prs``
+     - received flow map of each parser, and its readback copy
+     - RAM
+     - one sweep of 512 cycles in ``cj_prs`` serves these three RAMs and the
+       two below, and a map entry looked up meanwhile reads as not valid
+   * - ``cj_prs_len``
+     - N_c of each container, one RAM per length check
+     - RAM
+     - the ``cj_prs`` sweep, and a check meanwhile takes N_bf as zero
+   * - ``cj_sch``
+     - FLOW word 2 (rate and burst)
+     - RAM
+     - swept in 512 cycles, a refill whose word was read meanwhile is dropped
+   * - ``cj_sch``
+     - maximum waits and the fields of the port gap check
+     - flops
+     - reset
+   * - ``cj_reg_cmt_map``, ``cj_reg_cmt_scan``
+     - slow C&M map and table snoop of the commit checks
+     - RAM
+     - written with zeros through the counter clear (``init_cnt``)
 
 Unit interfaces
 ---------------
@@ -216,7 +269,8 @@ Gather to packetizer (``axg_*``). Payload words of AxC flow ``axg_flow``
 with count and last. Words of different flows interleave; words of one flow
 come in order. ``axg_pos`` is the position of the packet's first basic frame
 and ``axg_bank`` its bank, both valid on every word. ``axg_drop`` on the
-last word discards a packet that a resynchronization cut short.
+last word discards a packet that a resynchronization or a bank change cut
+short.
 ``axg_next_close`` is
 the number of basic frames until the next AxC packet of the link closes.
 

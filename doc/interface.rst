@@ -31,7 +31,9 @@ Core reset alone:
 - The core then clears its RAMs. The register unit clears the per-flow
   counters for 4096 cycles, and an APB access in that time completes with
   ``pslverr`` high and ``prdata`` zero, the first access after reset
-  included. The playout buffer clears its validity RAM for 32768 cycles and
+  included. The table copies held in RAM are swept to zero in the first 512
+  of those cycles, and the datapath treats every table word as zero
+  meanwhile. The playout buffer clears its validity RAM for 32768 cycles and
   takes no packet until then, so received frames wait in the receive buffer
   and are dropped and counted once it is full.
 
@@ -1367,13 +1369,15 @@ bank, and which of its samples are then played is not specified. The
 hardware does not refuse such a commit, which is a known issue.
 
 A commit sets a new origin for the packet grid and the method 1 blocks at h,
-also for containers it does not change. Their packets open at h are
-discarded (AxC flows), so a live commit loses up to ``N_bf - 1`` basic frames
-of every enabled container, counted at the far end as a gap and as lost
-positions. A method 1 block of more than 256 basic frames counts from h as
-well, so software chooses h a whole number of blocks after the previous
-origin, or the block stuffing moves against the source's blocks. The
-hardware does not check this.
+also for containers it does not change. The packet of every enabled container
+that is open at h is discarded (AxC flows), and the basic frames of h ahead
+of the container's phase are not carried. A live commit therefore loses up to
+``N_bf - 1`` basic frames of every enabled container before h, and as many
+after h as its phase. The far end counts the discarded packet as a gap and
+every missing basic frame as a lost position. A method 1 block of more than
+256 basic frames counts from h as well, so software chooses h a whole number
+of blocks after the previous origin, or the block stuffing moves against the
+source's blocks. The hardware does not check this.
 
 Requests that meet
 ------------------
