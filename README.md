@@ -261,6 +261,18 @@ the full size, so no test would run at the reduced one.
   BF_CYCLES change only while every link on the port has ingress disabled.
 - The LABEL check does not look at the playout window, so software commits
   more than `ceil(D/256) + 1` hyperframes before h.
+- Every commit sets a new origin for the AxC packet grid at h, also for
+  containers it does not change, so the packet of each enabled container
+  that is open at h is discarded. The far end counts the loss as a sequence
+  gap and lost positions.
+- Method 1 blocks of more than 256 basic frames also count from h after a
+  commit, so software chooses h a whole number of blocks after the previous
+  origin. A commit that does not is accepted, and the stuffing then moves
+  against the source's blocks without any count.
+- An AxC packet discarded at a bank change or a resynchronization uses a
+  sequence number but counts in no transmit counter, so TX_PKTS and TX_DROP
+  fall short of the numbers used. When the commit also disables the
+  container, the far end sees no gap either.
 - The playout window holds `D - N_bf - margin` basic frames of variation,
   and N_bf that does not fit D is refused. A packet of more than about 200
   slots cannot keep up with a port, because the writer sets at most four
@@ -292,8 +304,8 @@ the full size, so no test would run at the reduced one.
   too large to simulate here, so the
   netlist checks run on one unit netlist at a time with the other units as
   RTL, where an unknown crossing into an RTL neighbour can be hidden. The
-  loopback test ran on the `cj_prs` netlist, whose RTL is unchanged in this
-  tree, with the other units of RTL `4f89591`.
+  loopback test ran on a `cj_prs` netlist from before the clearing sweep of
+  its tables, with the other units of RTL `4f89591`.
 - Seven units are laid out. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`,
   `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` and `cj_reg` have no layout, and
   `cj_hdlc_egr` meets WC setup after routing by only +3.8 ps.
