@@ -1082,7 +1082,7 @@ against the RTL.
      - ``unit_trk_bank``, ``unit_axg_bank``
    * - 88
      - N_bf 28, every container at phase 0, a commit at ``h`` = 5 that
-       changes only P_cm. X 0 of hyperframe 5 is basic frame 1280, 20
+       changes only the slow C&M bit order. X 0 of hyperframe 5 is basic frame 1280, 20
        modulo 28, so every container has a packet open from X 236 of
        hyperframe 4. The commit discards it, and the far end counts 20
        lost positions and one gap on every AxC flow, although no container
