@@ -669,7 +669,11 @@ above. The feature text says where a test belongs to ``make test-long``.
        registers, both banks of every table and the counters read zero, and a
        table word left at its reset value acts as a written zero (subchannel
        map entries, a ring base of zero, an unwritten RXMAP, which makes every
-       received frame a bad header, and unwritten method 3 masks)
+       received frame a bad header, and unwritten method 3 masks). Each test
+       first fills the pending bank of link 0 with words that would show (MAP
+       entries of HFN, valid RXMAP entries, the ring base of flow 0 on the
+       ring of container 28, MASK words of ones) and pulses the core reset,
+       so a table copy that the reset misses fails the test at any seed
      - ``power_tables_s1``, ``power_map_t12_s1``, ``power_map_t20_s1``,
        ``power_map_scm_s1``, ``power_ring_s1``, ``power_rxmap_s1``,
        ``power_mask_s1``

@@ -108,14 +108,38 @@
     end
   endtask
 
+  longint pw_released;   // cycle of the last core reset release
+
   // The link is programmed as soon as the counters are cleared, and its
   // framer starts once the playout buffer has cleared its validity RAM
   task automatic pw_start(int l, int sparse, int bfn = 0, int hfn = 0);
     cfg[l].alloc_rings();
     pw_program(l, sparse);
     commit_link(l, bfn, hfn);
-    while (cycle < 33000) @(posedge clk);
+    while (cycle < pw_released + 33000) @(posedge clk);
     start_framer(l, bfn, hfn);
+  endtask
+
+  // TABLES WRITTEN AHEAD OF A CORE RESET
+  // Random power-up contents can happen to be harmless, so every test first
+  // fills the pending bank with words that would show and then pulses the core
+  // reset, which must clear every copy of them. MAP entries carry HFN over the
+  // whole word, RXMAP entries map every flow_id to a local AxC flow, the ring
+  // base of flow 0 lies on the ring of container 28 of power_ring, and every
+  // MASK word is all ones.
+  task automatic pw_dirty_reset(int l);
+    /*verilator no_inline_task*/
+    for (int x = 0; x < 256; x++) wr(lbase(l) + L_MAP + 4 * x, 32'(CLS_HFN | (19 << 9)));
+    for (int id = 0; id < 64; id++) wr(lbase(l) + L_RXMAP + 4 * id, 32'('h100 | (id % 32)));
+    wr(lbase(l) + L_FLOW + 16, 32'(28 * 736));
+    for (int w = 0; w < 256; w++) wr(lbase(l) + L_MASK + 4 * w, 32'hFFFF_FFFF);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (20) @(posedge clk);
+    rst_n <= 1'b1;
+    pw_released = longint'(cycle);
+    repeat (20) @(posedge clk);
+    wait_core_ready();
   endtask
 
   // Synthesized words only, each on its own control word
@@ -155,6 +179,7 @@
       scm_flow(0, 0);
     end
     axc_flow(0, 0, 32, 0, 0, 0, 1);
+    pw_dirty_reset(0);
     global_setup();
 
     // HFN and both BFN bytes nonzero, so that a byte of theirs shows wherever it is played
@@ -205,6 +230,7 @@
     cfg[0].alloc_rings();
     if (c.ring_base[0] != 0 || c.ring_base[1] != 736) fail("rings not 736 bytes apart from byte 0");
     pw_leave[lbase(0) + L_FLOW + 16] = 1;
+    pw_dirty_reset(0);
     global_setup();
     pw_start(0, 0);
     run_hyperframes(0, 3);
@@ -215,7 +241,8 @@
 
   // TABLES AND REGISTERS AFTER RESET
   // Every table word of both banks of link 0, and the scalar words and RXMAP
-  // of the other links
+  // of the other links. The pending bank of link 0 was written before the
+  // reset, the other bank holds its power-up contents.
   int pw_nonzero;
 
   task automatic pw_expect_zero(int addr, int words, int stride, string name);
@@ -256,7 +283,8 @@
     bit [31:0] status;
     int globals[10] = '{R_GSTATUS, R_IRQ_STATUS, R_IRQ_ENABLE, R_PORT_CTRL, R_PORT_STALL, R_PORT0_RATE, R_PORT1_RATE,
                         R_SHED, R_BF_CYCLES, R_REORDER};
-    while (cycle < 40000) @(posedge clk);
+    pw_dirty_reset(0);
+    while (cycle < pw_released + 40000) @(posedge clk);
     for (int i = 0; i < 10; i++) pw_expect_zero(globals[i], 1, 4, $sformatf("global register 0x%03x", globals[i]));
     pw_expect_zero(R_GUARD, 2, 4, "GUARD and PORT_STATUS");
     pw_expect_zero(A_PORT_CNT, 12, 4, "port 0 counters");
@@ -281,18 +309,20 @@
 
   // RECEIVED FLOW MAP LEFT AT RESET
   // No RXMAP entry is written, so every received RoE frame is a bad header
-  // whatever its flow_id, and nothing is played. A copy of a sent frame goes
-  // ahead of it for each of the 64 flow_ids.
+  // whatever its flow_id, and nothing is played. The 32 containers have one
+  // length, so a frame whose flow_id an entry left over from before the reset
+  // still maps would pass the length check and be taken. A copy of a sent
+  // frame goes ahead of it for each of the 64 flow_ids.
   task automatic test_power_rxmap();
     /*verilator no_inline_task*/
     bit [31:0] value;
     int copies = 0;
-    bf_period_milli = 40000;
     cfg[0].default_map();
-    cfg[0].delay = delay_cycles(32);
-    axc_flow(0, 0, 32, 0, 0, 0, 1);
-    axc_flow(0, 1, 24, 40, 3, 1, 2);
+    cfg[0].nbf = 32;
+    cfg[0].delay = delay_cycles(48);
+    for (int a = 0; a < 32; a++) axc_flow(0, a, 8, 8 * a, 0, a % 2, a);
     for (int id = 0; id < 64; id++) pw_leave[lbase(0) + L_RXMAP + 4 * id] = 1;
+    pw_dirty_reset(0);
     global_setup();
     pw_start(0, 0);
 
@@ -349,6 +379,7 @@
       cfg[0].axc_mask[a] = '0;
     end
     cfg[0].axc_mask[2][255:128] = {4{32'h8421_1248}};
+    pw_dirty_reset(0);
     global_setup();
     pw_start(0, PW_MASK);
     run_hyperframes(0, 4);
