@@ -17,9 +17,10 @@ module tb_top;
   logic presetn = 1'b1;
   longint unsigned cycle = 0;
 
-  // A reset net inside the block that powers up low has no falling edge, so
-  // the flops on it take their reset at the first clock edge. From a random
-  // start the checkers are off for the first two APB clock edges of reset.
+  // The checkers are off for the first two pclk edges of a random start,
+  // because a registered output whose unit reset net powers up low (parser
+  // rx_tready, scheduler tx_tvalid) sees no reset edge and keeps its random
+  // value until the first clock edge, where the reset-value checks sample it.
   initial begin
     if ($test$plusargs("verilator+rand+reset")) begin
       $assertoff;
