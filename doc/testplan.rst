@@ -673,6 +673,13 @@ above. The feature text says where a test belongs to ``make test-long``.
      - ``power_tables_s1``, ``power_map_t12_s1``, ``power_map_t20_s1``,
        ``power_map_scm_s1``, ``power_ring_s1``, ``power_rxmap_s1``,
        ``power_mask_s1``
+   * - Scheduler copy of FLOW word 2 after a core reset: every control flow
+       written with the largest rate and depth in both banks before the
+       reset, then a port drained slower than its AxC link fills it. A fast
+       C&M frame of a flow whose word is left at reset holds no tokens and
+       waits until the AxC backlog drains, while one of a flow with a written
+       word goes ahead at its maximum wait (TX_HELD 1)
+     - ``clear_sch_rate``
    * - Statistics and interrupts through APB: flow, link and port counters
        driven by their events, commit at the activation label with its
        refusal reasons and with a control lag across the BFN wrap, table

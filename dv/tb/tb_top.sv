@@ -478,6 +478,7 @@ module tb_top;
   `include "cj_tests_mut.svh"
   `include "cj_tests_bank.svh"
   `include "cj_tests_power.svh"
+  `include "cj_tests_clear.svh"
   `include "cj_tests_apb_reset.svh"
   `include "cj_tests.svh"
 
@@ -492,6 +493,7 @@ module tb_top;
     if (!found) run_test_apb_reset(name, found);
     if (!found) run_test_load(name, found);
     if (!found) run_test_power(name, found);
+    if (!found) run_test_clear(name, found);
     if (!found) run_test_fault(name, found);
     if (!found) run_test_regs(name, found);
     if (!found) run_test_review(name, found);
