@@ -494,12 +494,18 @@ module cj_reg_commit #(
       cp_v3     <= cp_v2 && !cp_finish;
       if (cm_accept) begin
         cm_busy_q   <= 1'b1;
-        cm_hf_q     <= lb_hf;
         cm_hf_lag_q <= lb_hf_lag;
       end else if (cp_finish) begin
         cm_busy_q <= 1'b0;
         cm_bank_q <= ~cm_bank_q;
         cm_done_q <= 1'b1;
+      end
+
+      // The label follows the check and is settled long before BUSY rises,
+      // because the units compare it in pipelines up to three cycles deep
+      // and qualify the result with the BUSY of the current cycle.
+      if (!cm_busy_q && cm_state != V_IDLE) begin
+        cm_hf_q <= lb_hf;
       end
     end
   end

@@ -150,6 +150,18 @@ module cj_reg_sva (
       ) |-> $stable(
           reg_cmt_hf[20*l+:20]
       ));
+      a_label_ahead :
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          reg_cmt_busy[l]
+      ) |-> $stable(
+          reg_cmt_hf[20*l+:20]
+      ) && $past(
+          $stable(reg_cmt_hf[20*l+:20])
+      ) && $past(
+          $stable(reg_cmt_hf[20*l+:20]), 2
+      ) && $past(
+          $stable(reg_cmt_hf[20*l+:20]), 3
+      ));
       a_label_range :
       assert property (@(posedge clk) disable iff (!rst_n) reg_cmt_hf[20*l+:20] < HF_MOD);
       a_pending_locked :
