@@ -636,12 +636,13 @@ above. The feature text says where a test belongs to ``make test-long``.
    * - Container table, control map and method 1 and 3 stuffing changed by a
        commit while the other links run
      - ``cfg_change_axc``, ``cfg_change_map``, ``cfg_change_stuff``
-   * - AxC packets open at a live commit at N_bf 3 to 7 and several
-       phases, for commits that change only the slow C&M bit order and
-       commits that change N_bf, the phases and a container's width: every
-       packet on the wire whole, the open one discarded with its sequence
-       number used, its basic frames played as zeros and counted lost, and
-       the gap counted at the far end
+   * - AxC packets open at three live commits of one link with two
+       containers, at N_bf 3 to 7 and set phases: two commits that change
+       only the slow C&M bit order and one between them that changes N_bf,
+       the phases and a container's width. Every packet on the wire is
+       whole, the open one is discarded with its sequence number used, its
+       basic frames are played as zeros and counted lost, and the far-end
+       gaps, TX_PKTS, TX_DROP and TX_FRAMES match the model
      - ``bank_open_n3_n6``, ``bank_open_n5_n7``, ``bank_open_n7_n4``
    * - Core reset asserted 1 to 60 core cycles after the SETUP edge of a
        read of ID, a read of SCRATCH and a write of SCRATCH, with each access
@@ -727,7 +728,8 @@ above. The feature text says where a test belongs to ``make test-long``.
      - ``unit_apb``, ``unit_apb_slow_core``, ``unit_apb_fast_pclk``
    * - APB bridge with one bit of each synchronized pair (acknowledge and
        ready, request and APB reset) captured one edge after the other, by a
-       bench copy of ``cj_sync`` with an extra flop on the chosen bit
+       bench copy of ``cj_sync`` with an extra flop on the chosen bit, under
+       every check of ``unit_apb``
      - ``unit_apb_ack_late``, ``unit_apb_ready_late``, ``unit_apb_req_late``,
        ``unit_apb_alive_late``
    * - APB bridge with the access engine of ``cj_reg``: a read of ID and a
@@ -759,14 +761,19 @@ above. The feature text says where a test belongs to ``make test-long``.
      - ``unit_axg``
    * - Gather packets open at a bank change flushed as drops
      - ``unit_axg``
-   * - Gather bank change inside a beat: at B=56 and T=8 the hyperframe
-       start falls at each lane in turn, and the packet that closes at X=255
-       is sent whole under the old bank; a bank change where data resumes
-       after a resynchronization starts a new origin there
+   * - Gather bank change at every hyperframe at T=8, N_bf 8 and 5, with
+       8-byte beats on the basic frame edge and 7-byte beats that put the
+       hyperframe start at each lane in turn, and a bank change where data
+       resumes after a resynchronization at N_bf 28. Every packet, drop flag
+       and bank against the model: the packet that closes at X=255 is sent
+       whole under the old bank, the one open at each change is discarded,
+       and the new origin is where data resumes
      - ``unit_axg_bank``
    * - Tracker bank decision at the beat where it takes data again after a
        resynchronization, with h at that hyperframe, before it (passed in
-       the wait) and after it, at B=56 and B=64
+       the wait) and after it, the egress past ``h + L`` and behind it, at
+       T=8 B=56 and T=64 B=64: the bank of every IQ beat against a commit
+       model
      - ``unit_trk_bank``
    * - Table copies at zero after a core reset, from random power-up state:
        every stuffing mask word reads zero and masks never written add no
