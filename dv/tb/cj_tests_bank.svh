@@ -8,6 +8,24 @@
     return count;
   endfunction
 
+  // Model of a commit of link 0 for label h, and its fold once the commit is done
+  function automatic void bank_expect(link_cfg next, int h);
+    cfg_new[0] = next;
+    grid_origin_new[0] = longint'(h) * 256;
+    cfg_switch_hf[0] = h;
+  endfunction
+
+  function automatic void bank_fold(link_cfg next);
+    cfg[0] = next;
+    grid_origin[0] = grid_origin_new[0];
+    cfg_switch_hf[0] = -1;
+    foreach (mdl_new_side[0][f]) mdl_new_side[0][f] = 0;
+    foreach (iq_keep[0][i]) begin
+      iq_keep[0][i] = next.iq_keep[i];
+      iq_owner[0][i] = next.iq_owner[i];
+    end
+  endfunction
+
   // Commit the next bank at the first hyperframe two or more ahead of the
   // ingress where a packet is open, and fold it into the model once done.
   // Every bank of these tests has the same zero table words, so fast
@@ -21,9 +39,7 @@
     h = value[19:0] + 2;
     for (int k = 0; k < 8 && bank_open_count(cfg[0], grid_origin[0], h) == 0; k++) h++;
     h %= HF_MOD;
-    cfg_new[0] = next;
-    grid_origin_new[0] = longint'(h) * 256;
-    cfg_switch_hf[0] = h;
+    bank_expect(next, h);
     $display("link 0: commit at hyperframe %0d (ingress at %0d), N_bf %0d to %0d, phases %0d %0d to %0d %0d, msb_first %0d",
              h, value[19:0], cfg[0].nbf, next.nbf, cfg[0].axc_phase[0], cfg[0].axc_phase[1], next.axc_phase[0],
              next.axc_phase[1], next.msb_first);
@@ -31,15 +47,7 @@
     read_status(0, status);
     if (status[2] || !status[0]) fail($sformatf("link 0 commit at hyperframe %0d not accepted, STATUS 0x%08x", h, status));
     wait_commit_done(0, 4000);
-
-    cfg[0] = next;
-    grid_origin[0] = grid_origin_new[0];
-    cfg_switch_hf[0] = -1;
-    foreach (mdl_new_side[0][f]) mdl_new_side[0][f] = 0;
-    foreach (iq_keep[0][i]) begin
-      iq_keep[0][i] = next.iq_keep[i];
-      iq_owner[0][i] = next.iq_owner[i];
-    end
+    bank_fold(next);
   endtask
 
   // Live commits of one link with two containers off byte boundaries: one
@@ -49,7 +57,6 @@
   task automatic test_bank_open(int first[3], int second[3]);
     /*verilator no_inline_task*/
     link_cfg next;
-    int discards = 0;
     bf_period_milli = 40000;
     cfg[0].default_map();
     cfg[0].delay = delay_cycles(32);
@@ -78,8 +85,14 @@
     run_hyperframes(0, 1);
     fast_program = 0;
     freeze_far_end();
+    bank_check('{first[1], first[2]});
+  endtask
 
-    // Wire, egress and counters
+  // Wire, egress and counters after the last commit, phases being the first
+  // phases of the two containers
+  task automatic bank_check(int phases[2]);
+    /*verilator no_inline_task*/
+    int discards = 0;
     check_link(0, 2048);
     for (int f = 0; f < 2; f++) begin
       $display("link 0 flow %0d: %0d packets discarded at bank changes, %0d positions lost there, %0d gaps at the far end",
@@ -87,7 +100,7 @@
       discards += mdl_discards[0][f];
       if (exp_gap[0][f] != mdl_discards[0][f]) fail($sformatf("link 0 flow %0d: %0d sequence gaps at the far end, %0d discards",
                                                              f, exp_gap[0][f], mdl_discards[0][f]));
-      check_flow_counters(0, f, first[f+1] + mdl_bank_lost[0][f]);
+      check_flow_counters(0, f, phases[f] + mdl_bank_lost[0][f]);
       expect_flow_counter(0, f, FEV_TX_PKTS, mdl_pkts[0][f], "TX_PKTS");
       expect_flow_counter(0, f, FEV_TX_DROP, 0, "TX_DROP");
       expect_flow_counter(0, f, FEV_RX_PKTS, rx_all_pkts[0][f], "RX_PKTS");
