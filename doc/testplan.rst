@@ -644,6 +644,15 @@ above. The feature text says where a test belongs to ``make test-long``.
        basic frames are played as zeros and counted lost, and the far-end
        gaps, TX_PKTS, TX_DROP and TX_FRAMES match the model
      - ``bank_open_n3_n6``, ``bank_open_n5_n7``, ``bank_open_n7_n4``
+   * - Live commits that change only the slow C&M bit order, with BUSY
+       rising just before an ingress hyperframe start. APB runs at the core
+       clock and the COMMIT write moves by one core cycle per commit, so the
+       write completes 2 cycles before to 18 cycles after the framer beat
+       that starts the hyperframe, with h two hyperframes later. N_bf 3 and
+       two phases leave a packet open at every hyperframe start, and every
+       packet, the egress and the counters match the model, which takes the
+       old bank before h and the new one from h
+     - ``commit_edge``
    * - Core reset asserted 1 to 60 core cycles after the SETUP edge of a
        read of ID, a read of SCRATCH and a write of SCRATCH, one reset per
        offset. Each access ends with its own data (or completion) or with

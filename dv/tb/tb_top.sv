@@ -28,8 +28,18 @@ module tb_top;
     end
   end
 
+  // A test can run pclk at the core clock, a quarter period behind clk
+  bit pclk_core = 1'b0;
+
   always #(CLK_PS / 2) clk = ~clk;
-  always #(PCLK_PS / 2) pclk = ~pclk;
+  always begin
+    if (pclk_core) begin
+      @(clk);
+      #(CLK_PS / 4) pclk = clk;
+    end else begin
+      #(PCLK_PS / 2) pclk = ~pclk;
+    end
+  end
   always @(posedge clk) cycle <= cycle + 1;
 
   // DUT PORTS
@@ -477,6 +487,7 @@ module tb_top;
   `include "cj_tests_restart.svh"
   `include "cj_tests_mut.svh"
   `include "cj_tests_bank.svh"
+  `include "cj_tests_commit_edge.svh"
   `include "cj_tests_power.svh"
   `include "cj_tests_apb_reset.svh"
   `include "cj_tests.svh"
@@ -497,6 +508,7 @@ module tb_top;
     if (!found) run_test_review(name, found);
     if (!found) run_test_restart(name, found);
     if (!found) run_test_bank(name, found);
+    if (!found) run_test_commit_edge(name, found);
     if (!found) fail($sformatf("unknown test %s", name));
   endtask
 
