@@ -119,6 +119,9 @@ user before ``h`` the active one. The comparison is modular: ``(x - h) mod
 614400`` below 307200 means at or after. ``cj_reg`` flips ``reg_act_bank``
 and drops ``reg_cmt_busy`` in the same cycle, once the ingress tracker has
 passed ``h`` and the builder has passed ``h + L``, so no user sees a change.
+Users compare ``h`` in pipelines up to three cycles deep and qualify the
+result with the current ``reg_cmt_busy``, so ``reg_cmt_hf`` is settled while
+the commit is checked, hundreds of cycles before ``reg_cmt_busy`` rises.
 
 The bank travels with the data. The tracker chooses the ingress bank at the
 hyperframe start with label ``h``, or at the hyperframe where it takes data

@@ -1157,3 +1157,34 @@ against the RTL.
      - ``unit_apb_ack_runt`` (core reset 100 ps after the acknowledge
        rises, over 87 clk phases at pclk 11000 ps, with a mixed word forced
        into the answer registers)
+   * - 94
+     - T/8 = 1, B = 56, a commit with ``h`` = 6 whose BUSY rises at or up
+       to three cycles before the start of hyperframe 3. The tracker, the
+       parser, the builder and the playout writer compare ``h`` in
+       pipelines up to three cycles deep and qualify the result with the
+       BUSY of the current cycle, and the label register was loaded on the
+       edge that raised BUSY. They compared against the previous label
+       (zero after reset), so hyperframes 3 to 5 took the new bank. The
+       tracker's decision at a lock beat had the same fault with its
+       registered base.
+     - high
+     - The label register follows the LABEL arithmetic while a commit is
+       checked, so it is settled hundreds of cycles before BUSY rises. The
+       register checker requires ``h`` unchanged over the four cycles up to
+       the rise of BUSY.
+     - ``commit_edge`` (21 live commits whose COMMIT write completes from 2
+       cycles before to 18 cycles after an ingress hyperframe start, with
+       ``pclk`` at the core clock), ``a_label_ahead``
+   * - 95
+     - A hyperframe start that changes the counted BFN (HFN 149 to 0, or a
+       received BFN correction), a broken sequence on the next cycle and a
+       lock on the cycle after. The lock's label uses the new BFN, but the
+       tracker's bank decision at that beat uses a base registered from the
+       BFN one cycle older, 150 hyperframes lower. With ``h`` at the lock's
+       hyperframe the switch is missed there and made at the next
+       hyperframe start. Found by reading, not run.
+     - low
+     - Not fixed. It needs beats on three cycles in a row from a framer
+       that restarts right after a hyperframe start, and ``h`` within one
+       BFN of the lock. It is a known limit.
+     - No test

@@ -163,9 +163,9 @@ such a test in CI.
 | Target | Figure | Configuration | Measured by |
 |---|---|---|---|
 | Synthesis and timing at 575 MHz with no negative slack | missed for the block, -95.3 ps on 11 endpoints between units (below). Met unit by unit, worst +69.4 ps (`cj_link`) | WC corner, after buffering | `make synth`, `make timing`, `make -C syn timing-top-hier` |
-| Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met for seven units at full size. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`, `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` (apart from `cj_prs_rxq`) and `cj_reg` have no layout (Layouts below) | full size, one `config.mk` and SDC | `make pnr`, `make -C syn layout-summary-<unit>` |
-| Netlist from X leaves reset with every control output known | met for each unit netlist with the other units as RTL, and for the `cj_hdlc_egr` netlist in its own bench. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim` |
-| Netlist passes a top-level test | `loopback` passes with the `cj_prs` netlist in the block and the other units as RTL, slow C&M and AxC bit-exact. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
+| Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met for seven units at full size, with recovery and removal read for `cj_trk` and `cj_prs_rxq` only. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`, `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` (apart from `cj_prs_rxq`) and `cj_reg` have no layout (Layouts below) | full size, one `config.mk` and SDC | `make pnr`, `make -C syn layout-summary-<unit>` |
+| Netlist from X leaves reset with every control output known | met for each unit netlist of an earlier RTL, with the other units as RTL, and for the `cj_hdlc_egr` netlist in its own bench. Not run on the netlists of this tree. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim` |
+| Netlist passes a top-level test | `loopback` passed with a `cj_prs` netlist of an earlier RTL in the block and the other units as RTL, slow C&M and AxC bit-exact. Not run on the `cj_prs` netlist of this tree. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
 | CI time: all six stages in half an hour | 39.3 min on eight cores, of which `make test` 1,892 s (stages below) | clean clone, empty HOME | `.ci/run` |
 
 ### Synthesis and timing
@@ -174,19 +174,20 @@ Synthesis runs on ASAP7 at the WC corner (SS, 0.63 V, 100 C), unit by unit,
 because the whole block needs more than 20 GB in yosys. Each figure is after
 the buffering pass of `make timing` (fanout limit 16, no wires), and areas
 include the macros. A unit built alone carries a 30 % input and output
-budget on every port. All four netlists are of RTL `8345f08`, which came
-before the table clearing sweeps, the four-phase APB bridge, the discard at a
-bank change and the tracker's bank decision where it takes data again, so
-the RTL of every unit below has changed since. They were timed with `clk` and
-`pclk` as asynchronous clock groups and without the recovery, removal and BC
-hold figures that `make timing` now reports.
+budget on every port. The `cj_link` netlist is of RTL `29e7026`, `cj_sch` and
+`cj_prs` of `3c09dc8` and `cj_reg` of `17c1f9d`, and the files of each unit
+are unchanged in this tree. Clocks are ideal, so the removal and hold figures
+leave out the clock tree, and hold is repaired only in a layout.
 
-| Unit | Cells | Area (um2) | WC setup slack at 1739 ps | Failing endpoints | Make target |
-|---|---|---|---|---|---|
-| `cj_link` (four in the block) | 539,779 | 141,740 | +69.4 ps | 0 | `make -C syn timing-cj_link` |
-| `cj_sch` | 374,420 | 52,067 | +78.9 ps | 0 | `make -C syn timing-cj_sch` |
-| `cj_prs` | 309,806 | 54,818 | +442.1 ps | 0 | `make -C syn timing-cj_prs` |
-| `cj_reg` | 158,098 | 27,020 | +471.8 ps (`pclk` +6,494.5 ps) | 0 | `make -C syn timing-cj_reg` |
+| Unit | Cells | Area (um2) | WC setup slack at 1739 ps | Failing endpoints | Recovery WC | Removal WC / BC | Hold BC, unrepaired | Make target |
+|---|---|---|---|---|---|---|---|---|
+| `cj_link` (four in the block) | 543,259 | 142,194 | +59.1 ps | 0 | +945.4 ps | +65.3 / +49.8 ps | -10.6 ps | `make -C syn timing-cj_link` |
+| `cj_sch` | 374,393 | 51,988 | +61.5 ps | 0 | +920.4 ps | +84.7 / +59.1 ps | -0.5 ps | `make -C syn timing-cj_sch` |
+| `cj_prs` | 309,689 | 54,840 | +434.7 ps | 0 | +963.1 ps | +81.1 / +57.3 ps | -8.7 ps | `make -C syn timing-cj_prs` |
+| `cj_reg` | 159,548 | 27,074 | +447.3 ps (`pclk` +1,483.3 ps) | 0 | +980.9 ps | +9.1 / +20.3 ps | -8.7 ps | `make -C syn timing-cj_reg` |
+
+The `pclk` figure of `cj_reg` is that of the bridge answer paths (`eng_rdata`
+to `apb_rdata_q`) under their 1739 ps maximum delay.
 
 `make -C syn synth-top-hier` assembles the block netlist from the four unit
 netlists and a top-level shell: 2,701,594 cells and 664,028 um2 with macros
@@ -205,21 +206,22 @@ SDC. Hold is repaired with a 20 ps margin, and the hold buffer cap of the
 resizer is lifted (`syn/hold_buffers.tcl`), because a unit laid out alone
 gets hold chains on every registered input against the ideal-clock input
 delay. Every signal net is routed with no router DRC violation, every port
-has both delays, and the summary of each passes. All but `cj_trk` are of the
-RTL of this tree (`cj_cwd` and `cj_prs_rxq` ran on `4f89591`, and their files
-are unchanged since). `cj_trk` was laid out before its bank decision where it
-takes data again. The summaries were written before they reported recovery
-and removal on their own.
+has both delays, and the summary of each passes. `cj_trk` and `cj_prs_rxq`
+were laid out from the files of this tree, and their summaries include
+recovery and removal. The other five are of RTL whose files are unchanged in
+this tree, but their layouts were summarized before the summary read
+recovery and removal, and they have not been laid out again since, so those
+two checks are not read for them.
 
-| Unit | Cells (synthesis / laid out) | Area (um2) | WC setup / BC setup | WC hold / BC hold |
-|---|---|---|---|---|
-| `cj_trk` | 3,742 / 23,781 | 4,571 | +399.8 / +902.1 ps | +52.3 / +21.8 ps |
-| `cj_cwd` | 5,799 / 18,537 | 3,076 | +193.6 / +713.5 ps | +65.9 / +13.3 ps |
-| `cj_fcm_egr` | 5,665 / 17,683 | 2,937 | +70.6 / +651.2 ps | +71.5 / +26.6 ps |
-| `cj_hdlc_ing` | 8,820 / 25,322 | 3,949 | +145.1 / +777.1 ps | +71.3 / +16.3 ps |
-| `cj_fcm_ing` | 8,878 / 28,672 | 5,111 | +62.6 / +693.1 ps | +71.6 / +24.3 ps |
-| `cj_hdlc_egr` | 26,432 / 84,617 | 16,684 | +3.8 / +350.6 ps | +74.8 / +21.3 ps |
-| `cj_prs_rxq` | 42,149 / 42,343 | 7,022 | +134.0 / +473.8 ps | +75.9 / +8.5 ps |
+| Unit | Cells (synthesis / laid out) | Area (um2) | WC setup / BC setup | WC hold / BC hold | Recovery WC / BC | Removal WC / BC |
+|---|---|---|---|---|---|---|
+| `cj_trk` | 3,879 / 24,673 | 4,748 | +309.6 / +826.9 ps | +37.4 / +20.6 ps | +665.9 / +940.6 ps | +63.2 / +35.4 ps |
+| `cj_prs_rxq` | 42,149 / 42,343 | 7,022 | +134.0 / +473.8 ps | +75.9 / +8.5 ps | +637.1 / +915.3 ps | +128.3 / +57.0 ps |
+| `cj_cwd` | 5,799 / 18,537 | 3,076 | +193.6 / +713.5 ps | +65.9 / +13.3 ps | not read | not read |
+| `cj_fcm_egr` | 5,665 / 17,683 | 2,937 | +70.6 / +651.2 ps | +71.5 / +26.6 ps | not read | not read |
+| `cj_hdlc_ing` | 8,820 / 25,322 | 3,949 | +145.1 / +777.1 ps | +71.3 / +16.3 ps | not read | not read |
+| `cj_fcm_ing` | 8,878 / 28,672 | 5,111 | +62.6 / +693.1 ps | +71.6 / +24.3 ps | not read | not read |
+| `cj_hdlc_egr` | 26,432 / 84,617 | 16,684 | +3.8 / +350.6 ps | +74.8 / +21.3 ps | not read | not read |
 
 No unit has been laid out at a reduced size, because the unit benches fix
 the full size, so no test would run at the reduced one.
@@ -304,8 +306,18 @@ the full size, so no test would run at the reduced one.
   too large to simulate here, so the
   netlist checks run on one unit netlist at a time with the other units as
   RTL, where an unknown crossing into an RTL neighbour can be hidden. The
-  loopback test ran on a `cj_prs` netlist from before the clearing sweep of
-  its tables, with the other units of RTL `4f89591`.
+  netlist checks have not been run on the four netlists of this tree, and
+  the loopback test ran on a `cj_prs` netlist from before the clearing sweep
+  of its tables, with the other units of RTL `4f89591`.
+- The layouts of `cj_cwd`, `cj_fcm_egr`, `cj_hdlc_ing`, `cj_fcm_ing` and
+  `cj_hdlc_egr` were summarized before the summary read recovery and
+  removal, and have not been laid out again, so the release of reset is not
+  timed in them.
+- A lock of the tracker two cycles after a hyperframe start that changed
+  the counted BFN decides its bank against a label 150 hyperframes lower,
+  so a commit whose `h` is that hyperframe switches one hyperframe late.
+  It needs beats on three cycles in a row from a framer that restarts right
+  after a hyperframe start, and it was found by reading, not run.
 - Seven units are laid out. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`,
   `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` and `cj_reg` have no layout, and
   `cj_hdlc_egr` meets WC setup after routing by only +3.8 ps.
