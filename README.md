@@ -162,11 +162,11 @@ such a test in CI.
 
 | Target | Figure | Configuration | Measured by |
 |---|---|---|---|
-| Synthesis and timing at 575 MHz with no negative slack | missed for the block, -95.3 ps on 11 endpoints between units (below). Met unit by unit, worst +69.4 ps (`cj_link`) | WC corner, after buffering | `make synth`, `make timing`, `make -C syn timing-top-hier` |
+| Synthesis and timing at 575 MHz with no negative slack | met for the block, +50.0 ps, and unit by unit, worst +59.1 ps (`cj_link`), with recovery and removal met at WC and BC (below) | WC corner, after buffering | `make synth`, `make timing`, `make -C syn timing-top-hier` |
 | Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met for seven units at full size, with recovery and removal read for `cj_trk` and `cj_prs_rxq` only. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`, `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` (apart from `cj_prs_rxq`) and `cj_reg` have no layout (Layouts below) | full size, one `config.mk` and SDC | `make pnr`, `make -C syn layout-summary-<unit>` |
 | Netlist from X leaves reset with every control output known | met for each unit netlist of an earlier RTL, with the other units as RTL, and for the `cj_hdlc_egr` netlist in its own bench. Not run on the netlists of this tree. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim` |
 | Netlist passes a top-level test | `loopback` passed with a `cj_prs` netlist of an earlier RTL in the block and the other units as RTL, slow C&M and AxC bit-exact. Not run on the `cj_prs` netlist of this tree. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
-| CI time: all six stages in half an hour | 39.3 min on eight cores, of which `make test` 1,892 s (stages below) | clean clone, empty HOME | `.ci/run` |
+| CI time: all six stages in half an hour | not measured on this tree. `make test` took 2,024 s on six cores (8,813 s of processor) on a tree that differs from this one only by the two-sample APB acknowledge, and `make test` there failed, so formal and mutants did not run. No run on two cores | clean clone, empty HOME, `taskset -c 2-7` | `.ci/run` |
 
 ### Synthesis and timing
 
@@ -174,9 +174,11 @@ Synthesis runs on ASAP7 at the WC corner (SS, 0.63 V, 100 C), unit by unit,
 because the whole block needs more than 20 GB in yosys. Each figure is after
 the buffering pass of `make timing` (fanout limit 16, no wires), and areas
 include the macros. A unit built alone carries a 30 % input and output
-budget on every port. The `cj_link` netlist is of RTL `29e7026`, `cj_sch` and
-`cj_prs` of `3c09dc8` and `cj_reg` of `17c1f9d`, and the files of each unit
-are unchanged in this tree. Clocks are ideal, so the removal and hold figures
+budget on every port. The `cj_link` netlist is of RTL `29e7026` and `cj_sch`
+and `cj_prs` of `3c09dc8`, and their files are unchanged in this tree. The
+`cj_reg` netlist is of `17c1f9d`, whose APB bridge also takes the answer
+only after two samples of the acknowledge (one more flop), which this tree
+does not have. Clocks are ideal, so the removal and hold figures
 leave out the clock tree, and hold is repaired only in a layout.
 
 | Unit | Cells | Area (um2) | WC setup slack at 1739 ps | Failing endpoints | Recovery WC | Removal WC / BC | Hold BC, unrepaired | Make target |
@@ -190,14 +192,15 @@ The `pclk` figure of `cj_reg` is that of the bridge answer paths (`eng_rdata`
 to `apb_rdata_q`) under their 1739 ps maximum delay.
 
 `make -C syn synth-top-hier` assembles the block netlist from the four unit
-netlists and a top-level shell: 2,701,594 cells and 664,028 um2 with macros
-before buffering. The `cj_link` netlist is built with LINK 0 and stands for
-all four links. After the same buffering (`make -C syn timing-top-hier`) the
-block has 2,998,629 cells and 700,465 um2, and its WC setup slack is
--95.3 ps (TNS -653.7 ps) on 11 endpoints. Every failing path runs from the
-parser's dispatcher (`u_prs/g_port[*].u_disp/of_rd`) through the fast C&M
-count into `fe_used` of `cj_fcm_egr` in a link, 40 to 42 levels, a path that
-each unit alone times against its port budget only.
+netlists above and a top-level shell: 2,713,381 cells with macros before
+buffering. The `cj_link` netlist is built with LINK 0 and stands for all
+four links. After the same buffering (`make -C syn timing-top-hier`) the
+block has 3,013,693 cells and 702,265 um2, and its WC setup slack is
++50.0 ps with no failing endpoint. The worst path runs from the parser's
+dispatcher (`u_prs/g_port[*].u_disp/of_rd`) through the fast C&M count into
+`fe_used` of `cj_fcm_egr` in a link, 42 levels. The release of the core
+reset meets recovery at WC by +1,372.1 ps and removal by +62.3 ps at WC and
++22.7 ps at BC, and hold at BC before any repair is -10.6 ps.
 
 ### Layouts
 
@@ -228,14 +231,9 @@ the full size, so no test would run at the reduced one.
 
 ### CI time
 
-| Stage | Wall, eight cores | Processor |
-|---|---|---|
-| `make lint elab`, beside `make test` | 115 s | 53 s |
-| `make test` | 1,892 s | 5,934 s |
-| `make coverage` | 9 s | 9 s |
-| `make formal` | 96 s | 174 s |
-| `make mutants` | 349 s | 1,575 s |
-| whole `.ci/run` | 39.3 min | 129 min |
+Not measured on this tree as a whole (Sign-off above). The last whole run
+of `.ci/run` on eight cores, on an earlier tree with fewer tests, took
+39.3 min, of which `make test` 1,892 s.
 
 ## Known limits
 
@@ -300,8 +298,9 @@ the full size, so no test would run at the reduced one.
   property of the playout window does not close and is checked only by its
   twin in the playout checker. The scheduler order queue has no proof, only
   its checker.
-- The block misses WC setup by 95.3 ps on the path from the parser's
-  dispatcher to the fast C&M FIFO count of each link (`timing-top-hier`).
+- The block meets WC setup by only +50.0 ps on the path from the parser's
+  dispatcher to the fast C&M FIFO count of each link, which each unit alone
+  times against its port budget only (`timing-top-hier`).
 - The block is synthesized unit by unit. The assembled block netlist is
   too large to simulate here, so the
   netlist checks run on one unit netlist at a time with the other units as
@@ -309,6 +308,18 @@ the full size, so no test would run at the reduced one.
   netlist checks have not been run on the four netlists of this tree, and
   the loopback test ran on a `cj_prs` netlist from before the clearing sweep
   of its tables, with the other units of RTL `4f89591`.
+- The APB bridge takes the answer on the first sample of the acknowledge.
+  A core reset within about 100 ps of the clk edge that raises it can leave
+  a runt that `u_core_sync` captures over answer registers holding a mix of
+  old and new bits, and the access then returns that word without PSLVERR.
+  Taking the answer after two samples mends it, but with that rule
+  `scm_fast` and `load_jitter` failed for a reason not yet found.
+- An access whose SETUP phase comes on one of the first three pclk edges
+  after `rst_n` asserts can wait up to four cycles before it ends with
+  PSLVERR, where the register chapter says it is refused in its first
+  access cycle. The interleavings table of the implementation notes gives
+  the APB reset outcome for an access that the engine has taken when a
+  later core reset cuts it, where the core reset outcome applies.
 - The layouts of `cj_cwd`, `cj_fcm_egr`, `cj_hdlc_ing`, `cj_fcm_ing` and
   `cj_hdlc_egr` were summarized before the summary read recovery and
   removal, and have not been laid out again, so the release of reset is not
