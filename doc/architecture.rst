@@ -119,13 +119,17 @@ user before ``h`` the active one. The comparison is modular: ``(x - h) mod
 614400`` below 307200 means at or after. ``cj_reg`` flips ``reg_act_bank``
 and drops ``reg_cmt_busy`` in the same cycle, once the ingress tracker has
 passed ``h`` and the builder has passed ``h + L``, so no user sees a change.
+Users compare ``h`` in pipelines up to three cycles deep and qualify the
+result with the current ``reg_cmt_busy``, so ``reg_cmt_hf`` is settled while
+the commit is checked, hundreds of cycles before ``reg_cmt_busy`` rises.
 
 The bank travels with the data. The tracker chooses the ingress bank at the
-hyperframe start with label ``h`` and tags every output with it; the
-demultiplexer, gather, HDLC receiver and packetizer use the tag. The parser
-and the playout writer choose the bank per packet by its position. The
-builder chooses its bank at egress label ``h`` for AxC and ``h + L`` for VSD
-and Ctrl_AxC, and tags its requests.
+hyperframe start with label ``h``, or at the hyperframe where it takes data
+again when ``h`` passed while it waited after a resynchronization, and tags
+every output with it; the demultiplexer, gather, HDLC receiver and packetizer
+use the tag. The parser and the playout writer choose the bank per packet by
+its position. The builder chooses its bank at egress label ``h`` for AxC and
+``h + L`` for VSD and Ctrl_AxC, and tags its requests.
 
 Table bus. ``reg_tbl_we`` writes ``reg_tbl_wdata`` to word ``reg_tbl_addr``
 (byte offset in the link window divided by four) of link ``reg_tbl_link``, in
@@ -146,6 +150,78 @@ table) and ``cj_prs`` (received flow map). ``cj_bld``, ``cj_axc_scatter``,
 ``cj_pob`` and ``cj_sch`` keep copies of what they need and never drive read
 data. A table write never collides with a lookup, because lookups read the
 active bank and writes go to the other.
+
+Every table copy holds zero after a core reset, in both banks, so a word that
+software never writes acts as a word written with zero. Copies in flops take
+the asynchronous reset. A RAM copy is swept with zeros through its write port
+right after reset, in 256 or 512 cycles, and the commit checks of ``cj_reg``
+write zeros into theirs for the whole 4096-cycle clear in which ``cj_reg``
+refuses APB accesses. No sweep outlasts that clear, so no table write arrives
+during one. The parser and scheduler checkers assert this (``a_tbl_clear``),
+and so do the gather and builder checkers (``a_mask_clr_write``,
+``a_map_clr_write``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Copy
+     - Storage
+     - After a core reset
+   * - ``cj_cwd``
+     - subchannel map, lookup and readback copies
+     - RAM
+     - swept in 512 cycles, an entry looked up meanwhile reads as class none
+   * - ``cj_bld_pf``
+     - subchannel map, one RAM per bank
+     - RAM
+     - both swept in 256 cycles, no lookup is issued until the sweep ends
+   * - ``cj_axg_cfg``
+     - container table and its derived fields
+     - flops
+     - reset
+   * - ``cj_axg_cfg``
+     - stuffing masks
+     - RAM
+     - swept in 512 cycles, the cutter reads no mask until the sweep ends
+   * - ``cj_axc_scatter``
+     - container enable, first bit and N_c
+     - flops
+     - reset
+   * - ``cj_pkt_ftab``
+     - flow fields of the writer
+     - flops
+     - reset
+   * - ``cj_pkt_ftab``
+     - flow table for readback
+     - RAM
+     - not cleared, a flag per word set by its first write makes a word never
+       written read as zero
+   * - ``cj_pob``, ``cj_pob_ctab``
+     - ring base, N_c and enable of each flow, control flow fields
+     - flops
+     - reset
+   * - ``cj_prs_cls``, ``cj_prs``
+     - received flow map of each parser, and its readback copy
+     - RAM
+     - one sweep of 512 cycles in ``cj_prs`` serves these three RAMs and the
+       two below, and a map entry looked up meanwhile reads as not valid
+   * - ``cj_prs_len``
+     - N_c of each container, one RAM per length check
+     - RAM
+     - the ``cj_prs`` sweep, and a check meanwhile takes N_bf as zero
+   * - ``cj_sch``
+     - FLOW word 2 (rate and burst)
+     - RAM
+     - swept in 512 cycles, a refill whose word was read meanwhile is dropped
+   * - ``cj_sch``
+     - maximum waits and the fields of the port gap check
+     - flops
+     - reset
+   * - ``cj_reg_cmt_map``, ``cj_reg_cmt_scan``
+     - slow C&M map and table snoop of the commit checks
+     - RAM
+     - written with zeros through the counter clear (``init_cnt``)
 
 Unit interfaces
 ---------------
@@ -196,7 +272,8 @@ Gather to packetizer (``axg_*``). Payload words of AxC flow ``axg_flow``
 with count and last. Words of different flows interleave; words of one flow
 come in order. ``axg_pos`` is the position of the packet's first basic frame
 and ``axg_bank`` its bank, both valid on every word. ``axg_drop`` on the
-last word discards a packet that a resynchronization cut short.
+last word discards a packet that a resynchronization or a bank change cut
+short.
 ``axg_next_close`` is
 the number of basic frames until the next AxC packet of the link closes.
 

@@ -1034,3 +1034,149 @@ the second reading are rows 69, 64 and 81 above.
      - Not fixed. The hold after a close does not cover these closes in the
        RTL, and the cause is not yet found. This is a known limit.
      - ``load_example_n10_short`` (listed known issue, 309 cycles)
+
+Review of the bank change rule and the APB bridge
+-------------------------------------------------
+
+Two changes were read by a reviewer who had only the requirements and the
+documents: an AxC packet open at a bank change is discarded with its
+sequence number used, and the APB bridge became a four-phase handshake in
+which a reset can only lower a level. Rows 86 and 87 were then checked
+against the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 86
+     - T/8 = 1, B = 56, N_bf 8, one container ending at the last IQ byte.
+       In 6 of 7 hyperframes one beat ends X 255 of ``h - 1`` and starts
+       ``h``, and it is tagged with the new bank. Read literally, the rule
+       discards the complete packet X 248 to 255, or cuts its last byte
+       with the new bank.
+     - medium
+     - No RTL change. The gather splits the beat at its start-of-frame
+       lane and cuts the lanes below it with the old bank, so the packet is
+       sent whole. The interface chapter now says so.
+     - ``unit_axg_bank`` (every lane offset at B=56, aligned beats at B=64)
+   * - 87
+     - N_bf 28, origin 0, last basic frame before a resynchronization at
+       position 299, data again at X 0 of hyperframe 5, which is ``h``. The
+       tracker made no bank decision at the beat where it took data again,
+       so hyperframe 5 was mapped with the old bank and the count across
+       the loss (packets from X 8), while egress and the far end used the
+       new bank. With the egress already past ``h + L``, the commit
+       completed inside X 0 and the gather took a new origin at X 1, a grid
+       that no rule gives. The same held when ``h`` passed in the wait.
+     - low
+     - The tracker decides the bank at that beat as at every other
+       hyperframe start, so the new bank and its origin start at X 0 of
+       the hyperframe where data resumes. The interface chapter states
+       that a bank change there takes precedence over the count across
+       the loss.
+     - ``unit_trk_bank``, ``unit_axg_bank``
+   * - 88
+     - N_bf 28, every container at phase 0, a commit at ``h`` = 5 that
+       changes only the slow C&M bit order. X 0 of hyperframe 5 is basic frame 1280, 20
+       modulo 28, so every container has a packet open from X 236 of
+       hyperframe 4. The commit discards it, and the far end counts 20
+       lost positions and one gap on every AxC flow, although no container
+       changed.
+     - high
+     - Not fixed. Every commit sets a new origin, as it did when the short
+       packet was sent and dropped at the far end. Keeping the origin for
+       unchanged containers needs a grid per container across banks in the
+       gather and a bank choice per container at the far end. The interface
+       chapter states the loss, which is counted, and it is a known limit.
+     - ``bank_open_n3_n6``, ``bank_open_n5_n7`` and ``bank_open_n7_n4``
+       check every discard, sequence number and lost position against the
+       model
+   * - 89
+     - Method 1 with ``k`` = 10 (blocks of four hyperframes) from an origin
+       at hyperframe 0, and a commit at ``h`` = 5 that changes nothing of
+       the container. The blocks then count from hyperframe 5, so the gather
+       zeroes sample bits at the end of each moved block and sends the
+       source's stuffing bits, and nothing counts it.
+     - high
+     - Not fixed in hardware. The interface chapter gives the software rule
+       (``h`` a whole number of blocks after the previous origin). The
+       commit is not refused, and this is a known limit.
+     - No test
+   * - 90
+     - A packet discarded at a bank change or a resynchronization uses a
+       sequence number but counts in no transmit counter, so TX_PKTS and
+       TX_DROP fall short of the numbers used. When the commit also
+       disables the container, the far end sees no later packet and no gap.
+     - medium
+     - Not fixed, because a counter is a new register. The interface
+       chapter states that the discard counts in none of the transmit
+       counters. The far end counts the lost positions.
+     - ``bank_open_n3_n6`` (TX counters and far-end gaps against the model)
+   * - 91
+     - pclk 100 MHz. ``rst_n`` falls and the next SETUP phase comes on the
+       next pclk edge. Ready is still seen high, so the APB side raises the
+       request and the access ends with PSLVERR only in its second to
+       fourth cycle, where the register chapter said at once.
+     - low
+     - Not fixed. The register chapter should give the window of about
+       three pclk edges after ``rst_n`` asserts in which an access can
+       still wait. It is a known limit.
+     - No test
+   * - 92
+     - The APB reset asserts while the engine executes a taken write, and
+       the core reset asserts after it. The interleavings table said the
+       access completes in the core as for an APB reset alone, but the
+       core reset cuts it.
+     - low
+     - Not fixed. The table should give the core reset outcome for an
+       access the engine has taken, and the APB reset outcome otherwise. It
+       is a known limit.
+     - No test
+   * - 93
+     - ``rst_n`` asserts within about 100 ps of the edge that raises
+       ``eng_ack``. The clear reaches the engine first, so the answer
+       registers can capture a mix of old and new bits, and ``eng_ack``
+       shows a runt pulse. If ``u_core_sync`` captures the runt, the APB
+       side returns the mixed word without PSLVERR.
+     - low
+     - Not fixed. Taking the answer only when the APB side sees the
+       acknowledge high on two pclk edges in a row would mend it. With that
+       rule ``scm_fast`` and ``load_jitter`` failed, and the cause was not
+       found, so it is not in the RTL. It is a known limit.
+     - No test
+   * - 94
+     - T/8 = 1, B = 56, a commit with ``h`` = 6 whose BUSY rises at or up
+       to three cycles before the start of hyperframe 3. The tracker, the
+       parser, the builder and the playout writer compare ``h`` in
+       pipelines up to three cycles deep and qualify the result with the
+       BUSY of the current cycle, and the label register was loaded on the
+       edge that raised BUSY. They compared against the previous label
+       (zero after reset), so hyperframes 3 to 5 took the new bank. The
+       tracker's decision at a lock beat had the same fault with its
+       registered base.
+     - high
+     - The label register follows the LABEL arithmetic while a commit is
+       checked, so it is settled hundreds of cycles before BUSY rises. The
+       register checker requires ``h`` unchanged over the four cycles up to
+       the rise of BUSY.
+     - ``commit_edge`` (21 live commits whose COMMIT write completes from 2
+       cycles before to 18 cycles after an ingress hyperframe start, with
+       ``pclk`` at the core clock), ``a_label_ahead``
+   * - 95
+     - A hyperframe start that changes the counted BFN (HFN 149 to 0, or a
+       received BFN correction), a broken sequence on the next cycle and a
+       lock on the cycle after. The lock's label uses the new BFN, but the
+       tracker's bank decision at that beat uses a base registered from the
+       BFN one cycle older, 150 hyperframes lower. With ``h`` at the lock's
+       hyperframe the switch is missed there and made at the next
+       hyperframe start. Found by reading, not run.
+     - low
+     - Not fixed. It needs beats on three cycles in a row from a framer
+       that restarts right after a hyperframe start, and ``h`` within one
+       BFN of the lock. It is a known limit.
+     - No test

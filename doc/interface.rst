@@ -31,7 +31,9 @@ Core reset alone:
 - The core then clears its RAMs. The register unit clears the per-flow
   counters for 4096 cycles, and an APB access in that time completes with
   ``pslverr`` high and ``prdata`` zero, the first access after reset
-  included. The playout buffer clears its validity RAM for 32768 cycles and
+  included. The table copies held in RAM are swept to zero in the first 512
+  of those cycles, and the datapath treats every table word as zero
+  meanwhile. The playout buffer clears its validity RAM for 32768 cycles and
   takes no packet until then, so received frames wait in the receive buffer
   and are dropped and counted once it is full.
 
@@ -274,7 +276,8 @@ well. TX_ABORT counts only frames ended by a closing beat. Such a frame stays
 queued and is counted again when it is sent whole (TX_FRAMES) or dropped with
 its shed link (PKT_SHED), so TX_ABORT counts attempts and not packets. Every
 closed packet ends in exactly one of TX_FRAMES, PKT_NOPAGE, PKT_CAP and
-PKT_SHED.
+PKT_SHED. An AxC packet discarded at a resynchronization or a bank change is
+never closed and counts in none of them.
 
 RX accepts a beat in every cycle outside core reset. A frame is stored whole
 before it is looked at, and a frame that breaks one of these rules is dropped
@@ -412,6 +415,14 @@ lone packet leaves 46 to 61 cycles after that beat. A packet whose last
 basic frame the framer leaves unfinished can stay held until the framer
 sends more beats.
 
+An AxC packet that is open at a bank change is discarded and never sent, but
+its sequence number is used. The far end counts the gap and fills the missing
+basic frames with zeros, counted as lost, so no packet holds fewer than
+``N_bf`` basic frames. No transmit counter counts the discarded packet.
+When the start of ``h`` falls inside a beat, the IQ lanes of that beat below
+the first IQ byte of X=0 belong to X=255 of ``h - 1`` and are cut with the
+old bank, so a packet that closes at X=255 is sent whole.
+
 Stuffing bits are sent as zero and played back as received:
 
 - Method 1: over a block of ``2^k`` basic frames counted from the same
@@ -457,6 +468,15 @@ frame before a resynchronization is at position 299 (n = 299), and the
 tracker takes data again at position 1280 (X=0 of hyperframe 5). Then
 n = 1280, which is 20 modulo 28, so a container of phase 0 opens its first
 packet 8 basic frames later, at X=8.
+
+A bank change takes precedence over this count. The tracker makes its bank
+decision at every hyperframe start it takes, including the one where it
+takes data again, so the new bank starts there when that hyperframe is at or
+after ``h``, also when ``h`` passed during the wait. That hyperframe then
+becomes the activation hyperframe, with ``n`` = 0 at its X=0, and the count
+above is not used. In the example, a commit with any h from 2 to 5 gives
+n = 0 at position 1280, and a container of phase 0 opens its first packet at
+X=0 of hyperframe 5.
 
 VSD and Ctrl_AxC flows
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1326,7 +1346,9 @@ Configuration and commit
 
 Per-link configuration and tables have an active and a pending bank.
 Software writes the pending bank and commits with an activation label h.
-The mapper side switches at its hyperframe start with label h. While the
+The mapper side switches at its hyperframe start with label h, or, when the
+tracker is waiting after a resynchronization as h passes, at the hyperframe
+where it takes data again. While the
 commit is under way (BUSY), the parser and playout writer choose the bank per
 packet, by whether its position is before or after h. Before BUSY rises and
 after the commit completes they use the active bank for every packet. The
@@ -1345,6 +1367,17 @@ and is dropped, and its positions are played as zeros and counted as lost.
 A packet of a container whose length did not change is placed by the active
 bank, and which of its samples are then played is not specified. The
 hardware does not refuse such a commit, which is a known issue.
+
+A commit sets a new origin for the packet grid and the method 1 blocks at h,
+also for containers it does not change. The packet of every enabled container
+that is open at h is discarded (AxC flows), and the basic frames of h ahead
+of the container's phase are not carried. A live commit therefore loses up to
+``N_bf - 1`` basic frames of every enabled container before h, and as many
+after h as its phase. The far end counts the discarded packet as a gap and
+every missing basic frame as a lost position. A method 1 block of more than
+256 basic frames counts from h as well, so software chooses h a whole number
+of blocks after the previous origin, or the block stuffing moves against the
+source's blocks. The hardware does not check this.
 
 Requests that meet
 ------------------

@@ -636,6 +636,36 @@ above. The feature text says where a test belongs to ``make test-long``.
    * - Container table, control map and method 1 and 3 stuffing changed by a
        commit while the other links run
      - ``cfg_change_axc``, ``cfg_change_map``, ``cfg_change_stuff``
+   * - AxC packets open at three live commits of one link with two
+       containers, at N_bf 3 to 7 and set phases: two commits that change
+       only the slow C&M bit order and one between them that changes N_bf,
+       the phases and a container's width. Every packet on the wire is
+       whole, the open one is discarded with its sequence number used, its
+       basic frames are played as zeros and counted lost, and the far-end
+       gaps, TX_PKTS, TX_DROP and TX_FRAMES match the model
+     - ``bank_open_n3_n6``, ``bank_open_n5_n7``, ``bank_open_n7_n4``
+   * - Live commits that change only the slow C&M bit order, with BUSY
+       rising just before an ingress hyperframe start. APB runs at the core
+       clock and the COMMIT write moves by one core cycle per commit, so the
+       write completes 2 cycles before to 18 cycles after the framer beat
+       that starts the hyperframe, with h two hyperframes later. N_bf 3 and
+       two phases leave a packet open at every hyperframe start, and every
+       packet, the egress and the counters match the model, which takes the
+       old bank before h and the new one from h
+     - ``commit_edge``
+   * - Core reset asserted 1 to 60 core cycles after the SETUP edge of a
+       read of ID, a read of SCRATCH and a write of SCRATCH, one reset per
+       offset. Each access ends with its own data (or completion) or with
+       PSLVERR and zero, and after the counter clear SCRATCH reads zero and
+       takes a new value
+     - ``apb_cut_read_id``, ``apb_cut_read_scratch``, ``apb_cut_write``
+   * - Accesses at the end of each reset: a read or write whose SETUP phase
+       falls on either side of the release of a core reset ends with PSLVERR
+       and zero, an access 0 to 3 pclk cycles after an APB reset with the
+       core running is answered with its own data, and the first access after
+       an APB reset that ends during the core reset or the counter clear
+       waits for the clear and returns ID
+     - ``apb_reset_edges``
    * - Method 1 blocks of 2^9, 2^12 and 2^15 basic frames with N_st inside
        one basic frame and over several, with and without a phase, over 20
        hyperframes (nine block ends at k 9, one at k 12), payload and egress
@@ -652,6 +682,25 @@ above. The feature text says where a test belongs to ``make test-long``.
      - ``eth_err_malformed``
    * - Each reset alone under traffic on four links
      - ``reset_core``, ``reset_apb``, ``reset_core_load``, ``reset_apb_load``
+   * - Core reset from random power-up contents (``+verilator+rand+reset+2``):
+       registers, both banks of every table and the counters read zero, and a
+       table word left at its reset value acts as a written zero (subchannel
+       map entries, a ring base of zero, an unwritten RXMAP, which makes every
+       received frame a bad header, and unwritten method 3 masks). Each test
+       first fills the pending bank of link 0 with words that would show (MAP
+       entries of HFN, valid RXMAP entries, the ring base of flow 0 on the
+       ring of container 28, MASK words of ones) and pulses the core reset,
+       so a table copy that the reset misses fails the test at any seed
+     - ``power_tables_s1``, ``power_map_t12_s1``, ``power_map_t20_s1``,
+       ``power_map_scm_s1``, ``power_ring_s1``, ``power_rxmap_s1``,
+       ``power_mask_s1``
+   * - Scheduler copy of FLOW word 2 after a core reset: every control flow
+       written with the largest rate and depth in both banks before the
+       reset, then a port drained slower than its AxC link fills it. A fast
+       C&M frame of a flow whose word is left at reset holds no tokens and
+       waits until the AxC backlog drains, while one of a flow with a written
+       word goes ahead at its maximum wait (TX_HELD 1)
+     - ``clear_sch_rate``
    * - Statistics and interrupts through APB: flow, link and port counters
        driven by their events, commit at the activation label with its
        refusal reasons and with a control lag across the BFN wrap, table
@@ -687,8 +736,24 @@ above. The feature text says where a test belongs to ``make test-long``.
    * - Counters of tracker byte errors and of each kind of bad RoE header
      - ``regs_cnt_events``
    * - APB bridge at three clock ratios with back-to-back transfers, wait
-       states and resets of either domain in mid-transfer
+       states, and each reset and both together swept over every point of an
+       access, against a model of the core side
      - ``unit_apb``, ``unit_apb_slow_core``, ``unit_apb_fast_pclk``
+   * - APB bridge with one bit of each synchronized pair (acknowledge and
+       ready, request and APB reset) captured one edge after the other, by a
+       bench copy of ``cj_sync`` with an extra flop on the chosen bit, under
+       every check of ``unit_apb``
+     - ``unit_apb_ack_late``, ``unit_apb_ready_late``, ``unit_apb_req_late``,
+       ``unit_apb_alive_late``
+   * - APB bridge with the access engine of ``cj_reg``, plain and with each
+       synchronized bit one edge late: a read of ID and a read of IRQ_ENABLE
+       cut by a core reset before and after the answer return their own value
+       or PSLVERR and zero, a COMMIT followed or cut by an APB reset runs once
+       at most with ACT_BANK following it, and the first access after both
+       resets waits for the core
+     - ``unit_apb_core``, ``unit_apb_core_ack_late``,
+       ``unit_apb_core_ready_late``, ``unit_apb_core_req_late``,
+       ``unit_apb_core_alive_late``
    * - Pipelined playout writer at line rate with the reader running,
        back-to-back duplicates, reset in mid-packet
      - ``unit_pob``, ``unit_pob_rate64``, ``unit_pob_rate256``,
@@ -700,6 +765,26 @@ above. The feature text says where a test belongs to ``make test-long``.
        to 2^15 basic frames over 4,200 basic frames (block ends at k 9, 10
        and 12, N_st up to 4,095)
      - ``unit_axg``
+   * - Gather packets open at a bank change flushed as drops
+     - ``unit_axg``
+   * - Gather bank change at every hyperframe at T=8, N_bf 8 and 5, with
+       8-byte beats on the basic frame edge and 7-byte beats that put the
+       hyperframe start at each lane in turn, and a bank change where data
+       resumes after a resynchronization at N_bf 28. Every packet, drop flag
+       and bank against the model: the packet that closes at X=255 is sent
+       whole under the old bank, the one open at each change is discarded,
+       and the new origin is where data resumes
+     - ``unit_axg_bank``
+   * - Tracker bank decision at the beat where it takes data again after a
+       resynchronization, with h at that hyperframe, before it (passed in
+       the wait) and after it, the egress past ``h + L`` and behind it, at
+       T=8 B=56 and T=64 B=64: the bank of every IQ beat against a commit
+       model
+     - ``unit_trk_bank``
+   * - Table copies at zero after a core reset, from random power-up state:
+       every stuffing mask word reads zero and masks never written add no
+       stuffing, and playout ring bases and widths never written are zero
+     - ``unit_axg_reset``, ``unit_pob_sparse``
    * - HDLC receive and transmit against a bit-serial model; slow C&M
        reassembly of whole runs from the first segment, reset in mid-frame, a
        third frame overtaking the first, idle jumps and restarts of the
@@ -720,6 +805,9 @@ above. The feature text says where a test belongs to ``make test-long``.
    * - Parser payload length check against ceil(N_bf x N_c / 8) on every
        link, bank and container, one check per cycle
      - ``unit_prs_len``
+   * - Parser N_c copy from random power-up contents: checks during the
+       clearing sweep and checks of a bank never written see N_c zero
+     - ``unit_prs_len_power_up``
    * - CRC-32 of eight-byte words by constant XOR rows against the
        byte-serial ``cj_crc32_d64``, and good and corrupted frames judged by
        the residue of their last-word byte count

@@ -6,8 +6,8 @@ read_verilog $::env(CJ_NETLIST)
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(CJ_SDC)
 
-# Reset nets stay unbuffered until placement, so recovery and removal
-# checks are left to the placed design and only data pins are timed here.
+# The reset nets of this netlist are not buffered yet, so recovery and
+# removal are read after buffering (timing_wc.tcl) and on each layout.
 set sta_recovery_removal_checks_enabled 0
 
 set report_dir $::env(CJ_REPORT_DIR)
@@ -17,9 +17,15 @@ set summary [open $report_dir/wc_summary.rpt w]
 puts $summary "$::env(DESIGN_NAME)"
 foreach clock {clk pclk} {
   if {[llength [get_clocks -quiet $clock]]} {
-    set path [find_timing_paths -path_delay max -group_path_count 1 -to [get_clocks $clock]]
-    if {[llength $path]} {
-      puts $summary [format "  worst setup slack %-5s %10.1f ps" $clock [get_property [lindex $path 0] slack]]
+    # One path comes back per path group, and the APB bridge maximum delays
+    # form a group of their own, so the worst of them is taken
+    set paths [find_timing_paths -path_delay max -group_path_count 1 -to [get_clocks $clock]]
+    if {[llength $paths]} {
+      set slack [get_property [lindex $paths 0] slack]
+      foreach path $paths {
+        set slack [expr {min($slack, [get_property $path slack])}]
+      }
+      puts $summary [format "  worst setup slack %-5s %10.1f ps" $clock $slack]
     }
   }
 }

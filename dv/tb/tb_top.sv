@@ -11,12 +11,36 @@ module tb_top;
 
   logic clk = 1'b0;
   logic pclk = 1'b0;
-  logic rst_n = 1'b0;
-  logic presetn = 1'b0;
+  // Both resets fall at time zero, so that the asynchronous resets act
+  // before the first clock edge when the design starts from random values
+  logic rst_n = 1'b1;
+  logic presetn = 1'b1;
   longint unsigned cycle = 0;
 
+  // The checkers are off for the first two pclk edges of a random start,
+  // because a registered output whose unit reset net powers up low (parser
+  // rx_tready, scheduler tx_tvalid) sees no reset edge and keeps its random
+  // value until the first clock edge, where the reset-value checks sample it.
+  initial begin
+    if ($test$plusargs("verilator+rand+reset")) begin
+      $assertoff;
+      repeat (2) @(posedge pclk);
+      $asserton;
+    end
+  end
+
+  // A test can run pclk at the core clock, a quarter period behind clk
+  bit pclk_core = 1'b0;
+
   always #(CLK_PS / 2) clk = ~clk;
-  always #(PCLK_PS / 2) pclk = ~pclk;
+  always begin
+    if (pclk_core) begin
+      @(clk);
+      #(CLK_PS / 4) pclk = clk;
+    end else begin
+      #(PCLK_PS / 2) pclk = ~pclk;
+    end
+  end
   always @(posedge clk) cycle <= cycle + 1;
 
   // DUT PORTS
@@ -463,6 +487,11 @@ module tb_top;
   `include "cj_tests_review.svh"
   `include "cj_tests_restart.svh"
   `include "cj_tests_mut.svh"
+  `include "cj_tests_bank.svh"
+  `include "cj_tests_commit_edge.svh"
+  `include "cj_tests_power.svh"
+  `include "cj_tests_clear.svh"
+  `include "cj_tests_apb_reset.svh"
   `include "cj_tests.svh"
 
   // TEST DISPATCH
@@ -473,11 +502,16 @@ module tb_top;
   task automatic run_named(string name);
     bit found;
     run_test(name, found);
+    if (!found) run_test_apb_reset(name, found);
     if (!found) run_test_load(name, found);
+    if (!found) run_test_power(name, found);
+    if (!found) run_test_clear(name, found);
     if (!found) run_test_fault(name, found);
     if (!found) run_test_regs(name, found);
     if (!found) run_test_review(name, found);
     if (!found) run_test_restart(name, found);
+    if (!found) run_test_bank(name, found);
+    if (!found) run_test_commit_edge(name, found);
     if (!found) fail($sformatf("unknown test %s", name));
   endtask
 

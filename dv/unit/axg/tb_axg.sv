@@ -190,10 +190,14 @@ module tb_axg;
     return r;
   endfunction
 
-  task automatic program_bank(input int b);
+  task automatic program_bank(input int b, input bit masks = 1);
     for (int c = 0; c < NC; c++) begin
       for (int w = 0; w < 4; w++) tbl_write(A_AXC + 4 * c + w, word_of(cfg[b].c[c], w), b[0]);
-      for (int w = 0; w < 8; w++) tbl_write(A_MASK + 8 * c + w, cfg[b].c[c].mask[32*w+:32], b[0]);
+      if (masks) begin
+        for (int w = 0; w < 8; w++) begin
+          tbl_write(A_MASK + 8 * c + w, cfg[b].c[c].mask[32*w+:32], b[0]);
+        end
+      end
     end
     if (b == 0) begin
       lcfg_b0[44:40] = cfg[b].cwb[4:0];
@@ -239,11 +243,12 @@ module tb_axg;
   bit force_restart = 0;
 
   // Grid and blocks count from the activation hyperframe by position, also
-  // across a resynchronization, which only discards the open packets
+  // across a resynchronization, which only discards the open packets. A bank
+  // change discards the open packets as well.
   task automatic model_bf(input byte unsigned iq[], input int pos, input int b);
     int seg_k;
     if (b != last_bank || force_restart) begin
-      for (int c = 0; c < NC; c++) if (copen[c]) emit(c, force_restart);
+      for (int c = 0; c < NC; c++) if (copen[c]) emit(c, 1);
       if (b != last_bank) origin = pos;
       force_restart = 0;
       last_bank = b;
@@ -385,8 +390,8 @@ module tb_axg;
   int gq_peak = 0;
   int wq_peak = 0;
   always @(posedge clk) begin
-    if (int'(dut.axg_gq_count) > gq_peak) gq_peak = int'(dut.axg_gq_count);
-    if (int'(dut.axg_wq_count) > wq_peak) wq_peak = int'(dut.axg_wq_count);
+    if (rst_n && int'(dut.axg_gq_count) > gq_peak) gq_peak = int'(dut.axg_gq_count);
+    if (rst_n && int'(dut.axg_wq_count) > wq_peak) wq_peak = int'(dut.axg_wq_count);
   end
 
   // Backpressure is only applied in the test that asks for it
@@ -406,11 +411,13 @@ module tb_axg;
     last_bank = -1;
   endtask
 
+  // The register unit refuses table accesses for 4096 cycles after a core
+  // reset, and the bench waits as long
   task automatic do_reset();
     rst_n = 0;
     repeat (4) @(negedge clk);
     rst_n = 1;
-    repeat (2) @(negedge clk);
+    repeat (4096) @(negedge clk);
   endtask
 
   function automatic cont_t plain(input int first, input int nc, input int phase);
@@ -491,8 +498,101 @@ module tb_axg;
     finish_test(name);
   endtask
 
+  // Tables left at their reset value: every mask word reads zero, and method
+  // 3 containers whose masks were never written carry no stuffing
+  task automatic reset_tables(input string name);
+    clear_model();
+    do_reset();
+    for (int b = 0; b < 2; b++) begin
+      for (int w = 0; w < 256; w++) tbl_check(A_MASK + w, 32'd0, b[0]);
+    end
+    full_area(0, 8, 8, 6, 37);
+    for (int c = 0; c < NC; c++) begin
+      cfg[0].c[c].en = (c < 25);
+      cfg[0].c[c].m3 = 1;
+      cfg[0].c[c].klog2 = 0;
+      cfg[0].c[c].nst = 0;
+      cfg[0].c[c].sample = 9;
+      cfg[0].c[c].mask = '0;
+    end
+    program_bank(0, 0);
+    gen_bfs(0, 300, 0, 1 << 30);
+    drive(8, 40);
+    finish_test(name);
+  endtask
+
+  // A packet that closes at X 255 before a bank change, over beats that are
+  // aligned to the basic frame (B=64) or straddle it (B=56, where 4096 mod 7
+  // puts the hyperframe start at every lane in turn). Container 0 closes its
+  // packet at X 255 and container 1 is open at each change and discarded.
+  // Bank 1 cuts other bits, so a piece of X 255 cut with it shows up.
+  task automatic bank_edge(input int bbytes, input string name);
+    /*verilator no_inline_task*/
+    clear_model();
+    do_reset();
+    for (int b = 0; b < 2; b++) begin
+      full_area(b, 1, bbytes, 8, 0);
+      for (int c = 0; c < NC; c++) cfg[b].c[c].en = 0;
+    end
+    cfg[0].c[0] = plain(104, 16, 0);
+    cfg[0].c[1] = plain(0, 24, 3);
+    cfg[1].nbf = 5;
+    cfg[1].c[0] = plain(8, 40, 0);
+    cfg[1].c[1] = plain(64, 56, 2);
+    program_bank(0);
+    program_bank(1);
+    for (int h = 0; h < 9; h++) gen_bfs(256 * h, 256, h % 2, 1 << 30);
+    drive(bbytes, 16);
+    finish_test(name);
+  endtask
+
+  // The tracker takes data again at X 0 of hyperframe 5 with the new bank,
+  // after the last basic frame at position 299 under the old one. The new
+  // origin is position 1280, not the count across the loss (20 modulo 28).
+  task automatic resync_bank(input string name);
+    /*verilator no_inline_task*/
+    clear_model();
+    do_reset();
+    full_area(0, 8, 8, 28, 37);
+    full_area(1, 8, 8, 28, 36);
+    for (int c = 25; c < NC; c++) begin
+      cfg[0].c[c].en = 0;
+      cfg[1].c[c].en = 0;
+    end
+    program_bank(0);
+    program_bank(1);
+    gen_bfs(0, 300, 0, 1 << 30);
+    drive(8, 40);
+    resync_pulse();
+    gen_bfs(5 * 256, 400, 1, 1 << 30);
+    drive(8, 40);
+    finish_test(name);
+  endtask
+
   initial begin
+    string mode;
     process::self().srandom(7);
+
+    // Power-up content first, then masks written before a core reset
+    if ($value$plusargs("MODE=%s", mode) && mode == "reset") begin
+      reset_tables("masks at power-up");
+      for (int b = 0; b < 2; b++) begin
+        for (int w = 0; w < 256; w++) tbl_write(A_MASK + w, $urandom, b[0]);
+      end
+      reset_tables("masks written before a core reset");
+      if (errors == 0 && checked > 0) $display("PASS");
+      else $display("FAIL");
+      $finish;
+    end
+
+    if (mode == "bank") begin
+      bank_edge(8, "T=8 B=64 N_bf=8 bank changes on a beat edge");
+      bank_edge(7, "T=8 B=56 N_bf=8 bank changes inside a beat");
+      resync_bank("T=64 B=64 N_bf=28 bank change where data resumes");
+      if (errors == 0 && checked > 0) $display("PASS");
+      else $display("FAIL");
+      $finish;
+    end
 
     // T=160, B=64, 32 containers of 75 bits, N_bf=27
     clear_model();

@@ -114,9 +114,9 @@ that fails fails CI. Build output goes to `BUILD` (default `build/`), and
 | `make mutants` | applies each row of the mutant table to a copy of the RTL and runs the row's test | as `make test` |
 | `make model` | the Murphi models of the playout buffer, five minutes each (outside CI) | rumur, cc |
 | `make synth` | synthesis on ASAP7 unit by unit, timed in OpenSTA before buffering (outside CI) | OpenROAD-flow-scripts in `FLOW_HOME` |
-| `make timing` | WC setup timing of the unit netlists after buffering (outside CI) | as `make synth` |
+| `make timing` | timing of the unit netlists after buffering: setup and recovery at WC, removal at WC and BC, hold at BC (outside CI) | as `make synth` |
 | `make pnr` | the stock flow to a routed layout for every unit of `PNR_UNITS` (outside CI) | as `make synth` |
-| `make -C syn layout-summary-<unit>` | reads a finished layout and fails on a missing figure, an unrouted net, a router DRC violation, negative setup or hold slack at WC or BC, or a port without both delays | as `make synth` |
+| `make -C syn layout-summary-<unit>` | reads a finished layout and fails on a missing figure, an unrouted net, a router DRC violation, negative setup, hold, recovery or removal slack at WC or BC, or a port without both delays | as `make synth` |
 | `make -C syn netlist-sim` | the slow C&M transmitter bench on the `cj_hdlc_egr` netlist, the X-start reset check of each unit netlist in the block, and `loopback` on the `cj_prs` netlist in the block (implementation notes) | iverilog, verilator, the ASAP7 cell models in `FLOW_HOME`, the unit netlists of `make synth` and of `make -C syn synth-cj_hdlc_egr SYNTH_UNITS=cj_hdlc_egr`, scapy for the loopback |
 
 `make regs` rewrites the register header, the RTL register map and the
@@ -162,11 +162,11 @@ such a test in CI.
 
 | Target | Figure | Configuration | Measured by |
 |---|---|---|---|
-| Synthesis and timing at 575 MHz with no negative slack | missed for the block, -95.3 ps on 11 endpoints between units (below). Met unit by unit, worst +69.4 ps (`cj_link`) | WC corner, after buffering | `make synth`, `make timing`, `make -C syn timing-top-hier` |
-| Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met for seven units at full size. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`, `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` (apart from `cj_prs_rxq`) and `cj_reg` have no layout (Layouts below) | full size, one `config.mk` and SDC | `make pnr`, `make -C syn layout-summary-<unit>` |
-| Netlist from X leaves reset with every control output known | met for each unit netlist with the other units as RTL, and for the `cj_hdlc_egr` netlist in its own bench. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim` |
-| Netlist passes a top-level test | `loopback` passes with the `cj_prs` netlist in the block and the other units as RTL, slow C&M and AxC bit-exact. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
-| CI time: all six stages in half an hour | 39.3 min on eight cores, of which `make test` 1,892 s (stages below) | clean clone, empty HOME | `.ci/run` |
+| Synthesis and timing at 575 MHz with no negative slack | met for the block, +50.0 ps, and unit by unit, worst +59.1 ps (`cj_link`), with recovery and removal met at WC and BC (below) | WC corner, after buffering | `make synth`, `make timing`, `make -C syn timing-top-hier` |
+| Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met for seven units at full size, with recovery and removal read for `cj_trk` and `cj_prs_rxq` only. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`, `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` (apart from `cj_prs_rxq`) and `cj_reg` have no layout (Layouts below) | full size, one `config.mk` and SDC | `make pnr`, `make -C syn layout-summary-<unit>` |
+| Netlist from X leaves reset with every control output known | met for each unit netlist of an earlier RTL, with the other units as RTL, and for the `cj_hdlc_egr` netlist in its own bench. Not run on the netlists of this tree. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim` |
+| Netlist passes a top-level test | `loopback` passed with a `cj_prs` netlist of an earlier RTL in the block and the other units as RTL, slow C&M and AxC bit-exact. Not run on the `cj_prs` netlist of this tree. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
+| CI time: all six stages in half an hour | not measured on this tree. `make test` took 2,024 s on six cores (8,813 s of processor) on a tree that differs from this one only by the two-sample APB acknowledge, and `make test` there failed, so formal and mutants did not run. No run on two cores | clean clone, empty HOME, `taskset -c 2-7` | `.ci/run` |
 
 ### Synthesis and timing
 
@@ -174,25 +174,33 @@ Synthesis runs on ASAP7 at the WC corner (SS, 0.63 V, 100 C), unit by unit,
 because the whole block needs more than 20 GB in yosys. Each figure is after
 the buffering pass of `make timing` (fanout limit 16, no wires), and areas
 include the macros. A unit built alone carries a 30 % input and output
-budget on every port. All four netlists are of RTL `8345f08`, whose RTL is
-that of this tree.
+budget on every port. The `cj_link` netlist is of RTL `29e7026` and `cj_sch`
+and `cj_prs` of `3c09dc8`, and their files are unchanged in this tree. The
+`cj_reg` netlist is of `17c1f9d`, whose APB bridge also takes the answer
+only after two samples of the acknowledge (one more flop), which this tree
+does not have. Clocks are ideal, so the removal and hold figures
+leave out the clock tree, and hold is repaired only in a layout.
 
-| Unit | Cells | Area (um2) | WC setup slack at 1739 ps | Failing endpoints | Make target |
-|---|---|---|---|---|---|
-| `cj_link` (four in the block) | 539,779 | 141,740 | +69.4 ps | 0 | `make -C syn timing-cj_link` |
-| `cj_sch` | 374,420 | 52,067 | +78.9 ps | 0 | `make -C syn timing-cj_sch` |
-| `cj_prs` | 309,806 | 54,818 | +442.1 ps | 0 | `make -C syn timing-cj_prs` |
-| `cj_reg` | 158,098 | 27,020 | +471.8 ps (`pclk` +6,494.5 ps) | 0 | `make -C syn timing-cj_reg` |
+| Unit | Cells | Area (um2) | WC setup slack at 1739 ps | Failing endpoints | Recovery WC | Removal WC / BC | Hold BC, unrepaired | Make target |
+|---|---|---|---|---|---|---|---|---|
+| `cj_link` (four in the block) | 543,259 | 142,194 | +59.1 ps | 0 | +945.4 ps | +65.3 / +49.8 ps | -10.6 ps | `make -C syn timing-cj_link` |
+| `cj_sch` | 374,393 | 51,988 | +61.5 ps | 0 | +920.4 ps | +84.7 / +59.1 ps | -0.5 ps | `make -C syn timing-cj_sch` |
+| `cj_prs` | 309,689 | 54,840 | +434.7 ps | 0 | +963.1 ps | +81.1 / +57.3 ps | -8.7 ps | `make -C syn timing-cj_prs` |
+| `cj_reg` | 159,548 | 27,074 | +447.3 ps (`pclk` +1,483.3 ps) | 0 | +980.9 ps | +9.1 / +20.3 ps | -8.7 ps | `make -C syn timing-cj_reg` |
+
+The `pclk` figure of `cj_reg` is that of the bridge answer paths (`eng_rdata`
+to `apb_rdata_q`) under their 1739 ps maximum delay.
 
 `make -C syn synth-top-hier` assembles the block netlist from the four unit
-netlists and a top-level shell: 2,701,594 cells and 664,028 um2 with macros
-before buffering. The `cj_link` netlist is built with LINK 0 and stands for
-all four links. After the same buffering (`make -C syn timing-top-hier`) the
-block has 2,998,629 cells and 700,465 um2, and its WC setup slack is
--95.3 ps (TNS -653.7 ps) on 11 endpoints. Every failing path runs from the
-parser's dispatcher (`u_prs/g_port[*].u_disp/of_rd`) through the fast C&M
-count into `fe_used` of `cj_fcm_egr` in a link, 40 to 42 levels, a path that
-each unit alone times against its port budget only.
+netlists above and a top-level shell: 2,713,381 cells with macros before
+buffering. The `cj_link` netlist is built with LINK 0 and stands for all
+four links. After the same buffering (`make -C syn timing-top-hier`) the
+block has 3,013,693 cells and 702,265 um2, and its WC setup slack is
++50.0 ps with no failing endpoint. The worst path runs from the parser's
+dispatcher (`u_prs/g_port[*].u_disp/of_rd`) through the fast C&M count into
+`fe_used` of `cj_fcm_egr` in a link, 42 levels. The release of the core
+reset meets recovery at WC by +1,372.1 ps and removal by +62.3 ps at WC and
++22.7 ps at BC, and hold at BC before any repair is -10.6 ps.
 
 ### Layouts
 
@@ -201,33 +209,31 @@ SDC. Hold is repaired with a 20 ps margin, and the hold buffer cap of the
 resizer is lifted (`syn/hold_buffers.tcl`), because a unit laid out alone
 gets hold chains on every registered input against the ideal-clock input
 delay. Every signal net is routed with no router DRC violation, every port
-has both delays, and the summary of each passes. All are of the RTL of this
-tree (`cj_cwd` and `cj_prs_rxq` ran on `4f89591`, and their files are
-unchanged since).
+has both delays, and the summary of each passes. `cj_trk` and `cj_prs_rxq`
+were laid out from the files of this tree, and their summaries include
+recovery and removal. The other five are of RTL whose files are unchanged in
+this tree, but their layouts were summarized before the summary read
+recovery and removal, and they have not been laid out again since, so those
+two checks are not read for them.
 
-| Unit | Cells (synthesis / laid out) | Area (um2) | WC setup / BC setup | WC hold / BC hold |
-|---|---|---|---|---|
-| `cj_trk` | 3,742 / 23,781 | 4,571 | +399.8 / +902.1 ps | +52.3 / +21.8 ps |
-| `cj_cwd` | 5,799 / 18,537 | 3,076 | +193.6 / +713.5 ps | +65.9 / +13.3 ps |
-| `cj_fcm_egr` | 5,665 / 17,683 | 2,937 | +70.6 / +651.2 ps | +71.5 / +26.6 ps |
-| `cj_hdlc_ing` | 8,820 / 25,322 | 3,949 | +145.1 / +777.1 ps | +71.3 / +16.3 ps |
-| `cj_fcm_ing` | 8,878 / 28,672 | 5,111 | +62.6 / +693.1 ps | +71.6 / +24.3 ps |
-| `cj_hdlc_egr` | 26,432 / 84,617 | 16,684 | +3.8 / +350.6 ps | +74.8 / +21.3 ps |
-| `cj_prs_rxq` | 42,149 / 42,343 | 7,022 | +134.0 / +473.8 ps | +75.9 / +8.5 ps |
+| Unit | Cells (synthesis / laid out) | Area (um2) | WC setup / BC setup | WC hold / BC hold | Recovery WC / BC | Removal WC / BC |
+|---|---|---|---|---|---|---|
+| `cj_trk` | 3,879 / 24,673 | 4,748 | +309.6 / +826.9 ps | +37.4 / +20.6 ps | +665.9 / +940.6 ps | +63.2 / +35.4 ps |
+| `cj_prs_rxq` | 42,149 / 42,343 | 7,022 | +134.0 / +473.8 ps | +75.9 / +8.5 ps | +637.1 / +915.3 ps | +128.3 / +57.0 ps |
+| `cj_cwd` | 5,799 / 18,537 | 3,076 | +193.6 / +713.5 ps | +65.9 / +13.3 ps | not read | not read |
+| `cj_fcm_egr` | 5,665 / 17,683 | 2,937 | +70.6 / +651.2 ps | +71.5 / +26.6 ps | not read | not read |
+| `cj_hdlc_ing` | 8,820 / 25,322 | 3,949 | +145.1 / +777.1 ps | +71.3 / +16.3 ps | not read | not read |
+| `cj_fcm_ing` | 8,878 / 28,672 | 5,111 | +62.6 / +693.1 ps | +71.6 / +24.3 ps | not read | not read |
+| `cj_hdlc_egr` | 26,432 / 84,617 | 16,684 | +3.8 / +350.6 ps | +74.8 / +21.3 ps | not read | not read |
 
 No unit has been laid out at a reduced size, because the unit benches fix
 the full size, so no test would run at the reduced one.
 
 ### CI time
 
-| Stage | Wall, eight cores | Processor |
-|---|---|---|
-| `make lint elab`, beside `make test` | 115 s | 53 s |
-| `make test` | 1,892 s | 5,934 s |
-| `make coverage` | 9 s | 9 s |
-| `make formal` | 96 s | 174 s |
-| `make mutants` | 349 s | 1,575 s |
-| whole `.ci/run` | 39.3 min | 129 min |
+Not measured on this tree as a whole (Sign-off above). The last whole run
+of `.ci/run` on eight cores, on an earlier tree with fewer tests, took
+39.3 min, of which `make test` 1,892 s.
 
 ## Known limits
 
@@ -255,6 +261,18 @@ the full size, so no test would run at the reduced one.
   BF_CYCLES change only while every link on the port has ingress disabled.
 - The LABEL check does not look at the playout window, so software commits
   more than `ceil(D/256) + 1` hyperframes before h.
+- Every commit sets a new origin for the AxC packet grid at h, also for
+  containers it does not change, so the packet of each enabled container
+  that is open at h is discarded. The far end counts the loss as a sequence
+  gap and lost positions.
+- Method 1 blocks of more than 256 basic frames also count from h after a
+  commit, so software chooses h a whole number of blocks after the previous
+  origin. A commit that does not is accepted, and the stuffing then moves
+  against the source's blocks without any count.
+- An AxC packet discarded at a bank change or a resynchronization uses a
+  sequence number but counts in no transmit counter, so TX_PKTS and TX_DROP
+  fall short of the numbers used. When the commit also disables the
+  container, the far end sees no gap either.
 - The playout window holds `D - N_bf - margin` basic frames of variation,
   and N_bf that does not fit D is refused. A packet of more than about 200
   slots cannot keep up with a port, because the writer sets at most four
@@ -280,14 +298,37 @@ the full size, so no test would run at the reduced one.
   property of the playout window does not close and is checked only by its
   twin in the playout checker. The scheduler order queue has no proof, only
   its checker.
-- The block misses WC setup by 95.3 ps on the path from the parser's
-  dispatcher to the fast C&M FIFO count of each link (`timing-top-hier`).
+- The block meets WC setup by only +50.0 ps on the path from the parser's
+  dispatcher to the fast C&M FIFO count of each link, which each unit alone
+  times against its port budget only (`timing-top-hier`).
 - The block is synthesized unit by unit. The assembled block netlist is
   too large to simulate here, so the
   netlist checks run on one unit netlist at a time with the other units as
   RTL, where an unknown crossing into an RTL neighbour can be hidden. The
-  loopback test ran on the `cj_prs` netlist, whose RTL is unchanged in this
-  tree, with the other units of RTL `4f89591`.
+  netlist checks have not been run on the four netlists of this tree, and
+  the loopback test ran on a `cj_prs` netlist from before the clearing sweep
+  of its tables, with the other units of RTL `4f89591`.
+- The APB bridge takes the answer on the first sample of the acknowledge.
+  A core reset within about 100 ps of the clk edge that raises it can leave
+  a runt that `u_core_sync` captures over answer registers holding a mix of
+  old and new bits, and the access then returns that word without PSLVERR.
+  Taking the answer after two samples mends it, but with that rule
+  `scm_fast` and `load_jitter` failed for a reason not yet found.
+- An access whose SETUP phase comes on one of the first three pclk edges
+  after `rst_n` asserts can wait up to four cycles before it ends with
+  PSLVERR, where the register chapter says it is refused in its first
+  access cycle. The interleavings table of the implementation notes gives
+  the APB reset outcome for an access that the engine has taken when a
+  later core reset cuts it, where the core reset outcome applies.
+- The layouts of `cj_cwd`, `cj_fcm_egr`, `cj_hdlc_ing`, `cj_fcm_ing` and
+  `cj_hdlc_egr` were summarized before the summary read recovery and
+  removal, and have not been laid out again, so the release of reset is not
+  timed in them.
+- A lock of the tracker two cycles after a hyperframe start that changed
+  the counted BFN decides its bank against a label 150 hyperframes lower,
+  so a commit whose `h` is that hyperframe switches one hyperframe late.
+  It needs beats on three cycles in a row from a framer that restarts right
+  after a hyperframe start, and it was found by reading, not run.
 - Seven units are laid out. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`,
   `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` and `cj_reg` have no layout, and
   `cj_hdlc_egr` meets WC setup after routing by only +3.8 ps.
