@@ -1123,20 +1123,25 @@ against the RTL.
        request and the access ends with PSLVERR only in its second to
        fourth cycle, where the register chapter said at once.
      - low
-     - Not fixed. The register chapter should give the window of about
-       three pclk edges after ``rst_n`` asserts in which an access can
-       still wait. It is a known limit.
-     - No test
+     - No RTL change. The register chapter gives the window: an access
+       whose SETUP phase is on one of the first two pclk edges after
+       ``rst_n`` asserts (three with a late synchronizer flop) ends with
+       PSLVERR after at most three wait states, and every later access is
+       refused in its first access cycle.
+     - ``apb_reset_edges``, ``unit_apb_core`` and
+       ``unit_apb_core_ready_late`` (SETUP on each of the first pclk edges
+       after ``rst_n`` asserts, PSLVERR and the wait states checked)
    * - 92
      - The APB reset asserts while the engine executes a taken write, and
        the core reset asserts after it. The interleavings table said the
        access completes in the core as for an APB reset alone, but the
        core reset cuts it.
      - low
-     - Not fixed. The table should give the core reset outcome for an
-       access the engine has taken, and the APB reset outcome otherwise. It
-       is a known limit.
-     - No test
+     - No RTL change. The interleavings table gives the core reset outcome
+       for an access that the engine has taken when the core reset asserts,
+       and the APB reset outcome otherwise.
+     - ``unit_apb`` (both resets over every point of an access, the core
+       reset 0, 1, 3 and 6 clk periods after the APB reset)
    * - 93
      - ``rst_n`` asserts within about 100 ps of the edge that raises
        ``eng_ack``. The clear reaches the engine first, so the answer
@@ -1144,11 +1149,14 @@ against the RTL.
        shows a runt pulse. If ``u_core_sync`` captures the runt, the APB
        side returns the mixed word without PSLVERR.
      - low
-     - Not fixed. Taking the answer only when the APB side sees the
-       acknowledge high on two pclk edges in a row would mend it. With that
-       rule ``scm_fast`` and ``load_jitter`` failed, and the cause was not
-       found, so it is not in the RTL. It is a known limit.
-     - No test
+     - The APB side takes the answer only when it sees the acknowledge high
+       on two pclk edges in a row, which adds one pclk cycle to every
+       access. A real acknowledge stays high until the request falls, and a
+       runt is seen on one edge at most, so the access ends with PSLVERR and
+       zero data. The bound checker holds the rule.
+     - ``unit_apb_ack_runt`` (core reset 100 ps after the acknowledge
+       rises, over 87 clk phases at pclk 11000 ps, with a mixed word forced
+       into the answer registers)
    * - 94
      - T/8 = 1, B = 56, a commit with ``h`` = 6 whose BUSY rises at or up
        to three cycles before the start of hyperframe 3. The tracker, the

@@ -316,8 +316,9 @@ An access runs in four steps:
    and since its counter clear ended. It copies the payload and executes the
    access. On the last edge it writes ``eng_rdata`` and ``eng_err`` and raises
    ``eng_ack``.
-3. The APB side sees the acknowledge high, captures the answer, drives
-   ``pready`` in the next cycle and lowers ``apb_req``.
+3. The APB side captures the answer once it has seen the acknowledge high on
+   two ``pclk`` edges in a row, drives ``pready`` in the next cycle and
+   lowers ``apb_req``.
 4. The engine sees ``apb_req`` low, lowers ``eng_ack`` and is armed again.
 
 Only a rising request starts an access, and only a rising acknowledge answers
@@ -337,17 +338,27 @@ that was already given stays intact while its acknowledge crosses to ``pclk``.
 They change only on the edge that raises ``eng_ack``.
 
 An access that is waiting for the core completes on the first of two events
-that the APB side sees. If it sees the acknowledge high, the core answered
-before the reset, the answer registers still hold that answer, and the access
-returns it. If it sees ready low, the access completes with ``PSLVERR`` and
-zero data. If both arrive on the same edge, the answer wins. Either outcome
-is correct, so the order in which the two bits pass ``u_core_sync`` does not
+that the APB side sees. If it sees the acknowledge high on two edges in a
+row, the core answered before the reset, the answer registers still hold
+that answer, and the access returns it. If it sees ready low, the access
+completes with ``PSLVERR`` and zero data. If ready is seen low on the edge
+of the second acknowledge sample, the answer wins. Either outcome is
+correct, so the order in which the two bits pass ``u_core_sync`` does not
 matter. A request that the reset cut before its answer can never raise the
 acknowledge, because the engine is not armed again until the clear has ended
 and it has seen the request low. The APB side lowers the request as soon as
 it sees ready low, so we assume that ``pclk`` runs during an access and is
 fast enough to see ready low within the 4096-cycle clear (any ``pclk`` above
 about 1/1000 of ``clk``).
+
+The two samples guard against a core reset that asserts just after the
+``clk`` edge that raises ``eng_ack``. The clear then reaches ``eng_state``
+while the answer registers capture, so they can hold a mix of old and new
+bits, and ``eng_ack`` is a runt much shorter than a ``pclk`` period.
+``u_core_sync`` passes such a runt on one edge at most, while a real
+acknowledge stays high until the request falls. A runt therefore never
+completes an access, which ends with ``PSLVERR`` once ready is seen low. The
+second sample adds one ``pclk`` cycle to every access.
 
 Once the APB side has seen ready high after its own reset, an access that
 finds ready low is refused in its first access cycle.
@@ -393,6 +404,10 @@ that the APB side raised after it saw ready.
 Interleavings
 ~~~~~~~~~~~~~
 
+With both resets, in either order, an access that the engine has taken when
+the core reset asserts has the outcome of the core reset, which cuts it in
+the engine. An access not yet taken then has the outcome of the APB reset.
+
 .. list-table::
    :header-rows: 1
 
@@ -419,8 +434,11 @@ Interleavings
      - answered, acknowledge crossing
      - own answer, or ``PSLVERR`` with zero data
    * - both resets
-     - any
+     - not yet taken by the engine when the core reset asserts
      - as for the APB reset, and the first access waits for the clear
+   * - both resets
+     - taken by the engine when the core reset asserts
+     - as for the core reset, and the first access waits for the clear
    * - access
      - first cycle after an APB reset
      - waits for ready, then runs with its own data
@@ -435,7 +453,7 @@ The payload is written on the ``pclk`` edge that raises the request, and the
 engine copies it no earlier than two ``clk`` edges after the first
 synchronizer flop can capture the request. The answer is written on the
 ``clk`` edge that raises the acknowledge, and the APB side captures it no
-earlier than two ``pclk`` edges after the first flop of ``u_core_sync`` can
+earlier than three ``pclk`` edges after the first flop of ``u_core_sync`` can
 capture the acknowledge. Both paths are constrained to one ``clk`` period
 (1739 ps) from flop to flop, without clock latency and without a hold check,
 which leaves margin at any ``pclk`` up to the ``clk`` frequency. Only the

@@ -23,8 +23,9 @@ Core reset alone:
   zero. The egress timelines stop and every port is idle.
 - While the core is in reset, ``rx_tready``, ``tx_tvalid``, ``fo_valid``,
   ``fco_valid`` and ``irq`` are low, framer ingress beats and fast C&M
-  ingress bytes are ignored, and an APB access completes in its first access
-  cycle with ``pslverr`` high and ``prdata`` zero.
+  ingress bytes are ignored, and an APB access completes with ``pslverr``
+  high and ``prdata`` zero, in its first access cycle once the reset has
+  crossed to ``pclk`` (the register chapter gives the window under Resets).
 - The core leaves reset on the second rising edge of ``clk`` after ``rst_n``
   rises. ``rx_tready`` is registered and rises one cycle later, and from that
   cycle framer and fast C&M inputs are taken as in normal operation.

@@ -1042,6 +1042,12 @@ as described under the APB reset in the interface chapter. An access that the
 core had already answered when its reset asserted may also complete with its
 own answer.
 
+The reset reaches the APB side through a two-flop synchronizer on ``pclk``.
+An access whose SETUP phase falls on one of the first two ``pclk`` edges after
+``rst_n`` asserts (three, if a synchronizer flop resolves late) still waits,
+and completes with ``PSLVERR`` and zero read data after at most three wait
+states, in its fourth access cycle at the latest.
+
 The APB reset ``presetn`` resets only the APB side. An access already handed
 to the core finishes inside the core and its answer is discarded, and a
 commit started by it goes on. Configuration, banks, counters and the datapath

@@ -654,18 +654,13 @@ above. The feature text says where a test belongs to ``make test-long``.
        old bank before h and the new one from h
      - ``commit_edge``
    * - Core reset asserted 1 to 60 core cycles after the SETUP edge of a
-       read of ID, a read of SCRATCH and a write of SCRATCH, one reset per
-       offset. Each access ends with its own data (or completion) or with
-       PSLVERR and zero, and after the counter clear SCRATCH reads zero and
-       takes a new value
-     - ``apb_cut_read_id``, ``apb_cut_read_scratch``, ``apb_cut_write``
-   * - Accesses at the end of each reset: a read or write whose SETUP phase
-       falls on either side of the release of a core reset ends with PSLVERR
-       and zero, an access 0 to 3 pclk cycles after an APB reset with the
-       core running is answered with its own data, and the first access after
-       an APB reset that ends during the core reset or the counter clear
-       waits for the clear and returns ID
-     - ``apb_reset_edges``
+       read of ID, a read of SCRATCH and a write of SCRATCH, with each access
+       answered by its own data or by PSLVERR and zero, reads with the SETUP
+       phase on the first four pclk edges after ``rst_n`` asserts with their
+       wait states, and accesses in the first cycles after a core reset,
+       after an APB reset and after both
+     - ``apb_cut_read_id``, ``apb_cut_read_scratch``, ``apb_cut_write``,
+       ``apb_reset_edges``
    * - Method 1 blocks of 2^9, 2^12 and 2^15 basic frames with N_st inside
        one basic frame and over several, with and without a phase, over 20
        hyperframes (nine block ends at k 9, one at k 12), payload and egress
@@ -737,7 +732,8 @@ above. The feature text says where a test belongs to ``make test-long``.
      - ``regs_cnt_events``
    * - APB bridge at three clock ratios with back-to-back transfers, wait
        states, and each reset and both together swept over every point of an
-       access, against a model of the core side
+       access, the core reset 0 to 6 clk periods after the APB reset, against
+       a model of the core side
      - ``unit_apb``, ``unit_apb_slow_core``, ``unit_apb_fast_pclk``
    * - APB bridge with one bit of each synchronized pair (acknowledge and
        ready, request and APB reset) captured one edge after the other, by a
@@ -745,15 +741,22 @@ above. The feature text says where a test belongs to ``make test-long``.
        every check of ``unit_apb``
      - ``unit_apb_ack_late``, ``unit_apb_ready_late``, ``unit_apb_req_late``,
        ``unit_apb_alive_late``
-   * - APB bridge with the access engine of ``cj_reg``, plain and with each
-       synchronized bit one edge late: a read of ID and a read of IRQ_ENABLE
-       cut by a core reset before and after the answer return their own value
-       or PSLVERR and zero, a COMMIT followed or cut by an APB reset runs once
-       at most with ACT_BANK following it, and the first access after both
-       resets waits for the core
+   * - APB bridge with the access engine of ``cj_reg``: a read of ID and a
+       read of IRQ_ENABLE cut by a core reset before and after the answer, a
+       read of ID with its SETUP phase on each of the first five pclk edges
+       after ``rst_n`` asserts and its wait states, a COMMIT followed or cut
+       by an APB reset running once at most, plain and with each
+       synchronized bit one edge late
      - ``unit_apb_core``, ``unit_apb_core_ack_late``,
        ``unit_apb_core_ready_late``, ``unit_apb_core_req_late``,
        ``unit_apb_core_alive_late``
+   * - APB bridge with the access engine of ``cj_reg`` and a core reset
+       100 ps after the clk edge that raises ``eng_ack``, over 87 phases of
+       ``clk`` against ``pclk``, with a mix of the old and the new answer
+       forced into the answer registers: the runt seen on one pclk edge at
+       some phases, and every read ending with PSLVERR and zero or its own
+       data, never the mixed word
+     - ``unit_apb_ack_runt``
    * - Pipelined playout writer at line rate with the reader running,
        back-to-back duplicates, reset in mid-packet
      - ``unit_pob``, ``unit_pob_rate64``, ``unit_pob_rate256``,

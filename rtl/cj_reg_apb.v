@@ -28,6 +28,7 @@ module cj_reg_apb (
   reg         apb_wait;  // request raised, answer pending
   reg         apb_done;  // drives pready
   reg         apb_known;  // core has reported ready since the APB reset
+  reg         apb_ack_seen;  // acknowledge high on the previous edge
   reg         apb_write_q;
   reg  [17:0] apb_addr_q;
   reg  [31:0] apb_wdata_q;
@@ -75,22 +76,28 @@ module cj_reg_apb (
   // only means that the core has not yet settled after that reset, so the
   // transfer is held instead of refused. While waiting, a high acknowledge is
   // always the answer to this request, and a low ready always a core reset.
-  // Either can be seen first, and both outcomes are correct.
+  // Either can be seen first, and both outcomes are correct. The answer is
+  // taken only after the acknowledge has been high on two edges in a row,
+  // because a core reset just after the edge that raises it leaves a runt
+  // pulse over answer registers that may hold a mix of old and new bits. A
+  // real acknowledge stays high until the request falls.
   always @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
       apb_wait    <= 1'b0;
       apb_done    <= 1'b0;
       apb_known   <= 1'b0;
+      apb_ack_seen <= 1'b0;
       apb_rdata_q <= 32'd0;
       apb_err_q   <= 1'b0;
     end else begin
       apb_done <= 1'b0;
+      apb_ack_seen <= apb_wait && apb_ack_p;
       if (apb_core_ready_p) begin
         apb_known <= 1'b1;
       end
 
       if (apb_wait) begin
-        if (apb_ack_p) begin
+        if (apb_ack_p && apb_ack_seen) begin
           apb_wait    <= 1'b0;
           apb_done    <= 1'b1;
           apb_rdata_q <= core_err ? 32'd0 : core_rdata;

@@ -289,6 +289,7 @@ module cj_reg_apb_sva (
     input logic        apb_start,
     input logic        apb_bad_strb,
     input logic        apb_ack_p,
+    input logic        apb_ack_seen,
     input logic        apb_core_ready_p,
     input logic        apb_write_q,
     input logic [17:0] apb_addr_q,
@@ -318,14 +319,14 @@ module cj_reg_apb_sva (
   // Answer
   a_bridge_request_falls_on_answer :
   assert property (@(posedge pclk) disable iff (!presetn) $fell(apb_wait) |-> pready);
-  a_bridge_answer_on_ack :
+  a_bridge_answer_on_two_samples :
   assert property (@(posedge pclk) disable iff (!presetn)
-      $fell(apb_wait) && !pslverr |-> $past(apb_ack_p));
+      $fell(apb_wait) && !pslverr |-> $past(apb_ack_p) && $past(apb_ack_p, 2) && $past(apb_wait, 2));
   a_bridge_answer_in_time :
-  assert property (@(posedge pclk) disable iff (!presetn) apb_wait && apb_ack_p |=> pready);
+  assert property (@(posedge pclk) disable iff (!presetn) apb_wait && apb_ack_p && apb_ack_seen |=> pready);
   a_bridge_error_on_core_reset :
   assert property (@(posedge pclk) disable iff (!presetn)
-      apb_wait && !apb_ack_p && !apb_core_ready_p |=> pready && pslverr);
+      apb_wait && !(apb_ack_p && apb_ack_seen) && !apb_core_ready_p |=> pready && pslverr);
 
 endmodule
 
@@ -342,6 +343,7 @@ bind cj_reg_apb cj_reg_apb_sva u_cj_reg_apb_sva (
     .apb_start       (apb_start),
     .apb_bad_strb    (apb_bad_strb),
     .apb_ack_p       (apb_ack_p),
+    .apb_ack_seen    (apb_ack_seen),
     .apb_core_ready_p(apb_core_ready_p),
     .apb_write_q     (apb_write_q),
     .apb_addr_q      (apb_addr_q),

@@ -105,6 +105,37 @@
       expect_reg(R_SCRATCH, 32'h0, $sformatf("SCRATCH after the %s", what));
     end
 
+    // Reads of ID with the SETUP phase on the first to fourth pclk edge after
+    // rst_n asserts, early and late in the pclk period. Ready reaches the APB
+    // side through two flops, so a read on the first two edges still waits
+    // for it to fall, two and one wait states.
+    for (int setup_edge = 1; setup_edge <= 4; setup_edge++) begin
+      for (int late = 0; late < 2; late++) begin
+        string what;
+        int delay_ps = late ? 7600 : 100;
+        int expected = (setup_edge < 3) ? 3 - setup_edge : 0;
+        what = $sformatf("read on pclk edge %0d after rst_n fell %0d ps after an edge", setup_edge, delay_ps);
+        pclk_align();
+        fork
+          begin
+            #(delay_ps);
+            rst_n <= 1'b0;
+          end
+          begin
+            repeat (setup_edge - 1) @(posedge pclk);
+            apb_xfer(0, R_ID, 0, 4'h0, data, err, waits);
+          end
+        join
+        psel <= 1'b0;
+        penable <= 1'b0;
+        if (!err || data != 0) fail($sformatf("%s: PSLVERR %0d, data 0x%08x", what, err, data));
+        if (waits != expected) fail($sformatf("%s: %0d wait states, expected %0d", what, waits, expected));
+        repeat (8) @(posedge clk);
+        rst_n <= 1'b1;
+        cut_wait_clear(what);
+      end
+    end
+
     // The first pclk cycles after the APB reset ends, with the core running
     current = 32'hC0DE_1000;
     wr(R_SCRATCH, current);

@@ -8,6 +8,7 @@ module tb_apb;
   localparam int CLEAR_CYCLES = 300;  // core counter clear, shortened
   localparam int HANG_LIMIT = 4000;  // pclk cycles after which an access counts as hung
   localparam logic [17:0] ADDR_BAD = 18'h3FF00;  // unlisted, the core answers with an error
+  localparam int BOTH_LAGS[4] = '{0, 1, 3, 6};  // core reset after the APB reset, clk periods
 
   // CLOCKS AND RESETS
   int unsigned pclk_ps = 10000;
@@ -464,20 +465,26 @@ module tb_apb;
     end
   endtask
 
-  // APB reset at every point of an access, alone or with a core reset. The
-  // cut access runs once or not at all, and the first access after the reset
+  // APB reset at every point of an access, alone or followed core_lag clk
+  // periods later by a core reset (core_lag -1 for none) while presetn is
+  // still low. The cut access runs once or not at all. With the core reset
+  // it can only run before the core reset, which cuts it if the core has
+  // taken it, and the first access after both resets waits for the core and
   // returns its own data.
-  task automatic apb_reset_sweep(input bit write, input int steps, input bit with_core);
+  int both_in_exec = 0;  // core resets that cut an access the core was executing at the APB reset
+
+  task automatic apb_reset_sweep(input bit write, input int steps, input int core_lag);
     for (int step = 0; step < steps; step++) begin
       op_t op;
       bit  completed;
+      bit  busy_at_apb_reset;
       op = '{write, 18'(10 * 4), wdata_next};
       wdata_next = wdata_next + 32'h0001_0003;
       xfer_until(op, step * clk_ps + clk_ps / 2, completed);
       presetn <= 1'b0;
-      if (with_core) rst_n <= 1'b0;
       psel    <= 1'b0;
       penable <= 1'b0;
+      busy_at_apb_reset = core_busy;
       if (completed) begin
         check_execs(op, 1'b1);
         if (last_err) fail("access refused before an APB reset");
@@ -487,8 +494,18 @@ module tb_apb;
         cut_op = op;
         cut_pending = 1'b1;
       end
+
+      if (core_lag >= 0) begin
+        if (core_lag > 0) #(core_lag * clk_ps);
+        rst_n <= 1'b0;
+        if (busy_at_apb_reset && core_busy && core_lag > 0) both_in_exec++;
+        if (exec_q.size() > (cut_pending ? 1 : 0) || (exec_q.size() == 1 && !same_op(exec_q[0], cut_op)))
+          fail($sformatf("%0d core accesses between an APB reset and a core reset %0d clk periods later",
+                         exec_q.size(), core_lag));
+      end
       repeat (1 + step % 3) @(posedge pclk);
-      if (with_core) begin
+
+      if (core_lag >= 0) begin
         repeat (2) @(posedge clk);
         for (int i = 0; i < WORDS; i++) shadow[i] = '0;
         exec_q.delete();
@@ -622,19 +639,23 @@ module tb_apb;
     errors_at_start = errors;
     lat_min = 4;
     lat_max = 4;
-    apb_reset_sweep(1'b0, 48, 1'b0);
-    apb_reset_sweep(1'b1, 48, 1'b0);
+    apb_reset_sweep(1'b0, 48, -1);
+    apb_reset_sweep(1'b1, 48, -1);
     lat_min = 0;
     lat_max = 12;
-    apb_reset_sweep(1'b1, 24, 1'b0);
+    apb_reset_sweep(1'b1, 24, -1);
     $display("  %s", errors == errors_at_start ? "ok" : "errors");
 
-    $display("both resets swept over an access");
+    $display("both resets swept over an access, the core reset 0 to 6 clk periods after the APB reset");
     errors_at_start = errors;
     lat_min = 4;
     lat_max = 4;
-    apb_reset_sweep(1'b0, 24, 1'b1);
-    apb_reset_sweep(1'b1, 24, 1'b1);
+    foreach (BOTH_LAGS[i]) begin
+      apb_reset_sweep(1'b0, 24, BOTH_LAGS[i]);
+      apb_reset_sweep(1'b1, 24, BOTH_LAGS[i]);
+    end
+    $display("  %0d accesses executing at the APB reset and cut by the core reset", both_in_exec);
+    if (both_in_exec == 0) fail("no core reset after an APB reset cut an executing access");
     $display("  %s", errors == errors_at_start ? "ok" : "errors");
 
     // The first access after the APB reset with the core idle

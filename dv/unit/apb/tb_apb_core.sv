@@ -26,13 +26,28 @@ module tb_apb_core;
   wire  apb_rst_n;
   wire  core_rst_n;
 
+  // Core reset this long after the clk edge that raises eng_ack, 0 for none
+  int unsigned runt_ps = 0;
+
   initial begin
     void'($value$plusargs("PCLK_PS=%d", pclk_ps));
     void'($value$plusargs("CLK_PS=%d", clk_ps));
+    void'($value$plusargs("RUNT_PS=%d", runt_ps));
   end
 
+  // The runt test moves clk against pclk by lengthening one low phase
+  longint clk_shift_ps = 0;
+  longint clk_shifted_ps = 0;
+
   always #(pclk_ps / 2) pclk = ~pclk;
-  always #(clk_ps / 2) clk = ~clk;
+
+  always begin : clk_gen
+    longint slip;
+    slip = clk_shift_ps - clk_shifted_ps;
+    clk_shifted_ps = clk_shift_ps;
+    #(clk_ps / 2 + slip) clk = 1'b1;
+    #(clk_ps / 2) clk = 1'b0;
+  end
 
   cj_rst_sync u_apb_rst (
       .clk      (pclk),
@@ -187,11 +202,19 @@ module tb_apb_core;
     if (dut.cm_go[0]) commits++;
   end
 
+  // pclk edges on which the APB side saw the acknowledge while it waited
+  int ack_edges = 0;
+
+  always @(posedge pclk) begin
+    if (dut.u_apb.apb_wait && dut.u_apb.apb_ack_p) ack_edges++;
+  end
+
   // APB MASTER
   int          errors = 0;
   logic [31:0] last_rdata;
   bit          last_err;
   bit          last_done;
+  int          last_waits;
 
   task automatic fail(input string text);
     errors++;
@@ -225,6 +248,7 @@ module tb_apb_core;
     if (!last_done) fail($sformatf("access to 0x%05x hung", paddr));
     last_rdata = prdata;
     last_err   = pslverr;
+    last_waits = waits;
     if (!hold) begin
       @(negedge pclk);
       psel    = 1'b0;
@@ -293,6 +317,107 @@ module tb_apb_core;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     xfer_core_up(1'b0, A_ID, 32'd0);
+  endtask
+
+  function automatic longint gcd(longint a, longint b);
+    return b == 0 ? a : gcd(b, a % b);
+  endfunction
+
+  // Next pclk edge that starts the common period of both clocks
+  task automatic phase_align();
+    longint period = longint'(pclk_ps) / gcd(pclk_ps, clk_ps) * clk_ps;
+    do @(posedge pclk); while ($time % period != pclk_ps / 2);
+  endtask
+
+  // Read of ID whose SETUP phase is on the given pclk edge after rst_n
+  // asserts. Ready crosses to pclk through u_core_sync, so an access on the
+  // first edges still raises its request and waits for ready to fall. One
+  // more wait state when the ready bit is captured an edge late.
+  task automatic read_id_after_core_reset(input int unsigned delay_ps, input int setup_edge);
+    int expected = (late_bit == "ready" ? 4 : 3) - setup_edge;
+    if (expected < 0) expected = 0;
+    phase_align();
+    fork
+      begin
+        #(delay_ps);
+        rst_n <= 1'b0;
+      end
+      begin
+        repeat (setup_edge - 1) @(posedge pclk);
+        setup(1'b0, A_ID, 32'd0);
+        finish_xfer(1'b0);
+      end
+    join
+    if (!last_err || last_rdata != 0)
+      fail($sformatf("read of ID on pclk edge %0d after rst_n fell (%0d ps after an edge): PSLVERR %0d, data 0x%08x",
+                     setup_edge, delay_ps, last_err, last_rdata));
+    if (last_waits != expected)
+      fail($sformatf("read of ID on pclk edge %0d after rst_n fell (%0d ps after an edge): %0d wait states, expected %0d",
+                     setup_edge, delay_ps, last_waits, expected));
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    xfer_core_up(1'b0, A_ID, 32'd0);
+  endtask
+
+  // Read of SCRATCH with the core reset runt_ps after the edge that raises
+  // eng_ack. In a zero-delay simulation the answer registers capture the
+  // whole new word, so the bench forces what a reset racing that edge can
+  // leave there: the upper half of the new word over the lower half of the
+  // last answer (ID). A register read is answered six to seven clk periods
+  // after its SETUP edge, so the runt can span a pclk edge only at a clock
+  // ratio that puts one there, such as pclk 11000 ps with clk 1740 ps. Each
+  // read first moves clk by RUNT_STEP_PS against pclk.
+  localparam int RUNT_STEP_PS = 20;
+
+  logic [31:0] runt_word;
+
+  task automatic read_with_ack_runt(input int phase, inout int runts, inout int answered, inout int failed);
+    logic [31:0] own = 32'h5C00_0000 | (phase << 8) | 8'h3C;
+    runt_word = {own[31:16], ID_VALUE[15:0]};
+    xfer(1'b1, A_SCRATCH, own, 1'b1);
+    xfer(1'b0, A_ID, 32'd0, 1'b0);
+    clk_shift_ps += RUNT_STEP_PS;
+    repeat (4) @(posedge pclk);
+    fork
+      begin
+        @(posedge dut.eng_ack);
+        force dut.eng_rdata = runt_word;
+        #(runt_ps);
+        rst_n <= 1'b0;
+      end
+    join_none
+    ack_edges = 0;
+    setup(1'b0, A_SCRATCH, 32'd0);
+    finish_xfer(1'b0);
+    wait (!rst_n);
+    repeat (2) @(posedge clk);
+    release dut.eng_rdata;
+    if (ack_edges == 1) runts++;
+    else if (ack_edges > 1) fail($sformatf("phase %0d: runt seen on %0d pclk edges", phase, ack_edges));
+    if (last_err) begin
+      failed++;
+      if (last_rdata != 0) fail($sformatf("phase %0d: failed read returned 0x%08x", phase, last_rdata));
+    end else if (last_rdata == own) begin
+      answered++;
+    end else begin
+      fail($sformatf({"phase %0d, acknowledge seen on %0d pclk edges: read of SCRATCH gave 0x%08x without ",
+                      "PSLVERR, own value 0x%08x"}, phase, ack_edges, last_rdata, own));
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    xfer_core_up(1'b0, A_ID, 32'd0);
+  endtask
+
+  task automatic run_ack_runt();
+    int phases = clk_ps / RUNT_STEP_PS;
+    int runts = 0;
+    int answered = 0;
+    int failed = 0;
+    $display("read of SCRATCH with a core reset %0d ps after the acknowledge rises, %0d clk phases", runt_ps, phases);
+    for (int phase = 0; phase < phases; phase++) read_with_ack_runt(phase, runts, answered, failed);
+    $display("  acknowledge seen on one pclk edge at %0d phases", runts);
+    $display("  %0d answered, %0d failed", answered, failed);
+    if (runts == 0) fail("no phase put the runt on a pclk edge");
   endtask
 
   // Wait until the commit of link 0 is over and return its active bank
@@ -371,6 +496,14 @@ module tb_apb_core;
     $display("  %0d answered, %0d failed", answered, failed);
     $display("  %s", errors == errors_at_start ? "ok" : "errors");
 
+    $display("read of ID just after a core reset asserts");
+    errors_at_start = errors;
+    for (int quarter = 0; quarter < 4; quarter++) begin
+      for (int setup_edge = 1; setup_edge <= 5; setup_edge++)
+        read_id_after_core_reset(1 + quarter * pclk_ps / 4, setup_edge);
+    end
+    $display("  %s", errors == errors_at_start ? "ok" : "errors");
+
     $display("read of IRQ_ENABLE cut by a core reset");
     errors_at_start = errors;
     for (int cycles = 0; cycles <= 12; cycles++) begin
@@ -406,7 +539,16 @@ module tb_apb_core;
 
   initial begin
     $display("pclk %0d ps, clk %0d ps, late bit %s", pclk_ps, clk_ps, late_bit);
-    run_all();
+    if (runt_ps != 0) begin
+      repeat (4) @(posedge pclk);
+      presetn <= 1'b1;
+      rst_n   <= 1'b1;
+      xfer(1'b0, A_ID, 32'd0, 1'b0);
+      if (last_err || last_rdata != ID_VALUE) fail("first read of ID after power-up");
+      run_ack_runt();
+    end else begin
+      run_all();
+    end
     if (errors == 0) $display("PASS");
     else $display("FAIL");
     $finish;
