@@ -519,6 +519,275 @@ module tb_apb;
     end
   endtask
 
+  // RESET ORDER SWEEP
+  // Both resets in either order, the second one a distance after the first,
+  // with the first placed at points of an access from the raised request to
+  // the acknowledge crossing to pclk. Each reset is held until the other one
+  // has asserted, so the first access afterwards always waits for the clear.
+  localparam int DISTANCES[8] = '{0, 1, 3, 6, 20, 60, 200, 700};  // clk periods between the resets
+  localparam int KIND_LATENCY[3] = '{3, 5, 620};  // read, write, long write like a COMMIT
+  localparam int POINTS = 12;
+  localparam int SWEEP_WORD = 11;
+  localparam int SETTLE_PCLK = 8;  // an access waiting at a core reset has completed by then
+
+  typedef enum int {
+    UNTAKEN,
+    EXECUTING,
+    ANSWERED
+  } engine_state_e;
+
+  int req_rises = 0;
+  int busy_rises = 0;
+  int ack_rises = 0;
+
+  always @(posedge req) req_rises++;
+  always @(posedge core_busy) busy_rises++;
+  always @(posedge core_ack) ack_rises++;
+
+  bit            sweep_done;  // the transfer completed on APB
+  bit            sweep_over;  // the master has let go of the transfer
+  bit            open_at_first;  // the transfer was still waiting when the first reset asserted
+  time           core_reset_at;
+  int            runs_at_core_reset;
+  engine_state_e state_at_core_reset;
+
+  // Outcomes of cut accesses by order, distance and kind
+  int tally_cut[2][8][3];
+  int tally_untaken[2][8][3];
+  int tally_executing[2][8][3];
+  int tally_answered[2][8][3];
+  int tally_ran[2][8][3];
+  int tally_error[2][8][3];
+  int tally_own[2][8][3];
+  int tally_dropped[2][8][3];
+
+  function automatic string kind_name(input int kind);
+    return kind == 0 ? "read" : kind == 1 ? "write" : "long write";
+  endfunction
+
+  function automatic string order_name(input int order);
+    return order == 0 ? "APB first" : "core first";
+  endfunction
+
+  // Like apb_xfer, but lets go of the transfer at an APB reset
+  task automatic sweep_xfer(input op_t op);
+    int waits = 0;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= op.write;
+    paddr   <= op.addr;
+    pwdata  <= op.write ? op.wdata : 32'hDEAD_BEEF;
+    pstrb   <= op.write ? 4'hF : 4'h0;
+    @(posedge pclk);
+    penable <= 1'b1;
+    forever begin
+      @(posedge pclk);
+      if (!presetn) break;
+      if (pready) begin
+        sweep_done = 1'b1;
+        last_rdata = prdata;
+        last_err   = pslverr;
+        break;
+      end
+      if (++waits == HANG_LIMIT) begin
+        fail("access hung in the reset order sweep");
+        break;
+      end
+    end
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    sweep_over = 1'b1;
+    transfers++;
+  endtask
+
+  task automatic sweep_core_reset();
+    if (core_busy) state_at_core_reset = EXECUTING;
+    else if (exec_q.size() != 0) state_at_core_reset = ANSWERED;
+    else state_at_core_reset = UNTAKEN;
+    runs_at_core_reset = exec_q.size();
+    core_reset_at = $time;
+    rst_n = 1'b0;
+    for (int i = 0; i < WORDS; i++) shadow[i] = '0;
+  endtask
+
+  // Points 0 to 3 follow the raised request, 4 to 6 the engine taking it and
+  // 7 to 11 the acknowledge. Reset times are rounded to 10 ps plus 3, which
+  // keeps them off every clock edge for half periods that are multiples of 5 ps.
+  task automatic sweep_resets(input bit core_first, input int distance, input int point,
+                              input int latency);
+    int          count;
+    int unsigned offset;
+
+    if (point < 4) begin
+      count = req_rises;
+      wait (req_rises != count || sweep_over);
+      if (req_rises == count) fail("no request in the reset order sweep");
+    end else if (point < 7) begin
+      count = busy_rises;
+      wait (busy_rises != count || sweep_over);
+      if (busy_rises == count) fail("access not taken in the reset order sweep");
+    end else begin
+      count = ack_rises;
+      wait (ack_rises != count || sweep_over);
+      if (ack_rises == count) fail("access not answered in the reset order sweep");
+    end
+
+    case (point)
+      0: offset = clk_ps / 3;
+      1: offset = clk_ps + clk_ps / 3;
+      2: offset = 2 * clk_ps + clk_ps / 3;
+      3: offset = 3 * clk_ps + clk_ps / 3;
+      4: offset = clk_ps / 3;
+      5: offset = latency / 2 * clk_ps + clk_ps / 3;
+      6: offset = latency * clk_ps + clk_ps / 3;
+      7: offset = clk_ps / 4;
+      8: offset = pclk_ps / 2;
+      9: offset = pclk_ps + clk_ps / 3;
+      10: offset = 2 * pclk_ps + clk_ps / 3;
+      default: offset = 3 * pclk_ps + clk_ps / 3;
+    endcase
+    #(offset - offset % 10 + 3);
+
+    open_at_first = !sweep_done;
+    if (core_first) sweep_core_reset();
+    else presetn = 1'b0;
+
+    if (distance > 0) #(distance * clk_ps);
+
+    if (core_first) begin
+      if (!sweep_done && !sweep_over && $time - core_reset_at > SETTLE_PCLK * pclk_ps)
+        fail($sformatf("access still waiting %0d ps after a core reset", $time - core_reset_at));
+      presetn = 1'b0;
+    end else begin
+      sweep_core_reset();
+    end
+  endtask
+
+  task automatic sweep_case(input int order, input int distance_index, input int kind,
+                            input int point);
+    bit          core_first = order == 1;
+    bit          write = kind != 0;
+    op_t         op;
+    logic [31:0] expected = shadow[SWEEP_WORD];
+    string       where;
+
+    where = $sformatf("%s, %0d clk apart, %s, point %0d", order_name(order),
+                      DISTANCES[distance_index], kind_name(kind), point);
+    op = '{write, 18'(SWEEP_WORD * 4), wdata_next};
+    wdata_next = wdata_next + 32'h0001_0003;
+    lat_min = KIND_LATENCY[kind];
+    lat_max = KIND_LATENCY[kind];
+    exec_q.delete();
+    cut_pending = 1'b0;
+    sweep_done = 1'b0;
+    sweep_over = 1'b0;
+
+    fork
+      sweep_xfer(op);
+      sweep_resets(core_first, DISTANCES[distance_index], point, KIND_LATENCY[kind]);
+    join
+    repeat (2) @(posedge clk);
+    @(posedge pclk);
+
+    // Runs in the core
+    if (exec_q.size() > 1) fail($sformatf("access ran %0d times (%s)", exec_q.size(), where));
+    else if (exec_q.size() == 1 && !same_op(exec_q[0], op))
+      fail($sformatf("core ran a different access (%s)", where));
+    if (exec_q.size() != runs_at_core_reset)
+      fail($sformatf("access ran after the core reset (%s)", where));
+
+    // Answer on APB
+    if (!open_at_first) begin
+      if (last_err) fail($sformatf("access refused before the resets (%s)", where));
+      else if (!write && last_rdata != expected)
+        fail($sformatf("read before the resets gave 0x%08x, expected 0x%08x (%s)", last_rdata,
+                       expected, where));
+    end else begin
+      tally_cut[order][distance_index][kind]++;
+      case (state_at_core_reset)
+        UNTAKEN: tally_untaken[order][distance_index][kind]++;
+        EXECUTING: tally_executing[order][distance_index][kind]++;
+        default: tally_answered[order][distance_index][kind]++;
+      endcase
+      if (runs_at_core_reset != 0) tally_ran[order][distance_index][kind]++;
+      if (!sweep_done) begin
+        tally_dropped[order][distance_index][kind]++;
+      end else if (last_err) begin
+        tally_error[order][distance_index][kind]++;
+        if (last_rdata != 0) fail($sformatf("PSLVERR with data 0x%08x (%s)", last_rdata, where));
+      end else if (state_at_core_reset != ANSWERED) begin
+        fail($sformatf("access answered without PSLVERR, but the core reset came before its answer (%s)",
+                       where));
+      end else begin
+        tally_own[order][distance_index][kind]++;
+        if (!write && last_rdata != expected)
+          fail($sformatf("read answered across a core reset gave 0x%08x, expected 0x%08x (%s)",
+                         last_rdata, expected, where));
+      end
+    end
+
+    // First accesses after both resets
+    exec_q.delete();
+    lat_min = 1;
+    lat_max = 6;
+    if (point % 2 == 1) begin
+      presetn = 1'b1;
+      repeat (2) @(posedge clk);
+      rst_n = 1'b1;
+    end else begin
+      rst_n = 1'b1;
+      repeat (2) @(posedge clk);
+      presetn = 1'b1;
+    end
+    access(1'b1, SWEEP_WORD, 1'b0, 1'b0, 1'b1);
+    access(1'b0, SWEEP_WORD, 1'b0, 1'b0, 1'b0);
+    idle(2);
+    wait (!core_ack);
+  endtask
+
+  task automatic reset_order_sweep();
+    int missing = 0;
+    int seen_state[2][3];
+    int seen_error = 0;
+    int seen_own = 0;
+
+    access(1'b1, SWEEP_WORD, 1'b0, 1'b0, 1'b0);
+    idle(2);
+    for (int order = 0; order < 2; order++)
+      foreach (DISTANCES[d])
+        for (int kind = 0; kind < 3; kind++)
+          for (int point = 0; point < POINTS; point++) sweep_case(order, d, kind, point);
+
+    $display("  order       clk  kind        cut  untaken executing answered  ran  pslverr own dropped");
+    for (int order = 0; order < 2; order++)
+      foreach (DISTANCES[d])
+        for (int kind = 0; kind < 3; kind++) begin
+          $display("  %-10s %4d  %-10s %2d/%0d %5d %7d %9d %6d %6d %5d %5d", order_name(order),
+                   DISTANCES[d], kind_name(kind), tally_cut[order][d][kind], POINTS,
+                   tally_untaken[order][d][kind], tally_executing[order][d][kind],
+                   tally_answered[order][d][kind], tally_ran[order][d][kind],
+                   tally_error[order][d][kind], tally_own[order][d][kind],
+                   tally_dropped[order][d][kind]);
+          if (tally_cut[order][d][kind] == 0) missing++;
+          seen_state[order][0] += tally_untaken[order][d][kind];
+          seen_state[order][1] += tally_executing[order][d][kind];
+          seen_state[order][2] += tally_answered[order][d][kind];
+          if (order == 1) begin
+            seen_error += tally_error[order][d][kind];
+            seen_own += tally_own[order][d][kind];
+          end
+        end
+
+    if (missing != 0) fail($sformatf("%0d cases of the sweep never cut an access", missing));
+    for (int order = 0; order < 2; order++)
+      for (int state = 0; state < 3; state++)
+        if (seen_state[order][state] == 0)
+          fail($sformatf("%s: no cut access was %s at the core reset", order_name(order),
+                         state == 0 ? "untaken" : state == 1 ? "executing" : "answered"));
+    if (seen_error == 0 || seen_own == 0)
+      fail("core first: a cut access never completed with PSLVERR or never with its own answer");
+  endtask
+
   // TESTS
   task automatic run_all();
     int errors_at_start;
@@ -691,6 +960,11 @@ module tb_apb;
     wait_core_up();
     random_traffic(50, 20);
     $display("  %s", errors == errors_at_start ? "ok" : "errors");
+
+    $display("both resets in either order, 0 to 700 clk periods apart, over a read, a write and a long write");
+    errors_at_start = errors;
+    reset_order_sweep();
+    $display("  %s", errors == errors_at_start ? "ok" : "errors");
   endtask
 
   initial begin
@@ -704,7 +978,7 @@ module tb_apb;
   end
 
   initial begin
-    #(64'd4_000_000_000);
+    #(64'd40_000_000_000);
     $display("time limit reached");
     $display("FAIL");
     $finish;
