@@ -155,11 +155,11 @@ Every table copy holds zero after a core reset, in both banks, so a word that
 software never writes acts as a word written with zero. Copies in flops take
 the asynchronous reset. A RAM copy is swept with zeros through its write port
 right after reset, in 256 or 512 cycles, and the commit checks of ``cj_reg``
-write zeros into theirs for the whole 4096-cycle clear in which ``cj_reg``
-refuses APB accesses. No sweep outlasts that clear, so no table write arrives
-during one. The parser and scheduler checkers assert this (``a_tbl_clear``),
-and so do the gather and builder checkers (``a_mask_clr_write``,
-``a_map_clr_write``).
+write zeros into theirs for the whole counter clear of ``cj_reg`` (interface
+chapter, Clocks and resets), in which no APB access reaches the core. No
+sweep outlasts that clear, so no table write arrives during one. The parser
+and scheduler checkers assert this (``a_tbl_clear``), and so do the gather
+and builder checkers (``a_mask_clr_write``, ``a_map_clr_write``).
 
 .. list-table::
    :header-rows: 1

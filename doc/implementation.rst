@@ -268,10 +268,16 @@ APB bridge
 
 The APB slave ``cj_reg_apb`` runs on ``pclk`` and hands every access to the
 access engine of ``cj_reg`` on ``clk`` over a four-phase request and
-acknowledge. Three levels are synchronized, the request into ``clk`` and the
-acknowledge and the core's ready into ``pclk``. The request payload and the
-answer are not synchronized. They are held stable whenever the other side may
-read them, and the constraints below bound their path delay.
+acknowledge. Four levels are synchronized, the request and the state of the
+APB reset into ``clk`` and the acknowledge and the core's ready into
+``pclk``. The request payload and the answer are not synchronized. They are
+held stable whenever the other side may read them, and the constraints below
+bound their path delay.
+
+In this section ``rst_n`` and ``presetn`` are the resets at the ports of
+``cj_reg``. At the top level they come from the reset synchronizers
+``u_core_rst_sync`` and ``u_apb_rst_sync``, whose inputs are the ``rst_n``
+and ``presetn`` pins.
 
 .. list-table::
    :header-rows: 1
@@ -299,12 +305,15 @@ read them, and the constraints below bound their path delay.
    * - ``eng_open`` (``core_ready``)
      - ``clk``
      - ``u_core_sync``
-     - the core is out of reset and clearing and has settled since the last
-       APB reset
-   * - ``apb_alive_raw``
-     - ``clk``, cleared by ``presetn``
-     - reset synchronizer ``u_apb_alive``
-     - APB side out of reset, as seen by the core
+     - set once the counter clear has ended and the engine, idle and armed,
+       sees the request low with the APB side out of reset, cleared by
+       either reset
+   * - ``presetn``
+     - ``pclk``
+     - ``u_apb_alive``, a reset synchronizer on ``clk`` whose output
+       ``apb_alive_raw`` clears ``eng_open``, and then the second bit of
+       ``u_req_sync`` (``apb_alive``)
+     - APB side out of reset
 
 An access runs in four steps:
 
@@ -326,8 +335,11 @@ one. A reset on either side can only lower these levels, so it never looks
 like a request or an answer to the other side. The engine never takes the
 same request twice, because it must see the request low between two
 accesses. A transfer that arrives while the acknowledge of the previous access
-is still high waits for it to fall. Back-to-back accesses therefore pay the
-return to zero, about three cycles of each clock.
+is still high waits for it to fall. The acknowledge falls about three
+``clk`` cycles after the APB side lowers the request, and the APB side sees
+it low two ``pclk`` edges later. At 575 MHz and 100 MHz a back-to-back
+transfer therefore starts in its ACCESS phase instead of its SETUP phase,
+one ``pclk`` cycle later.
 
 Core reset
 ~~~~~~~~~~
@@ -346,10 +358,9 @@ of the second acknowledge sample, the answer wins. Either outcome is
 correct, so the order in which the two bits pass ``u_core_sync`` does not
 matter. A request that the reset cut before its answer can never raise the
 acknowledge, because the engine is not armed again until the clear has ended
-and it has seen the request low. The APB side lowers the request as soon as
-it sees ready low, so we assume that ``pclk`` runs during an access and is
-fast enough to see ready low within the 4096-cycle clear (any ``pclk`` above
-about 1/1000 of ``clk``).
+and it has seen the request low. Ready stays low until then, and the APB side
+lowers the request when it sees ready low. A slow ``pclk`` therefore only
+delays the return of ready, and the bridge needs no lower bound on ``pclk``.
 
 The two samples guard against a core reset that asserts just after the
 ``clk`` edge that raises ``eng_ack``. The clear then reaches ``eng_state``
@@ -404,47 +415,59 @@ that the APB side raised after it saw ready.
 Interleavings
 ~~~~~~~~~~~~~
 
-With both resets, in either order, an access that the engine has taken when
-the core reset asserts has the outcome of the core reset, which cuts it in
-the engine. An access not yet taken then has the outcome of the APB reset.
+The table gives what one reset does to an access at each point, in the core
+and on APB. With both resets, in either order, the core reset decides what
+happens in the core. It clears ``u_req_sync`` and the engine, and the engine
+arms again only after it has seen the request low, so an access that the
+engine had not taken when the core reset asserted never runs. The accesses
+that follow the resets are given in the interface chapter (Clocks and
+resets) and in the register chapter (Resets).
 
 .. list-table::
    :header-rows: 1
 
-   * - Event
+   * - Reset
      - Point of the access
-     - Outcome
+     - In the core
+     - On APB
    * - APB reset
      - idle, or the acknowledge still returning to zero
-     - nothing runs, the next access waits for ready
+     - nothing runs
+     - the next access is held until ready
    * - APB reset
      - request raised, not yet taken
-     - the access runs once or not at all
+     - runs once or not at all, with its own payload
+     - no answer, the next access is held until ready
    * - APB reset
      - taken, executing, answered or answer crossing
-     - the access completes in the core, the answer is dropped
+     - runs to its end
+     - answer dropped, the next access is held until ready
    * - core reset
      - idle, or the acknowledge still returning to zero
-     - the next access is refused until the clear ends
+     - nothing runs
+     - accesses refused until the clear ends
    * - core reset
-     - request raised, taken or executing
-     - ``PSLVERR`` with zero data, a cut write may or may not have taken
-       effect
+     - request raised, not yet taken
+     - never runs
+     - ``PSLVERR`` with zero data
+   * - core reset
+     - taken or executing
+     - cut, a write may or may not have taken effect
+     - ``PSLVERR`` with zero data
    * - core reset
      - answered, acknowledge crossing
+     - done
      - own answer, or ``PSLVERR`` with zero data
    * - both resets
-     - not yet taken by the engine when the core reset asserts
-     - as for the APB reset, and the first access waits for the clear
+     - not taken when the core reset asserts
+     - never runs
+     - no answer if the APB reset came first, otherwise as for the core
+       reset
    * - both resets
-     - taken by the engine when the core reset asserts
-     - as for the core reset, and the first access waits for the clear
-   * - access
-     - first cycle after an APB reset
-     - waits for ready, then runs with its own data
-   * - access
-     - first cycle after a core reset, or during the clear
-     - refused at once (if ready was seen since the last APB reset)
+     - taken when the core reset asserts
+     - as for the core reset
+     - no answer if the APB reset came first, otherwise as for the core
+       reset
 
 Path delays
 ~~~~~~~~~~~
@@ -458,6 +481,40 @@ capture the acknowledge. Both paths are constrained to one ``clk`` period
 (1739 ps) from flop to flop, without clock latency and without a hold check,
 which leaves margin at any ``pclk`` up to the ``clk`` frequency. Only the
 inputs of the synchronizers are false paths.
+
+Untimed reset paths
+~~~~~~~~~~~~~~~~~~~
+
+The constraints time the release of every reset but not its assertion. The
+reset pins at the top level, the inputs of the synchronizers and the clear of
+``u_apb_alive`` are false paths, and the recovery and removal checks cover
+only the release. The bridge relies on three assertion paths being short,
+and we take these as assumptions of the design:
+
+- The core reset reaches ``eng_ack`` and the flops that feed the answer
+  registers (``eng_state``, ``eng_result`` and ``eng_fail``) within much
+  less than one ``pclk`` period of each other. A core reset that leaves a
+  mix in the answer registers then leaves a runt on ``eng_ack`` shorter than
+  a ``pclk`` period, which the two samples reject.
+- The path from ``presetn`` through the clear of ``u_apb_alive`` and the
+  clear of ``eng_open`` to the input of ``u_core_sync`` ends before the first
+  ``pclk`` edge after ``presetn`` is released. At the top level that edge
+  comes at least two ``pclk`` periods after ``presetn`` asserts. A longer
+  path lets ``u_core_sync`` pass a stale ready, and the APB side could then
+  start a new access, and change the payload, while the engine still runs
+  the old one.
+- The path from the ``rst_n`` pin through ``u_core_rst_sync``, the buffered
+  core reset net and the clear of ``eng_open`` to the input of
+  ``u_core_sync`` is short against a ``pclk`` period. The window of the
+  register chapter (Resets) is counted from the end of this path, so its
+  length only moves the window.
+
+Each of them runs through a synchronizer flop, one buffered reset net and at
+most two more flops with their wires. The core reset net must meet the
+recovery check within one ``clk`` period, and the APB reset drives only the
+few flops of the APB side and ``u_apb_alive``, so in a laid-out block these
+paths take a small part of a ``pclk`` period at 100 MHz. No check measures
+them, and a faster ``pclk`` leaves less room.
 
 Constraints
 -----------

@@ -10,7 +10,10 @@ Clocks and resets
 -----------------
 
 Every port except APB is synchronous to ``clk``. APB is synchronous to
-``pclk``. The two clocks are unrelated.
+``pclk``. The two clocks are unrelated. ``pclk`` can run at any frequency up
+to that of ``clk`` and can be slower than ``clk`` by any factor, which only
+makes each access take longer. The constraints time the ``pclk`` side at
+100 MHz, so a faster ``pclk`` needs the block timed again at its period.
 
 ``rst_n`` (core) and ``presetn`` (APB) are active low, asserted
 asynchronously and released inside the block through two-flop reset
@@ -23,16 +26,15 @@ Core reset alone:
   zero. The egress timelines stop and every port is idle.
 - While the core is in reset, ``rx_tready``, ``tx_tvalid``, ``fo_valid``,
   ``fco_valid`` and ``irq`` are low, framer ingress beats and fast C&M
-  ingress bytes are ignored, and an APB access completes with ``pslverr``
-  high and ``prdata`` zero, in its first access cycle once the reset has
-  crossed to ``pclk`` (the register chapter gives the window under Resets).
+  ingress bytes are ignored, and APB accesses complete with ``pslverr``
+  high and ``prdata`` zero. The register chapter gives the rules for APB
+  accesses under Resets.
 - The core leaves reset on the second rising edge of ``clk`` after ``rst_n``
   rises. ``rx_tready`` is registered and rises one cycle later, and from that
   cycle framer and fast C&M inputs are taken as in normal operation.
 - The core then clears its RAMs. The register unit clears the per-flow
-  counters for 4096 cycles, and an APB access in that time completes with
-  ``pslverr`` high and ``prdata`` zero, the first access after reset
-  included. The table copies held in RAM are swept to zero in the first 512
+  counters for 4096 cycles, and APB accesses are refused in that time as in
+  reset. The table copies held in RAM are swept to zero in the first 512
   of those cycles, and the datapath treats every table word as zero
   meanwhile. The playout buffer clears its validity RAM for 32768 cycles and
   takes no packet until then, so received frames wait in the receive buffer
@@ -42,16 +44,36 @@ APB reset alone:
 
 - Only the ``pclk`` side of the APB bridge resets. Configuration, tables and
   counters are kept and traffic is not disturbed.
-- A core-side access already under way completes inside the core (a write
-  takes effect) and its answer is dropped. The first access after
-  ``presetn`` rises is answered with its own data.
-- An access that ``presetn`` cuts before the core has taken its request is
-  carried out once or not at all, with its own address and data.
-- The APB side cannot tell a core in reset from a core that has not yet seen
-  the end of the APB reset. If the core is in reset or clearing its counters
-  when ``presetn`` rises, the first access waits with ``pready`` low until the
-  core has finished clearing, and is then answered with its own data. Later
-  accesses follow the core reset rules above.
+- An access that the core has taken runs to its end inside the core (a write
+  takes effect) and its answer is dropped. An access that ``presetn`` cuts
+  before the core has taken its request runs once or not at all, with its
+  own address and data.
+- After ``presetn`` rises, the APB side holds the first access with
+  ``pready`` low until the core reports ready, which it does once it is out
+  of reset and past its counter clear, runs no access and has seen the end
+  of the APB reset. The APB side cannot tell a core in reset from a core
+  that has not yet seen the end of the APB reset, so in that time it refuses
+  only partial writes (register chapter, Access rules). The held access then
+  runs with its own data, and later accesses follow the core reset rules
+  above.
+- The hold takes a few cycles of each clock when the core is idle. When the
+  core is still running an access that the APB reset cut, the hold lasts
+  until that access ends, which for a COMMIT with GO is its validation
+  (register chapter, Commit). When the core is in reset or clearing its
+  counters, the hold lasts until the clear has ended.
+
+Both resets, as at power-up:
+
+- In either order, the core reset decides what happens in the core. An
+  access that the core had not taken when the core reset asserted never
+  runs, and one that it was still running is cut as under the core reset
+  alone.
+- After both resets are released, in either order, the first access waits
+  as after an APB reset alone until the core has finished its counter clear,
+  and then runs with its own data.
+- A core reset that asserts after the APB side has seen the core ready
+  following its own reset is a core reset alone, and accesses are refused
+  until the clear has ended.
 
 Ports
 -----

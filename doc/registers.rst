@@ -36,10 +36,13 @@ until all of them agree.
 Access rules
 ------------
 
-Every access takes the same path: the APB side hands the address and data to
-the core, and ``pready`` stays low until the core answers. An access completes
-with ``PSLVERR`` in these cases, and then changes nothing and returns zero read
-data:
+The APB side hands the address and data of every access to the core, and
+``pready`` stays low until the core answers. The one exception is a write
+with ``pstrb`` other than ``4'hF``, which the APB side refuses itself in its
+first access cycle, whatever the state of the core and also while it holds
+accesses after an APB reset. Such a write never reaches the core. An access
+completes with ``PSLVERR`` in these cases, and then changes nothing and
+returns zero read data:
 
 - a write with ``pstrb`` other than ``4'hF`` (registers and table words are
   written whole, there is no byte write);
@@ -1032,25 +1035,59 @@ event is lost to a read.
 Resets
 ------
 
-The core reset ``rst_n`` clears every register, both banks, the tables and
-all counters. After it is released the core clears the per-flow counter RAM
-for 4096 core cycles. While the core is in reset or clearing, every APB access
-completes at once with ``PSLVERR`` and zero read data, and an access that was
-waiting for the core when the core reset asserted completes the same way. The
-one exception is the first access after an APB reset, which waits for the core
-as described under the APB reset in the interface chapter. An access that the
-core had already answered when its reset asserted may also complete with its
-own answer.
+While the core is in reset or clearing its counters (interface chapter,
+Clocks and resets), every APB access completes with ``PSLVERR`` and zero
+read data, in its first access cycle once the reset has reached the APB side
+(below). An access that was waiting for the core when the core reset
+asserted completes the same way, unless the core had already answered it, in
+which case it may also complete with its own answer. The exception is the
+hold after an APB reset, in which an access waits for the core instead
+(interface chapter).
 
-The reset reaches the APB side through a two-flop synchronizer on ``pclk``.
-An access whose SETUP phase falls on one of the first two ``pclk`` edges after
-``rst_n`` asserts (three, if a synchronizer flop resolves late) still waits,
-and completes with ``PSLVERR`` and zero read data after at most three wait
-states, in its fourth access cycle at the latest.
+The core reset reaches the APB side as the core's ready (``eng_open``)
+falling at the input of the two-flop synchronizer ``u_core_sync`` on
+``pclk``. An access whose SETUP
+phase falls on one of the first two ``pclk`` edges after that point (three,
+if a synchronizer flop resolves late) still waits, and completes with
+``PSLVERR`` and zero read data after at most three wait states, in its
+fourth access cycle at the latest. An access that was already waiting
+completes on the fourth ``pclk`` edge after that point at the latest (the
+fifth, if a flop resolves late). Ready falls there a short time after the
+``rst_n`` pin asserts, behind the core reset synchronizer, the buffered core
+reset net and ``eng_open``. In a laid-out block this delay is a small part of
+a ``pclk`` period (implementation notes, Untimed reset paths), and in RTL
+simulation it is zero.
 
-The APB reset ``presetn`` resets only the APB side. An access already handed
-to the core finishes inside the core and its answer is discarded, and a
-commit started by it goes on. Configuration, banks, counters and the datapath
-do not notice the APB reset.
+Ready rises again two ``clk`` cycles after the counter clear has ended, or
+later if the APB side still holds the request of an access that the reset
+cut. An access whose SETUP phase falls on one of the first two ``pclk``
+edges after ready rises (three, if a synchronizer flop resolves late) is
+still refused, and a later one runs.
+
+The APB reset ``presetn`` leaves the core running, as given in the interface
+chapter. An access that the core has taken runs to its end there and its
+answer is discarded, so a COMMIT write that ``presetn`` cuts may or may not
+have run, and a commit that it started goes on. A repeated COMMIT is not
+harmless, because after a completed commit it makes the other bank active
+again, with the tables of the configuration before. Before it writes COMMIT
+again, software therefore reads STATUS of that link. The first access after
+an APB reset is held until the core has finished any access that the reset
+cut, so the read shows the outcome of the cut COMMIT:
+
+.. list-table::
+   :header-rows: 1
+
+   * - STATUS
+     - Cut COMMIT
+     - Software
+   * - BUSY set
+     - accepted, in progress
+     - waits for BUSY to fall and does not repeat it
+   * - BUSY clear, ACT_BANK not the bank active before the COMMIT
+     - completed
+     - does not repeat it
+   * - BUSY clear, ACT_BANK unchanged
+     - refused or never run
+     - repeats it
 
 The bridge between the two clocks is described in the implementation notes.
