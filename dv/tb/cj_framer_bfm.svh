@@ -202,7 +202,12 @@
       end
       care[8*y+:8] = 8'hFF;
       case (cls)
-        CLS_SYNC, CLS_HFN, CLS_BFN_LO, CLS_BFN_HI: bytes[8*y+:8] = src_bf[l][e][8*y+:8];
+        CLS_SYNC, CLS_HFN, CLS_BFN_LO, CLS_BFN_HI: begin
+          bytes[8*y+:8] = src_bf[l][e][8*y+:8];
+          // Egress synthesizes the header bytes from its label, so a flipped one comes out correct
+          if ((cls == CLS_HFN && e / 256 == fr_bad_hfn_hf[l]) || (cls == CLS_BFN_LO && e / 256 == fr_bad_bfn_hf[l]))
+            bytes[8*y+:8] ^= 8'h01;
+        end
         CLS_SCM: care[8*y+:8] = 8'h00;
         CLS_VSD, CLS_CTRL: begin
           // Hyperframes before the link went live carry no control bytes
@@ -250,6 +255,37 @@
   bit      fr_glitch[4];   // next beat carries a wrong offset
   bf_bytes_t fr_cur[4];                // basic frame being sent
 
+  // FRAMER RESTART AFTER A HYPERFRAME START
+  // The beat after X 0 of hyperframe fr_restart_hf breaks the sequence,
+  // fr_restart_fill more beats follow in order, and the next beat is X 0 of
+  // the hyperframe after it.
+  longint fr_restart_hf[4] = '{-1, -1, -1, -1};
+  int     fr_restart_fill[4];
+  int     fr_restart_step[4] = '{-1, -1, -1, -1};
+  longint fr_restart_at[4][$];   // cycle of each beat from the hyperframe start on
+
+  function automatic void restart_step(int l);
+    string what;
+    if (fr_restart_step[l] < 0) begin
+      if (fr_pos[l] != fr_restart_hf[l] * 256 || fr_off[l] != 0) return;
+      what = "hyperframe start";
+    end else if (fr_restart_step[l] == 0) begin
+      fr_glitch[l] = 1;
+      what = "break";
+    end else if (fr_restart_step[l] <= fr_restart_fill[l]) begin
+      what = "filler";
+    end else begin
+      fr_pos[l] = (fr_restart_hf[l] + 1) * 256 % POS_MOD;
+      fr_off[l] = 0;
+      fr_restart_hf[l] = -1;
+      what = "restart";
+    end
+    fr_restart_step[l]++;
+    fr_restart_at[l].push_back(longint'(cycle));
+    $display("framer %0d @%0d: %s, beat of BFN %0d HFN %0d X %0d with offset %0d", l, cycle, what, fr_pos[l] / 38400,
+             fr_pos[l] / 256 % 150, fr_pos[l] % 256, fr_off[l] ^ (fr_glitch[l] ? 8 : 0));
+  endfunction
+
   always @(posedge clk) begin
     for (int l = 0; l < 4; l++) begin
       fi_valid[l] <= 1'b0;
@@ -263,6 +299,7 @@
           bit [63:0] beat;
           longint p;
           beat = '0;
+          if (fr_restart_hf[l] >= 0) restart_step(l);
           p = fr_pos[l];
           fr_acc[l] -= longint'(bf_period_milli) * bb;
           fi_hfn[8*l+:8] <= 8'((p / 256) % 150);

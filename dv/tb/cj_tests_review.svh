@@ -1637,6 +1637,145 @@
     end
   endtask
 
+  // LOCK TWO CYCLES AFTER A BFN STEP
+  // T=8 with one-byte beats puts a framer beat in every cycle. The framer
+  // breaks the sequence on the beat after X 0 of hyperframe h - 1 and restarts
+  // at X 0 of h after fill more beats, and a commit for h moves the container
+  // and halves N_bf. The start of h - 1 steps the counted BFN, either at the
+  // HFN wrap or by taking back the correct BFN after a flip in h - 3.
+  localparam int DR95_WINDOW = 448;   // the source runs 255 basic frames ahead after the restart
+  localparam int DR95_LOST = 256;     // hyperframe h - 1 is played without data
+
+  // Core cycle of each ToD nanosecond value, to place the starts that TOD_NS captures
+  bit     dr95_tod_watch;
+  longint dr95_tod_cycle[int unsigned];
+  always @(posedge clk) if (dr95_tod_watch) dr95_tod_cycle[tod[31:0]] = longint'(cycle);
+
+  task automatic dr95_read_tod(output longint at, output longint label);
+    bit [31:0] ns;
+    bit [31:0] hf;
+    rd(lbase(0) + L_TOD_NS, ns);
+    rd(lbase(0) + L_TOD_HF, hf);
+    label = longint'(hf[19:0]);
+    at = dr95_tod_cycle.exists(ns) ? dr95_tod_cycle[ns] : -1;
+    if (at < 0) fail($sformatf("TOD_NS %0d was never on the tod port while the test watched it", ns));
+  endtask
+
+  task automatic test_dr95_lock(bit bfn_fix, int fill);
+    /*verilator no_inline_task*/
+    link_cfg next;
+    longint h = bfn_fix ? 158 : 151;   // BFN 1 HFN 8, or BFN 1 HFN 1 after the wrap
+    longint at;
+    longint label;
+    longint latency;
+    longint ahead;
+    bit [31:0] status;
+    bit [31:0] value;
+    int bfn_errors = bfn_fix ? 2 : 0;
+    bf_period_milli = 16000;
+    cfg[0].cwb = 1;
+    cfg[0].beat_bytes = 1;
+    cfg[0].default_map();
+    cfg[0].win = DR95_WINDOW;
+    cfg[0].delay = delay_cycles(80);
+    axc_flow(0, 0, 32, 0, 0, 0, 1);
+    fast_program = 1;
+    global_setup();
+    dr95_tod_watch = 1;
+    start_link(0, int'((h - 7) / 150), int'((h - 7) % 150));
+
+    next = new cfg[0];
+    next.nbf = 4;
+    next.axc_first[0] = 40;
+    program_link(0, next);
+    fast_program = 0;
+    if (fr_pos[0] / 256 >= h - 5) begin
+      fail($sformatf("pending bank written only at hyperframe %0d", fr_pos[0] / 256));
+      return;
+    end
+    if (bfn_fix) fr_bad_bfn_hf[0] = h - 3;
+    fr_restart_fill[0] = fill;
+    fr_restart_hf[0] = h - 1;
+    for (int k = 0; k < cfg[0].nbf; k++) axc_gone[0][((h - 1) * 256 + k) * 32] = 1;
+    allow_gaps_link[0] = 1;
+    mdl_watch_first[0][0] = -1;
+    mdl_watch_from[0] = h * 256;
+
+    // EGR_HF is more than ceil(D/256) + 1 hyperframes before h
+    while (fr_pos[0] / 256 != h - 5 || fr_pos[0] % 256 < 16) @(posedge clk);
+    bank_expect(next, h);
+    wr(lbase(0) + L_COMMIT, 32'h8000_0000 | 32'((h % 150) << 16) | 32'(h / 150));
+    read_status(0, status);
+    if (status[2] || !status[0]) fail($sformatf("link 0 commit at hyperframe %0d not accepted, STATUS 0x%08x", h, status));
+    rd(lbase(0) + L_EGR_HF, value);
+    $display("link 0: commit for hyperframe %0d (BFN %0d HFN %0d) at EGR_HF %0d", h, h / 150, h % 150, value[19:0]);
+
+    // A start without a restart gives the delay from its beat to the ToD capture
+    while (fr_pos[0] / 256 != h - 2 || fr_pos[0] % 256 < 16) @(posedge clk);
+    dr95_read_tod(at, label);
+    latency = at - src_time[0][(h - 2) * 256];
+    link_counter(0, LEV_TRK_BFN_ERR, value);
+    $display("link 0: start of BFN %0d HFN %0d captured %0d cycles after its beat, TOD_HF %0d, TRK_BFN_ERR %0d",
+             (h - 2) / 150, (h - 2) % 150, latency, label, value);
+    if (label != (bfn_fix ? h - 2 - 150 : h - 2)) fail($sformatf("TOD_HF %0d at hyperframe %0d", label, h - 2));
+    if (value != bfn_errors / 2) fail($sformatf("TRK_BFN_ERR %0d before the restart, expected %0d", value, bfn_errors / 2));
+
+    // The restart beats and the start the tracker took with them
+    while (fr_restart_hf[0] >= 0) @(posedge clk);
+    while (fr_pos[0] % 256 < 16) @(posedge clk);
+    if (fr_restart_at[0].size() != fill + 3 || fr_restart_at[0][$] - fr_restart_at[0][0] != fill + 2) begin
+      fail($sformatf("framer restart took %0d beats over %0d cycles", fr_restart_at[0].size(),
+                     fr_restart_at[0][$] - fr_restart_at[0][0]));
+    end
+    dr95_read_tod(at, label);
+    read_status(0, status);
+    $display("link 0: lock %0d cycles after the start of BFN %0d HFN %0d, captured as the beat of cycle %0d, TOD_HF %0d, h %0d",
+             fr_restart_at[0][$] - fr_restart_at[0][0], (h - 1) / 150, (h - 1) % 150, at - latency, label, h);
+    $display("link 0: STATUS 0x%03x in hyperframe h, BUSY %0d, ACT_BANK %0d, ING_BANK %0d", status[10:0], status[0],
+             status[1], status[9]);
+    if (label != h) fail($sformatf("TOD_HF %0d after the lock, expected h %0d", label, h));
+    if (at - latency != fr_restart_at[0][$]) fail($sformatf("start captured for the beat of cycle %0d, the lock beat was at %0d",
+                                                        at - latency, fr_restart_at[0][$]));
+    if (!status[0]) fail("commit no longer busy in hyperframe h");
+    if (status[9] == status[1]) fail($sformatf("tracker on the active bank %0d in hyperframe h", status[1]));
+
+    wait_commit_done(0, 4000);
+    bank_fold(next);
+    run_hyperframes(0, 2);
+    freeze_far_end();
+    dr95_tod_watch = 0;
+
+    // The source runs ahead of the egress by the basic frames it skipped
+    ahead = longint'(256) * bf_period_milli / 1000 - (fill + 2);
+    $display("link 0: %0d egress basic frames compared, delay %0d..%0d cycles, source %0d cycles ahead after the restart",
+             eg_compared[0], delay_min[0], delay_max[0], ahead);
+    if (eg_compared[0] < 1024) fail($sformatf("link 0: only %0d egress basic frames compared", eg_compared[0]));
+    if (delay_max[0] - delay_min[0] < ahead || delay_max[0] - delay_min[0] > ahead + 3) begin
+      fail($sformatf("link 0: egress delay %0d..%0d cycles", delay_min[0], delay_max[0]));
+    end
+    $display("link 0 flow 0: %0d packets sent, %0d received, %0d sequence numbers skipped, first packet from h at HFN %0d X %0d",
+             mdl_pkts[0][0], rx_all_pkts[0][0], mdl_seq_skipped[0][0], mdl_watch_first[0][0] / 256 % 150,
+             mdl_watch_first[0][0] % 256);
+    if (mdl_watch_first[0][0] != h * 256) fail("no packet of the new bank at X 0 of h");
+    if (mdl_seq_skipped[0][0] > 1) fail($sformatf("%0d sequence numbers skipped at the restart", mdl_seq_skipped[0][0]));
+
+    expect_link_counter(0, LEV_TRK_RESYNC, 1, "TRK_RESYNC");
+    expect_link_counter(0, LEV_TRK_BFN_ERR, bfn_errors, "TRK_BFN_ERR");
+    expect_link_counter(0, LEV_TRK_HFN_ERR, 0, "TRK_HFN_ERR");
+    expect_link_counter(0, LEV_BLD_UNDERRUN, 0, "BLD_UNDERRUN");
+    expect_link_counter(0, LEV_CMT_REFUSED, 0, "CMT_REFUSED");
+    expect_link_counter(0, LEV_PKT_NOPAGE, 0, "PKT_NOPAGE");
+    check_flow_counters(0, 0, DR95_LOST);
+    expect_flow_counter(0, 0, FEV_TX_PKTS, mdl_pkts[0][0], "TX_PKTS");
+    expect_flow_counter(0, 0, FEV_TX_DROP, 0, "TX_DROP");
+    expect_flow_counter(0, 0, FEV_RX_PKTS, rx_all_pkts[0][0], "RX_PKTS");
+    for (int p = 0; p < 2; p++) begin
+      expect_port_counter(p, PEV_RX_BAD_HDR, 0, "RX_BAD_HDR");
+      expect_port_counter(p, PEV_RX_UNKNOWN, 0, "RX_UNKNOWN");
+      expect_port_counter(p, PEV_TX_FRAMES, tx_frames[p], "TX_FRAMES");
+    end
+  endtask
+
   task automatic run_test_review(string name, output bit found);
     /*verilator no_inline_task*/
     found = 1;
@@ -1663,6 +1802,10 @@
       "dr64_both_ports": test_dr64_both_ports();
       "dr64_four_links": test_dr64_four_links();
       "resync_grid_load": test_resync_grid_load();
+      "dr95_lock_hfn_wrap": test_dr95_lock(0, 0);
+      "dr95_lock_bfn_fix": test_dr95_lock(1, 0);
+      "dr95_lock_hfn_wrap_late": test_dr95_lock(0, 1);
+      "dr95_lock_bfn_fix_late": test_dr95_lock(1, 1);
       default: found = 0;
     endcase
   endtask
