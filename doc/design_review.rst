@@ -1174,9 +1174,13 @@ against the RTL.
        tracker's bank decision at that beat uses a base registered from the
        BFN one cycle older, 150 hyperframes lower. With ``h`` at the lock's
        hyperframe the switch is missed there and made at the next
-       hyperframe start. Found by reading, not run.
+       hyperframe start. Found by reading and then reproduced.
      - low
      - Not fixed. It needs beats on three cycles in a row from a framer
        that restarts right after a hyperframe start, and ``h`` within one
        BFN of the lock. It is a known limit.
-     - No test
+     - ``dr95_lock_hfn_wrap`` and ``dr95_lock_bfn_fix`` fail as described
+       (known issues): ING_BANK stays on the active bank in ``h``, whose 32
+       packets leave in the old N_bf and play as zeros.
+       ``dr95_lock_hfn_wrap_late`` and ``dr95_lock_bfn_fix_late`` lock one
+       cycle later and pass

@@ -653,6 +653,20 @@ above. The feature text says where a test belongs to ``make test-long``.
        packet, the egress and the counters match the model, which takes the
        old bank before h and the new one from h
      - ``commit_edge``
+   * - Tracker lock two cycles after a hyperframe start that steps the
+       counted BFN, at T=8 with one-byte beats in every cycle. The step is
+       the HFN wrap from 149 to 0, or the correct BFN taken back after a
+       flipped BFN byte two hyperframes earlier. The framer breaks the
+       sequence on the next beat and restarts at X 0 of h on the beat after,
+       and a live commit for h moves the container and halves N_bf. The
+       tests read the label and ToD capture cycle of the lock, ING_BANK in
+       h, the tracker counters and the flow and port counters, and check
+       every packet and the egress against the model, old bank before h and
+       new bank from h. The two tests that restart one beat later must pass,
+       and the other two fail as design review row 95 predicts (known
+       issues)
+     - ``dr95_lock_hfn_wrap``, ``dr95_lock_bfn_fix``,
+       ``dr95_lock_hfn_wrap_late``, ``dr95_lock_bfn_fix_late``
    * - Core reset asserted 1 to 60 core cycles after the SETUP edge of a
        read of ID, a read of SCRATCH and a write of SCRATCH, one reset per
        offset. Each access ends with its own data (or completion) or with

@@ -328,7 +328,7 @@ of `.ci/run` on eight cores, on an earlier tree with fewer tests, took
   the counted BFN decides its bank against a label 150 hyperframes lower,
   so a commit whose `h` is that hyperframe switches one hyperframe late.
   It needs beats on three cycles in a row from a framer that restarts right
-  after a hyperframe start, and it was found by reading, not run.
+  after a hyperframe start (`dr95_lock_hfn_wrap`, `dr95_lock_bfn_fix`).
 - Seven units are laid out. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`,
   `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` and `cj_reg` have no layout, and
   `cj_hdlc_egr` meets WC setup after routing by only +3.8 ps.
