@@ -146,6 +146,7 @@ module cj_reg #(
   wire eng_open_rst_n;
   reg  init_done;
   reg  eng_armed;
+  reg  eng_req_seen;  // eng_req high on the previous edge
 
   cj_sync #(
       .WIDTH(1)
@@ -510,14 +511,18 @@ module cj_reg #(
   end
 
   // ACCESS ENGINE
-  // One access at a time. A request is taken on a high eng_req after the
-  // engine has seen it low, so neither a reset nor a request that stays high
-  // can start an access twice. The answer is held high on eng_ack until the
-  // request falls.
+  // One access at a time. A request is taken once eng_req has been high on
+  // two edges in a row after the engine has seen it low, so neither a reset
+  // nor a request that stays high can start an access twice. An APB reset
+  // just after the pclk edge that raises apb_req leaves a runt that
+  // u_req_sync can pass for one edge, over a payload that may mix old and
+  // new bits, and the second sample drops it. The answer is held high on
+  // eng_ack until the request falls.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eng_state     <= E_IDLE;
       eng_armed     <= 1'b0;
+      eng_req_seen  <= 1'b0;
       eng_ack       <= 1'b0;
       eng_write     <= 1'b0;
       eng_addr      <= 18'd0;
@@ -541,17 +546,18 @@ module cj_reg #(
       fc_rd_req     <= 1'b0;
       cm_go         <= 4'd0;
     end else begin
-      tbl_we_q  <= 1'b0;
-      tbl_re_q  <= 1'b0;
-      cnt_rd_en <= 1'b0;
-      fc_rd_req <= 1'b0;
-      cm_go     <= 4'd0;
+      eng_req_seen <= eng_req;
+      tbl_we_q     <= 1'b0;
+      tbl_re_q     <= 1'b0;
+      cnt_rd_en    <= 1'b0;
+      fc_rd_req    <= 1'b0;
+      cm_go        <= 4'd0;
 
       case (eng_state)
         E_IDLE: begin
           if (init_done && !eng_req) begin
             eng_armed <= 1'b1;
-          end else if (init_done && eng_armed) begin
+          end else if (init_done && eng_armed && eng_req_seen) begin
             eng_armed <= 1'b0;
             eng_write <= apb_req_write;
             eng_addr  <= apb_req_addr;

@@ -71,6 +71,9 @@ module cj_reg_sva (
   a_take_armed :
   assert property (@(posedge clk) disable iff (!rst_n)
       eng_state == E_DEC && $past(eng_state) == E_IDLE |-> $past(eng_armed && eng_req && init_done));
+  a_take_on_two_samples :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_state == E_DEC && $past(eng_state) == E_IDLE |-> $past(eng_req) && $past(eng_req, 2));
   a_armed_idle :
   assert property (@(posedge clk) disable iff (!rst_n) eng_armed |-> eng_state == E_IDLE && !eng_ack);
   a_armed_after_low :
