@@ -29,10 +29,14 @@ module tb_apb_core;
   // Core reset this long after the clk edge that raises eng_ack, 0 for none
   int unsigned runt_ps = 0;
 
+  // APB reset this long after the pclk edge that raises apb_req, 0 for none
+  int unsigned req_runt_ps = 0;
+
   initial begin
     void'($value$plusargs("PCLK_PS=%d", pclk_ps));
     void'($value$plusargs("CLK_PS=%d", clk_ps));
     void'($value$plusargs("RUNT_PS=%d", runt_ps));
+    void'($value$plusargs("REQ_RUNT_PS=%d", req_runt_ps));
   end
 
   // The runt test moves clk against pclk by lengthening one low phase
@@ -209,6 +213,16 @@ module tb_apb_core;
     if (dut.u_apb.apb_wait && dut.u_apb.apb_ack_p) ack_edges++;
   end
 
+  // Requests taken by the engine (E_DEC lasts one cycle) and clk edges with
+  // eng_req high
+  int takes = 0;
+  int req_edges = 0;
+
+  always @(posedge clk) begin
+    if (dut.eng_state == 3'd1) takes++;
+    if (dut.eng_req) req_edges++;
+  end
+
   // APB MASTER
   int          errors = 0;
   logic [31:0] last_rdata;
@@ -363,10 +377,12 @@ module tb_apb_core;
   // eng_ack. In a zero-delay simulation the answer registers capture the
   // whole new word, so the bench forces what a reset racing that edge can
   // leave there: the upper half of the new word over the lower half of the
-  // last answer (ID). A register read is answered six to seven clk periods
+  // last answer (ID). A register read is answered seven to eight clk periods
   // after its SETUP edge, so the runt can span a pclk edge only at a clock
-  // ratio that puts one there, such as pclk 11000 ps with clk 1740 ps. Each
-  // read first moves clk by RUNT_STEP_PS against pclk.
+  // ratio that puts one there, such as pclk 13000 ps with clk 1740 ps. Each
+  // read first moves clk by RUNT_STEP_PS against pclk and starts on the first
+  // pclk edge of the common period of both clocks, so the sweep visits every
+  // phase once whatever the latency of the accesses before it.
   localparam int RUNT_STEP_PS = 20;
 
   logic [31:0] runt_word;
@@ -378,6 +394,7 @@ module tb_apb_core;
     xfer(1'b0, A_ID, 32'd0, 1'b0);
     clk_shift_ps += RUNT_STEP_PS;
     repeat (4) @(posedge pclk);
+    phase_align();
     fork
       begin
         @(posedge dut.eng_ack);
@@ -418,6 +435,83 @@ module tb_apb_core;
     $display("  acknowledge seen on one pclk edge at %0d phases", runts);
     $display("  %0d answered, %0d failed", answered, failed);
     if (runts == 0) fail("no phase put the runt on a pclk edge");
+  endtask
+
+  // Write of SCRATCH with an APB reset req_runt_ps after the pclk edge that
+  // raises apb_req. The payload registers capture the whole new word here, so
+  // the bench forces what a reset racing that edge can leave there: the upper
+  // half of the new word over the lower half of the old one. The phases are
+  // swept as for the acknowledge runt, so a clk edge falls at every point of
+  // the runt. The write must run not at all or with its own word.
+  logic [31:0] mixed_word;
+
+  task automatic write_with_req_runt(input int phase, inout int runts, inout int taken,
+                                     inout int lost);
+    logic [31:0] old_word = 32'hA5A5_0000 | phase;
+    logic [31:0] new_word = 32'h5A5A_FF00 | phase;
+    int takes_before;
+    int req_edges_before;
+    int cut_takes;
+    int cut_req_edges;
+
+    mixed_word = {new_word[31:16], old_word[15:0]};
+    xfer(1'b1, A_SCRATCH, old_word, 1'b0);
+    if (last_err) fail($sformatf("phase %0d: write of the old word refused", phase));
+    clk_shift_ps += RUNT_STEP_PS;
+    repeat (4) @(posedge pclk);
+    phase_align();
+
+    takes_before = takes;
+    req_edges_before = req_edges;
+    fork
+      begin
+        @(posedge dut.u_apb.apb_wait);
+        force dut.u_apb.apb_wdata_q = mixed_word;
+        #(req_runt_ps);
+        presetn <= 1'b0;
+      end
+    join_none
+    setup(1'b1, A_SCRATCH, new_word);
+    wait (!presetn);
+    @(negedge pclk);
+    psel    = 1'b0;
+    penable = 1'b0;
+
+    // Long enough for a take on the last edge that can show the runt
+    repeat (3) @(posedge pclk);
+    repeat (8) @(posedge clk);
+    cut_takes = takes - takes_before;
+    cut_req_edges = req_edges - req_edges_before;
+    release dut.u_apb.apb_wdata_q;
+    presetn <= 1'b1;
+
+    xfer(1'b0, A_SCRATCH, 32'd0, 1'b0);
+    if (last_err) fail($sformatf("phase %0d: first read after the APB reset failed", phase));
+    if (cut_req_edges == 1) runts++;
+    else if (cut_req_edges > 1)
+      fail($sformatf("phase %0d: request seen on %0d clk edges, not a runt", phase, cut_req_edges));
+    if (cut_takes > 1) fail($sformatf("phase %0d: cut write taken %0d times", phase, cut_takes));
+    if (cut_takes != 0) taken++;
+    else lost++;
+    if (last_rdata == mixed_word)
+      fail($sformatf("phase %0d: cut write of 0x%08x ran with the mixed word 0x%08x", phase, new_word,
+                     last_rdata));
+    else if (last_rdata != (cut_takes != 0 ? new_word : old_word))
+      fail($sformatf("phase %0d: SCRATCH 0x%08x after %0d takes of the cut write of 0x%08x (old 0x%08x)",
+                     phase, last_rdata, cut_takes, new_word, old_word));
+  endtask
+
+  task automatic run_req_runt();
+    int phases = clk_ps / RUNT_STEP_PS;
+    int runts = 0;
+    int taken = 0;
+    int lost = 0;
+    $display("write of SCRATCH with an APB reset %0d ps after the request rises, %0d clk phases", req_runt_ps,
+             phases);
+    for (int phase = 0; phase < phases; phase++) write_with_req_runt(phase, runts, taken, lost);
+    $display("  request seen on one clk edge at %0d phases", runts);
+    $display("  %0d taken, %0d not run", taken, lost);
+    if (runts == 0) fail("no phase passed the runt to eng_req");
   endtask
 
   // Wait until the commit of link 0 is over and return its active bank
@@ -539,13 +633,14 @@ module tb_apb_core;
 
   initial begin
     $display("pclk %0d ps, clk %0d ps, late bit %s", pclk_ps, clk_ps, late_bit);
-    if (runt_ps != 0) begin
+    if (runt_ps != 0 || req_runt_ps != 0) begin
       repeat (4) @(posedge pclk);
       presetn <= 1'b1;
       rst_n   <= 1'b1;
       xfer(1'b0, A_ID, 32'd0, 1'b0);
       if (last_err || last_rdata != ID_VALUE) fail("first read of ID after power-up");
-      run_ack_runt();
+      if (runt_ps != 0) run_ack_runt();
+      if (req_runt_ps != 0) run_req_runt();
     end else begin
       run_all();
     end
