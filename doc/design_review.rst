@@ -1155,7 +1155,7 @@ against the RTL.
        runt is seen on one edge at most, so the access ends with PSLVERR and
        zero data. The bound checker holds the rule.
      - ``unit_apb_ack_runt`` (core reset 100 ps after the acknowledge
-       rises, over 87 clk phases at pclk 11000 ps, with a mixed word forced
+       rises, over 87 clk phases at pclk 13000 ps, with a mixed word forced
        into the answer registers)
    * - 94
      - T/8 = 1, B = 56, a commit with ``h`` = 6 whose BUSY rises at or up
@@ -1188,3 +1188,19 @@ against the RTL.
        that restarts right after a hyperframe start, and ``h`` within one
        BFN of the lock. It is a known limit.
      - No test
+   * - 96
+     - ``presetn`` asserts within about 100 ps of the pclk edge that raises
+       ``apb_req``. The payload registers can capture a mix of the old and
+       the new payload, and the request is a runt that ``u_req_sync`` can
+       pass for one clk edge. The engine took a request on one high sample
+       of ``eng_req``, so it ran the cut access once with the mixed payload,
+       which can hit another register, such as a COMMIT with GO.
+     - medium
+     - The engine takes a request only when ``eng_req`` has been high on two
+       clk edges in a row, which adds one clk cycle to every access. A runt
+       is seen on one edge at most and is dropped, so the cut access runs
+       not at all or with its own payload. The bound checker holds the
+       rule.
+     - ``unit_apb_req_runt`` (APB reset 100 ps after the request rises,
+       over 87 clk phases at pclk 10000 ps, with a mixed payload forced),
+       ``a_take_on_two_samples``

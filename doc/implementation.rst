@@ -311,11 +311,11 @@ An access runs in four steps:
 1. The APB side takes a transfer in its SETUP phase. It starts the access when
    it sees ready high and the acknowledge low, and then writes the payload and
    raises ``apb_req`` on the same edge.
-2. The engine takes a request when it sees ``apb_req`` high while it is armed,
-   which means that it has seen ``apb_req`` low since the last request it took
-   and since its counter clear ended. It copies the payload and executes the
-   access. On the last edge it writes ``eng_rdata`` and ``eng_err`` and raises
-   ``eng_ack``.
+2. The engine takes a request once it has seen ``apb_req`` high on two
+   ``clk`` edges in a row while it is armed, which means that it has seen
+   ``apb_req`` low since the last request it took and since its counter clear
+   ended. It copies the payload and executes the access. On the last edge it
+   writes ``eng_rdata`` and ``eng_err`` and raises ``eng_ack``.
 3. The APB side captures the answer once it has seen the acknowledge high on
    two ``pclk`` edges in a row, drives ``pready`` in the next cycle and
    lowers ``apb_req``.
@@ -378,20 +378,28 @@ the engine:
   the synchronizer captured. Either way it runs once at most, with its own
   payload.
 
+The engine waits for the second sample because an APB reset that asserts
+just after the ``pclk`` edge that raises ``apb_req`` leaves a runt request
+over payload registers that can hold a mix of old and new bits, and
+``u_req_sync`` passes such a runt on one ``clk`` edge at most. The second
+sample adds one ``clk`` cycle to every access.
+
 ``u_apb_alive`` is cleared by ``presetn`` and clears ``eng_open``
 asynchronously, so ready is low before the APB side leaves reset whatever the
 clock ratio. ``eng_open`` is set again only when ``apb_alive`` (the second
 synchronizer of ``u_req_sync``) is high, the clear has ended, the engine is
 armed and idle, and ``eng_req`` is low. A request raised before the APB reset
 reaches ``eng_req`` no later than the second ``clk`` edge after the reset
-asserts and is taken on the third at the latest. ``eng_open`` can rise no
-earlier than the fifth edge (two through ``u_apb_alive`` after the release,
-two through ``u_req_sync`` and one for the flop itself). At that point the
-engine is either busy with the old request or will never see it, so the APB
-side cannot start a new access, and change the payload, while the old one is
-still open. One extra edge of delay on either synchronizer leaves a margin of
-at least one edge. This count relies on the APB reset lasting at least one
-``pclk`` period, which ``cj_rst_sync`` guarantees at the top level.
+asserts and is taken on the third at the latest. The second sample does not
+move this bound, which is set by the last edge that can show the request.
+``eng_open`` can rise no earlier than the fifth edge (two through
+``u_apb_alive`` after the release, two through ``u_req_sync`` and one for the
+flop itself). At that point the engine is either busy with the old request or
+will never see it, so the APB side cannot start a new access, and change the
+payload, while the old one is still open. One extra edge of delay on either
+synchronizer leaves a margin of at least one edge. This count relies on the
+APB reset lasting at least one ``pclk`` period, which ``cj_rst_sync``
+guarantees at the top level.
 
 After its reset the APB side holds every access (``pready`` low, nothing
 refused except partial writes) until it has seen ready high, and it starts

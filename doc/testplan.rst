@@ -757,6 +757,13 @@ above. The feature text says where a test belongs to ``make test-long``.
        some phases, and every read ending with PSLVERR and zero or its own
        data, never the mixed word
      - ``unit_apb_ack_runt``
+   * - APB bridge with the access engine of ``cj_reg`` and an APB reset
+       100 ps after the pclk edge that raises ``apb_req``, over 87 phases of
+       ``clk`` against ``pclk``, with a mix of the old and the new payload
+       forced into the payload registers: the runt seen on ``eng_req`` on one
+       clk edge at some phases, and the cut write of SCRATCH running not at
+       all or with its own word, never the mixed word
+     - ``unit_apb_req_runt``
    * - Pipelined playout writer at line rate with the reader running,
        back-to-back duplicates, reset in mid-packet
      - ``unit_pob``, ``unit_pob_rate64``, ``unit_pob_rate256``,
