@@ -388,11 +388,16 @@
   // Egress comparison stops when the far end is frozen at the end of a test
   bit eg_compare = 1;
 
+  // Egress basic frames kept by label for the hyperframes a test marks
+  bit        eg_tap_hf[4][longint];
+  bf_bytes_t eg_tapped[4][longint];
+
   task automatic check_bf(int l, longint e, bf_bytes_t got);
     bf_bytes_t bytes;
     bf_bytes_t care;
     bit known;
     int x = int'(e % 256);
+    if (eg_tap_hf[l].exists(e / 256)) eg_tapped[l][e] = got;
     expect_bf(l, e, bytes, care, known);
     for (int y = 0; y < cfg[l].cwb; y++) begin
       if (cfg[l].map_cls[x] == CLS_SCM && y >= cfg[l].map_y0[x] && y <= cfg[l].map_y1[x]) begin

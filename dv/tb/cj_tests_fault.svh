@@ -437,6 +437,204 @@
     end
   endtask
 
+  // SHORT VSD AND CTRL_AXC PACKETS
+  // A control frame with the header of a looped one, moved back by hf_back hyperframes, queued at the receive port
+  function automatic void ctrl_frame_put(byte unsigned looped[$], int hf_back, int seq, byte unsigned payload[$],
+                                         output byte unsigned frame[$]);
+    eth_frame_t queued;
+    int pad;
+    frame.delete();
+    for (int i = 0; i < 25; i++) frame.push_back(looped[i]);
+    frame[16] = {1'b0, 7'(seq >> 24)};
+    frame[17] = 8'(seq >> 16);
+    frame[18] = 8'(seq >> 8);
+    frame[19] = 8'(seq);
+    frame[20] = 8'((frame[20] + 150 - hf_back) % 150);
+    foreach (payload[i]) frame.push_back(payload[i]);
+    pad = (frame.size() < 60) ? 60 - frame.size() : 0;
+    frame[23] = 8'(pad);
+    repeat (pad + 4) frame.push_back(8'h00);
+    put_fcs(frame);
+    queued.data = frame;
+    queued.due = longint'(cycle);
+    queued.tuser = 1'b0;
+    rx_err_q[0].push_back(queued);
+    rx_err_kind_q[0].push_back(RXE_NONE);
+  endfunction
+
+  // Control bytes of one class that link 0 played for a source hyperframe
+  function automatic bit tapped_ctrl_bytes(int cls, longint hf, ref byte unsigned bytes[$]);
+    longint first = ((hf + cfg[0].lag) % HF_MOD) * 256;
+    for (int x = 0; x < 256; x++) begin
+      if (cfg[0].map_cls[x] != cls) continue;
+      if (!eg_tapped[0].exists(first + x)) return 0;
+      for (int y = cfg[0].map_y0[x]; y <= cfg[0].map_y1[x]; y++) bytes.push_back(eg_tapped[0][first+x][8*y+:8]);
+    end
+    return 1;
+  endfunction
+
+  // One letter per played byte: s short packet, p stale pattern, z zero, d source data, x other
+  function automatic string byte_origins(byte unsigned played[$], byte unsigned short_part[$], byte unsigned stale[$],
+                                         byte unsigned source[$]);
+    string origins = "";
+    foreach (played[i]) begin
+      if (i < short_part.size() && played[i] == short_part[i]) origins = {origins, "s"};
+      else if (i < stale.size() && played[i] == stale[i]) origins = {origins, "p"};
+      else if (played[i] == 0) origins = {origins, "z"};
+      else if (i < source.size() && played[i] == source[i]) origins = {origins, "d"};
+      else origins = {origins, "x"};
+    end
+    return origins;
+  endfunction
+
+  function automatic string hex_bytes(byte unsigned bytes[$]);
+    string text = "";
+    foreach (bytes[i]) text = {text, $sformatf("%02x", bytes[i])};
+    return text;
+  endfunction
+
+  // VSD and Ctrl_AxC with V 64. Packet short_seq of each flow is taken off the
+  // loop and replaced by a 16-byte packet, which must count as a bad header
+  // and leave its hyperframe lost. Two late full-length copies of another
+  // pattern go just ahead of it, so both staging buffers hold known bytes.
+  // Packet short_seq + 1 is sent again by hand at full length as the control.
+  task automatic test_rx_vsd_short();
+    /*verilator no_inline_task*/
+    int short_seq = 3;
+    int short_bytes = 16;
+    int caught = 0;
+    int codes[6] = '{FEV_RX_PKTS, FEV_SEQ_GAP, FEV_OOO, FEV_LATE, FEV_EARLY, FEV_DUP};
+    string names[6] = '{"RX_PKTS", "SEQ_GAP", "OOO", "LATE", "EARLY", "DUP"};
+    longint short_hf[2] = '{-1, -1};
+    longint control_hf[2] = '{-1, -1};
+    longint last_hf = 0;
+    byte unsigned short_payload[2][$];
+    byte unsigned stale_payload[2][$];
+    byte unsigned short_source[2][$];
+    byte unsigned control_source[2][$];
+    bit [31:0] lost_before[2];
+    bit [31:0] value;
+    bf_period_milli = 40000;
+    cfg[0].default_map();
+    ctrl_map(cfg[0], 16, 4, 20, 4, 4);
+    cfg[0].delay = delay_cycles(32);
+    axc_flow(0, 0, 32, 0, 0, 0, 1);
+    for (int k = 0; k < 2; k++) begin
+      for (int i = 0; i < short_bytes; i++) short_payload[k].push_back(8'(8'h10 + 8'h40 * k + i));
+      for (int i = 0; i < cfg[0].vbytes[32+k]; i++) stale_payload[k].push_back(8'(8'h80 + 8'h40 * k + i));
+    end
+    $display("link 0: V %0d bytes of VSD and %0d of Ctrl_AxC per hyperframe", cfg[0].vbytes[32], cfg[0].vbytes[33]);
+    if (cfg[0].vbytes[32] != 64 || cfg[0].vbytes[33] != 64) fail("map does not give V 64 to both control flows");
+    global_setup();
+    start_link(0, 0, 0);
+
+    // Hyperframes before the link went live are lost before any packet is replaced
+    run_hyperframes(0, 3);
+    for (int k = 0; k < 2; k++) flow_counter(0, 32 + k, FEV_LOST, lost_before[k]);
+    $display("LOST before the replaced packets: VSD %0d, Ctrl_AxC %0d", lost_before[0], lost_before[1]);
+    expect_port_counter(0, PEV_RX_BAD_HDR, 0, "RX_BAD_HDR");
+
+    // Replace packets short_seq and short_seq + 1 of both flows on the loop
+    for (int wait_cycles = 0; wait_cycles < 100000 && caught < 4; wait_cycles++) begin
+      @(posedge clk);
+      for (int q = loop_q[0].size() - 1; q >= 0; q--) begin
+        byte unsigned looped[$] = loop_q[0][q].data;
+        byte unsigned frame[$];
+        byte unsigned payload[$];
+        int f;
+        int k;
+        int seq;
+        longint p;
+        if (roe_link(looped) != 0 || looped.size() < 25 || looped[14][5:0] != 0) continue;
+        f = local_flow(0, looped[15] & 8'h3F);
+        if (f != 32 && f != 33) continue;
+        k = f - 32;
+        seq = {looped[16] & 8'h7F, looped[17], looped[18], looped[19]};
+        if (seq != short_seq && seq != short_seq + 1) continue;
+        loop_q[0].delete(q);
+        p = source_pos(0, looped[20], 0);
+        if (p < 0) begin
+          fail($sformatf("flow %0d sequence %0d has no source hyperframe", f, seq));
+          continue;
+        end
+        if (seq == short_seq) begin
+          short_hf[k] = p / 256;
+          void'(ctrl_bytes(0, (f == 32) ? CLS_VSD : CLS_CTRL, short_hf[k], short_source[k]));
+          note_dropped(looped);
+          for (int c = 0; c < 2; c++) begin
+            ctrl_frame_put(looped, 3, seq - 3, stale_payload[k], frame);
+            model_rx(0, frame);
+          end
+          ctrl_frame_put(looped, 0, seq, short_payload[k], frame);
+          $display("flow %0d: hyperframe %0d sent as a %0d-byte frame with %0d payload bytes %02x.., behind two late copies with %0d bytes %02x..",
+                   f, short_hf[k], frame.size(), short_bytes, short_payload[k][0], stale_payload[k].size(), stale_payload[k][0]);
+        end else begin
+          control_hf[k] = p / 256;
+          for (int i = 25; i < 25 + cfg[0].vbytes[f]; i++) payload.push_back(looped[i]);
+          control_source[k] = payload;
+          ctrl_frame_put(looped, 0, seq, payload, frame);
+          model_rx(0, frame);
+          $display("flow %0d: hyperframe %0d sent by hand as a %0d-byte frame", f, control_hf[k], frame.size());
+        end
+        eg_tap_hf[0][(p / 256 + cfg[0].lag) % HF_MOD] = 1;
+        if (p / 256 > last_hf) last_hf = p / 256;
+        caught++;
+      end
+    end
+    if (caught < 4) fail($sformatf("%0d of the 4 control packets to replace were seen on the loop", caught));
+
+    // Run until egress has played the last replaced hyperframe
+    for (int wait_cycles = 0; wait_cycles < 100000 && eg_pos[0] / 256 <= last_hf + cfg[0].lag; wait_cycles++) @(posedge clk);
+    run_hyperframes(0, 1);
+    freeze_far_end();
+    check_link(0, 1024);
+    check_flow_counters(0, 0, 0);
+
+    port_counter(0, PEV_RX_BAD_HDR, value);
+    $display("port 0 RX_BAD_HDR %0d, expected 2", value);
+    if (value != 2) fail($sformatf("RX_BAD_HDR %0d after two short control packets, expected 2", value));
+    for (int k = 0; k < 2; k++) begin
+      int f = 32 + k;
+      int cls = (f == 32) ? CLS_VSD : CLS_CTRL;
+      int expected[6] = '{rx_all_pkts[0][f], exp_gap[0][f], exp_ooo[0][f], 2, 0, 0};
+      byte unsigned played[$];
+      string origins;
+      for (int i = 0; i < 6; i++) begin
+        flow_counter(0, f, codes[i], value);
+        $display("flow %0d %s %0d, expected %0d", f, names[i], value, expected[i]);
+        if (value != expected[i]) fail($sformatf("flow %0d %s counter %0d, expected %0d", f, names[i], value, expected[i]));
+      end
+      flow_counter(0, f, FEV_LOST, value);
+      $display("flow %0d LOST %0d, expected %0d", f, value, lost_before[k] + 1);
+      if (value != lost_before[k] + 1) fail($sformatf("flow %0d LOST %0d, expected %0d", f, value, lost_before[k] + 1));
+
+      // The short packet's hyperframe plays as lost
+      if (short_hf[k] < 0 || !tapped_ctrl_bytes(cls, short_hf[k], played)) begin
+        fail($sformatf("flow %0d: egress of the short packet's hyperframe not seen", f));
+        continue;
+      end
+      origins = byte_origins(played, short_payload[k], stale_payload[k], short_source[k]);
+      $display("flow %0d hyperframe %0d played %s", f, short_hf[k], hex_bytes(played));
+      $display("flow %0d hyperframe %0d origins %s", f, short_hf[k], origins);
+      foreach (played[i]) begin
+        if (played[i] != 0) begin
+          fail($sformatf("flow %0d: hyperframe %0d of the short packet played byte %0d as %02x, expected zeros (origins %s)",
+                         f, short_hf[k], i, played[i], origins));
+          break;
+        end
+      end
+
+      // The packet sent by hand at full length plays as sent
+      played.delete();
+      if (control_hf[k] < 0 || !tapped_ctrl_bytes(cls, control_hf[k], played)) begin
+        fail($sformatf("flow %0d: egress of the hand-made full packet's hyperframe not seen", f));
+        continue;
+      end
+      $display("flow %0d hyperframe %0d played %s", f, control_hf[k], hex_bytes(played));
+      if (played != control_source[k]) fail($sformatf("flow %0d: hyperframe %0d of the hand-made full packet not played as sent", f, control_hf[k]));
+    end
+  endtask
+
   // PLAYOUT WINDOW EDGES
   // Flow 0 carries one basic frame per packet, so sequence n is position 256 + n.
   // Packets are pulled away from their natural arrival in steps of 10 cycles.
@@ -1034,6 +1232,7 @@
       "port_fail_fcm": test_port_fail_fcm();
       "eth_err": test_eth_err(0);
       "eth_err_malformed": test_eth_err(1);
+      "rx_vsd_short": test_rx_vsd_short();
       "window_late": test_window("late");
       "window_early": test_window("early");
       "window_dup": test_window("dup");
