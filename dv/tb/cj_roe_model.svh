@@ -12,6 +12,7 @@
   bit     scm_sync_lost[4];
   bit     scm_in_faulty[4];    // segments belong to a faulty directed frame
   frame_t scm_faulty_body[4];
+  longint scm_rx_seq[4][$];    // slow C&M sequence numbers in arrival order
   int     fcm_tx_idx[4];
   int     fcm_tx_skipped[4];   // expected fast C&M frames that never reached the wire
   int     fcm_tx_seen[4];
@@ -528,6 +529,7 @@
     if (f < 0) return;
     seq = {d[16] & 8'h7F, d[17], d[18], d[19]};
     rx_pkts[l][f]++;
+    if (f == 34) scm_rx_seq[l].push_back(seq);
     if (rx_high[l][f] >= 0) begin
       ahead = (seq - rx_high[l][f] + (64'd1 << 31)) % (64'd1 << 31);
       if (ahead == 0 || ahead >= (64'd1 << 30)) begin

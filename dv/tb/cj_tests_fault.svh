@@ -586,19 +586,38 @@
     expect_flow_counter(0, 33, FEV_DUP, 0, "DUP");
   endtask
 
+  // Arrivals of a frame's segments after its first one whose number does not
+  // follow the number that arrived just before
+  function automatic int scm_breaks(int l, longint first, int segments);
+    int count = 0;
+    bit seen = 0;
+    foreach (scm_rx_seq[l][k]) begin
+      longint number = scm_rx_seq[l][k];
+      if (number < first || number >= first + segments) continue;
+      if (seen && (k == 0 || scm_rx_seq[l][k-1] != number - 1)) count++;
+      seen = 1;
+    end
+    return count;
+  endfunction
+
   // SLOW C&M AT THE FULL MAP WITH 40 US OF REORDERING
   // The map puts the HDLC line near 450 Mb/s, so one late frame leaves the
   // line side thousands of bytes behind and the window short of places. A
   // segment with no place then forces the drop of the frame at the head, and
   // a window with neither an E nor a later F loses the held part of the next
   // frame as well. Each drop counts once and loses at least the frame at the
-  // head, and late segments count as repeats.
+  // head, and late segments count as repeats. Segments of a lost frame that
+  // arrive out of order while reassembly waits for a first segment count once
+  // more for each break in their run, so the bound on HDO_REASM adds the
+  // breaks seen at the input.
   task automatic test_scm_fast();
     /*verilator no_inline_task*/
     int sizes[] = '{64, 1500, 200, 999, 65, 1200, 128, 1499, 777, 64};
     int matched;
     int missing = 0;
     int missing_segments = 0;
+    int breaks = 0;
+    longint first;
     bit [31:0] drops;
     bit [31:0] repeats;
     bf_period_milli = 40000;
@@ -631,18 +650,23 @@
     expect_link_counter(0, LEV_HDI_FRAMES, sizes.size(), "HDI_FRAMES");
 
     // Frames missing at the line against the drops and repeats
+    first = cfg[0].flow_seq[34];
     foreach (sizes[i]) begin
+      int segments = ((scm_sent_bits[0][i] + 7) / 8 + cfg[0].pcm - 1) / cfg[0].pcm;
       if (!scm_got[0].exists(i)) begin
         missing++;
+        missing_segments += segments;
+        breaks += scm_breaks(0, first, segments);
         $display("link 0: frame %0d of %0d bits missing", i, scm_sent_bits[0][i]);
-        missing_segments += ((scm_sent_bits[0][i] + 7) / 8 + cfg[0].pcm - 1) / cfg[0].pcm;
       end
+      first += segments;
     end
     link_counter(0, LEV_HDO_REASM, drops);
     link_counter(0, LEV_HDO_DUP, repeats);
-    $display("link 0: %0d frames missing, HDO_REASM %0d, HDO_DUP %0d", missing, drops, repeats);
-    if (int'(drops) > missing || (missing > 0 && drops == 0)) begin
-      fail($sformatf("%0d frames missing with HDO_REASM %0d", missing, drops));
+    $display("link 0: %0d frames missing, %0d breaks in the arrival of their segments, HDO_REASM %0d, HDO_DUP %0d",
+             missing, breaks, drops, repeats);
+    if (int'(drops) > missing + breaks || (missing > 0 && drops == 0)) begin
+      fail($sformatf("%0d frames missing and %0d breaks with HDO_REASM %0d", missing, breaks, drops));
     end
     if (int'(repeats) > missing_segments) begin
       fail($sformatf("HDO_DUP %0d above the %0d segments of the missing frames", repeats, missing_segments));
