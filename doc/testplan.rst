@@ -454,7 +454,10 @@ side keeps a credit in bits, gains 25e9/575e6 bits per core cycle and holds
 of preamble and gap. Its receive side starts a looped frame only when the
 previous frame and its gap would have left a 25 Gb/s line, and then sends
 the frame at one beat per cycle. Backpressure, delay variation, reordering,
-loss, duplication and port failures act on top of the pacing. A test can ask
+loss, duplication and port failures act on top of the pacing. The pacing
+queues the frames that a delay draw bunches, so ``load_jitter`` draws up to
+21000 cycles and fails if a frame waits more than 2000 cycles for the receive
+line, which keeps the delay variation at the port within 40 us. A test can ask
 for a port at the beat rate (36.8 Gb/s) with ``+MAC_BEAT_RATE``, which only
 ``regs_rx_overflow`` does, because its bounds need both ports delivering back
 to back.

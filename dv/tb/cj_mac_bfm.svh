@@ -31,6 +31,7 @@
   int           ready_pct[2] = '{100, 100};
   longint       tx_bytes[2];
   int           rx_frames_in[2];
+  longint       rx_wait_max[2];        // longest wait of a due frame for its receive line
   longint       rx_bytes_in[2];
   bit           mark_gone_on_drop = 0;   // a dropped AxC packet is expected as zeros at egress
 
@@ -351,6 +352,7 @@
       end else if (!rx_busy[p] && !rx_hold && rx_line_free && loop_q[p].size() > 0 &&
                    loop_q[p][0].due <= longint'(cycle)) begin
         rx_cur[p] = loop_q[p].pop_front();
+        if (longint'(cycle) - rx_cur[p].due > rx_wait_max[p]) rx_wait_max[p] = longint'(cycle) - rx_cur[p].due;
         rx_credit[p] -= line_units(rx_cur[p].data.size() + LINE_WIRE_BYTES);
         rx_cur_err[p] = RXE_NONE;
         rx_idx[p] = 0;

@@ -276,6 +276,9 @@
 
   // RANDOM LINK CONFIGURATION
   int ld_jitter = 0;                  // largest extra network delay, cycles
+  // The receive line queues the frames that the drawn delays bunch, so the
+  // draw leaves this much of ld_jitter to that wait and the test checks it
+  localparam int LD_RX_WAIT = 2000;
   int ld_scm_frames[4];
   bit ld_short_port[2];               // the port carries slow C&M as its only non-AxC flow
   int ld_draws_refused;
@@ -1748,7 +1751,7 @@
     ld_lat_on = 1;
     ld_lat_plan();
     ld_jitter_roe_only = 1;
-    loop_jitter = ld_hold ? 0 : ld_jitter;
+    loop_jitter = ld_hold ? 0 : imax(0, ld_jitter - LD_RX_WAIT);
     global_setup();
 
     // A configuration the model refuses is committed up to its first refusal,
@@ -1816,6 +1819,15 @@
     freeze_far_end();
 
     if (ld_figures) print_figures(span);
+    if (loop_jitter > 0) begin
+      for (int p = 0; p < 2; p++) begin
+        $display("port %0d: longest wait of a frame for the receive line %0d cycles", p, rx_wait_max[p]);
+        if (rx_wait_max[p] > LD_RX_WAIT) begin
+          fail($sformatf("port %0d: a frame waited %0d cycles for the receive line, above the %0d left to it",
+                         p, rx_wait_max[p], LD_RX_WAIT));
+        end
+      end
+    end
     print_latency();
     if (ld_lat_on) print_tx_held();
     for (int l = 0; l < ld_links; l++) begin
