@@ -150,7 +150,7 @@ such a test in CI.
 | Latency of the interface chapter's placement example | missed, worst 389 cycles, 41 of 406 packets above 200 | two links on port 0, two 1,200-bit containers each at N_bf 10, 1,529-byte VSD segments, GUARD 200 | `load_example_n10`, `make test` |
 | Latency of that example at the GUARD of the rule, with frames the port gap check accepts | missed, worst 309 cycles, 31 of 406 packets above 200 | as above, GUARD 142, 1,229-byte VSD segments and 1,218-byte fast C&M frames | `load_example_n10_short`, `make test-long` |
 | Latency of random loads placed by the rule | met, worst 82 and 109 cycles (seed 1), 53 to 145 over seeds 1 to 12 | random configurations, aligned framers, GUARD from the close times | `load_rand_s1`, `make test`; seeds 2 to 12 of `make test-long` |
-| Latency, other loads | met, worst 47 to 163 cycles | loads with delay variation, a 40 us hold, both ports per link, control segments and method 1 blocks | `load_jitter`, `load_burst`, `load_cross`, `load_segments`, `load_m1_blocks`, `make test` |
+| Latency, other loads | met, worst 47 to 168 cycles | loads with delay variation, a 40 us hold, both ports per link, control segments and method 1 blocks | `load_jitter`, `load_burst`, `load_cross`, `load_segments`, `load_m1_blocks`, `make test` |
 | Playout writer period at 64, 256 and 1,500-byte packets | 16.9, 40.4 and 198.9 cycles against port intervals of 20.6, 55.9 and 284.8 | unit bench, packets queued at once, reader running | `unit_pob_rate*`, `make test` |
 | Coverage: 90 % of lines and branches, every cover point | met, lowest unit 97.6 % of lines (sch) and 96.6 % of branches (hdlc), 85 of 86 cover points hit, `c_lev_fco_crc` waived | every test of `dv/tests.txt` | `make coverage` |
 | Formal proofs | 7 of 7 pass in 96 s with five jobs, the play-fresh property of the playout window is not in the target | reduced sizes and depths of the formal chapter | `make formal` |
@@ -166,7 +166,7 @@ such a test in CI.
 | Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met for seven units at full size, with recovery and removal read for `cj_trk` and `cj_prs_rxq` only. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`, `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` (apart from `cj_prs_rxq`) and `cj_reg` have no layout (Layouts below) | full size, one `config.mk` and SDC | `make pnr`, `make -C syn layout-summary-<unit>` |
 | Netlist from X leaves reset with every control output known | met for each unit netlist of an earlier RTL, with the other units as RTL, and for the `cj_hdlc_egr` netlist in its own bench. Not run on the netlists of this tree. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim` |
 | Netlist passes a top-level test | `loopback` passed with a `cj_prs` netlist of an earlier RTL in the block and the other units as RTL, slow C&M and AxC bit-exact. Not run on the `cj_prs` netlist of this tree. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
-| CI time: all six stages in half an hour | not measured on this tree. `make test` took 2,024 s on six cores (8,813 s of processor) on a tree that differs from this one only by the two-sample APB acknowledge, and `make test` there failed, so formal and mutants did not run. No run on two cores | clean clone, empty HOME, `taskset -c 2-7` | `.ci/run` |
+| CI time: all six stages in half an hour | not measured on this tree. `make test` took 2,024 s on six cores (8,813 s of processor) on a tree with the RTL of this one, before the testbench fixes of `scm_fast` and `load_jitter`, which failed there, so formal and mutants did not run. No run on two cores | clean clone, empty HOME, `taskset -c 2-7` | `.ci/run` |
 
 ### Synthesis and timing
 
@@ -176,9 +176,8 @@ the buffering pass of `make timing` (fanout limit 16, no wires), and areas
 include the macros. A unit built alone carries a 30 % input and output
 budget on every port. The `cj_link` netlist is of RTL `29e7026` and `cj_sch`
 and `cj_prs` of `3c09dc8`, and their files are unchanged in this tree. The
-`cj_reg` netlist is of `17c1f9d`, whose APB bridge also takes the answer
-only after two samples of the acknowledge (one more flop), which this tree
-does not have. Clocks are ideal, so the removal and hold figures
+`cj_reg` netlist is of `17c1f9d`, and its files are unchanged in this tree
+as well. Clocks are ideal, so the removal and hold figures
 leave out the clock tree, and hold is repaired only in a layout.
 
 | Unit | Cells | Area (um2) | WC setup slack at 1739 ps | Failing endpoints | Recovery WC | Removal WC / BC | Hold BC, unrepaired | Make target |
@@ -308,18 +307,6 @@ of `.ci/run` on eight cores, on an earlier tree with fewer tests, took
   netlist checks have not been run on the four netlists of this tree, and
   the loopback test ran on a `cj_prs` netlist from before the clearing sweep
   of its tables, with the other units of RTL `4f89591`.
-- The APB bridge takes the answer on the first sample of the acknowledge.
-  A core reset within about 100 ps of the clk edge that raises it can leave
-  a runt that `u_core_sync` captures over answer registers holding a mix of
-  old and new bits, and the access then returns that word without PSLVERR.
-  Taking the answer after two samples mends it, but with that rule
-  `scm_fast` and `load_jitter` failed for a reason not yet found.
-- An access whose SETUP phase comes on one of the first three pclk edges
-  after `rst_n` asserts can wait up to four cycles before it ends with
-  PSLVERR, where the register chapter says it is refused in its first
-  access cycle. The interleavings table of the implementation notes gives
-  the APB reset outcome for an access that the engine has taken when a
-  later core reset cuts it, where the core reset outcome applies.
 - The layouts of `cj_cwd`, `cj_fcm_egr`, `cj_hdlc_ing`, `cj_fcm_ing` and
   `cj_hdlc_egr` were summarized before the summary read recovery and
   removal, and have not been laid out again, so the release of reset is not
