@@ -1042,7 +1042,10 @@ Two changes were read by a reviewer who had only the requirements and the
 documents: an AxC packet open at a bank change is discarded with its
 sequence number used, and the APB bridge became a four-phase handshake in
 which a reset can only lower a level. Rows 86 and 87 were then checked
-against the RTL.
+against the RTL. The bridge with both two-sample rules was read again in
+the same way, and its RTL by a second reviewer (rows 96 to 99). A reading
+of every RAM and flop array for words used before they are written found
+row 100.
 
 .. list-table::
    :header-rows: 1
@@ -1208,3 +1211,55 @@ against the RTL.
      - ``unit_apb_req_runt`` (APB reset 100 ps after the request rises,
        over 87 clk phases at pclk 10000 ps, with a mixed payload forced),
        ``a_take_on_two_samples``
+   * - 97
+     - ``rst_n`` asserts within 900 ps before a pclk edge. The register
+       chapter counted the window in which an access still waits from the
+       ``rst_n`` pin, but ready falls at the bridge only after the reset
+       synchronizer, the buffered reset net and ``eng_open``, so the access
+       could end one cycle later than the chapter said.
+     - low
+     - The register chapter counts the window from the fall of ready at the
+       input of ``u_core_sync``. The implementation notes list the reset
+       assertion paths that the bridge assumes short, because no check
+       times them.
+     - ``apb_reset_edges`` (window in RTL, where the delay is zero). No run
+       measures the assertion paths
+   * - 98
+     - Power-up with both resets, and a pclk far below clk. The interface
+       chapter said the first access after a core reset is refused and the
+       first after an APB reset waits, without the outcome of both, and the
+       supported pclk range and a lower bound on pclk were given only in
+       the implementation notes. A COMMIT cut by an APB reset left software
+       no way to know whether to repeat it, and a repeat after a completed
+       commit swaps the banks back.
+     - low
+     - The interface chapter gives the outcome of both resets and the pclk
+       range once, without a lower bound, which the mechanism does not
+       need. The register chapter gives the STATUS reading that decides
+       whether to repeat a cut COMMIT, and when a partial write is refused.
+     - ``unit_apb`` (both resets in either order). The pclk range and the
+       STATUS rule have no test of their own
+   * - 99
+     - The bridge benches swept only the APB reset first with the core reset
+       up to 6 clk periods later, less than one pclk period, and ran the
+       answer runt at one clock ratio.
+     - low
+     - The sweep covers both orders, 0 to 700 clk periods apart, across a
+       COMMIT-like execution and the acknowledge crossing, at four clock
+       ratios, and fails if a case never cut an access.
+     - ``unit_apb``, ``unit_apb_near_clk``, ``unit_apb_slow_core``,
+       ``unit_apb_fast_pclk``
+   * - 100
+     - VSD flow with V 64 and K_hf 1, and a far end that sends a correctly
+       addressed VSD packet with a 16-byte payload. The demapper checks the
+       payload length of AxC packets only, and the playout writer copies the
+       configured 64 bytes from its staging buffer, so bytes 16 to 63 of the
+       slot hold the bytes of an earlier packet (after a reset, power-up
+       values) and are played as valid. The same holds for Ctrl_AxC.
+     - medium
+     - Not fixed. The intended rule is that a VSD or Ctrl_AxC packet whose
+       payload is not the configured length counts RX_BAD_HDR and is
+       dropped, as an AxC packet is. The parser's length check then needs
+       the control flows' lengths. It is a known limit.
+     - ``rx_vsd_short`` fails as described (known issue): RX_BAD_HDR 0, the
+       16 packet bytes and 48 stale bytes played on both flows

@@ -753,11 +753,15 @@ above. The feature text says where a test belongs to ``make test-long``.
        ``load_b40``, ``load_segments``
    * - Counters of tracker byte errors and of each kind of bad RoE header
      - ``regs_cnt_events``
-   * - APB bridge at three clock ratios with back-to-back transfers, wait
-       states, and each reset and both together swept over every point of an
-       access, the core reset 0 to 6 clk periods after the APB reset, against
-       a model of the core side
-     - ``unit_apb``, ``unit_apb_slow_core``, ``unit_apb_fast_pclk``
+   * - APB bridge at four clock ratios (pclk 100 MHz against clk 575 MHz
+       and 137 MHz, pclk 541 MHz against clk 575 MHz, and pclk 575 MHz
+       against clk 100 MHz, outside the supported range) with back-to-back
+       transfers, wait states, and each reset and both together swept over
+       every point of an access, in either order and 0 to 700 clk periods
+       apart, for a read, a write and a write that runs like a COMMIT,
+       against a model of the core side
+     - ``unit_apb``, ``unit_apb_slow_core``, ``unit_apb_near_clk``,
+       ``unit_apb_fast_pclk``
    * - APB bridge with one bit of each synchronized pair (acknowledge and
        ready, request and APB reset) captured one edge after the other, by a
        bench copy of ``cj_sync`` with an extra flop on the chosen bit, under
