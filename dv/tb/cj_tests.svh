@@ -344,11 +344,15 @@
     rd(R_SCRATCH, data);
     if (data != 32'hCAFE_0001) fail($sformatf("SCRATCH read 0x%08x", data));
 
+    // Frames still in flight when slow C&M stops are played in the
+    // hyperframes after, so every frame sent must arrive
     run_hyperframes(0, 2);
+    scm_enable[0] = 0;
+    run_hyperframes(0, 3);
     begin
       int matched = check_scm(0);
       $display("link 0: %0d HDLC frames matched of %0d sent", matched, scm_sent[0].size());
-      if (matched < scm_sent[0].size() - 3) fail("HDLC frames lost across the APB reset");
+      if (matched != scm_sent[0].size()) fail("HDLC frames lost across the APB reset");
     end
     freeze_far_end();
     check_link(0, 512);
