@@ -142,7 +142,7 @@ such a test in CI.
 |---|---|---|---|
 | Throughput: no drop and no underrun over four hyperframes | met, 9.101 to 9.328 Gb/s of AxC payload per link over 149,334 cycles | N_bf 28 (263-byte payloads), slow C&M, 40 us of delay variation | `load_jitter`, `make test` |
 | Throughput with every control flow | met, 9.085 to 9.328 Gb/s per link, flow counters as the model expects | N_bf 28, slow C&M, 640 bytes of VSD and Ctrl_AxC per hyperframe, fast C&M frames up to 500 bytes | `load_full`, `load_full_stagger`, `make test` |
-| Playout delay: every sample at its ingress position plus the delay | met, every egress sample at its label, delay 29,058 cycles against 29,049 programmed on every link with 1 cycle of variation | N_bf 28, 40 us of variation, 0.8 % loss and 0.8 % duplication | `load_jitter`, `make test` |
+| Playout delay: every sample at its ingress position plus the delay | met, every egress sample at its label, delay 29,058 cycles against 29,049 programmed on every link with 1 cycle of variation | N_bf 28, 40 us of variation (up to 21,000 cycles of network delay and 2,000 of receive line wait), 0.8 % loss and 0.8 % duplication | `load_jitter`, `make test` |
 | Playout after a 40 us hold | met, 572 egress basic frames per link compared, RX_OVERFLOW 0 | one 10 Gb/s link per port, every frame held 40 us and released at line rate | `load_burst`, `make test` |
 | Latency within the fill time plus 200 cycles | met, worst 185 cycles, none of 2,277 packets per port above 200 | N_bf 28, every control flow, placement rule of the register chapter, GUARD 193 | `load_full_stagger`, `make test` |
 | Latency with long control frames | met, worst 185 and 177 cycles | as above with 1,529-byte VSD segments and 1,518-byte fast C&M frames | `load_full_long`, `make test` |
@@ -150,7 +150,7 @@ such a test in CI.
 | Latency of the interface chapter's placement example | missed, worst 389 cycles, 41 of 406 packets above 200 | two links on port 0, two 1,200-bit containers each at N_bf 10, 1,529-byte VSD segments, GUARD 200 | `load_example_n10`, `make test` |
 | Latency of that example at the GUARD of the rule, with frames the port gap check accepts | missed, worst 309 cycles, 31 of 406 packets above 200 | as above, GUARD 142, 1,229-byte VSD segments and 1,218-byte fast C&M frames | `load_example_n10_short`, `make test-long` |
 | Latency of random loads placed by the rule | met, worst 82 and 109 cycles (seed 1), 53 to 145 over seeds 1 to 12 | random configurations, aligned framers, GUARD from the close times | `load_rand_s1`, `make test`; seeds 2 to 12 of `make test-long` |
-| Latency, other loads | met, worst 47 to 168 cycles | loads with delay variation, a 40 us hold, both ports per link, control segments and method 1 blocks | `load_jitter`, `load_burst`, `load_cross`, `load_segments`, `load_m1_blocks`, `make test` |
+| Latency, other loads | met, worst 47 to 167 cycles | loads with delay variation, a 40 us hold, both ports per link, control segments and method 1 blocks | `load_jitter`, `load_burst`, `load_cross`, `load_segments`, `load_m1_blocks`, `make test` |
 | Playout writer period at 64, 256 and 1,500-byte packets | 16.9, 40.4 and 198.9 cycles against port intervals of 20.6, 55.9 and 284.8 | unit bench, packets queued at once, reader running | `unit_pob_rate*`, `make test` |
 | Coverage: 90 % of lines and branches, every cover point | met, lowest unit 97.6 % of lines (sch) and 96.6 % of branches (hdlc), 85 of 86 cover points hit, `c_lev_fco_crc` waived | every test of `dv/tests.txt` | `make coverage` |
 | Formal proofs | 7 of 7 pass in 96 s with five jobs, the play-fresh property of the playout window is not in the target | reduced sizes and depths of the formal chapter | `make formal` |
@@ -163,8 +163,8 @@ such a test in CI.
 | Target | Figure | Configuration | Measured by |
 |---|---|---|---|
 | Synthesis and timing at 575 MHz with no negative slack | met for the block, +50.0 ps, and unit by unit, worst +59.1 ps (`cj_link`), with recovery and removal met at WC and BC (below) | WC corner, after buffering | `make synth`, `make timing`, `make -C syn timing-top-hier` |
-| Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met for seven units at full size, with recovery and removal read for `cj_trk` and `cj_prs_rxq` only. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`, `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` (apart from `cj_prs_rxq`) and `cj_reg` have no layout (Layouts below) | full size, one `config.mk` and SDC | `make pnr`, `make -C syn layout-summary-<unit>` |
-| Netlist from X leaves reset with every control output known | met for each unit netlist of an earlier RTL, with the other units as RTL, and for the `cj_hdlc_egr` netlist in its own bench. Not run on the netlists of this tree. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim` |
+| Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met for seven units at full size, recovery and removal included. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`, `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` (apart from `cj_prs_rxq`) and `cj_reg` have no layout (Layouts below) | full size, one `config.mk` and SDC | `make pnr`, `make -C syn layout-summary-<unit>` |
+| Netlist from X leaves reset with every control output known | met for the `cj_reg` netlist of this tree and for the `cj_link`, `cj_sch` and `cj_prs` netlists of an earlier RTL, each with the other units as RTL, and for the `cj_hdlc_egr` netlist in its own bench. Not run on the `cj_link`, `cj_sch` and `cj_prs` netlists of this tree. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim` |
 | Netlist passes a top-level test | `loopback` passed with a `cj_prs` netlist of an earlier RTL in the block and the other units as RTL, slow C&M and AxC bit-exact. Not run on the `cj_prs` netlist of this tree. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
 | CI time: all six stages in half an hour | not measured on this tree. `make test` took 2,024 s on six cores (8,813 s of processor) on a tree with the RTL of this one, before the testbench fixes of `scm_fast` and `load_jitter`, which failed there, so formal and mutants did not run. No run on two cores | clean clone, empty HOME, `taskset -c 2-7` | `.ci/run` |
 
@@ -176,16 +176,16 @@ the buffering pass of `make timing` (fanout limit 16, no wires), and areas
 include the macros. A unit built alone carries a 30 % input and output
 budget on every port. The `cj_link` netlist is of RTL `29e7026` and `cj_sch`
 and `cj_prs` of `3c09dc8`, and their files are unchanged in this tree. The
-`cj_reg` netlist is of `17c1f9d`, and its files are unchanged in this tree
-as well. Clocks are ideal, so the removal and hold figures
-leave out the clock tree, and hold is repaired only in a layout.
+`cj_reg` netlist is of `9d6e3f4`, the RTL of this tree. Clocks are ideal, so
+the removal and hold figures leave out the clock tree, and hold is repaired
+only in a layout.
 
 | Unit | Cells | Area (um2) | WC setup slack at 1739 ps | Failing endpoints | Recovery WC | Removal WC / BC | Hold BC, unrepaired | Make target |
 |---|---|---|---|---|---|---|---|---|
 | `cj_link` (four in the block) | 543,259 | 142,194 | +59.1 ps | 0 | +945.4 ps | +65.3 / +49.8 ps | -10.6 ps | `make -C syn timing-cj_link` |
 | `cj_sch` | 374,393 | 51,988 | +61.5 ps | 0 | +920.4 ps | +84.7 / +59.1 ps | -0.5 ps | `make -C syn timing-cj_sch` |
 | `cj_prs` | 309,689 | 54,840 | +434.7 ps | 0 | +963.1 ps | +81.1 / +57.3 ps | -8.7 ps | `make -C syn timing-cj_prs` |
-| `cj_reg` | 159,548 | 27,074 | +447.3 ps (`pclk` +1,483.3 ps) | 0 | +980.9 ps | +9.1 / +20.3 ps | -8.7 ps | `make -C syn timing-cj_reg` |
+| `cj_reg` | 161,435 | 27,205 | +447.3 ps (`pclk` +1,483.5 ps) | 0 | +980.9 ps | +9.1 / +20.3 ps | -8.7 ps | `make -C syn timing-cj_reg` |
 
 The `pclk` figure of `cj_reg` is that of the bridge answer paths (`eng_rdata`
 to `apb_rdata_q`) under their 1739 ps maximum delay.
@@ -199,7 +199,11 @@ block has 3,013,693 cells and 702,265 um2, and its WC setup slack is
 dispatcher (`u_prs/g_port[*].u_disp/of_rd`) through the fast C&M count into
 `fe_used` of `cj_fcm_egr` in a link, 42 levels. The release of the core
 reset meets recovery at WC by +1,372.1 ps and removal by +62.3 ps at WC and
-+22.7 ps at BC, and hold at BC before any repair is -10.6 ps.
++22.7 ps at BC, and hold at BC before any repair is -10.6 ps. These block
+figures were taken with the `cj_reg` netlist of `17c1f9d`, which differs
+from this tree only in the request sample of the APB bridge (one flop and
+the take condition of the engine's idle state), and the block has not been
+assembled again with the netlist above.
 
 ### Layouts
 
@@ -208,22 +212,18 @@ SDC. Hold is repaired with a 20 ps margin, and the hold buffer cap of the
 resizer is lifted (`syn/hold_buffers.tcl`), because a unit laid out alone
 gets hold chains on every registered input against the ideal-clock input
 delay. Every signal net is routed with no router DRC violation, every port
-has both delays, and the summary of each passes. `cj_trk` and `cj_prs_rxq`
-were laid out from the files of this tree, and their summaries include
-recovery and removal. The other five are of RTL whose files are unchanged in
-this tree, but their layouts were summarized before the summary read
-recovery and removal, and they have not been laid out again since, so those
-two checks are not read for them.
+has both delays, and the summary of each passes, recovery and removal
+included. Every unit was laid out from the files of this tree.
 
 | Unit | Cells (synthesis / laid out) | Area (um2) | WC setup / BC setup | WC hold / BC hold | Recovery WC / BC | Removal WC / BC |
 |---|---|---|---|---|---|---|
 | `cj_trk` | 3,879 / 24,673 | 4,748 | +309.6 / +826.9 ps | +37.4 / +20.6 ps | +665.9 / +940.6 ps | +63.2 / +35.4 ps |
 | `cj_prs_rxq` | 42,149 / 42,343 | 7,022 | +134.0 / +473.8 ps | +75.9 / +8.5 ps | +637.1 / +915.3 ps | +128.3 / +57.0 ps |
-| `cj_cwd` | 5,799 / 18,537 | 3,076 | +193.6 / +713.5 ps | +65.9 / +13.3 ps | not read | not read |
-| `cj_fcm_egr` | 5,665 / 17,683 | 2,937 | +70.6 / +651.2 ps | +71.5 / +26.6 ps | not read | not read |
-| `cj_hdlc_ing` | 8,820 / 25,322 | 3,949 | +145.1 / +777.1 ps | +71.3 / +16.3 ps | not read | not read |
-| `cj_fcm_ing` | 8,878 / 28,672 | 5,111 | +62.6 / +693.1 ps | +71.6 / +24.3 ps | not read | not read |
-| `cj_hdlc_egr` | 26,432 / 84,617 | 16,684 | +3.8 / +350.6 ps | +74.8 / +21.3 ps | not read | not read |
+| `cj_cwd` | 5,799 / 18,537 | 3,076 | +193.6 / +713.5 ps | +65.9 / +13.3 ps | +787.1 / +999.1 ps | +98.5 / +58.5 ps |
+| `cj_fcm_egr` | 5,665 / 17,683 | 2,937 | +70.6 / +651.2 ps | +71.5 / +26.6 ps | +893.8 / +1,056.5 ps | +86.1 / +37.7 ps |
+| `cj_hdlc_ing` | 8,820 / 25,322 | 3,949 | +145.1 / +777.1 ps | +71.3 / +16.3 ps | +771.1 / +983.5 ps | +116.6 / +58.2 ps |
+| `cj_fcm_ing` | 8,878 / 28,672 | 5,111 | +62.6 / +693.1 ps | +71.6 / +24.3 ps | +891.0 / +1,054.8 ps | +107.0 / +54.0 ps |
+| `cj_hdlc_egr` | 26,432 / 84,617 | 16,684 | +3.8 / +350.6 ps | +74.8 / +21.3 ps | +482.9 / +860.6 ps | +261.8 / +110.6 ps |
 
 No unit has been laid out at a reduced size, because the unit benches fix
 the full size, so no test would run at the reduced one.
@@ -308,14 +308,10 @@ of `.ci/run` on eight cores, on an earlier tree with fewer tests, took
 - The block is synthesized unit by unit. The assembled block netlist is
   too large to simulate here, so the
   netlist checks run on one unit netlist at a time with the other units as
-  RTL, where an unknown crossing into an RTL neighbour can be hidden. The
-  netlist checks have not been run on the four netlists of this tree, and
-  the loopback test ran on a `cj_prs` netlist from before the clearing sweep
-  of its tables, with the other units of RTL `4f89591`.
-- The layouts of `cj_cwd`, `cj_fcm_egr`, `cj_hdlc_ing`, `cj_fcm_ing` and
-  `cj_hdlc_egr` were summarized before the summary read recovery and
-  removal, and have not been laid out again, so the release of reset is not
-  timed in them.
+  RTL, where an unknown crossing into an RTL neighbour can be hidden. Of
+  the netlists of this tree only that of `cj_reg` has had the reset check,
+  and the loopback test ran on a `cj_prs` netlist from before the clearing
+  sweep of its tables, with the other units of RTL `4f89591`.
 - A lock of the tracker two cycles after a hyperframe start that changed
   the counted BFN decides its bank against a label 150 hyperframes lower,
   so a commit whose `h` is that hyperframe switches one hyperframe late.
