@@ -1,12 +1,15 @@
   // EGRESS RESTART
 
   // Commit link 0 two hyperframes ahead of its ingress with the given bank, and follow it in the model
-  task automatic commit_ahead(link_cfg next, output int h);
+  // With lap_from set, h is moved on until h + lag is one ring slot past
+  // lap_from modulo the four-hyperframe control ring
+  task automatic commit_ahead(link_cfg next, output int h, input longint lap_from = -1);
     bit [31:0] value;
     bit [31:0] status;
     program_link(0, next);
     rd(lbase(0) + L_ING_HF, value);
     h = (value[19:0] + 2) % HF_MOD;
+    if (lap_from >= 0) while (((longint'(h) + next.lag) - lap_from) % 4 != 1) h = (h + 1) % HF_MOD;
     cfg_new[0] = next;
     grid_origin_new[0] = longint'(h) * 256;
     cfg_switch_hf[0] = h;
@@ -67,12 +70,7 @@
     // The commit completes when egress reaches h + L.
     next = new cfg[0];
     next.egr_en = 0;
-    rd(lbase(0) + L_ING_HF, value);
-    while (((value[19:0] + 2 + cfg[0].lag) - first_label) % 4 != 1) begin
-      run_hyperframes(0, 1);
-      rd(lbase(0) + L_ING_HF, value);
-    end
-    commit_ahead(next, h);
+    commit_ahead(next, h, first_label);
     stop_hf = h + cfg[0].lag;
     $display("link 0: egress disabled at hyperframe %0d, first label %0d", stop_hf, first_label);
     run_hyperframes(0, 1);
