@@ -1042,7 +1042,10 @@ Two changes were read by a reviewer who had only the requirements and the
 documents: an AxC packet open at a bank change is discarded with its
 sequence number used, and the APB bridge became a four-phase handshake in
 which a reset can only lower a level. Rows 86 and 87 were then checked
-against the RTL.
+against the RTL. The bridge with both two-sample rules was read again in
+the same way, and its RTL by a second reviewer (rows 96 to 99). A reading
+of every RAM and flop array for words used before they are written found
+row 100.
 
 .. list-table::
    :header-rows: 1
@@ -1123,20 +1126,25 @@ against the RTL.
        request and the access ends with PSLVERR only in its second to
        fourth cycle, where the register chapter said at once.
      - low
-     - Not fixed. The register chapter should give the window of about
-       three pclk edges after ``rst_n`` asserts in which an access can
-       still wait. It is a known limit.
-     - No test
+     - No RTL change. The register chapter gives the window: an access
+       whose SETUP phase is on one of the first two pclk edges after
+       ``rst_n`` asserts (three with a late synchronizer flop) ends with
+       PSLVERR after at most three wait states, and every later access is
+       refused in its first access cycle.
+     - ``apb_reset_edges``, ``unit_apb_core`` and
+       ``unit_apb_core_ready_late`` (SETUP on each of the first pclk edges
+       after ``rst_n`` asserts, PSLVERR and the wait states checked)
    * - 92
      - The APB reset asserts while the engine executes a taken write, and
        the core reset asserts after it. The interleavings table said the
        access completes in the core as for an APB reset alone, but the
        core reset cuts it.
      - low
-     - Not fixed. The table should give the core reset outcome for an
-       access the engine has taken, and the APB reset outcome otherwise. It
-       is a known limit.
-     - No test
+     - No RTL change. The interleavings table gives the core reset outcome
+       for an access that the engine has taken when the core reset asserts,
+       and the APB reset outcome otherwise.
+     - ``unit_apb`` (both resets over every point of an access, the core
+       reset 0, 1, 3 and 6 clk periods after the APB reset)
    * - 93
      - ``rst_n`` asserts within about 100 ps of the edge that raises
        ``eng_ack``. The clear reaches the engine first, so the answer
@@ -1144,11 +1152,14 @@ against the RTL.
        shows a runt pulse. If ``u_core_sync`` captures the runt, the APB
        side returns the mixed word without PSLVERR.
      - low
-     - Not fixed. Taking the answer only when the APB side sees the
-       acknowledge high on two pclk edges in a row would mend it. With that
-       rule ``scm_fast`` and ``load_jitter`` failed, and the cause was not
-       found, so it is not in the RTL. It is a known limit.
-     - No test
+     - The APB side takes the answer only when it sees the acknowledge high
+       on two pclk edges in a row, which adds one pclk cycle to every
+       access. A real acknowledge stays high until the request falls, and a
+       runt is seen on one edge at most, so the access ends with PSLVERR and
+       zero data. The bound checker holds the rule.
+     - ``unit_apb_ack_runt`` (core reset 100 ps after the acknowledge
+       rises, over 87 clk phases at pclk 13000 ps, with a mixed word forced
+       into the answer registers)
    * - 94
      - T/8 = 1, B = 56, a commit with ``h`` = 6 whose BUSY rises at or up
        to three cycles before the start of hyperframe 3. The tracker, the
@@ -1174,9 +1185,81 @@ against the RTL.
        tracker's bank decision at that beat uses a base registered from the
        BFN one cycle older, 150 hyperframes lower. With ``h`` at the lock's
        hyperframe the switch is missed there and made at the next
-       hyperframe start. Found by reading, not run.
+       hyperframe start. Found by reading and then reproduced.
      - low
      - Not fixed. It needs beats on three cycles in a row from a framer
        that restarts right after a hyperframe start, and ``h`` within one
        BFN of the lock. It is a known limit.
-     - No test
+     - ``dr95_lock_hfn_wrap`` and ``dr95_lock_bfn_fix`` fail as described
+       (known issues): ING_BANK stays on the active bank in ``h``, whose 32
+       packets leave in the old N_bf and play as zeros.
+       ``dr95_lock_hfn_wrap_late`` and ``dr95_lock_bfn_fix_late`` lock one
+       cycle later and pass
+   * - 96
+     - ``presetn`` asserts within about 100 ps of the pclk edge that raises
+       ``apb_req``. The payload registers can capture a mix of the old and
+       the new payload, and the request is a runt that ``u_req_sync`` can
+       pass for one clk edge. The engine took a request on one high sample
+       of ``eng_req``, so it ran the cut access once with the mixed payload,
+       which can hit another register, such as a COMMIT with GO.
+     - medium
+     - The engine takes a request only when ``eng_req`` has been high on two
+       clk edges in a row, which adds one clk cycle to every access. A runt
+       is seen on one edge at most and is dropped, so the cut access runs
+       not at all or with its own payload. The bound checker holds the
+       rule.
+     - ``unit_apb_req_runt`` (APB reset 100 ps after the request rises,
+       over 87 clk phases at pclk 10000 ps, with a mixed payload forced),
+       ``a_take_on_two_samples``
+   * - 97
+     - ``rst_n`` asserts within 900 ps before a pclk edge. The register
+       chapter counted the window in which an access still waits from the
+       ``rst_n`` pin, but ready falls at the bridge only after the reset
+       synchronizer, the buffered reset net and ``eng_open``, so the access
+       could end one cycle later than the chapter said.
+     - low
+     - The register chapter counts the window from the fall of ready at the
+       input of ``u_core_sync``. The implementation notes list the reset
+       assertion paths that the bridge assumes short, because no check
+       times them.
+     - ``apb_reset_edges`` (window in RTL, where the delay is zero). No run
+       measures the assertion paths
+   * - 98
+     - Power-up with both resets, and a pclk far below clk. The interface
+       chapter said the first access after a core reset is refused and the
+       first after an APB reset waits, without the outcome of both, and the
+       supported pclk range and a lower bound on pclk were given only in
+       the implementation notes. A COMMIT cut by an APB reset left software
+       no way to know whether to repeat it, and a repeat after a completed
+       commit swaps the banks back.
+     - low
+     - The interface chapter gives the outcome of both resets and the pclk
+       range once, without a lower bound, which the mechanism does not
+       need. The register chapter gives the STATUS reading that decides
+       whether to repeat a cut COMMIT, and when a partial write is refused.
+     - ``unit_apb`` (both resets in either order). The pclk range and the
+       STATUS rule have no test of their own
+   * - 99
+     - The bridge benches swept only the APB reset first with the core reset
+       up to 6 clk periods later, less than one pclk period, and ran the
+       answer runt at one clock ratio.
+     - low
+     - The sweep covers both orders, 0 to 700 clk periods apart, across a
+       COMMIT-like execution and the acknowledge crossing, at four clock
+       ratios, and fails if a case never cut an access.
+     - ``unit_apb``, ``unit_apb_near_clk``, ``unit_apb_slow_core``,
+       ``unit_apb_fast_pclk``
+   * - 100
+     - VSD flow with V 64 and K_hf 1, and a far end that sends a correctly
+       addressed VSD packet with a 16-byte payload. The demapper checks the
+       payload length of AxC packets only, and the playout writer copies the
+       configured 64 bytes from its staging buffer, so bytes 16 to 63 of the
+       slot hold the bytes of an earlier packet (after a reset, power-up
+       values) and are played as valid. The same holds for Ctrl_AxC.
+     - medium
+     - Not fixed. The intended rule is that a VSD or Ctrl_AxC packet whose
+       payload is not the configured length counts RX_BAD_HDR and is
+       dropped, as an AxC packet is. The parser's length check then needs
+       the control flows' lengths. It is a known limit.
+     - ``rx_vsd_short`` fails as described (known issue): RX_BAD_HDR 0, the
+       16 packet bytes and 48 stale bytes played on both flows

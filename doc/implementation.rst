@@ -268,10 +268,16 @@ APB bridge
 
 The APB slave ``cj_reg_apb`` runs on ``pclk`` and hands every access to the
 access engine of ``cj_reg`` on ``clk`` over a four-phase request and
-acknowledge. Three levels are synchronized, the request into ``clk`` and the
-acknowledge and the core's ready into ``pclk``. The request payload and the
-answer are not synchronized. They are held stable whenever the other side may
-read them, and the constraints below bound their path delay.
+acknowledge. Four levels are synchronized, the request and the state of the
+APB reset into ``clk`` and the acknowledge and the core's ready into
+``pclk``. The request payload and the answer are not synchronized. They are
+held stable whenever the other side may read them, and the constraints below
+bound their path delay.
+
+In this section ``rst_n`` and ``presetn`` are the resets at the ports of
+``cj_reg``. At the top level they come from the reset synchronizers
+``u_core_rst_sync`` and ``u_apb_rst_sync``, whose inputs are the ``rst_n``
+and ``presetn`` pins.
 
 .. list-table::
    :header-rows: 1
@@ -299,25 +305,29 @@ read them, and the constraints below bound their path delay.
    * - ``eng_open`` (``core_ready``)
      - ``clk``
      - ``u_core_sync``
-     - the core is out of reset and clearing and has settled since the last
-       APB reset
-   * - ``apb_alive_raw``
-     - ``clk``, cleared by ``presetn``
-     - reset synchronizer ``u_apb_alive``
-     - APB side out of reset, as seen by the core
+     - set once the counter clear has ended and the engine, idle and armed,
+       sees the request low with the APB side out of reset, cleared by
+       either reset
+   * - ``presetn``
+     - ``pclk``
+     - ``u_apb_alive``, a reset synchronizer on ``clk`` whose output
+       ``apb_alive_raw`` clears ``eng_open``, and then the second bit of
+       ``u_req_sync`` (``apb_alive``)
+     - APB side out of reset
 
 An access runs in four steps:
 
 1. The APB side takes a transfer in its SETUP phase. It starts the access when
    it sees ready high and the acknowledge low, and then writes the payload and
    raises ``apb_req`` on the same edge.
-2. The engine takes a request when it sees ``apb_req`` high while it is armed,
-   which means that it has seen ``apb_req`` low since the last request it took
-   and since its counter clear ended. It copies the payload and executes the
-   access. On the last edge it writes ``eng_rdata`` and ``eng_err`` and raises
-   ``eng_ack``.
-3. The APB side sees the acknowledge high, captures the answer, drives
-   ``pready`` in the next cycle and lowers ``apb_req``.
+2. The engine takes a request once it has seen ``apb_req`` high on two
+   ``clk`` edges in a row while it is armed, which means that it has seen
+   ``apb_req`` low since the last request it took and since its counter clear
+   ended. It copies the payload and executes the access. On the last edge it
+   writes ``eng_rdata`` and ``eng_err`` and raises ``eng_ack``.
+3. The APB side captures the answer once it has seen the acknowledge high on
+   two ``pclk`` edges in a row, drives ``pready`` in the next cycle and
+   lowers ``apb_req``.
 4. The engine sees ``apb_req`` low, lowers ``eng_ack`` and is armed again.
 
 Only a rising request starts an access, and only a rising acknowledge answers
@@ -325,8 +335,11 @@ one. A reset on either side can only lower these levels, so it never looks
 like a request or an answer to the other side. The engine never takes the
 same request twice, because it must see the request low between two
 accesses. A transfer that arrives while the acknowledge of the previous access
-is still high waits for it to fall. Back-to-back accesses therefore pay the
-return to zero, about three cycles of each clock.
+is still high waits for it to fall. The acknowledge falls about three
+``clk`` cycles after the APB side lowers the request, and the APB side sees
+it low two ``pclk`` edges later. At 575 MHz and 100 MHz a back-to-back
+transfer therefore starts in its ACCESS phase instead of its SETUP phase,
+one ``pclk`` cycle later.
 
 Core reset
 ~~~~~~~~~~
@@ -337,17 +350,26 @@ that was already given stays intact while its acknowledge crosses to ``pclk``.
 They change only on the edge that raises ``eng_ack``.
 
 An access that is waiting for the core completes on the first of two events
-that the APB side sees. If it sees the acknowledge high, the core answered
-before the reset, the answer registers still hold that answer, and the access
-returns it. If it sees ready low, the access completes with ``PSLVERR`` and
-zero data. If both arrive on the same edge, the answer wins. Either outcome
-is correct, so the order in which the two bits pass ``u_core_sync`` does not
+that the APB side sees. If it sees the acknowledge high on two edges in a
+row, the core answered before the reset, the answer registers still hold
+that answer, and the access returns it. If it sees ready low, the access
+completes with ``PSLVERR`` and zero data. If ready is seen low on the edge
+of the second acknowledge sample, the answer wins. Either outcome is
+correct, so the order in which the two bits pass ``u_core_sync`` does not
 matter. A request that the reset cut before its answer can never raise the
 acknowledge, because the engine is not armed again until the clear has ended
-and it has seen the request low. The APB side lowers the request as soon as
-it sees ready low, so we assume that ``pclk`` runs during an access and is
-fast enough to see ready low within the 4096-cycle clear (any ``pclk`` above
-about 1/1000 of ``clk``).
+and it has seen the request low. Ready stays low until then, and the APB side
+lowers the request when it sees ready low. A slow ``pclk`` therefore only
+delays the return of ready, and the bridge needs no lower bound on ``pclk``.
+
+The two samples guard against a core reset that asserts just after the
+``clk`` edge that raises ``eng_ack``. The clear then reaches ``eng_state``
+while the answer registers capture, so they can hold a mix of old and new
+bits, and ``eng_ack`` is a runt much shorter than a ``pclk`` period.
+``u_core_sync`` passes such a runt on one edge at most, while a real
+acknowledge stays high until the request falls. A runt therefore never
+completes an access, which ends with ``PSLVERR`` once ready is seen low. The
+second sample adds one ``pclk`` cycle to every access.
 
 Once the APB side has seen ready high after its own reset, an access that
 finds ready low is refused in its first access cycle.
@@ -367,20 +389,28 @@ the engine:
   the synchronizer captured. Either way it runs once at most, with its own
   payload.
 
+The engine waits for the second sample because an APB reset that asserts
+just after the ``pclk`` edge that raises ``apb_req`` leaves a runt request
+over payload registers that can hold a mix of old and new bits, and
+``u_req_sync`` passes such a runt on one ``clk`` edge at most. The second
+sample adds one ``clk`` cycle to every access.
+
 ``u_apb_alive`` is cleared by ``presetn`` and clears ``eng_open``
 asynchronously, so ready is low before the APB side leaves reset whatever the
 clock ratio. ``eng_open`` is set again only when ``apb_alive`` (the second
 synchronizer of ``u_req_sync``) is high, the clear has ended, the engine is
 armed and idle, and ``eng_req`` is low. A request raised before the APB reset
 reaches ``eng_req`` no later than the second ``clk`` edge after the reset
-asserts and is taken on the third at the latest. ``eng_open`` can rise no
-earlier than the fifth edge (two through ``u_apb_alive`` after the release,
-two through ``u_req_sync`` and one for the flop itself). At that point the
-engine is either busy with the old request or will never see it, so the APB
-side cannot start a new access, and change the payload, while the old one is
-still open. One extra edge of delay on either synchronizer leaves a margin of
-at least one edge. This count relies on the APB reset lasting at least one
-``pclk`` period, which ``cj_rst_sync`` guarantees at the top level.
+asserts and is taken on the third at the latest. The second sample does not
+move this bound, which is set by the last edge that can show the request.
+``eng_open`` can rise no earlier than the fifth edge (two through
+``u_apb_alive`` after the release, two through ``u_req_sync`` and one for the
+flop itself). At that point the engine is either busy with the old request or
+will never see it, so the APB side cannot start a new access, and change the
+payload, while the old one is still open. One extra edge of delay on either
+synchronizer leaves a margin of at least one edge. This count relies on the
+APB reset lasting at least one ``pclk`` period, which ``cj_rst_sync``
+guarantees at the top level.
 
 After its reset the APB side holds every access (``pready`` low, nothing
 refused except partial writes) until it has seen ready high, and it starts
@@ -393,40 +423,59 @@ that the APB side raised after it saw ready.
 Interleavings
 ~~~~~~~~~~~~~
 
+The table gives what one reset does to an access at each point, in the core
+and on APB. With both resets, in either order, the core reset decides what
+happens in the core. It clears ``u_req_sync`` and the engine, and the engine
+arms again only after it has seen the request low, so an access that the
+engine had not taken when the core reset asserted never runs. The accesses
+that follow the resets are given in the interface chapter (Clocks and
+resets) and in the register chapter (Resets).
+
 .. list-table::
    :header-rows: 1
 
-   * - Event
+   * - Reset
      - Point of the access
-     - Outcome
+     - In the core
+     - On APB
    * - APB reset
      - idle, or the acknowledge still returning to zero
-     - nothing runs, the next access waits for ready
+     - nothing runs
+     - the next access is held until ready
    * - APB reset
      - request raised, not yet taken
-     - the access runs once or not at all
+     - runs once or not at all, with its own payload
+     - no answer, the next access is held until ready
    * - APB reset
      - taken, executing, answered or answer crossing
-     - the access completes in the core, the answer is dropped
+     - runs to its end
+     - answer dropped, the next access is held until ready
    * - core reset
      - idle, or the acknowledge still returning to zero
-     - the next access is refused until the clear ends
+     - nothing runs
+     - accesses refused until the clear ends
    * - core reset
-     - request raised, taken or executing
-     - ``PSLVERR`` with zero data, a cut write may or may not have taken
-       effect
+     - request raised, not yet taken
+     - never runs
+     - ``PSLVERR`` with zero data
+   * - core reset
+     - taken or executing
+     - cut, a write may or may not have taken effect
+     - ``PSLVERR`` with zero data
    * - core reset
      - answered, acknowledge crossing
+     - done
      - own answer, or ``PSLVERR`` with zero data
    * - both resets
-     - any
-     - as for the APB reset, and the first access waits for the clear
-   * - access
-     - first cycle after an APB reset
-     - waits for ready, then runs with its own data
-   * - access
-     - first cycle after a core reset, or during the clear
-     - refused at once (if ready was seen since the last APB reset)
+     - not taken when the core reset asserts
+     - never runs
+     - no answer if the APB reset came first, otherwise as for the core
+       reset
+   * - both resets
+     - taken when the core reset asserts
+     - as for the core reset
+     - no answer if the APB reset came first, otherwise as for the core
+       reset
 
 Path delays
 ~~~~~~~~~~~
@@ -435,11 +484,45 @@ The payload is written on the ``pclk`` edge that raises the request, and the
 engine copies it no earlier than two ``clk`` edges after the first
 synchronizer flop can capture the request. The answer is written on the
 ``clk`` edge that raises the acknowledge, and the APB side captures it no
-earlier than two ``pclk`` edges after the first flop of ``u_core_sync`` can
+earlier than three ``pclk`` edges after the first flop of ``u_core_sync`` can
 capture the acknowledge. Both paths are constrained to one ``clk`` period
 (1739 ps) from flop to flop, without clock latency and without a hold check,
 which leaves margin at any ``pclk`` up to the ``clk`` frequency. Only the
 inputs of the synchronizers are false paths.
+
+Untimed reset paths
+~~~~~~~~~~~~~~~~~~~
+
+The constraints time the release of every reset but not its assertion. The
+reset pins at the top level, the inputs of the synchronizers and the clear of
+``u_apb_alive`` are false paths, and the recovery and removal checks cover
+only the release. The bridge relies on three assertion paths being short,
+and we take these as assumptions of the design:
+
+- The core reset reaches ``eng_ack`` and the flops that feed the answer
+  registers (``eng_state``, ``eng_result`` and ``eng_fail``) within much
+  less than one ``pclk`` period of each other. A core reset that leaves a
+  mix in the answer registers then leaves a runt on ``eng_ack`` shorter than
+  a ``pclk`` period, which the two samples reject.
+- The path from ``presetn`` through the clear of ``u_apb_alive`` and the
+  clear of ``eng_open`` to the input of ``u_core_sync`` ends before the first
+  ``pclk`` edge after ``presetn`` is released. At the top level that edge
+  comes at least two ``pclk`` periods after ``presetn`` asserts. A longer
+  path lets ``u_core_sync`` pass a stale ready, and the APB side could then
+  start a new access, and change the payload, while the engine still runs
+  the old one.
+- The path from the ``rst_n`` pin through ``u_core_rst_sync``, the buffered
+  core reset net and the clear of ``eng_open`` to the input of
+  ``u_core_sync`` is short against a ``pclk`` period. The window of the
+  register chapter (Resets) is counted from the end of this path, so its
+  length only moves the window.
+
+Each of them runs through a synchronizer flop, one buffered reset net and at
+most two more flops with their wires. The core reset net must meet the
+recovery check within one ``clk`` period, and the APB reset drives only the
+few flops of the APB side and ``u_apb_alive``, so in a laid-out block these
+paths take a small part of a ``pclk`` period at 100 MHz. No check measures
+them, and a faster ``pclk`` leaves less room.
 
 Constraints
 -----------

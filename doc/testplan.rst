@@ -454,10 +454,20 @@ side keeps a credit in bits, gains 25e9/575e6 bits per core cycle and holds
 of preamble and gap. Its receive side starts a looped frame only when the
 previous frame and its gap would have left a 25 Gb/s line, and then sends
 the frame at one beat per cycle. Backpressure, delay variation, reordering,
-loss, duplication and port failures act on top of the pacing. A test can ask
+loss, duplication and port failures act on top of the pacing. The pacing
+queues the frames that a delay draw bunches, so ``load_jitter`` draws up to
+21000 cycles and fails if a frame waits more than 2000 cycles for the receive
+line, which keeps the delay variation at the port within 40 us. A test can ask
 for a port at the beat rate (36.8 Gb/s) with ``+MAC_BEAT_RATE``, which only
 ``regs_rx_overflow`` does, because its bounds need both ports delivering back
 to back.
+
+The APB model can space its accesses. ``+APB_GAP=n`` adds n idle pclk
+cycles after every access, and ``+APB_DELAY=n`` adds n idle pclk cycles
+after the first access that the core takes in a run. Either one moves the
+configuration and the commits against the traffic and the random draws of
+the MAC model. ``scm_fast_gap1`` and ``load_jitter_gap1`` run their tests
+with one idle cycle after every access.
 
 ``make coverage`` builds its own copy of every bench in ``BUILD/coverage``
 with ``--coverage-line --coverage-user``. Only the design and the cover point
@@ -653,19 +663,28 @@ above. The feature text says where a test belongs to ``make test-long``.
        packet, the egress and the counters match the model, which takes the
        old bank before h and the new one from h
      - ``commit_edge``
+   * - Tracker lock two cycles after a hyperframe start that steps the
+       counted BFN, at T=8 with one-byte beats in every cycle. The step is
+       the HFN wrap from 149 to 0, or the correct BFN taken back after a
+       flipped BFN byte two hyperframes earlier. The framer breaks the
+       sequence on the next beat and restarts at X 0 of h on the beat after,
+       and a live commit for h moves the container and halves N_bf. The
+       tests read the label and ToD capture cycle of the lock, ING_BANK in
+       h, the tracker counters and the flow and port counters, and check
+       every packet and the egress against the model, old bank before h and
+       new bank from h. The two tests that restart one beat later must pass,
+       and the other two fail as design review row 95 predicts (known
+       issues)
+     - ``dr95_lock_hfn_wrap``, ``dr95_lock_bfn_fix``,
+       ``dr95_lock_hfn_wrap_late``, ``dr95_lock_bfn_fix_late``
    * - Core reset asserted 1 to 60 core cycles after the SETUP edge of a
-       read of ID, a read of SCRATCH and a write of SCRATCH, one reset per
-       offset. Each access ends with its own data (or completion) or with
-       PSLVERR and zero, and after the counter clear SCRATCH reads zero and
-       takes a new value
-     - ``apb_cut_read_id``, ``apb_cut_read_scratch``, ``apb_cut_write``
-   * - Accesses at the end of each reset: a read or write whose SETUP phase
-       falls on either side of the release of a core reset ends with PSLVERR
-       and zero, an access 0 to 3 pclk cycles after an APB reset with the
-       core running is answered with its own data, and the first access after
-       an APB reset that ends during the core reset or the counter clear
-       waits for the clear and returns ID
-     - ``apb_reset_edges``
+       read of ID, a read of SCRATCH and a write of SCRATCH, with each access
+       answered by its own data or by PSLVERR and zero, reads with the SETUP
+       phase on the first four pclk edges after ``rst_n`` asserts with their
+       wait states, and accesses in the first cycles after a core reset,
+       after an APB reset and after both
+     - ``apb_cut_read_id``, ``apb_cut_read_scratch``, ``apb_cut_write``,
+       ``apb_reset_edges``
    * - Method 1 blocks of 2^9, 2^12 and 2^15 basic frames with N_st inside
        one basic frame and over several, with and without a phase, over 20
        hyperframes (nine block ends at k 9, one at k 12), payload and egress
@@ -680,6 +699,12 @@ above. The feature text says where a test belongs to ``make test-long``.
        payload 8 bytes short with a good FCS), each dropped and counted with
        the next frame unharmed
      - ``eth_err_malformed``
+   * - VSD and Ctrl_AxC packets of 16 bytes against V 64, each behind two
+       late full-length packets of another pattern, counted as bad headers
+       with their hyperframe played as zeros and counted lost, and a
+       hand-made packet of the right length played as sent (a listed known
+       issue)
+     - ``rx_vsd_short``
    * - Each reset alone under traffic on four links
      - ``reset_core``, ``reset_apb``, ``reset_core_load``, ``reset_apb_load``
    * - Core reset from random power-up contents (``+verilator+rand+reset+2``):
@@ -735,25 +760,44 @@ above. The feature text says where a test belongs to ``make test-long``.
        ``load_b40``, ``load_segments``
    * - Counters of tracker byte errors and of each kind of bad RoE header
      - ``regs_cnt_events``
-   * - APB bridge at three clock ratios with back-to-back transfers, wait
-       states, and each reset and both together swept over every point of an
-       access, against a model of the core side
-     - ``unit_apb``, ``unit_apb_slow_core``, ``unit_apb_fast_pclk``
+   * - APB bridge at four clock ratios (pclk 100 MHz against clk 575 MHz
+       and 137 MHz, pclk 541 MHz against clk 575 MHz, and pclk 575 MHz
+       against clk 100 MHz, outside the supported range) with back-to-back
+       transfers, wait states, and each reset and both together swept over
+       every point of an access, in either order and 0 to 700 clk periods
+       apart, for a read, a write and a write that runs like a COMMIT,
+       against a model of the core side
+     - ``unit_apb``, ``unit_apb_slow_core``, ``unit_apb_near_clk``,
+       ``unit_apb_fast_pclk``
    * - APB bridge with one bit of each synchronized pair (acknowledge and
        ready, request and APB reset) captured one edge after the other, by a
        bench copy of ``cj_sync`` with an extra flop on the chosen bit, under
        every check of ``unit_apb``
      - ``unit_apb_ack_late``, ``unit_apb_ready_late``, ``unit_apb_req_late``,
        ``unit_apb_alive_late``
-   * - APB bridge with the access engine of ``cj_reg``, plain and with each
-       synchronized bit one edge late: a read of ID and a read of IRQ_ENABLE
-       cut by a core reset before and after the answer return their own value
-       or PSLVERR and zero, a COMMIT followed or cut by an APB reset runs once
-       at most with ACT_BANK following it, and the first access after both
-       resets waits for the core
+   * - APB bridge with the access engine of ``cj_reg``: a read of ID and a
+       read of IRQ_ENABLE cut by a core reset before and after the answer, a
+       read of ID with its SETUP phase on each of the first five pclk edges
+       after ``rst_n`` asserts and its wait states, a COMMIT followed or cut
+       by an APB reset running once at most, plain and with each
+       synchronized bit one edge late
      - ``unit_apb_core``, ``unit_apb_core_ack_late``,
        ``unit_apb_core_ready_late``, ``unit_apb_core_req_late``,
        ``unit_apb_core_alive_late``
+   * - APB bridge with the access engine of ``cj_reg`` and a core reset
+       100 ps after the clk edge that raises ``eng_ack``, over 87 phases of
+       ``clk`` against ``pclk``, with a mix of the old and the new answer
+       forced into the answer registers: the runt seen on one pclk edge at
+       some phases, and every read ending with PSLVERR and zero or its own
+       data, never the mixed word
+     - ``unit_apb_ack_runt``
+   * - APB bridge with the access engine of ``cj_reg`` and an APB reset
+       100 ps after the pclk edge that raises ``apb_req``, over 87 phases of
+       ``clk`` against ``pclk``, with a mix of the old and the new payload
+       forced into the payload registers: the runt seen on ``eng_req`` on one
+       clk edge at some phases, and the cut write of SCRATCH running not at
+       all or with its own word, never the mixed word
+     - ``unit_apb_req_runt``
    * - Pipelined playout writer at line rate with the reader running,
        back-to-back duplicates, reset in mid-packet
      - ``unit_pob``, ``unit_pob_rate64``, ``unit_pob_rate256``,
