@@ -463,10 +463,8 @@ for a port at the beat rate (36.8 Gb/s) with ``+MAC_BEAT_RATE``, which only
 to back.
 
 The APB model can space its accesses. ``+APB_GAP=n`` adds n idle pclk
-cycles after every access, and ``+APB_DELAY=n`` adds n idle pclk cycles
-after the first access that the core takes in a run. Either one moves the
-configuration and the commits against the traffic and the random draws of
-the MAC model. ``scm_fast_gap1`` and ``load_jitter_gap1`` run their tests
+cycles after every access, which moves the configuration and the commits
+against the traffic and the random draws of the MAC model. ``scm_fast_gap1`` and ``load_jitter_gap1`` run their tests
 with one idle cycle after every access.
 
 ``make coverage`` builds its own copy of every bench in ``BUILD/coverage``

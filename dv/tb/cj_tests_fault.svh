@@ -599,14 +599,8 @@
       int expected[6] = '{rx_all_pkts[0][f], exp_gap[0][f], exp_ooo[0][f], 2, 0, 0};
       byte unsigned played[$];
       string origins;
-      for (int i = 0; i < 6; i++) begin
-        flow_counter(0, f, codes[i], value);
-        $display("flow %0d %s %0d, expected %0d", f, names[i], value, expected[i]);
-        if (value != expected[i]) fail($sformatf("flow %0d %s counter %0d, expected %0d", f, names[i], value, expected[i]));
-      end
-      flow_counter(0, f, FEV_LOST, value);
-      $display("flow %0d LOST %0d, expected %0d", f, value, lost_before[k] + 1);
-      if (value != lost_before[k] + 1) fail($sformatf("flow %0d LOST %0d, expected %0d", f, value, lost_before[k] + 1));
+      for (int i = 0; i < 6; i++) expect_flow_counter(0, f, codes[i], expected[i], names[i]);
+      expect_flow_counter(0, f, FEV_LOST, lost_before[k] + 1, "LOST");
 
       // The short packet's hyperframe plays as lost
       if (short_hf[k] < 0 || !tapped_ctrl_bytes(cls, short_hf[k], played)) begin

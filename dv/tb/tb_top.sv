@@ -194,14 +194,9 @@ module tb_top;
   bit [31:0] apb_rsp_data;
   bit        apb_rsp_err;
   int        apb_gap = 0;     // +APB_GAP=n idle pclk cycles after every access
-  int        apb_delay = 0;   // +APB_DELAY=n idle pclk cycles after the first access the core takes
-  bit        apb_delayed = 1'b0;
 
-  // The core refuses accesses until its flow counters are cleared after reset,
-  // and the test polls until one is taken, so the delay is added after that one.
   initial begin
     void'($value$plusargs("APB_GAP=%d", apb_gap));
-    void'($value$plusargs("APB_DELAY=%d", apb_delay));
     forever begin
       wait (apb_req);
       @(posedge pclk);
@@ -219,10 +214,6 @@ module tb_top;
       psel <= 1'b0;
       penable <= 1'b0;
       repeat (apb_gap) @(posedge pclk);
-      if (!apb_delayed && !apb_rsp_err) begin
-        repeat (apb_delay) @(posedge pclk);
-        apb_delayed = 1'b1;
-      end
       apb_req = 1'b0;
       apb_ack = 1'b1;
     end
