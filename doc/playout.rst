@@ -181,8 +181,10 @@ records the number of queue pushes so far (all of them belong to earlier
 runs). Entries leave the queue in order, so the entries that have left
 beyond that number are the written prefix of the run. Entries of the
 previous run that are still queued are therefore never counted for the new
-run. Slots of an old-bank packet at or after the activation position are
-written but left invalid. Runs are closed in order, one at a time.
+run. Slots of an old-bank AxC packet at or after the activation position
+are written but left invalid, unless the flow's enable, ``N_c`` and ring base
+and the link's D are the same in both banks. Runs are closed in order, one
+at a time.
 
 The AxC validity RAM has four banks by slot bits [1:0], so the close stage
 sets up to four consecutive slots of a run in one cycle, one per bank. A
@@ -336,8 +338,9 @@ modulo 614400 the packet is:
 The bank follows the packet's first hyperframe against ``reg_cmt_hf``. The
 writer then runs its usual one or two runs with a slot pitch of V bytes, and
 a segment starts ``seg*SEG`` bytes into its slot. The length written comes
-from the configuration (K_hf·V bytes, or the segment length), not from the
-packet. A slot becomes valid after the word holding its last byte has been
+from the configuration (K_hf·V bytes, or the segment length). The parser has
+already dropped a packet of any other length as a bad header, so the length
+is also the packet's. A slot becomes valid after the word holding its last byte has been
 written, and an old-bank packet leaves the slots at or after the activation
 hyperframe invalid.
 
