@@ -458,8 +458,7 @@ long frame would leave at its maximum wait.
 Software places the packets so that each port keeps gaps of at least the
 longest frame less S, and the commit check refuses placements that may not.
 The check assumes the worst relative position of the runs of different
-links, because their packet grids follow their own activation labels and
-framers.
+links, because their packet grids follow their own origins and framers.
 
 The check charges each enabled flow with the longest frame that its own
 fields allow. VSD and Ctrl_AxC frames follow from K_hf, V and the segment

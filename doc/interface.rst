@@ -428,10 +428,10 @@ A packet holds ``N_bf`` consecutive basic frames of one container
 (``N_bf`` per link, 1 to 256), ``N_bf*N_c`` bits in basic-frame order, padded
 with zero bits to a byte. Packet boundaries lie on a grid of ``N_bf`` basic
 frames counted from the link's origin, shifted by the container's phase. The
-origin is X=0 of the hyperframe where ingress starts, after a reset or at
-the h of a commit that enables ingress, and a commit that changes ``N_bf``
-moves it to X=0 of its h. A container's basic frames before its first
-boundary are not carried. ``S`` is set when the packet contains a basic
+origin is X=0 of the first hyperframe that the tracker takes after a reset
+or after ingress becomes enabled in the bank in force, and a commit that
+changes ``N_bf`` moves it to the hyperframe where the mapper switches banks.
+A container's basic frames before its first boundary are not carried. ``S`` is set when the packet contains a basic
 frame with X=0.
 
 A packet closes at the beat that carries its container's last byte in its
@@ -440,21 +440,23 @@ lone packet leaves 46 to 61 cycles after that beat. A packet whose last
 basic frame the framer leaves unfinished can stay held until the framer
 sends more beats.
 
-A commit keeps a container when the link's ``N_bf`` and the container's
-words (enable, method, first bit, ``N_c``, phase, method 1 block length and
-stuffing bits, method 3 sample bits) are the same in both banks. The packet
+A commit keeps a container when ingress is enabled in both banks, ``N_bf``
+is the same in both, and so are the container's enable, ``N_c``, phase,
+method and method 1 block length and stuffing bits. These are the fields
+that the packet and the stuffing count carry from one basic frame to the
+next. The first bit, the method 3 sample bits and the method 3 mask are not
+compared, because every basic frame takes them from its own bank. The packet
 of a kept container that is open at h is not disturbed. It closes at its
-usual boundary, its basic frames from h on are cut by the new bank, which
-places them the same way, and its header fields come from the bank of its
-first basic frame. The method 3 mask is not compared, because every basic
-frame takes its stuffing from its own bank.
+usual boundary with ``N_bf`` basic frames, those from h on cut by the new
+bank, and its header fields come from the bank of its first basic frame.
 
 The packet of any other enabled container that is open at a bank change is
 discarded and never sent, but its sequence number is used. The far end
 counts the gap and fills the missing basic frames with zeros, counted as
 lost, so no packet holds fewer than ``N_bf`` basic frames. No transmit
 counter counts the discarded packet. The container's first packet in the new
-bank starts at the first boundary of its new phase at or after X=0 of h.
+bank starts at the first boundary of its new phase at or after X=0 of the
+hyperframe where the mapper switches banks.
 When the start of ``h`` falls inside a beat, the IQ lanes of that beat below
 the first IQ byte of X=0 belong to X=255 of ``h - 1`` and are cut with the
 old bank, so a packet that closes at X=255 is sent whole.
@@ -487,8 +489,8 @@ basic frame taken before the resynchronization. A position here is
 ``256 * hyperframe + X``, with the linear hyperframe that the tracker gives
 the beat, and 157,286,400 is the range of positions. Its packets start at the
 first boundary at or after it, and method 1 stuffing follows its place in the
-block. Only a reset, a commit that enables ingress or one that changes
-``N_bf`` sets a new origin. Note
+block. Only a reset, enabling ingress or a commit that changes ``N_bf``
+sets a new origin. Note
 these consequences:
 
 - A BFN correction (TRK_BFN_ERR) changes later positions but not ``n``, so
@@ -511,8 +513,8 @@ decision at every hyperframe start it takes, including the one where it
 takes data again, so the new bank starts there when that hyperframe is at or
 after ``h``, also when ``h`` passed during the wait. When the commit keeps
 ``N_bf``, the count above goes on and the new bank's phases apply from that
-hyperframe. When it changes ``N_bf`` or enables ingress, that hyperframe
-becomes the new origin, with ``n`` = 0 at its X=0. In the example, a commit
+hyperframe. When it changes ``N_bf``, that hyperframe becomes the new
+origin, with ``n`` = 0 at its X=0. In the example, a commit
 with any h from 2 to 5 that changes ``N_bf`` gives n = 0 at position 1280,
 and a container of phase 0 opens its first packet at X=0 of hyperframe 5.
 
@@ -913,11 +915,14 @@ EtherType. If several links match, the frame goes to the lowest-numbered one
 and is judged against that link alone. The link takes it when ``ver`` is
 zero, ``pkt_type`` is 0x00 or the link's AxC type, and its ``flow_id`` is
 valid in the link's received flow map and names a local flow of the same
-kind. An AxC packet must also hold the payload length of its container, and
-a VSD or Ctrl_AxC packet the payload length that the packetizer gives it
-(VSD and Ctrl_AxC flows) from its segment index and the flow's ``K_hf``, V
-and SEG. A flow with no packet length, such as V or ``K_hf`` at zero, or a
-segment index at or past V, takes no packet (see the bank rule below). A frame that fails any of these checks is counted as a
+kind. An AxC packet must also hold the payload length of its container (see
+the bank rule below). A VSD or Ctrl_AxC packet must hold ``K_hf*V`` bytes
+with segment index 0 when V is 1500 or less, and ``min(SEG, V - s*SEG)``
+bytes when V is above 1500 and its segment s starts inside V, taking
+``K_hf``, V and SEG of the same bank. A flow with V or ``K_hf`` at zero, or
+with SEG at zero and V above 1500, takes no packet. A configuration with
+``K_hf*V`` above 1500 therefore loses every packet, which the packetizer
+closes at 1500 bytes. A frame that fails any of these checks is counted as a
 bad header (RX_BAD_HDR), also when another matching link would have taken
 it. A frame that matches no link as RoE is offered to fast C&M, and a frame
 that fast C&M does not take either is counted as unknown. Bad headers and
@@ -1394,9 +1399,10 @@ commit is under way (BUSY), the parser and playout writer choose the bank per
 packet, by whether its position is before or after h. Before BUSY rises and
 after the commit completes they use the active bank for every packet. An AxC
 packet that starts before h and reaches it is written whole when its flow
-has the same enable, ``N_c`` and ring base in both banks and the link the
-same window D. Otherwise its slots from h on are left invalid, and those
-positions play as zeros and count as lost. The
+has the same enable, ``N_c`` and ring base in both banks. Otherwise its slots
+from h on are left invalid, and those positions play as zeros and count as
+lost. A control packet that reaches h always leaves its hyperframes from h
+on invalid. The
 builder switches AxC at egress label h and VSD and Ctrl_AxC at ``h + L``.
 The commit completes when both sides have switched. The register chapter
 gives the commit rules and the reasons a commit is refused.
@@ -1419,9 +1425,10 @@ far end writes its packet that reaches h whole (Playout). A container that
 it changes loses its packet that is open at h, up to ``N_bf - 1`` basic
 frames before h, and the basic frames of h before its first new boundary.
 The far end counts the discarded packet as a gap and every missing basic
-frame as a lost position. A commit that changes ``N_bf`` or enables ingress
-sets a new origin at h, so every enabled container loses its open packet,
-and a method 1 block of more than 256 basic frames then counts from h.
+frame as a lost position. A commit that disables ingress discards every
+open packet at h. A commit that changes ``N_bf`` sets a new origin at h, so
+every enabled container loses its open packet, and a method 1 block of more
+than 256 basic frames then counts from h.
 Software chooses the h of such a commit a whole number of blocks after the
 previous origin, or the block stuffing moves against the source's blocks.
 The hardware does not check this.

@@ -183,8 +183,7 @@ beyond that number are the written prefix of the run. Entries of the
 previous run that are still queued are therefore never counted for the new
 run. Slots of an old-bank AxC packet at or after the activation position
 are written but left invalid, unless the flow's enable, ``N_c`` and ring base
-and the link's D are the same in both banks. Runs are closed in order, one
-at a time.
+are the same in both banks. Runs are closed in order, one at a time.
 
 The AxC validity RAM has four banks by slot bits [1:0], so the close stage
 sets up to four consecutive slots of a run in one cycle, one per bank. A
@@ -331,16 +330,16 @@ modulo 614400 the packet is:
 
 - late when ``d`` is zero or at least 307200;
 - early when the window is not open or ``d + K > RING_HF`` (K is 1 for a
-  segment), and when the flow is disabled, V, K_hf or RING_HF is zero, or the
-  segment index lies past V;
+  segment), and when the flow is disabled or RING_HF is zero (the parser has
+  already dropped packets of a flow whose V or K_hf is zero, or whose segment
+  lies past V);
 - a duplicate when its first hyperframe slot (segment) is valid for its lap.
 
 The bank follows the packet's first hyperframe against ``reg_cmt_hf``. The
 writer then runs its usual one or two runs with a slot pitch of V bytes, and
 a segment starts ``seg*SEG`` bytes into its slot. The length written comes
 from the configuration (K_hf·V bytes, or the segment length). The parser has
-already dropped a packet of any other length as a bad header, so the length
-is also the packet's. A slot becomes valid after the word holding its last byte has been
+already dropped a packet of any other length as a bad header. A slot becomes valid after the word holding its last byte has been
 written, and an old-bank packet leaves the slots at or after the activation
 hyperframe invalid.
 

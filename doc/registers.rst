@@ -1010,7 +1010,10 @@ checks are:
 - an AxC payload (frame less header, FCS and pad) other than
   ``ceil(N_bf·N_c/8)`` bytes of its container, N_bf and N_c being those of
   the bank given by the bank rule for the length check in the interface
-  chapter, or a pad field larger than the frame holds.
+  chapter, or a pad field larger than the frame holds;
+- a VSD or Ctrl_AxC payload other than the length of the demapper rules of
+  the interface chapter, from the flow's K_hf, V and SEG and the segment
+  index, in the bank of the same rule.
 
 Slow C&M segments of a wrong length are not bad headers. They reach
 reassembly, which does not store them, and their frame counts as HDO_REASM
