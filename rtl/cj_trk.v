@@ -201,6 +201,12 @@ module cj_trk (
   // label of the locked hyperframe from the counted BFN
   wire [19:0] trk_lock_lin = trk_bfn150_q + {12'd0, trk_hfn_s1};
 
+  // counted BFN times 150
+  wire [19:0] trk_bfn150_d;
+
+  assign trk_bfn150_d = ({8'd0, trk_bfn_q} << 7) + ({8'd0, trk_bfn_q} << 4) +
+      ({8'd0, trk_bfn_q} << 2) + ({8'd0, trk_bfn_q} << 1);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_nx_bfn_cnt <= 12'd0;
@@ -217,8 +223,7 @@ module cj_trk (
       trk_nx_hfnc <= (trk_hfnc_q == HFN_LAST) ? 8'd0 : trk_hfnc_q + 8'd1;
       trk_nx_bfn_cnt <= trk_bfn_q + {11'd0, trk_hfnc_q == HFN_LAST};
       trk_nx_lin_cnt <= (trk_lin_q == HF_LAST) ? 20'd0 : trk_lin_q + 20'd1;
-      trk_bfn150_q   <= ({8'd0, trk_bfn_q} << 7) + ({8'd0, trk_bfn_q} << 4) +
-          ({8'd0, trk_bfn_q} << 2) + ({8'd0, trk_bfn_q} << 1);
+      trk_bfn150_q <= trk_bfn150_d;
 
       // received BFN times 150 in two adder stages
       trk_cand_s1 <= {trk_rx_hi, trk_rx_lo};
@@ -325,7 +330,9 @@ module cj_trk (
 
   // A lock beat starts a hyperframe as well, but its label comes from the
   // sideband in the same cycle, so its decision adds the HFN to a registered
-  // BFN*150 - h and compares the signed sum against 0 and -307200.
+  // BFN*150 - h and compares the signed sum against 0 and -307200. The
+  // difference is taken from the same BFN as trk_bfn150_q, because a lock
+  // can come two cycles after a hyperframe start that changed the BFN.
   localparam [20:0] TRK_NEG_HALF = 21'd0 - {1'b0, CJ_HF_HALF};
   reg [20:0] trk_lock_base_q;
   wire [20:0] trk_lock_diff = trk_lock_base_q + {13'd0, trk_hfn_s1};
@@ -336,7 +343,7 @@ module cj_trk (
     if (!rst_n) begin
       trk_lock_base_q <= 21'd0;
     end else begin
-      trk_lock_base_q <= {1'b0, trk_bfn150_q} - {1'b0, reg_cmt_hf};
+      trk_lock_base_q <= {1'b0, trk_bfn150_d} - {1'b0, reg_cmt_hf};
     end
   end
 

@@ -20,6 +20,10 @@ module cj_trk_sva (
     input logic [   3:0] trk_ev,
     input logic          locked,
     input logic          bank_q,
+    input logic          lock,
+    input logic [  19:0] bfn150,
+    input logic [  20:0] lock_base,
+    input logic [  19:0] cmt_hf,
     input logic [   8:0] copy_b0,
     input logic [   8:0] copy_b1,
     input logic [1023:0] lcfg_b0,
@@ -71,6 +75,10 @@ module cj_trk_sva (
   a_bank_once :
   assert property (reg_cmt_busy && $changed(trk_bank) |=> $stable(trk_bank) || !reg_cmt_busy);
 
+  // A lock decides its bank from the BFN of its own label
+  a_lock_base :
+  assert property (lock |-> lock_base == {1'b0, bfn150} - {1'b0, $past(cmt_hf)});
+
   // The copy of the bank in force is never older than its field
   logic [1023:0] lcfg_used;
   logic [   8:0] field_used;
@@ -105,6 +113,10 @@ bind cj_trk cj_trk_sva u_trk_sva (
     .trk_ev         (trk_ev),
     .locked         (trk_locked),
     .bank_q         (trk_bank_q),
+    .lock           (trk_lock),
+    .bfn150         (trk_bfn150_q),
+    .lock_base      (trk_lock_base_q),
+    .cmt_hf         (reg_cmt_hf),
     .copy_b0        ({trk_en_b0, trk_beat_b0, trk_cwb_b0}),
     .copy_b1        ({trk_en_b1, trk_beat_b1, trk_cwb_b1}),
     .lcfg_b0        (reg_lcfg_b0),
