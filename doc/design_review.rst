@@ -1187,14 +1187,13 @@ row 100.
        hyperframe the switch is missed there and made at the next
        hyperframe start. Found by reading and then reproduced.
      - low
-     - Not fixed. It needs beats on three cycles in a row from a framer
-       that restarts right after a hyperframe start, and ``h`` within one
-       BFN of the lock. It is a known limit.
-     - ``dr95_lock_hfn_wrap`` and ``dr95_lock_bfn_fix`` fail as described
-       (known issues): ING_BANK stays on the active bank in ``h``, whose 32
-       packets leave in the old N_bf and play as zeros.
+     - Fixed. The registered base is taken from the same BFN*150 as the
+       lock's label, both from the counted BFN of the cycle before, and
+       ``a_lock_base`` checks it at every lock.
+     - ``dr95_lock_hfn_wrap`` and ``dr95_lock_bfn_fix`` (bank switched at
+       ``h``, the 32 packets of ``h`` in the new N_bf and played);
        ``dr95_lock_hfn_wrap_late`` and ``dr95_lock_bfn_fix_late`` lock one
-       cycle later and pass
+       cycle later
    * - 96
      - ``presetn`` asserts within about 100 ps of the pclk edge that raises
        ``apb_req``. The payload registers can capture a mix of the old and
