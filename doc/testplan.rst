@@ -670,9 +670,7 @@ above. The feature text says where a test belongs to ``make test-long``.
        tests read the label and ToD capture cycle of the lock, ING_BANK in
        h, the tracker counters and the flow and port counters, and check
        every packet and the egress against the model, old bank before h and
-       new bank from h. The two tests that restart one beat later must pass,
-       and the other two fail as design review row 95 predicts (known
-       issues)
+       new bank from h, also for the two tests that restart one beat later
      - ``dr95_lock_hfn_wrap``, ``dr95_lock_bfn_fix``,
        ``dr95_lock_hfn_wrap_late``, ``dr95_lock_bfn_fix_late``
    * - Core reset asserted 1 to 60 core cycles after the SETUP edge of a

@@ -316,11 +316,6 @@ take about 400 s of processor time.
   the netlists of this tree only that of `cj_reg` has had the reset check,
   and the loopback test ran on a `cj_prs` netlist from before the clearing
   sweep of its tables, with the other units of RTL `4f89591`.
-- A lock of the tracker two cycles after a hyperframe start that changed
-  the counted BFN decides its bank against a label 150 hyperframes lower,
-  so a commit whose `h` is that hyperframe switches one hyperframe late.
-  It needs beats on three cycles in a row from a framer that restarts right
-  after a hyperframe start (`dr95_lock_hfn_wrap`, `dr95_lock_bfn_fix`).
 - Seven units are laid out. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`,
   `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` and `cj_reg` have no layout, and
   `cj_hdlc_egr` meets WC setup after routing by only +3.8 ps.
