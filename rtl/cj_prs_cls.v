@@ -22,10 +22,7 @@ module cj_prs_cls (
     input  wire         reg_tbl_we,
     input  wire [  1:0] reg_tbl_link,
     input  wire [ 11:0] reg_tbl_addr,
-    // Only the received flow map word [8:0] is stored
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [ 31:0] reg_tbl_wdata,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire         reg_tbl_bank,
     input  wire         prs_clr_busy,
     input  wire [  8:0] prs_clr_addr,
@@ -509,7 +506,7 @@ module cj_prs_cls (
     end
   end
 
-  // STAGE 11 AND 12: payload length of AxC packets
+  // STAGE 11 AND 12: payload length of AxC, VSD and Ctrl_AxC packets
   localparam OW = 6 + 28 + 8 + 31 + 1 + 1 + 1 + 3 + 11 + 1 + 1;
 
   reg          valid_s10;
@@ -534,7 +531,7 @@ module cj_prs_cls (
       action_s10  <= action_c;
       unknown_s10 <= valid_s9 && unknown_c;
       bad_hdr_s10 <= valid_s9 && bad_hdr_c;
-      len_chk_s10 <= valid_s9 && (action_c == ACT_PB) && (type_s9 == TY_AXC);
+      len_chk_s10 <= valid_s9 && (action_c == ACT_PB);
     end
   end
 
@@ -610,14 +607,15 @@ module cj_prs_cls (
       .reg_tbl_we    (reg_tbl_we),
       .reg_tbl_link  (reg_tbl_link),
       .reg_tbl_addr  (reg_tbl_addr),
-      .reg_tbl_wdata (reg_tbl_wdata[11:0]),
+      .reg_tbl_wdata (reg_tbl_wdata),
       .reg_tbl_bank  (reg_tbl_bank),
       .prs_clr_busy  (prs_clr_busy),
       .prs_clr_addr  (prs_clr_addr[7:0]),
       .chk_valid     (len_chk_s10),
       .chk_link      (link_s10),
       .chk_bank      (bank_s10),
-      .chk_axc       (out_s10[OW-2-:5]),
+      .chk_flow      (out_s10[OW-1-:6]),
+      .chk_seg       (out_s10[OW-35-:8]),
       .chk_nbf_m1    (nbf_m1_s10),
       .chk_pay_len_s2(out_s12[12:2]),
       .len_bad       (len_bad)
