@@ -210,6 +210,10 @@ and builder checkers (``a_mask_clr_write``, ``a_map_clr_write``).
      - N_c of each container, one RAM per length check
      - RAM
      - the ``cj_prs`` sweep, and a check meanwhile takes N_bf as zero
+   * - ``cj_prs_len``
+     - K_hf, SEG and V of the VSD and Ctrl_AxC flows
+     - flops
+     - reset, and a write during the sweep is dropped
    * - ``cj_sch``
      - FLOW word 2 (rate and burst)
      - RAM

@@ -1256,9 +1256,9 @@ row 100.
        slot hold the bytes of an earlier packet (after a reset, power-up
        values) and are played as valid. The same holds for Ctrl_AxC.
      - medium
-     - Not fixed. The intended rule is that a VSD or Ctrl_AxC packet whose
-       payload is not the configured length counts RX_BAD_HDR and is
-       dropped, as an AxC packet is. The parser's length check then needs
-       the control flows' lengths. It is a known limit.
-     - ``rx_vsd_short`` fails as described (known issue): RX_BAD_HDR 0, the
-       16 packet bytes and 48 stale bytes played on both flows
+     - Fixed. A VSD or Ctrl_AxC packet whose payload is not the length of
+       its segment index and the flow's K_hf, V and SEG counts RX_BAD_HDR
+       and is dropped, as an AxC packet is. ``cj_prs_len`` keeps those
+       fields of both control flows per link and bank.
+     - ``rx_vsd_short`` (RX_BAD_HDR on both flows, the hyperframe played as
+       zeros and counted lost), ``unit_prs_len``, ``unit_prs_cls_len``

@@ -698,8 +698,7 @@ above. The feature text says where a test belongs to ``make test-long``.
    * - VSD and Ctrl_AxC packets of 16 bytes against V 64, each behind two
        late full-length packets of another pattern, counted as bad headers
        with their hyperframe played as zeros and counted lost, and a
-       hand-made packet of the right length played as sent (a listed known
-       issue)
+       hand-made packet of the right length played as sent
      - ``rx_vsd_short``
    * - Each reset alone under traffic on four links
      - ``reset_core``, ``reset_apb``, ``reset_core_load``, ``reset_apb_load``

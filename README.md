@@ -287,11 +287,6 @@ take about 400 s of processor time.
   so more than 31 segments in 40 us, or a run of short frames at a large
   `P_cm` behind a late segment, drops the frame in progress. `P_cm` changes
   only while egress is disabled.
-- The demapper checks the payload length of AxC packets only. A VSD or
-  Ctrl_AxC packet shorter than its configured length is taken, and the rest
-  of its slot is played from whatever the playout writer's staging buffer
-  held, an earlier packet's bytes or, after a reset, power-up values
-  (`rx_vsd_short`, design review row 100).
 - A far end that does not set the first-segment bit of the slow C&M
   extended header gets no slow C&M frame through. HDO_REASM can miss or
   double-count a frame in the cases the interface chapter lists.
