@@ -842,8 +842,14 @@ above. The feature text says where a test belongs to ``make test-long``.
        oversize), each followed by a good frame
      - ``unit_rxq``
    * - Parser payload length check against ceil(N_bf x N_c / 8) on every
-       link, bank and container, one check per cycle
+       link, bank and container, one check per cycle, and of VSD and
+       Ctrl_AxC packets against K_hf, V and SEG (short, exact and long
+       packets, segments, an index past V or not zero on an unsegmented
+       flow, zero fields, checks during the sweep and after a second reset)
      - ``unit_prs_len``
+   * - Classifier verdict for control packets of a wrong length, with the
+       bank chosen around h while BUSY for both active banks
+     - ``unit_prs_cls_len``
    * - Parser N_c copy from random power-up contents: checks during the
        clearing sweep and checks of a bank never written see N_c zero
      - ``unit_prs_len_power_up``
