@@ -84,6 +84,7 @@ module cj_pob #(
   reg [15:0] tb_ring[0:63];  // {bank, flow}
   reg [11:0] tb_nc[0:63];
   reg [63:0] tb_en;
+  reg [31:0] tb_same;  // enable, N_c and ring base agree in both banks
   integer tb_i;
 
   // TABLE BUS INPUT STAGE
@@ -139,6 +140,19 @@ module cj_pob #(
     end
   end
 
+  // BANK AGREEMENT
+  // Compared in full every cycle, so a table write is seen one cycle after it lands.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_same <= {32{1'b1}};
+    end else begin
+      for (tb_i = 0; tb_i < 32; tb_i = tb_i + 1) begin
+        tb_same[tb_i] <= tb_en[tb_i] == tb_en[32+tb_i] && tb_nc[tb_i] == tb_nc[32+tb_i] &&
+            tb_ring[tb_i] == tb_ring[32+tb_i];
+      end
+    end
+  end
+
   // Lookups answer one cycle after the address
   wire        wr_cfg_bank;
   wire [ 4:0] wr_cfg_flow;
@@ -147,6 +161,7 @@ module cj_pob #(
   reg  [15:0] wr_cfg_ring;
   reg  [11:0] wr_cfg_nc;
   reg         wr_cfg_en;
+  reg         wr_cfg_same;
   reg  [15:0] rd_cfg_ring;
   reg  [11:0] rd_cfg_nc;
 
@@ -154,6 +169,7 @@ module cj_pob #(
     wr_cfg_ring <= tb_ring[{wr_cfg_bank, wr_cfg_flow}];
     wr_cfg_nc   <= tb_nc[{wr_cfg_bank, wr_cfg_flow}];
     wr_cfg_en   <= tb_en[{wr_cfg_bank, wr_cfg_flow}];
+    wr_cfg_same <= tb_same[wr_cfg_flow];
     rd_cfg_ring <= tb_ring[{rd_cfg_bank, rd_cfg_flow}];
     rd_cfg_nc   <= tb_nc[{rd_cfg_bank, rd_cfg_flow}];
   end
@@ -488,6 +504,7 @@ module cj_pob #(
       .cfg_ring      (wr_cfg_ring),
       .cfg_nc        (wr_cfg_nc),
       .cfg_en        (wr_cfg_en),
+      .cfg_same      (wr_cfg_same),
       .cw_snap       (cw_snap),
       .cw_drop       (cw_drop),
       .cw_code       (cw_code),

@@ -22,6 +22,7 @@ module cj_pob_wr (
     input  wire [ 15:0] cfg_ring,
     input  wire [ 11:0] cfg_nc,
     input  wire         cfg_en,
+    input  wire         cfg_same,
     output wire         cw_snap,
     input  wire         cw_drop,
     input  wire [  3:0] cw_code,
@@ -352,8 +353,9 @@ module cj_pob_wr (
         wr_slot0 <= wr_slot_raw[9:0];
         wr_lap0  <= wr_lf;
       end
-      // An old-bank packet that reaches the activation label leaves its later slots invalid
-      if (reg_cmt_busy && !wr_new && wr_dist[27:9] == 19'd0 && wr_dist[8:0] < wr_nbf) begin
+      // An old-bank packet that reaches the activation label leaves its later slots invalid,
+      // unless the new bank places them the same way
+      if (reg_cmt_busy && !wr_new && !cfg_same && wr_dist[27:9] == 19'd0 && wr_dist[8:0] < wr_nbf) begin
         wr_vcount <= wr_dist[8:0];
       end else begin
         wr_vcount <= wr_nbf;

@@ -123,7 +123,15 @@ module cj_pob_sva (
     input logic [27:0] ra0_pos,
     input logic [ 4:0] ra2_flow,
     input logic [ 9:0] ra2_slot,
-    input logic        ra3_hit
+    input logic        ra3_hit,
+    // bank agreement
+    input logic [63:0] tb_en,
+    input logic [11:0] tb_nc      [64],
+    input logic [15:0] tb_ring    [64],
+    input logic [31:0] tb_same,
+    input logic        wr_drop,
+    input logic [ 8:0] wr_vcount,
+    input logic        wr_cfg_same
 );
 
   localparam logic [3:0] WR_S_VRD = 4'd6;  // state encoding of cj_pob_wr
@@ -451,6 +459,24 @@ module cj_pob_sva (
   a_cr_miss_zero :
   assert property (@(posedge clk) disable iff (!rst_n) pob_cr_valid && !pob_cr_hit |-> pob_cr_data == 64'd0);
 
+  // BANK AGREEMENT
+  // The agreement bits follow the table copies one cycle late, and an accepted AxC packet
+  // leaves slots invalid only when its flow differs between the banks.
+  logic [31:0] same_now;
+  always_comb begin
+    for (int f = 0; f < 32; f++) begin
+      same_now[f] = tb_en[f] == tb_en[32+f] && tb_nc[f] == tb_nc[32+f] && tb_ring[f] == tb_ring[32+f];
+    end
+  end
+
+  a_same_tables :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) |-> tb_same == $past(same_now));
+
+  a_cut_changed_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pk_take && !wr_drop && !wr_ctl && wr_vcount != wr_nbf |-> !wr_cfg_same);
+
   // LOST COUNT SWEEP
   // A count above 255 leaves in full events and the sweep waits for the rest.
   a_lost_big_full_amount :
@@ -584,5 +610,12 @@ bind cj_pob cj_pob_sva u_pob_sva (
     .ra0_pos          (u_rd.ra0_pos),
     .ra2_flow         (u_rd.ra2_flow),
     .ra2_slot         (u_rd.ra2_slot),
-    .ra3_hit          (u_rd.ra3_hit)
+    .ra3_hit          (u_rd.ra3_hit),
+    .tb_en            (tb_en),
+    .tb_nc            (tb_nc),
+    .tb_ring          (tb_ring),
+    .tb_same          (tb_same),
+    .wr_drop          (u_wr.wr_drop),
+    .wr_vcount        (u_wr.wr_vcount),
+    .wr_cfg_same      (wr_cfg_same)
 );

@@ -22,6 +22,12 @@ module tb_pob;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic [1023:0] lcfg = '0;
+  logic [1023:0] lcfg_b1 = '0;
+  logic act_bank = 1'b0;
+  logic cmt_busy = 1'b0;
+  logic [19:0] cmt_hf = '0;
+  logic tbl_bank = 1'b0;
+  logic ax_bank;
   logic tbl_we = 1'b0;
   logic [11:0] tbl_addr = '0;
   logic [31:0] tbl_wdata = '0;
@@ -93,15 +99,15 @@ module tb_pob;
       .clk              (clk),
       .rst_n            (rst_n),
       .reg_lcfg_b0      (lcfg),
-      .reg_lcfg_b1      (lcfg),
-      .reg_act_bank     (1'b0),
-      .reg_cmt_busy     (1'b0),
-      .reg_cmt_hf       (20'd0),
+      .reg_lcfg_b1      (lcfg_b1),
+      .reg_act_bank     (act_bank),
+      .reg_cmt_busy     (cmt_busy),
+      .reg_cmt_hf       (cmt_hf),
       .reg_tbl_we       (tbl_we),
       .reg_tbl_link     (LINK[1:0]),
       .reg_tbl_addr     (tbl_addr),
       .reg_tbl_wdata    (tbl_wdata),
-      .reg_tbl_bank     (1'b0),
+      .reg_tbl_bank     (tbl_bank),
       .prs_pb_valid     (pb_valid),
       .pob_pb_ready     (pb_ready),
       .prs_pb_data      (pb_bus[111:48]),
@@ -114,7 +120,7 @@ module tb_pob;
       .pob_ax_ready     (ax_ready),
       .axs_rd_flow      (ax_flow),
       .axs_rd_pos       (ax_pos),
-      .axs_rd_bank      (1'b0),
+      .axs_rd_bank      (ax_bank),
       .pob_ax_valid     (out_valid),
       .pob_ax_data      (out_data),
       .pob_ax_last      (out_last),
@@ -156,6 +162,11 @@ module tb_pob;
   real tbf;  // cycles per basic frame of the source and the reader
   real gap;  // cycles between packets at port rate
 
+  // bank 1 as the bench wrote it, equal to bank 0 unless a commit case changes it
+  int nc_b1[NFLOW];
+  int ring_b1[NFLOW];
+  bit enabled_b1[NFLOW];
+
   int errors = 0;
 
   task automatic tbl_write(input int word, input logic [31:0] value);
@@ -191,7 +202,30 @@ module tb_pob;
     lcfg = '0;
     lcfg[CJ_LC_NBF_M1_LSB+:8] = nbf - 1;
     lcfg[CJ_LC_WIN_M1_LSB+:10] = 10'(win - 1);
+    lcfg_b1 = lcfg;
+    nc_b1 = nc;
+    ring_b1 = ring;
+    enabled_b1 = enabled;
   endtask
+
+  // BANKS
+  // A position is at or after h when its hyperframe is, as the units compare them.
+  function automatic bit from_h(int p);
+    return (p / 256 - int'(cmt_hf) + int'(CJ_HF_MOD)) % int'(CJ_HF_MOD) < int'(CJ_HF_HALF);
+  endfunction
+
+  function automatic bit same_banks(int c);
+    return enabled[c] == enabled_b1[c] && nc[c] == nc_b1[c] && ring[c] == ring_b1[c];
+  endfunction
+
+  // Slot s of an old-bank packet is set valid unless it lies at or after h and the
+  // flow's geometry differs between the banks.
+  function automatic bit slot_kept(int c, int p, int s);
+    if (!cmt_busy || from_h(p) || !from_h(pos_mod(p + s))) return 1'b1;
+    return same_banks(c);
+  endfunction
+
+  assign ax_bank = cmt_busy && from_h(int'(ax_pos)) ? !act_bank : act_bank;
 
   // SLOT CONTENT
   // Bit i of the slot of flow c at position e; a variant marks a second copy of a packet.
@@ -360,9 +394,10 @@ module tb_pob;
       automatic pkt_t k = port_q[g][0];
       k.outcome = outcome(k, rd_pos, !predict);
       exp_ev[k.outcome]++;
-      if (k.outcome == 0) accepted[key(k.flow, k.pos)] = k.variant;
       if (k.outcome == 0) begin
-        for (int s = 1; s < nbf; s++) accepted[key(k.flow, pos_mod(k.pos + s))] = k.variant;
+        for (int s = 0; s < nbf; s++) begin
+          if (slot_kept(k.flow, k.pos, s)) accepted[key(k.flow, pos_mod(k.pos + s))] = k.variant;
+        end
       end
     end
   end
@@ -422,6 +457,7 @@ module tb_pob;
       end
       if (out_last) begin
         ans_word = 0;
+        if (out_hit && cmt_busy && from_h(e)) hits_from_h++;
         if (want_hit) begin
           hits++;
           accepted.delete(key(c, e));
@@ -672,6 +708,169 @@ module tb_pob;
     while (reads_open > 0 || reader_next < p + nbf) @(posedge clk);
   endtask
 
+  // PACKETS ACROSS A COMMIT
+  // Old-bank packets whose last basic frames lie at or after h, with bank 1 differing
+  // from bank 0 in one field per flow. A flow that agrees in both banks keeps every slot;
+  // the others leave the slots from h on invalid, and those positions count lost.
+  int hits_from_h = 0;
+
+  // The bank changes a cycle after the last write, so no write samples it as it moves
+  task automatic bank1_write(input int first, input int last);
+    @(posedge clk);
+    tbl_bank = 1'b1;
+    for (int c = first; c <= last; c++) begin
+      tbl_write((CJ_L_AXC >> 2) + 4 * c, {31'd0, enabled_b1[c]});
+      tbl_write((CJ_L_AXC >> 2) + 4 * c + 1, nc_b1[c]);
+      tbl_write((CJ_L_FLOW >> 2) + 8 * c + 4, ring_b1[c]);
+    end
+    @(posedge clk);
+    tbl_bank = 1'b0;
+  endtask
+
+  task automatic send_span(input int h);
+    int first;
+    first = h * 256 - nbf * 2 - nbf / 2;
+    for (int p = first; p < h * 256; p += nbf) begin
+      for (int c = 0; c < nflows; c++) begin
+        send(c % 2, c, p, 0, made_at(p) + longint'(real'(c) * tbf * nbf / nflows));
+      end
+    end
+    while (reader_next < h * 256 + nbf * 2) @(posedge clk);
+    while (reads_open > 0) @(posedge clk);
+  endtask
+
+  task automatic run_commit();
+    nflows = 4;
+    nread = 4;
+    for (int c = 0; c < NFLOW; c++) begin
+      nc[c] = (c % 2 == 0) ? 256 : 248;
+      enabled[c] = c < nflows;
+    end
+    tbf = 150.0;
+    configure();
+
+    // bank 1: flow 0 the same, flow 1 another N_c, flow 2 another ring base, flow 3 disabled
+    nc_b1[1] = 256;
+    ring_b1[2] = 32768;
+    enabled_b1[3] = 1'b0;
+    bank1_write(0, nflows - 1);
+    repeat (4) @(posedge clk);
+    cmt_hf = 20'd4;
+    cmt_busy = 1'b1;
+    start(4 * 256 - 20);
+    send_span(4);
+
+    // bank 1 agrees again for every flow
+    nc_b1 = nc;
+    ring_b1 = ring;
+    enabled_b1 = enabled;
+    bank1_write(1, nflows - 1);
+    cmt_hf = 20'd5;
+    send_span(5);
+
+    // a bank 0 write gives flow 1 another N_c
+    nc[1] = 256;
+    cfg_write((CJ_L_AXC >> 2) + 4 + 1, nc[1]);
+    cmt_hf = 20'd6;
+    send_span(6);
+
+    $display("commit: %0d slots at or after h played from old-bank packets", hits_from_h);
+    if (hits_from_h != 32) begin
+      $display("ERROR %0d slots at or after h played, expected 32", hits_from_h);
+      errors++;
+    end
+  endtask
+
+  // BANK AGREEMENT BITS
+  // Random table writes to both banks against a model of the compared fields, from random
+  // power-up state and again across a core reset with the banks apart.
+  bit m_en[2][NFLOW];
+  int m_nc[2][NFLOW];
+  int m_ring[2][NFLOW];
+  int same_checks = 0;
+  int same_apart = 0;  // checks with some flow apart
+
+  task automatic check_same(input string when);
+    logic [NFLOW-1:0] want;
+    for (int c = 0; c < NFLOW; c++) begin
+      want[c] = m_en[0][c] == m_en[1][c] && m_nc[0][c] == m_nc[1][c] && m_ring[0][c] == m_ring[1][c];
+    end
+    same_checks++;
+    if (want != '1) same_apart++;
+    if (dut.tb_same !== want) begin
+      if (errors < 20) $display("ERROR %0d %s: same %h, expected %h", cycle, when, dut.tb_same, want);
+      errors++;
+    end
+  endtask
+
+  task automatic clear_model();
+    for (int b = 0; b < 2; b++) begin
+      for (int c = 0; c < NFLOW; c++) begin
+        m_en[b][c] = 1'b0;
+        m_nc[b][c] = 0;
+        m_ring[b][c] = 0;
+      end
+    end
+  endtask
+
+  task automatic random_writes(input int n);
+    int c;
+    int word;
+    logic [31:0] value;
+    for (int i = 0; i < n; i++) begin
+      // few flows and values, so the banks often agree
+      c = ($urandom % 4 == 0) ? NFLOW - 1 : int'($urandom % 4);
+      word = $urandom % 5;
+      value = $urandom;
+      tbl_bank = 1'($urandom);
+      case (word)
+        0: begin
+          value[CJ_AX_EN] = 1'($urandom % 2);
+          tbl_write((CJ_L_AXC >> 2) + 4 * c, value);
+          m_en[tbl_bank][c] = value[CJ_AX_EN];
+        end
+        1: begin
+          value[CJ_AX_NC_LSB+:12] = ($urandom % 2) ? 12'd16 : 12'd248;
+          tbl_write((CJ_L_AXC >> 2) + 4 * c + 1, value);
+          m_nc[tbl_bank][c] = int'(value[CJ_AX_NC_LSB+:12]);
+        end
+        2: begin
+          value[CJ_FL_RING_LSB+:16] = ($urandom % 2) ? 16'h0000 : 16'h4000;
+          tbl_write((CJ_L_FLOW >> 2) + 8 * c + 4, value);
+          m_ring[tbl_bank][c] = int'(value[CJ_FL_RING_LSB+:16]);
+        end
+        3: tbl_write((CJ_L_AXC >> 2) + 4 * c + 2, value);
+        default: tbl_write((CJ_L_FLOW >> 2) + 8 * c + 5, value);
+      endcase
+      repeat (4) @(posedge clk);
+      check_same($sformatf("flow %0d word %0d bank %0d", c, word, tbl_bank));
+    end
+    tbl_bank = 1'b0;
+  endtask
+
+  task automatic run_same();
+    clear_model();
+    check_same("after reset");
+    random_writes(400);
+
+    // leave the banks apart, then reset
+    while (dut.tb_same == '1) random_writes(1);
+    @(posedge clk);
+    #0.5 rst_n = 1'b0;
+    clear_model();
+    #1 check_same("in reset");
+    repeat (5) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+    check_same("after the second reset");
+    random_writes(100);
+    $display("same: %0d checks, %0d with a flow apart", same_checks, same_apart);
+    if (same_apart == 0 || same_apart == same_checks) begin
+      $display("ERROR stimulus: the banks never agreed or never differed");
+      errors++;
+    end
+  endtask
+
   // CORE RESET IN MID-PACKET
   // Reset falls while a packet streams into the buffer. A packet offered in the first cycle
   // after reset must wait for the validity sweep and is dropped as early (window not open).
@@ -856,6 +1055,8 @@ module tb_pob;
       run_slots();
     end
     else if (mode == "reset") run_reset();
+    else if (mode == "commit") run_commit();
+    else if (mode == "same") run_same();
     else if (mode == "events") run_events();
     else if (mode == "lost_worst") run_lost_worst();
     else run_mix();
