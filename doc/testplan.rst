@@ -797,6 +797,12 @@ above. The feature text says where a test belongs to ``make test-long``.
        back-to-back duplicates, reset in mid-packet
      - ``unit_pob``, ``unit_pob_rate64``, ``unit_pob_rate256``,
        ``unit_pob_rate1500``, ``unit_pob_slots``, ``unit_pob_reset``
+   * - Old-bank AxC packets that reach h while BUSY: written whole when the
+       flow's enable, N_c and ring base agree in both banks, cut at h when
+       one of them differs, with exact LOST counts over three commits, and
+       the per-flow agreement bit after reset, random table writes to both
+       banks and a reset in mid-run
+     - ``unit_pob_commit``, ``unit_pob_same``
    * - Port gap check of the guard band against its own model
      - ``unit_sch_gap``
    * - Gather bit-exact at T=160/B=64 with 32 containers of 75 bits and

@@ -136,6 +136,7 @@ module cj_pob_window_fv #(
       .cfg_ring      (16'd0),
       .cfg_nc        (12'(NC)),
       .cfg_en        (cfg_en),
+      .cfg_same      (1'b1),
       .cw_snap       (cw_snap),
       .cw_drop       (1'b1),
       .cw_code       (CJ_FEV_EARLY),
