@@ -217,7 +217,7 @@ included. Every unit was laid out from the files of this tree.
 
 | Unit | Cells (synthesis / laid out) | Area (um2) | WC setup / BC setup | WC hold / BC hold | Recovery WC / BC | Removal WC / BC |
 |---|---|---|---|---|---|---|
-| `cj_trk` | 3,879 / 24,673 | 4,748 | +309.6 / +826.9 ps | +37.4 / +20.6 ps | +665.9 / +940.6 ps | +63.2 / +35.4 ps |
+| `cj_trk` | 3,696 / 24,134 | 4,567 | +159.7 / +713.9 ps | +56.6 / +17.9 ps | +879.6 / +1,027.1 ps | +102.6 / +51.3 ps |
 | `cj_prs_rxq` | 42,149 / 42,343 | 7,022 | +134.0 / +473.8 ps | +75.9 / +8.5 ps | +637.1 / +915.3 ps | +128.3 / +57.0 ps |
 | `cj_cwd` | 5,799 / 18,537 | 3,076 | +193.6 / +713.5 ps | +65.9 / +13.3 ps | +787.1 / +999.1 ps | +98.5 / +58.5 ps |
 | `cj_fcm_egr` | 5,665 / 17,683 | 2,937 | +70.6 / +651.2 ps | +71.5 / +26.6 ps | +893.8 / +1,056.5 ps | +86.1 / +37.7 ps |
