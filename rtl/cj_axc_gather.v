@@ -44,11 +44,11 @@ module cj_axc_gather #(
   localparam GQ_AW = 5;  // group queue, 32 entries
   localparam WQ_AW = 4;  // payload word queue, 16 entries
   localparam WQ_DEPTH = 1 << WQ_AW;
-  localparam G_W = 106;
+  localparam G_W = 107;
   localparam W_W = 104;
 
   // LINK CONFIGURATION
-  // Only T and N_bf of the link words are used here
+  // Only the ingress enable, T and N_bf of the link words are used here
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1023:0] axg_lcfg_b0 = reg_lcfg_b0;
   wire [1023:0] axg_lcfg_b1 = reg_lcfg_b1;
@@ -63,6 +63,9 @@ module cj_axc_gather #(
   reg  [   8:0] axg_iqb_b1;
   reg  [   7:0] axg_nbf_m1_b0;
   reg  [   7:0] axg_nbf_m1_b1;
+  reg           axg_ing_b0;
+  reg           axg_ing_b1;
+  reg           axg_link_keep;  // a bank change keeps the origin
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,11 +73,17 @@ module cj_axc_gather #(
       axg_iqb_b1    <= 9'd0;
       axg_nbf_m1_b0 <= 8'd0;
       axg_nbf_m1_b1 <= 8'd0;
+      axg_ing_b0    <= 1'b0;
+      axg_ing_b1    <= 1'b0;
+      axg_link_keep <= 1'b0;
     end else begin
       axg_iqb_b0    <= {axg_cwb_b0, 4'd0} - {4'd0, axg_cwb_b0};
       axg_iqb_b1    <= {axg_cwb_b1, 4'd0} - {4'd0, axg_cwb_b1};
       axg_nbf_m1_b0 <= axg_lcfg_b0[CJ_LC_NBF_M1_LSB+:8];
       axg_nbf_m1_b1 <= axg_lcfg_b1[CJ_LC_NBF_M1_LSB+:8];
+      axg_ing_b0    <= axg_lcfg_b0[CJ_LC_ING_EN];
+      axg_ing_b1    <= axg_lcfg_b1[CJ_LC_ING_EN];
+      axg_link_keep <= (axg_nbf_m1_b0 == axg_nbf_m1_b1) && axg_ing_b0 && axg_ing_b1;
     end
   end
 
@@ -92,6 +101,7 @@ module cj_axc_gather #(
   wire [30*AXC_N-1:0] axg_cfg_kmask;
   wire [58*AXC_N-1:0] axg_cfg_dinit;
   wire [12*AXC_N-1:0] axg_cfg_sample;
+  wire [   AXC_N-1:0] axg_cfg_same;
 
   cj_axg_cfg #(
       .LINK (LINK),
@@ -118,7 +128,8 @@ module cj_axc_gather #(
       .axg_cfg_phase (axg_cfg_phase),
       .axg_cfg_kmask (axg_cfg_kmask),
       .axg_cfg_dinit (axg_cfg_dinit),
-      .axg_cfg_sample(axg_cfg_sample)
+      .axg_cfg_sample(axg_cfg_sample),
+      .axg_cfg_same  (axg_cfg_same)
   );
 
   // GROUP PACKING
@@ -136,6 +147,8 @@ module cj_axc_gather #(
       .rst_n          (rst_n),
       .axg_iqb_b0     (axg_iqb_b0),
       .axg_iqb_b1     (axg_iqb_b1),
+      .axg_ing_b0     (axg_ing_b0),
+      .axg_ing_b1     (axg_ing_b1),
       .trk_iq_valid   (trk_iq_valid),
       .trk_iq_data    (trk_iq_data),
       .trk_iq_mask    (trk_iq_mask),
@@ -181,16 +194,18 @@ module cj_axc_gather #(
   localparam G_RESTART = 103;
   localparam G_FIRST = 104;
   localparam G_RESYNC = 105;
+  localparam G_ORIGIN = 106;
 
-  wire        axg_grid_busy;
-  wire        axg_grid_keep;
-  wire        axg_grid_we;
-  wire [ 3:0] axg_grid_pair;
-  wire [15:0] axg_grid_cnt;
-  wire [29:0] axg_grid_blk;
-  wire [57:0] axg_grid_dist;
-  wire        axg_ld_frame = axg_gq_pop && axg_gq_head[G_FIRST] && !axg_gq_head[G_RESTART];
-  wire        axg_ld_restart = axg_gq_pop && axg_gq_head[G_RESTART];
+  wire             axg_grid_busy;
+  wire             axg_grid_keep;
+  wire [AXC_N-1:0] axg_grid_hold;
+  wire [      1:0] axg_grid_we;
+  wire [      3:0] axg_grid_pair;
+  wire [     15:0] axg_grid_cnt;
+  wire [     29:0] axg_grid_blk;
+  wire [     57:0] axg_grid_dist;
+  wire             axg_ld_frame = axg_gq_pop && axg_gq_head[G_FIRST] && !axg_gq_head[G_RESTART];
+  wire             axg_ld_restart = axg_gq_pop && axg_gq_head[G_RESTART];
 
   cj_axg_grid #(
       .AXC_N(AXC_N)
@@ -203,13 +218,17 @@ module cj_axc_gather #(
       .axg_cfg_phase(axg_cfg_phase),
       .axg_cfg_kmask(axg_cfg_kmask),
       .axg_cfg_dinit(axg_cfg_dinit),
+      .axg_cfg_same (axg_cfg_same),
+      .axg_link_keep(axg_link_keep),
       .axg_frame    (axg_ld_frame),
       .axg_restart  (axg_ld_restart),
       .axg_resync   (axg_gq_head[G_RESYNC]),
+      .axg_origin   (axg_gq_head[G_ORIGIN]),
       .axg_pos      (axg_gq_head[G_POS_LSB+:28]),
       .axg_bank     (axg_gq_head[G_BANK]),
       .axg_grid_busy(axg_grid_busy),
       .axg_grid_keep(axg_grid_keep),
+      .axg_grid_hold(axg_grid_hold),
       .axg_grid_we  (axg_grid_we),
       .axg_grid_pair(axg_grid_pair),
       .axg_grid_cnt (axg_grid_cnt),
@@ -253,6 +272,7 @@ module cj_axc_gather #(
       .axg_room      (axg_room),
       .axg_grid_busy (axg_grid_busy),
       .axg_grid_keep (axg_grid_keep),
+      .axg_grid_hold (axg_grid_hold),
       .axg_grid_we   (axg_grid_we),
       .axg_grid_pair (axg_grid_pair),
       .axg_grid_cnt  (axg_grid_cnt),

@@ -25,7 +25,8 @@ module cj_axg_cfg #(
     output wire [16*AXC_N-1:0] axg_cfg_phase,
     output wire [30*AXC_N-1:0] axg_cfg_kmask,
     output wire [58*AXC_N-1:0] axg_cfg_dinit,
-    output wire [12*AXC_N-1:0] axg_cfg_sample
+    output wire [12*AXC_N-1:0] axg_cfg_sample,
+    output wire [   AXC_N-1:0] axg_cfg_same
 );
 
   // The shared include files define constants this module does not use
@@ -176,6 +177,35 @@ module cj_axg_cfg #(
 
   assign axg_cfg_en = axg_en;
   assign axg_cfg_m3 = axg_m3;
+
+  // KEPT CONTAINERS
+  // A container whose enable, method, N_c, phase and method 1 block are equal
+  // in both banks keeps its grid and block state at a bank change. First bit,
+  // sample bits and mask are left out, because each basic frame takes them
+  // from its own bank. The compare is registered so that the restart only
+  // reads a flop, and it lags a table write by one cycle.
+  reg [AXC_N-1:0] axg_same;
+  reg [AXC_N-1:0] axg_same_now;
+
+  integer is;
+
+  always @(*) begin
+    for (is = 0; is < AXC_N; is = is + 1) begin
+      axg_same_now[is] = (axg_en[is] == axg_en[is+AXC_N]) && (axg_m3[is] == axg_m3[is+AXC_N]) &&
+          (axg_nc[is] == axg_nc[is+AXC_N]) && (axg_phase[is] == axg_phase[is+AXC_N]) &&
+          (axg_klog2[is] == axg_klog2[is+AXC_N]) && (axg_nst[is] == axg_nst[is+AXC_N]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axg_same <= {AXC_N{1'b0}};
+    end else begin
+      axg_same <= axg_same_now;
+    end
+  end
+
+  assign axg_cfg_same = axg_same;
 
   // MASK CLEARING SWEEP
   // Zeroes both mask banks after reset. The register unit refuses table

@@ -17,12 +17,13 @@ module cj_axg_cut #(
     input  wire [58*AXC_N-1:0] axg_cfg_dinit,
     input  wire [12*AXC_N-1:0] axg_cfg_sample,
     input  wire                axg_q_nonempty,
-    input  wire [       105:0] axg_q_head,
+    input  wire [       106:0] axg_q_head,
     output wire                axg_q_pop,
     input  wire                axg_room,
     input  wire                axg_grid_busy,
     input  wire                axg_grid_keep,
-    input  wire                axg_grid_we,
+    input  wire [   AXC_N-1:0] axg_grid_hold,
+    input  wire [         1:0] axg_grid_we,
     input  wire [         3:0] axg_grid_pair,
     input  wire [        15:0] axg_grid_cnt,
     input  wire [        29:0] axg_grid_blk,
@@ -85,28 +86,32 @@ module cj_axg_cut #(
   end
 
   // STAGE G: GROUP UNDER CUT
-  reg         axg_valid_g;
-  reg [ 63:0] axg_data_g;
-  reg [  3:0] axg_nb_g;
-  reg [  5:0] axg_idx_g;
-  reg         axg_bank_g;
-  reg [ 27:0] axg_pos_g;
-  reg         axg_restart_g;
-  reg [N-1:0] axg_hit_g;
+  reg          axg_valid_g;
+  reg  [ 63:0] axg_data_g;
+  reg  [  3:0] axg_nb_g;
+  reg  [  5:0] axg_idx_g;
+  reg          axg_bank_g;
+  reg  [ 27:0] axg_pos_g;
+  reg          axg_restart_g;
+  reg  [N-1:0] axg_hit_g;
 
   // per-flow grid and stuffing state
-  reg [N-1:0] axg_open;
-  reg [N-1:0] axg_fresh;
+  reg  [N-1:0] axg_open;
+  reg  [N-1:0] axg_fresh;
 
-  reg         axg_valid_s1;
-  reg         axg_flush_s1;
-  reg         axg_valid_s2;
-  reg         axg_flush_s2;
-  reg         axg_valid_z;
+  reg          axg_valid_s1;
+  reg          axg_flush_s1;
+  reg          axg_valid_s2;
+  reg          axg_flush_s2;
+  reg          axg_valid_z;
 
-  // lowest hit and lowest open flow
-  reg [  4:0] axg_pick;
-  reg [  4:0] axg_fpick;
+  // The keeper's hold mask names the containers that a bank change keeps,
+  // whose open packets go on through the restart.
+  wire [N-1:0] axg_flushable = axg_open & ~axg_grid_hold;
+
+  // lowest hit and lowest flushable flow
+  reg  [  4:0] axg_pick;
+  reg  [  4:0] axg_fpick;
 
   always @(*) begin
     axg_pick  = 5'd0;
@@ -115,7 +120,7 @@ module cj_axg_cut #(
       if (axg_hit_g[ip]) begin
         axg_pick = ip[4:0];
       end
-      if (axg_open[ip]) begin
+      if (axg_flushable[ip]) begin
         axg_fpick = ip[4:0];
       end
     end
@@ -123,14 +128,14 @@ module cj_axg_cut #(
 
   // Restart waits until no cut piece is ahead in S1 or S2, because S2 owns
   // the open bits, and until the grid keeper has written every container.
-  // Every packet still open at a restart is flushed as a drop, at a bank
-  // change as after a resynchronization, because it holds fewer than N_bf
-  // basic frames.
+  // A packet still open at a restart holds fewer than N_bf basic frames, so
+  // it is flushed as a drop, except in a container that a bank change keeps.
   wire axg_can_issue = axg_room && !axg_mask_busy;
   wire axg_drain = (axg_valid_s1 && !axg_flush_s1) || (axg_valid_s2 && !axg_flush_s2);
   wire axg_in_restart = axg_valid_g && axg_restart_g;
-  wire axg_do_flush = axg_in_restart && !axg_drain && (axg_open != {N{1'b0}}) && axg_can_issue;
-  wire axg_do_fresh = axg_in_restart && !axg_drain && (axg_open == {N{1'b0}}) && !axg_grid_busy;
+  wire axg_any_flush = axg_flushable != {N{1'b0}};
+  wire axg_do_flush = axg_in_restart && !axg_drain && axg_any_flush && axg_can_issue;
+  wire axg_do_fresh = axg_in_restart && !axg_drain && !axg_any_flush && !axg_grid_busy;
   wire axg_do_piece = axg_valid_g && !axg_restart_g && (axg_hit_g != {N{1'b0}}) && axg_can_issue;
   wire [N-1:0] axg_pick_oh = {{(N - 1) {1'b0}}, 1'b1} << axg_pick;
   wire [N-1:0] axg_hit_left = axg_hit_g & ~axg_pick_oh;
@@ -352,11 +357,13 @@ module cj_axg_cut #(
       end
       axg_carry <= {N{1'b0}};
       axg_close <= {N{1'b0}};
-    end else if (axg_grid_we) begin
+    end else if (axg_grid_we != 2'd0) begin
       for (ir = 0; ir < 2; ir = ir + 1) begin
-        axg_cnt[{axg_grid_pair[AXC_W-2:0], ir[0]}]  <= axg_grid_cnt[8*ir+:8];
-        axg_blk[{axg_grid_pair[AXC_W-2:0], ir[0]}]  <= axg_grid_blk[BW*ir+:BW];
-        axg_dist[{axg_grid_pair[AXC_W-2:0], ir[0]}] <= axg_grid_dist[DW*ir+:DW];
+        if (axg_grid_we[ir]) begin
+          axg_cnt[{axg_grid_pair[AXC_W-2:0], ir[0]}]  <= axg_grid_cnt[8*ir+:8];
+          axg_blk[{axg_grid_pair[AXC_W-2:0], ir[0]}]  <= axg_grid_blk[BW*ir+:BW];
+          axg_dist[{axg_grid_pair[AXC_W-2:0], ir[0]}] <= axg_grid_dist[DW*ir+:DW];
+        end
       end
     end else if (axg_upd) begin
       axg_cnt[axg_c_s2]   <= axg_bnd ? axg_nbf_m1_s2 : axg_cnt0 - 8'd1;

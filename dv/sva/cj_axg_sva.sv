@@ -24,13 +24,24 @@ module cj_axg_sva (
     input logic        w0_push,
     input logic        w1_push,
     input logic [ 4:0] wq_count,
-    input logic        ld_restart,
-    input logic        ld_resync,
-    input logic [ 7:0] ld_x,
-    input logic        grid_busy,
-    input logic        grid_we,
-    input logic        cut_upd,
-    input logic        cut_in_restart,
+    input logic          ld_restart,
+    input logic          ld_resync,
+    input logic          ld_origin,
+    input logic [   7:0] ld_x,
+    input logic          grid_busy,
+    input logic [   1:0] grid_we,
+    input logic [   3:0] grid_pair,
+    input logic [  31:0] grid_hold,
+    input logic          cut_upd,
+    input logic          cut_in_restart,
+    input logic          cut_flush,
+    input logic [   4:0] cut_fpick,
+    input logic [  63:0] cfg_en,
+    input logic [  63:0] cfg_m3,
+    input logic [ 767:0] cfg_nc,
+    input logic [ 511:0] cfg_phase,
+    input logic [ 959:0] cfg_kmask,
+    input logic [1855:0] cfg_dinit,
     input logic        mask_clr_busy,
     input logic        mask_tbl_we,
     input logic        mask_tbl_re,
@@ -76,13 +87,42 @@ module cj_axg_sva (
   assert property (w1_push |-> w0_push);
 
   // GRID KEEPER
-  // A resume frame starts at X 0, which the keeper's block product relies on
-  a_grid_resume_x0 :
-  assert property (ld_restart && ld_resync |-> ld_x == 8'd0);
+  // Every restart frame starts at X 0, which the keeper's block product relies on
+  a_grid_restart_x0 :
+  assert property (ld_restart |-> ld_x == 8'd0);
   a_grid_write_held :
-  assert property (grid_we |-> cut_in_restart && !cut_upd);
+  assert property (grid_we != 2'd0 |-> cut_in_restart && !cut_upd);
   a_grid_busy_held :
   assert property (grid_busy |-> cut_in_restart);
+
+  // KEPT CONTAINERS
+  // Grid, method and method 1 block fields of container c equal in both
+  // banks (with equal N_c and k, equal dinit means equal N_st)
+  function automatic logic fields_same(int c);
+    return cfg_en[c] == cfg_en[c+32] && cfg_m3[c] == cfg_m3[c+32] &&
+        cfg_nc[12*c+:12] == cfg_nc[12*(c+32)+:12] &&
+        cfg_phase[8*c+:8] == cfg_phase[8*(c+32)+:8] &&
+        cfg_kmask[15*c+:15] == cfg_kmask[15*(c+32)+:15] &&
+        cfg_dinit[29*c+:29] == cfg_dinit[29*(c+32)+:29];
+  endfunction
+
+  logic [31:0] same_now;
+  always_comb begin
+    for (int c = 0; c < 32; c++) same_now[c] = fields_same(c);
+  end
+
+  // Only a live bank change holds containers, and only those it keeps. A
+  // held container is never flushed and never written by the walk.
+  a_keep_live_only :
+  assert property (ld_restart && (ld_resync || ld_origin) |=> grid_hold == 32'd0);
+  a_keep_fields :
+  assert property (cut_in_restart |-> (grid_hold & ~same_now) == 32'd0);
+  a_keep_no_flush :
+  assert property (cut_flush |-> !grid_hold[cut_fpick]);
+  a_keep_no_write_0 :
+  assert property (grid_we[0] |-> !grid_hold[{grid_pair, 1'b0}]);
+  a_keep_no_write_1 :
+  assert property (grid_we[1] |-> !grid_hold[{grid_pair, 1'b1}]);
 
   // TABLE READ DATA
   a_tbl_zero :
@@ -123,11 +163,22 @@ bind cj_axc_gather cj_axg_sva u_axg_sva (
     .wq_count      (axg_wq_count),
     .ld_restart    (axg_ld_restart),
     .ld_resync     (axg_gq_head[105]),
+    .ld_origin     (axg_gq_head[106]),
     .ld_x          (axg_gq_head[82:75]),
     .grid_busy     (axg_grid_busy),
     .grid_we       (axg_grid_we),
+    .grid_pair     (axg_grid_pair),
+    .grid_hold     (axg_grid_hold),
     .cut_upd       (u_cut.axg_upd),
     .cut_in_restart(u_cut.axg_in_restart),
+    .cut_flush     (u_cut.axg_do_flush),
+    .cut_fpick     (u_cut.axg_fpick),
+    .cfg_en        (axg_cfg_en),
+    .cfg_m3        (axg_cfg_m3),
+    .cfg_nc        (axg_cfg_nc),
+    .cfg_phase     (axg_cfg_phase),
+    .cfg_kmask     (axg_cfg_kmask),
+    .cfg_dinit     (axg_cfg_dinit),
     .mask_clr_busy (u_cfg.axg_clr_busy),
     .mask_tbl_we   (u_cfg.tbl_we_q && u_cfg.axg_mask_hit),
     .mask_tbl_re   (u_cfg.axg_mask_tbl_re),

@@ -90,6 +90,7 @@ module tb_axg;
   } cont_t;
 
   typedef struct {
+    bit    ing;
     int    cwb;
     int    bbytes;
     int    nbf;
@@ -105,6 +106,16 @@ module tb_axg;
     bit drop;
   endclass
 
+  // Packets as they left the gather, for checks that do not use the model
+  typedef struct {
+    int pos;
+    bit bank;
+    bit drop;
+    int nbytes;
+  } rx_t;
+
+  rx_t rxlog[NC][$];
+
   Pkt expq[NC][$];
   Pkt curq[NC];
   bit cbits[NC][$];
@@ -114,8 +125,9 @@ module tb_axg;
   int errors = 0;
   int checked = 0;
   int words = 0;
-  int origin = 0;  // X 0 of the activation hyperframe
+  int origin = 0;  // X 0 of the hyperframe where the count n starts
   int last_bank = -1;
+  int exp_drops[NC];
 
   // BEAT STREAM
   typedef struct {
@@ -200,10 +212,12 @@ module tb_axg;
       end
     end
     if (b == 0) begin
+      lcfg_b0[0] = cfg[b].ing;
       lcfg_b0[44:40] = cfg[b].cwb[4:0];
       lcfg_b0[34:32] = 3'(cfg[b].bbytes - 1);
       lcfg_b0[71:64] = 8'(cfg[b].nbf - 1);
     end else begin
+      lcfg_b1[0] = cfg[b].ing;
       lcfg_b1[44:40] = cfg[b].cwb[4:0];
       lcfg_b1[34:32] = 3'(cfg[b].bbytes - 1);
       lcfg_b1[71:64] = 8'(cfg[b].nbf - 1);
@@ -231,6 +245,7 @@ module tb_axg;
     p.bank = cbank[c];
     p.drop = drop;
     if (nbytes > 0) expq[c].push_back(p);
+    if (nbytes > 0 && drop) exp_drops[c]++;
     cbits[c].delete();
     copen[c] = 0;
   endtask
@@ -241,16 +256,35 @@ module tb_axg;
   endfunction
 
   bit force_restart = 0;
+  bit force_origin = 0;
 
-  // Grid and blocks count from the activation hyperframe by position, also
-  // across a resynchronization, which only discards the open packets. A bank
-  // change discards the open packets as well.
+  // A commit keeps a container whose enable, method, N_c, phase and method 1
+  // block are the same in both banks. First bit, sample bits and mask come
+  // from the bank of each basic frame.
+  function automatic bit kept(input int c);
+    cont_t a = cfg[0].c[c];
+    cont_t b = cfg[1].c[c];
+    return a.en == b.en && a.m3 == b.m3 && a.nc == b.nc && a.phase == b.phase &&
+        a.klog2 == b.klog2 && a.nst == b.nst;
+  endfunction
+
+  // The count n runs by position from the origin, also across a
+  // resynchronization, which discards every open packet. A bank change that
+  // keeps N_bf, with ingress on in both banks, keeps the origin and discards
+  // the open packets of the containers it changes. The first start, a change
+  // of N_bf and a bank change after ingress was off set a new origin and
+  // discard every open packet.
   task automatic model_bf(input byte unsigned iq[], input int pos, input int b);
     int seg_k;
-    if (b != last_bank || force_restart) begin
-      for (int c = 0; c < NC; c++) if (copen[c]) emit(c, 1);
-      if (b != last_bank) origin = pos;
+    if (b != last_bank || force_restart || force_origin) begin
+      bit new_origin = (last_bank < 0) || force_origin ||
+          (b != last_bank && (cfg[0].nbf != cfg[1].nbf || !cfg[0].ing || !cfg[1].ing));
+      for (int c = 0; c < NC; c++) begin
+        if (copen[c] && (new_origin || force_restart || !kept(c))) emit(c, 1);
+      end
+      if (new_origin) origin = pos;
       force_restart = 0;
+      force_origin = 0;
       last_bank = b;
     end
     seg_k = pmod(pos - origin, POS_MOD);
@@ -356,6 +390,7 @@ module tb_axg;
       for (int i = 0; i < axg_count; i++) curq[f].b.push_back(axg_data[8*i+:8]);
       if (axg_last) begin
         Pkt e;
+        rxlog[f].push_back('{curq[f].pos, curq[f].bank, axg_drop, curq[f].b.size()});
         if (expq[f].size() == 0) begin
           $display("ERROR flow %0d unexpected packet at %0d", f, curq[f].pos);
           errors++;
@@ -394,6 +429,18 @@ module tb_axg;
     if (rst_n && int'(dut.axg_wq_count) > wq_peak) wq_peak = int'(dut.axg_wq_count);
   end
 
+  // Longest restart held in the cut, in cycles
+  int stall_now = 0;
+  int stall_peak = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.u_cut.axg_in_restart) begin
+      stall_now++;
+      if (stall_now > stall_peak) stall_peak = stall_now;
+    end else begin
+      stall_now = 0;
+    end
+  end
+
   // Backpressure is only applied in the test that asks for it
   bit bp_on = 0;
   always @(negedge clk) axg_ready = bp_on ? ($urandom % 16 != 0) : 1'b1;
@@ -405,10 +452,13 @@ module tb_axg;
       curq[c] = null;
       cbits[c].delete();
       copen[c] = 0;
+      rxlog[c].delete();
+      exp_drops[c] = 0;
     end
     stream.delete();
-    origin    = 0;
-    last_bank = -1;
+    origin       = 0;
+    last_bank    = -1;
+    force_origin = 0;
   endtask
 
   // The register unit refuses table accesses for 4096 cycles after a core
@@ -442,15 +492,17 @@ module tb_axg;
       $display("ERROR %s: %0d expected packets never came", name, left);
       errors++;
     end
-    $display("%s: %0d packets checked, %0d words, queue peaks %0d and %0d, errors so far %0d",
-             name, checked, words, gq_peak, wq_peak, errors);
+    $display("%s: %0d packets checked, %0d words, queue peaks %0d and %0d, restart held %0d cycles, errors so far %0d",
+             name, checked, words, gq_peak, wq_peak, stall_peak, errors);
     gq_peak = 0;
     wq_peak = 0;
+    stall_peak = 0;
   endtask
 
   // Full IQ area of 32 containers, mixed methods; slots of width nc
   task automatic full_area(input int b, input int cwb, input int bbytes, input int nbf,
                            input int nc);
+    cfg[b].ing = 1;
     cfg[b].cwb = cwb;
     cfg[b].bbytes = bbytes;
     cfg[b].nbf = nbf;
@@ -547,14 +599,15 @@ module tb_axg;
   endtask
 
   // The tracker takes data again at X 0 of hyperframe 5 with the new bank,
-  // after the last basic frame at position 299 under the old one. The new
-  // origin is position 1280, not the count across the loss (20 modulo 28).
-  task automatic resync_bank(input string name);
+  // after the last basic frame at position 299 under the old one. With N_bf
+  // kept the count goes on across the loss (n = 20 at position 1280 for
+  // N_bf 28), and with N_bf changed position 1280 is the new origin.
+  task automatic resync_bank(input int nbf_new, input string name);
     /*verilator no_inline_task*/
     clear_model();
     do_reset();
     full_area(0, 8, 8, 28, 37);
-    full_area(1, 8, 8, 28, 36);
+    full_area(1, 8, 8, nbf_new, 36);
     for (int c = 25; c < NC; c++) begin
       cfg[0].c[c].en = 0;
       cfg[1].c[c].en = 0;
@@ -566,6 +619,231 @@ module tb_axg;
     resync_pulse();
     gen_bfs(5 * 256, 400, 1, 1 << 30);
     drive(8, 40);
+    finish_test(name);
+  endtask
+
+  // KEPT CONTAINERS
+  // Received packet of flow c at or after position from
+  function automatic int rx_first_after(input int c, input int from, input bit drop);
+    foreach (rxlog[c][i]) begin
+      if (rxlog[c][i].pos >= from && rxlog[c][i].drop == drop) return rxlog[c][i].pos;
+    end
+    return -1;
+  endfunction
+
+  function automatic int rx_drops(input int c);
+    int n = 0;
+    foreach (rxlog[c][i]) n += rxlog[c][i].drop;
+    return n;
+  endfunction
+
+  // First boundary of phase p at or after position from, counted from org
+  function automatic int boundary(input int from, input int org, input int p, input int nbf);
+    int pos = from;
+    while (pmod(pos - org - p, nbf) != 0) pos++;
+    return pos;
+  endfunction
+
+  // A flow that must pass every commit whole: no drop, every packet N_bf
+  // basic frames on the grid of origin 0
+  task automatic expect_whole(input int c, input int nbf, input int phase);
+    int nbytes = (nbf * cfg[0].c[c].nc + 7) / 8;
+    if (rx_drops(c) != 0) begin
+      $display("ERROR flow %0d: %0d packets dropped at commits that keep it", c, rx_drops(c));
+      errors++;
+    end
+    foreach (rxlog[c][i]) begin
+      if (pmod(rxlog[c][i].pos - phase, nbf) != 0 || rxlog[c][i].nbytes != nbytes) begin
+        $display("ERROR flow %0d packet at %0d, %0d bytes: off the grid of phase %0d or not %0d bytes",
+                 c, rxlog[c][i].pos, rxlog[c][i].nbytes, phase, nbytes);
+        errors++;
+      end
+    end
+  endtask
+
+  // Six live commits at the X 0 of hyperframes 1 to 6 between two banks at
+  // N_bf 7, T=64, B=64. Containers 0 (plain), 2 (method 1, blocks of 512),
+  // 3 (method 3, other masks and sample bits in bank 1) and 6 (moved to
+  // another first bit in bank 1) are kept.
+  // Container 1 changes its phase from 2 to 5, and with nc_change its N_c
+  // from 24 to 16 as well. Container 4 (method 1, blocks of 1024) changes
+  // its phase, container 5 is enabled in bank 1 only. With nbf_new other
+  // than 7 every container changes.
+  task automatic keep_live(input bit nc_change, input int nbf_new, input string name);
+    /*verilator no_inline_task*/
+    int hf = 7;
+    clear_model();
+    do_reset();
+    for (int b = 0; b < 2; b++) begin
+      full_area(b, 8, 8, 7, 0);
+      for (int c = 0; c < NC; c++) cfg[b].c[c].en = 0;
+      cfg[b].c[0] = plain(0, 40, 0);
+      cfg[b].c[1] = plain(40, 24, 2);
+      cfg[b].c[2] = plain(64, 20, 3);
+      cfg[b].c[2].klog2 = 9;
+      cfg[b].c[2].nst = 37;
+      cfg[b].c[3] = plain(84, 12, 1);
+      cfg[b].c[3].m3 = 1;
+      cfg[b].c[3].sample = 5;
+      for (int w = 0; w < 8; w++) cfg[b].c[3].mask[32*w+:32] = $urandom;
+      cfg[b].c[4] = plain(96, 16, 4);
+      cfg[b].c[4].klog2 = 10;
+      cfg[b].c[4].nst = 50;
+      cfg[b].c[5] = plain(112, 8, 1);
+      cfg[b].c[6] = plain(120, 75, 6);
+    end
+    cfg[0].c[5].en = 0;
+    cfg[1].c[3].sample = 7;
+    cfg[1].c[6].first = 200;
+    cfg[1].nbf = nbf_new;
+    cfg[1].c[1].phase = 5;
+    if (nc_change) cfg[1].c[1].nc = 16;
+    cfg[1].c[4].phase = 6;
+    program_bank(0);
+    program_bank(1);
+    for (int h = 0; h < hf; h++) gen_bfs(256 * h, 256, h % 2, 1 << 30);
+    drive(8, 16);
+    finish_test(name);
+
+    if (nbf_new == 7) begin
+      // Kept flows pass whole on the grid of origin 0
+      expect_whole(0, 7, 0);
+      expect_whole(2, 7, 3);
+      expect_whole(3, 7, 1);
+      expect_whole(6, 7, 6);
+      // Changed flows lose the packet open at h and start on the new phase
+      begin
+        int open1 = 0;
+        int open4 = 0;
+        for (int h = 1; h < hf; h++) begin
+          int p1 = (h % 2) ? 5 : 2;
+          int p4 = (h % 2) ? 6 : 4;
+          int got1 = rx_first_after(1, 256 * h, 0);
+          int got4 = rx_first_after(4, 256 * h, 0);
+          open1 += pmod(256 * h - ((h % 2) ? 2 : 5), 7) != 0;
+          open4 += pmod(256 * h - ((h % 2) ? 4 : 6), 7) != 0;
+          if (got1 != boundary(256 * h, 0, p1, 7) || got4 != boundary(256 * h, 0, p4, 7)) begin
+            $display("ERROR hyperframe %0d: flows 1 and 4 start at %0d and %0d, expected %0d and %0d",
+                     h, got1, got4, boundary(256 * h, 0, p1, 7), boundary(256 * h, 0, p4, 7));
+            errors++;
+          end
+        end
+        if (rx_drops(1) != open1 || rx_drops(4) != open4) begin
+          $display("ERROR flows 1 and 4 dropped %0d and %0d packets, expected %0d and %0d",
+                   rx_drops(1), rx_drops(4), open1, open4);
+          errors++;
+        end
+      end
+    end else begin
+      // A new origin at every h: flow 0 restarts at X 0 of h
+      for (int h = 1; h < hf; h++) begin
+        if (rx_first_after(0, 256 * h, 0) != 256 * h) begin
+          $display("ERROR hyperframe %0d: flow 0 starts at %0d, expected %0d", h,
+                   rx_first_after(0, 256 * h, 0), 256 * h);
+          errors++;
+        end
+      end
+      if (rx_drops(0) == 0) begin
+        $display("ERROR flow 0: no packet dropped at commits that change N_bf");
+        errors++;
+      end
+    end
+  endtask
+
+  // Bank change where the tracker takes data again after a resynchronization,
+  // with N_bf kept at 28. Containers 0 to 11 keep their words, the others
+  // change phase. Every open packet is lost to the resynchronization, and
+  // each container starts at its first boundary after position 1280 counted
+  // from origin 0.
+  task automatic keep_resync(input string name);
+    /*verilator no_inline_task*/
+    clear_model();
+    do_reset();
+    full_area(0, 8, 8, 28, 37);
+    full_area(1, 8, 8, 28, 37);
+    for (int c = 25; c < NC; c++) begin
+      cfg[0].c[c].en = 0;
+      cfg[1].c[c].en = 0;
+    end
+    for (int c = 12; c < 25; c++) cfg[1].c[c].phase = (cfg[0].c[c].phase + 11) % 28;
+    program_bank(0);
+    program_bank(1);
+    gen_bfs(0, 300, 0, 1 << 30);
+    drive(8, 40);
+    resync_pulse();
+    gen_bfs(5 * 256, 400, 1, 1 << 30);
+    drive(8, 40);
+    finish_test(name);
+    for (int c = 0; c < 25; c++) begin
+      int exp_pos = boundary(1280, 0, cfg[1].c[c].phase, 28);
+      if (rx_first_after(c, 1280, 0) != exp_pos) begin
+        $display("ERROR flow %0d starts at %0d after the resume, expected %0d", c,
+                 rx_first_after(c, 1280, 0), exp_pos);
+        errors++;
+      end
+    end
+  endtask
+
+  // Ingress off between two runs of the same bank (bank 1 in force with
+  // ingress disabled): the second run sets a new origin at position 1280
+  // although N_bf is the same.
+  task automatic keep_ingress(input string name);
+    /*verilator no_inline_task*/
+    clear_model();
+    do_reset();
+    full_area(0, 8, 8, 28, 37);
+    full_area(1, 8, 8, 28, 37);
+    cfg[1].ing = 0;
+    for (int c = 25; c < NC; c++) begin
+      cfg[0].c[c].en = 0;
+      cfg[1].c[c].en = 0;
+    end
+    program_bank(0);
+    program_bank(1);
+    gen_bfs(0, 300, 0, 1 << 30);
+    drive(8, 40);
+    repeat (200) @(negedge clk);
+    iq_bank = 1;
+    resync = 1;
+    @(negedge clk);
+    resync = 0;
+    repeat (300) @(negedge clk);
+    iq_bank = 0;
+    force_origin = 1;
+    gen_bfs(5 * 256, 400, 0, 1 << 30);
+    drive(8, 40);
+    finish_test(name);
+    for (int c = 0; c < 25; c++) begin
+      int exp_pos = boundary(1280, 1280, cfg[0].c[c].phase, 28);
+      if (rx_first_after(c, 1280, 0) != exp_pos) begin
+        $display("ERROR flow %0d starts at %0d after ingress came back, expected %0d", c,
+                 rx_first_after(c, 1280, 0), exp_pos);
+        errors++;
+      end
+    end
+  endtask
+
+  // Queue room at the highest beat rate: T=160, B=64, every frame's 40 beats
+  // back to back, 32 containers of 75 bits at N_bf 27, live commits at each
+  // hyperframe. Bank 1 moves the phase of the containers in chg. A commit
+  // that discards all 32 open packets holds the restart for about 35 cycles
+  // and overflows the group queue at this rate, so it is not run here.
+  task automatic keep_rate(input bit [31:0] chg, input int nbf_new, input string name);
+    /*verilator no_inline_task*/
+    clear_model();
+    do_reset();
+    full_area(0, 20, 8, 27, 75);
+    full_area(1, 20, 8, nbf_new, 75);
+    for (int w = 0; w < 8; w++) begin
+      for (int c = 0; c < NC; c++) cfg[1].c[c].mask[32*w+:32] = $urandom;
+    end
+    for (int c = 0; c < NC; c++) begin
+      if (chg[c]) cfg[1].c[c].phase = (cfg[0].c[c].phase + 1) % nbf_new;
+    end
+    program_bank(0);
+    program_bank(1);
+    for (int h = 0; h < 4; h++) gen_bfs(256 * h, 256, h % 2, 1 << 30);
+    drive(8, 40, 1);
     finish_test(name);
   endtask
 
@@ -588,7 +866,21 @@ module tb_axg;
     if (mode == "bank") begin
       bank_edge(8, "T=8 B=64 N_bf=8 bank changes on a beat edge");
       bank_edge(7, "T=8 B=56 N_bf=8 bank changes inside a beat");
-      resync_bank("T=64 B=64 N_bf=28 bank change where data resumes");
+      resync_bank(28, "T=64 B=64 N_bf=28 bank change where data resumes, N_bf kept");
+      resync_bank(27, "T=64 B=64 N_bf=28 to 27 bank change where data resumes");
+      if (errors == 0 && checked > 0) $display("PASS");
+      else $display("FAIL");
+      $finish;
+    end
+
+    if (mode == "keep") begin
+      keep_live(0, 7, "T=64 B=64 N_bf=7 commits that change the phase of container 1");
+      keep_live(1, 7, "T=64 B=64 N_bf=7 commits that change the phase and N_c of container 1");
+      keep_live(0, 9, "T=64 B=64 commits between N_bf 7 and 9");
+      keep_resync("T=64 B=64 N_bf=28 bank change where data resumes, 12 containers kept");
+      keep_ingress("T=64 B=64 N_bf=28 ingress off and on again");
+      keep_rate(32'h0000_0000, 27, "T=160 B=64 bursts, commits that keep every container");
+      keep_rate(32'h5555_5555, 27, "T=160 B=64 bursts, commits that change 16 containers");
       if (errors == 0 && checked > 0) $display("PASS");
       else $display("FAIL");
       $finish;
