@@ -815,7 +815,12 @@ Packetizer lookup, gather cut and guard
 - Gather grid keeper. The keeper that carries the packet grid across a
   resynchronization reduces the frame distance modulo N_bf two bits per
   cycle. Four bits per cycle, as four chained conditional subtracts, do not
-  fit the period into ``axg_acc``. The worst paths of the gather run from
+  fit the period into ``axg_acc``. At a live bank change that keeps the
+  origin the restart frame follows the last one counted, so no distance is
+  reduced, and the walk visits only the pairs that hold a changed container.
+  The kept bit of each container (``axg_cfg_same``) and the pairs to visit
+  are registered from the table flops ahead of the restart, and the cut
+  reads only the keeper's hold mask when it picks packets to flush. The worst paths of the gather run from
   the word queue count through the group queue pop into ``u_gq`` and the
   keeper's frame registers.
 - Gather cut. The four-way and eight-way minimums of the next-close search

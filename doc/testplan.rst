@@ -818,8 +818,18 @@ above. The feature text says where a test belongs to ``make test-long``.
        resumes after a resynchronization at N_bf 28. Every packet, drop flag
        and bank against the model: the packet that closes at X=255 is sent
        whole under the old bank, the one open at each change is discarded,
-       and the new origin is where data resumes
+       and the count goes on where data resumes with N_bf kept, or starts
+       there when N_bf changes
      - ``unit_axg_bank``
+   * - Gather at live commits that keep N_bf: only container 1's phase, or
+       its phase and N_c, changed, with the kept containers' packets sent
+       whole on the old grid and the changed ones discarded once and
+       restarted at their new boundary; commits between N_bf 7 and 9 that
+       set a new origin; method 1 blocks of k 9 kept and of k 10 recomputed;
+       a bank change where data resumes with 12 containers kept; ingress off
+       and on again; and the restart stall at T=160, B=64 with every frame's
+       40 beats back to back when every container or 16 of them are kept
+     - ``unit_axg_keep``
    * - Tracker bank decision at the beat where it takes data again after a
        resynchronization, with h at that hyperframe, before it (passed in
        the wait) and after it, the egress past ``h + L`` and behind it, at
