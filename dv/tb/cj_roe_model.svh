@@ -45,35 +45,96 @@
     for (int f = 0; f < 32; f++) begin
       mdl_open_pos[l][f] = -1;
       mdl_old_end[l][f] = -1;
+      mdl_new_first[l][f] = -1;
+      mdl_kept[l][f] = 0;
       mdl_discards[l][f] = 0;
+      mdl_kept_open[l][f] = 0;
       mdl_bank_lost[l][f] = 0;
     end
     grid_origin[l] = -1;
   endfunction
 
   // AXC PACKETS OPEN AT A BANK CHANGE
-  // The packet of a container that holds basic frames on both sides of the
-  // activation hyperframe h is discarded at the mapper but uses its sequence
-  // number. Its basic frames before h play as zeros, and so do those of h
-  // ahead of the new phase.
+  // A commit that keeps N_bf keeps the origin of the grid and of the method 1
+  // blocks, and a container whose words are equal in both banks goes on as if
+  // there were no commit. The packet of any other container that holds basic
+  // frames on both sides of the activation hyperframe h is discarded at the
+  // mapper but uses its sequence number. Its basic frames before h play as
+  // zeros, and so do those of h ahead of its first boundary in the new bank.
   longint mdl_open_pos[4][32];    // first basic frame of the discarded packet, -1 for none
   longint mdl_old_end[4][32];     // position after the last packet of the old bank
+  longint mdl_new_first[4][32];   // first packet of a changed container in the new bank
+  bit     mdl_kept[4][32];        // container kept by the pending commit
   int     mdl_discards[4][32];
+  int     mdl_kept_open[4][32];   // packets of kept containers that run across h
   int     mdl_bank_lost[4][32];   // positions played as zeros at bank changes
   longint mdl_bank_hf[4] = '{-1, -1, -1, -1};
 
+  function automatic bit commit_keeps_origin(link_cfg old_bank, link_cfg new_bank, longint origin);
+    return origin >= 0 && old_bank.ing_en && new_bank.ing_en && old_bank.nbf == new_bank.nbf;
+  endfunction
+
+  function automatic bit commit_keeps_container(link_cfg old_bank, link_cfg new_bank, int f);
+    if (!old_bank.axc_en[f] || !new_bank.axc_en[f]) return 0;
+    if (old_bank.axc_first[f] != new_bank.axc_first[f] || old_bank.axc_nc[f] != new_bank.axc_nc[f]) return 0;
+    if (old_bank.axc_phase[f] != new_bank.axc_phase[f] || old_bank.axc_m3[f] != new_bank.axc_m3[f]) return 0;
+    if (old_bank.axc_blk_log2[f] != new_bank.axc_blk_log2[f] || old_bank.axc_nst[f] != new_bank.axc_nst[f]) return 0;
+    return old_bank.axc_m3_bits[f] == new_bank.axc_m3_bits[f];
+  endfunction
+
+  // The far end writes a kept packet across h whole only with the same ring
+  function automatic bit commit_keeps_ring(link_cfg old_bank, link_cfg new_bank, int f);
+    return old_bank.flow_en[f] == new_bank.flow_en[f] && old_bank.axc_nc[f] == new_bank.axc_nc[f] &&
+           old_bank.ring_base[f] == new_bank.ring_base[f] && old_bank.win == new_bank.win;
+  endfunction
+
+  // Basic frames from X=0 of h up to the first boundary of a container in the new bank
+  function automatic int bank_lead(link_cfg new_bank, longint origin, longint start, int f);
+    longint rel = (start - origin + POS_MOD) % POS_MOD;
+    return int'((new_bank.axc_phase[f] - rel % new_bank.nbf + new_bank.nbf) % new_bank.nbf);
+  endfunction
+
   function automatic void model_bank_change(int l);
     longint start = longint'(cfg_switch_hf[l]) * 256;
+    bit keep_origin = commit_keeps_origin(cfg[l], cfg_new[l], grid_origin[l]);
+
+    // The tests give X=0 of h as the new origin, which holds only when N_bf changes or ingress starts
+    if (keep_origin) grid_origin_new[l] = grid_origin[l];
     for (int f = 0; f < 32; f++) begin
       longint rel;
       int open;
+      int lead;
       mdl_open_pos[l][f] = -1;
       mdl_old_end[l][f] = -1;
-      if (cfg_new[l].axc_en[f]) mdl_bank_lost[l][f] += cfg_new[l].axc_phase[f];
-      if (!cfg[l].axc_en[f] || grid_origin[l] < 0) continue;
-      rel = (start - grid_origin[l] - cfg[l].axc_phase[f] + 2 * POS_MOD) % POS_MOD;
-      if (rel >= POS_MOD / 2) continue;
-      open = int'(rel % cfg[l].nbf);
+      mdl_new_first[l][f] = -1;
+      mdl_kept[l][f] = keep_origin && commit_keeps_container(cfg[l], cfg_new[l], f);
+      open = 0;
+      if (cfg[l].axc_en[f] && grid_origin[l] >= 0) begin
+        rel = (start - grid_origin[l] - cfg[l].axc_phase[f] + 2 * POS_MOD) % POS_MOD;
+        if (rel < POS_MOD / 2) open = int'(rel % cfg[l].nbf);
+      end
+
+      // Kept container, its packet across h sent whole
+      if (mdl_kept[l][f]) begin
+        if (open == 0) continue;
+        mdl_kept_open[l][f]++;
+        if (!commit_keeps_ring(cfg[l], cfg_new[l], f)) begin
+          for (int k = 0; k < cfg[l].nbf - open; k++) axc_gone[l][((start + k) % POS_MOD) * 32 + f] = 1;
+          mdl_bank_lost[l][f] += cfg[l].nbf - open;
+        end
+        $display("link %0d flow %0d: kept packet at HFN %0d X %0d runs across hyperframe %0d", l, f,
+                 (start - open) / 256 % 150, (start - open) % 256, cfg_switch_hf[l]);
+        continue;
+      end
+
+      // Changed container, first packet at its first new boundary
+      if (cfg_new[l].axc_en[f]) begin
+        lead = bank_lead(cfg_new[l], grid_origin_new[l], start, f);
+        mdl_new_first[l][f] = (start + lead) % POS_MOD;
+        mdl_bank_lost[l][f] += lead;
+        for (int k = 0; k < lead; k++) axc_gone[l][((start + k) % POS_MOD) * 32 + f] = 1;
+      end
+      if (!cfg[l].axc_en[f] || grid_origin[l] < 0 || rel >= POS_MOD / 2) continue;
       mdl_old_end[l][f] = (start - open + POS_MOD) % POS_MOD;
       if (open == 0) continue;
       mdl_open_pos[l][f] = mdl_old_end[l][f];
@@ -229,6 +290,7 @@
   function automatic void model_axc(int l, int f, bit s_bit, bit e_bit, bit t_bit, longint ts, bit [31:0] ext,
                                     byte unsigned payload[$]);
     link_cfg c = cfg[l];
+    link_cfg cq;
     int nbf;
     int nc;
     int nbytes;
@@ -254,7 +316,6 @@
     end
     c = cfg_at(l, p / 256);
     origin = origin_at(l, p / 256);
-    stuffed = c.has_stuffing();
     nbf = c.nbf;
     nc = c.axc_nc[f];
     nbytes = (nbf * nc + 7) / 8;
@@ -273,7 +334,7 @@
       return;
     end
 
-    // A flow starts a new grid under a newly committed configuration
+    // A changed container starts again in the new bank, a kept one goes on
     if (cfg_switch_hf[l] >= 0 && mdl_new_side[l][f] != switched_at(l, p / 256)) begin
       mdl_new_side[l][f] = switched_at(l, p / 256);
       if (mdl_new_side[l][f] && mdl_old_end[l][f] >= 0 && mdl_pos_next[l][f] >= 0 && mdl_pos_next[l][f] != mdl_old_end[l][f] &&
@@ -282,7 +343,7 @@
                        mdl_pos_next[l][f] / 256 % 150, mdl_pos_next[l][f] % 256, mdl_old_end[l][f] / 256 % 150,
                        mdl_old_end[l][f] % 256));
       end
-      mdl_pos_next[l][f] = -1;
+      if (!mdl_new_side[l][f] || !mdl_kept[l][f]) mdl_pos_next[l][f] = -1;
     end
 
     // Packet grid and continuity
@@ -291,9 +352,12 @@
     end
     if (origin >= 0) begin
       longint offset = (p - origin - c.axc_phase[f] + 2 * POS_MOD) % POS_MOD;
+      longint first_at = (origin + c.axc_phase[f]) % POS_MOD;
+      if (mdl_new_side[l][f] && mdl_new_first[l][f] >= 0) first_at = mdl_new_first[l][f];
       if (offset % nbf != 0) fail($sformatf("link %0d flow %0d packet at X %0d off the grid", l, f, x));
-      if (mdl_pos_next[l][f] < 0 && offset != 0) begin
-        fail($sformatf("link %0d flow %0d first packet at X %0d, expected X %0d", l, f, x, c.axc_phase[f]));
+      if (mdl_pos_next[l][f] < 0 && p != first_at) begin
+        fail($sformatf("link %0d flow %0d first packet at HFN %0d X %0d, expected HFN %0d X %0d", l, f, hfn, x,
+                       first_at / 256 % 150, first_at % 256));
       end
     end
     mdl_pos_next[l][f] = (p + nbf) % POS_MOD;
@@ -309,12 +373,15 @@
         fail($sformatf("link %0d flow %0d basic frame %0d of the packet not sent yet", l, f, k));
         return;
       end
+      // Each basic frame takes its stuffing from its own bank
       source = src_bf[l][q];
+      cq = cfg_at(l, q / 256);
+      stuffed = cq.has_stuffing();
       for (int i = 0; i < nc; i++) begin
         int src_bit = c.axc_first[f] + i;
         int dst_bit = k * nc + i;
-        expected[dst_bit/8][7-dst_bit%8] = source[8*(c.cwb+src_bit/8)+7-src_bit%8];
-        if (stuffed && c.stuffing_bit(f, (q - origin + 2 * POS_MOD) % POS_MOD, i)) expected[dst_bit/8][7-dst_bit%8] = 1'b0;
+        expected[dst_bit/8][7-dst_bit%8] = source[8*(cq.cwb+src_bit/8)+7-src_bit%8];
+        if (stuffed && cq.stuffing_bit(f, (q - origin + 2 * POS_MOD) % POS_MOD, i)) expected[dst_bit/8][7-dst_bit%8] = 1'b0;
       end
     end
     if (s_bit != contains_start) fail($sformatf("link %0d flow %0d S=%0d at HFN %0d X %0d", l, f, s_bit, hfn, x));

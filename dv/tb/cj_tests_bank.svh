@@ -92,12 +92,12 @@
   // phases of the two containers
   task automatic bank_check(int phases[2]);
     /*verilator no_inline_task*/
-    int discards = 0;
+    int open = 0;
     check_link(0, 2048);
     for (int f = 0; f < 2; f++) begin
-      $display("link 0 flow %0d: %0d packets discarded at bank changes, %0d positions lost there, %0d gaps at the far end",
-               f, mdl_discards[0][f], mdl_bank_lost[0][f], exp_gap[0][f]);
-      discards += mdl_discards[0][f];
+      $display("link 0 flow %0d: %0d packets discarded at bank changes, %0d kept across them, %0d positions lost there, %0d gaps at the far end",
+               f, mdl_discards[0][f], mdl_kept_open[0][f], mdl_bank_lost[0][f], exp_gap[0][f]);
+      open += mdl_discards[0][f] + mdl_kept_open[0][f];
       if (exp_gap[0][f] != mdl_discards[0][f]) fail($sformatf("link 0 flow %0d: %0d sequence gaps at the far end, %0d discards",
                                                              f, exp_gap[0][f], mdl_discards[0][f]));
       check_flow_counters(0, f, phases[f] + mdl_bank_lost[0][f]);
@@ -105,7 +105,7 @@
       expect_flow_counter(0, f, FEV_TX_DROP, 0, "TX_DROP");
       expect_flow_counter(0, f, FEV_RX_PKTS, rx_all_pkts[0][f], "RX_PKTS");
     end
-    if (discards == 0) fail("no packet was open at a bank change");
+    if (open == 0) fail("no packet was open at a bank change");
     for (int p = 0; p < 2; p++) begin
       expect_port_counter(p, PEV_RX_BAD_HDR, 0, "RX_BAD_HDR");
       expect_port_counter(p, PEV_RX_UNKNOWN, 0, "RX_UNKNOWN");

@@ -492,6 +492,7 @@ module tb_top;
   `include "cj_tests_mut.svh"
   `include "cj_tests_bank.svh"
   `include "cj_tests_commit_edge.svh"
+  `include "cj_tests_keep.svh"
   `include "cj_tests_power.svh"
   `include "cj_tests_clear.svh"
   `include "cj_tests_apb_reset.svh"
@@ -515,6 +516,7 @@ module tb_top;
     if (!found) run_test_restart(name, found);
     if (!found) run_test_bank(name, found);
     if (!found) run_test_commit_edge(name, found);
+    if (!found) run_test_keep(name, found);
     if (!found) fail($sformatf("unknown test %s", name));
   endtask
 
