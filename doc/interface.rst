@@ -1420,8 +1420,9 @@ bank, and which of its samples are then played is not specified. The
 hardware does not refuse such a commit, which is a known issue.
 
 A commit that keeps ``N_bf`` keeps the origin of the packet grid and of the
-method 1 blocks. A container that it keeps loses nothing at h, and the
-far end writes its packet that reaches h whole (Playout). A container that
+method 1 blocks. A container that it keeps loses nothing at h when its flow
+has the same enable, ``N_c`` and ring base in both banks at the far end,
+which then writes its packet that reaches h whole. A container that
 it changes loses its packet that is open at h, up to ``N_bf - 1`` basic
 frames before h, and the basic frames of h before its first new boundary.
 The far end counts the discarded packet as a gap and every missing basic
