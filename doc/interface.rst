@@ -448,7 +448,8 @@ next. The first bit, the method 3 sample bits and the method 3 mask are not
 compared, because every basic frame takes them from its own bank. The packet
 of a kept container that is open at h is not disturbed. It closes at its
 usual boundary with ``N_bf`` basic frames, those from h on cut by the new
-bank, and its header fields come from the bank of its first basic frame.
+bank, and its header fields come from the bank of its first basic frame. It
+leaves on the port of the bank in force when it is sent.
 
 The packet of any other enabled container that is open at a bank change is
 discarded and never sent, but its sequence number is used. The far end
