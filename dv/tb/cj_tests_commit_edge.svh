@@ -32,11 +32,13 @@
     bank_fold(next);
   endtask
 
-  // Live commits of link 0 that change only the slow C&M bit order, each for
-  // the label two hyperframes after the one whose start it meets. APB runs at
-  // the core clock, so the COMMIT write moves by one core cycle per commit.
-  // N_bf 3 with phases 2 and 1 leaves a packet open at every hyperframe
-  // start, so a bank taken a hyperframe early moves the packet grid.
+  // Live commits of link 0 that flip the slow C&M bit order and move
+  // container 1 between phases 1 and 2, each for the label two hyperframes
+  // after the one whose start it meets. APB runs at the core clock, so the
+  // COMMIT write moves by one core cycle per commit. N_bf 3 leaves a packet
+  // open at every hyperframe start. Container 0 is kept by every commit and
+  // sends that packet whole, and container 1 discards it, so a bank taken a
+  // hyperframe early moves container 1's packet grid.
   task automatic test_commit_edge();
     /*verilator no_inline_task*/
     link_cfg next;
@@ -77,6 +79,7 @@
       int errors_before = errors;
       next = new cfg[0];
       next.msb_first = !cfg[0].msb_first;
+      next.axc_phase[1] = 3 - cfg[0].axc_phase[1];
       program_link(0, next);
       hf = fr_pos[0] / 256 + 1;
       while (edge_hf_cycle(hf) - latency + offset < longint'(cycle) + 16) hf++;
