@@ -286,6 +286,40 @@
              fr_pos[l] / 256 % 150, fr_pos[l] % 256, fr_off[l] ^ (fr_glitch[l] ? 8 : 0));
   endfunction
 
+  // FRAMER LOCK BURST
+  // X 0 of hyperframe fr_burst_hf goes out at the usual rate. The next beat
+  // follows in the next cycle with the sideband of X fr_burst_x and offset 0,
+  // which breaks the sequence, and X 0 of the hyperframe after it comes in the
+  // cycle after that. Only the sideband of the break beat is changed.
+  longint fr_burst_hf[4] = '{-1, -1, -1, -1};
+  int     fr_burst_x[4];
+  int     fr_burst_step[4];
+  bit     fr_burst_break[4];
+  longint fr_burst_at[4][$];   // cycle of each of the three beats
+
+  function automatic void burst_step(int l);
+    string what;
+    int x = int'(fr_pos[l] % 256);
+    if (fr_burst_step[l] == 0) begin
+      if (fr_pos[l] != fr_burst_hf[l] * 256 % POS_MOD || fr_off[l] != 0) return;
+      what = "hyperframe start";
+    end else if (fr_burst_step[l] == 1) begin
+      fr_burst_break[l] = 1;
+      x = fr_burst_x[l];
+      what = "break";
+    end else begin
+      fr_pos[l] = (fr_burst_hf[l] + 1) * 256 % POS_MOD;
+      fr_off[l] = 0;
+      fr_burst_hf[l] = -1;
+      x = 0;
+      what = "lock";
+    end
+    fr_burst_step[l] = (fr_burst_step[l] + 1) % 3;
+    fr_burst_at[l].push_back(longint'(cycle));
+    $display("framer %0d @%0d: %s, beat of BFN %0d HFN %0d X %0d with offset 0", l, cycle, what, fr_pos[l] / 38400,
+             fr_pos[l] / 256 % 150, x);
+  endfunction
+
   always @(posedge clk) begin
     for (int l = 0; l < 4; l++) begin
       fi_valid[l] <= 1'b0;
@@ -295,16 +329,23 @@
         bb = cfg[l].beat_bytes;
         bf_len = 16 * cfg[l].cwb;
         fr_acc[l] = fr_acc[l] + longint'(bf_len) * 1000;
+        if (fr_burst_hf[l] >= 0 && fr_burst_step[l] > 0) fr_acc[l] = longint'(bf_period_milli) * bb;
         if (fr_acc[l] >= longint'(bf_period_milli) * bb) begin
           bit [63:0] beat;
           longint p;
           beat = '0;
           if (fr_restart_hf[l] >= 0) restart_step(l);
+          if (fr_burst_hf[l] >= 0) burst_step(l);
           p = fr_pos[l];
           fr_acc[l] -= longint'(bf_period_milli) * bb;
           fi_hfn[8*l+:8] <= 8'((p / 256) % 150);
           fi_bf[8*l+:8] <= 8'(p % 256);
           fi_offset[9*l+:9] <= 9'(fr_off[l]) ^ (fr_glitch[l] ? 9'h008 : 9'h000);
+          if (fr_burst_break[l]) begin
+            fi_bf[8*l+:8] <= 8'(fr_burst_x[l]);
+            fi_offset[9*l+:9] <= 9'd0;
+            fr_burst_break[l] = 0;
+          end
           fr_glitch[l] = 0;
           for (int j = 0; j < bb; j++) begin
             if (fr_off[l] == 0) begin

@@ -629,6 +629,136 @@
     end
   endtask
 
+  // CONTROL PACKET OF THE WRONG LENGTH
+  // One control flow with V bytes over X 2 on, beside the default map
+  function automatic void ctrl_class_map(link_cfg c, int cls, int v);
+    int left = v;
+    for (int x = 2; x < 256 && left > 0; x++) begin
+      if (x % 64 < 2) continue;
+      c.map_cls[x] = cls;
+      c.map_y0[x] = 0;
+      c.map_y1[x] = ((left < c.cwb) ? left : c.cwb) - 1;
+      left -= c.map_y1[x] + 1;
+    end
+  endfunction
+
+  // VSD (flow 32) or Ctrl_AxC (flow 33) with V of 64 to 600 bytes and a lag
+  // of one hyperframe. The second or third packet of the flow is taken off
+  // the loop and replaced by its header with the first 16 payload bytes,
+  // padded to 60 bytes, or with 16 bytes beyond V when longer is set. Either
+  // is a bad header, so its hyperframe must play as zeros and count lost.
+  task automatic test_ctrl_length(int f, bit longer);
+    /*verilator no_inline_task*/
+    int seed = 1;
+    int cls = (f == 32) ? CLS_VSD : CLS_CTRL;
+    int v;
+    int target;
+    int replaced_seq;
+    longint replaced_hf = -1;
+    int codes[6] = '{FEV_RX_PKTS, FEV_OOO, FEV_LATE, FEV_EARLY, FEV_DUP, FEV_ALIGN};
+    string names[6] = '{"RX_PKTS", "OOO", "LATE", "EARLY", "DUP", "ALIGN"};
+    byte unsigned sent[$];
+    byte unsigned source[$];
+    byte unsigned played[$];
+    byte unsigned none[$];
+    string origins;
+    bit [31:0] lost_before;
+    void'($value$plusargs("SEED=%d", seed));
+    process::self().srandom(seed);
+    v = $urandom_range(64, 600);
+    target = $urandom_range(1, 2);
+
+    bf_period_milli = 40000;
+    cfg[0].default_map();
+    ctrl_class_map(cfg[0], cls, v);
+    cfg[0].lag = 1;
+    cfg[0].delay = delay_cycles(32);
+    axc_flow(0, 0, 32, 0, 0, 0, 1);
+    cfg[0].flow_en[f] = 1;
+    cfg[0].flow_id[f] = f;
+    cfg[0].vbytes[f] = v;
+    cfg[0].khf[f] = 1;
+    cfg[0].flow_seq[f] = int'($urandom_range(0, 32'h7FFF_FFFF));
+    replaced_seq = int'((longint'(cfg[0].flow_seq[f]) + target) % (64'd1 << 31));
+    $display("link 0 flow %0d: V %0d bytes, first sequence %0d, packet %0d (sequence %0d) replaced by a copy of %0d payload bytes",
+             f, cfg[0].class_bytes(cls), cfg[0].flow_seq[f], target + 1, replaced_seq, longer ? v + 16 : 16);
+    if (cfg[0].class_bytes(cls) != v) fail($sformatf("map gives V %0d, expected %0d", cfg[0].class_bytes(cls), v));
+    global_setup();
+    start_link(0, 0, 0);
+
+    // REPLACE ON THE LOOP
+    for (int wait_cycles = 0; wait_cycles < 200000 && replaced_hf < 0; wait_cycles++) begin
+      @(posedge clk);
+      for (int q = loop_q[0].size() - 1; q >= 0; q--) begin
+        byte unsigned looped[$] = loop_q[0][q].data;
+        byte unsigned frame[$];
+        int seq;
+        longint p;
+        if (roe_link(looped) != 0 || looped.size() < 25 + v || looped[14][5:0] != 0) continue;
+        if (local_flow(0, looped[15] & 8'h3F) != f) continue;
+        seq = {looped[16] & 8'h7F, looped[17], looped[18], looped[19]};
+        if (seq != replaced_seq) continue;
+        loop_q[0].delete(q);
+        p = source_pos(0, looped[20], 0);
+        if (p < 0) begin
+          fail($sformatf("flow %0d sequence %0d has no source hyperframe", f, seq));
+          break;
+        end
+        replaced_hf = p / 256;
+        void'(ctrl_bytes(0, cls, replaced_hf, source));
+        for (int i = 0; i < (longer ? v + 16 : 16); i++) sent.push_back((i < v) ? looped[25+i] : 8'($urandom));
+        note_dropped(looped);
+        ctrl_frame_put(looped, 0, seq, sent, frame);
+        eg_tap_hf[0][(replaced_hf + cfg[0].lag) % HF_MOD] = 1;
+        $display("flow %0d: hyperframe %0d sent as a %0d-byte frame with %0d payload bytes and pad %0d", f, replaced_hf,
+                 frame.size(), sent.size(), frame[23]);
+        break;
+      end
+    end
+    if (replaced_hf < 0) begin
+      fail($sformatf("flow %0d sequence %0d never seen on the loop", f, replaced_seq));
+      return;
+    end
+    flow_counter(0, f, FEV_LOST, lost_before);
+    $display("flow %0d: LOST %0d before the replaced hyperframe plays", f, lost_before);
+
+    // Run until egress has played the replaced hyperframe
+    for (int wait_cycles = 0; wait_cycles < 100000 && eg_pos[0] / 256 <= replaced_hf + cfg[0].lag + 1; wait_cycles++) begin
+      @(posedge clk);
+    end
+    run_hyperframes(0, 1);
+    freeze_far_end();
+
+    // RESULTS
+    check_link(0, 1024);
+    check_flow_counters(0, 0, 0);
+    for (int p = 0; p < 2; p++) begin
+      expect_port_counter(p, PEV_RX_BAD_HDR, (p == 0) ? 1 : 0, "RX_BAD_HDR");
+      expect_port_counter(p, PEV_RX_UNKNOWN, 0, "RX_UNKNOWN");
+    end
+    if (exp_gap[0][f] != 1) fail($sformatf("flow %0d: %0d sequence gaps at the far end, expected 1", f, exp_gap[0][f]));
+    expect_flow_counter(0, f, FEV_SEQ_GAP, 1, "SEQ_GAP");
+    expect_flow_counter(0, f, FEV_LOST, lost_before + 1, "LOST");
+    expect_flow_counter(0, f, FEV_TX_PKTS, mdl_pkts[0][f], "TX_PKTS");
+    for (int i = 0; i < 6; i++) expect_flow_counter(0, f, codes[i], (i == 0) ? rx_all_pkts[0][f] : 0, names[i]);
+
+    // The replaced hyperframe plays as zeros
+    if (!tapped_ctrl_bytes(cls, replaced_hf, played)) begin
+      fail($sformatf("flow %0d: egress of hyperframe %0d not seen", f, replaced_hf));
+      return;
+    end
+    origins = byte_origins(played, sent, none, source);
+    $display("flow %0d hyperframe %0d played %s", f, replaced_hf, hex_bytes(played));
+    $display("flow %0d hyperframe %0d origins %s", f, replaced_hf, origins);
+    foreach (played[i]) begin
+      if (played[i] != 0) begin
+        fail($sformatf("flow %0d: hyperframe %0d of the replaced packet played byte %0d as %02x, expected zeros (origins %s)",
+                       f, replaced_hf, i, played[i], origins));
+        break;
+      end
+    end
+  endtask
+
   // PLAYOUT WINDOW EDGES
   // Flow 0 carries one basic frame per packet, so sequence n is position 256 + n.
   // Packets are pulled away from their natural arrival in steps of 10 cycles.
@@ -1251,6 +1381,9 @@
       "eth_err": test_eth_err(0);
       "eth_err_malformed": test_eth_err(1);
       "rx_vsd_short": test_rx_vsd_short();
+      "rx_vsd_length": test_ctrl_length(32, 0);
+      "rx_ctrl_length": test_ctrl_length(33, 0);
+      "rx_vsd_long": test_ctrl_length(32, 1);
       "window_late": test_window("late");
       "window_early": test_window("early");
       "window_dup": test_window("dup");

@@ -495,6 +495,7 @@ module tb_top;
   `include "cj_tests_power.svh"
   `include "cj_tests_clear.svh"
   `include "cj_tests_apb_reset.svh"
+  `include "cj_tests_lock.svh"
   `include "cj_tests.svh"
 
   // TEST DISPATCH
@@ -515,6 +516,7 @@ module tb_top;
     if (!found) run_test_restart(name, found);
     if (!found) run_test_bank(name, found);
     if (!found) run_test_commit_edge(name, found);
+    if (!found) run_test_lock(name, found);
     if (!found) fail($sformatf("unknown test %s", name));
   endtask
 
