@@ -1091,14 +1091,16 @@ row 100.
        lost positions and one gap on every AxC flow, although no container
        changed.
      - high
-     - Not fixed. Every commit sets a new origin, as it did when the short
-       packet was sent and dropped at the far end. Keeping the origin for
-       unchanged containers needs a grid per container across banks in the
-       gather and a bank choice per container at the far end. The interface
-       chapter states the loss, which is counted, and it is a known limit.
-     - ``bank_open_n3_n6``, ``bank_open_n5_n7`` and ``bank_open_n7_n4``
-       check every discard, sequence number and lost position against the
-       model
+     - Fixed. A commit that keeps N_bf, with ingress enabled in both banks,
+       keeps the origin. A container whose enable, N_c, phase, method and
+       method 1 block fields are the same in both banks keeps its open
+       packet, and the far end writes an old-bank packet that reaches ``h``
+       whole when the flow's enable, N_c and ring base agree in both banks.
+       Only changed containers discard their open packet.
+     - ``keep_phase_s1`` to ``_s4``, ``bank_open_n3_n6``,
+       ``bank_open_n5_n7``, ``bank_open_n7_n4`` and ``commit_edge`` check
+       every packet kept or discarded, sequence number and lost position
+       against the model; ``unit_axg_keep``, ``unit_pob_commit``
    * - 89
      - Method 1 with ``k`` = 10 (blocks of four hyperframes) from an origin
        at hyperframe 0, and a commit at ``h`` = 5 that changes nothing of
@@ -1106,10 +1108,12 @@ row 100.
        zeroes sample bits at the end of each moved block and sends the
        source's stuffing bits, and nothing counts it.
      - high
-     - Not fixed in hardware. The interface chapter gives the software rule
-       (``h`` a whole number of blocks after the previous origin). The
-       commit is not refused, and this is a known limit.
-     - No test
+     - Fixed for every commit that keeps N_bf, which keeps the origin and
+       the block count. A commit that changes N_bf sets a new origin, and
+       for it the interface chapter gives the software rule (``h`` a whole
+       number of blocks after the previous origin). Such a commit is not
+       refused, and this is a known limit.
+     - ``keep_m1_k9`` (block stuffing of k 9 across ``h``), ``unit_axg_keep``
    * - 90
      - A packet discarded at a bank change or a resynchronization uses a
        sequence number but counts in no transmit counter, so TX_PKTS and
@@ -1261,4 +1265,80 @@ row 100.
        and is dropped, as an AxC packet is. ``cj_prs_len`` keeps those
        fields of both control flows per link and bank.
      - ``rx_vsd_short`` (RX_BAD_HDR on both flows, the hyperframe played as
-       zeros and counted lost), ``unit_prs_len``, ``unit_prs_cls_len``
+       zeros and counted lost), ``rx_vsd_length_s1``, ``_s3``, ``_s5``,
+       ``_s8``, ``rx_ctrl_length_s4`` and ``rx_vsd_long_s6`` (a short or
+       long copy padded to 60 bytes), ``unit_prs_len``, ``unit_prs_cls_len``
+   * - 101
+     - A commit that only turns ingress off, with N_bf 28 and every
+       container at phase 0, so each has a packet open from X 236 of ``h -
+       1``. Every container would count as kept, but no basic frame comes
+       after ``h``, so the kept packets never close and hold their pages.
+     - high
+     - Fixed. A container is kept only when ingress is enabled in both
+       banks, and a commit that disables ingress discards every open packet
+       at ``h``.
+     - ``unit_axg_keep`` (ingress off and on again)
+   * - 102
+     - VSD with K_hf 2 and a packet over ``h - 1`` and ``h``. The far end
+       leaves hyperframe ``h`` of an old-bank control packet invalid, also
+       when V and K_hf do not change, so every live commit loses the VSD
+       and Ctrl_AxC of ``h`` in such a packet.
+     - medium
+     - Not fixed. The interface chapter states that a control packet that
+       reaches ``h`` leaves its hyperframes from ``h`` on invalid, and they
+       play as zeros and count lost. The mapper side of such a packet is
+       unchanged.
+     - No test has a control packet open at ``h`` with its fields
+       unchanged; ``cfg_change_map`` commits a change of V and K_hf live
+   * - 103
+     - V 600 and K_hf 3. The packetizer closes at 1500 bytes, a check
+       against ``min(K_hf*V, 1500)`` takes the packet, and the writer copies
+       1800 bytes from its staging buffer, so 300 stale bytes are played.
+     - medium
+     - Fixed. The length check asks for exactly ``K_hf*V`` bytes when V is
+       1500 or less, so such a configuration loses every packet, counted as
+       bad headers and lost hyperframes.
+     - ``unit_prs_len``
+   * - 104
+     - Ingress and egress off, a commit that enables ingress with ``h`` =
+       100 completes at once, and the tracker goes live at hyperframe 40.
+       The origin was given both as the start of ingress and as ``h``.
+     - medium
+     - Fixed. The origin is X=0 of the first hyperframe the tracker takes
+       after a reset or after ingress becomes enabled, and ``h`` is not
+       used for it.
+     - ``unit_axg_keep`` (ingress off and on again), ``loopback``
+   * - 105
+     - A kept container whose sent flow_id changes, with the far end
+       moving its RXMAP entry to match. Packets of ``h`` carry the new id,
+       and the far end's received flow map is that of its active bank, so
+       they count RX_BAD_HDR until its commit completes.
+     - medium
+     - Not fixed. This holds for every flow_id change, kept container or
+       not. Software gives the new flow_id a valid RXMAP entry in both
+       banks before the commit.
+     - No test
+   * - 106
+     - A commit that changes only a container's first bit. Each basic frame
+       is cut with the first bit of its own bank, as with the method 3 mask,
+       so discarding the open packet loses it for no reason.
+     - low
+     - Fixed. The kept test compares enable, N_c, phase, method and the
+       method 1 block length and stuffing bits, the fields that the packet
+       and the stuffing count carry from frame to frame.
+     - ``unit_axg_keep``, ``keep_phase_s1`` to ``_s4``
+   * - 107
+     - A kept container whose packet spans ``h``, with a commit that
+       changes the link's MAC addresses or primary port. Which bank gives
+       the header and the port was not stated.
+     - low
+     - Fixed in the interface chapter. The header comes from the bank of
+       the packet's first basic frame, and the port from the bank in force
+       when the packet is sent.
+     - No test changes the addresses or port of a kept container
+   * - 108
+     - The far end's whole-packet rule also compared the window D, which
+       the playout chapter already requires to be equal in both banks.
+     - low
+     - Fixed. D is not compared.
+     - ``unit_pob_commit``
