@@ -264,14 +264,16 @@ take about 400 s of processor time.
   BF_CYCLES change only while every link on the port has ingress disabled.
 - The LABEL check does not look at the playout window, so software commits
   more than `ceil(D/256) + 1` hyperframes before h.
-- Every commit sets a new origin for the AxC packet grid at h, also for
-  containers it does not change, so the packet of each enabled container
-  that is open at h is discarded. The far end counts the loss as a sequence
-  gap and lost positions.
-- Method 1 blocks of more than 256 basic frames also count from h after a
-  commit, so software chooses h a whole number of blocks after the previous
-  origin. A commit that does not is accepted, and the stuffing then moves
-  against the source's blocks without any count.
+- A live commit keeps the AxC packet grid and method 1 blocks of the
+  containers it leaves alone. A commit that changes N_bf sets a new origin
+  at h for every container, so each open packet is discarded and method 1
+  blocks of more than 256 basic frames count from h. Software chooses the h
+  of such a commit a whole number of blocks after the previous origin. A
+  commit that does not is accepted, and the stuffing then moves against the
+  source's blocks without any count.
+- A VSD or Ctrl_AxC packet of more than one hyperframe that reaches h loses
+  its hyperframes from h on at the far end, counted as lost, also when the
+  commit leaves the flow alone.
 - An AxC packet discarded at a bank change or a resynchronization uses a
   sequence number but counts in no transmit counter, so TX_PKTS and TX_DROP
   fall short of the numbers used. When the commit also disables the
