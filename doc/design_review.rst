@@ -1342,3 +1342,16 @@ row 100.
      - low
      - Fixed. D is not compared.
      - ``unit_pob_commit``
+   * - 109
+     - T=160, B=64, 32 containers of 75 bits at N_bf 27, every basic
+       frame's 40 beats back to back, and a live commit that changes every
+       container (or N_bf). The restart flushes 32 open packets one per
+       cycle and is held about 35 cycles, while up to two groups per beat
+       arrive, so the gather's group queue of 32 entries overflows. A resume
+       after a resynchronization walks every pair and is held 36 cycles.
+     - high
+     - Not fixed. Found while measuring the restart stall of the kept grid;
+       the flush and the walk are as before that change. It is a known
+       limit.
+     - ``unit_axg_keep`` measures the commits that fit (2 and 20 cycles);
+       the overflow was seen in a bench probe that is not in the suite

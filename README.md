@@ -271,6 +271,13 @@ take about 400 s of processor time.
   of such a commit a whole number of blocks after the previous origin. A
   commit that does not is accepted, and the stuffing then moves against the
   source's blocks without any count.
+- With every basic frame's 40 beats back to back at T=160 and B=64, a live
+  commit that discards about 27 or more open packets, or a resume after a
+  resynchronization, holds the gather's restart for 35 to 36 cycles, and
+  its group queue of 32 entries overflows (`a_gq_overflow`). Commits that
+  keep every container or change 16 of them stall 2 and 20 cycles and fit
+  (`unit_axg_keep`). The overflow was seen in a unit bench probe and is not
+  in the suite, because the assertion stops the bench.
 - A VSD or Ctrl_AxC packet of more than one hyperframe that reaches h loses
   its hyperframes from h on at the far end, counted as lost, also when the
   commit leaves the flow alone.
