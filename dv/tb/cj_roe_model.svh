@@ -582,6 +582,24 @@
   endfunction
 
   // Sequence accounting the far end must count, by arrival order
+  // VSD and Ctrl_AxC payload of segment s: K_hf*V bytes with s = 0 up to 1500
+  // bytes of V, the segment's share of V above that, and nothing when no
+  // packet can have that length
+  function automatic int ctl_length(link_cfg c, int f, int s);
+    int v = c.vbytes[f];
+    if (v == 0 || c.khf[f] == 0) return -1;
+    if (v <= 1500) return (s == 0) ? c.khf[f] * v : -1;
+    if (c.seg_bytes[f] == 0 || s * c.seg_bytes[f] >= v) return -1;
+    return (v - s * c.seg_bytes[f] < c.seg_bytes[f]) ? v - s * c.seg_bytes[f] : c.seg_bytes[f];
+  endfunction
+
+  function automatic bit ctl_length_ok(int l, int f, byte unsigned d[$]);
+    int payload = d.size() - 25 - 4 - int'(d[23][5:0]);
+    int s = int'(d[21]);
+    if (payload == ctl_length(cfg[l], f, s)) return 1;
+    return cfg_new[l] != null && payload == ctl_length(cfg_new[l], f, s);
+  endfunction
+
   function automatic void model_rx(int p, byte unsigned d[$]);
     int l = roe_link(d);
     int f;
@@ -591,6 +609,7 @@
     f = local_flow(l, d[15] & 8'h3F);
     if (f >= 0 && d[14][5:0] != ((f < 32) ? cfg[l].axc_pt : 0)) return;
     if (f >= 0 && f < 32 && !axc_length_ok(l, f, d)) return;
+    if ((f == 32 || f == 33) && !ctl_length_ok(l, f, d)) return;
     if (f >= 0) rx_all_pkts[l][f]++;
     if (d[16][7]) return;
     if (f < 0) return;
