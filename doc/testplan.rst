@@ -648,19 +648,43 @@ above. The feature text says where a test belongs to ``make test-long``.
        containers, at N_bf 3 to 7 and set phases: two commits that change
        only the slow C&M bit order and one between them that changes N_bf,
        the phases and a container's width. Every packet on the wire is
-       whole, the open one is discarded with its sequence number used, its
-       basic frames are played as zeros and counted lost, and the far-end
-       gaps, TX_PKTS, TX_DROP and TX_FRAMES match the model
+       whole, the packets open at the first and third commit are kept and
+       sent whole, the one open at the second is discarded with its
+       sequence number used, its basic frames are played as zeros and
+       counted lost, and the far-end gaps, TX_PKTS, TX_DROP and TX_FRAMES
+       match the model
      - ``bank_open_n3_n6``, ``bank_open_n5_n7``, ``bank_open_n7_n4``
-   * - Live commits that change only the slow C&M bit order, with BUSY
-       rising just before an ingress hyperframe start. APB runs at the core
-       clock and the COMMIT write moves by one core cycle per commit, so the
-       write completes 2 cycles before to 18 cycles after the framer beat
-       that starts the hyperframe, with h two hyperframes later. N_bf 3 and
-       two phases leave a packet open at every hyperframe start, and every
-       packet, the egress and the counters match the model, which takes the
-       old bank before h and the new one from h
+   * - Live commits that flip the slow C&M bit order and move container 1
+       between two phases, with BUSY rising just before an ingress
+       hyperframe start. APB runs at the core clock and the COMMIT write
+       moves by one core cycle per commit, so the write completes 2 cycles
+       before to 18 cycles after the framer beat that starts the hyperframe,
+       with h two hyperframes later. N_bf 3 leaves a packet open at every
+       hyperframe start, container 0 keeps it and container 1 discards it,
+       and every packet, the egress and the counters match the model, which
+       takes the old bank before h and the new one from h
      - ``commit_edge``
+   * - A live commit at h = ING_HF + 3 that changes only container 1's
+       phase (and on even seeds its N_c, smaller), at T/8 8 to 20 and N_bf
+       3 to 7 with two containers of up to 200 bits on their own rings:
+       container 0 sends its open packet whole and loses no basic frame,
+       sequence number or bit, and container 1 loses exactly its open
+       packet and the basic frames of h before its first new boundary,
+       counted from the kept origin. Also a kept method 1 container of k 9
+       whose block stuffing goes on across h, and a commit from N_bf 5 to 7
+       that moves the origin and discards both open packets
+     - ``keep_phase_s1`` to ``keep_phase_s4``, ``keep_m1_k9``,
+       ``keep_nbf_change``
+   * - A live commit for the hyperframe after an HFN wrap, with the framer's
+       beats on three cycles in a row: the start of the wrap hyperframe, a
+       beat that breaks the sequence and the start of h where the tracker
+       takes data again. T/8 8 to 20, N_bf 3 to 6 raised by 1 to 4, two
+       containers. ING_BANK is the new bank at h, every packet of h is in
+       the new N_bf and phases, and the egress matches the model. Also the
+       same with a BFN taken back from the received bytes in place of the
+       wrap, and a lock without a BFN change
+     - ``lock_bank_wrap_s1`` to ``lock_bank_wrap_s4``,
+       ``lock_bank_bfn_fix_s1``, ``lock_bank_plain_s1``
    * - Tracker lock two cycles after a hyperframe start that steps the
        counted BFN, at T=8 with one-byte beats in every cycle. The step is
        the HFN wrap from 149 to 0, or the correct BFN taken back after a
@@ -700,6 +724,13 @@ above. The feature text says where a test belongs to ``make test-long``.
        with their hyperframe played as zeros and counted lost, and a
        hand-made packet of the right length played as sent
      - ``rx_vsd_short``
+   * - A VSD packet (V 77 to 555, K_hf 1) or a Ctrl_AxC packet replaced on
+       the way by its header and 16 payload bytes padded to 60 bytes with the
+       pad field set, or by a copy 16 bytes too long: RX_BAD_HDR 1, SEQ_GAP
+       1, its hyperframe played as zeros and counted lost, every other
+       hyperframe bit-exact
+     - ``rx_vsd_length_s1``, ``_s3``, ``_s5``, ``_s8``,
+       ``rx_ctrl_length_s4``, ``rx_vsd_long_s6``
    * - Each reset alone under traffic on four links
      - ``reset_core``, ``reset_apb``, ``reset_core_load``, ``reset_apb_load``
    * - Core reset from random power-up contents (``+verilator+rand+reset+2``):
