@@ -64,8 +64,36 @@ module cj_fcm_egr (
   end
 
 
+  // INPUT STAGE
+  // The parser's beat is registered before the policer and the FIFO count,
+  // because the path from the parser's dispatcher through the count and the
+  // admission compare missed 575 MHz in the assembled block. The input is
+  // ready in every cycle after reset, so the stage never stalls.
+  reg        fe_ready;
+  reg        fe_in_valid;
+  reg [63:0] fe_in_data;
+  reg [ 3:0] fe_in_count;
+  reg        fe_in_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_ready    <= 1'b0;
+      fe_in_valid <= 1'b0;
+      fe_in_count <= 4'd0;
+      fe_in_last  <= 1'b0;
+    end else begin
+      fe_ready    <= 1'b1;
+      fe_in_valid <= prs_fc_valid && fe_ready;
+      fe_in_count <= prs_fc_count;
+      fe_in_last  <= prs_fc_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    fe_in_data <= prs_fc_data;
+  end
+
   // INPUT AND WRITE
-  reg fe_ready;
   reg [AW-1:0] fe_base;
   reg [7:0] fe_widx;
   reg [10:0] fe_len;
@@ -73,10 +101,10 @@ module cj_fcm_egr (
   reg [AW:0] fe_used;
   wire rd_issue;
 
-  wire fe_take = prs_fc_valid && fe_ready;
+  wire fe_take = fe_in_valid;
   wire [AW:0] fe_free = WORDS - fe_used;
   wire fe_room = ({1'b0, fe_widx} < fe_free);
-  wire [3:0] fe_count = (prs_fc_count > 4'd8) ? 4'd8 : prs_fc_count;
+  wire [3:0] fe_count = (fe_in_count > 4'd8) ? 4'd8 : fe_in_count;
   wire [11:0] fe_total = {1'b0, fe_len} + {8'd0, fe_count};
   wire fe_fits = !fe_over && fe_room && !fe_total[11];
   wire fe_wr = fe_take && fe_fits;
@@ -100,7 +128,7 @@ module cj_fcm_egr (
   wire [15:0] pol_fill = bld_bank ? pol_fill_b1 : pol_fill_b0;
   wire pol_burst_ok = bld_bank ? pol_burst_ok_b1 : pol_burst_ok_b0;
 
-  wire fe_end = fe_take && prs_fc_last;
+  wire fe_end = fe_take && fe_in_last;
   wire fe_short = (fe_total[10:0] < MIN_BYTES);
   // The burst is compared as well because the bucket is only capped to a
   // lowered burst in the cycle after the builder changes bank.
@@ -113,7 +141,6 @@ module cj_fcm_egr (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_ready   <= 1'b0;
       fe_base    <= {AW{1'b0}};
       fe_widx    <= 8'd0;
       fe_len     <= 11'd0;
@@ -122,7 +149,6 @@ module cj_fcm_egr (
       pol_frac   <= 16'd0;
       fe_used    <= {(AW + 1) {1'b0}};
     end else begin
-      fe_ready <= 1'b1;
       pol_frac <= pol_frac_next;
       pol_tokens <= pol_fill - (fe_admit ? {5'd0, fe_total[10:0]} : 16'd0);
       fe_used    <= fe_used + (fe_admit ? {1'b0, fe_widx + 8'd1} : {(AW + 1) {1'b0}})
@@ -155,7 +181,7 @@ module cj_fcm_egr (
       .clk  (clk),
       .wen  (fe_wr),
       .waddr(fe_base + fe_widx),
-      .wdata(prs_fc_data),
+      .wdata(fe_in_data),
       .ren  (rd_issue),
       .raddr(rd_addr),
       .rdata(rd_data)
