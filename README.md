@@ -175,14 +175,14 @@ because the whole block needs more than 20 GB in yosys. Each figure is after
 the buffering pass of `make timing` (fanout limit 16, no wires), and areas
 include the macros. A unit built alone carries a 30 % input and output
 budget on every port. Every netlist is of the RTL of this tree: `cj_link`
-was synthesized at `7c0138a` and `cj_prs` at `15f153e`, and `cj_sch` and
+was synthesized at `30b94f7` and `cj_prs` at `15f153e`, and `cj_sch` and
 `cj_reg` at `9d6e3f4`, and none of their files has changed since. Clocks are ideal, so
 the removal and hold figures leave out the clock tree, and hold is repaired
 only in a layout.
 
 | Unit | Cells | Area (um2) | WC setup slack at 1739 ps | Failing endpoints | Recovery WC | Removal WC / BC | Hold BC, unrepaired | Make target |
 |---|---|---|---|---|---|---|---|---|
-| `cj_link` (four in the block) | 542,212 | 142,314 | +41.3 ps | 0 | +902.5 ps | +69.4 / +51.8 ps | -10.6 ps | `make -C syn timing-cj_link` |
+| `cj_link` (four in the block) | 542,100 | 142,321 | +41.3 ps | 0 | +919.9 ps | +84.7 / +59.1 ps | -10.6 ps | `make -C syn timing-cj_link` |
 | `cj_sch` | 374,393 | 51,988 | +61.5 ps | 0 | +920.4 ps | +84.7 / +59.1 ps | -0.5 ps | `make -C syn timing-cj_sch` |
 | `cj_prs` | 320,089 | 56,189 | +466.9 ps | 0 | +945.7 ps | +65.3 / +49.8 ps | -8.7 ps | `make -C syn timing-cj_prs` |
 | `cj_reg` | 161,435 | 27,205 | +447.3 ps (`pclk` +1,483.5 ps) | 0 | +980.9 ps | +9.1 / +20.3 ps | -8.7 ps | `make -C syn timing-cj_reg` |
