@@ -164,8 +164,8 @@ such a test in CI.
 |---|---|---|---|
 | Synthesis and timing at 575 MHz with no negative slack | met for the block, +50.0 ps, and unit by unit, worst +59.1 ps (`cj_link`), with recovery and removal met at WC and BC (below) | WC corner, after buffering | `make synth`, `make timing`, `make -C syn timing-top-hier` |
 | Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met for seven units at full size, recovery and removal included. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`, `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` (apart from `cj_prs_rxq`) and `cj_reg` have no layout (Layouts below) | full size, one `config.mk` and SDC | `make pnr`, `make -C syn layout-summary-<unit>` |
-| Netlist from X leaves reset with every control output known | met for the `cj_reg` netlist of this tree and for the `cj_link`, `cj_sch` and `cj_prs` netlists of an earlier RTL, each with the other units as RTL, and for the `cj_hdlc_egr` netlist in its own bench. Not run on the `cj_link`, `cj_sch` and `cj_prs` netlists of this tree. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim` |
-| Netlist passes a top-level test | `loopback` passed with a `cj_prs` netlist of an earlier RTL in the block and the other units as RTL, slow C&M and AxC bit-exact. Not run on the `cj_prs` netlist of this tree. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
+| Netlist from X leaves reset with every control output known | met for the `cj_link`, `cj_sch`, `cj_prs` and `cj_reg` netlists of this tree, each with the other units as RTL, and for the `cj_hdlc_egr` netlist of this tree in its own bench. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim-reset-<unit>`, `make -C syn netlist-sim-hdlc-egr` |
+| Netlist passes a top-level test | `loopback` passed with the `cj_prs` netlist of this tree in the block and the other units as RTL of `9c5ac01`, which lacks only the input stage of `cj_fcm_egr`, slow C&M and AxC bit-exact. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
 | CI time: all six stages in half an hour | met, 1,593 s on eight cores (`make test` 1,089 s, `make mutants` 383 s, `make formal` 106 s), and 3,909 s on two cores on a tree with ten fewer tests | clean clone, empty HOME; two cores with `taskset -c 0,1` | `.ci/run` |
 
 ### Synthesis and timing
@@ -316,10 +316,9 @@ take about 400 s of processor time.
 - The block is synthesized unit by unit. The assembled block netlist is
   too large to simulate here, so the
   netlist checks run on one unit netlist at a time with the other units as
-  RTL, where an unknown crossing into an RTL neighbour can be hidden. Of
-  the netlists of this tree only that of `cj_reg` has had the reset check,
-  and the loopback test ran on a `cj_prs` netlist from before the clearing
-  sweep of its tables, with the other units of RTL `4f89591`.
+  RTL, where an unknown crossing into an RTL neighbour can be hidden. The
+  loopback test ran with the other units as RTL from before the input
+  stage of `cj_fcm_egr`.
 - Seven units are laid out. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`,
   `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` and `cj_reg` have no layout, and
   `cj_hdlc_egr` meets WC setup after routing by only +3.8 ps.
