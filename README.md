@@ -162,7 +162,7 @@ such a test in CI.
 
 | Target | Figure | Configuration | Measured by |
 |---|---|---|---|
-| Synthesis and timing at 575 MHz with no negative slack | met for the block, +50.0 ps, and unit by unit, worst +59.1 ps (`cj_link`), with recovery and removal met at WC and BC (below) | WC corner, after buffering | `make synth`, `make timing`, `make -C syn timing-top-hier` |
+| Synthesis and timing at 575 MHz with no negative slack | met for the block, +41.3 ps, and unit by unit, worst +41.3 ps (`cj_link`), with recovery and removal met at WC and BC (below) | WC corner, after buffering | `make synth`, `make timing`, `make -C syn timing-top-hier` |
 | Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met for seven units at full size, recovery and removal included. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`, `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` (apart from `cj_prs_rxq`) and `cj_reg` have no layout (Layouts below) | full size, one `config.mk` and SDC | `make pnr`, `make -C syn layout-summary-<unit>` |
 | Netlist from X leaves reset with every control output known | met for the `cj_link`, `cj_sch`, `cj_prs` and `cj_reg` netlists of this tree, each with the other units as RTL, and for the `cj_hdlc_egr` netlist of this tree in its own bench. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim-reset-<unit>`, `make -C syn netlist-sim-hdlc-egr` |
 | Netlist passes a top-level test | `loopback` passed with the `cj_prs` netlist of this tree in the block and the other units as RTL of `9c5ac01`, which lacks only the input stage of `cj_fcm_egr`, slow C&M and AxC bit-exact. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
@@ -191,19 +191,18 @@ The `pclk` figure of `cj_reg` is that of the bridge answer paths (`eng_rdata`
 to `apb_rdata_q`) under their 1739 ps maximum delay.
 
 `make -C syn synth-top-hier` assembles the block netlist from the four unit
-netlists above and a top-level shell: 2,713,381 cells with macros before
+netlists above and a top-level shell: 2,719,788 cells with macros before
 buffering. The `cj_link` netlist is built with LINK 0 and stands for all
 four links. After the same buffering (`make -C syn timing-top-hier`) the
-block has 3,013,693 cells and 702,265 um2, and its WC setup slack is
-+50.0 ps with no failing endpoint. The worst path runs from the parser's
-dispatcher (`u_prs/g_port[*].u_disp/of_rd`) through the fast C&M count into
-`fe_used` of `cj_fcm_egr` in a link, 42 levels. The release of the core
-reset meets recovery at WC by +1,372.1 ps and removal by +62.3 ps at WC and
-+22.7 ps at BC, and hold at BC before any repair is -10.6 ps. These block
-figures were taken with the `cj_reg` netlist of `17c1f9d`, which differs
-from this tree only in the request sample of the APB bridge (one flop and
-the take condition of the engine's idle state), and the block has not been
-assembled again with the netlist above.
+block has 3,021,195 cells and 704,226 um2, and its WC setup slack is
++41.3 ps with no failing endpoint. The worst path is the fast C&M ingress
+CRC inside each link (`u_fcm_ing/fin_crc`), 33 levels, the same path as in
+`cj_link` alone, and the worst path between units has +60.6 ps, from the
+scheduler's link-to-port register into its queues. The path from the
+parser's dispatcher into the fast C&M FIFO count of each link ends at the
+input stage of `cj_fcm_egr`. The release of the core reset meets recovery
+at WC by +1,393.7 ps and removal by +62.3 ps at WC and +22.7 ps at BC, and
+hold at BC before any repair is -10.6 ps.
 
 ### Layouts
 
@@ -310,9 +309,6 @@ take about 400 s of processor time.
   property of the playout window does not close and is checked only by its
   twin in the playout checker. The scheduler order queue has no proof, only
   its checker.
-- The block meets WC setup by only +50.0 ps on the path from the parser's
-  dispatcher to the fast C&M FIFO count of each link, which each unit alone
-  times against its port budget only (`timing-top-hier`).
 - The block is synthesized unit by unit. The assembled block netlist is
   too large to simulate here, so the
   netlist checks run on one unit netlist at a time with the other units as
