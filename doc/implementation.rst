@@ -823,6 +823,12 @@ Packetizer lookup, gather cut and guard
   reads only the keeper's hold mask when it picks packets to flush. The worst paths of the gather run from
   the word queue count through the group queue pop into ``u_gq`` and the
   keeper's frame registers.
+- Fast C&M egress. ``cj_fcm_egr`` registers the parser's beat before the
+  policer and the FIFO count. Without the stage, the path from the parser's
+  dispatcher through the beat count into ``fe_used`` and ``pol_tokens``
+  met each unit's port budget but missed the period by 30.6 ps in the
+  assembled block. The input is ready in every cycle after reset, so the
+  stage needs no stall.
 - Gather cut. The four-way and eight-way minimums of the next-close search
   are balanced trees of two-way minimums, and the keep count has one
   subtractor per stuffing source, so the distance compare drives only the
