@@ -431,8 +431,8 @@ frames counted from the link's origin, shifted by the container's phase. The
 origin is X=0 of the first hyperframe that the tracker takes after a reset
 or after ingress becomes enabled in the bank in force, and a commit that
 changes ``N_bf`` moves it to the hyperframe where the mapper switches banks.
-A container's basic frames before its first boundary are not carried. ``S`` is set when the packet contains a basic
-frame with X=0.
+A container's basic frames before its first boundary are not carried.
+``S`` is set when the packet contains a basic frame with X=0.
 
 A packet closes at the beat that carries its container's last byte in its
 last basic frame, before that basic frame ends. While beats keep coming, a
@@ -458,6 +458,7 @@ lost, so no packet holds fewer than ``N_bf`` basic frames. No transmit
 counter counts the discarded packet. The container's first packet in the new
 bank starts at the first boundary of its new phase at or after X=0 of the
 hyperframe where the mapper switches banks.
+
 When the start of ``h`` falls inside a beat, the IQ lanes of that beat below
 the first IQ byte of X=0 belong to X=255 of ``h - 1`` and are cut with the
 old bank, so a packet that closes at X=255 is sent whole.
