@@ -233,9 +233,7 @@ with one OpenROAD timing run beside it. The tests of `make test` add up to
 12,008 s, of which 1,243 s are the 22 newest. The run on two cores was
 stopped after 16 of the 197 tests. Those tests took 1.21 times as long each
 as in the eight-core run, which puts the whole two-core run at about
-10,000 s, above the 120 minutes that a two-core machine allows. The machine
-of these runs is slower than the one of earlier measurements, so the same
-tree can take much less elsewhere, but no run here has shown that.
+10,000 s, above the 120 minutes that a two-core machine allows.
 
 ## Known limits
 
