@@ -210,6 +210,10 @@ and builder checkers (``a_mask_clr_write``, ``a_map_clr_write``).
      - N_c of each container, one RAM per length check
      - RAM
      - the ``cj_prs`` sweep, and a check meanwhile takes N_bf as zero
+   * - ``cj_prs_len``
+     - K_hf, SEG and V of the VSD and Ctrl_AxC flows
+     - flops
+     - reset, and a write during the sweep is dropped
    * - ``cj_sch``
      - FLOW word 2 (rate and burst)
      - RAM
@@ -458,8 +462,7 @@ long frame would leave at its maximum wait.
 Software places the packets so that each port keeps gaps of at least the
 longest frame less S, and the commit check refuses placements that may not.
 The check assumes the worst relative position of the runs of different
-links, because their packet grids follow their own activation labels and
-framers.
+links, because their packet grids follow their own origins and framers.
 
 The check charges each enabled flow with the longest frame that its own
 fields allow. VSD and Ctrl_AxC frames follow from K_hf, V and the segment

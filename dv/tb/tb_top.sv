@@ -492,9 +492,11 @@ module tb_top;
   `include "cj_tests_mut.svh"
   `include "cj_tests_bank.svh"
   `include "cj_tests_commit_edge.svh"
+  `include "cj_tests_keep.svh"
   `include "cj_tests_power.svh"
   `include "cj_tests_clear.svh"
   `include "cj_tests_apb_reset.svh"
+  `include "cj_tests_lock.svh"
   `include "cj_tests.svh"
 
   // TEST DISPATCH
@@ -515,6 +517,8 @@ module tb_top;
     if (!found) run_test_restart(name, found);
     if (!found) run_test_bank(name, found);
     if (!found) run_test_commit_edge(name, found);
+    if (!found) run_test_keep(name, found);
+    if (!found) run_test_lock(name, found);
     if (!found) fail($sformatf("unknown test %s", name));
   endtask
 

@@ -162,11 +162,11 @@ such a test in CI.
 
 | Target | Figure | Configuration | Measured by |
 |---|---|---|---|
-| Synthesis and timing at 575 MHz with no negative slack | met for the block, +50.0 ps, and unit by unit, worst +59.1 ps (`cj_link`), with recovery and removal met at WC and BC (below) | WC corner, after buffering | `make synth`, `make timing`, `make -C syn timing-top-hier` |
+| Synthesis and timing at 575 MHz with no negative slack | met for the block, +41.3 ps, and unit by unit, worst +41.3 ps (`cj_link`), with recovery and removal met at WC and BC (below) | WC corner, after buffering | `make synth`, `make timing`, `make -C syn timing-top-hier` |
 | Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met for seven units at full size, recovery and removal included. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`, `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` (apart from `cj_prs_rxq`) and `cj_reg` have no layout (Layouts below) | full size, one `config.mk` and SDC | `make pnr`, `make -C syn layout-summary-<unit>` |
-| Netlist from X leaves reset with every control output known | met for the `cj_reg` netlist of this tree and for the `cj_link`, `cj_sch` and `cj_prs` netlists of an earlier RTL, each with the other units as RTL, and for the `cj_hdlc_egr` netlist in its own bench. Not run on the `cj_link`, `cj_sch` and `cj_prs` netlists of this tree. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim` |
-| Netlist passes a top-level test | `loopback` passed with a `cj_prs` netlist of an earlier RTL in the block and the other units as RTL, slow C&M and AxC bit-exact. Not run on the `cj_prs` netlist of this tree. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
-| CI time: all six stages in half an hour | met, 1,593 s on eight cores (`make test` 1,089 s, `make mutants` 383 s, `make formal` 106 s), and 3,909 s on two cores on a tree with ten fewer tests | clean clone, empty HOME; two cores with `taskset -c 0,1` | `.ci/run` |
+| Netlist from X leaves reset with every control output known | met for the `cj_link`, `cj_sch`, `cj_prs` and `cj_reg` netlists of this tree, each with the other units as RTL, and for the `cj_hdlc_egr` netlist of this tree in its own bench. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim-reset-<unit>`, `make -C syn netlist-sim-hdlc-egr` |
+| Netlist passes a top-level test | `loopback` passed with the `cj_prs` netlist of this tree in the block and the other units as RTL of `9c5ac01`, which lacks only the input stage of `cj_fcm_egr`, slow C&M and AxC bit-exact. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
+| CI time: all six stages in half an hour | missed, 2,860 s on eight cores (`make test` 2,042 s, `make mutants` 649 s, `make formal` 140 s); on two cores about 10,000 s by projection, above 120 minutes (CI time below) | clean clone, empty HOME, eight cores at 2.0 GHz; two cores with `taskset -c 0,1` | `.ci/run` |
 
 ### Synthesis and timing
 
@@ -174,36 +174,34 @@ Synthesis runs on ASAP7 at the WC corner (SS, 0.63 V, 100 C), unit by unit,
 because the whole block needs more than 20 GB in yosys. Each figure is after
 the buffering pass of `make timing` (fanout limit 16, no wires), and areas
 include the macros. A unit built alone carries a 30 % input and output
-budget on every port. The `cj_link` netlist is of RTL `29e7026` and `cj_sch`
-and `cj_prs` of `3c09dc8`, and their files are unchanged in this tree. The
-`cj_reg` netlist is of `9d6e3f4`, the RTL of this tree. Clocks are ideal, so
+budget on every port. Every netlist is of the RTL of this tree: `cj_link`
+was synthesized at `30b94f7` and `cj_prs` at `15f153e`, and `cj_sch` and
+`cj_reg` at `9d6e3f4`, and none of their files has changed since. Clocks are ideal, so
 the removal and hold figures leave out the clock tree, and hold is repaired
 only in a layout.
 
 | Unit | Cells | Area (um2) | WC setup slack at 1739 ps | Failing endpoints | Recovery WC | Removal WC / BC | Hold BC, unrepaired | Make target |
 |---|---|---|---|---|---|---|---|---|
-| `cj_link` (four in the block) | 543,259 | 142,194 | +59.1 ps | 0 | +945.4 ps | +65.3 / +49.8 ps | -10.6 ps | `make -C syn timing-cj_link` |
+| `cj_link` (four in the block) | 542,100 | 142,321 | +41.3 ps | 0 | +919.9 ps | +84.7 / +59.1 ps | -10.6 ps | `make -C syn timing-cj_link` |
 | `cj_sch` | 374,393 | 51,988 | +61.5 ps | 0 | +920.4 ps | +84.7 / +59.1 ps | -0.5 ps | `make -C syn timing-cj_sch` |
-| `cj_prs` | 309,689 | 54,840 | +434.7 ps | 0 | +963.1 ps | +81.1 / +57.3 ps | -8.7 ps | `make -C syn timing-cj_prs` |
+| `cj_prs` | 320,089 | 56,189 | +466.9 ps | 0 | +945.7 ps | +65.3 / +49.8 ps | -8.7 ps | `make -C syn timing-cj_prs` |
 | `cj_reg` | 161,435 | 27,205 | +447.3 ps (`pclk` +1,483.5 ps) | 0 | +980.9 ps | +9.1 / +20.3 ps | -8.7 ps | `make -C syn timing-cj_reg` |
 
 The `pclk` figure of `cj_reg` is that of the bridge answer paths (`eng_rdata`
 to `apb_rdata_q`) under their 1739 ps maximum delay.
 
 `make -C syn synth-top-hier` assembles the block netlist from the four unit
-netlists above and a top-level shell: 2,713,381 cells with macros before
+netlists above and a top-level shell: 2,719,788 cells with macros before
 buffering. The `cj_link` netlist is built with LINK 0 and stands for all
 four links. After the same buffering (`make -C syn timing-top-hier`) the
-block has 3,013,693 cells and 702,265 um2, and its WC setup slack is
-+50.0 ps with no failing endpoint. The worst path runs from the parser's
-dispatcher (`u_prs/g_port[*].u_disp/of_rd`) through the fast C&M count into
-`fe_used` of `cj_fcm_egr` in a link, 42 levels. The release of the core
-reset meets recovery at WC by +1,372.1 ps and removal by +62.3 ps at WC and
-+22.7 ps at BC, and hold at BC before any repair is -10.6 ps. These block
-figures were taken with the `cj_reg` netlist of `17c1f9d`, which differs
-from this tree only in the request sample of the APB bridge (one flop and
-the take condition of the engine's idle state), and the block has not been
-assembled again with the netlist above.
+block has 3,021,195 cells and 704,226 um2, and its WC setup slack is
++41.3 ps with no failing endpoint. The worst path is the fast C&M ingress
+CRC inside each link (`u_fcm_ing/fin_crc`), 33 levels, the same path as in
+`cj_link` alone, and the next, +60.6 ps, lies inside `cj_sch`. The path from the
+parser's dispatcher into the fast C&M FIFO count of each link ends at the
+input stage of `cj_fcm_egr`. The release of the core reset meets recovery
+at WC by +1,393.7 ps and removal by +62.3 ps at WC and +22.7 ps at BC, and
+hold at BC before any repair is -10.6 ps.
 
 ### Layouts
 
@@ -217,10 +215,10 @@ included. Every unit was laid out from the files of this tree.
 
 | Unit | Cells (synthesis / laid out) | Area (um2) | WC setup / BC setup | WC hold / BC hold | Recovery WC / BC | Removal WC / BC |
 |---|---|---|---|---|---|---|
-| `cj_trk` | 3,879 / 24,673 | 4,748 | +309.6 / +826.9 ps | +37.4 / +20.6 ps | +665.9 / +940.6 ps | +63.2 / +35.4 ps |
+| `cj_trk` | 3,696 / 24,134 | 4,567 | +159.7 / +713.9 ps | +56.6 / +17.9 ps | +879.6 / +1,027.1 ps | +102.6 / +51.3 ps |
 | `cj_prs_rxq` | 42,149 / 42,343 | 7,022 | +134.0 / +473.8 ps | +75.9 / +8.5 ps | +637.1 / +915.3 ps | +128.3 / +57.0 ps |
 | `cj_cwd` | 5,799 / 18,537 | 3,076 | +193.6 / +713.5 ps | +65.9 / +13.3 ps | +787.1 / +999.1 ps | +98.5 / +58.5 ps |
-| `cj_fcm_egr` | 5,665 / 17,683 | 2,937 | +70.6 / +651.2 ps | +71.5 / +26.6 ps | +893.8 / +1,056.5 ps | +86.1 / +37.7 ps |
+| `cj_fcm_egr` | 5,126 / 17,919 | 2,947 | +50.6 / +637.9 ps | +75.8 / +20.5 ps | +825.1 / +1,020.7 ps | +130.0 / +66.0 ps |
 | `cj_hdlc_ing` | 8,820 / 25,322 | 3,949 | +145.1 / +777.1 ps | +71.3 / +16.3 ps | +771.1 / +983.5 ps | +116.6 / +58.2 ps |
 | `cj_fcm_ing` | 8,878 / 28,672 | 5,111 | +62.6 / +693.1 ps | +71.6 / +24.3 ps | +891.0 / +1,054.8 ps | +107.0 / +54.0 ps |
 | `cj_hdlc_egr` | 26,432 / 84,617 | 16,684 | +3.8 / +350.6 ps | +74.8 / +21.3 ps | +482.9 / +860.6 ps | +261.8 / +110.6 ps |
@@ -230,15 +228,18 @@ the full size, so no test would run at the reduced one.
 
 ### CI time
 
-On eight cores `.ci/run` took 1,593 s. In that run the mutant M26 survived
-`egress_restart`, whose stop point had moved with the longer APB accesses.
-The test now places that stop by the hyperframe it chooses, and its two
-mutant rows and the test itself were run again alone (M03 and M26 killed),
-not the whole of `.ci/run`. On two cores the run took 3,909 s (`make test`
-3,073 s, `make mutants` 740 s) on a tree without the ten newest tests, which
-take about 400 s of processor time.
+On eight cores `.ci/run` took 2,860 s and used 16,969 s of processor time,
+with one OpenROAD timing run beside it. The tests of `make test` add up to
+12,008 s, of which 1,243 s are the 22 newest. The run on two cores was
+stopped after 16 of the 197 tests. Those tests took 1.21 times as long each
+as in the eight-core run, which puts the whole two-core run at about
+10,000 s, above the 120 minutes that a two-core machine allows.
 
 ## Known limits
+
+- `.ci/run` takes 2,860 s on eight cores of this machine and, by
+  projection, about 10,000 s on two (CI time above), beyond the half hour
+  and beyond the 120 minutes of a two-core machine.
 
 - The latency target is met with the placement and GUARD rules of the
   register chapter on every load that keeps its ports busy through each
@@ -264,14 +265,23 @@ take about 400 s of processor time.
   BF_CYCLES change only while every link on the port has ingress disabled.
 - The LABEL check does not look at the playout window, so software commits
   more than `ceil(D/256) + 1` hyperframes before h.
-- Every commit sets a new origin for the AxC packet grid at h, also for
-  containers it does not change, so the packet of each enabled container
-  that is open at h is discarded. The far end counts the loss as a sequence
-  gap and lost positions.
-- Method 1 blocks of more than 256 basic frames also count from h after a
-  commit, so software chooses h a whole number of blocks after the previous
-  origin. A commit that does not is accepted, and the stuffing then moves
-  against the source's blocks without any count.
+- A live commit keeps the AxC packet grid and method 1 blocks of the
+  containers it leaves alone. A commit that changes N_bf sets a new origin
+  at h for every container, so each open packet is discarded and method 1
+  blocks of more than 256 basic frames count from h. Software chooses the h
+  of such a commit a whole number of blocks after the previous origin. A
+  commit that does not is accepted, and the stuffing then moves against the
+  source's blocks without any count.
+- With every basic frame's 40 beats back to back at T=160 and B=64, a live
+  commit that discards about 27 or more open packets, or a resume after a
+  resynchronization, holds the gather's restart for 35 to 36 cycles, and
+  its group queue of 32 entries overflows (`a_gq_overflow`). Commits that
+  keep every container or change 16 of them stall 2 and 20 cycles and fit
+  (`unit_axg_keep`). The overflow was seen in a unit bench probe and is not
+  in the suite, because the assertion stops the bench.
+- A VSD or Ctrl_AxC packet of more than one hyperframe that reaches h loses
+  its hyperframes from h on at the far end, counted as lost, also when the
+  commit leaves the flow alone.
 - An AxC packet discarded at a bank change or a resynchronization uses a
   sequence number but counts in no transmit counter, so TX_PKTS and TX_DROP
   fall short of the numbers used. When the commit also disables the
@@ -287,11 +297,6 @@ take about 400 s of processor time.
   so more than 31 segments in 40 us, or a run of short frames at a large
   `P_cm` behind a late segment, drops the frame in progress. `P_cm` changes
   only while egress is disabled.
-- The demapper checks the payload length of AxC packets only. A VSD or
-  Ctrl_AxC packet shorter than its configured length is taken, and the rest
-  of its slot is played from whatever the playout writer's staging buffer
-  held, an earlier packet's bytes or, after a reset, power-up values
-  (`rx_vsd_short`, design review row 100).
 - A far end that does not set the first-segment bit of the slow C&M
   extended header gets no slow C&M frame through. HDO_REASM can miss or
   double-count a frame in the cases the interface chapter lists.
@@ -306,21 +311,12 @@ take about 400 s of processor time.
   property of the playout window does not close and is checked only by its
   twin in the playout checker. The scheduler order queue has no proof, only
   its checker.
-- The block meets WC setup by only +50.0 ps on the path from the parser's
-  dispatcher to the fast C&M FIFO count of each link, which each unit alone
-  times against its port budget only (`timing-top-hier`).
 - The block is synthesized unit by unit. The assembled block netlist is
   too large to simulate here, so the
   netlist checks run on one unit netlist at a time with the other units as
-  RTL, where an unknown crossing into an RTL neighbour can be hidden. Of
-  the netlists of this tree only that of `cj_reg` has had the reset check,
-  and the loopback test ran on a `cj_prs` netlist from before the clearing
-  sweep of its tables, with the other units of RTL `4f89591`.
-- A lock of the tracker two cycles after a hyperframe start that changed
-  the counted BFN decides its bank against a label 150 hyperframes lower,
-  so a commit whose `h` is that hyperframe switches one hyperframe late.
-  It needs beats on three cycles in a row from a framer that restarts right
-  after a hyperframe start (`dr95_lock_hfn_wrap`, `dr95_lock_bfn_fix`).
+  RTL, where an unknown crossing into an RTL neighbour can be hidden. The
+  loopback test ran with the other units as RTL from before the input
+  stage of `cj_fcm_egr`.
 - Seven units are laid out. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`,
   `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` and `cj_reg` have no layout, and
   `cj_hdlc_egr` meets WC setup after routing by only +3.8 ps.
