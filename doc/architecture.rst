@@ -281,6 +281,18 @@ short.
 ``axg_next_close`` is
 the number of basic frames until the next AxC packet of the link closes.
 
+The gather restarts its packet grid at the first basic frame after a
+resynchronization, at a bank change and at the first start after ingress is
+enabled. The restart holds the cut while the grid keeper works out the
+resume distance and writes the changed containers, at most 36 cycles, and
+while the packets it discards are flushed beside it, one per cycle. The
+framer may send every beat of a basic frame on consecutive cycles, so the
+groups of the restart basic frame, at most 38 at T = 160, wait in the group
+queue meanwhile. The queue holds 64 groups. The cut then takes one cycle per
+piece, at most 70 for a basic frame, so the restart basic frame is cut
+about 110 cycles after its first beat, ahead of the next basic frame at
+149.7 cycles.
+
 Packetizer to scheduler (``pkt_desc_*``). A descriptor names the flow, the
 first page and the frame length in bytes. ``pkt_desc_fcs`` asks the port
 engine to append the CRC-32 (RoE frames); fast C&M frames carry theirs and

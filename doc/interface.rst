@@ -1399,12 +1399,16 @@ tracker is waiting after a resynchronization as h passes, at the hyperframe
 where it takes data again. While the
 commit is under way (BUSY), the parser and playout writer choose the bank per
 packet, by whether its position is before or after h. Before BUSY rises and
-after the commit completes they use the active bank for every packet. An AxC
-packet that starts before h and reaches it is written whole when its flow
-has the same enable, ``N_c`` and ring base in both banks. Otherwise its slots
-from h on are left invalid, and those positions play as zeros and count as
-lost. A control packet that reaches h always leaves its hyperframes from h
-on invalid. The
+after the commit completes they use the active bank for every packet. A
+packet that starts before h and reaches it is written whole when the fields
+that place it agree in both banks:
+
+- an AxC packet, when its flow has the same enable, ``N_c`` and ring base;
+- a VSD or Ctrl_AxC packet, when its flow has the same enable, K_hf, V, ring
+  base and ring slots, and the link has the same L.
+
+Otherwise its slots from h on are left invalid, and those positions play as
+zeros and count as lost. The
 builder switches AxC at egress label h and VSD and Ctrl_AxC at ``h + L``.
 The commit completes when both sides have switched. The register chapter
 gives the commit rules and the reasons a commit is refused.
