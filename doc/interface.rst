@@ -226,7 +226,11 @@ of the beat's first byte.
 
 Ingress beats are pushed with ``fi_valid``, at most one per cycle. The link
 needs ``16*T/B`` beats per basic frame, which must not exceed 149, and a
-commit above that is refused. A beat whose sideband is not the expected next
+commit above that is refused. Basic frames come at the CPRI rate, one every
+149.7 core cycles at 575 MHz. The beats of a basic frame can come on
+consecutive cycles or be spread out, but all of them fall within that basic
+frame's own period. The latency figures of this chapter hold for beats
+spread evenly (Close estimate, below). A beat whose sideband is not the expected next
 position is counted as a resynchronization, and the tracker waits for a beat
 with offset 0 and X 0 before it takes data again. The wait starts after the
 beat that breaks the sequence, also when that beat has offset 0 and X 0, so
@@ -1127,7 +1131,9 @@ more cases:
 
 The estimate follows the beat rhythm of the framer. A framer that delivers a
 link's beats unevenly moves its closes by up to one beat interval against the
-estimate, and A must leave room for that.
+estimate, and A must leave room for that. A framer that sends each basic
+frame's beats on consecutive cycles moves them by up to the rest of the
+period, 110 cycles at T = 160 and B = 64, which no A covers.
 
 Placement and the port gap
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1405,7 +1411,7 @@ that place it agree in both banks:
 
 - an AxC packet, when its flow has the same enable, ``N_c`` and ring base;
 - a VSD or Ctrl_AxC packet, when its flow has the same enable, K_hf, V, ring
-  base and ring slots, and the link has the same L.
+  base and RING_HF, and the link has the same L.
 
 Otherwise its slots from h on are left invalid, and those positions play as
 zeros and count as lost. The
@@ -1417,7 +1423,11 @@ The LABEL check only asks for h to be ahead of ING_HF and EGR_HF, so a
 commit can be accepted after packets of h have already arrived. Packets can
 arrive up to D basic frames before they are played, so software must write
 COMMIT while EGR_HF is more than ``ceil(D/256) + 1`` hyperframes before h,
-and the far end must not send packets of h before that. If software commits
+and the far end must not send packets of h before that. Until the commit
+completes, old-bank packets are still written into the rings of the active
+bank, so software must not place a ring of the pending bank over a ring that
+another flow uses in the active bank while egress runs. The RING check
+looks at the pending bank alone. If software commits
 later, packets at or after h that arrive before BUSY rises are judged by the
 active bank. A packet of a container whose length changed counts RX_BAD_HDR
 and is dropped, and its positions are played as zeros and counted as lost.
@@ -1426,9 +1436,8 @@ bank, and which of its samples are then played is not specified. The
 hardware does not refuse such a commit, which is a known issue.
 
 A commit that keeps ``N_bf`` keeps the origin of the packet grid and of the
-method 1 blocks. A container that it keeps loses nothing at h when its flow
-has the same enable, ``N_c`` and ring base in both banks at the far end,
-which then writes its packet that reaches h whole. A container that
+method 1 blocks. A container that it keeps loses nothing at h when the far
+end writes its packet that reaches h whole (above). A container that
 it changes loses its packet that is open at h, up to ``N_bf - 1`` basic
 frames before h, and the basic frames of h before its first new boundary.
 The far end counts the discarded packet as a gap and every missing basic

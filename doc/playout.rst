@@ -181,9 +181,12 @@ records the number of queue pushes so far (all of them belong to earlier
 runs). Entries leave the queue in order, so the entries that have left
 beyond that number are the written prefix of the run. Entries of the
 previous run that are still queued are therefore never counted for the new
-run. Slots of an old-bank AxC packet at or after the activation position
-are written but left invalid, unless the flow's enable, ``N_c`` and ring base
-are the same in both banks. Runs are closed in order, one at a time.
+run. Slots of an old-bank packet at or after the activation position are
+written but left invalid, unless the flow agrees in both banks as the
+interface chapter gives (Configuration and commit). For AxC flows the
+agreement bit comes from the table copy (``tb_same``), and for VSD and
+Ctrl_AxC from the control table copy and L of both banks
+(``cj_pob_cwin``). Runs are closed in order, one at a time.
 
 The AxC validity RAM has four banks by slot bits [1:0], so the close stage
 sets up to four consecutive slots of a run in one cycle, one per bank. A
@@ -340,8 +343,8 @@ writer then runs its usual one or two runs with a slot pitch of V bytes, and
 a segment starts ``seg*SEG`` bytes into its slot. The length written comes
 from the configuration (K_hf·V bytes, or the segment length). The parser has
 already dropped a packet of any other length as a bad header. A slot becomes valid after the word holding its last byte has been
-written, and an old-bank packet leaves the slots at or after the activation
-hyperframe invalid.
+written. An old-bank packet leaves the slots at or after the activation
+hyperframe invalid, unless the flow agrees in both banks (Close, above).
 
 Reader. A ``bld_cr`` request passes five stages: position update, segment
 bounds and slot offset (``s*V`` is an 8 x 13 multiply), segment indices by
