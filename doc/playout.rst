@@ -340,8 +340,9 @@ writer then runs its usual one or two runs with a slot pitch of V bytes, and
 a segment starts ``seg*SEG`` bytes into its slot. The length written comes
 from the configuration (K_hf·V bytes, or the segment length). The parser has
 already dropped a packet of any other length as a bad header. A slot becomes valid after the word holding its last byte has been
-written, and an old-bank packet leaves the slots at or after the activation
-hyperframe invalid.
+written. An old-bank packet leaves the slots at or after the activation
+hyperframe invalid, unless its flow has the same enable, K_hf, V, ring base
+and RING_HF in both banks and the link has the same L.
 
 Reader. A ``bld_cr`` request passes five stages: position update, segment
 bounds and slot offset (``s*V`` is an 8 x 13 multiply), segment indices by

@@ -302,6 +302,26 @@ module cj_pob #(
       .ct_ring_hf(ct_ring_hf)
   );
 
+  // CONTROL BANK AGREEMENT
+  // The lag belongs to the link, so an L that differs clears both bits.
+  reg     [1:0] ct_same;  // enable, K_hf, V, ring base, ring slots and L agree
+  wire          cfg_lag_same = reg_lcfg_b0[CJ_LC_LAG_LSB+:8] == reg_lcfg_b1[CJ_LC_LAG_LSB+:8];
+  integer       ct_i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ct_same <= 2'b11;
+    end else begin
+      for (ct_i = 0; ct_i < 2; ct_i = ct_i + 1) begin
+        ct_same[ct_i] <= cfg_lag_same && ct_en[ct_i] == ct_en[2+ct_i] &&
+            ct_khf[8*ct_i+:8] == ct_khf[8*(2+ct_i)+:8] &&
+            ct_vbytes[13*ct_i+:13] == ct_vbytes[13*(2+ct_i)+:13] &&
+            ct_ring[16*ct_i+:16] == ct_ring[16*(2+ct_i)+:16] &&
+            ct_ring_hf[8*ct_i+:8] == ct_ring_hf[8*(2+ct_i)+:8];
+      end
+    end
+  end
+
   // CONTROL READER
   // A control request names a hyperframe, so its X is always zero
   /* verilator lint_off UNUSEDSIGNAL */
@@ -403,6 +423,7 @@ module cj_pob #(
       .reg_act_bank(reg_act_bank),
       .reg_cmt_busy(reg_cmt_busy),
       .reg_cmt_hf  (reg_cmt_hf),
+      .ct_same     (ct_same),
       .ct_en       (ct_en),
       .ct_ring     (ct_ring),
       .ct_khf      (ct_khf),

@@ -10,6 +10,7 @@ module cj_pob_cwin (
     input  wire        reg_act_bank,
     input  wire        reg_cmt_busy,
     input  wire [19:0] reg_cmt_hf,
+    input  wire [ 1:0] ct_same,
     input  wire [ 3:0] ct_en,
     input  wire [63:0] ct_ring,
     input  wire [31:0] ct_khf,
@@ -105,6 +106,7 @@ module cj_pob_cwin (
   reg  [10:0] s3_segb;
   reg  [12:0] s3_v;
   reg  [ 7:0] s3_rh;
+  reg         s3_same;  // flow and L agree in both banks
 
   wire        s2_new = reg_cmt_busy && s2_b < CJ_HF_HALF;
   wire [ 1:0] s2_ent = {s2_new ? ~reg_act_bank : reg_act_bank, s2_flow};
@@ -123,6 +125,7 @@ module cj_pob_cwin (
     s3_segb     <= ct_seg[11*s2_ent+:11];
     s3_v        <= ct_vbytes[13*s2_ent+:13];
     s3_rh       <= ct_ring_hf[8*s2_ent+:8];
+    s3_same     <= ct_same[s2_flow];
   end
 
   // S4: DECISION
@@ -149,7 +152,7 @@ module cj_pob_cwin (
   wire s3_off = !s3_en || s3_v == 13'd0 || s3_rh == 8'd0 || s3_kef == 8'd0 || s3_seg_bad;
   wire s3_late = s3_d == 20'd0 || s3_d >= CJ_HF_HALF;
   wire s3_early = !s3_run || s3_d[19:9] != 11'd0 || {1'b0, s3_d[8:0]} + {2'b00, s3_kef} > {2'b00, s3_rh};
-  wire s3_cut = reg_cmt_busy && !s3_new && s3_dist[19:8] == 12'd0 && s3_dist[7:0] < s3_kef;
+  wire s3_cut = reg_cmt_busy && !s3_new && !s3_same && s3_dist[19:8] == 12'd0 && s3_dist[7:0] < s3_kef;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,7 +180,8 @@ module cj_pob_cwin (
       s4_slot0 <= s3_slot_raw[7:0];
       s4_lap0  <= s3_lf;
     end
-    // An old-bank packet that reaches the activation hyperframe leaves its later slots invalid
+    // An old-bank packet that reaches the activation hyperframe leaves its later slots invalid,
+    // unless its flow and the lag are the same in both banks
     s4_vcount <= s3_cut ? s3_dist[7:0] : s3_kef;
     s4_kef    <= s3_kef;
     s4_rh     <= s3_rh;

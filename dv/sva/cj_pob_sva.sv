@@ -131,7 +131,15 @@ module cj_pob_sva (
     input logic [31:0] tb_same,
     input logic        wr_drop,
     input logic [ 8:0] wr_vcount,
-    input logic        wr_cfg_same
+    input logic        wr_cfg_same,
+    input logic [ 3:0] ct_en,
+    input logic [31:0] ct_khf,
+    input logic [51:0] ct_vbytes,
+    input logic [63:0] ct_ring,
+    input logic [31:0] ct_ring_hf,
+    input logic [ 7:0] lag_b0,
+    input logic [ 7:0] lag_b1,
+    input logic [ 1:0] ct_same
 );
 
   localparam logic [3:0] WR_S_VRD = 4'd6;  // state encoding of cj_pob_wr
@@ -477,6 +485,20 @@ module cj_pob_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     pk_take && !wr_drop && !wr_ctl && wr_vcount != wr_nbf |-> !wr_cfg_same);
 
+  // The control flow bits add the lag of the link to their own fields.
+  logic [1:0] ct_same_now;
+  always_comb begin
+    for (int f = 0; f < 2; f++) begin
+      ct_same_now[f] = lag_b0 == lag_b1 && ct_en[f] == ct_en[2+f] && ct_khf[8*f+:8] == ct_khf[8*(2+f)+:8] &&
+          ct_vbytes[13*f+:13] == ct_vbytes[13*(2+f)+:13] && ct_ring[16*f+:16] == ct_ring[16*(2+f)+:16] &&
+          ct_ring_hf[8*f+:8] == ct_ring_hf[8*(2+f)+:8];
+    end
+  end
+
+  a_ctl_same_tables :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) |-> ct_same == $past(ct_same_now));
+
   // LOST COUNT SWEEP
   // A count above 255 leaves in full events and the sweep waits for the rest.
   a_lost_big_full_amount :
@@ -617,5 +639,13 @@ bind cj_pob cj_pob_sva u_pob_sva (
     .tb_same          (tb_same),
     .wr_drop          (u_wr.wr_drop),
     .wr_vcount        (u_wr.wr_vcount),
-    .wr_cfg_same      (wr_cfg_same)
+    .wr_cfg_same      (wr_cfg_same),
+    .ct_en            (ct_en),
+    .ct_khf           (ct_khf),
+    .ct_vbytes        (ct_vbytes),
+    .ct_ring          (ct_ring),
+    .ct_ring_hf       (ct_ring_hf),
+    .lag_b0           (reg_lcfg_b0[CJ_LC_LAG_LSB+:8]),
+    .lag_b1           (reg_lcfg_b1[CJ_LC_LAG_LSB+:8]),
+    .ct_same          (ct_same)
 );

@@ -46,6 +46,12 @@ module tb_pob;
   logic [63:0] out_data;
   logic out_last;
   logic out_hit;
+  logic crq_valid;
+  logic crq_ctrl;
+  logic [27:0] crq_pos;
+  logic [12:0] crq_boff;
+  logic [4:0] crq_nbytes;
+  logic crq_bank;
   logic cr_ready;
   logic cr_valid;
   logic [63:0] cr_data;
@@ -125,13 +131,13 @@ module tb_pob;
       .pob_ax_data      (out_data),
       .pob_ax_last      (out_last),
       .pob_ax_hit       (out_hit),
-      .bld_cr_valid     (1'b0),
+      .bld_cr_valid     (crq_valid),
       .pob_cr_ready     (cr_ready),
-      .bld_cr_ctrl      (1'b0),
-      .bld_cr_pos       (28'd0),
-      .bld_cr_boff      (13'd0),
-      .bld_cr_nbytes    (5'd0),
-      .bld_cr_bank      (1'b0),
+      .bld_cr_ctrl      (crq_ctrl),
+      .bld_cr_pos       (crq_pos),
+      .bld_cr_boff      (crq_boff),
+      .bld_cr_nbytes    (crq_nbytes),
+      .bld_cr_bank      (crq_bank),
       .pob_cr_valid     (cr_valid),
       .pob_cr_data      (cr_data),
       .pob_cr_last      (cr_last),
@@ -166,6 +172,14 @@ module tb_pob;
   int nc_b1[NFLOW];
   int ring_b1[NFLOW];
   bit enabled_b1[NFLOW];
+
+  // VSD and Ctrl_AxC, by [bank][flow - 32]
+  bit ctl_en[2][2];
+  int ctl_khf[2][2];
+  int ctl_v[2][2];
+  int ctl_ring[2][2];
+  int ctl_rh[2][2];
+  int lag[2];
 
   int errors = 0;
 
@@ -238,8 +252,24 @@ module tb_pob;
     return h[7];
   endfunction
 
-  function automatic int payload_bytes(int c);
+  // Control packets take the geometry of the bank their first hyperframe falls in
+  function automatic int ctl_bank(int p);
+    return (cmt_busy && from_h(p)) ? int'(!act_bank) : int'(act_bank);
+  endfunction
+
+  function automatic int payload_bytes(int c, int p = 0);
+    if (c >= NFLOW) return ctl_khf[ctl_bank(p)][c-NFLOW] * ctl_v[ctl_bank(p)][c-NFLOW];
     return (nbf * nc[c] + 7) / 8;
+  endfunction
+
+  // Byte b of the hyperframe slot of control flow c at hyperframe e
+  function automatic logic [7:0] ctl_byte(int c, int e, int b, int variant);
+    int unsigned h;
+    h = (c * 32'h9E3779B1) ^ (e * 32'h85EBCA6B) ^ (b * 32'hC2B2AE35) ^ (variant * 32'h27D4EB2F);
+    h ^= h >> 15;
+    h *= 32'h2C1B3C6D;
+    h ^= h >> 13;
+    return h[15:8];
   endfunction
 
   // READER
@@ -339,7 +369,7 @@ module tb_pob;
           taken_port.push_back(g);
         end
         if (pw_last[g]) begin
-          backlog[g] -= payload_bytes(port_q[g][0].flow) + WIRE_EXTRA;
+          backlog[g] -= payload_bytes(port_q[g][0].flow, port_q[g][0].pos) + WIRE_EXTRA;
           void'(port_q[g].pop_front());
           word_idx = 0;
         end else begin
@@ -358,7 +388,7 @@ module tb_pob;
       pw_pos[g] = '0;
       if (port_q[g].size() > 0 && port_q[g][0].arrive <= cycle && rst_n) begin
         automatic pkt_t k = port_q[g][0];
-        automatic int nbytes = payload_bytes(k.flow);
+        automatic int nbytes = payload_bytes(k.flow, k.pos);
         automatic int nw = (nbytes + 7) / 8;
         req_valid[g] = 1'b1;
         pw_first[g] = word_idx == 0;
@@ -366,12 +396,20 @@ module tb_pob;
         pw_count[g] = (word_idx == nw - 1 && nbytes % 8 != 0) ? 4'(nbytes % 8) : 4'd8;
         pw_flow[g] = 6'(k.flow);
         pw_pos[g] = 28'(k.pos);
-        for (int j = 0; j < 8; j++) begin
-          for (int b = 0; b < 8; b++) begin
-            automatic int i = (word_idx * 8 + j) * 8 + (7 - b);
-            automatic int slot = i / nc[k.flow];
-            if (word_idx * 8 + j < nbytes && slot < nbf) begin
-              pw_data[g][8*j+b] = slot_bit(k.flow, pos_mod(k.pos + slot), i % nc[k.flow], k.variant);
+        if (k.flow >= NFLOW) begin
+          automatic int v = ctl_v[ctl_bank(k.pos)][k.flow-NFLOW];
+          for (int j = 0; j < 8; j++) begin
+            automatic int n = word_idx * 8 + j;
+            if (n < nbytes) pw_data[g][8*j+:8] = ctl_byte(k.flow, k.pos / 256 + n / v, n % v, k.variant);
+          end
+        end else begin
+          for (int j = 0; j < 8; j++) begin
+            for (int b = 0; b < 8; b++) begin
+              automatic int i = (word_idx * 8 + j) * 8 + (7 - b);
+              automatic int slot = i / nc[k.flow];
+              if (word_idx * 8 + j < nbytes && slot < nbf) begin
+                pw_data[g][8*j+b] = slot_bit(k.flow, pos_mod(k.pos + slot), i % nc[k.flow], k.variant);
+              end
             end
           end
         end
@@ -384,12 +422,14 @@ module tb_pob;
     for (int g = 0; g < 2; g++) begin
       for (int i = 0; i < port_q[g].size(); i++) begin
         if (port_q[g][i].arrive == cycle) begin
-          backlog[g] += payload_bytes(port_q[g][i].flow) + WIRE_EXTRA;
+          backlog[g] += payload_bytes(port_q[g][i].flow, port_q[g][i].pos) + WIRE_EXTRA;
         end
       end
       if (backlog[g] > backlog_max[g]) backlog_max[g] = backlog[g];
     end
-    if (pb_valid && pb_ready && pb_bus[43]) begin
+    if (pb_valid && pb_ready && pb_bus[43] && port_q[arb_ready[1] ? 1 : 0][0].flow >= NFLOW) begin
+      ctl_taken(port_q[arb_ready[1] ? 1 : 0][0]);
+    end else if (pb_valid && pb_ready && pb_bus[43]) begin
       automatic int g = arb_ready[1] ? 1 : 0;
       automatic pkt_t k = port_q[g][0];
       k.outcome = outcome(k, rd_pos, !predict);
@@ -871,6 +911,239 @@ module tb_pob;
     end
   endtask
 
+  // CONTROL PACKETS ACROSS A COMMIT
+  // VSD packets of K_hf 2 and Ctrl_AxC packets of K_hf 3 that start before h and reach it.
+  // A packet keeps its slots from h on when its flow and L agree in both banks; otherwise
+  // those slots play as zeros and count lost. The bench reads every byte of each slot.
+  typedef struct {
+    int flow;
+    int hf;
+    int boff;
+    int nbytes;
+    bit bank;
+    bit tail;  // request that reads the last byte of the slot
+  } creq_t;
+
+  creq_t crq_q[$];  // waiting at the request port
+  creq_t crq_open[$];  // taken, answer pending
+  int ctl_accepted[longint];  // variant written for (flow, hyperframe)
+  bit ctl_old_kept[longint];  // slot at or after h kept from an old-bank packet
+  bit ctl_lost_seen[longint];
+  int ctl_x;  // next hyperframe to read
+  int ctl_next[2];  // first hyperframe not yet covered by a packet
+  int ctl_kept = 0;
+  int ctl_cut = 0;
+  int ctl_played_kept = 0;
+  int ctl_hits = 0;
+  int ctl_misses = 0;
+  int cr_word = 0;
+
+  function automatic bit ctl_same(int c);
+    int f = c - NFLOW;
+    return ctl_en[0][f] == ctl_en[1][f] && ctl_khf[0][f] == ctl_khf[1][f] && ctl_v[0][f] == ctl_v[1][f] &&
+           ctl_ring[0][f] == ctl_ring[1][f] && ctl_rh[0][f] == ctl_rh[1][f] && lag[0] == lag[1];
+  endfunction
+
+  // Expected slots of a control packet, decided when its first word reaches the buffer
+  function automatic void ctl_taken(pkt_t k);
+    int b = ctl_bank(k.pos);
+    int hf = k.pos / 256;
+    bit reach;
+    for (int s = 0; s < ctl_khf[b][k.flow-NFLOW]; s++) begin
+      reach = cmt_busy && !from_h(k.pos) && from_h((hf + s) * 256);
+      if (reach && !ctl_same(k.flow)) begin
+        ctl_cut++;
+      end else begin
+        if (reach) begin
+          ctl_kept++;
+          ctl_old_kept[key(k.flow, hf + s)] = 1'b1;
+        end
+        ctl_accepted[key(k.flow, hf + s)] = k.variant;
+      end
+    end
+  endfunction
+
+  always_comb begin
+    crq_valid = rst_n && crq_q.size() > 0;
+    crq_ctrl = 1'b0;
+    crq_pos = '0;
+    crq_boff = '0;
+    crq_nbytes = '0;
+    crq_bank = 1'b0;
+    if (crq_q.size() > 0) begin
+      crq_ctrl = crq_q[0].flow == NFLOW + 1;
+      crq_pos = 28'(crq_q[0].hf * 256);
+      crq_boff = 13'(crq_q[0].boff);
+      crq_nbytes = 5'(crq_q[0].nbytes);
+      crq_bank = crq_q[0].bank;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (crq_valid && cr_ready) begin
+      crq_open.push_back(crq_q[0]);
+      void'(crq_q.pop_front());
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cr_valid) begin
+      automatic creq_t r = crq_open[0];
+      automatic longint kk = key(r.flow, r.hf);
+      automatic bit want_hit = ctl_accepted.exists(kk);
+      automatic logic [63:0] want = '0;
+      if (want_hit) begin
+        for (int j = 0; j < 8; j++) begin
+          if (cr_word * 8 + j < r.nbytes) want[8*j+:8] = ctl_byte(r.flow, r.hf, r.boff + cr_word * 8 + j, ctl_accepted[kk]);
+        end
+      end
+      if (cr_hit !== want_hit || cr_data !== want) begin
+        if (errors < 20) begin
+          $display("ERROR %0d: flow %0d hyperframe %0d byte %0d hit %0b data %h, expected hit %0b data %h",
+                   cycle, r.flow, r.hf, r.boff + cr_word * 8, cr_hit, cr_data, want_hit, want);
+        end
+        errors++;
+      end
+      if (cr_last !== (cr_word == (r.nbytes + 7) / 8 - 1)) begin
+        $display("ERROR %0d: flow %0d hyperframe %0d byte %0d last on word %0d", cycle, r.flow, r.hf, r.boff, cr_word);
+        errors++;
+      end
+      if (cr_last) begin
+        cr_word = 0;
+        if (!want_hit && !ctl_lost_seen.exists(kk)) begin
+          ctl_lost_seen[kk] = 1'b1;
+          exp_ev[CJ_FEV_LOST]++;
+        end
+        if (r.tail) begin
+          if (cr_hit) ctl_hits++;
+          else ctl_misses++;
+          if (want_hit && cr_hit && ctl_old_kept.exists(kk)) ctl_played_kept++;
+          ctl_accepted.delete(kk);
+        end
+        void'(crq_open.pop_front());
+      end else begin
+        cr_word++;
+      end
+    end
+  end
+
+  task automatic ctl_write(input int b);
+    int w;
+    @(posedge clk);
+    tbl_bank = 1'(b);
+    for (int f = 0; f < 2; f++) begin
+      w = (CJ_L_FLOW >> 2) + 8 * (NFLOW + f);
+      tbl_write(w, 32'(ctl_en[b][f]) << CJ_FL_EN);
+      tbl_write(w + 4, 32'(ctl_ring[b][f]) << CJ_FL_RING_LSB);
+      tbl_write(w + 5, 32'(ctl_khf[b][f]) << CJ_FL_KHF_LSB);
+      tbl_write(w + 6, (32'(ctl_v[b][f]) << CJ_FL_VBYTES_LSB) | (32'(ctl_rh[b][f]) << CJ_FL_RING_HF_LSB));
+    end
+    @(posedge clk);
+    tbl_bank = 1'b0;
+    // between edges, so the checker and the unit see the lag change in the same cycle
+    @(negedge clk);
+    lcfg[CJ_LC_LAG_LSB+:8] = 8'(lag[0]);
+    lcfg_b1[CJ_LC_LAG_LSB+:8] = 8'(lag[1]);
+  endtask
+
+  // Every byte of the slot, 16 at a time, from the bank the builder would name
+  task automatic ctl_read(input int c, input int hf);
+    creq_t r;
+    int b;
+    int v;
+    b = ctl_bank(hf * 256);
+    v = ctl_v[b][c-NFLOW];
+    for (int o = 0; o < v; o += 16) begin
+      r.flow = c;
+      r.hf = hf;
+      r.boff = o;
+      r.nbytes = (v - o < 16) ? v - o : 16;
+      r.bank = 1'(b);
+      r.tail = o + 16 >= v;
+      crq_q.push_back(r);
+    end
+  endtask
+
+  // Hyperframes up to stop - 1, a packet of flow f starting lead[f] hyperframes before h.
+  // Each packet is sent once the reader has fetched the hyperframe before it.
+  task automatic ctl_run(input int h, input int lead[2], input int stop);
+    int k;
+    cmt_hf = 20'(h);
+    for (; ctl_x < stop; ctl_x++) begin
+      for (int f = 0; f < 2; f++) begin
+        k = ctl_khf[ctl_bank(ctl_x * 256)][f];
+        if (ctl_x >= ctl_next[f] && ctl_x + k <= stop && ((ctl_x - h + lead[f]) % k + k) % k == 0) begin
+          send(f, NFLOW + f, ctl_x * 256, 0, cycle);
+          ctl_next[f] = ctl_x + k;
+        end
+      end
+      wait_idle();
+      repeat (600) @(posedge clk);
+      ctl_read(NFLOW, ctl_x);
+      ctl_read(NFLOW + 1, ctl_x);
+      while (crq_q.size() > 0 || crq_open.size() > 0) @(posedge clk);
+    end
+  endtask
+
+  task automatic run_ctl_same();
+    nflows = 0;
+    nread = 0;
+    for (int c = 0; c < NFLOW; c++) begin
+      enabled[c] = 1'b0;
+      nc[c] = 64;
+    end
+    configure();
+    for (int b = 0; b < 2; b++) begin
+      ctl_en[b] = '{1'b1, 1'b1};
+      ctl_khf[b] = '{2, 3};
+      ctl_v[b] = '{690, 152};
+      ctl_ring[b] = '{0, 8192};
+      ctl_rh[b] = '{8, 8};
+      lag[b] = 2;
+    end
+    ctl_write(0);
+    ctl_write(1);
+    cmt_busy = 1'b1;
+    cmt_hf = 20'd22;
+
+    // origin at egress hyperframe 20, so fc is 17
+    wait (pb_ready === 1'b1);
+    repeat (5) @(posedge clk);
+    org_valid <= 1'b1;
+    org_pos <= 28'(20 * 256);
+    @(posedge clk);
+    org_valid <= 1'b0;
+    repeat (5) @(posedge clk);
+    ctl_x = 18;
+    ctl_next = '{0, 0};
+
+    // both banks equal, packets over h - 1 and h (and h + 1)
+    ctl_run(22, '{1, 1}, 26);
+    // Ctrl_AxC over h - 2 to h
+    ctl_run(30, '{1, 2}, 34);
+    // L differs
+    lag[1] = 3;
+    ctl_write(1);
+    ctl_run(38, '{1, 1}, 42);
+    // VSD ring slots differ, Ctrl_AxC agrees
+    lag[1] = 2;
+    ctl_rh[1][0] = 9;
+    ctl_write(1);
+    ctl_run(46, '{1, 1}, 50);
+
+    $display("ctl_same: %0d slots at or after h kept, %0d played, %0d cut; %0d slots hit, %0d missed",
+             ctl_kept, ctl_played_kept, ctl_cut, ctl_hits, ctl_misses);
+    if (ctl_kept != 7 || ctl_played_kept != 7 || ctl_cut != 4) begin
+      $display("ERROR expected 7 slots kept and played and 4 cut");
+      errors++;
+    end
+    foreach (ctl_accepted[k]) begin
+      $display("ERROR control slot %0d never read", k);
+      errors++;
+      break;
+    end
+  endtask
+
   // CORE RESET IN MID-PACKET
   // Reset falls while a packet streams into the buffer. A packet offered in the first cycle
   // after reset must wait for the validity sweep and is dropped as early (window not open).
@@ -1057,6 +1330,7 @@ module tb_pob;
     else if (mode == "reset") run_reset();
     else if (mode == "commit") run_commit();
     else if (mode == "same") run_same();
+    else if (mode == "ctl_same") run_ctl_same();
     else if (mode == "events") run_events();
     else if (mode == "lost_worst") run_lost_worst();
     else run_mix();
