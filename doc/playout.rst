@@ -185,8 +185,8 @@ run. Slots of an old-bank packet at or after the activation position are
 written but left invalid, unless the flow agrees in both banks as the
 interface chapter gives (Configuration and commit). For AxC flows the
 agreement bit comes from the table copy (``tb_same``), and for VSD and
-Ctrl_AxC from the control table copy and L of both banks
-(``cj_pob_cwin``). Runs are closed in order, one at a time.
+Ctrl_AxC from the control table copy and L of both banks (``ct_same``).
+Both are compared from flops in every cycle. Runs are closed in order, one at a time.
 
 The AxC validity RAM has four banks by slot bits [1:0], so the close stage
 sets up to four consecutive slots of a run in one cycle, one per bank. A
