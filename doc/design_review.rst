@@ -1350,8 +1350,21 @@ row 100.
        arrive, so the gather's group queue of 32 entries overflows. A resume
        after a resynchronization walks every pair and is held 36 cycles.
      - high
-     - Not fixed. Found while measuring the restart stall of the kept grid;
-       the flush and the walk are as before that change. It is a known
-       limit.
-     - ``unit_axg_keep`` measures the commits that fit (2 and 20 cycles);
-       the overflow was seen in a bench probe that is not in the suite
+     - Fixed. The group queue holds 64 groups. With every frame's beats on
+       consecutive cycles the peak is 55 groups, reached when the restart
+       frame comes at the end of its period and the next one at the start
+       of its own. The cut is held at most 36 cycles, and the flush runs
+       beside the grid keeper.
+     - ``unit_axg_bunch``, ``unit_axg_bunch_sweep_lo`` and ``_hi``
+   * - 110
+     - The restarts of 109 while the packetizer takes a gather word in only
+       one cycle of two (one other source busy in its round robin) or one of
+       three (two other sources). Every discarded packet leaves as a drop
+       word and the cut waits for word queue room, so the flush of 32
+       packets holds the cut 50 and 68 cycles. The group queue then peaks
+       at 65 and 74 groups, measured with 128 entries.
+     - medium
+     - Not fixed. With a word queue of 32 entries beside the 64-entry group
+       queue, the peak stays at 55 groups at both rates, measured on a copy
+       of the gather.
+     - ``unit_axg_bunch_bp2`` and ``unit_axg_bunch_bp3`` fail

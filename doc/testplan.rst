@@ -861,6 +861,23 @@ above. The feature text says where a test belongs to ``make test-long``.
        and on again; and the restart stall at T=160, B=64 with every frame's
        40 beats back to back when every container or 16 of them are kept
      - ``unit_axg_keep``
+   * - Gather restarts with every basic frame's beats on consecutive cycles
+       at T=160, B=64, N_bf 28 and 32 containers of 75 bits on 13 phases:
+       resume after a resynchronization, a live commit that moves every
+       phase by 14, a commit of N_bf and ingress off and on again. Each runs
+       also with the restart frame at the end of its period and the next one
+       at the start of its own, and the commits with the frame ahead late
+       and the restart frame early. Every packet against the model, with
+       the group queue peak, the hold of the cut and the overlap of the
+       flush with the grid keeper printed for each restart
+     - ``unit_axg_bunch``
+   * - The same restarts while the packetizer takes a gather word in one
+       cycle of two or of three
+     - ``unit_axg_bunch_bp2``, ``unit_axg_bunch_bp3``
+   * - A resume after a resynchronization and a commit of every phase a
+       hyperframe later, both restart frames late, at every T and B with at
+       most 149 beats per basic frame
+     - ``unit_axg_bunch_sweep_lo``, ``unit_axg_bunch_sweep_hi``
    * - Tracker bank decision at the beat where it takes data again after a
        resynchronization, with h at that hyperframe, before it (passed in
        the wait) and after it, the egress past ``h + L`` and behind it, at

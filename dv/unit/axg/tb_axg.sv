@@ -331,6 +331,27 @@ module tb_axg;
     end
   endtask
 
+  // Puts the next beat of the stream on the ingress inputs
+  task automatic put_beat(input int bbytes);
+    iq_mask = 0;
+    iq_sof  = 0;
+    iq_data = {32'($urandom), 32'($urandom)};
+    for (int l = 0; l < bbytes && stream.size() > 0; l++) begin
+      sbyte_t s = stream.pop_front();
+      iq_data[8*l+:8] = s.v;
+      if (s.iq) begin
+        iq_mask[l] = 1;
+        iq_pos     = 28'(s.pos);
+        iq_bank    = s.bank;
+      end
+      if (s.sof) begin
+        iq_sof      = 1;
+        iq_sof_lane = 3'(l);
+      end
+    end
+    iq_valid = iq_mask != 0;
+  endtask
+
   // Drives the stream at the given beats per basic frame, spread evenly
   // or, with burst set, back to back at the start of each basic frame period
   task automatic drive(input int bbytes, input int beats_per_bf, input bit burst = 0);
@@ -345,23 +366,37 @@ module tb_axg;
       go = burst ? (cyc < beats_per_bf) : (acc >= CPB);
       if (go) begin
         if (!burst) acc -= CPB;
-        iq_mask = 0;
-        iq_sof  = 0;
-        iq_data = {32'($urandom), 32'($urandom)};
-        for (int l = 0; l < bbytes && stream.size() > 0; l++) begin
-          sbyte_t s = stream.pop_front();
-          iq_data[8*l+:8] = s.v;
-          if (s.iq) begin
-            iq_mask[l] = 1;
-            iq_pos     = 28'(s.pos);
-            iq_bank    = s.bank;
-          end
-          if (s.sof) begin
-            iq_sof      = 1;
-            iq_sof_lane = 3'(l);
-          end
-        end
-        iq_valid = iq_mask != 0;
+        put_beat(bbytes);
+      end
+    end
+    @(negedge clk);
+    iq_valid = 0;
+  endtask
+
+  // Drives the stream one basic frame at a time, its beats on consecutive
+  // cycles from the start of its period. Periods are 149.74 cycles on
+  // average. Frames number late and late2 of the run are sent at the end of
+  // their period instead, so the next frame follows directly. A beat that
+  // holds the end of one frame and the start of the next goes with the first.
+  task automatic drive_bunch(input int bbytes, input int late = -1, input int late2 = -1);
+    longint cyc = 0;
+    longint beats = 0;
+    int bf_bytes = 16 * cfg[0].cwb;
+    for (int k = 0; stream.size() > 0; k++) begin
+      longint start = (longint'(k) * 14974) / 100;
+      longint stop = (longint'(k + 1) * 14974) / 100;
+      longint need = (longint'(k + 1) * bf_bytes + bbytes - 1) / bbytes - beats;
+      if ((k == late || k == late2) && stop - need > start) start = stop - need;
+      while (cyc < start) begin
+        @(negedge clk);
+        iq_valid = 0;
+        cyc++;
+      end
+      for (longint n = 0; n < need && stream.size() > 0; n++) begin
+        @(negedge clk);
+        put_beat(bbytes);
+        cyc++;
+        beats++;
       end
     end
     @(negedge clk);
@@ -441,9 +476,80 @@ module tb_axg;
     end
   end
 
-  // Backpressure is only applied in the test that asks for it
+  // Highest peaks over every test of the run
+  int gq_top = 0;
+  int stall_top = 0;
+
+  // Restart hold, from the first cycle the cut holds a restart group to the
+  // first piece cut after it, with the cycles in it that flush an open packet
+  // and those in which the grid keeper is busy. The keeper starts as the
+  // restart group is taken, so the flush must begin before the keeper ends.
+  bit show_holds = 0;
+  int hold_now = -1;
+  int hold_pos;
+  int hold_flush;
+  int hold_busy;
+  int hold_flush_first;
+  int hold_flush_last;
+  int hold_busy_first;
+  int hold_busy_last;
+  int hold_top = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_now = -1;
+    end else begin
+      if (hold_now < 0 && dut.u_cut.axg_in_restart) begin
+        hold_now = 0;
+        hold_pos = int'(dut.u_cut.axg_pos_g);
+        hold_flush = 0;
+        hold_busy = 0;
+        hold_flush_first = -1;
+        hold_flush_last = -1;
+        hold_busy_first = -1;
+        hold_busy_last = -1;
+      end
+      if (hold_now >= 0 && dut.u_cut.axg_do_piece) begin
+        bit side = hold_flush == 0 || hold_busy == 0 ||
+            (hold_busy_first <= hold_flush_last && hold_flush_first <= hold_busy_last);
+        string how = side ? "side by side" : "one after the other";
+        if (show_holds) begin
+          $display("restart at %0d: cut held %0d cycles, %0d flushing to cycle %0d, keeper busy %0d to cycle %0d, %s",
+                   hold_pos, hold_now, hold_flush, hold_flush_last + 1, hold_busy, hold_busy_last + 1,
+                   how);
+        end
+        if (!side) begin
+          $display("ERROR restart at %0d: the flush and the keeper ran in turn", hold_pos);
+          errors++;
+        end
+        if (hold_now > hold_top) hold_top = hold_now;
+        hold_now = -1;
+      end else if (hold_now >= 0) begin
+        if (dut.u_cut.axg_do_flush) begin
+          hold_flush++;
+          if (hold_flush_first < 0) hold_flush_first = hold_now;
+          hold_flush_last = hold_now;
+        end
+        if (dut.axg_grid_busy) begin
+          hold_busy++;
+          if (hold_busy_first < 0) hold_busy_first = hold_now;
+          hold_busy_last = hold_now;
+        end
+        hold_now++;
+      end
+    end
+  end
+
+  // Backpressure is only applied in the test that asks for it. With
+  // ready_every n the packetizer takes a word in one cycle of every n, as its
+  // round robin does when n sources are busy.
   bit bp_on = 0;
-  always @(negedge clk) axg_ready = bp_on ? ($urandom % 16 != 0) : 1'b1;
+  int ready_every = 1;
+  int ready_phase = 0;
+  always @(negedge clk) begin
+    ready_phase = (ready_phase + 1) % ready_every;
+    axg_ready = bp_on ? ($urandom % 16 != 0) : (ready_phase == 0);
+  end
 
   // TESTS
   task automatic clear_model();
@@ -494,6 +600,8 @@ module tb_axg;
     end
     $display("%s: %0d packets checked, %0d words, queue peaks %0d and %0d, restart held %0d cycles, errors so far %0d",
              name, checked, words, gq_peak, wq_peak, stall_peak, errors);
+    if (gq_peak > gq_top) gq_top = gq_peak;
+    if (stall_peak > stall_top) stall_top = stall_peak;
     gq_peak = 0;
     wq_peak = 0;
     stall_peak = 0;
@@ -825,9 +933,8 @@ module tb_axg;
 
   // Queue room at the highest beat rate: T=160, B=64, every frame's 40 beats
   // back to back, 32 containers of 75 bits at N_bf 27, live commits at each
-  // hyperframe. Bank 1 moves the phase of the containers in chg. A commit
-  // that discards all 32 open packets holds the restart for about 35 cycles
-  // and overflows the group queue at this rate, so it is not run here.
+  // hyperframe. Bank 1 moves the phase of the containers in chg. Commits
+  // that discard every open packet are run with the bunched beats below.
   task automatic keep_rate(input bit [31:0] chg, input int nbf_new, input string name);
     /*verilator no_inline_task*/
     clear_model();
@@ -845,6 +952,103 @@ module tb_axg;
     for (int h = 0; h < 4; h++) gen_bfs(256 * h, 256, h % 2, 1 << 30);
     drive(8, 40, 1);
     finish_test(name);
+  endtask
+
+  // BUNCHED BEATS
+  // Restart kinds: resume after a resynchronization, a live commit that
+  // moves the phase of every container by 14, a commit from N_bf 28 to 27,
+  // the first start after ingress was off in the bank in force, and a
+  // resume followed by the phase commit a hyperframe later
+  localparam int K_RESYNC = 0;
+  localparam int K_PHASE = 1;
+  localparam int K_NBF = 2;
+  localparam int K_INGRESS = 3;
+  localparam int K_BOTH = 4;
+
+  // Frame sent at the end of its period, next to the restart frame
+  localparam int L_NONE = 0;
+  localparam int L_RESTART = 1;  // the restart frame, the next one early
+  localparam int L_BEFORE = 2;  // the frame ahead of it, the restart frame early
+
+  // 32 containers that fill the IQ area from bit 0, container c on phase
+  // 13c/32, with the mixed methods of full_area kept in range for short
+  // containers
+  task automatic bunch_area(input int b, input int cwb, input int bbytes, input int nbf);
+    int nc = 15 * 8 * cwb / NC;
+    full_area(b, cwb, bbytes, nbf, nc);
+    for (int c = 0; c < NC; c++) begin
+      cfg[b].c[c].phase = 13 * c / NC;
+      if (cfg[b].c[c].m3 && cfg[b].c[c].sample >= nc) cfg[b].c[c].sample = nc / 2;
+      if (cfg[b].c[c].nst >= (nc << cfg[b].c[c].klog2)) begin
+        cfg[b].c[c].nst = (nc << cfg[b].c[c].klog2) / 3;
+      end
+    end
+  endtask
+
+  // Every frame's beats on consecutive cycles, with pre frames ahead of the
+  // restart and post frames from it. The restart frame is at X 0, and the
+  // commits take effect there. A live commit needs pre 256, because the
+  // first start is at X 0 as well.
+  task automatic bunch(input int kind, input int cwb, input int bbytes, input int lag,
+                       input int pre, input int post, input string name);
+    /*verilator no_inline_task*/
+    int late_run = (lag == L_BEFORE) ? pre - 1 : -1;
+    int late_resume = (lag == L_RESTART) ? 0 : -1;
+    clear_model();
+    do_reset();
+    bunch_area(0, cwb, bbytes, 28);
+    bunch_area(1, cwb, bbytes, (kind == K_NBF) ? 27 : 28);
+    if (kind == K_PHASE || kind == K_BOTH) begin
+      for (int c = 0; c < NC; c++) cfg[1].c[c].phase = (cfg[0].c[c].phase + 14) % 28;
+    end
+    if (kind == K_INGRESS) cfg[1].ing = 0;
+    program_bank(0);
+    program_bank(1);
+
+    if (kind == K_PHASE || kind == K_NBF) begin
+      if (lag == L_RESTART) late_run = pre;
+      gen_bfs(256 - pre, pre + post, 0, 256);
+      drive_bunch(bbytes, late_run);
+    end else begin
+      gen_bfs(0, pre, 0, 1 << 30);
+      drive_bunch(bbytes, late_run);
+      if (kind == K_INGRESS) begin
+        repeat (200) @(negedge clk);
+        iq_bank = 1;
+        resync = 1;
+        @(negedge clk);
+        resync = 0;
+        repeat (300) @(negedge clk);
+        iq_bank = 0;
+        force_origin = 1;
+      end else begin
+        resync_pulse();
+      end
+      if (kind == K_BOTH) begin
+        gen_bfs(512, 256 + post, 0, 768);
+        drive_bunch(bbytes, late_resume, (lag == L_RESTART) ? 256 : -1);
+      end else begin
+        gen_bfs(512, post, 0, 1 << 30);
+        drive_bunch(bbytes, late_resume);
+      end
+    end
+
+    $display("%s: group queue peak %0d of %0d, restart held %0d cycles", name, gq_peak,
+             1 << dut.GQ_AW, stall_peak);
+    finish_test(name);
+  endtask
+
+  // Resume after a resynchronization, then a live commit of every container,
+  // each restart frame sent late, at every T and B of at most 149 beats per
+  // basic frame with T/8 from cwb_lo to cwb_hi
+  task automatic bunch_sweep(input int cwb_lo, input int cwb_hi);
+    for (int cwb = cwb_lo; cwb <= cwb_hi; cwb++) begin
+      for (int bbytes = 1; bbytes <= 8; bbytes++) begin
+        if (16 * cwb > 149 * bbytes) continue;
+        bunch(K_BOTH, cwb, bbytes, L_RESTART, 40, 100,
+              $sformatf("T=%0d B=%0d resume and commit", 8 * cwb, 8 * bbytes));
+      end
+    end
   endtask
 
   initial begin
@@ -881,6 +1085,70 @@ module tb_axg;
       keep_ingress("T=64 B=64 N_bf=28 ingress off and on again");
       keep_rate(32'h0000_0000, 27, "T=160 B=64 bursts, commits that keep every container");
       keep_rate(32'h5555_5555, 27, "T=160 B=64 bursts, commits that change 16 containers");
+      if (errors == 0 && checked > 0) $display("PASS");
+      else $display("FAIL");
+      $finish;
+    end
+
+    if (mode == "bunch") begin
+      int only = -1;
+      show_holds = 1;
+      void'($value$plusargs("CASE=%d", only));
+      void'($value$plusargs("READY_EVERY=%d", ready_every));
+      if (only < 0 || only == 0) begin
+        bunch(K_RESYNC, 20, 8, L_NONE, 300, 300, "T=160 B=64 bunched, resume after a resync");
+      end
+      if (only < 0 || only == 1) begin
+        bunch(K_RESYNC, 20, 8, L_RESTART, 300, 300,
+              "T=160 B=64 bunched, resume after a resync, restart frame late");
+      end
+      if (only < 0 || only == 2) begin
+        bunch(K_PHASE, 20, 8, L_NONE, 256, 300, "T=160 B=64 bunched, commit of every phase");
+      end
+      if (only < 0 || only == 3) begin
+        bunch(K_PHASE, 20, 8, L_RESTART, 256, 300,
+              "T=160 B=64 bunched, commit of every phase, restart frame late");
+      end
+      if (only < 0 || only == 4) begin
+        bunch(K_PHASE, 20, 8, L_BEFORE, 256, 300,
+              "T=160 B=64 bunched, commit of every phase, frame ahead late");
+      end
+      if (only < 0 || only == 5) begin
+        bunch(K_NBF, 20, 8, L_RESTART, 256, 300,
+              "T=160 B=64 bunched, commit of N_bf, restart frame late");
+      end
+      if (only < 0 || only == 6) begin
+        bunch(K_NBF, 20, 8, L_BEFORE, 256, 300,
+              "T=160 B=64 bunched, commit of N_bf, frame ahead late");
+      end
+      if (only < 0 || only == 7) begin
+        bunch(K_INGRESS, 20, 8, L_NONE, 300, 300,
+              "T=160 B=64 bunched, ingress off and on again");
+      end
+      if (only < 0 || only == 8) begin
+        bunch(K_INGRESS, 20, 8, L_RESTART, 300, 300,
+              "T=160 B=64 bunched, ingress off and on again, restart frame late");
+      end
+      if (only < 0 || only == 9) begin
+        bunch(K_BOTH, 20, 8, L_RESTART, 300, 300,
+              "T=160 B=64 bunched, resume and a commit a hyperframe later, both late");
+      end
+      $display("bunched: highest group queue peak %0d, longest restart %0d cycles, longest hold %0d",
+               gq_top, stall_top, hold_top);
+      if (errors == 0 && checked > 0) $display("PASS");
+      else $display("FAIL");
+      $finish;
+    end
+
+    if (mode == "bunch_sweep") begin
+      int lo = 1;
+      int hi = 20;
+      show_holds = 1;
+      void'($value$plusargs("CWB_LO=%d", lo));
+      void'($value$plusargs("CWB_HI=%d", hi));
+      bunch_sweep(lo, hi);
+      $display("sweep T/8 %0d to %0d: highest group queue peak %0d, longest restart %0d cycles, longest hold %0d",
+               lo, hi, gq_top, stall_top, hold_top);
       if (errors == 0 && checked > 0) $display("PASS");
       else $display("FAIL");
       $finish;
