@@ -41,7 +41,7 @@ module cj_axc_gather #(
   `include "cj_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam GQ_AW = 6;  // group queue, 64 entries
+  localparam GQ_AW = 7;  // group queue, 128 entries
   localparam WQ_AW = 4;  // payload word queue, 16 entries
   localparam WQ_DEPTH = 1 << WQ_AW;
   localparam G_W = 107;

@@ -19,7 +19,7 @@ module cj_axg_sva (
     input logic        g1_push,
     input logic        gq_pop,
     input logic        gq_nonempty,
-    input logic [ 6:0] gq_count,
+    input logic [ 7:0] gq_count,
     input logic        g_lost,
     input logic        w0_push,
     input logic        w1_push,
@@ -48,7 +48,7 @@ module cj_axg_sva (
     input logic        mask_cut_re
 );
 
-  localparam int GQ_DEPTH = 64;
+  localparam int GQ_DEPTH = 128;
   localparam int WQ_DEPTH = 16;
 
   default clocking cb @(posedge clk);
