@@ -140,6 +140,11 @@ address is read and written in the same cycle, as the behavioural model does.
      - 4
      - ``fakeregfile_64x64``, 4 wide
      - 4
+   * - ``cj_axc_gather`` group queue halves (``u_gq``)
+     - 64 x 107
+     - 8
+     - ``fakeregfile_64x64``, 2 wide
+     - 2
    * - ``cj_reg_cmt_scan`` ``u_snoop``
      - 128 x 41
      - 4
@@ -173,7 +178,7 @@ in each bank, and both parts are written in the same cycle through the byte
 enables. This keeps one input word per cycle without a read-modify-write.
 
 In all, the table adds up to 64 ``fakeram7_2048x39``, 286
-``fakeregfile_128x64`` and 16 ``fakeregfile_64x64``. The remaining arrays
+``fakeregfile_128x64`` and 32 ``fakeregfile_64x64``. The remaining arrays
 (page lists, container tables and small queues) stay in flops. The largest
 of them are the eight segment entry queues of ``cj_prs_cmq`` (64 x 62 bits
 each).

@@ -1414,7 +1414,9 @@ that place it agree in both banks:
   base and RING_HF, and the link has the same L.
 
 Otherwise its slots from h on are left invalid, and those positions play as
-zeros and count as lost. The
+zeros and count as lost. At the mapper a VSD or Ctrl_AxC packet that is open
+at h is completed with the bytes of h, taken with the map of the new bank,
+and keeps the length ``K_hf*V`` and the header of the bank it opened in. The
 builder switches AxC at egress label h and VSD and Ctrl_AxC at ``h + L``.
 The commit completes when both sides have switched. The register chapter
 gives the commit rules and the reasons a commit is refused.
