@@ -675,6 +675,17 @@ above. The feature text says where a test belongs to ``make test-long``.
        that moves the origin and discards both open packets
      - ``keep_phase_s1`` to ``keep_phase_s4``, ``keep_m1_k9``,
        ``keep_nbf_change``
+   * - A live commit whose h is the second or third hyperframe of a VSD
+       packet of K_hf 2 or 3, and on seeds 2 and 3 of a Ctrl_AxC packet as
+       well, at T/8 12 to 20, N_bf 8, L equal to K_hf and V 64 to
+       1500/K_hf, with one container whose phase is the only change. Every
+       VSD and Ctrl_AxC byte of the packet over h and of the packets before
+       and after it plays as sent, compared byte by byte with the source,
+       and the control flows count no LOST across the commit. In the cut
+       tests the commit also adds one to three slots to the VSD ring, so the
+       packet over h plays its hyperframes from h on as zeros and counts
+       each one lost, while Ctrl_AxC (seed 2, K_hf 1) loses nothing
+     - ``ctl_keep_s1`` to ``ctl_keep_s4``, ``ctl_cut_s1``, ``ctl_cut_s2``
    * - A live commit for the hyperframe after an HFN wrap, with the framer's
        beats on three cycles in a row: the start of the wrap hyperframe, a
        beat that breaks the sequence and the start of h where the tracker

@@ -42,6 +42,10 @@
       rx_all_pkts[l][f] = 0;
       mdl_first_pos[l][f] = -1;
     end
+    for (int k = 0; k < 2; k++) begin
+      mdl_ctrl_open[l][k] = 0;
+      mdl_ctrl_cut[l][k] = 0;
+    end
     for (int f = 0; f < 32; f++) begin
       mdl_open_pos[l][f] = -1;
       mdl_old_end[l][f] = -1;
@@ -146,9 +150,55 @@
     end
   endfunction
 
+  // CONTROL PACKETS OPEN AT A BANK CHANGE
+  // A VSD or Ctrl_AxC packet that starts before h and reaches it is written
+  // whole when its flow keeps enable, K_hf, V, ring base and ring slots and
+  // the link keeps L. Otherwise its hyperframes from h on play as zeros, and
+  // each counts lost when the new bank reads the flow. The packet grid is
+  // taken from the next packet the model expects on the wire.
+  int mdl_ctrl_open[4][2];   // hyperframes before h of the packet open at h, 0 for none
+  int mdl_ctrl_cut[4][2];    // hyperframes from h on left invalid at bank changes
+
+  function automatic bit commit_keeps_ctrl(link_cfg old_bank, link_cfg new_bank, int f);
+    return old_bank.flow_en[f] == new_bank.flow_en[f] && old_bank.khf[f] == new_bank.khf[f] &&
+           old_bank.vbytes[f] == new_bank.vbytes[f] && old_bank.ring_base[f] == new_bank.ring_base[f] &&
+           old_bank.ring_hf[f] == new_bank.ring_hf[f] && old_bank.lag == new_bank.lag;
+  endfunction
+
+  function automatic void model_ctrl_bank_change(int l);
+    longint h = cfg_switch_hf[l];
+    for (int f = 32; f < 34; f++) begin
+      link_cfg c = cfg[l];
+      link_cfg n = cfg_new[l];
+      int k = f - 32;
+      int open;
+      int rest;
+      bit counted;
+      mdl_ctrl_open[l][k] = 0;
+      if (!c.flow_en[f] || c.khf[f] < 2 || c.vbytes[f] == 0 || c.vbytes[f] > 1500 || mdl_pos_next[l][f] < 0) continue;
+      open = int'(((h - mdl_pos_next[l][f] / 256) % HF_MOD + HF_MOD) % HF_MOD % c.khf[f]);
+      if (open == 0) continue;
+      mdl_ctrl_open[l][k] = open;
+      rest = c.khf[f] - open;
+      if (commit_keeps_ctrl(c, n, f)) begin
+        $display("link %0d flow %0d: control packet from hyperframe %0d runs across hyperframe %0d and is kept", l, f,
+                 h - open, h);
+        continue;
+      end
+      counted = n.flow_en[f] && n.vbytes[f] > 0 && n.ring_hf[f] > 0 && n.class_bytes((f == 32) ? CLS_VSD : CLS_CTRL) > 0;
+      for (int i = 0; i < rest; i++) ctrl_dropped[l][(((h + i) % HF_MOD) * 8) * 2 + k] = 1;
+      if (counted) mdl_ctrl_cut[l][k] += rest;
+      $display("link %0d flow %0d: control packet from hyperframe %0d runs across hyperframe %0d, %0d hyperframes from h on cut",
+               l, f, h - open, h, rest);
+    end
+  endfunction
+
   always @(posedge clk) begin
     for (int l = 0; l < 4; l++) begin
-      if (cfg_switch_hf[l] >= 0 && cfg_switch_hf[l] != mdl_bank_hf[l] && cfg_new[l] != null) model_bank_change(l);
+      if (cfg_switch_hf[l] >= 0 && cfg_switch_hf[l] != mdl_bank_hf[l] && cfg_new[l] != null) begin
+        model_bank_change(l);
+        model_ctrl_bank_change(l);
+      end
       mdl_bank_hf[l] = cfg_switch_hf[l];
     end
   end

@@ -493,6 +493,7 @@ module tb_top;
   `include "cj_tests_bank.svh"
   `include "cj_tests_commit_edge.svh"
   `include "cj_tests_keep.svh"
+  `include "cj_tests_ctlkeep.svh"
   `include "cj_tests_power.svh"
   `include "cj_tests_clear.svh"
   `include "cj_tests_apb_reset.svh"
@@ -518,6 +519,7 @@ module tb_top;
     if (!found) run_test_bank(name, found);
     if (!found) run_test_commit_edge(name, found);
     if (!found) run_test_keep(name, found);
+    if (!found) run_test_ctlkeep(name, found);
     if (!found) run_test_lock(name, found);
     if (!found) fail($sformatf("unknown test %s", name));
   endtask
