@@ -546,9 +546,176 @@ module tb_axg;
   bit bp_on = 0;
   int ready_every = 1;
   int ready_phase = 0;
+
+  // PACKETIZER MODEL
+  // With pkt_model set the ready comes from a model of the input arbiter of
+  // cj_pkt_in and of the writer in cj_pkt_wr and cj_pkt_cls. The gather is
+  // on arbiter slot 0. Fast C&M on slot 3 sends pkt_frames frames of 191
+  // words back to back, from pkt_delay cycles after the first cycle of each
+  // restart hold. With pkt_at_close the bursts start at the first beat of
+  // every basic frame that closes the packets of phase 0 instead, and with
+  // pkt_at_pos at the first beat of the basic frame at that position.
+  //
+  // Writer cycles per word, from its take to the next take: a data word 1, a
+  // drop word 3 (take, close load, release step) and a closing word 2 plus
+  // one cycle per close step. The steps are the tail (length not a multiple
+  // of 16, and fast C&M or at least 32 bytes), zero words 2 and 3 (AxC up to
+  // 32 and 48 bytes), header words 1 and 0 (not fast C&M) and the marker.
+  // A T=160 AxC packet of 278 or 287 bytes closes in 6 cycles and a
+  // 1,522-byte fast C&M frame in 4. The write queue is taken as never full,
+  // a page as always free and the release walk as idle, so no word costs
+  // more than this.
+  localparam int PKT_CREDITS = 8;  // words issued and not yet in the writer stage
+  localparam int PKT_STAGES = 6;  // HFN pipeline
+  localparam int FCM_WORDS = 191;
+  localparam int FCM_BYTES = 1522;
+  localparam int AXC_HEAD = 24;
+
+  bit pkt_model = 0;
+  int pkt_frames = 1;
+  int pkt_delay = 0;
+  bit pkt_at_close = 0;
+  int pkt_at_pos = -1;
+  int pkt_close_nbf = 27;
+  bit pkt_run;
+  int pkt_rr;
+  int pkt_credit;
+  int pkt_pipe[PKT_STAGES];  // cost of each word, 0 for none
+  int pkt_fifo[PKT_CREDITS];
+  int pkt_fifo_rp;
+  int pkt_fifo_wp;
+  int pkt_fifo_n;
+  int pkt_stage;  // cost of the word in the writer stage, 0 for none
+  int pkt_busy;
+  int pkt_len[NC];
+  int pkt_fcm_left;
+  int pkt_fcm_word;
+  int pkt_fcm_sent;
+  int pkt_bursts;
+  bit pkt_hold_prev;
+  longint pkt_cycle;
+  longint pkt_starts[$];
+
+  function automatic int close_cycles(input int len, input bit fcm);
+    int steps = 1;
+    if (!fcm) steps += 2;
+    if (!fcm && len <= 32) steps++;
+    if (!fcm && len <= 48) steps++;
+    if (len % 16 != 0 && (fcm || len >= 32)) steps++;
+    return 2 + steps;
+  endfunction
+
+  task automatic pkt_reset();
+    pkt_run = 0;
+    pkt_rr = 0;
+    pkt_credit = 0;
+    foreach (pkt_pipe[i]) pkt_pipe[i] = 0;
+    pkt_fifo_rp = 0;
+    pkt_fifo_wp = 0;
+    pkt_fifo_n = 0;
+    pkt_stage = 0;
+    pkt_busy = 0;
+    foreach (pkt_len[i]) pkt_len[i] = AXC_HEAD;
+    pkt_fcm_left = 0;
+    pkt_fcm_word = 0;
+    pkt_hold_prev = 0;
+    pkt_cycle = 0;
+    pkt_starts.delete();
+  endtask
+
+  // One cycle, evaluated at the falling edge ahead of the rising edge that
+  // takes the ready. The gather outputs and the flops read here are stable
+  // by then.
+  task automatic pkt_step();
+    bit [3:0] req;
+    int pick = -1;
+    bit issue;
+    bit take;
+    bit pop;
+    int cost = 0;
+    bit start;
+
+    // Burst starts
+    if (pkt_at_close) begin
+      start = dut.u_pack.axg_valid_s1 && dut.u_pack.axg_sof_s1 &&
+          pmod(int'(dut.u_pack.axg_pos_s1) - origin, pkt_close_nbf) == pkt_close_nbf - 1;
+    end else if (pkt_at_pos >= 0) begin
+      start = dut.u_pack.axg_valid_s1 && dut.u_pack.axg_sof_s1 &&
+          int'(dut.u_pack.axg_pos_s1) == pkt_at_pos;
+    end else begin
+      start = dut.u_cut.axg_in_restart && !pkt_hold_prev;
+    end
+    pkt_hold_prev = dut.u_cut.axg_in_restart;
+    if (start && pkt_frames > 0) pkt_starts.push_back(pkt_cycle + pkt_delay);
+    while (pkt_starts.size() > 0 && pkt_starts[0] <= pkt_cycle) begin
+      void'(pkt_starts.pop_front());
+      pkt_fcm_left += pkt_frames * FCM_WORDS;
+      pkt_bursts++;
+    end
+    pkt_cycle++;
+
+    // Arbiter
+    req = {pkt_fcm_left > 0, 2'b00, axg_valid};
+    for (int o = 0; o < 4 && pick < 0; o++) begin
+      if (req[(pkt_rr+o)%4]) pick = (pkt_rr + o) % 4;
+    end
+    issue = pkt_run && pick >= 0 && pkt_credit < PKT_CREDITS;
+    axg_ready = issue && pick == 0;
+
+    // Writer stage and word FIFO
+    take = pkt_stage != 0 && pkt_busy == 0;
+    pop = pkt_fifo_n != 0 && (pkt_stage == 0 || take);
+    if (take) pkt_busy = pkt_stage - 1;
+    else if (pkt_busy > 0) pkt_busy--;
+    if (pop) begin
+      pkt_stage   = pkt_fifo[pkt_fifo_rp];
+      pkt_fifo_rp = (pkt_fifo_rp + 1) % PKT_CREDITS;
+      pkt_fifo_n--;
+    end else if (take) begin
+      pkt_stage = 0;
+    end
+    if (pkt_pipe[PKT_STAGES-1] != 0) begin
+      pkt_fifo[pkt_fifo_wp] = pkt_pipe[PKT_STAGES-1];
+      pkt_fifo_wp = (pkt_fifo_wp + 1) % PKT_CREDITS;
+      pkt_fifo_n++;
+    end
+    for (int s = PKT_STAGES - 1; s > 0; s--) pkt_pipe[s] = pkt_pipe[s-1];
+
+    // Cost of the word issued now
+    if (issue && pick == 0) begin
+      int f = int'(axg_flow);
+      pkt_len[f] += int'(axg_count);
+      if (axg_last && axg_drop) cost = 3;
+      else if (axg_last) cost = close_cycles(pkt_len[f], 0);
+      else cost = 1;
+      if (axg_last) pkt_len[f] = AXC_HEAD;
+    end else if (issue) begin
+      pkt_fcm_word++;
+      pkt_fcm_sent++;
+      pkt_fcm_left--;
+      cost = 1;
+      if (pkt_fcm_word == FCM_WORDS) begin
+        cost = close_cycles(FCM_BYTES, 1);
+        pkt_fcm_word = 0;
+      end
+    end
+    pkt_pipe[0] = cost;
+    pkt_credit += int'(issue) - int'(pop);
+    if (issue) pkt_rr = (pick + 1) % 4;
+    pkt_run = 1;
+  endtask
+
+  // Ready source
   always @(negedge clk) begin
     ready_phase = (ready_phase + 1) % ready_every;
-    axg_ready = bp_on ? ($urandom % 16 != 0) : (ready_phase == 0);
+    if (!pkt_model) begin
+      axg_ready = bp_on ? ($urandom % 16 != 0) : (ready_phase == 0);
+    end else if (!rst_n) begin
+      pkt_reset();
+      axg_ready = 0;
+    end else begin
+      pkt_step();
+    end
   end
 
   // TESTS
@@ -600,6 +767,12 @@ module tb_axg;
     end
     $display("%s: %0d packets checked, %0d words, queue peaks %0d and %0d, restart held %0d cycles, errors so far %0d",
              name, checked, words, gq_peak, wq_peak, stall_peak, errors);
+    if (pkt_model) begin
+      $display("%s: packetizer model, %0d bursts, %0d fast C&M words", name, pkt_bursts,
+               pkt_fcm_sent);
+    end
+    pkt_bursts   = 0;
+    pkt_fcm_sent = 0;
     if (gq_peak > gq_top) gq_top = gq_peak;
     if (stall_peak > stall_top) stall_top = stall_peak;
     gq_peak = 0;
@@ -1051,9 +1224,34 @@ module tb_axg;
     end
   endtask
 
+  // Every container on phase 0 at N_bf 27, so all 32 packets close in the
+  // same basic frame, over the bunched T=160 B=64 beats above. With frames
+  // above 0 fast C&M sends as many frames from each such basic frame.
+  task automatic close_all(input int frames, input string name);
+    /*verilator no_inline_task*/
+    clear_model();
+    do_reset();
+    bunch_area(0, 20, 8, 27);
+    for (int c = 0; c < NC; c++) cfg[0].c[c].phase = 0;
+    program_bank(0);
+    pkt_frames = frames;
+    pkt_at_close = 1;
+    pkt_close_nbf = 27;
+    gen_bfs(0, 300, 0, 1 << 30);
+    drive_bunch(8);
+    $display("%s: group queue peak %0d of %0d, restart held %0d cycles", name, gq_peak,
+             1 << dut.GQ_AW, stall_peak);
+    finish_test(name);
+    pkt_at_close = 0;
+  endtask
+
   initial begin
     string mode;
     process::self().srandom(7);
+    void'($value$plusargs("PKT_MODEL=%d", pkt_model));
+    void'($value$plusargs("PKT_FRAMES=%d", pkt_frames));
+    void'($value$plusargs("PKT_DELAY=%d", pkt_delay));
+    void'($value$plusargs("PKT_POS=%d", pkt_at_pos));
 
     // Power-up content first, then masks written before a core reset
     if ($value$plusargs("MODE=%s", mode) && mode == "reset") begin
@@ -1135,6 +1333,16 @@ module tb_axg;
       end
       $display("bunched: highest group queue peak %0d, longest restart %0d cycles, longest hold %0d",
                gq_top, stall_top, hold_top);
+      if (errors == 0 && checked > 0) $display("PASS");
+      else $display("FAIL");
+      $finish;
+    end
+
+    if (mode == "close_all") begin
+      pkt_model = 1;
+      close_all(0, "T=160 B=64 N_bf=27 bunched, every packet closing in one basic frame");
+      close_all(1, "T=160 B=64 N_bf=27 bunched, every packet closing, one fast C&M frame");
+      close_all(2, "T=160 B=64 N_bf=27 bunched, every packet closing, two fast C&M frames");
       if (errors == 0 && checked > 0) $display("PASS");
       else $display("FAIL");
       $finish;
