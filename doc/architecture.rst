@@ -283,15 +283,19 @@ the number of basic frames until the next AxC packet of the link closes.
 
 The gather restarts its packet grid at the first basic frame after a
 resynchronization, at a bank change and at the first start after ingress is
-enabled. The restart holds the cut while the grid keeper works out the
-resume distance and writes the changed containers, at most 36 cycles, and
-while the packets it discards are flushed beside it, one per cycle. The
-framer may send every beat of a basic frame on consecutive cycles, so the
-groups of the restart basic frame, at most 38 at T = 160, wait in the group
-queue meanwhile. The queue holds 64 groups. The cut then takes one cycle per
-piece, at most 70 for a basic frame, so the restart basic frame is cut
-about 110 cycles after its first beat, ahead of the next basic frame at
-149.7 cycles.
+enabled. Restarts fall on X 0, so they are at least a hyperframe apart. The
+restart holds the cut while the grid keeper works out the resume distance
+and writes the changed containers (at most 36 cycles), and while the open
+packets it discards leave as drop words, beside the keeper. The packetizer
+takes a drop word every three cycles, and every other one while a fast C&M
+frame is taken, so the hold reaches about 71 cycles. The framer may send
+every beat of a basic frame on consecutive cycles, and the beats of the
+basic frame after the restart may follow at once, so the groups of two
+basic frames (38 each at T = 160) can arrive while the cut is held or busy.
+The group queue holds 128 groups and has no room check, because the framer
+cannot be held. The gather bench measures a peak of 75 groups with a fast
+C&M frame at the restart and 46 when all 32 packets of a link close in one
+basic frame (``unit_axg_bunch_pkt``, ``unit_axg_close_all``).
 
 Packetizer to scheduler (``pkt_desc_*``). A descriptor names the flow, the
 first page and the frame length in bytes. ``pkt_desc_fcs`` asks the port

@@ -440,7 +440,9 @@ A container's basic frames before its first boundary are not carried.
 
 A packet closes at the beat that carries its container's last byte in its
 last basic frame, before that basic frame ends. While beats keep coming, a
-lone packet leaves 46 to 61 cycles after that beat. A packet whose last
+lone packet leaves 46 to 61 cycles after that beat, and up to about 71
+cycles later when it closes in the first basic frame after a restart of the
+packet grid, which the gather holds while it restarts. A packet whose last
 basic frame the framer leaves unfinished can stay held until the framer
 sends more beats.
 
@@ -1429,7 +1431,8 @@ and the far end must not send packets of h before that. Until the commit
 completes, old-bank packets are still written into the rings of the active
 bank, so software must not place a ring of the pending bank over a ring that
 another flow uses in the active bank while egress runs. The RING check
-looks at the pending bank alone. If software commits
+looks at the pending bank alone. Software changes L only while egress is
+disabled, because the control reader does not follow a change of L. If software commits
 later, packets at or after h that arrive before BUSY rises are judged by the
 active bank. A packet of a container whose length changed counts RX_BAD_HDR
 and is dropped, and its positions are played as zeros and counted as lost.
