@@ -1284,12 +1284,14 @@ row 100.
        when V and K_hf do not change, so every live commit loses the VSD
        and Ctrl_AxC of ``h`` in such a packet.
      - medium
-     - Not fixed. The interface chapter states that a control packet that
-       reaches ``h`` leaves its hyperframes from ``h`` on invalid, and they
-       play as zeros and count lost. The mapper side of such a packet is
-       unchanged.
-     - No test has a control packet open at ``h`` with its fields
-       unchanged; ``cfg_change_map`` commits a change of V and K_hf live
+     - Fixed. An old-bank VSD or Ctrl_AxC packet that reaches ``h`` is
+       written whole when the flow's enable, K_hf, V, ring base and RING_HF
+       and the link's L are the same in both banks (``ct_same`` in
+       ``cj_pob``). The interface chapter gives the rule once.
+     - ``ctl_keep_s1`` to ``_s4`` (K_hf 2 and 3, h in the last and the
+       middle hyperframe of the packet), ``ctl_cut_s1`` and ``_s2`` (RING_HF
+       changed, the hyperframes from ``h`` on lost and counted),
+       ``unit_pob_ctl_same``
    * - 103
      - V 600 and K_hf 3. The packetizer closes at 1500 bytes, a check
        against ``min(K_hf*V, 1500)`` takes the packet, and the writer copies
@@ -1350,21 +1352,97 @@ row 100.
        arrive, so the gather's group queue of 32 entries overflows. A resume
        after a resynchronization walks every pair and is held 36 cycles.
      - high
-     - Fixed. The group queue holds 64 groups. With every frame's beats on
-       consecutive cycles the peak is 55 groups, reached when the restart
-       frame comes at the end of its period and the next one at the start
-       of its own. The cut is held at most 36 cycles, and the flush runs
-       beside the grid keeper.
-     - ``unit_axg_bunch``, ``unit_axg_bunch_sweep_lo`` and ``_hi``
+     - Fixed. The group queue holds 128 groups. With every frame's beats on
+       consecutive cycles, the restart frame late in its period and the next
+       one early, the peak is 55 groups with the packetizer free, and 75
+       when a fast C&M frame takes every other packetizer grant from the
+       restart on, which stretches the flush to about 71 cycles. All 32
+       packets of a link closing in one basic frame peak at 46.
+     - ``unit_axg_bunch``, ``unit_axg_bunch_sweep_lo`` and ``_hi``,
+       ``unit_axg_bunch_bp2`` and ``_bp3``, ``unit_axg_bunch_pkt``,
+       ``_pkt2`` and ``_pkt_ahead``, ``unit_axg_close_all``,
+       ``resync_bunch``, ``commit_bunch``
    * - 110
      - The restarts of 109 while the packetizer takes a gather word in only
-       one cycle of two (one other source busy in its round robin) or one of
-       three (two other sources). Every discarded packet leaves as a drop
+       one cycle of two or three. Every discarded packet leaves as a drop
        word and the cut waits for word queue room, so the flush of 32
-       packets holds the cut 50 and 68 cycles. The group queue then peaks
-       at 65 and 74 groups, measured with 128 entries.
+       packets holds the cut 50 and 68 cycles, and a 64-entry group queue
+       peaks at 65 and 74 groups.
      - medium
-     - Not fixed. With a word queue of 32 entries beside the 64-entry group
-       queue, the peak stays at 55 groups at both rates, measured on a copy
-       of the gather.
-     - ``unit_axg_bunch_bp2`` and ``unit_axg_bunch_bp3`` fail
+     - Fixed with 109. The 128-entry queue takes both.
+     - ``unit_axg_bunch_bp2``, ``unit_axg_bunch_bp3``
+   * - 111
+     - T=160, B=64, N_bf 1, one 64-bit container at first bit 0, and a
+       resynchronization. The packet that closes in the first basic frame
+       after the restart waits for the hold of the cut, up to 36 cycles
+       with the packetizer free, so it leaves about 80 cycles after its
+       closing beat against the 46 to 61 of the interface chapter.
+     - medium
+     - Stated in the interface chapter. A packet that closes in the first
+       basic frame after a restart of the grid can leave later by the hold
+       of the cut. The hold is as before the change to the group queue.
+     - ``unit_axg_bunch`` prints the hold of every restart kind
+   * - 112
+     - T=160, B=64 and a framer that sends each basic frame's 40 beats at
+       the start of its period. The close estimate of the guard assumes
+       beats spread over the basic frame, so a container whose last byte is
+       in beat 39 closes about 107 cycles before the estimate, a non-AxC
+       frame can start in that time, and the AxC packet waits up to about
+       S + 107 cycles.
+     - medium
+     - Not fixed. The interface chapter now says that the latency figures
+       hold for beats spread evenly and that no A covers beats on
+       consecutive cycles. It is a README known limit.
+     - No test measures latency with bunched beats
+   * - 113
+     - A commit that moves the VSD ring to a new base and puts a container's
+       ring at the old base. An old-bank VSD packet that arrives after an
+       AxC packet of h is still written into the old ring, over valid slots
+       of the container, and plays as IQ with no count.
+     - medium
+     - Not fixed in hardware. The interface chapter states that software
+       must not place a pending-bank ring over a ring that another flow uses
+       in the active bank while egress runs, and that the RING check looks
+       at the pending bank alone. It is a README known limit.
+     - No test
+   * - 114
+     - The far-end rule for a control packet that reaches h had no stated
+       sender: which bank's K_hf, V and map the mapper uses for a packet
+       open at h.
+     - low
+     - Fixed in the interface chapter. The packet is completed with the
+       bytes of h under the new map and keeps the length and header of the
+       bank it opened in.
+     - ``ctl_keep_s1`` to ``_s4``
+   * - 115
+     - VSD with K_hf 1 and V 64, and a resynchronization at X 32 of
+       hyperframe n. The packetizer has no resynchronization input, so the
+       open VSD packet is completed with bytes 0 to 31 of the hyperframe
+       where the tracker takes data again, and the far end plays those 32
+       bytes in hyperframe n as valid. A segmented flow closes a short
+       segment that the far end drops as a bad header.
+     - high
+     - Not fixed. The packetizer would discard the open control packet at a
+       resynchronization, as the gather does for AxC. It is a README known
+       limit.
+     - No test; the resynchronization tests check AxC positions only
+   * - 116
+     - A live commit that changes L with the control flows unchanged. The
+       builder switches control at ``h + L`` of the new bank and the control
+       reader restarts its ring on any jump other than 0 or 1, so an L one
+       higher plays source h twice and then as zeros, and a change of two or
+       more, or any decrease, loses up to RING_HF - 1 stored hyperframes. If
+       the map changes too, source h plays once with the old map.
+     - medium
+     - Not fixed. Software changes L only while egress is disabled. It is a
+       README known limit.
+     - No test
+   * - 117
+     - The demultiplexer's VSD and Ctrl_AxC queue of eight words has no room
+       check. At nine pushes per basic frame and at most one packetizer
+       grant per round of the four sources, the margin is one or two
+       entries, and an overflow was not found.
+     - low
+     - Not changed. ``a_cb_overflow`` in the demultiplexer's checker stops
+       any run that overflows it.
+     - The load tests with every control flow
