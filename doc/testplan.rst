@@ -947,6 +947,12 @@ above. The feature text says where a test belongs to ``make test-long``.
        the activation hyperframe, egress bit-exact after the loss and every
        AxC packet of the four links within 200 cycles (worst 185)
      - ``unit_axg``, ``resync_grid_load``
+   * - Grid restarts with every beat of a basic frame on consecutive cycles:
+       one link of the staggered load (T/8 20, B/8 8, N_bf 28, 32 containers
+       of 75 bits) resynchronized by a jump from X 10 to X 100, a live commit
+       that moves every phase by 14, and a live commit from N_bf 28 to 24,
+       each with every packet, sequence number and played sample checked
+     - ``resync_bunch``, ``commit_bunch``, ``bunch_nbf_change``
    * - Latency with the containers of a port staggered, with short and with
        1518-byte control frames, and the placement example of the interface
        chapter

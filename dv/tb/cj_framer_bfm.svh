@@ -320,24 +320,82 @@
              fr_pos[l] / 256 % 150, x);
   endfunction
 
+  // FRAMER PACING
+  // Even pacing spreads the beats over the basic frame period. Bunched
+  // pacing sends the beats that start in a basic frame on consecutive cycles
+  // from the cycle the basic frame is due. Meeting pacing does the same, but
+  // every other run starts late enough to end as the next basic frame falls
+  // due, so two runs go out back to back.
+  localparam int PACE_EVEN = 0;
+  localparam int PACE_BUNCH = 1;
+  localparam int PACE_MEET = 2;
+  int      fr_pace[4];
+  longint  fr_due_acc[4];
+  longint  fr_due_count[4];
+  longint  fr_grant_at[4][$];   // cycle from which each due run may start
+  int      fr_skip[4];          // due basic frames left out
+  bit      fr_open[4];          // beats of the basic frame at fr_pos may go out
+
+  function automatic bit pace_run(int l, int bb, int bf_len);
+    fr_due_acc[l] += 1000;
+    if (fr_due_acc[l] >= bf_period_milli) begin
+      longint at = longint'(cycle);
+      fr_due_acc[l] -= bf_period_milli;
+      if (fr_skip[l] > 0) fr_skip[l]--;
+      else begin
+        int lead = bf_period_milli / 1000 - (bf_len + bb - 1) / bb;
+        if (fr_pace[l] == PACE_MEET && fr_due_count[l] % 2 == 0 && lead > 0) at += lead;
+        fr_due_count[l]++;
+        fr_grant_at[l].push_back(at);
+      end
+    end
+    if (!fr_open[l] && fr_grant_at[l].size() > 0 && fr_grant_at[l][0] <= longint'(cycle)) begin
+      void'(fr_grant_at[l].pop_front());
+      fr_open[l] = 1;
+    end
+    return fr_open[l] || (fr_burst_hf[l] >= 0 && fr_burst_step[l] > 0);
+  endfunction
+
+  // Leave out count basic frames at a basic frame boundary. The framer is
+  // silent for as long as they would have taken, so later basic frames keep
+  // their due cycles.
+  function automatic void framer_skip(int l, int count);
+    fr_pos[l] = (fr_pos[l] + count) % POS_MOD;
+    if (fr_pace[l] == PACE_EVEN) begin
+      fr_acc[l] -= longint'(count) * 16 * cfg[l].cwb * bf_period_milli;
+      return;
+    end
+    while (count > 0 && fr_grant_at[l].size() > 0) begin
+      void'(fr_grant_at[l].pop_front());
+      count--;
+    end
+    fr_skip[l] += count;
+  endfunction
+
   always @(posedge clk) begin
     for (int l = 0; l < 4; l++) begin
       fi_valid[l] <= 1'b0;
       if (fr_run[l]) begin
         int bb;
         int bf_len;
+        bit send;
         bb = cfg[l].beat_bytes;
         bf_len = 16 * cfg[l].cwb;
-        fr_acc[l] = fr_acc[l] + longint'(bf_len) * 1000;
-        if (fr_burst_hf[l] >= 0 && fr_burst_step[l] > 0) fr_acc[l] = longint'(bf_period_milli) * bb;
-        if (fr_acc[l] >= longint'(bf_period_milli) * bb) begin
+        if (fr_pace[l] == PACE_EVEN) begin
+          fr_acc[l] = fr_acc[l] + longint'(bf_len) * 1000;
+          if (fr_burst_hf[l] >= 0 && fr_burst_step[l] > 0) fr_acc[l] = longint'(bf_period_milli) * bb;
+          send = fr_acc[l] >= longint'(bf_period_milli) * bb;
+          if (send) fr_acc[l] -= longint'(bf_period_milli) * bb;
+        end else begin
+          send = pace_run(l, bb, bf_len);
+        end
+        if (send) begin
           bit [63:0] beat;
           longint p;
           beat = '0;
           if (fr_restart_hf[l] >= 0) restart_step(l);
           if (fr_burst_hf[l] >= 0) burst_step(l);
           p = fr_pos[l];
-          fr_acc[l] -= longint'(bf_period_milli) * bb;
           fi_hfn[8*l+:8] <= 8'((p / 256) % 150);
           fi_bf[8*l+:8] <= 8'(p % 256);
           fi_offset[9*l+:9] <= 9'(fr_off[l]) ^ (fr_glitch[l] ? 9'h008 : 9'h000);
@@ -363,6 +421,7 @@
             if (fr_off[l] == bf_len) begin
               fr_off[l] = 0;
               fr_pos[l] = (fr_pos[l] + 1) % POS_MOD;
+              fr_open[l] = 0;
             end
           end
           fi_data[64*l+:64] <= beat;

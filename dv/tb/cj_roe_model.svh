@@ -28,6 +28,7 @@
   longint mdl_first_pos[4][36];
   longint mdl_watch_from[4] = '{-1, -1, -1, -1};   // position from which the first AxC packet of each flow is kept
   longint mdl_watch_first[4][32];
+  longint mdl_watch_prior[4][32];   // position the flow expected next when that packet came, -1 for none
 
   function automatic void model_reset(int l);
     for (int f = 0; f < 36; f++) begin
@@ -360,8 +361,11 @@
                        first_at / 256 % 150, first_at % 256));
       end
     end
+    if (mdl_watch_from[l] >= 0 && p >= mdl_watch_from[l] && mdl_watch_first[l][f] < 0) begin
+      mdl_watch_first[l][f] = p;
+      mdl_watch_prior[l][f] = mdl_pos_next[l][f];
+    end
     mdl_pos_next[l][f] = (p + nbf) % POS_MOD;
-    if (mdl_watch_from[l] >= 0 && p >= mdl_watch_from[l] && mdl_watch_first[l][f] < 0) mdl_watch_first[l][f] = p;
     if (mdl_first_pos[l][f] < 0) mdl_first_pos[l][f] = p;
 
     // Payload bits

@@ -497,6 +497,7 @@ module tb_top;
   `include "cj_tests_clear.svh"
   `include "cj_tests_apb_reset.svh"
   `include "cj_tests_lock.svh"
+  `include "cj_tests_bunch.svh"
   `include "cj_tests.svh"
 
   // TEST DISPATCH
@@ -519,6 +520,7 @@ module tb_top;
     if (!found) run_test_commit_edge(name, found);
     if (!found) run_test_keep(name, found);
     if (!found) run_test_lock(name, found);
+    if (!found) run_test_bunch(name, found);
     if (!found) fail($sformatf("unknown test %s", name));
   endtask
 
