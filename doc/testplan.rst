@@ -885,6 +885,14 @@ above. The feature text says where a test belongs to ``make test-long``.
    * - The same restarts while the packetizer takes a gather word in one
        cycle of two or of three
      - ``unit_axg_bunch_bp2``, ``unit_axg_bunch_bp3``
+   * - The same restarts with a model of the packetizer's service (a data
+       word costs one cycle, a drop word three, a closing word six at these
+       sizes) and one or two 191-word fast C&M frames taking every other
+       grant from the restart on, or from the basic frame before it; and all
+       32 packets of the link closing in one basic frame, with and without
+       such frames. The group queue peak is printed (75 and 46 of 128)
+     - ``unit_axg_bunch_pkt``, ``unit_axg_bunch_pkt2``,
+       ``unit_axg_bunch_pkt_ahead``, ``unit_axg_close_all``
    * - A resume after a resynchronization and a commit of every phase a
        hyperframe later, both restart frames late, at every T and B with at
        most 149 beats per basic frame
@@ -979,8 +987,11 @@ above. The feature text says where a test belongs to ``make test-long``.
        one link of the staggered load (T/8 20, B/8 8, N_bf 28, 32 containers
        of 75 bits) resynchronized by a jump from X 10 to X 100, a live commit
        that moves every phase by 14, and a live commit from N_bf 28 to 24,
-       each with every packet, sequence number and played sample checked
-     - ``resync_bunch``, ``commit_bunch``, ``bunch_nbf_change``
+       each with every packet, sequence number and played sample checked;
+       the resynchronization also with every other basic frame sent late in
+       its period, so that two runs of beats meet, from the first start on
+     - ``resync_bunch``, ``commit_bunch``, ``bunch_nbf_change``,
+       ``resync_bunch_meet``
    * - Latency with the containers of a port staggered, with short and with
        1518-byte control frames, and the placement example of the interface
        chapter
