@@ -272,16 +272,24 @@ as in the eight-core run, which puts the whole two-core run at about
   of such a commit a whole number of blocks after the previous origin. A
   commit that does not is accepted, and the stuffing then moves against the
   source's blocks without any count.
-- With every basic frame's 40 beats back to back at T=160 and B=64, a live
-  commit that discards about 27 or more open packets, or a resume after a
-  resynchronization, holds the gather's restart for 35 to 36 cycles, and
-  its group queue of 32 entries overflows (`a_gq_overflow`). Commits that
-  keep every container or change 16 of them stall 2 and 20 cycles and fit
-  (`unit_axg_keep`). The overflow was seen in a unit bench probe and is not
-  in the suite, because the assertion stops the bench.
-- A VSD or Ctrl_AxC packet of more than one hyperframe that reaches h loses
-  its hyperframes from h on at the far end, counted as lost, also when the
-  commit leaves the flow alone.
+- The latency target holds for framers that spread a basic frame's beats
+  evenly. The guard's close estimate follows that rhythm, so with every
+  beat of a basic frame on consecutive cycles a close can come up to 110
+  cycles before the estimate at T=160 and B=64. No latency test runs with
+  such a framer.
+- An AxC packet that closes in the first basic frame after a restart of the
+  packet grid (a resynchronization, a commit that changes containers or
+  N_bf, the first start) can leave up to about 71 cycles later than the
+  46 to 61 cycles of a lone packet, while the gather flushes and restarts.
+- A VSD or Ctrl_AxC packet that is open at a resynchronization is completed
+  with bytes of the hyperframe where the tracker takes data again, and the
+  far end plays them as valid. The packetizer has no resynchronization
+  input for control flows.
+- A live commit that changes L loses or repeats control hyperframes, so
+  software changes L only while egress is disabled.
+- The RING check looks at the pending bank alone, so software keeps a
+  pending-bank ring off the rings that other flows use in the active bank
+  while egress runs.
 - An AxC packet discarded at a bank change or a resynchronization uses a
   sequence number but counts in no transmit counter, so TX_PKTS and TX_DROP
   fall short of the numbers used. When the commit also disables the
