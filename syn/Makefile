@@ -223,7 +223,7 @@ netlist-sim-hdlc-egr:
 
 # BLOCK CHECKS
 # The block checks take the unit netlists and the top-level shell of the
-# last synth-top-hier in SYN_BUILD. The assembled block (2,716,073 cells)
+# last synth-top-hier in SYN_BUILD. The assembled block (about 2.7 million cells)
 # does not fit in the 10 GB that a build may take here (NETLIST_SIM_MEM_KB).
 # Icarus ran out of it after 42 s of compiling the block, and Verilator
 # needs about 16 KB per cell. The checks therefore run on mixes made by

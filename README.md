@@ -164,7 +164,7 @@ such a test in CI.
 |---|---|---|---|
 | Synthesis and timing at 575 MHz with no negative slack | met for the block, +41.3 ps, and unit by unit, worst +41.3 ps (`cj_link`), with recovery and removal met at WC and BC (below) | WC corner, after buffering | `make synth`, `make timing`, `make -C syn timing-top-hier` |
 | Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met for seven units at full size, recovery and removal included. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`, `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` (apart from `cj_prs_rxq`) and `cj_reg` have no layout (Layouts below) | full size, one `config.mk` and SDC | `make pnr`, `make -C syn layout-summary-<unit>` |
-| Netlist from X leaves reset with every control output known | met for the `cj_link`, `cj_sch`, `cj_prs` and `cj_reg` netlists of this tree, each with the other units as RTL, and for the `cj_hdlc_egr` netlist of this tree in its own bench. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim-reset-<unit>`, `make -C syn netlist-sim-hdlc-egr` |
+| Netlist from X leaves reset with every control output known | met for the `cj_link`, `cj_sch`, `cj_prs` and `cj_reg` netlists of this tree, each with the other units as RTL of this tree, and for the `cj_hdlc_egr` netlist of this tree in its own bench. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim-reset-<unit>`, `make -C syn netlist-sim-hdlc-egr` |
 | Netlist passes a top-level test | `loopback` passed with the `cj_prs` netlist of this tree in the block and the other units as RTL of `9c5ac01`, which lacks only the input stage of `cj_fcm_egr`, slow C&M and AxC bit-exact. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
 | CI time: all six stages in half an hour | missed, 2,860 s on eight cores (`make test` 2,042 s, `make mutants` 649 s, `make formal` 140 s); on two cores about 10,000 s by projection, above 120 minutes (CI time below) | clean clone, empty HOME, eight cores at 2.0 GHz; two cores with `taskset -c 0,1` | `.ci/run` |
 
@@ -175,14 +175,14 @@ because the whole block needs more than 20 GB in yosys. Each figure is after
 the buffering pass of `make timing` (fanout limit 16, no wires), and areas
 include the macros. A unit built alone carries a 30 % input and output
 budget on every port. Every netlist is of the RTL of this tree: `cj_link`
-was synthesized at `30b94f7` and `cj_prs` at `15f153e`, and `cj_sch` and
-`cj_reg` at `9d6e3f4`, and none of their files has changed since. Clocks are ideal, so
+was synthesized at `389a8fc`, and `cj_prs`, `cj_sch` and `cj_reg` at
+`30b94f7`, and none of their files has changed since. Clocks are ideal, so
 the removal and hold figures leave out the clock tree, and hold is repaired
 only in a layout.
 
 | Unit | Cells | Area (um2) | WC setup slack at 1739 ps | Failing endpoints | Recovery WC | Removal WC / BC | Hold BC, unrepaired | Make target |
 |---|---|---|---|---|---|---|---|---|
-| `cj_link` (four in the block) | 542,100 | 142,321 | +41.3 ps | 0 | +919.9 ps | +84.7 / +59.1 ps | -10.6 ps | `make -C syn timing-cj_link` |
+| `cj_link` (four in the block) | 525,160 | 140,922 | +41.3 ps | 0 | +897.6 ps | +73.4 / +53.7 ps | -10.6 ps | `make -C syn timing-cj_link` |
 | `cj_sch` | 374,393 | 51,988 | +61.5 ps | 0 | +920.4 ps | +84.7 / +59.1 ps | -0.5 ps | `make -C syn timing-cj_sch` |
 | `cj_prs` | 320,089 | 56,189 | +466.9 ps | 0 | +945.7 ps | +65.3 / +49.8 ps | -8.7 ps | `make -C syn timing-cj_prs` |
 | `cj_reg` | 161,435 | 27,205 | +447.3 ps (`pclk` +1,483.5 ps) | 0 | +980.9 ps | +9.1 / +20.3 ps | -8.7 ps | `make -C syn timing-cj_reg` |
@@ -191,7 +191,7 @@ The `pclk` figure of `cj_reg` is that of the bridge answer paths (`eng_rdata`
 to `apb_rdata_q`) under their 1739 ps maximum delay.
 
 `make -C syn synth-top-hier` assembles the block netlist from the four unit
-netlists above and a top-level shell: 2,719,788 cells with macros before
+netlists above and a top-level shell: 2,657,380 cells with macros before
 buffering. The `cj_link` netlist is built with LINK 0 and stands for all
 four links. After the same buffering (`make -C syn timing-top-hier`) the
 block has 3,021,195 cells and 704,226 um2, and its WC setup slack is
