@@ -355,7 +355,8 @@ The figures below come from the last ``make test`` of this tree.
      - 154.4
      - 200
      - 219
-     - 11 of 2,277 packets above the bound on each port
+     - 13 and 11 of 2,277 packets above the bound on ports 0 and 1
+       (``load_full``)
    * - ``load_example_n10_short``
      - 142
      - 53.6
@@ -372,7 +373,7 @@ The figures below come from the last ``make test`` of this tree.
      - 193
      - 2.6
      - 200
-     - 185 and 177
+     - 187 and 177
      - passed
    * - ``load_example_n10``
      - 200

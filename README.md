@@ -145,15 +145,15 @@ such a test in CI.
 | Playout delay: every sample at its ingress position plus the delay | met, every egress sample at its label, delay 29,058 cycles against 29,049 programmed on every link with 1 cycle of variation | N_bf 28, 40 us of variation (up to 21,000 cycles of network delay and 2,000 of receive line wait), 0.8 % loss and 0.8 % duplication | `load_jitter`, `make test` |
 | Playout after a 40 us hold | met, 572 egress basic frames per link compared, RX_OVERFLOW 0 | one 10 Gb/s link per port, every frame held 40 us and released at line rate | `load_burst`, `make test` |
 | Latency within the fill time plus 200 cycles | met, worst 185 cycles, none of 2,277 packets per port above 200 | N_bf 28, every control flow, placement rule of the register chapter, GUARD 193 | `load_full_stagger`, `make test` |
-| Latency with long control frames | met, worst 185 and 177 cycles | as above with 1,529-byte VSD segments and 1,518-byte fast C&M frames | `load_full_long`, `make test` |
-| Latency with the consecutive phases of the register chapter's example | missed, worst 219 cycles, 11 of 2,277 packets per port above 200 | N_bf 28, every control flow, GUARD 85 | `load_full`, `make test` |
+| Latency with long control frames | met, worst 187 and 177 cycles | as above with 1,529-byte VSD segments and 1,518-byte fast C&M frames | `load_full_long`, `make test` |
+| Latency with the consecutive phases of the register chapter's example | missed, worst 219 cycles, 13 and 11 of 2,277 packets above 200 on ports 0 and 1 | N_bf 28, every control flow, GUARD 85 | `load_full`, `make test` |
 | Latency of the interface chapter's placement example | missed, worst 389 cycles, 41 of 406 packets above 200 | two links on port 0, two 1,200-bit containers each at N_bf 10, 1,529-byte VSD segments, GUARD 200 | `load_example_n10`, `make test` |
 | Latency of that example at the GUARD of the rule, with frames the port gap check accepts | missed, worst 309 cycles, 31 of 406 packets above 200 | as above, GUARD 142, 1,229-byte VSD segments and 1,218-byte fast C&M frames | `load_example_n10_short`, `make test-long` |
 | Latency of random loads placed by the rule | met, worst 82 and 109 cycles (seed 1), 53 to 145 over seeds 1 to 12 | random configurations, aligned framers, GUARD from the close times | `load_rand_s1`, `make test`; seeds 2 to 12 of `make test-long` |
 | Latency, other loads | met, worst 47 to 167 cycles | loads with delay variation, a 40 us hold, both ports per link, control segments and method 1 blocks | `load_jitter`, `load_burst`, `load_cross`, `load_segments`, `load_m1_blocks`, `make test` |
 | Playout writer period at 64, 256 and 1,500-byte packets | 16.9, 40.4 and 198.9 cycles against port intervals of 20.6, 55.9 and 284.8 | unit bench, packets queued at once, reader running | `unit_pob_rate*`, `make test` |
 | Coverage: 90 % of lines and branches, every cover point | met, lowest unit 97.8 % of lines (sch) and 97.8 % of branches (hdlc), 85 of 86 cover points hit, `c_lev_fco_crc` waived | every test of `dv/tests.txt` | `make coverage` |
-| Formal proofs | 7 of 7 pass in 106 s with five jobs, the play-fresh property of the playout window is not in the target | reduced sizes and depths of the formal chapter | `make formal` |
+| Formal proofs | 7 of 7 pass in 79 s with five jobs, the play-fresh property of the playout window is not in the target | reduced sizes and depths of the formal chapter | `make formal` |
 | Mutants: 30 rows, at most two waived | 27 killed, M24 shown equivalent by eqy, M18 and M20 waived | mutant table of `dv/mutants/` | `make mutants` |
 | Protocol models under five minutes | pass, message model 5,358 and 45,594 states under 1 s, pipeline model 672,694 states in 26 s | sizes of the playout chapter | `make model` |
 | Lint and elaboration without warnings, latches, loops or bad nets | pass | whole top level | `make lint`, `make elab` |
@@ -165,7 +165,7 @@ such a test in CI.
 | Synthesis and timing at 575 MHz with no negative slack | met for the block, +41.3 ps, and unit by unit, worst +41.3 ps (`cj_link`), with recovery and removal met at WC and BC (below) | WC corner, after buffering | `make synth`, `make timing`, `make -C syn timing-top-hier` |
 | Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met for seven units at full size, recovery and removal included. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`, `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` (apart from `cj_prs_rxq`) and `cj_reg` have no layout (Layouts below) | full size, one `config.mk` and SDC | `make pnr`, `make -C syn layout-summary-<unit>` |
 | Netlist from X leaves reset with every control output known | met for the `cj_link`, `cj_sch`, `cj_prs` and `cj_reg` netlists of this tree, each with the other units as RTL of this tree, and for the `cj_hdlc_egr` netlist of this tree in its own bench. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim-reset-<unit>`, `make -C syn netlist-sim-hdlc-egr` |
-| Netlist passes a top-level test | `loopback` passed with the `cj_prs` netlist of this tree in the block and the other units as RTL of `9c5ac01`, which lacks only the input stage of `cj_fcm_egr`, slow C&M and AxC bit-exact. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
+| Netlist passes a top-level test | `loopback` passed with the `cj_prs` netlist of this tree in the block and the other units as RTL of this tree, slow C&M and AxC bit-exact. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
 | CI time: all six stages in half an hour | missed, 2,860 s on eight cores (`make test` 2,042 s, `make mutants` 649 s, `make formal` 140 s); on two cores about 10,000 s by projection, above 120 minutes (CI time below) | clean clone, empty HOME, eight cores at 2.0 GHz; two cores with `taskset -c 0,1` | `.ci/run` |
 
 ### Synthesis and timing
