@@ -194,13 +194,13 @@ to `apb_rdata_q`) under their 1739 ps maximum delay.
 netlists above and a top-level shell: 2,657,380 cells with macros before
 buffering. The `cj_link` netlist is built with LINK 0 and stands for all
 four links. After the same buffering (`make -C syn timing-top-hier`) the
-block has 3,021,195 cells and 704,226 um2, and its WC setup slack is
+block has 2,953,470 cells and 698,631 um2, and its WC setup slack is
 +41.3 ps with no failing endpoint. The worst path is the fast C&M ingress
 CRC inside each link (`u_fcm_ing/fin_crc`), 33 levels, the same path as in
 `cj_link` alone, and the next, +60.6 ps, lies inside `cj_sch`. The path from the
 parser's dispatcher into the fast C&M FIFO count of each link ends at the
 input stage of `cj_fcm_egr`. The release of the core reset meets recovery
-at WC by +1,393.7 ps and removal by +62.3 ps at WC and +22.7 ps at BC, and
+at WC by +1,376.3 ps and removal by +62.3 ps at WC and +22.7 ps at BC, and
 hold at BC before any repair is -10.6 ps.
 
 ### Layouts
