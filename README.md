@@ -166,7 +166,7 @@ such a test in CI.
 | Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met for seven units at full size, recovery and removal included. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`, `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` (apart from `cj_prs_rxq`) and `cj_reg` have no layout (Layouts below) | full size, one `config.mk` and SDC | `make pnr`, `make -C syn layout-summary-<unit>` |
 | Netlist from X leaves reset with every control output known | met for the `cj_link`, `cj_sch`, `cj_prs` and `cj_reg` netlists of this tree, each with the other units as RTL of this tree, and for the `cj_hdlc_egr` netlist of this tree in its own bench. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim-reset-<unit>`, `make -C syn netlist-sim-hdlc-egr` |
 | Netlist passes a top-level test | `loopback` passed with the `cj_prs` netlist of this tree in the block and the other units as RTL of this tree, slow C&M and AxC bit-exact. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
-| CI time: all six stages in half an hour | missed, 2,860 s on eight cores (`make test` 2,042 s, `make mutants` 649 s, `make formal` 140 s); on two cores about 10,000 s by projection, above 120 minutes (CI time below) | clean clone, empty HOME, eight cores at 2.0 GHz; two cores with `taskset -c 0,1` | `.ci/run` |
+| CI time: all six stages in half an hour, and within 120 minutes on two cores | missed by 85 s, 1,885 s on eight cores (`make test` 1,455 s, `make mutants` 336 s, `make formal` 79 s); met on two cores, 5,381 s (CI time below) | clean clone, empty HOME, eight cores at 2.0 GHz; two cores with `taskset -c 0,1` | `.ci/run` |
 
 ### Synthesis and timing
 
@@ -228,19 +228,16 @@ the full size, so no test would run at the reduced one.
 
 ### CI time
 
-On eight cores `.ci/run` took 2,860 s and used 16,969 s of processor time,
-with one OpenROAD timing run beside it. The tests of `make test` add up to
-12,008 s, of which 1,243 s are the 22 newest. The run on two cores was
-stopped after 16 of the 197 tests. Those tests took 1.21 times as long each
-as in the eight-core run, which puts the whole two-core run at about
-10,000 s, above the 120 minutes that a two-core machine allows.
+On eight cores `.ci/run` took 1,885 s and used 11,338 s of processor time,
+with a netlist simulation build beside it. The tests of `make test` add up
+to 8,577 s, of which 930 s are the 20 newest. On two cores (`taskset -c
+0,1`, nothing else running on those cores) it took 5,381 s: `make test`
+4,408 s, `make mutants` 869 s and `make formal` 87 s.
 
 ## Known limits
 
-- `.ci/run` takes 2,860 s on eight cores of this machine and, by
-  projection, about 10,000 s on two (CI time above), beyond the half hour
-  and beyond the 120 minutes of a two-core machine.
-
+- `.ci/run` takes 1,885 s on eight cores of this machine, just above the
+  half hour (CI time above).
 - The latency target is met with the placement and GUARD rules of the
   register chapter on every load that keeps its ports busy through each
   close. The port gap check ignores the close-to-port depth and where in
