@@ -166,7 +166,7 @@ such a test in CI.
 | Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met for seven units at full size, recovery and removal included. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`, `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` (apart from `cj_prs_rxq`) and `cj_reg` have no layout (Layouts below) | full size, one `config.mk` and SDC | `make pnr`, `make -C syn layout-summary-<unit>` |
 | Netlist from X leaves reset with every control output known | met for the `cj_link`, `cj_sch`, `cj_prs` and `cj_reg` netlists of this tree, each with the other units as RTL of this tree, and for the `cj_hdlc_egr` netlist of this tree in its own bench. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim-reset-<unit>`, `make -C syn netlist-sim-hdlc-egr` |
 | Netlist passes a top-level test | `loopback` passed with the `cj_prs` netlist of this tree in the block and the other units as RTL of this tree, slow C&M and AxC bit-exact. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
-| CI time: all six stages in half an hour, and within 120 minutes on two cores | missed by 85 s, 1,885 s on eight cores (`make test` 1,455 s, `make mutants` 336 s, `make formal` 79 s); met on two cores, 5,381 s (CI time below) | clean clone, empty HOME, eight cores at 2.0 GHz; two cores with `taskset -c 0,1` | `.ci/run` |
+| CI time: all six stages in half an hour, and within 120 minutes on two cores | missed by 85 s, 1,885 s on eight cores (`make test` 1,455 s, `make mutants` 336 s, `make formal` 79 s); met on two cores, 5,381 s (CI time below) | clean clone, empty HOME, eight cores; two cores with `taskset -c 0,1` | `.ci/run` |
 
 ### Synthesis and timing
 
