@@ -226,7 +226,11 @@ of the beat's first byte.
 
 Ingress beats are pushed with ``fi_valid``, at most one per cycle. The link
 needs ``16*T/B`` beats per basic frame, which must not exceed 149, and a
-commit above that is refused. A beat whose sideband is not the expected next
+commit above that is refused. Basic frames come at the CPRI rate, one every
+149.7 core cycles at 575 MHz. The beats of a basic frame can come on
+consecutive cycles or be spread out, but all of them fall within that basic
+frame's own period. The latency figures of this chapter hold for beats
+spread evenly (Close estimate, below). A beat whose sideband is not the expected next
 position is counted as a resynchronization, and the tracker waits for a beat
 with offset 0 and X 0 before it takes data again. The wait starts after the
 beat that breaks the sequence, also when that beat has offset 0 and X 0, so
@@ -436,7 +440,9 @@ A container's basic frames before its first boundary are not carried.
 
 A packet closes at the beat that carries its container's last byte in its
 last basic frame, before that basic frame ends. While beats keep coming, a
-lone packet leaves 46 to 61 cycles after that beat. A packet whose last
+lone packet leaves 46 to 61 cycles after that beat, and up to about 71
+cycles later when it closes in the first basic frame after a restart of the
+packet grid, which the gather holds while it restarts. A packet whose last
 basic frame the framer leaves unfinished can stay held until the framer
 sends more beats.
 
@@ -1127,7 +1133,9 @@ more cases:
 
 The estimate follows the beat rhythm of the framer. A framer that delivers a
 link's beats unevenly moves its closes by up to one beat interval against the
-estimate, and A must leave room for that.
+estimate, and A must leave room for that. A framer that sends each basic
+frame's beats on consecutive cycles moves them by up to the rest of the
+period, 110 cycles at T = 160 and B = 64, which no A covers.
 
 Placement and the port gap
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1399,12 +1407,18 @@ tracker is waiting after a resynchronization as h passes, at the hyperframe
 where it takes data again. While the
 commit is under way (BUSY), the parser and playout writer choose the bank per
 packet, by whether its position is before or after h. Before BUSY rises and
-after the commit completes they use the active bank for every packet. An AxC
-packet that starts before h and reaches it is written whole when its flow
-has the same enable, ``N_c`` and ring base in both banks. Otherwise its slots
-from h on are left invalid, and those positions play as zeros and count as
-lost. A control packet that reaches h always leaves its hyperframes from h
-on invalid. The
+after the commit completes they use the active bank for every packet. A
+packet that starts before h and reaches it is written whole when the fields
+that place it agree in both banks:
+
+- an AxC packet, when its flow has the same enable, ``N_c`` and ring base;
+- a VSD or Ctrl_AxC packet, when its flow has the same enable, K_hf, V, ring
+  base and RING_HF, and the link has the same L.
+
+Otherwise its slots from h on are left invalid, and those positions play as
+zeros and count as lost. At the mapper a VSD or Ctrl_AxC packet that is open
+at h is completed with the bytes of h, taken with the map of the new bank,
+and keeps the length ``K_hf*V`` and the header of the bank it opened in. The
 builder switches AxC at egress label h and VSD and Ctrl_AxC at ``h + L``.
 The commit completes when both sides have switched. The register chapter
 gives the commit rules and the reasons a commit is refused.
@@ -1413,7 +1427,12 @@ The LABEL check only asks for h to be ahead of ING_HF and EGR_HF, so a
 commit can be accepted after packets of h have already arrived. Packets can
 arrive up to D basic frames before they are played, so software must write
 COMMIT while EGR_HF is more than ``ceil(D/256) + 1`` hyperframes before h,
-and the far end must not send packets of h before that. If software commits
+and the far end must not send packets of h before that. Until the commit
+completes, old-bank packets are still written into the rings of the active
+bank, so software must not place a ring of the pending bank over a ring that
+another flow uses in the active bank while egress runs. The RING check
+looks at the pending bank alone. Software changes L only while egress is
+disabled, because the control reader does not follow a change of L. If software commits
 later, packets at or after h that arrive before BUSY rises are judged by the
 active bank. A packet of a container whose length changed counts RX_BAD_HDR
 and is dropped, and its positions are played as zeros and counted as lost.
@@ -1422,9 +1441,8 @@ bank, and which of its samples are then played is not specified. The
 hardware does not refuse such a commit, which is a known issue.
 
 A commit that keeps ``N_bf`` keeps the origin of the packet grid and of the
-method 1 blocks. A container that it keeps loses nothing at h when its flow
-has the same enable, ``N_c`` and ring base in both banks at the far end,
-which then writes its packet that reaches h whole. A container that
+method 1 blocks. A container that it keeps loses nothing at h when the far
+end writes its packet that reaches h whole (above). A container that
 it changes loses its packet that is open at h, up to ``N_bf - 1`` basic
 frames before h, and the basic frames of h before its first new boundary.
 The far end counts the discarded packet as a gap and every missing basic

@@ -355,7 +355,8 @@ The figures below come from the last ``make test`` of this tree.
      - 154.4
      - 200
      - 219
-     - 11 of 2,277 packets above the bound on each port
+     - 13 and 11 of 2,277 packets above the bound on ports 0 and 1
+       (``load_full``)
    * - ``load_example_n10_short``
      - 142
      - 53.6
@@ -372,7 +373,7 @@ The figures below come from the last ``make test`` of this tree.
      - 193
      - 2.6
      - 200
-     - 185 and 177
+     - 187 and 177
      - passed
    * - ``load_example_n10``
      - 200
@@ -675,6 +676,17 @@ above. The feature text says where a test belongs to ``make test-long``.
        that moves the origin and discards both open packets
      - ``keep_phase_s1`` to ``keep_phase_s4``, ``keep_m1_k9``,
        ``keep_nbf_change``
+   * - A live commit whose h is the second or third hyperframe of a VSD
+       packet of K_hf 2 or 3, and on seeds 2 and 3 of a Ctrl_AxC packet as
+       well, at T/8 12 to 20, N_bf 8, L equal to K_hf and V 64 to
+       1500/K_hf, with one container whose phase is the only change. Every
+       VSD and Ctrl_AxC byte of the packet over h and of the packets before
+       and after it plays as sent, compared byte by byte with the source,
+       and the control flows count no LOST across the commit. In the cut
+       tests the commit also adds one to three slots to the VSD ring, so the
+       packet over h plays its hyperframes from h on as zeros and counts
+       each one lost, while Ctrl_AxC (seed 2, K_hf 1) loses nothing
+     - ``ctl_keep_s1`` to ``ctl_keep_s4``, ``ctl_cut_s1``, ``ctl_cut_s2``
    * - A live commit for the hyperframe after an HFN wrap, with the framer's
        beats on three cycles in a row: the start of the wrap hyperframe, a
        beat that breaks the sequence and the start of h where the tracker
@@ -861,6 +873,31 @@ above. The feature text says where a test belongs to ``make test-long``.
        and on again; and the restart stall at T=160, B=64 with every frame's
        40 beats back to back when every container or 16 of them are kept
      - ``unit_axg_keep``
+   * - Gather restarts with every basic frame's beats on consecutive cycles
+       at T=160, B=64, N_bf 28 and 32 containers of 75 bits on 13 phases:
+       resume after a resynchronization, a live commit that moves every
+       phase by 14, a commit of N_bf and ingress off and on again. Each runs
+       also with the restart frame at the end of its period and the next one
+       at the start of its own, and the commits with the frame ahead late
+       and the restart frame early. Every packet against the model, with
+       the group queue peak, the hold of the cut and the overlap of the
+       flush with the grid keeper printed for each restart
+     - ``unit_axg_bunch``
+   * - The same restarts while the packetizer takes a gather word in one
+       cycle of two or of three
+     - ``unit_axg_bunch_bp2``, ``unit_axg_bunch_bp3``
+   * - The same restarts with a model of the packetizer's service (a data
+       word costs one cycle, a drop word three, a closing word six at these
+       sizes) and one or two 191-word fast C&M frames taking every other
+       grant from the restart on, or from the basic frame before it; and all
+       32 packets of the link closing in one basic frame, with and without
+       such frames. The group queue peak is printed (75 and 46 of 128)
+     - ``unit_axg_bunch_pkt``, ``unit_axg_bunch_pkt2``,
+       ``unit_axg_bunch_pkt_ahead``, ``unit_axg_close_all``
+   * - A resume after a resynchronization and a commit of every phase a
+       hyperframe later, both restart frames late, at every T and B with at
+       most 149 beats per basic frame
+     - ``unit_axg_bunch_sweep_lo``, ``unit_axg_bunch_sweep_hi``
    * - Tracker bank decision at the beat where it takes data again after a
        resynchronization, with h at that hyperframe, before it (passed in
        the wait) and after it, the egress past ``h + L`` and behind it, at
@@ -947,6 +984,15 @@ above. The feature text says where a test belongs to ``make test-long``.
        the activation hyperframe, egress bit-exact after the loss and every
        AxC packet of the four links within 200 cycles (worst 185)
      - ``unit_axg``, ``resync_grid_load``
+   * - Grid restarts with every beat of a basic frame on consecutive cycles:
+       one link of the staggered load (T/8 20, B/8 8, N_bf 28, 32 containers
+       of 75 bits) resynchronized by a jump from X 10 to X 100, a live commit
+       that moves every phase by 14, and a live commit from N_bf 28 to 24,
+       each with every packet, sequence number and played sample checked;
+       the resynchronization also with every other basic frame sent late in
+       its period, so that two runs of beats meet, from the first start on
+     - ``resync_bunch``, ``commit_bunch``, ``bunch_nbf_change``,
+       ``resync_bunch_meet``
    * - Latency with the containers of a port staggered, with short and with
        1518-byte control frames, and the placement example of the interface
        chapter

@@ -145,15 +145,15 @@ such a test in CI.
 | Playout delay: every sample at its ingress position plus the delay | met, every egress sample at its label, delay 29,058 cycles against 29,049 programmed on every link with 1 cycle of variation | N_bf 28, 40 us of variation (up to 21,000 cycles of network delay and 2,000 of receive line wait), 0.8 % loss and 0.8 % duplication | `load_jitter`, `make test` |
 | Playout after a 40 us hold | met, 572 egress basic frames per link compared, RX_OVERFLOW 0 | one 10 Gb/s link per port, every frame held 40 us and released at line rate | `load_burst`, `make test` |
 | Latency within the fill time plus 200 cycles | met, worst 185 cycles, none of 2,277 packets per port above 200 | N_bf 28, every control flow, placement rule of the register chapter, GUARD 193 | `load_full_stagger`, `make test` |
-| Latency with long control frames | met, worst 185 and 177 cycles | as above with 1,529-byte VSD segments and 1,518-byte fast C&M frames | `load_full_long`, `make test` |
-| Latency with the consecutive phases of the register chapter's example | missed, worst 219 cycles, 11 of 2,277 packets per port above 200 | N_bf 28, every control flow, GUARD 85 | `load_full`, `make test` |
+| Latency with long control frames | met, worst 187 and 177 cycles | as above with 1,529-byte VSD segments and 1,518-byte fast C&M frames | `load_full_long`, `make test` |
+| Latency with the consecutive phases of the register chapter's example | missed, worst 219 cycles, 13 and 11 of 2,277 packets above 200 on ports 0 and 1 | N_bf 28, every control flow, GUARD 85 | `load_full`, `make test` |
 | Latency of the interface chapter's placement example | missed, worst 389 cycles, 41 of 406 packets above 200 | two links on port 0, two 1,200-bit containers each at N_bf 10, 1,529-byte VSD segments, GUARD 200 | `load_example_n10`, `make test` |
 | Latency of that example at the GUARD of the rule, with frames the port gap check accepts | missed, worst 309 cycles, 31 of 406 packets above 200 | as above, GUARD 142, 1,229-byte VSD segments and 1,218-byte fast C&M frames | `load_example_n10_short`, `make test-long` |
 | Latency of random loads placed by the rule | met, worst 82 and 109 cycles (seed 1), 53 to 145 over seeds 1 to 12 | random configurations, aligned framers, GUARD from the close times | `load_rand_s1`, `make test`; seeds 2 to 12 of `make test-long` |
 | Latency, other loads | met, worst 47 to 167 cycles | loads with delay variation, a 40 us hold, both ports per link, control segments and method 1 blocks | `load_jitter`, `load_burst`, `load_cross`, `load_segments`, `load_m1_blocks`, `make test` |
 | Playout writer period at 64, 256 and 1,500-byte packets | 16.9, 40.4 and 198.9 cycles against port intervals of 20.6, 55.9 and 284.8 | unit bench, packets queued at once, reader running | `unit_pob_rate*`, `make test` |
 | Coverage: 90 % of lines and branches, every cover point | met, lowest unit 97.8 % of lines (sch) and 97.8 % of branches (hdlc), 85 of 86 cover points hit, `c_lev_fco_crc` waived | every test of `dv/tests.txt` | `make coverage` |
-| Formal proofs | 7 of 7 pass in 106 s with five jobs, the play-fresh property of the playout window is not in the target | reduced sizes and depths of the formal chapter | `make formal` |
+| Formal proofs | 7 of 7 pass in 79 s with five jobs, the play-fresh property of the playout window is not in the target | reduced sizes and depths of the formal chapter | `make formal` |
 | Mutants: 30 rows, at most two waived | 27 killed, M24 shown equivalent by eqy, M18 and M20 waived | mutant table of `dv/mutants/` | `make mutants` |
 | Protocol models under five minutes | pass, message model 5,358 and 45,594 states under 1 s, pipeline model 672,694 states in 26 s | sizes of the playout chapter | `make model` |
 | Lint and elaboration without warnings, latches, loops or bad nets | pass | whole top level | `make lint`, `make elab` |
@@ -164,9 +164,9 @@ such a test in CI.
 |---|---|---|---|
 | Synthesis and timing at 575 MHz with no negative slack | met for the block, +41.3 ps, and unit by unit, worst +41.3 ps (`cj_link`), with recovery and removal met at WC and BC (below) | WC corner, after buffering | `make synth`, `make timing`, `make -C syn timing-top-hier` |
 | Layout: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | met for seven units at full size, recovery and removal included. `cj_bld`, `cj_axc_gather`, `cj_axc_scatter`, `cj_pkt`, `cj_pob`, `cj_sch`, `cj_prs` (apart from `cj_prs_rxq`) and `cj_reg` have no layout (Layouts below) | full size, one `config.mk` and SDC | `make pnr`, `make -C syn layout-summary-<unit>` |
-| Netlist from X leaves reset with every control output known | met for the `cj_link`, `cj_sch`, `cj_prs` and `cj_reg` netlists of this tree, each with the other units as RTL, and for the `cj_hdlc_egr` netlist of this tree in its own bench. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim-reset-<unit>`, `make -C syn netlist-sim-hdlc-egr` |
-| Netlist passes a top-level test | `loopback` passed with the `cj_prs` netlist of this tree in the block and the other units as RTL of `9c5ac01`, which lacks only the input stage of `cj_fcm_egr`, slow C&M and AxC bit-exact. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
-| CI time: all six stages in half an hour | missed, 2,860 s on eight cores (`make test` 2,042 s, `make mutants` 649 s, `make formal` 140 s); on two cores about 10,000 s by projection, above 120 minutes (CI time below) | clean clone, empty HOME, eight cores at 2.0 GHz; two cores with `taskset -c 0,1` | `.ci/run` |
+| Netlist from X leaves reset with every control output known | met for the `cj_link`, `cj_sch`, `cj_prs` and `cj_reg` netlists of this tree, each with the other units as RTL of this tree, and for the `cj_hdlc_egr` netlist of this tree in its own bench. The whole block netlist does not build in 10 GB in Icarus | one unit netlist at a time, idle inputs | `make -C syn netlist-sim-reset-<unit>`, `make -C syn netlist-sim-hdlc-egr` |
+| Netlist passes a top-level test | `loopback` passed with the `cj_prs` netlist of this tree in the block and the other units as RTL of this tree, slow C&M and AxC bit-exact. The whole block netlist needs about 45 GB in Verilator | two-state cell models | `make -C syn netlist-sim-loopback` |
+| CI time: all six stages in half an hour, and within 120 minutes on two cores | missed by 85 s, 1,885 s on eight cores (`make test` 1,455 s, `make mutants` 336 s, `make formal` 79 s); met on two cores, 5,381 s (CI time below) | clean clone, empty HOME, eight cores; two cores with `taskset -c 0,1` | `.ci/run` |
 
 ### Synthesis and timing
 
@@ -175,14 +175,14 @@ because the whole block needs more than 20 GB in yosys. Each figure is after
 the buffering pass of `make timing` (fanout limit 16, no wires), and areas
 include the macros. A unit built alone carries a 30 % input and output
 budget on every port. Every netlist is of the RTL of this tree: `cj_link`
-was synthesized at `30b94f7` and `cj_prs` at `15f153e`, and `cj_sch` and
-`cj_reg` at `9d6e3f4`, and none of their files has changed since. Clocks are ideal, so
+was synthesized at `389a8fc`, and `cj_prs`, `cj_sch` and `cj_reg` at
+`30b94f7`, and none of their files has changed since. Clocks are ideal, so
 the removal and hold figures leave out the clock tree, and hold is repaired
 only in a layout.
 
 | Unit | Cells | Area (um2) | WC setup slack at 1739 ps | Failing endpoints | Recovery WC | Removal WC / BC | Hold BC, unrepaired | Make target |
 |---|---|---|---|---|---|---|---|---|
-| `cj_link` (four in the block) | 542,100 | 142,321 | +41.3 ps | 0 | +919.9 ps | +84.7 / +59.1 ps | -10.6 ps | `make -C syn timing-cj_link` |
+| `cj_link` (four in the block) | 525,160 | 140,922 | +41.3 ps | 0 | +897.6 ps | +73.4 / +53.7 ps | -10.6 ps | `make -C syn timing-cj_link` |
 | `cj_sch` | 374,393 | 51,988 | +61.5 ps | 0 | +920.4 ps | +84.7 / +59.1 ps | -0.5 ps | `make -C syn timing-cj_sch` |
 | `cj_prs` | 320,089 | 56,189 | +466.9 ps | 0 | +945.7 ps | +65.3 / +49.8 ps | -8.7 ps | `make -C syn timing-cj_prs` |
 | `cj_reg` | 161,435 | 27,205 | +447.3 ps (`pclk` +1,483.5 ps) | 0 | +980.9 ps | +9.1 / +20.3 ps | -8.7 ps | `make -C syn timing-cj_reg` |
@@ -191,16 +191,16 @@ The `pclk` figure of `cj_reg` is that of the bridge answer paths (`eng_rdata`
 to `apb_rdata_q`) under their 1739 ps maximum delay.
 
 `make -C syn synth-top-hier` assembles the block netlist from the four unit
-netlists above and a top-level shell: 2,719,788 cells with macros before
+netlists above and a top-level shell: 2,657,380 cells with macros before
 buffering. The `cj_link` netlist is built with LINK 0 and stands for all
 four links. After the same buffering (`make -C syn timing-top-hier`) the
-block has 3,021,195 cells and 704,226 um2, and its WC setup slack is
+block has 2,953,470 cells and 698,631 um2, and its WC setup slack is
 +41.3 ps with no failing endpoint. The worst path is the fast C&M ingress
 CRC inside each link (`u_fcm_ing/fin_crc`), 33 levels, the same path as in
 `cj_link` alone, and the next, +60.6 ps, lies inside `cj_sch`. The path from the
 parser's dispatcher into the fast C&M FIFO count of each link ends at the
 input stage of `cj_fcm_egr`. The release of the core reset meets recovery
-at WC by +1,393.7 ps and removal by +62.3 ps at WC and +22.7 ps at BC, and
+at WC by +1,376.3 ps and removal by +62.3 ps at WC and +22.7 ps at BC, and
 hold at BC before any repair is -10.6 ps.
 
 ### Layouts
@@ -228,19 +228,16 @@ the full size, so no test would run at the reduced one.
 
 ### CI time
 
-On eight cores `.ci/run` took 2,860 s and used 16,969 s of processor time,
-with one OpenROAD timing run beside it. The tests of `make test` add up to
-12,008 s, of which 1,243 s are the 22 newest. The run on two cores was
-stopped after 16 of the 197 tests. Those tests took 1.21 times as long each
-as in the eight-core run, which puts the whole two-core run at about
-10,000 s, above the 120 minutes that a two-core machine allows.
+On eight cores `.ci/run` took 1,885 s and used 11,338 s of processor time,
+with a netlist simulation build beside it. The tests of `make test` add up
+to 8,577 s, of which 930 s are the 20 newest. On two cores (`taskset -c
+0,1`, nothing else running on those cores) it took 5,381 s: `make test`
+4,408 s, `make mutants` 869 s and `make formal` 87 s.
 
 ## Known limits
 
-- `.ci/run` takes 2,860 s on eight cores of this machine and, by
-  projection, about 10,000 s on two (CI time above), beyond the half hour
-  and beyond the 120 minutes of a two-core machine.
-
+- `.ci/run` takes 1,885 s on eight cores of this machine, just above the
+  half hour (CI time above).
 - The latency target is met with the placement and GUARD rules of the
   register chapter on every load that keeps its ports busy through each
   close. The port gap check ignores the close-to-port depth and where in
@@ -272,16 +269,24 @@ as in the eight-core run, which puts the whole two-core run at about
   of such a commit a whole number of blocks after the previous origin. A
   commit that does not is accepted, and the stuffing then moves against the
   source's blocks without any count.
-- With every basic frame's 40 beats back to back at T=160 and B=64, a live
-  commit that discards about 27 or more open packets, or a resume after a
-  resynchronization, holds the gather's restart for 35 to 36 cycles, and
-  its group queue of 32 entries overflows (`a_gq_overflow`). Commits that
-  keep every container or change 16 of them stall 2 and 20 cycles and fit
-  (`unit_axg_keep`). The overflow was seen in a unit bench probe and is not
-  in the suite, because the assertion stops the bench.
-- A VSD or Ctrl_AxC packet of more than one hyperframe that reaches h loses
-  its hyperframes from h on at the far end, counted as lost, also when the
-  commit leaves the flow alone.
+- The latency target holds for framers that spread a basic frame's beats
+  evenly. The guard's close estimate follows that rhythm, so with every
+  beat of a basic frame on consecutive cycles a close can come up to 110
+  cycles before the estimate at T=160 and B=64. No latency test runs with
+  such a framer.
+- An AxC packet that closes in the first basic frame after a restart of the
+  packet grid (a resynchronization, a commit that changes containers or
+  N_bf, the first start) can leave up to about 71 cycles later than the
+  46 to 61 cycles of a lone packet, while the gather flushes and restarts.
+- A VSD or Ctrl_AxC packet that is open at a resynchronization is completed
+  with bytes of the hyperframe where the tracker takes data again, and the
+  far end plays them as valid. The packetizer has no resynchronization
+  input for control flows.
+- A live commit that changes L loses or repeats control hyperframes, so
+  software changes L only while egress is disabled.
+- The RING check looks at the pending bank alone, so software keeps a
+  pending-bank ring off the rings that other flows use in the active bank
+  while egress runs.
 - An AxC packet discarded at a bank change or a resynchronization uses a
   sequence number but counts in no transmit counter, so TX_PKTS and TX_DROP
   fall short of the numbers used. When the commit also disables the
