@@ -1143,6 +1143,31 @@ module tb_axg;
   localparam int L_RESTART = 1;  // the restart frame, the next one early
   localparam int L_BEFORE = 2;  // the frame ahead of it, the restart frame early
 
+  // Cases of +MODE=bunch, chosen one at a time with +CASE
+  localparam int BUNCH_CASES = 10;
+  localparam int BUNCH_KIND[BUNCH_CASES] = '{
+      K_RESYNC, K_RESYNC, K_PHASE, K_PHASE, K_PHASE, K_NBF, K_NBF, K_INGRESS, K_INGRESS, K_BOTH
+  };
+  localparam int BUNCH_LAG[BUNCH_CASES] = '{
+      L_NONE, L_RESTART, L_NONE, L_RESTART, L_BEFORE, L_RESTART, L_BEFORE, L_NONE, L_RESTART, L_RESTART
+  };
+  localparam int BUNCH_PRE[BUNCH_CASES] = '{300, 300, 256, 256, 256, 256, 256, 300, 300, 300};
+  function automatic string bunch_name(input int k);
+    case (k)
+      0: return "resume after a resync";
+      1: return "resume after a resync, restart frame late";
+      2: return "commit of every phase";
+      3: return "commit of every phase, restart frame late";
+      4: return "commit of every phase, frame ahead late";
+      5: return "commit of N_bf, restart frame late";
+      6: return "commit of N_bf, frame ahead late";
+      7: return "ingress off and on again";
+      8: return "ingress off and on again, restart frame late";
+      9: return "resume and a commit a hyperframe later, both late";
+      default: return "?";
+    endcase
+  endfunction
+
   // 32 containers that fill the IQ area from bit 0, container c on phase
   // 13c/32, with the mixed methods of full_area kept in range for short
   // containers
@@ -1293,43 +1318,11 @@ module tb_axg;
       show_holds = 1;
       void'($value$plusargs("CASE=%d", only));
       void'($value$plusargs("READY_EVERY=%d", ready_every));
-      if (only < 0 || only == 0) begin
-        bunch(K_RESYNC, 20, 8, L_NONE, 300, 300, "T=160 B=64 bunched, resume after a resync");
-      end
-      if (only < 0 || only == 1) begin
-        bunch(K_RESYNC, 20, 8, L_RESTART, 300, 300,
-              "T=160 B=64 bunched, resume after a resync, restart frame late");
-      end
-      if (only < 0 || only == 2) begin
-        bunch(K_PHASE, 20, 8, L_NONE, 256, 300, "T=160 B=64 bunched, commit of every phase");
-      end
-      if (only < 0 || only == 3) begin
-        bunch(K_PHASE, 20, 8, L_RESTART, 256, 300,
-              "T=160 B=64 bunched, commit of every phase, restart frame late");
-      end
-      if (only < 0 || only == 4) begin
-        bunch(K_PHASE, 20, 8, L_BEFORE, 256, 300,
-              "T=160 B=64 bunched, commit of every phase, frame ahead late");
-      end
-      if (only < 0 || only == 5) begin
-        bunch(K_NBF, 20, 8, L_RESTART, 256, 300,
-              "T=160 B=64 bunched, commit of N_bf, restart frame late");
-      end
-      if (only < 0 || only == 6) begin
-        bunch(K_NBF, 20, 8, L_BEFORE, 256, 300,
-              "T=160 B=64 bunched, commit of N_bf, frame ahead late");
-      end
-      if (only < 0 || only == 7) begin
-        bunch(K_INGRESS, 20, 8, L_NONE, 300, 300,
-              "T=160 B=64 bunched, ingress off and on again");
-      end
-      if (only < 0 || only == 8) begin
-        bunch(K_INGRESS, 20, 8, L_RESTART, 300, 300,
-              "T=160 B=64 bunched, ingress off and on again, restart frame late");
-      end
-      if (only < 0 || only == 9) begin
-        bunch(K_BOTH, 20, 8, L_RESTART, 300, 300,
-              "T=160 B=64 bunched, resume and a commit a hyperframe later, both late");
+      for (int k = 0; k < BUNCH_CASES; k++) begin
+        if (only < 0 || only == k) begin
+          bunch(BUNCH_KIND[k], 20, 8, BUNCH_LAG[k], BUNCH_PRE[k], 300,
+                {"T=160 B=64 bunched, ", bunch_name(k)});
+        end
       end
       $display("bunched: highest group queue peak %0d, longest restart %0d cycles, longest hold %0d",
                gq_top, stall_top, hold_top);
